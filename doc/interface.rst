@@ -1,0 +1,298 @@
+Interface
+=========
+
+Crocus-EC is one clock domain with one synchronous reset. It receives every
+port's symbols on a 48-slot TDM bus, is configured over APB4, and delivers one
+AXI4-Stream beat per decided symbol. This document specifies what is seen at
+these ports and in the registers. The arithmetic of the filters is given in the
+datapath document, which this one relies on for the output values.
+
+Ports
+-----
+
+=================== ===== ====== ===============================================
+Port                Dir   Width  Meaning
+=================== ===== ====== ===============================================
+clk                 in    1      core clock, 96 MHz
+rst                 in    1      synchronous reset, active high
+s_tdm_frame         in    1      this cycle carries TDM slot 0
+s_tdm_strobe        in    1      this slot carries a new symbol for its port
+s_tdm_rx            in    16     receive sample, two's complement Q0.15
+s_tdm_tx            in    6      transmit level, two's complement integer
+m_cmd_valid         out   1      a command for the port of the current slot
+m_cmd_phase         out   2      sampling phase step: 01 later, 11 earlier
+m_cmd_gain          out   2      AFE gain step: 01 up, 11 down
+s_apb_psel          in    1      APB4
+s_apb_penable       in    1
+s_apb_pwrite        in    1
+s_apb_paddr         in    16     byte address
+s_apb_pwdata        in    32
+s_apb_pstrb         in    4      ignored, every write is a full word
+s_apb_pprot         in    3      ignored
+s_apb_pready        out   1
+s_apb_prdata        out   32
+s_apb_pslverr       out   1
+m_axis_tvalid       out   1      AXI4-Stream
+m_axis_tready       in    1
+m_axis_tdata        out   32
+m_axis_tdest        out   6      port number
+m_axis_tlast        out   1      eighth symbol of a block
+m_axis_tuser        out   8
+irq                 out   1      level interrupt, active high
+=================== ===== ====== ===============================================
+
+Reset
+-----
+
+Reset is taken on a rising edge of ``clk`` while ``rst`` is high and resets the
+whole engine. While it is high, ``s_apb_pready``, ``s_apb_pslverr``,
+``m_axis_tvalid``, ``m_cmd_valid`` and ``irq`` are low and the TDM bus is
+ignored, so no port accepts a transfer. After reset every port is off, every
+shadow register holds its reset value, every flag and counter is clear and the
+output FIFO is empty. The coefficient pool is then cleared to zero, which takes
+384 cycles. Registers can be accessed from the first cycle after reset. Pool
+accesses wait (``s_apb_pready`` low) until the clear has finished, and a commit
+made before then is refused with the reason CLEARING. ``STATUS.READY`` shows the
+end of the clear.
+
+TDM bus
+-------
+
+The bus carries one slot per cycle. Slot i belongs to port i, and a frame is 48
+cycles. ``s_tdm_frame`` marks slot 0. The engine counts slots from the marker
+and wraps after slot 47 by itself, and a marker in any other slot restarts the
+count at 0. When ``s_tdm_strobe`` is high in slot i, the cycle carries the next
+receive sample and transmit level of port i. Strobes of a port that is off or
+stopping are ignored. Since the shortest symbol period is 64 cycles, a port has
+at most one symbol per frame.
+
+.. code-block:: text
+
+   cycle        0    1    2    ...  47   48   49
+   s_tdm_frame  1    0    0         0    1    0
+   slot         0    1    2         47   0    1
+   s_tdm_strobe s0   s1   s2        s47  s0   s1     (per port, when it has a symbol)
+   m_cmd_valid  c0   c1   c2        c47  c0   c1     (commands in the port's own slot)
+
+Symbols of a port are numbered from 0 at enable, and block k holds symbols 8k to
+8k+7. A block is ready in the cycle its eighth symbol arrives, and its deadline
+is the ready cycle plus PERIOD / 2 cycles (eight symbol periods, rounded down).
+A block clips when any of its samples is 32767 or -32768.
+
+Commands leave in the port's slot, in the same cycle as that slot's input. The
+commands that block k causes are driven in the slot that carries the last symbol
+of block k+2, so the AFE applies them from the first symbol of block k+3. In
+echo training no command is sent. The timing and gain loops are not built yet,
+so ``m_cmd_valid`` is held low.
+
+APB4
+----
+
+Every register access takes one wait state: ``s_apb_pready`` rises in the second
+cycle of the access phase. A pool-window access holds ``s_apb_pready`` low until
+its bank is free. Under full load that takes at most 512 cycles plus one forced
+gap and one slot of 86 cycles, so at most 600 cycles, plus the 384-cycle clear
+right after reset. ``s_apb_pslverr`` is raised, with ``s_apb_pready``, for:
+
+* an address that maps to no register, including the monitor registers that are
+  not built yet,
+* an address whose two low bits are not zero,
+* a write to COMMIT while a commit is still being evaluated, or with a port
+  number above 47.
+
+Writes to read-only registers are ignored and return no error.
+
+AXI4-Stream
+-----------
+
+Each decided symbol leaves as one beat. ``m_axis_tvalid`` stays high with
+stable data until ``m_axis_tready`` is high.
+
+============ ======== ============================================================
+Field        Bits     Meaning
+============ ======== ============================================================
+TDATA        15:0     soft value, Q7.8 slicer levels
+TDATA        21:16    slicer decision (odd level), also in echo training
+TDATA        31:22    zero
+TDEST        5:0      port
+TLAST                 symbol 7 of the block
+TUSER        3:0      block number modulo 16, counting dropped blocks
+TUSER        4        the block clipped
+TUSER        5        a value of this symbol saturated (z, gz, y, e, eg or soft)
+TUSER        6        the block ran in echo training
+TUSER        7        zero
+============ ======== ============================================================
+
+The beats of one port leave in symbol order, and its blocks in block order.
+Beats of different ports may interleave in any way. A dropped block produces no
+beat, so its number is missing from TUSER.
+
+A slot issues only when the output FIFO has room for its eight beats and those
+of every block in flight. When the sink stalls, slots stop issuing, blocks then
+miss their deadlines and are dropped as overruns, and no beat already produced
+is lost.
+
+Interrupt
+---------
+
+``irq`` is high while any port flag is set whose cause is enabled in
+IRQ_ENABLE, or while IRQ_STATUS.COMMIT is set and enabled.
+
+Registers
+---------
+
+All registers are 32 bits at word-aligned byte addresses. Bits not listed read
+as zero.
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+======= ================ ==== =====================================================
+Offset  Name             Type Fields
+======= ================ ==== =====================================================
+0x000   ID               RO   0x0CEC0100
+0x004   STATUS           RO   [0] READY, pool clear finished; [1] EVALUATING, a commit is in evaluation
+0x008   LOAD             RO   [16:0] utilization U charged to all ports, Q0.16
+0x00C   BLOCKING         RO   [16:0] blocking term of the last evaluation, Q0.16
+0x010   COMMIT           WO   [5:0] port; starts the commit of that port's shadow registers
+0x014   COMMIT_STATUS    RO   [5:0] port; [9:8] result; [15:12] reason
+0x020   IRQ_STATUS       RW   [0] OVERRUN, [1] SAT, [2] CLIP, [3] FAREND: OR over ports, read-only; [4] COMMIT, write 1 to clear
+0x024   IRQ_ENABLE       RW   [4:0] enables for the bits of IRQ_STATUS
+0x028   IRQ_PORTS_LO     RO   [31:0] ports 0-31 with an enabled flag set
+0x02C   IRQ_PORTS_HI     RO   [15:0] ports 32-47 with an enabled flag set
+0x040   PERF_CYCLES      RO   cycles since the last PERF_CLEAR
+0x044   PERF_BUSY        RO   cycles occupied by slots and history-only jobs
+0x048   PERF_LANES       RO   productive lane-cycles (one per lane per cycle that multiplies a tap)
+0x04C   PERF_CLEAR       WO   any write clears the three counters
+======= ================ ==== =====================================================
+
+The commit result is 0 before the first commit, 1 while evaluating, 2 accepted
+and 3 refused. The performance counters wrap at 2^32.
+
+Per-port registers
+~~~~~~~~~~~~~~~~~~
+
+Port p has 16 words at 0x1000 + 0x40 p. The first seven are shadow registers.
+They are read and written freely and take effect only through a commit.
+
+======= ============ ==== ============================================ =================
+Offset  Name         Type Fields                                       Reset
+======= ============ ==== ============================================ =================
+0x00    PERIOD       RW   [15:0] symbol period, UQ12.4 core cycles      1536 (1 Mbaud)
+0x04    TAPS         RW   [8:0] Nec; [21:16] Nff; [28:24] Nfb           80, 24, 8
+0x08    POOL_BASE    RW   [12:0] first pool word of the region          0
+0x0C    MODE         RW   [1:0] mode; [5:4] PAM; [9:8] decimation;      off, PAM-16, D = 2
+                          [14:12] freeze (ec, ff, fb)
+0x10    STEP         RW   [4:0] ec start; [9:5] ec final; [14:10] ff    7, 12, 14, 18,
+                          start; [19:15] ff final; [24:20] fb start;    10, 14
+                          [29:25] fb final
+0x14    GEAR         RW   [15:0] gear interval in blocks; [20:16]       1024, 0
+                          leakage shift
+0x18    GAIN         RW   [17:0] gain g, UQ10.8                         256
+0x20    PORT_STATUS  RW   [0] OVERRUN, [1] SAT, [2] CLIP, [3] FAREND,   0
+                          sticky, write 1 to clear; [8] PENDING;
+                          [9] STOPPING; [11:10] mode, read-only
+0x24    OVERRUNS     RW   [15:0] overrun count, saturating; any write   0
+                          clears it
+======= ============ ==== ============================================ =================
+
+Mode is 0 off, 1 echo training, 2 data (3 is refused). PAM codes 0 to 3 select
+PAM-4, 8, 16 and 32. Decimation codes 0 to 3 keep every first, second, fourth
+or eighth error. PORT_STATUS.mode is the mode of the newest accepted
+configuration, and reads off while the port is stopping.
+
+The pool window at 0x8000 + 4A, for A from 0 to 6143, reads and writes pool
+word A in bits [23:0].
+
+Commit and admission
+--------------------
+
+A write to COMMIT starts the evaluation of port p's shadow registers. Within 64
+cycles COMMIT_STATUS shows accepted or refused, and IRQ_STATUS.COMMIT is set. A
+refused commit changes nothing. The first failing check, in this order, gives
+the reason:
+
+=== ========== ===================================================================
+#   Reason     Refused when
+=== ========== ===================================================================
+9   CLEARING   the pool clear after reset has not finished
+8   BUSY       the port is stopping, or an accepted change is still pending
+1   RANGE      PERIOD outside 1024 to 48000, Nec outside 16 to 256, Nff outside
+               8 to 48, Nfb above 16, mode 3, or a start step above its final step
+2   ALIGN      POOL_BASE is not a multiple of 16
+3   POOL       the region runs past word 6143
+5   INPLACE    the port is running, a tap length changes, and the new region
+               overlaps the port's current region
+4   OVERLAP    the region overlaps a region reserved by another port
+6   LOAD       utilization would exceed 58982 (90%)
+7   BLOCKING   utilization plus blocking plus gap reserve would exceed 65536
+=== ========== ===================================================================
+
+A commit of mode off skips every check but CLEARING and BUSY, and BUSY then
+applies only to a stopping port, so a port can always be switched off. It also
+cancels a pending change.
+
+The load of one configuration is u = ceil(L x 2^17 / PERIOD) in units of
+2^-16, which is L / (8T) rounded up. Utilization U is the sum of the charged
+loads of all ports that are not off. The blocking term is
+ceil((Lmax + 4) x 2^17 / Pmin), where Lmax is the longest charged slot and Pmin
+the shortest charged PERIOD. The gap reserve is 256 (2 cycles in 512). A port
+is charged its configuration's u, L and PERIOD, and while a change is pending it
+is charged the larger u and L and the smaller PERIOD of its old and new
+configurations. At the reference load (48 ports, PERIOD 1536, L = 14) each port
+is charged 1195, U = 57360, the blocking term is 1536 and the sum is 59152.
+
+A port reserves its region from acceptance until it is off again. While a
+change is pending it reserves both its old and its new region.
+
+An accepted change takes effect with the first block whose first symbol arrives
+after the cycle in which the commit was accepted. Blocks started before keep the
+old configuration. The change stays pending, with PORT_STATUS.PENDING set, until
+the first block under the new configuration is issued or dropped. By then every
+slot under the old configuration has written back, so software that wants to
+write coefficients of a running port commits a freeze and waits for PENDING to
+clear. The first slot under a new configuration applies no gradient.
+
+Enabling a port (a commit of a mode other than off to a port that is off) starts
+block 0 at the port's next symbol. History and decisions from before the enable
+read as zero, and the coefficients are kept, so software writes the initial set
+first.
+
+Committing mode off stops the port at once. Its partial block and its ready
+blocks are discarded without output and without counting as overruns, and a
+slot already issued completes and delivers its output. PORT_STATUS.STOPPING is
+set until that slot has left the feedback unit. Only then are the port's load
+and regions released, and commits to the port are refused as BUSY until then.
+
+Overruns
+--------
+
+A block not issued before its deadline is dropped. The drop is counted in
+OVERRUNS, sets the port's OVERRUN flag, and produces no output. The block's
+symbols still enter the port's history through a history-only job, and the
+block's stored decisions and errors are zero. The port's next slot therefore
+applies no gradient, and its feedback filter sees zero decisions for the
+dropped block. A block whose successor becomes ready before its deadline keeps
+waiting, because the block buffer holds three blocks per port.
+
+Requests that meet
+------------------
+
+================================== ================================================
+Case                               Outcome
+================================== ================================================
+APB pool write between a word's    the write-back overwrites the APB write; freeze
+read and its write-back            the filter and wait for PENDING to clear first
+APB pool read of a word in flight  returns the value in the bank in the serving cycle
+Commit while a slot of the port    the slot keeps the configuration of its block;
+is issued                          the change applies from the next started block
+Two commits to one port            the second is BUSY until the first is no longer
+                                   pending; a COMMIT write during evaluation gets
+                                   PSLVERR
+Mode off while a slot is issued    the slot completes and delivers its output;
+                                   STOPPING until it has left the feedback unit
+Pool access under full load        served in the first idle cycle of its bank,
+                                   at most 600 cycles
+Block ready at the same cycle as   EDF order; equal deadlines go to the lower port
+another port's block
+================================== ================================================
