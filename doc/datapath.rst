@@ -369,3 +369,14 @@ leaves the feedback unit, so every read of a port's state in its next slot sees
 the previous block's writes. Once the timing and gain loops and the far-end
 monitor exist, cool-down also waits for their writes of the block's gain, loop
 state and marks, so that block k+1 always uses them.
+
+Timing and gain loops
+---------------------
+
+The loops unit is not built yet. Two rules bind it when it is. First, an AFE
+gain step must not undo the echo cancellation: from the first symbol received
+at a new AFE gain, the receive path scales samples back to the gain used in
+training, before the history and the filters, and the AFE step itself is
+chosen from the raw sample level. Second, cool-down covers its writes, as
+described above, so block k+1 always uses the gain and loop state that block k
+produced.

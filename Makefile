@@ -1,0 +1,71 @@
+# Crocus-EC build and test targets
+
+SHELL := /bin/bash
+BUILD ?= build
+JOBS ?= $(shell nproc)
+SEED ?= 1
+export TMPDIR ?= /tmp
+
+RTL_F := rtl/cec.f
+TOP := cec_top
+CFLAGS_MODEL := -O2 -std=c99 -Wall -Wextra -Werror -Idv/model
+
+# Testbench builds: warnings stay visible, assertions and timing on
+VTB := verilator --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
+	+incdir+rtl +incdir+dv/model -CFLAGS "-O1 -I$(CURDIR)/dv/model -I$(CURDIR)/sw"
+
+MODEL_C := dv/model/cec_model.c
+
+.PHONY: all lint elab test model-test echo unit-tests top-tests mutants mutants-draw clean
+
+all: lint elab test
+
+lint:
+	verilator --lint-only -Wall -f $(RTL_F) --top-module $(TOP)
+	slang -q -f $(RTL_F) --top $(TOP)
+
+elab:
+	scripts/elab.sh $(RTL_F) $(TOP)
+
+test:
+	scripts/run_tests.sh
+
+# C models
+$(BUILD)/model/test_model: dv/model/test_model.c dv/model/cec_model.c dv/model/cec_model_double.c dv/model/*.h
+	@mkdir -p $(@D)
+	gcc $(CFLAGS_MODEL) dv/model/test_model.c dv/model/cec_model.c dv/model/cec_model_double.c -lm -o $@
+
+$(BUILD)/model/echo_run: dv/model/echo_run.c dv/model/cec_model.c dv/model/cec_model_double.c dv/model/*.h
+	@mkdir -p $(@D)
+	gcc $(CFLAGS_MODEL) dv/model/echo_run.c dv/model/cec_model.c dv/model/cec_model_double.c -lm -o $@
+
+model-test: $(BUILD)/model/test_model
+	$(BUILD)/model/test_model
+
+echo: $(BUILD)/model/echo_run
+	$(BUILD)/model/echo_run
+
+# Register header against the RTL register map
+$(BUILD)/regs/Vcec_regs_tb: sw/cec_regs.h dv/tests/regs/cec_regs_tb.sv dv/tests/regs/cec_regs_dpi.c rtl/cec_defs.vh
+	@mkdir -p $(BUILD)/regs
+	$(VTB) -Mdir $(BUILD)/regs --top-module cec_regs_tb dv/tests/regs/cec_regs_tb.sv dv/tests/regs/cec_regs_dpi.c
+
+regs-test: $(BUILD)/regs/Vcec_regs_tb
+	$<
+
+# Unit testbenches: dv/unit/<name>/files.f, top module cec_<name>_tb
+unit-%-build:
+	@mkdir -p $(BUILD)/unit-$*
+	$(VTB) -Mdir $(BUILD)/unit-$* --top-module cec_$*_tb -f dv/unit/$*/files.f
+
+unit-%: unit-%-build
+	$(BUILD)/unit-$*/Vcec_$*_tb +seed=$(SEED)
+
+mutants-draw:
+	python3 scripts/mutants.py draw
+
+mutants:
+	python3 scripts/mutants.py run --ci
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,54 @@
+/* Register header values handed to the register map check */
+#include "cec_regs.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+unsigned cec_regs_addr(int index, int port) {
+  switch (index) {
+    case 0: return CEC_ID;
+    case 1: return CEC_STATUS;
+    case 2: return CEC_LOAD;
+    case 3: return CEC_BLOCKING;
+    case 4: return CEC_COMMIT;
+    case 5: return CEC_COMMIT_STATUS;
+    case 6: return CEC_IRQ_STATUS;
+    case 7: return CEC_IRQ_ENABLE;
+    case 8: return CEC_IRQ_PORTS_LO;
+    case 9: return CEC_IRQ_PORTS_HI;
+    case 10: return CEC_PERF_CYCLES;
+    case 11: return CEC_PERF_BUSY;
+    case 12: return CEC_PERF_LANES;
+    case 13: return CEC_PERF_CLEAR;
+    case 14: return CEC_PERIOD(port);
+    case 15: return CEC_TAPS(port);
+    case 16: return CEC_POOL_BASE(port);
+    case 17: return CEC_MODE(port);
+    case 18: return CEC_STEP(port);
+    case 19: return CEC_GEAR(port);
+    case 20: return CEC_GAIN(port);
+    case 21: return CEC_PORT_STATUS(port);
+    case 22: return CEC_OVERRUNS(port);
+    case 23: return CEC_POOL_WORD(port * 128);
+    case 24: return CEC_ID_VALUE;
+    default: return 0xffffffffu;
+  }
+}
+
+unsigned cec_regs_field(int index) {
+  switch (index) {
+    case 0: return CEC_TAPS_VALUE(256, 48, 16);
+    case 1: return CEC_MODE_VALUE(CEC_MODE_DATA, 3, 2, CEC_FREEZE_EC | CEC_FREEZE_FB);
+    case 2: return CEC_STEP_VALUE(1, 2, 3, 4, 5, 6);
+    case 3: return CEC_GEAR_VALUE(0xabcd, 17);
+    case 4: return CEC_PSTAT_PENDING | CEC_PSTAT_STOPPING | CEC_PSTAT_CLIP;
+    case 5: return (CEC_RESULT_REFUSED << 8) | (CEC_REASON_CLEARING << 12) | 47u;
+    case 6: return CEC_IRQ_COMMIT | CEC_IRQ_OVERRUN;
+    default: return 0xffffffffu;
+  }
+}
+
+#ifdef __cplusplus
+}
+#endif

@@ -1,0 +1,112 @@
+// Register header offsets and fields against the RTL register map
+`include "cec_defs.vh"
+
+module cec_regs_tb;
+
+  import "DPI-C" function int unsigned cec_regs_addr(input int index, input int port);
+  import "DPI-C" function int unsigned cec_regs_field(input int index);
+
+  int passed = 0;
+  int failed = 0;
+
+  function automatic logic [31:0] port_reg(input int port, input logic [5:0] offset);
+    return 32'(`CEC_PORT_REG_BASE) + 32'(`CEC_PORT_REG_STRIDE) * port + 32'(offset);
+  endfunction
+
+  task automatic check(input string name, input logic [31:0] header, input logic [31:0] rtl);
+    if (header === rtl) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL %s: header 0x%08x, register map 0x%08x", name, header, rtl);
+    end
+  endtask
+
+  initial begin
+    logic [31:0] taps;
+    logic [31:0] mode;
+    logic [31:0] step;
+    logic [31:0] gear;
+    logic [31:0] pstat;
+    logic [31:0] cstat;
+    logic [31:0] irq;
+
+    check("ID", cec_regs_addr(0, 0), 32'(`CEC_REG_ID));
+    check("STATUS", cec_regs_addr(1, 0), 32'(`CEC_REG_STATUS));
+    check("LOAD", cec_regs_addr(2, 0), 32'(`CEC_REG_LOAD));
+    check("BLOCKING", cec_regs_addr(3, 0), 32'(`CEC_REG_BLOCKING));
+    check("COMMIT", cec_regs_addr(4, 0), 32'(`CEC_REG_COMMIT));
+    check("COMMIT_STATUS", cec_regs_addr(5, 0), 32'(`CEC_REG_COMMIT_STATUS));
+    check("IRQ_STATUS", cec_regs_addr(6, 0), 32'(`CEC_REG_IRQ_STATUS));
+    check("IRQ_ENABLE", cec_regs_addr(7, 0), 32'(`CEC_REG_IRQ_ENABLE));
+    check("IRQ_PORTS_LO", cec_regs_addr(8, 0), 32'(`CEC_REG_IRQ_PORTS_LO));
+    check("IRQ_PORTS_HI", cec_regs_addr(9, 0), 32'(`CEC_REG_IRQ_PORTS_HI));
+    check("PERF_CYCLES", cec_regs_addr(10, 0), 32'(`CEC_REG_PERF_CYCLES));
+    check("PERF_BUSY", cec_regs_addr(11, 0), 32'(`CEC_REG_PERF_BUSY));
+    check("PERF_LANES", cec_regs_addr(12, 0), 32'(`CEC_REG_PERF_LANES));
+    check("PERF_CLEAR", cec_regs_addr(13, 0), 32'(`CEC_REG_PERF_CLEAR));
+    check("ID value", cec_regs_addr(24, 0), `CEC_ID_VALUE);
+
+    for (int port = 0; port < `CEC_NUM_PORTS; port++) begin
+      check("PERIOD", cec_regs_addr(14, port), port_reg(port, `CEC_PREG_PERIOD));
+      check("TAPS", cec_regs_addr(15, port), port_reg(port, `CEC_PREG_TAPS));
+      check("POOL_BASE", cec_regs_addr(16, port), port_reg(port, `CEC_PREG_POOL_BASE));
+      check("MODE", cec_regs_addr(17, port), port_reg(port, `CEC_PREG_MODE));
+      check("STEP", cec_regs_addr(18, port), port_reg(port, `CEC_PREG_STEP));
+      check("GEAR", cec_regs_addr(19, port), port_reg(port, `CEC_PREG_GEAR));
+      check("GAIN", cec_regs_addr(20, port), port_reg(port, `CEC_PREG_GAIN));
+      check("PORT_STATUS", cec_regs_addr(21, port), port_reg(port, `CEC_PREG_STATUS));
+      check("OVERRUNS", cec_regs_addr(22, port), port_reg(port, `CEC_PREG_OVERRUNS));
+      check("pool word", cec_regs_addr(23, port), 32'(`CEC_POOL_WIN_BASE) + 32'(4 * 128 * port));
+    end
+
+    taps = '0;
+    taps[`CEC_TAPS_NEC] = 9'd256;
+    taps[`CEC_TAPS_NFF] = 6'd48;
+    taps[`CEC_TAPS_NFB] = 5'd16;
+    check("TAPS fields", cec_regs_field(0), taps);
+
+    mode = '0;
+    mode[`CEC_MODEREG_MODE] = `CEC_MODE_DATA;
+    mode[`CEC_MODEREG_PAM] = `CEC_PAM_32;
+    mode[`CEC_MODEREG_DECIM] = 2'd2;
+    mode[`CEC_MODEREG_FREEZE] = 3'b101;
+    check("MODE fields", cec_regs_field(1), mode);
+
+    step = '0;
+    step[`CEC_STEP_EC_START] = 5'd1;
+    step[`CEC_STEP_EC_FINAL] = 5'd2;
+    step[`CEC_STEP_FF_START] = 5'd3;
+    step[`CEC_STEP_FF_FINAL] = 5'd4;
+    step[`CEC_STEP_FB_START] = 5'd5;
+    step[`CEC_STEP_FB_FINAL] = 5'd6;
+    check("STEP fields", cec_regs_field(2), step);
+
+    gear = '0;
+    gear[`CEC_GEARREG_INTERVAL] = 16'habcd;
+    gear[`CEC_GEARREG_LEAK] = 5'd17;
+    check("GEAR fields", cec_regs_field(3), gear);
+
+    pstat = '0;
+    pstat[`CEC_PSTAT_PENDING] = 1'b1;
+    pstat[`CEC_PSTAT_STOPPING] = 1'b1;
+    pstat[`CEC_FLAG_CLIP] = 1'b1;
+    check("PORT_STATUS fields", cec_regs_field(4), pstat);
+
+    cstat = '0;
+    cstat[`CEC_COMMIT_STATUS_RESULT] = `CEC_COMMIT_REFUSE;
+    cstat[`CEC_COMMIT_STATUS_REASON] = `CEC_REASON_CLEARING;
+    cstat[`CEC_COMMIT_STATUS_PORT] = 6'd47;
+    check("COMMIT_STATUS fields", cec_regs_field(5), cstat);
+
+    irq = '0;
+    irq[`CEC_IRQ_COMMIT] = 1'b1;
+    irq[`CEC_IRQ_OVERRUN] = 1'b1;
+    check("IRQ fields", cec_regs_field(6), irq);
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "register header does not match the register map");
+    $finish;
+  end
+
+endmodule

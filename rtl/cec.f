@@ -1,0 +1,15 @@
++incdir+rtl
+rtl/cec_ram_1p.v
+rtl/cec_ram_2p.v
+rtl/cec_ctrl.v
+rtl/cec_afe_if.v
+rtl/cec_sched.v
+rtl/cec_row_seq.v
+rtl/cec_coef_store.v
+rtl/cec_hist_store.v
+rtl/cec_ff_array.v
+rtl/cec_fb_state.v
+rtl/cec_fb_slicer.v
+rtl/cec_adapt.v
+rtl/cec_out_mon.v
+rtl/cec_top.v

@@ -1,0 +1,28 @@
+#!/usr/bin/env bash
+# Elaborate the whole design in Yosys and fail on latches, loops, undriven or multiply driven nets
+set -euo pipefail
+filelist=${1:-rtl/cec.f}
+top=${2:-cec_top}
+log=build/elab/yosys.log
+mkdir -p build/elab
+command -v yosys >/dev/null || { echo "elab: yosys not found" >&2; exit 1; }
+
+# check -assert stops on multiple drivers, undriven used nets and logic loops.
+# Latches are found by cell type after proc, because proc only warns about them.
+yosys -q -l "$log" -p "
+  read_slang -f $filelist --top $top
+  hierarchy -check -top $top
+  proc
+  flatten
+  opt_clean
+  select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr t:\$_DLATCH_*
+  check -assert
+  stat
+" >/dev/null
+
+cells=$(awk '/Number of cells/ {n=$NF} END {print n}' "$log")
+if [ -z "$cells" ]; then
+  echo "elab: no cell count in $log" >&2
+  exit 1
+fi
+echo "elab: $top elaborated, $cells cells before synthesis, no latch, loop, undriven or multiply driven net"

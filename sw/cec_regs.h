@@ -1,0 +1,103 @@
+/* Crocus-EC register map for software */
+#ifndef CEC_REGS_H
+#define CEC_REGS_H
+
+#include <stdint.h>
+
+#define CEC_NUM_PORTS 48u
+#define CEC_POOL_WORDS 6144u
+
+/* Global registers */
+#define CEC_ID 0x0000u
+#define CEC_STATUS 0x0004u
+#define CEC_LOAD 0x0008u
+#define CEC_BLOCKING 0x000cu
+#define CEC_COMMIT 0x0010u
+#define CEC_COMMIT_STATUS 0x0014u
+#define CEC_IRQ_STATUS 0x0020u
+#define CEC_IRQ_ENABLE 0x0024u
+#define CEC_IRQ_PORTS_LO 0x0028u
+#define CEC_IRQ_PORTS_HI 0x002cu
+#define CEC_PERF_CYCLES 0x0040u
+#define CEC_PERF_BUSY 0x0044u
+#define CEC_PERF_LANES 0x0048u
+#define CEC_PERF_CLEAR 0x004cu
+
+#define CEC_ID_VALUE 0x0cec0100u
+
+#define CEC_STATUS_READY (1u << 0)
+#define CEC_STATUS_EVALUATING (1u << 1)
+
+/* Per-port registers */
+#define CEC_PORT_BASE(p) (0x1000u + 0x40u * (uint32_t)(p))
+#define CEC_PERIOD(p) (CEC_PORT_BASE(p) + 0x00u)
+#define CEC_TAPS(p) (CEC_PORT_BASE(p) + 0x04u)
+#define CEC_POOL_BASE(p) (CEC_PORT_BASE(p) + 0x08u)
+#define CEC_MODE(p) (CEC_PORT_BASE(p) + 0x0cu)
+#define CEC_STEP(p) (CEC_PORT_BASE(p) + 0x10u)
+#define CEC_GEAR(p) (CEC_PORT_BASE(p) + 0x14u)
+#define CEC_GAIN(p) (CEC_PORT_BASE(p) + 0x18u)
+#define CEC_PORT_STATUS(p) (CEC_PORT_BASE(p) + 0x20u)
+#define CEC_OVERRUNS(p) (CEC_PORT_BASE(p) + 0x24u)
+
+/* Pool window */
+#define CEC_POOL_WORD(a) (0x8000u + 4u * (uint32_t)(a))
+
+/* Field helpers */
+#define CEC_TAPS_VALUE(nec, nff, nfb) \
+  (((uint32_t)(nec) & 0x1ffu) | (((uint32_t)(nff) & 0x3fu) << 16) | (((uint32_t)(nfb) & 0x1fu) << 24))
+
+#define CEC_MODE_OFF 0u
+#define CEC_MODE_TRAIN 1u
+#define CEC_MODE_DATA 2u
+#define CEC_FREEZE_EC 1u
+#define CEC_FREEZE_FF 2u
+#define CEC_FREEZE_FB 4u
+#define CEC_MODE_VALUE(mode, pam_code, decim_code, freeze)                             \
+  (((uint32_t)(mode) & 3u) | (((uint32_t)(pam_code) & 3u) << 4) |                      \
+   (((uint32_t)(decim_code) & 3u) << 8) | (((uint32_t)(freeze) & 7u) << 12))
+
+#define CEC_STEP_VALUE(ec_start, ec_final, ff_start, ff_final, fb_start, fb_final)     \
+  (((uint32_t)(ec_start) & 31u) | (((uint32_t)(ec_final) & 31u) << 5) |                \
+   (((uint32_t)(ff_start) & 31u) << 10) | (((uint32_t)(ff_final) & 31u) << 15) |       \
+   (((uint32_t)(fb_start) & 31u) << 20) | (((uint32_t)(fb_final) & 31u) << 25))
+
+#define CEC_GEAR_VALUE(interval, leak) (((uint32_t)(interval) & 0xffffu) | (((uint32_t)(leak) & 31u) << 16))
+
+/* Port status */
+#define CEC_PSTAT_OVERRUN (1u << 0)
+#define CEC_PSTAT_SAT (1u << 1)
+#define CEC_PSTAT_CLIP (1u << 2)
+#define CEC_PSTAT_FAREND (1u << 3)
+#define CEC_PSTAT_PENDING (1u << 8)
+#define CEC_PSTAT_STOPPING (1u << 9)
+#define CEC_PSTAT_MODE(v) (((v) >> 10) & 3u)
+
+/* Commit status */
+#define CEC_COMMIT_PORT(v) ((v) & 0x3fu)
+#define CEC_COMMIT_RESULT(v) (((v) >> 8) & 3u)
+#define CEC_COMMIT_REASON(v) (((v) >> 12) & 15u)
+#define CEC_RESULT_IDLE 0u
+#define CEC_RESULT_EVALUATING 1u
+#define CEC_RESULT_ACCEPTED 2u
+#define CEC_RESULT_REFUSED 3u
+
+#define CEC_REASON_NONE 0u
+#define CEC_REASON_RANGE 1u
+#define CEC_REASON_ALIGN 2u
+#define CEC_REASON_POOL 3u
+#define CEC_REASON_OVERLAP 4u
+#define CEC_REASON_INPLACE 5u
+#define CEC_REASON_LOAD 6u
+#define CEC_REASON_BLOCKING 7u
+#define CEC_REASON_BUSY 8u
+#define CEC_REASON_CLEARING 9u
+
+/* Interrupt status bits */
+#define CEC_IRQ_OVERRUN (1u << 0)
+#define CEC_IRQ_SAT (1u << 1)
+#define CEC_IRQ_CLIP (1u << 2)
+#define CEC_IRQ_FAREND (1u << 3)
+#define CEC_IRQ_COMMIT (1u << 4)
+
+#endif
