@@ -100,13 +100,13 @@ Value                Bits    Format           Notes
 ==================== ======= ================ ===========================================
 receive sample r     16      Q0.15 of full    from the TDM bus
 transmit level x     6       integer          odd, within +-(M-1)
-echo tap word        24      Q0.23            full scale per unit level
+echo tap word        24      Q0.23            full scale per 2^(P+1) levels
 echo multiplicand    20      Q0.19            word >> 4
 equalizer tap word   24      Q1.22            unit cursor is 2^22
 equalizer operand    18      Q1.16            word >> 6
 feedback tap word    24      Q1.22            in slicer levels per level
 feedback operand     18      Q1.16            word >> 6
-echo product         26      LSB 2^-19        x times echo operand
+echo product         26      LSB 2^-(20+P)    x times echo operand
 equalizer product    34      LSB 2^-31        r times equalizer operand
 accumulators         40      as products      eight per filter, never wrap
 z, echo estimate     24      Q3.20            of receive full scale
@@ -119,14 +119,17 @@ gradient sum         40      exact            up to eight products
 step, leakage        5       shift counts     leakage 0 means none
 ==================== ======= ================ ===========================================
 
-For symbol n = 8k + s of block k:
+P is the port's PAM code (0 for PAM-4 up to 3 for PAM-32). The echo words are
+scaled to levels divided by 2^(P+1), which keeps every PAM order's echo taps at
+the same resolution relative to the echo and makes the canceller's loop gain
+independent of the constellation. For symbol n = 8k + s of block k:
 
 .. code-block:: text
 
    ec_acc(s) = sum over i < Nec  of x(n-i) * (h_i >> 4)
    ff_acc(s) = sum over i < Nff  of r(n-i) * (f_i >> 6)
-   est(s)    = sat(ec_acc(s) << 1, 24)
-   z(s)      = sat(rnd(ff_acc(s), 11) - (ec_acc(s) << 1), 24)
+   est(s)    = sat(rnd(ec_acc(s), P), 24)
+   z(s)      = sat(rnd(ff_acc(s), 11) - rnd(ec_acc(s), P), 24)
 
    gz(s)     = sat(rnd(g * z(s), 12), 24)
    y(s)      = sat(gz(s) - sum over 1 <= j <= Nfb of (b_j >> 6) * d(n-j), 24)
@@ -146,7 +149,7 @@ The slot of block k updates each word with the errors of block k-1:
 .. code-block:: text
 
    G        = sum over kept s of eg(s) * v(8(k-1) + s - i)
-   delta    = rnd(G, step)
+   delta    = rnd(G, shift)
    leak     = (leakage == 0) ? 0 : (c >> leakage)
    c'       = sat(c - leak + sign * delta, 24)
 
@@ -157,8 +160,9 @@ first slot after enable, in the first slot under a new configuration, and when
 block k-1 was dropped, clipped or marked far-end. A frozen filter's words and
 padding words are not written.
 
-Each filter's step is min(final, start + gear), where gear is the port's gear
-offset. The gear offset starts at zero at enable and grows by one after every
+The shift is the filter's step for equalizer and feedback taps, and the step
+plus P + 1 for echo taps, so it reaches 35 at most. Each filter's step is
+min(final, start + gear), where gear is the port's gear offset. The gear offset starts at zero at enable and grows by one after every
 ``interval`` blocks of the port, dropped blocks included, up to 31. An interval
 of zero keeps the offset at zero.
 
@@ -166,14 +170,20 @@ Why 60 dB is reachable
 ~~~~~~~~~~~~~~~~~~~~~~
 
 With the equalizer at a unit cursor, z is r minus the echo estimate, in units of
-2^-20 of full scale. The echo multiplicand resolves 2^-19 of full scale per
-level, so 80 taps carrying PAM-16 levels (rms 9.2) leave a quantization
-residual of about 9.2 x sqrt(80) x 2^-19 / sqrt(12) = 4.5e-5 of full scale, 81
-dB below an echo of half full scale. The extra four bits of each stored word
-below the multiplicand hold the small LMS increments, and eg resolves 2^-16 of
-a level, so at g = 1 an error 60 dB below a half-scale echo is still about 33
-LSBs. The receive sample itself limits the floor at 2^-15 / sqrt(12), 95 dB
-below half scale.
+2^-20 of full scale. An echo that peaks at 0.4 of full scale has an rms near 0.1.
+Without the PAM scaling, the echo multiplicand would resolve 2^-19 of full scale
+per level, and 80 taps carrying PAM-32 levels (rms 18.5) would leave a
+quantization residual of 18.5 x sqrt(80) x 2^-19 / sqrt(12) = 9e-5 of full
+scale, only 61 dB below that echo. With levels scaled by 2^-(P+1) the
+multiplicand resolves 2^-(20+P) per level, which moves the residual to about 80
+dB below the echo for every PAM order. The four bits of each stored word below
+the multiplicand hold the small LMS increments. The gradient error resolves
+2^-16 of a level, so at g = 1 an error 60 dB below a 0.1 rms echo is still about
+6 LSBs. The receive sample limits the floor at 2^-15 / sqrt(12), about 75 dB
+below a 0.1 rms echo.
+
+``make echo`` runs both models on generated echo paths and reports the
+reduction reached by 60,000 symbols. The models document gives its table.
 
 Slot timing
 -----------

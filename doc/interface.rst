@@ -183,7 +183,7 @@ Offset  Name         Type Fields                                       Reset
 0x08    POOL_BASE    RW   [12:0] first pool word of the region          0
 0x0C    MODE         RW   [1:0] mode; [5:4] PAM; [9:8] decimation;      off, PAM-16, D = 2
                           [14:12] freeze (ec, ff, fb)
-0x10    STEP         RW   [4:0] ec start; [9:5] ec final; [14:10] ff    7, 12, 14, 18,
+0x10    STEP         RW   [4:0] ec start; [9:5] ec final; [14:10] ff    2, 7, 14, 18,
                           start; [19:15] ff final; [24:20] fb start;    10, 14
                           [29:25] fb final
 0x14    GEAR         RW   [15:0] gear interval in blocks; [20:16]       1024, 0

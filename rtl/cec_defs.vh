@@ -302,8 +302,8 @@
 `define CEC_RST_NFB 5'd8
 `define CEC_RST_PAM `CEC_PAM_16
 `define CEC_RST_DECIM 2'd1
-`define CEC_RST_EC_START 5'd7
-`define CEC_RST_EC_FINAL 5'd12
+`define CEC_RST_EC_START 5'd2
+`define CEC_RST_EC_FINAL 5'd7
 `define CEC_RST_FF_START 5'd14
 `define CEC_RST_FF_FINAL 5'd18
 `define CEC_RST_FB_START 5'd10

@@ -1,0 +1,184 @@
+Reference models
+================
+
+We check the engine against two C models in ``dv/model``. The bit-exact model
+computes every output value, flag and coefficient word of a port block exactly
+as the datapath specification defines it, and the testbench calls it over
+DPI-C once per block. The double-precision model runs the same delayed block
+LMS, decimation and step schedule without any rounding, saturation or operand
+truncation. It is the accuracy reference for the echo reduction target.
+
+Both models were written from the datapath and interface specifications alone.
+
+Bit-exact model
+---------------
+
+The model holds the whole coefficient pool as one array of 6144 words, written
+by ``cec_model_pool_write`` and by the model's own adaptation. A port's taps
+are found through the row format of its configuration (base and R), so a
+region that the testbench fills over APB is seen by the model at the same
+addresses. Every port also has its own history of transmit levels, receive
+samples and stored decisions, the errors and marks of its last block, its gear
+offset and block count, its sticky flags and the z and estimate values of its
+last block.
+
+A call of ``cec_model_block`` runs one slot in the order the hardware does.
+The eight symbols are filtered with the words as they were after the previous
+slot, then the slot's update is applied to every word of the region with the
+errors of the previous block, and last the block's own errors and marks are
+stored for the next slot. Every accumulator is checked against 40 bits and the
+model aborts if one would wrap.
+
+================================ ======================================================
+Function                         Use
+================================ ======================================================
+``cec_model_init``               engine reset: pool zero, every port off, flags clear
+``cec_model_pool_write``         APB write of pool word ``addr`` (bits 23:0)
+``cec_model_pool_read``          pool word, zero-extended
+``cec_model_configure``          an accepted commit, applied at the block boundary where
+                                 it takes effect (mode 0 turns the port off)
+``cec_model_block``              one processed block: decisions, soft values and TUSER
+                                 bytes of its eight beats
+``cec_model_drop``               one dropped block (history-only job)
+``cec_model_flags``              sticky flags: bit 0 overrun, bit 1 saturation, bit 2 clip
+``cec_model_clear_flags``        clears the flags given in ``mask``
+``cec_model_last_z``             z and echo estimate of the last block, Q3.20
+``cec_model_lms_word``           one coefficient update, for lane tests
+================================ ======================================================
+
+The SystemVerilog imports are in package ``cec_model_pkg``. The output array of
+soft values is named ``soft_value`` there, because ``soft`` is a keyword of
+SystemVerilog. The C header also offers helpers that are not imported over DPI:
+``rnd``, ``sat``, the slicer, R and the word-to-tap map of the row format, and a
+port's gear offset.
+
+Port life cycle
+~~~~~~~~~~~~~~~
+
+Enabling a port that is off clears its history, decisions, errors, block count
+and gear offset, and keeps the pool and its sticky flags. Samples, levels and
+decisions from before the enable then read as zero, which is what the FILL
+masking of the hardware gives. A new configuration of a running port keeps the
+history, block count and gear offset, and its first block applies no gradient.
+A dropped block enters the history, stores zero decisions and errors with the
+dropped mark, counts for the block number and the gear offset, sets the overrun
+flag and leaves the pool alone.
+
+The model also fixes a few points that the specification leaves open:
+
+* A clamped echo estimate sets the port's saturation flag but not the beat's
+  saturation bit, since the interface lists z, gz, y, e, eg and soft for that
+  bit.
+* Only a processed block sets the clip flag. A dropped block that holds a
+  full-scale sample sets only the overrun flag.
+* The gear offset is kept as a count of blocks since the last step, and it steps
+  when the count reaches the interval. A new configuration with a shorter
+  interval therefore steps at the next block boundary if the count already
+  exceeds it. An interval of zero holds the offset where it is.
+
+Double-precision model
+----------------------
+
+The double model simulates one port in its own structure
+(``struct cec_double_port``) with no pool. Its coefficients are in real units:
+echo taps in full scale per level, equalizer taps as plain gains with a unit
+cursor of 1.0, feedback taps in levels per level. It takes the same 16-bit
+receive codes and transmit levels as the bit-exact model, and it has the same
+rules for enable, new configuration, drops and clipped blocks. Each update adds
+2^-step times the gradient, scaled by the same power of two that the stored word
+formats imply, so both models run with the same steps.
+
+================================ ======================================================
+Function                         Use
+================================ ======================================================
+``cec_double_reset``             clears the port, coefficients included
+``cec_double_configure``         same rules as ``cec_model_configure``
+``cec_double_block``             one block: decisions and soft values, with z and the
+                                 estimate left in ``last_z`` and ``last_est``
+``cec_double_drop``              one dropped block
+================================ ======================================================
+
+Self-test
+---------
+
+``make model-test`` builds ``test_model`` and prints one line per failed check
+and a closing count. The directed checks use values worked out by hand from the
+specification's formulas, which are written next to each expected value. They
+cover rounding and saturation at their corners, the slicer of every PAM order at
+ties and clamps, the placement of the four worked examples of the row format,
+single coefficient updates with leakage and step, a two-tap echo over three
+blocks (the filter sees the words before the slot's update, the update uses the
+previous block's errors), the slots that apply no gradient, re-enable, a
+feedback tap in data mode, saturation flags and the gear offset. Six small
+random cases then run both models side by side for 400 blocks, and the z
+difference over the second half must stay 30 dB below the receive power. In
+data mode the decisions must agree on 99% of the symbols.
+
+The last run gave 577 passed and 0 failed.
+
+Echo training run
+-----------------
+
+``make echo`` runs the echo reduction target of the requirements on both models
+and exits nonzero when a case misses it. The run takes the default step, gear,
+leakage and decimation values from the ``CEC_RST_*`` definitions, so it always
+measures the reset configuration.
+
+================================= =================================================
+Setting                           Value
+================================= =================================================
+taps                              Nec 80, Nff 24, Nfb 8
+equalizer                         frozen, unit cursor at f(0) (word 2^22)
+mode, gain                        echo training, g = 256 (1.0)
+transmit levels                   uniform random, PAM-4, 8, 16 and 32
+echo paths                        up to 80 symbols, scaled to the peak in the table
+receive sample                    round(echo + noise), clipped to 16 bits
+noise                             Gaussian, 70 dB below the echo power
+length                            60,000 symbols from zero echo coefficients
+measurement                       symbols 58,000 to 59,999
+================================= =================================================
+
+The echo reduction is 10 log10 of the echo power over the power of z, both in
+the measurement window. A case passes with at least 60 dB from the bit-exact
+model and at most 1 dB between the two models. The paths are a random response
+decaying over 20 symbols (decay80) and over 6 symbols (decay24), a random
+response without decay (flat80), a hybrid with a strong main pulse and a
+ringing tail (hybrid), and a fast decay with a reflection near lag 60 (bridge).
+
+Results of ``make echo`` with the formats of the datapath specification and
+steps 7 to 12, gear interval 1024:
+
+======== ======= ===== ========== ========== ========== ======
+Path     PAM     Peak  Bit-exact  Double     Difference Result
+======== ======= ===== ========== ========== ========== ======
+decay80  PAM-4   0.40  21.37      21.36      0.00       fail
+decay80  PAM-8   0.40  60.18      69.77      -9.60      fail
+decay80  PAM-16  0.40  62.21      69.68      -7.47      fail
+decay24  PAM-4   0.30  21.53      21.56      -0.03      fail
+decay24  PAM-16  0.30  65.92      69.28      -3.36      fail
+flat80   PAM-4   0.50  21.73      21.73      0.00       fail
+flat80   PAM-16  0.50  64.65      69.68      -5.03      fail
+hybrid   PAM-4   0.40  21.76      21.75      0.01       fail
+hybrid   PAM-16  0.40  62.15      69.43      -7.27      fail
+bridge   PAM-4   0.50  21.62      21.62      0.00       fail
+bridge   PAM-8   0.50  62.47      69.76      -7.29      fail
+bridge   PAM-16  0.50  64.52      69.81      -5.29      fail
+decay80  PAM-32  0.40  57.42      69.53      -12.12     fail
+hybrid   PAM-32  0.40  60.61      69.15      -8.53      fail
+======== ======= ===== ========== ========== ========== ======
+
+Every case misses the target, for two reasons. The echo loop gain grows with the
+transmit level power, which is 17 times larger at PAM-16 than at PAM-4, so a
+start step that is stable at PAM-16 is far too slow at PAM-4 (both models reach
+only 21 dB). At PAM-8 and above, the 20-bit echo multiplicand resolves 2^-19 of
+full scale per level, which is coarse for echoes whose peak is below half full
+scale at these level counts. The bit-exact model then settles 3 to 12 dB short of
+the double model.
+
+Options
+~~~~~~~
+
+``echo_run`` accepts ``--ec-start``, ``--ec-final``, ``--gear``, ``--decim``,
+``--nec`` and ``--noise-db`` to try other settings, and ``--trace`` prints the
+reduction of both models over every 10,000 symbols. The header of the output
+says when a setting was overridden, and such a run does not measure the target.

@@ -1,0 +1,50 @@
+/* Crocus-EC bit-exact fixed-point model, one port block per call */
+#ifndef CEC_MODEL_H
+#define CEC_MODEL_H
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+#define CEC_MODEL_PORTS 48
+#define CEC_MODEL_SYMS 8
+#define CEC_MODEL_POOL_WORDS 6144
+
+/* Flag bits of cec_model_flags */
+#define CEC_MODEL_FLAG_OVERRUN 1
+#define CEC_MODEL_FLAG_SAT 2
+#define CEC_MODEL_FLAG_CLIP 4
+
+/* Word kinds, as CEC_KIND_* */
+#define CEC_MODEL_KIND_PAD 0
+#define CEC_MODEL_KIND_EC 1
+#define CEC_MODEL_KIND_FF 2
+#define CEC_MODEL_KIND_FB 3
+
+/* Engine and ports */
+void cec_model_init(void);
+void cec_model_pool_write(int addr, int data);
+int cec_model_pool_read(int addr);
+void cec_model_configure(int port, int period, int nec, int nff, int nfb, int base, int mode, int pam_code,
+                         int decim_code, int freeze, int ec_start, int ec_final, int ff_start, int ff_final,
+                         int fb_start, int fb_final, int gear_interval, int leak, int gain);
+void cec_model_block(int port, const int rx[8], const int tx[8], int dec[8], int soft[8], int user[8]);
+void cec_model_drop(int port, const int rx[8], const int tx[8]);
+int cec_model_flags(int port);
+void cec_model_clear_flags(int port, int mask);
+void cec_model_last_z(int port, int z[8], int est[8]);
+int cec_model_lms_word(int word, long long grad, int step, int leak, int sign, int no_grad, int *sat);
+
+/* Helpers for unit tests and the echo run (not imported over DPI) */
+long long cec_model_rnd(long long value, int shift);
+long long cec_model_sat(long long value, int width, int *clamped);
+int cec_model_slice(long long y, int pam_code);
+int cec_model_rows(int nec, int nff, int nfb);
+int cec_model_word_tap(int nec, int nff, int nfb, int offset, int *index);
+int cec_model_gear(int port);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

@@ -1,0 +1,176 @@
+/* Crocus-EC double-precision model */
+#include "cec_model_double.h"
+
+#include <math.h>
+#include <string.h>
+
+#define SYMS 8
+#define HIST_MASK (CEC_DOUBLE_HIST_LEN - 1)
+#define GEAR_MAX 31
+#define RX_FULL 32768.0
+
+#define MODE_OFF 0
+#define MODE_TRAIN 1
+#define MODE_DATA 2
+
+#define FREEZE_EC 1
+#define FREEZE_FF 2
+#define FREEZE_FB 4
+
+/* The bit-exact update adds rnd(G, step) to a stored word. In real units
+   that is 2^-step times the gradient, scaled by the word, error and regressor
+   formats: echo 2^(16-23), equalizer 2^(16+15-22), feedback 2^(16-22). */
+#define EC_SCALE_LOG2 (-7)
+#define FF_SCALE_LOG2 9
+#define FB_SCALE_LOG2 (-6)
+
+void cec_double_reset(struct cec_double_port *port) { memset(port, 0, sizeof(*port)); }
+
+void cec_double_configure(struct cec_double_port *port, const struct cec_double_config *cfg) {
+  if (cfg->mode == MODE_OFF) {
+    port->enabled = 0;
+    port->cfg.mode = MODE_OFF;
+    return;
+  }
+
+  if (!port->enabled) {
+    port->enabled = 1;
+    port->block = 0;
+    port->cfg_first = 0;
+    port->gear = 0;
+    port->gear_count = 0;
+    memset(port->tx_hist, 0, sizeof(port->tx_hist));
+    memset(port->rx_hist, 0, sizeof(port->rx_hist));
+    memset(port->dec_hist, 0, sizeof(port->dec_hist));
+    memset(port->err, 0, sizeof(port->err));
+    port->mark_dropped = 0;
+    port->mark_clipped = 0;
+  } else {
+    port->cfg_first = 1;
+  }
+  port->cfg = *cfg;
+}
+
+static int step_of(int start, int final, int gear) { return start + gear < final ? start + gear : final; }
+
+static int slice(double y, int pam_code) {
+  int top = (4 << pam_code) - 1;
+  int q = 2 * (int)floor(y / 2.0) + 1;
+  if (q > top) q = top;
+  if (q < -top) q = -top;
+  return q;
+}
+
+static int tx_at(const struct cec_double_port *p, long long n) { return n < 0 ? 0 : p->tx_hist[n & HIST_MASK]; }
+static double rx_at(const struct cec_double_port *p, long long n) { return n < 0 ? 0.0 : p->rx_hist[n & HIST_MASK]; }
+static int dec_at(const struct cec_double_port *p, long long n) { return n < 0 ? 0 : p->dec_hist[n & HIST_MASK]; }
+
+static int append_block(struct cec_double_port *p, const int rx[8], const int tx[8]) {
+  long long n0 = 8 * p->block;
+  int clip = 0;
+  int s;
+
+  for (s = 0; s < SYMS; s++) {
+    int sample = ((rx[s] & 0xffff) ^ 0x8000) - 0x8000;
+    int level = ((tx[s] & 63) ^ 32) - 32;
+    p->rx_hist[(n0 + s) & HIST_MASK] = sample / RX_FULL;
+    p->tx_hist[(n0 + s) & HIST_MASK] = level;
+    p->dec_hist[(n0 + s) & HIST_MASK] = 0;
+    if (sample == 32767 || sample == -32768) clip = 1;
+  }
+  return clip;
+}
+
+static void end_block(struct cec_double_port *p) {
+  p->block++;
+  p->cfg_first = 0;
+  if (p->cfg.gear_interval != 0) {
+    p->gear_count++;
+    if (p->gear_count >= p->cfg.gear_interval) {
+      p->gear_count = 0;
+      if (p->gear < GEAR_MAX) p->gear++;
+    }
+  }
+}
+
+static double leaked(double coef, int leak) { return leak == 0 ? coef : coef - ldexp(coef, -leak); }
+
+static void adapt(struct cec_double_port *p, int no_grad) {
+  const struct cec_double_config *c = &p->cfg;
+  long long n_prev = 8 * (p->block - 1);
+  int decim = 1 << c->decim_code;
+  double ec_mu = ldexp(1.0, EC_SCALE_LOG2 - step_of(c->ec_start, c->ec_final, p->gear) - 2 * (c->pam_code + 1));
+  double ff_mu = ldexp(1.0, FF_SCALE_LOG2 - step_of(c->ff_start, c->ff_final, p->gear));
+  double fb_mu = ldexp(1.0, FB_SCALE_LOG2 - step_of(c->fb_start, c->fb_final, p->gear));
+  int i, s;
+
+  if (no_grad) ec_mu = ff_mu = fb_mu = 0.0;
+
+  if (!(c->freeze & FREEZE_EC)) {
+    for (i = 0; i < c->nec; i++) {
+      double grad = 0.0;
+      for (s = 0; s < SYMS; s += decim) grad += p->err[s] * tx_at(p, n_prev + s - i);
+      p->ec[i] = leaked(p->ec[i], c->leak) + ec_mu * grad;
+    }
+  }
+
+  if (!(c->freeze & FREEZE_FF)) {
+    for (i = 0; i < c->nff; i++) {
+      double grad = 0.0;
+      for (s = 0; s < SYMS; s += decim) grad += p->err[s] * rx_at(p, n_prev + s - i);
+      p->ff[i] = leaked(p->ff[i], c->leak) - ff_mu * grad;
+    }
+  }
+
+  if (!(c->freeze & FREEZE_FB)) {
+    for (i = 0; i < c->nfb; i++) {
+      double grad = 0.0;
+      for (s = 0; s < SYMS; s += decim) grad += p->err[s] * dec_at(p, n_prev + s - (i + 1));
+      p->fb[i] = leaked(p->fb[i], c->leak) + fb_mu * grad;
+    }
+  }
+}
+
+void cec_double_block(struct cec_double_port *p, const int rx[8], const int tx[8], int dec[8], double soft[8]) {
+  const struct cec_double_config *c = &p->cfg;
+  long long n0 = 8 * p->block;
+  int no_grad = p->block == 0 || p->cfg_first || p->mark_dropped || p->mark_clipped;
+  int clip = append_block(p, rx, tx);
+  double err[SYMS];
+  int s, i, j;
+
+  for (s = 0; s < SYMS; s++) {
+    long long n = n0 + s;
+    double est = 0.0, ff = 0.0, fb = 0.0, y;
+    int q, d;
+
+    for (i = 0; i < c->nec; i++) est += tx_at(p, n - i) * p->ec[i];
+    for (i = 0; i < c->nff; i++) ff += rx_at(p, n - i) * p->ff[i];
+    for (j = 1; j <= c->nfb; j++) fb += p->fb[j - 1] * dec_at(p, n - j);
+
+    p->last_est[s] = est;
+    p->last_z[s] = ff - est;
+    y = c->gain / 256.0 * p->last_z[s] - fb;
+    q = slice(y, c->pam_code);
+    d = c->mode == MODE_DATA ? q : 0;
+    err[s] = y - d;
+    soft[s] = y;
+    dec[s] = q;
+    p->dec_hist[n & HIST_MASK] = d;
+  }
+
+  adapt(p, no_grad);
+
+  memcpy(p->err, err, sizeof(err));
+  p->mark_dropped = 0;
+  p->mark_clipped = clip;
+  end_block(p);
+}
+
+void cec_double_drop(struct cec_double_port *p, const int rx[8], const int tx[8]) {
+  append_block(p, rx, tx);
+  memset(p->err, 0, sizeof(p->err));
+  p->mark_dropped = 1;
+  p->mark_clipped = 0;
+  end_block(p);
+}

@@ -1,0 +1,71 @@
+// DPI imports of the bit-exact C model
+package cec_model_pkg;
+
+  // Engine and ports
+  import "DPI-C" function void cec_model_init();
+  import "DPI-C" function void cec_model_pool_write(
+    input int addr,
+    input int data
+  );
+  import "DPI-C" function int cec_model_pool_read(input int addr);
+  import "DPI-C" function void cec_model_configure(
+    input int port,
+    input int period,
+    input int nec,
+    input int nff,
+    input int nfb,
+    input int base,
+    input int mode,
+    input int pam_code,
+    input int decim_code,
+    input int freeze,
+    input int ec_start,
+    input int ec_final,
+    input int ff_start,
+    input int ff_final,
+    input int fb_start,
+    input int fb_final,
+    input int gear_interval,
+    input int leak,
+    input int gain
+  );
+
+  // Blocks
+  import "DPI-C" function void cec_model_block(
+    input int port,
+    input int rx[8],
+    input int tx[8],
+    output int dec[8],
+    output int soft_value[8],
+    output int user[8]
+  );
+  import "DPI-C" function void cec_model_drop(
+    input int port,
+    input int rx  [8],
+    input int tx  [8]
+  );
+
+  // Flags and measurements
+  import "DPI-C" function int cec_model_flags(input int port);
+  import "DPI-C" function void cec_model_clear_flags(
+    input int port,
+    input int mask
+  );
+  import "DPI-C" function void cec_model_last_z(
+    input int port,
+    output int z[8],
+    output int est[8]
+  );
+
+  // Lane arithmetic
+  import "DPI-C" function int cec_model_lms_word(
+    input int word,
+    input longint grad,
+    input int step,
+    input int leak,
+    input int sign,
+    input int no_grad,
+    output int sat
+  );
+
+endpackage

@@ -1,0 +1,637 @@
+/* Directed self-test of the bit-exact model, and its agreement with the double model */
+#include <math.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "cec_model.h"
+#include "cec_model_double.h"
+
+#define MODE_TRAIN 1
+#define MODE_DATA 2
+#define FREEZE_EC 1
+#define FREEZE_FF 2
+#define FREEZE_FB 4
+#define PERIOD 1536
+#define UNIT_CURSOR 0x400000
+#define WORD_MASK 0xffffff
+
+static int passed;
+static int failed;
+
+static void check(int ok, const char *what) {
+  if (ok) {
+    passed++;
+  } else {
+    failed++;
+    printf("FAIL %s\n", what);
+  }
+}
+
+static void check_int(long long got, long long want, const char *what) {
+  if (got == want) {
+    passed++;
+  } else {
+    failed++;
+    printf("FAIL %s: got %lld, want %lld\n", what, got, want);
+  }
+}
+
+static void check_array(const int *got, const int *want, int count, const char *what) {
+  int i;
+  char label[160];
+  for (i = 0; i < count; i++) {
+    snprintf(label, sizeof(label), "%s[%d]", what, i);
+    check_int(got[i], want[i], label);
+  }
+}
+
+static int word24(int value) { return value & WORD_MASK; }
+
+/* Rounding and saturation */
+
+static void test_rnd_sat(void) {
+  int clamped;
+
+  check_int(cec_model_rnd(5, 1), 3, "rnd(5,1)");
+  check_int(cec_model_rnd(3, 1), 2, "rnd(3,1) tie rounds up");
+  check_int(cec_model_rnd(-3, 1), -1, "rnd(-3,1) tie rounds up");
+  check_int(cec_model_rnd(-5, 1), -2, "rnd(-5,1)");
+  check_int(cec_model_rnd(-6, 2), -1, "rnd(-6,2) tie rounds up");
+  check_int(cec_model_rnd(-7, 2), -2, "rnd(-7,2)");
+  check_int(cec_model_rnd(6, 2), 2, "rnd(6,2) tie rounds up");
+  check_int(cec_model_rnd(-123, 0), -123, "rnd(v,0) = v");
+  check_int(cec_model_rnd(-(1LL << 39), 12), -(1LL << 27), "rnd of the 40-bit minimum");
+
+  clamped = 0;
+  check_int(cec_model_sat(8388607, 24, &clamped), 8388607, "sat 24 at max");
+  check_int(clamped, 0, "sat 24 at max does not clamp");
+  check_int(cec_model_sat(8388608, 24, &clamped), 8388607, "sat 24 above max");
+  check_int(clamped, 1, "sat 24 above max clamps");
+  clamped = 0;
+  check_int(cec_model_sat(-8388608, 24, &clamped), -8388608, "sat 24 at min");
+  check_int(clamped, 0, "sat 24 at min does not clamp");
+  check_int(cec_model_sat(-8388609, 24, &clamped), -8388608, "sat 24 below min");
+  check_int(clamped, 1, "sat 24 below min clamps");
+  clamped = 0;
+  check_int(cec_model_sat(524288, 20, &clamped), 524287, "sat 20 (eg) above max");
+  check_int(clamped, 1, "sat 20 clamps");
+  clamped = 0;
+  check_int(cec_model_sat(-32769, 16, &clamped), -32768, "sat 16 (soft) below min");
+  check_int(clamped, 1, "sat 16 clamps");
+}
+
+/* Slicer: q = 2 * (y >> 17) + 1 within +-(M-1), y in Q7.16 */
+
+static void test_slicer(void) {
+  const long long one = 65536;
+
+  check_int(cec_model_slice(0, 0), 1, "y = 0 decides +1");
+  check_int(cec_model_slice(-1, 0), -1, "y = -2^-16 decides -1");
+  check_int(cec_model_slice(2 * one, 0), 3, "y = 2.0 tie decides 3");
+  check_int(cec_model_slice(2 * one - 1, 0), 1, "y just below 2.0 decides 1");
+  check_int(cec_model_slice(-2 * one, 0), -1, "y = -2.0 tie decides -1");
+  check_int(cec_model_slice(-2 * one - 1, 0), -3, "y just below -2.0 decides -3");
+
+  check_int(cec_model_slice(4 * one, 0), 3, "PAM-4 clamps 5 to 3");
+  check_int(cec_model_slice(-4 * one, 0), -3, "PAM-4 at -4.0 decides -3");
+  check_int(cec_model_slice(-8388608, 0), -3, "PAM-4 clamps the most negative y");
+
+  check_int(cec_model_slice(6 * one, 1), 7, "PAM-8 at 6.0 decides 7");
+  check_int(cec_model_slice(8 * one, 1), 7, "PAM-8 clamps 9 to 7");
+  check_int(cec_model_slice(-6 * one, 1), -5, "PAM-8 tie at -6.0 decides -5");
+  check_int(cec_model_slice(-6 * one - 1, 1), -7, "PAM-8 just below -6.0 decides -7");
+
+  check_int(cec_model_slice(14 * one, 2), 15, "PAM-16 at 14.0 decides 15");
+  check_int(cec_model_slice(16 * one, 2), 15, "PAM-16 clamps 17 to 15");
+  check_int(cec_model_slice(-14 * one, 2), -13, "PAM-16 tie at -14.0 decides -13");
+  check_int(cec_model_slice(-14 * one - 1, 2), -15, "PAM-16 just below -14.0 decides -15");
+
+  check_int(cec_model_slice(30 * one, 3), 31, "PAM-32 at 30.0 decides 31");
+  check_int(cec_model_slice(8388607, 3), 31, "PAM-32 clamps 127 to 31");
+  check_int(cec_model_slice(-8388608, 3), -31, "PAM-32 clamps -127 to -31");
+}
+
+/* Row format: the four worked examples */
+
+static int kind_at(int nec, int nff, int nfb, int row, int word, int *index) {
+  return cec_model_word_tap(nec, nff, nfb, 8 * row + word, index);
+}
+
+static void check_word(int nec, int nff, int nfb, int row, int word, int kind, int index) {
+  int got_index = -2;
+  int got_kind = kind_at(nec, nff, nfb, row, word, &got_index);
+  char label[120];
+
+  snprintf(label, sizeof(label), "(%d, %d, %d) row %d word %d", nec, nff, nfb, row, word);
+  check(got_kind == kind && (kind == CEC_MODEL_KIND_PAD || got_index == index), label);
+  if (got_kind != kind || (kind != CEC_MODEL_KIND_PAD && got_index != index))
+    printf("     kind %d index %d, want kind %d index %d\n", got_kind, got_index, kind, index);
+}
+
+/* Every tap of every filter sits in exactly one word of the region */
+static void check_complete(int nec, int nff, int nfb) {
+  int seen_ec[256] = {0}, seen_ff[48] = {0}, seen_fb[17] = {0};
+  int rows = cec_model_rows(nec, nff, nfb);
+  int offset, index, ok = 1, i;
+  char label[120];
+
+  for (offset = 0; offset < 8 * rows; offset++) {
+    switch (cec_model_word_tap(nec, nff, nfb, offset, &index)) {
+      case CEC_MODEL_KIND_EC: seen_ec[index]++; break;
+      case CEC_MODEL_KIND_FF: seen_ff[index]++; break;
+      case CEC_MODEL_KIND_FB: seen_fb[index]++; break;
+      default: break;
+    }
+  }
+  for (i = 0; i < nec; i++) ok &= seen_ec[i] == 1;
+  for (i = 0; i < nff; i++) ok &= seen_ff[i] == 1;
+  for (i = 1; i <= nfb; i++) ok &= seen_fb[i] == 1;
+  snprintf(label, sizeof(label), "(%d, %d, %d) places every tap exactly once", nec, nff, nfb);
+  check(ok, label);
+}
+
+static void test_rows(void) {
+  int row, word;
+
+  /* (80, 24, 8): R 14, 112 words */
+  check_int(cec_model_rows(80, 24, 8), 14, "R of (80, 24, 8)");
+  check_int(16 * ((cec_model_rows(80, 24, 8) + 1) / 2), 112, "reserved words of (80, 24, 8)");
+  check_word(80, 24, 8, 0, 0, CEC_MODEL_KIND_EC, 0);
+  check_word(80, 24, 8, 11, 5, CEC_MODEL_KIND_EC, 71);
+  check_word(80, 24, 8, 11, 7, CEC_MODEL_KIND_FF, 23);
+  check_word(80, 24, 8, 12, 0, CEC_MODEL_KIND_EC, 72);
+  check_word(80, 24, 8, 12, 5, CEC_MODEL_KIND_EC, 77);
+  check_word(80, 24, 8, 12, 6, CEC_MODEL_KIND_FB, 1);
+  check_word(80, 24, 8, 12, 7, CEC_MODEL_KIND_FB, 2);
+  check_word(80, 24, 8, 13, 0, CEC_MODEL_KIND_EC, 78);
+  check_word(80, 24, 8, 13, 1, CEC_MODEL_KIND_EC, 79);
+  for (word = 2; word < 8; word++) check_word(80, 24, 8, 13, word, CEC_MODEL_KIND_FB, word + 1);
+  check_complete(80, 24, 8);
+
+  /* (16, 48, 0): R 24, 192 words */
+  check_int(cec_model_rows(16, 48, 0), 24, "R of (16, 48, 0)");
+  check_int(16 * ((cec_model_rows(16, 48, 0) + 1) / 2), 192, "reserved words of (16, 48, 0)");
+  check_word(16, 48, 0, 2, 3, CEC_MODEL_KIND_EC, 15);
+  check_word(16, 48, 0, 2, 4, CEC_MODEL_KIND_PAD, 0);
+  check_word(16, 48, 0, 2, 5, CEC_MODEL_KIND_PAD, 0);
+  for (row = 3; row < 24; row++) {
+    for (word = 0; word < 6; word++) check_word(16, 48, 0, row, word, CEC_MODEL_KIND_PAD, 0);
+    check_word(16, 48, 0, row, 6, CEC_MODEL_KIND_FF, 2 * row);
+    check_word(16, 48, 0, row, 7, CEC_MODEL_KIND_FF, 2 * row + 1);
+  }
+  check_complete(16, 48, 0);
+
+  /* (256, 8, 0): R 43, 352 words */
+  check_int(cec_model_rows(256, 8, 0), 43, "R of (256, 8, 0)");
+  check_int(16 * ((cec_model_rows(256, 8, 0) + 1) / 2), 352, "reserved words of (256, 8, 0)");
+  check_word(256, 8, 0, 3, 7, CEC_MODEL_KIND_FF, 7);
+  for (row = 4; row < 42; row++) {
+    check_word(256, 8, 0, row, 0, CEC_MODEL_KIND_EC, 6 * row);
+    check_word(256, 8, 0, row, 5, CEC_MODEL_KIND_EC, 6 * row + 5);
+    check_word(256, 8, 0, row, 6, CEC_MODEL_KIND_PAD, 0);
+    check_word(256, 8, 0, row, 7, CEC_MODEL_KIND_PAD, 0);
+  }
+  check_word(256, 8, 0, 42, 3, CEC_MODEL_KIND_EC, 255);
+  check_word(256, 8, 0, 42, 4, CEC_MODEL_KIND_PAD, 0);
+  check_word(256, 8, 0, 42, 5, CEC_MODEL_KIND_PAD, 0);
+  check_complete(256, 8, 0);
+
+  /* (48, 48, 16): R 24, 192 words */
+  check_int(cec_model_rows(48, 48, 16), 24, "R of (48, 48, 16)");
+  check_int(16 * ((cec_model_rows(48, 48, 16) + 1) / 2), 192, "reserved words of (48, 48, 16)");
+  for (word = 0; word < 6; word++) {
+    check_word(48, 48, 16, 8, word, CEC_MODEL_KIND_FB, word + 1);
+    check_word(48, 48, 16, 9, word, CEC_MODEL_KIND_FB, word + 7);
+  }
+  for (word = 0; word < 4; word++) check_word(48, 48, 16, 10, word, CEC_MODEL_KIND_FB, word + 13);
+  check_word(48, 48, 16, 10, 4, CEC_MODEL_KIND_PAD, 0);
+  check_word(48, 48, 16, 10, 5, CEC_MODEL_KIND_PAD, 0);
+  check_word(48, 48, 16, 10, 6, CEC_MODEL_KIND_FF, 20);
+  check_word(48, 48, 16, 23, 0, CEC_MODEL_KIND_PAD, 0);
+  check_complete(48, 48, 16);
+}
+
+/* One coefficient update: c' = sat(c - leak + sign * rnd(G, step), 24) */
+
+static void test_lms_word(void) {
+  int sat = -1;
+
+  check_int(cec_model_lms_word(0x100000, 1000, 4, 0, 1, 0, &sat), 1048576 + 63, "word + rnd(1000, 4)");
+  check_int(sat, 0, "no saturation");
+  check_int(cec_model_lms_word(0x100000, 1000, 4, 3, 1, 0, &sat), 1048576 - 131072 + 63, "leak 3 and step 4");
+  check_int(cec_model_lms_word(word24(-1000), 40, 3, 2, -1, 0, &sat), -1000 + 250 - 5,
+            "negative word, leak 2, sign -1, step 3");
+  check_int(cec_model_lms_word(word24(-5), 0, 0, 1, 1, 0, &sat), -2, "leak of -5 >> 1 is -3");
+  check_int(cec_model_lms_word(0, -24, 4, 0, 1, 0, &sat), -1, "rnd(-24, 4) is -1");
+  check_int(cec_model_lms_word(0, -8, 4, 0, 1, 0, &sat), 0, "rnd(-8, 4) tie is 0");
+  check_int(cec_model_lms_word(0x100000, -1942, 5, 10, 1, 0, &sat), 1048576 - 1024 - 61, "leak 10 and step 5");
+
+  check_int(cec_model_lms_word(8388600, 1 << 20, 0, 0, 1, 0, &sat), 8388607, "positive saturation");
+  check_int(sat, 1, "positive saturation flagged");
+  check_int(cec_model_lms_word(word24(-8388600), 100, 0, 0, -1, 0, &sat), -8388608, "negative saturation");
+  check_int(sat, 1, "negative saturation flagged");
+
+  check_int(cec_model_lms_word(1000, 1000000, 0, 0, 1, 1, &sat), 1000, "no gradient keeps the word");
+  check_int(sat, 0, "no gradient, no saturation");
+  check_int(cec_model_lms_word(1024, 1000000, 0, 2, 1, 1, &sat), 768, "no gradient still leaks");
+}
+
+/* Tiny echo: h0 = 2^20 and h1 = -2^19 at Nec 16, unit cursor, PAM-4, D = 1 */
+
+static const int two_tap_tx0[8] = {3, -1, 1, -3, 3, 3, -1, 1};
+static const int two_tap_tx1[8] = {-3, 1, 1, -1, 3, -3, 1, -1};
+
+/* PAM-4 echo words are in full scale per two levels, so rx is the echo
+   2048 x(n) - 1024 x(n-1) plus delta = {5, -3, 0, 200, -64, -65, 1, -1}. */
+static const int two_tap_rx0[8] = {6149, -5123, 3072, -6968, 9152, 3007, -5119, 3071};
+
+static void two_tap_setup(int port, int base, int ec_start, int ec_final, int gear_interval, int leak) {
+  int offset;
+  for (offset = 0; offset < 8 * cec_model_rows(16, 8, 0); offset++) cec_model_pool_write(base + offset, 0);
+  cec_model_pool_write(base + 0, 0x100000);
+  cec_model_pool_write(base + 1, word24(-0x80000));
+  cec_model_pool_write(base + 6, UNIT_CURSOR);
+  cec_model_configure(port, PERIOD, 16, 8, 0, base, MODE_TRAIN, 0, 0, FREEZE_FF, ec_start, ec_final, 14, 18, 10, 14,
+                      gear_interval, leak, 256);
+}
+
+static void test_two_tap(void) {
+  const int zero[8] = {0};
+  /* z = 32 delta, y = gz = 2 delta, soft = rnd(2 delta, 8), q = sign of y */
+  const int want_z0[8] = {160, -96, 0, 6400, -2048, -2080, 32, -32};
+  const int want_est0[8] = {196608, -163840, 98304, -229376, 294912, 98304, -163840, 98304};
+  const int want_dec0[8] = {1, -1, 1, 1, -1, -1, 1, -1};
+  const int want_soft0[8] = {0, 0, 0, 2, 0, -1, 0, 0};
+  const int want_user0[8] = {64, 64, 64, 64, 64, 64, 64, 64};
+  int dec[8], soft[8], user[8], z[8], est[8];
+  int tx2[8] = {1, 1, 1, 1, 1, 1, 1, 1};
+
+  cec_model_init();
+  two_tap_setup(0, 0, 4, 4, 0, 0);
+  cec_model_pool_write(20, 0x123456);
+
+  /* block 0: no gradient */
+  cec_model_block(0, two_tap_rx0, two_tap_tx0, dec, soft, user);
+  cec_model_last_z(0, z, est);
+  check_array(z, want_z0, 8, "two-tap block 0 z");
+  check_array(est, want_est0, 8, "two-tap block 0 est");
+  check_array(dec, want_dec0, 8, "two-tap block 0 decision");
+  check_array(soft, want_soft0, 8, "two-tap block 0 soft");
+  check_array(user, want_user0, 8, "two-tap block 0 user");
+  check_int(cec_model_pool_read(0), 0x100000, "h0 unchanged by the first slot");
+  check_int(cec_model_pool_read(1), word24(-0x80000), "h1 unchanged by the first slot");
+
+  /* block 1 filters with the old words: est(0) = -3 * 65536 + 1 * -32768 */
+  cec_model_block(0, zero, two_tap_tx1, dec, soft, user);
+  cec_model_last_z(0, z, est);
+  check_int(est[0], -229376, "two-tap block 1 est(0) uses the words before the update");
+  check_int(z[0], 229376, "two-tap block 1 z(0)");
+  check_int(user[0], 65, "two-tap block 1 sequence number");
+
+  /* slot 1 update, G over eg = 2 delta of block 0, step 4 plus P + 1 */
+  check_int(cec_model_pool_read(0), 1048576 - 61, "h0 after slot 1 (G = -1942)");
+  check_int(cec_model_pool_read(1), word24(-524288 + 12), "h1 after slot 1 (G = 384)");
+  check_int(cec_model_pool_read(2), word24(-4), "h2 after slot 1 (G = -138)");
+  check_int(cec_model_pool_read(3), 37, "h3 after slot 1 (G = 1186)");
+  check_int(cec_model_pool_read(4), word24(-8), "h4 after slot 1 (G = -246)");
+  check_int(cec_model_pool_read(5), word24(-12), "h5 after slot 1 (G = -394)");
+  check_int(cec_model_pool_read(8), 0, "h6 after slot 1 (G = 8)");
+  check_int(cec_model_pool_read(9), 0, "h7 after slot 1 (G = -6)");
+  check_int(cec_model_pool_read(6), UNIT_CURSOR, "frozen f0 not written");
+  check_int(cec_model_pool_read(20), 0x123456, "padding not written");
+
+  /* block 2 uses the updated words: 65532 + 32768 - 1 - 6 - 3 + 1 = 98291 */
+  tx2[0] = 1;
+  cec_model_block(0, zero, tx2, dec, soft, user);
+  cec_model_last_z(0, z, est);
+  check_int(est[0], 98291, "two-tap block 2 est(0) uses the updated words");
+  check_int(z[0], -98291, "two-tap block 2 z(0)");
+  check_int(cec_model_flags(0), 0, "two-tap run sets no flag");
+
+  /* Leakage 10, steps 4 to 5 with interval 1: slot 0 leaks only, slot 1 shifts by 5 + 1. */
+  cec_model_init();
+  two_tap_setup(1, 512, 4, 5, 1, 10);
+  cec_model_pool_write(512 + 20, 0x123456);
+  cec_model_block(1, two_tap_rx0, two_tap_tx0, dec, soft, user);
+  cec_model_last_z(1, z, est);
+  check_array(z, want_z0, 8, "leaky block 0 z (words as read)");
+  check_int(cec_model_pool_read(512), 1048576 - 1024, "h0 leaks in the first slot");
+  check_int(cec_model_pool_read(513), word24(-524288 + 512), "h1 leaks in the first slot");
+  check_int(cec_model_gear(1), 1, "gear offset 1 after one block at interval 1");
+  cec_model_block(1, zero, two_tap_tx1, dec, soft, user);
+  check_int(cec_model_pool_read(512), 1047552 - 1023 - 30, "h0 after slot 1, leak 10, step 5");
+  check_int(cec_model_pool_read(513), word24(-523776 + 512 + 6), "h1 after slot 1, leak 10, step 5");
+  check_int(cec_model_pool_read(512 + 6), UNIT_CURSOR, "frozen f0 does not leak");
+  check_int(cec_model_pool_read(512 + 20), 0x123456, "padding does not leak");
+}
+
+/* Slots that apply no gradient */
+
+static void test_no_gradient(void) {
+  const int zero[8] = {0};
+  int clipped_rx[8];
+  int dec[8], soft[8], user[8], z[8], est[8], first_z[8];
+  int s;
+
+  /* new configuration of a running port */
+  cec_model_init();
+  two_tap_setup(2, 0, 4, 4, 0, 0);
+  cec_model_block(2, two_tap_rx0, two_tap_tx0, dec, soft, user);
+  two_tap_setup(2, 0, 4, 4, 0, 0);
+  cec_model_block(2, zero, two_tap_tx1, dec, soft, user);
+  check_int(cec_model_pool_read(0), 0x100000, "no gradient in the first slot of a new configuration");
+  check_int(user[0], 64 | 1, "sequence continues over a new configuration");
+
+  /* dropped block */
+  cec_model_init();
+  two_tap_setup(3, 0, 4, 4, 0, 0);
+  cec_model_block(3, two_tap_rx0, two_tap_tx0, dec, soft, user);
+  cec_model_drop(3, two_tap_rx0, two_tap_tx0);
+  check_int(cec_model_pool_read(0), 0x100000, "a drop does not touch the pool");
+  cec_model_block(3, zero, two_tap_tx1, dec, soft, user);
+  check_int(cec_model_pool_read(0), 0x100000, "no gradient after a dropped block");
+  check_int(user[0], 64 | 2, "sequence counts the dropped block");
+  check_int(cec_model_flags(3), CEC_MODEL_FLAG_OVERRUN, "drop sets the overrun flag");
+  cec_model_block(3, zero, two_tap_tx1, dec, soft, user);
+  check(cec_model_pool_read(0) != 0x100000, "gradient resumes one slot after the drop");
+
+  /* The dropped block's symbols are in the history: est(0) = -3 * 65536 + 1 * -32768. */
+  cec_model_init();
+  two_tap_setup(3, 0, 4, 4, 0, 0);
+  cec_model_drop(3, two_tap_rx0, two_tap_tx0);
+  cec_model_block(3, zero, two_tap_tx1, dec, soft, user);
+  cec_model_last_z(3, z, est);
+  check_int(est[0], -229376, "history holds the dropped block");
+
+  /* clipped block */
+  cec_model_init();
+  two_tap_setup(4, 0, 4, 4, 0, 0);
+  memcpy(clipped_rx, two_tap_rx0, sizeof(clipped_rx));
+  clipped_rx[2] = -32768;
+  cec_model_block(4, clipped_rx, two_tap_tx0, dec, soft, user);
+  for (s = 0; s < 8; s++) check_int(user[s] & 16, 16, "clip bit on every beat of a clipped block");
+  check_int(cec_model_flags(4), CEC_MODEL_FLAG_CLIP, "clipped block sets the clip flag");
+  cec_model_block(4, zero, two_tap_tx1, dec, soft, user);
+  check_int(user[0] & 16, 0, "clip bit clear on the next block");
+  check_int(cec_model_pool_read(0), 0x100000, "no gradient after a clipped block");
+  cec_model_clear_flags(4, CEC_MODEL_FLAG_CLIP);
+  check_int(cec_model_flags(4), 0, "clip flag clears");
+
+  /* re-enable clears history and decisions */
+  cec_model_init();
+  two_tap_setup(5, 0, 4, 4, 0, 0);
+  cec_model_block(5, two_tap_rx0, two_tap_tx0, dec, soft, user);
+  cec_model_last_z(5, first_z, est);
+  cec_model_block(5, two_tap_rx0, two_tap_tx0, dec, soft, user);
+  cec_model_configure(5, PERIOD, 16, 8, 0, 0, 0, 0, 0, 0, 4, 4, 14, 18, 10, 14, 0, 0, 256);
+  two_tap_setup(5, 0, 4, 4, 0, 0);
+  cec_model_block(5, two_tap_rx0, two_tap_tx0, dec, soft, user);
+  cec_model_last_z(5, z, est);
+  check_array(z, first_z, 8, "after re-enable, history before enable reads zero");
+  check_int(user[0] & 15, 0, "after re-enable the block number restarts");
+}
+
+/* Data mode: one feedback tap b1 = 0.5, gain 16.0, PAM-4, all filters frozen */
+
+static void test_feedback(void) {
+  const int rx[8] = {6144, -2048, 4096, 1024, -8192, 0, 3000, -1};
+  const int tx[8] = {1, 1, 1, 1, 1, 1, 1, 1};
+  const int zero[8] = {0};
+  /* y = 32 r - 32768 d(n-1) */
+  const int want_dec[8] = {3, -3, 3, -1, -3, 1, 1, -1};
+  const int want_soft[8] = {768, -640, 896, -256, -896, 384, 247, -128};
+  int dec[8], soft[8], user[8], offset, index;
+
+  cec_model_init();
+  for (offset = 0; offset < 8 * cec_model_rows(16, 8, 1); offset++) {
+    int kind = cec_model_word_tap(16, 8, 1, offset, &index);
+    if (kind == CEC_MODEL_KIND_FF && index == 0) cec_model_pool_write(64 + offset, UNIT_CURSOR);
+    if (kind == CEC_MODEL_KIND_FB && index == 1) cec_model_pool_write(64 + offset, 0x200000);
+  }
+  cec_model_configure(6, PERIOD, 16, 8, 1, 64, MODE_DATA, 0, 1, FREEZE_EC | FREEZE_FF | FREEZE_FB, 7, 12, 14, 18, 10,
+                      14, 1024, 0, 4096);
+  cec_model_block(6, rx, tx, dec, soft, user);
+  check_array(dec, want_dec, 8, "feedback decisions");
+  check_array(soft, want_soft, 8, "feedback soft values");
+  check_int(user[0], 0, "data mode beat user");
+
+  /* the next block sees d(7) = -1: y(0) = 0 + 0.5 */
+  cec_model_block(6, zero, tx, dec, soft, user);
+  check_int(soft[0], 128, "stored decision of the last symbol feeds the next block");
+  check_int(dec[0], 1, "decision from the fed-back level");
+
+  /* same symbols in echo training: no decision is stored */
+  cec_model_configure(6, PERIOD, 16, 8, 1, 64, MODE_TRAIN, 0, 1, 7, 7, 12, 14, 18, 10, 14, 1024, 0, 4096);
+  cec_model_block(6, rx, tx, dec, soft, user);
+  cec_model_block(6, rx, tx, dec, soft, user);
+  check_int(soft[1], -256, "training stores zero decisions, y(1) = gz(1)");
+  check_int(dec[0], 3, "training still slices");
+  check_int(user[0], 64 | 3, "training beat user");
+}
+
+/* Saturation of gz, y, e, eg and soft */
+
+static void test_saturation(void) {
+  const int rx[8] = {32000, 0, 0, 0, 0, 0, 0, 0};
+  const int tx[8] = {1, 1, 1, 1, 1, 1, 1, 1};
+  int dec[8], soft[8], user[8];
+
+  cec_model_init();
+  cec_model_pool_write(6, UNIT_CURSOR);
+  cec_model_configure(7, PERIOD, 16, 8, 0, 0, MODE_TRAIN, 3, 1, 7, 7, 12, 14, 18, 10, 14, 1024, 0, 0x3ffff);
+  cec_model_block(7, rx, tx, dec, soft, user);
+  check_int(soft[0], 32767, "saturated soft value");
+  check_int(dec[0], 31, "saturated y decides the top level");
+  check_int(user[0], 64 | 32, "sat bit on the saturated symbol");
+  check_int(user[1], 64, "no sat bit on a clean symbol");
+  check_int(cec_model_flags(7), CEC_MODEL_FLAG_SAT, "saturation flag");
+  cec_model_clear_flags(7, CEC_MODEL_FLAG_SAT);
+  check_int(cec_model_flags(7), 0, "saturation flag clears");
+}
+
+/* Gear offset: one step after every interval blocks, drops included, up to 31 */
+
+static void test_gear(void) {
+  const int zero[8] = {0};
+  int dec[8], soft[8], user[8], k;
+  int want[7] = {0, 0, 0, 1, 1, 1, 2};
+  int got[7];
+
+  cec_model_init();
+  cec_model_configure(8, PERIOD, 16, 8, 0, 0, MODE_TRAIN, 0, 1, 7, 7, 12, 14, 18, 10, 14, 3, 0, 256);
+  for (k = 0; k < 7; k++) {
+    got[k] = cec_model_gear(8);
+    if (k == 2)
+      cec_model_drop(8, zero, zero);
+    else
+      cec_model_block(8, zero, zero, dec, soft, user);
+  }
+  check_array(got, want, 7, "gear offset by block");
+
+  cec_model_configure(9, PERIOD, 16, 8, 0, 0, MODE_TRAIN, 0, 1, 7, 7, 12, 14, 18, 10, 14, 1, 0, 256);
+  for (k = 0; k < 40; k++) cec_model_block(9, zero, zero, dec, soft, user);
+  check_int(cec_model_gear(9), 31, "gear offset stops at 31");
+
+  cec_model_configure(10, PERIOD, 16, 8, 0, 0, MODE_TRAIN, 0, 1, 7, 7, 12, 14, 18, 10, 14, 0, 0, 256);
+  for (k = 0; k < 5; k++) cec_model_block(10, zero, zero, dec, soft, user);
+  check_int(cec_model_gear(10), 0, "interval 0 keeps the gear offset at zero");
+}
+
+/* Bit-exact against double on small random cases */
+
+static unsigned long long rng_state;
+
+static unsigned long long rng_next(void) {
+  unsigned long long z = (rng_state += 0x9e3779b97f4a7c15ULL);
+  z = (z ^ (z >> 30)) * 0xbf58476d1ce4e5b9ULL;
+  z = (z ^ (z >> 27)) * 0x94d049bb133111ebULL;
+  return z ^ (z >> 31);
+}
+
+static int rng_below(int n) { return (int)(rng_next() % (unsigned long long)n); }
+
+static double rng_signed(void) { return (rng_next() >> 11) * (2.0 / 9007199254740992.0) - 1.0; }
+
+static int random_level(int pam_code) {
+  int levels = 4 << pam_code;
+  return 2 * rng_below(levels) - (levels - 1);
+}
+
+struct random_case {
+  int nec;
+  int nff;
+  int nfb;
+  int mode;
+  int pam_code;
+  int decim_code;
+  int freeze;
+  int ec_step;
+  int ff_step;
+  int fb_step;
+  int leak;
+  int gain;
+};
+
+static void random_compare(int index, const struct random_case *rc) {
+  enum { BLOCKS = 400, HISTORY = 64 };
+  struct cec_double_port *dbl = calloc(1, sizeof(*dbl));
+  struct cec_double_config cfg;
+  double echo_path[HISTORY], far_path[3] = {1.0, 0.3, -0.1};
+  int tx_line[BLOCKS * 8], far[BLOCKS * 8];
+  double diff_power = 0.0, ref_power = 0.0;
+  int mismatches = 0, decisions = 0;
+  int base = 16 * rng_below(100);
+  int offset, tap, k, s, i;
+  char label[160];
+
+  double echo_scale = rc->mode == MODE_DATA ? 0.002 : 0.02;
+
+  for (i = 0; i < HISTORY; i++) echo_path[i] = i < rc->nec ? echo_scale * rng_signed() * exp(-i / 8.0) : 0.0;
+  for (i = 0; i < BLOCKS * 8; i++) {
+    tx_line[i] = random_level(rc->pam_code);
+    far[i] = random_level(rc->pam_code);
+  }
+
+  /* both models start from a unit cursor */
+  cec_model_init();
+  for (offset = 0; offset < 8 * cec_model_rows(rc->nec, rc->nff, rc->nfb); offset++)
+    if (cec_model_word_tap(rc->nec, rc->nff, rc->nfb, offset, &tap) == CEC_MODEL_KIND_FF && tap == 0)
+      cec_model_pool_write(base + offset, UNIT_CURSOR);
+  cec_model_configure(11, PERIOD, rc->nec, rc->nff, rc->nfb, base, rc->mode, rc->pam_code, rc->decim_code, rc->freeze,
+                      rc->ec_step, rc->ec_step + 3, rc->ff_step, rc->ff_step + 3, rc->fb_step, rc->fb_step + 3, 100,
+                      rc->leak, rc->gain);
+
+  memset(&cfg, 0, sizeof(cfg));
+  cfg.nec = rc->nec;
+  cfg.nff = rc->nff;
+  cfg.nfb = rc->nfb;
+  cfg.mode = rc->mode;
+  cfg.pam_code = rc->pam_code;
+  cfg.decim_code = rc->decim_code;
+  cfg.freeze = rc->freeze;
+  cfg.ec_start = rc->ec_step;
+  cfg.ec_final = rc->ec_step + 3;
+  cfg.ff_start = rc->ff_step;
+  cfg.ff_final = rc->ff_step + 3;
+  cfg.fb_start = rc->fb_step;
+  cfg.fb_final = rc->fb_step + 3;
+  cfg.gear_interval = 100;
+  cfg.leak = rc->leak;
+  cfg.gain = rc->gain;
+  cec_double_reset(dbl);
+  dbl->ff[0] = 1.0;
+  cec_double_configure(dbl, &cfg);
+
+  for (k = 0; k < BLOCKS; k++) {
+    int rx[8], dec[8], soft[8], user[8], z[8], est[8], ddec[8];
+    double dsoft[8];
+
+    /* echo plus, in data mode, far-end symbols at 1/16 full scale per level with some ISI */
+    for (s = 0; s < 8; s++) {
+      int n = 8 * k + s;
+      double v = 0.0;
+      for (i = 0; i < HISTORY && i <= n; i++) v += echo_path[i] * tx_line[n - i];
+      if (rc->mode == MODE_DATA)
+        for (i = 0; i < 3 && i <= n; i++) v += far_path[i] * far[n - i] / 16.0;
+      rx[s] = (int)floor(v * 32768.0 + 0.5);
+    }
+    cec_model_block(11, rx, &tx_line[8 * k], dec, soft, user);
+    cec_model_last_z(11, z, est);
+    cec_double_block(dbl, rx, &tx_line[8 * k], ddec, dsoft);
+    if (k >= BLOCKS / 2) {
+      for (s = 0; s < 8; s++) {
+        double zf = z[s] / 1048576.0;
+        diff_power += (zf - dbl->last_z[s]) * (zf - dbl->last_z[s]);
+        ref_power += (rx[s] / 32768.0) * (rx[s] / 32768.0);
+        if (rc->mode == MODE_DATA) {
+          mismatches += dec[s] != ddec[s];
+          decisions++;
+        }
+      }
+    }
+  }
+
+  /* Over the second half the z difference must stay 30 dB below the receive power. */
+  snprintf(label, sizeof(label), "random case %d (Nec %d, Nff %d, Nfb %d, mode %d, PAM-%d): z difference %.1f dB", index,
+           rc->nec, rc->nff, rc->nfb, rc->mode, 4 << rc->pam_code, 10.0 * log10(diff_power / ref_power));
+  printf("%s\n", label);
+  check(diff_power <= 0.001 * ref_power, label);
+  if (rc->mode == MODE_DATA) {
+    snprintf(label, sizeof(label), "random case %d: decisions agree (%d of %d differ)", index, mismatches, decisions);
+    printf("%s\n", label);
+    check(mismatches <= decisions / 100, label);
+  }
+  free(dbl);
+}
+
+static void test_random_consistency(void) {
+  const struct random_case cases[] = {
+      {16, 8, 0, MODE_TRAIN, 0, 1, FREEZE_FF | FREEZE_FB, 3, 14, 10, 0, 256},
+      {40, 8, 2, MODE_TRAIN, 2, 0, FREEZE_FF, 1, 14, 10, 0, 256},
+      {64, 16, 4, MODE_TRAIN, 1, 2, FREEZE_FF, 2, 14, 10, 12, 256},
+      {24, 12, 0, MODE_TRAIN, 0, 1, FREEZE_FB, 3, 8, 10, 0, 256},
+      {32, 8, 3, MODE_DATA, 0, 1, FREEZE_FF, 8, 14, 6, 0, 4096},
+      {48, 16, 2, MODE_DATA, 1, 0, 0, 7, 14, 7, 0, 4096},
+  };
+  int i;
+
+  rng_state = 12345;
+  for (i = 0; i < (int)(sizeof(cases) / sizeof(cases[0])); i++) random_compare(i, &cases[i]);
+}
+
+int main(void) {
+  test_rnd_sat();
+  test_slicer();
+  test_rows();
+  test_lms_word();
+  test_two_tap();
+  test_no_gradient();
+  test_feedback();
+  test_saturation();
+  test_gear();
+  test_random_consistency();
+
+  printf("%d passed, %d failed\n", passed, failed);
+  return failed ? 1 : 0;
+}
