@@ -71,7 +71,10 @@ module cec_top (
   wire slot_valid;
   wire [`CEC_DESC_W-1:0] slot_desc;
   wire slot_busy;
+  // Timestamp seen only by the bound checkers
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [`CEC_TS_W-1:0] now;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire issue_valid;
   wire [PORT_W-1:0] issue_port;
   wire issue_gen;

@@ -18,9 +18,13 @@ yosys -q -l "$log" -p "
   select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr t:\$_DLATCH_*
   check -assert
   stat
-" >/dev/null
+" >/dev/null || {
+  grep -E "^(ERROR|Warning)" "$log" | head -n 40 >&2
+  echo "elab: $top failed, see $log" >&2
+  exit 1
+}
 
-cells=$(awk '/Number of cells/ {n=$NF} END {print n}' "$log")
+cells=$(awk '/^ +[0-9]+ cells$/ {n=$1} END {print n}' "$log")
 if [ -z "$cells" ]; then
   echo "elab: no cell count in $log" >&2
   exit 1
