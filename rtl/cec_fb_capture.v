@@ -1,0 +1,219 @@
+// Capture banks of one feedback phase. A slot fills one bank with its
+// descriptor fields, feedback taps and older decisions, and later its z
+// bundle. The two banks alternate, so the next slot of the phase can fill one
+// while the phase still works from the other.
+
+`include "cec_defs.vh"
+
+module cec_fb_capture #(
+    parameter PHASE = 0
+) (
+    input  wire                                  clk,
+    input  wire                                  rst,
+    input  wire                                  slot_valid,
+    // A phase reads only the per-block fields, PAM, mode and gain.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [               `CEC_DESC_W-1:0] slot_desc,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                                  row_valid,
+    input  wire                                  row_phase,
+    input  wire [`CEC_ROW_WORDS*`CEC_KIND_W-1:0] row_kind,
+    input  wire [          `CEC_ROW_WORDS*4-1:0] row_fb_idx,
+    input  wire [`CEC_ROW_WORDS*`CEC_COEF_W-1:0] row_words,
+    input  wire                                  fbs_valid,
+    input  wire                                  fbs_phase,
+    // Errors and marks of the state word belong to the adaptation.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [                `CEC_FBS_W-1:0] fbs_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                                  z_valid,
+    input  wire                                  z_phase,
+    input  wire [        `CEC_SYMS*`CEC_Z_W-1:0] z_values,
+    input  wire [                 `CEC_SYMS-1:0] z_sat,
+    input  wire                                  release_bank,
+    output wire                                  bank_ready,
+    output wire [                          15:0] bank_info,
+    output wire [               `CEC_GAIN_W-1:0] bank_gain,
+    output wire [         16*`CEC_FB_MULT_W-1:0] bank_taps,
+    output wire [    2*`CEC_SYMS*`CEC_DEC_W-1:0] bank_old,
+    output wire [        `CEC_SYMS*`CEC_Z_W-1:0] bank_z,
+    output wire [                 `CEC_SYMS-1:0] bank_zsat
+);
+
+  localparam SYMS = `CEC_SYMS;
+  localparam TAPS = 16;
+  localparam TAP_W = `CEC_FB_MULT_W;
+  localparam DEC_W = `CEC_DEC_W;
+  localparam Z_W = `CEC_Z_W;
+  localparam G_W = `CEC_GAIN_W;
+  localparam GROUP_W = `CEC_FBS_DEC_GROUP_W;
+  localparam TAPS_W = TAPS * TAP_W;
+  localparam OLD_W = 2 * SYMS * DEC_W;
+  localparam ZB_W = SYMS * Z_W;
+
+  // Block fields: {mod3, clip, seq, port, train, pam}
+  localparam INFO_W = 16;
+  localparam INFO_MOD3 = 14;
+
+  wire                slot_here = slot_valid & ~slot_desc[`CEC_DESC_HIST_ONLY] &
+                                  (slot_desc[`CEC_DESC_PHASE] == PHASE);
+  wire row_here = row_valid & (row_phase == PHASE);
+  wire fbs_here = fbs_valid & (fbs_phase == PHASE);
+  wire z_here = z_valid & (z_phase == PHASE);
+
+  reg capture_bank_reg;
+  reg z_bank_reg;
+  reg run_bank_reg;
+  reg [1:0] bank_ready_reg;
+
+  reg [2*INFO_W-1:0] bank_info_reg;
+  reg [2*G_W-1:0] bank_gain_reg;
+  reg [3:0] bank_fill_reg;
+  reg [2*TAPS_W-1:0] bank_taps_reg;
+  reg [2*OLD_W-1:0] bank_old_reg;
+  reg [2*ZB_W-1:0] bank_z_reg;
+  reg [2*SYMS-1:0] bank_zsat_reg;
+
+  wire slot_bank = ~capture_bank_reg;
+
+  wire [INFO_W-1:0] slot_info = {
+    slot_desc[`CEC_DESC_MOD3],
+    slot_desc[`CEC_DESC_CLIP],
+    slot_desc[`CEC_DESC_SEQ],
+    slot_desc[`CEC_DESC_PORT],
+    slot_desc[`CEC_CFG_MODE] == `CEC_MODE_TRAIN,
+    slot_desc[`CEC_CFG_PAM]
+  };
+
+  // Bank pointers
+  always @(posedge clk) begin
+    if (rst) begin
+      capture_bank_reg <= 1'b1;
+      z_bank_reg <= 1'b0;
+      run_bank_reg <= 1'b0;
+      bank_ready_reg <= 2'b00;
+    end else begin
+      if (slot_here) begin
+        capture_bank_reg <= slot_bank;
+      end
+      if (z_here) begin
+        z_bank_reg <= ~z_bank_reg;
+        bank_ready_reg[z_bank_reg] <= 1'b1;
+      end
+      if (release_bank) begin
+        run_bank_reg <= ~run_bank_reg;
+        bank_ready_reg[run_bank_reg] <= 1'b0;
+      end
+    end
+  end
+
+  // Descriptor fields
+  always @(posedge clk) begin
+    if (slot_here) begin
+      bank_info_reg[slot_bank*INFO_W+:INFO_W] <= slot_info;
+      bank_gain_reg[slot_bank*G_W+:G_W] <= slot_desc[`CEC_CFG_GAIN];
+      bank_fill_reg[slot_bank*2] <= slot_desc[`CEC_DESC_FILL] != 6'd0;
+      bank_fill_reg[slot_bank*2+1] <= slot_desc[`CEC_DESC_FILL] > 6'd1;
+    end
+  end
+
+  // Feedback taps from the row bus. Taps past Nfb never arrive, so the bank
+  // is cleared at the descriptor and they stay zero.
+  reg [  TAPS-1:0] tap_hit;
+  reg [TAPS_W-1:0] tap_value;
+
+  always @(*) begin : tap_select
+    integer j;
+    integer w;
+    tap_hit   = {TAPS{1'b0}};
+    tap_value = {TAPS_W{1'b0}};
+    for (j = 0; j < TAPS; j = j + 1) begin
+      for (w = 0; w < `CEC_ROW_WORDS; w = w + 1) begin
+        if (row_kind[w*`CEC_KIND_W+:`CEC_KIND_W] == `CEC_KIND_FB && row_fb_idx[w*4+:4] == j[3:0]) begin
+          tap_hit[j] = 1'b1;
+          tap_value[j*TAP_W+:TAP_W] = tap_value[j*TAP_W+:TAP_W] |
+              row_words[w*`CEC_COEF_W+`CEC_FB_DROP+:TAP_W];
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin : tap_capture
+    integer j;
+    if (slot_here) begin
+      bank_taps_reg[slot_bank*TAPS_W+:TAPS_W] <= {TAPS_W{1'b0}};
+    end else if (row_here) begin
+      for (j = 0; j < TAPS; j = j + 1) begin
+        if (tap_hit[j]) begin
+          bank_taps_reg[capture_bank_reg*TAPS_W+j*TAP_W+:TAP_W] <= tap_value[j*TAP_W+:TAP_W];
+        end
+      end
+    end
+  end
+
+  // Older decisions: groups (MOD3 - 2) and (MOD3 - 1) give blocks k-2 and
+  // k-1, and FILL masks the ones from before the enable
+  reg [1:0] capture_mod3;
+  reg [1:0] group_back1;
+  reg [1:0] group_back2;
+  reg [GROUP_W-1:0] decisions_back1;
+  reg [GROUP_W-1:0] decisions_back2;
+
+  always @(*) begin
+    capture_mod3 = bank_info_reg[capture_bank_reg*INFO_W+INFO_MOD3+:2];
+    case (capture_mod3)
+      2'd0: begin
+        group_back1 = 2'd2;
+        group_back2 = 2'd1;
+      end
+      2'd1: begin
+        group_back1 = 2'd0;
+        group_back2 = 2'd2;
+      end
+      default: begin
+        group_back1 = 2'd1;
+        group_back2 = 2'd0;
+      end
+    endcase
+    decisions_back1 = group_select(fbs_data[`CEC_FBS_DEC], group_back1) &
+        {GROUP_W{bank_fill_reg[capture_bank_reg*2]}};
+    decisions_back2 = group_select(fbs_data[`CEC_FBS_DEC], group_back2) &
+        {GROUP_W{bank_fill_reg[capture_bank_reg*2+1]}};
+  end
+
+  function automatic [GROUP_W-1:0] group_select;
+    input [3*GROUP_W-1:0] groups;
+    input [1:0] group;
+    begin
+      case (group)
+        2'd0: group_select = groups[0*GROUP_W+:GROUP_W];
+        2'd1: group_select = groups[1*GROUP_W+:GROUP_W];
+        default: group_select = groups[2*GROUP_W+:GROUP_W];
+      endcase
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (fbs_here) begin
+      bank_old_reg[capture_bank_reg*OLD_W+:OLD_W] <= {decisions_back1, decisions_back2};
+    end
+  end
+
+  // z bundle
+  always @(posedge clk) begin
+    if (z_here) begin
+      bank_z_reg[z_bank_reg*ZB_W+:ZB_W] <= z_values;
+      bank_zsat_reg[z_bank_reg*SYMS+:SYMS] <= z_sat;
+    end
+  end
+
+  // Bank of the next block to run
+  assign bank_ready = bank_ready_reg[run_bank_reg];
+  assign bank_info = bank_info_reg[run_bank_reg*INFO_W+:INFO_W];
+  assign bank_gain = bank_gain_reg[run_bank_reg*G_W+:G_W];
+  assign bank_taps = bank_taps_reg[run_bank_reg*TAPS_W+:TAPS_W];
+  assign bank_old = bank_old_reg[run_bank_reg*OLD_W+:OLD_W];
+  assign bank_z = bank_z_reg[run_bank_reg*ZB_W+:ZB_W];
+  assign bank_zsat = bank_zsat_reg[run_bank_reg*SYMS+:SYMS];
+
+endmodule
