@@ -1,15 +1,25 @@
 +incdir+rtl
+rtl/cec_adapt.v
+rtl/cec_adapt_grad.v
+rtl/cec_adapt_lane.v
+rtl/cec_afe_if.v
+rtl/cec_coef_store.v
+rtl/cec_ctrl.v
+rtl/cec_ctrl_admit.v
+rtl/cec_ctrl_apb.v
+rtl/cec_ctrl_div.v
+rtl/cec_ctrl_tree.v
+rtl/cec_fb_capture.v
+rtl/cec_fb_phase.v
+rtl/cec_fb_slicer.v
+rtl/cec_fb_state.v
+rtl/cec_ff_array.v
+rtl/cec_hist_store.v
+rtl/cec_out_mon.v
 rtl/cec_ram_1p.v
 rtl/cec_ram_2p.v
-rtl/cec_ctrl.v
-rtl/cec_afe_if.v
-rtl/cec_sched.v
 rtl/cec_row_seq.v
-rtl/cec_coef_store.v
-rtl/cec_hist_store.v
-rtl/cec_ff_array.v
-rtl/cec_fb_state.v
-rtl/cec_fb_slicer.v
-rtl/cec_adapt.v
-rtl/cec_out_mon.v
+rtl/cec_sched.v
+rtl/cec_sched_edf.v
+rtl/cec_sched_port.v
 rtl/cec_top.v

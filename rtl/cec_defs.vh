@@ -71,11 +71,10 @@
 `define CEC_FF_PROD_W 34
 `define CEC_ACC_W 40
 
-// Summing point: z is Q3.20 of receive full scale
+// Summing point: z is Q3.20 of receive full scale, echo rounded by the PAM code
 `define CEC_Z_W 24
 `define CEC_Z_FRAC 20
 `define CEC_FF_ROUND 11
-`define CEC_EC_ALIGN 1
 
 // Gain UQ10.8, y and error Q7.16 in slicer levels
 `define CEC_GAIN_W 18

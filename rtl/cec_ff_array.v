@@ -9,6 +9,11 @@
 module cec_ff_array (
     input  wire                                  clk,
     input  wire                                  rst,
+    input  wire                                  slot_valid,
+    // Only the PAM code and phase of the descriptor are used here.
+    // verilator lint_off UNUSEDSIGNAL
+    input  wire [               `CEC_DESC_W-1:0] slot_desc,
+    // verilator lint_on UNUSEDSIGNAL
     input  wire                                  row_valid,
     input  wire                                  row_first,
     input  wire                                  row_last,
@@ -31,7 +36,7 @@ module cec_ff_array (
   localparam FF_SUM_W = `CEC_FF_PROD_W + 1;
   localparam ACC_W = `CEC_ACC_W;
   localparam ROUND_W = ACC_W - `CEC_FF_ROUND;
-  localparam EC2_W = ACC_W + `CEC_EC_ALIGN;
+  localparam EC2_W = ACC_W;
   localparam DIFF_W = EC2_W + 1;
   localparam Z_W = `CEC_Z_W;
   localparam signed [DIFF_W-1:0] Z_MAX = (1 <<< (Z_W - 1)) - 1;
@@ -65,19 +70,23 @@ module cec_ff_array (
 
   // Control pipeline: valid, first, last, phase per stage
   localparam STAGES = 5;
-  reg        [       STAGES-1:0] valid_pipe_reg;
-  reg        [       STAGES-2:0] first_pipe_reg;
-  reg        [       STAGES-1:0] last_pipe_reg;
-  reg        [       STAGES-1:0] phase_pipe_reg;
+  reg        [           STAGES-1:0] valid_pipe_reg;
+  reg        [           STAGES-2:0] first_pipe_reg;
+  reg        [           STAGES-1:0] last_pipe_reg;
+  reg        [           STAGES-1:0] phase_pipe_reg;
+  reg        [`CEC_PAM_W*STAGES-1:0] pam_pipe_reg;
+  reg        [     `CEC_PAM_W*2-1:0] pam_by_phase_reg;
+  reg        [       `CEC_PAM_W-1:0] final_pam_reg;
+  wire       [       `CEC_PAM_W-1:0] row_pam = pam_by_phase_reg[row_phase*`CEC_PAM_W+:`CEC_PAM_W];
 
-  reg                            final_valid_reg;
-  reg                            final_phase_reg;
-  reg signed [       DIFF_W-1:0] difference;
-  reg signed [       DIFF_W-1:0] estimate;
-  reg        [              6:0] lane_count_next;
-  reg        [`CEC_SYMS*Z_W-1:0] z_values_next;
-  reg        [`CEC_SYMS*Z_W-1:0] z_est_next;
-  reg        [    `CEC_SYMS-1:0] z_sat_next;
+  reg                                final_valid_reg;
+  reg                                final_phase_reg;
+  reg signed [           DIFF_W-1:0] difference;
+  reg signed [           DIFF_W-1:0] estimate;
+  reg        [                  6:0] lane_count_next;
+  reg        [    `CEC_SYMS*Z_W-1:0] z_values_next;
+  reg        [    `CEC_SYMS*Z_W-1:0] z_est_next;
+  reg        [        `CEC_SYMS-1:0] z_sat_next;
 
 
   // Operand capture
@@ -214,9 +223,10 @@ module cec_ff_array (
     if (valid_pipe_reg[4] && last_pipe_reg[4]) begin
       for (s = 0; s < `CEC_SYMS; s = s + 1) begin
         ff_round_reg[s*ROUND_W+:ROUND_W] <= round_sum(ff_acc_reg[s*ACC_W+:ACC_W]);
-        ec_double_reg[s*EC2_W+:EC2_W] <= {ec_acc_reg[s*ACC_W+:ACC_W], {`CEC_EC_ALIGN{1'b0}}};
+        ec_double_reg[s*EC2_W+:EC2_W] <= ec_acc_reg[s*ACC_W+:ACC_W];
       end
       final_phase_reg <= phase_pipe_reg[4];
+      final_pam_reg   <= pam_pipe_reg[4*`CEC_PAM_W+:`CEC_PAM_W];
     end
   end
 
@@ -232,6 +242,22 @@ module cec_ff_array (
     end
   endfunction
 
+  // Echo taps are scaled by the PAM order, so the estimate drops P bits
+  function automatic signed [DIFF_W-1:0] round_echo;
+    input [ACC_W-1:0] value;
+    input [`CEC_PAM_W-1:0] pam;
+    reg signed [DIFF_W-1:0] wide;
+    begin
+      wide = $signed({{(DIFF_W - ACC_W) {value[ACC_W-1]}}, value});
+      case (pam)
+        2'd0: round_echo = wide;
+        2'd1: round_echo = (wide + 1) >>> 1;
+        2'd2: round_echo = (wide + 2) >>> 2;
+        default: round_echo = (wide + 4) >>> 3;
+      endcase
+    end
+  endfunction
+
   // Subtract and saturate
   always @(*) begin : saturate
     integer s;
@@ -239,7 +265,7 @@ module cec_ff_array (
     z_est_next = {`CEC_SYMS * Z_W{1'b0}};
     z_sat_next = {`CEC_SYMS{1'b0}};
     for (s = 0; s < `CEC_SYMS; s = s + 1) begin
-      estimate = {ec_double_reg[s*EC2_W+EC2_W-1], ec_double_reg[s*EC2_W+:EC2_W]};
+      estimate = round_echo(ec_double_reg[s*EC2_W+:EC2_W], final_pam_reg);
       difference = {{(DIFF_W - ROUND_W) {ff_round_reg[s*ROUND_W+ROUND_W-1]}},
                     ff_round_reg[s*ROUND_W+:ROUND_W]} - estimate;
       if (difference > Z_MAX) begin
@@ -289,6 +315,18 @@ module cec_ff_array (
     first_pipe_reg <= {first_pipe_reg[STAGES-3:0], row_first};
     last_pipe_reg  <= {last_pipe_reg[STAGES-2:0], row_last};
     phase_pipe_reg <= {phase_pipe_reg[STAGES-2:0], row_phase};
+    pam_pipe_reg   <= {pam_pipe_reg[`CEC_PAM_W*(STAGES-1)-1:0], row_pam};
+  end
+
+  // PAM code of each phase's slot. The next slot of the same phase starts at
+  // least 16 cycles later, after this slot's rows have left the row bus.
+
+  always @(posedge clk) begin
+    if (rst) begin
+      pam_by_phase_reg <= {2 * `CEC_PAM_W{1'b0}};
+    end else if (slot_valid && !slot_desc[`CEC_DESC_HIST_ONLY]) begin
+      pam_by_phase_reg[slot_desc[`CEC_DESC_PHASE]*`CEC_PAM_W+:`CEC_PAM_W] <= slot_desc[`CEC_CFG_PAM];
+    end
   end
 
   // Productive lanes
