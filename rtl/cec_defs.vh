@@ -91,6 +91,7 @@
 
 // Adaptation
 `define CEC_STEP_W 5
+`define CEC_SHIFT_W 6
 `define CEC_LEAK_W 5
 `define CEC_GEAR_W 16
 `define CEC_GRAD_LANES 32
