@@ -1,0 +1,126 @@
+// Bound checks of the control unit
+`include "cec_defs.vh"
+
+module cec_ctrl_chk #(
+    parameter PORTS  = `CEC_NUM_PORTS,
+    parameter BASE_W = 9,
+    parameter END_W  = 10
+) (
+    input wire                         clk,
+    input wire                         rst,
+    input wire                         s_apb_psel,
+    input wire                         s_apb_penable,
+    input wire                         s_apb_pready,
+    input wire [  `CEC_APB_DATA_W-1:0] s_apb_prdata,
+    input wire                         s_apb_pslverr,
+    input wire                         irq,
+    input wire                         commit_start,
+    input wire                         shadow_rd_en,
+    input wire                         evaluating,
+    input wire [                  1:0] status_result,
+    input wire [      `CEC_LOAD_W-1:0] load_value,
+    input wire [      `CEC_LOAD_W-1:0] load_up,
+    input wire [      `CEC_LOAD_W-1:0] load_pend,
+    input wire [      `CEC_LOAD_W-1:0] load_release,
+    input wire [            PORTS-1:0] run,
+    input wire [            PORTS-1:0] stopping,
+    input wire [PORTS*`CEC_LOAD_W-1:0] cur_u,
+    input wire [PORTS*`CEC_LOAD_W-1:0] excess_u,
+    input wire [          2*PORTS-1:0] live,
+    input wire [   2*PORTS*BASE_W-1:0] base,
+    input wire [    2*PORTS*END_W-1:0] region_end
+);
+
+  // APB slave side
+  ap_ready_in_access :
+  assert property (@(posedge clk) s_apb_pready |-> (s_apb_psel && s_apb_penable));
+  ap_error_with_ready :
+  assert property (@(posedge clk) s_apb_pslverr |-> s_apb_pready);
+  ap_data_with_ready :
+  assert property (@(posedge clk) disable iff (rst) (s_apb_prdata != '0) |-> s_apb_pready);
+  ap_quiet_in_reset :
+  assert property (@(posedge clk) rst |-> (!s_apb_pready && !s_apb_pslverr && !irq));
+
+  // The commit read of the shadow RAM shares its port with setup-phase reads
+  ap_shadow_read_alone :
+  assert property (@(posedge clk) disable iff (rst) shadow_rd_en |-> !(s_apb_psel && !s_apb_penable));
+
+  // Commit latency, counted from the cycle after the COMMIT write
+  int unsigned commit_age;
+  always @(posedge clk) begin
+    if (rst || (!commit_start && !evaluating)) commit_age <= 0;
+    else commit_age <= commit_age + 1;
+  end
+
+  ap_commit_latency :
+  assert property (@(posedge clk) disable iff (rst) commit_age < `CEC_COMMIT_LAT_MAX - 1);
+  ap_commit_result :
+  assert property (@(posedge clk) disable iff (rst) $fell(
+      evaluating
+  ) |-> ((status_result == `CEC_COMMIT_ACCEPT) || (status_result == `CEC_COMMIT_REFUSE)));
+
+  // Utilization is the sum of the charged loads
+  logic [31:0] charge_sum;
+  always_comb begin
+    charge_sum = '0;
+    for (int p = 0; p < PORTS; p++) begin
+      if (run[p] || stopping[p]) begin
+        charge_sum += 32'(cur_u[p*`CEC_LOAD_W+:`CEC_LOAD_W]);
+        charge_sum += 32'(excess_u[p*`CEC_LOAD_W+:`CEC_LOAD_W]);
+      end
+    end
+  end
+
+  // The running sums give U at once, and LOAD shows it two cycles later
+  wire [`CEC_LOAD_W-1:0] load_now = load_up - load_pend - load_release;
+
+  ap_load_is_sum :
+  assert property (@(posedge clk) disable iff (rst) 32'(load_now) == charge_sum);
+  ap_load_trails :
+  assert property (@(posedge clk) disable iff (rst) ##2 load_value == $past(load_now, 2));
+
+  // Reserved regions of different ports never overlap
+  logic regions_meet;
+  always_comb begin
+    regions_meet = 1'b0;
+    for (int i = 0; i < 2 * PORTS; i++) begin
+      for (int j = i + 1; j < 2 * PORTS; j++) begin
+        if (live[i] && live[j] && ((i / 2) != (j / 2)) &&
+            (END_W'(base[i*BASE_W+:BASE_W]) < region_end[j*END_W+:END_W]) &&
+            (END_W'(base[j*BASE_W+:BASE_W]) < region_end[i*END_W+:END_W])) begin
+          regions_meet = 1'b1;
+        end
+      end
+    end
+  end
+
+  ap_regions_apart :
+  assert property (@(posedge clk) disable iff (rst) !regions_meet);
+
+endmodule
+
+bind cec_ctrl cec_ctrl_chk u_ctrl_chk (
+    .clk          (clk),
+    .rst          (rst),
+    .s_apb_psel   (s_apb_psel),
+    .s_apb_penable(s_apb_penable),
+    .s_apb_pready (s_apb_pready),
+    .s_apb_prdata (s_apb_prdata),
+    .s_apb_pslverr(s_apb_pslverr),
+    .irq          (irq),
+    .commit_start (commit_start),
+    .shadow_rd_en (shadow_rd_en),
+    .evaluating   (evaluating),
+    .status_result(status_result),
+    .load_value   (load_value),
+    .load_up      (u_admit.load_up_reg),
+    .load_pend    (u_admit.load_pend_reg),
+    .load_release (u_admit.load_release_reg),
+    .run          (port_run),
+    .stopping     (port_stopping),
+    .cur_u        (u_admit.cur_u_reg),
+    .excess_u     (u_admit.excess_u_reg),
+    .live         (u_admit.live_reg),
+    .base         (u_admit.base_reg),
+    .region_end   (u_admit.end_reg)
+);
