@@ -61,6 +61,24 @@ unit-%-build:
 unit-%: unit-%-build
 	$(BUILD)/unit-$*/Vcec_$*_tb +seed=$(SEED)
 
+# Top-level testbench, every bound checker included, random initial state
+TB_SRC := dv/model/cec_model_pkg.sv dv/tb/cec_tb_if.sv dv/tb/cec_tb_pkg.sv dv/tb/cec_tb_afe.sv \
+	dv/tb/cec_tb_axis_sink.sv $(wildcard dv/sva/*.sv) dv/tb/cec_tb_top.sv dv/model/cec_model.c
+TB_DEPS := $(wildcard rtl/*.v rtl/*.vh dv/tb/* dv/tests/*.svh dv/sva/*.sv dv/model/*)
+
+$(BUILD)/top/cec_tb: $(TB_DEPS)
+	@mkdir -p $(BUILD)/top
+	$(VTB) --x-assign unique --x-initial unique --timescale 1ns/1ps -Idv/tb -Idv/tests \
+		--top-module cec_tb_top -f $(RTL_F) $(TB_SRC) -Mdir $(BUILD)/top -o cec_tb
+
+tb-build: $(BUILD)/top/cec_tb
+
+top-%-build: tb-build
+	@true
+
+top-%: tb-build
+	$(BUILD)/top/cec_tb +test=$* +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED)
+
 mutants-draw:
 	python3 scripts/mutants.py draw
 

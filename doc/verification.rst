@@ -1,0 +1,234 @@
+Verification
+============
+
+The engine is verified at its top level against the bit-exact C model. A
+behavioral AFE plays every port's line into the TDM bus, an APB4 driver
+configures the engine and a seeded AXI4-Stream sink takes the output with
+random backpressure. The scoreboard groups the output beats into blocks, runs
+the model on exactly the symbols that the AFE sent for each block, and compares
+every beat. A checker bound to ``cec_top`` watches the invariants of the
+engine while the tests run. The tests and the model are written from the
+Interface and Datapath documents, and expected values come only from the model
+and from the admission rules recomputed in the testbench.
+
+Testbench
+---------
+
+============================ ===============================================================
+File                         Contents
+============================ ===============================================================
+dv/tb/cec_tb_top.sv          clock, engine, AFE and sink, scoreboard feed, cycle watchdog
+dv/tb/cec_tb_if.sv           engine pins and the slot nets used for measurements
+dv/tb/cec_tb_afe.sv          drives the TDM bus from the plant, one slot per cycle
+dv/tb/cec_tb_plant.svh       per-port plant: symbol timing, PAM levels, echo, far end, noise
+dv/tb/cec_tb_axis_sink.sv    ``m_axis_tready`` with a seeded ready percentage and stalls
+dv/tb/cec_tb_env.svh         APB4 tasks, commits, admission prediction, scoreboard, end checks
+dv/tb/cec_tb_pkg.sv          configuration type, region and load arithmetic, register map
+dv/tests/cec_tb_tests.svh    the tests, one task per ``+test`` name
+dv/sva/cec_invariants_chk.sv invariants of the engine, bound to ``cec_top``
+dv/gen/loops.py              loop responses for the plant
+============================ ===============================================================
+
+Every test is one run of the testbench with ``+test=NAME +seed=N``. It prints
+a count of checks by group and ends with a ``PASS`` line and ``$finish``, or
+with a ``FAIL`` line and ``$fatal``. A test that has made no check fails, and
+so does a run that reaches its cycle watchdog. The seed drives every random
+stream (transmit levels, noise, coefficients, configurations and
+backpressure) through the testbench's own generator, so a run depends on the
+seed alone. RAMs and registers start from random contents
+(``+verilator+rand+reset+2`` with ``+verilator+seed+N``), and assertions are
+on.
+
+Plant
+~~~~~
+
+Symbol n of a port is due n x PERIOD / 16 cycles after the port was started
+and goes out in the port's next TDM slot. The transmit level is a random odd
+level of the port's PAM order. The receive sample is the sum of the echo (the
+transmit levels scaled to a unit peak and convolved with the loop's echo
+response), the far-end signal (an independent PAM sequence through the loop's
+far-end response, when enabled) and noise, times the port's gain, rounded and
+clipped to 16 bits. A test can force a burst of full-scale samples. Every
+symbol is recorded with the cycle in which the engine samples it.
+
+The loop responses are made by ``python3 dv/gen/loops.py`` (make loops, which
+installs SciPy first) and are kept in ``dv/tests/cases``. The generator models
+a twisted pair by its per-unit-length R, L, G and C with skin effect, forms the
+line's ABCD matrix, and drives it through a hybrid whose 100-ohm balance does
+not match the line's input impedance. The difference between the line voltage
+and the balance replica is the echo path, and the voltage across the far-end
+load is the insertion response. Both are taken for an NRZ pulse through
+third-order transmit and receive filters, sampled at the symbol rate at the
+far-end main cursor, and scaled together so that the echo plus the far-end
+signal peaks at 0.9 of full scale for a unit transmit peak.
+
+======================= ====== ======== ======
+Loop                    Pair   Length   PERIOD
+======================= ====== ======== ======
+loop_g04_short.txt      0.4 mm 300 m    1536
+loop_g04_long.txt       0.4 mm 2000 m   1536
+loop_g05_medium.txt     0.5 mm 1200 m   1024
+loop_g05_long.txt       0.5 mm 3500 m   6144
+loop_g06_long.txt       0.6 mm 6000 m   48000
+======================= ====== ======== ======
+
+A loop file holds 80 echo taps and 16 far-end taps. Any loop can be given to any
+port, and the PERIOD only says at which symbol rate the file was sampled.
+
+Commits
+~~~~~~~
+
+A configuration change of a running port is written to the shadow registers,
+and the COMMIT write is issued right after the strobe of the first symbol of one
+of the port's blocks. The testbench then polls COMMIT_STATUS until it shows the
+result. Because the next block starts eight symbol periods later, the change
+applies from the next block. The testbench checks that no block of the port
+starts between the COMMIT write and the poll that saw the result, and tells the
+model the new configuration from that block on. An enable is committed while
+the plant sends nothing for the port, and the plant starts the port after the
+result, so block 0 begins with the first symbol sent.
+
+Before every commit the testbench works out the expected result from the checks
+of Interface, "Commit and admission", in their order. It keeps its own copy of
+every port's charged load, slot length, PERIOD and reserved regions, with both
+configurations while a change is pending. The reason read back must match. A
+test waits for PORT_STATUS.PENDING and STOPPING to clear before it relies on a
+change having landed.
+
+Scoreboard
+~~~~~~~~~~
+
+Beats are grouped by TDEST into blocks of eight. The first beat's TUSER block
+number is compared with the next expected block of the port, and every block
+skipped is a drop. The model is told of it with ``cec_model_drop``, and the
+count must equal the port's OVERRUNS register at the end. The model is then run
+on the block with ``cec_model_block``, and decision, soft value, TUSER and
+TLAST must match for all eight beats. At the end of a test the plant stops and
+the output drains. Every block that was complete but never delivered then
+counts as a drop, and OVERRUNS, the sticky flags of every port and all 6144
+pool words (read over the APB window) are compared with the model.
+
+Invariants
+~~~~~~~~~~
+
+The checker sees the top-level ports and the nets ``slot_valid``,
+``slot_desc``, ``seq_valid``, ``seq_addr``, ``wb_valid``, ``wb_addr``,
+``issue_valid``, ``issue_port``, ``overrun_valid``, ``overrun_port``,
+``beat_valid`` and ``beat_data`` of ``cec_top``. A violation prints a
+``FAIL invariant`` line and stops the run.
+
+=============================== ==================================================================
+Invariant                       How it is checked
+=============================== ==================================================================
+Output matches the model        the scoreboard, on every beat of every port in every test
+Every block once and in order,  slots and history-only jobs of a port carry SEQ one above the last
+or reported as an overrun       (0 at block 0), beats leave in the order of the issued slots,
+                                history-only jobs and ``overrun_valid`` differ by at most two,
+                                the output FIFO returns exactly the beats produced, and the
+                                scoreboard accounts for every block
+Reads and write-backs stay in   the row reads of a slot are base + 8c for every c below the
+the port's region, and regions  descriptor's rows, and rows and slot length match the tap lengths,
+never overlap                   every write-back is the row read WB_DELAY cycles earlier and
+                                never in the bank half read in that cycle, and no other port's
+                                slot uses a port's region between two of its own slots
+No accumulator wraps silently   the accumulators are not visible at the top, so this rests on the
+                                scoreboard: a wrap gives values or a TUSER saturation bit that
+                                differ from the model, which saturates as specified
+=============================== ==================================================================
+
+The checker also requires the stream to hold stable while stalled, PSLVERR
+only with PREADY, and PREADY, PSLVERR, TVALID, ``m_cmd_valid`` and ``irq`` low
+while reset is taken.
+
+Tests
+-----
+
+Every test is run by ``make test``. The smoke test takes ``+freeze=N`` to
+choose which filters adapt (7, all frozen, by default), and the random test
+takes ``+rounds=N`` and ``+round_cycles=N`` (3 rounds of 120,000 cycles by
+default).
+
+============= ==========================================================================
+Test          Stimulus and checks
+============= ==========================================================================
+smoke         2 ports at PERIOD 1024 with (80, 24, 8), filters frozen, random
+              coefficients, 80% sink ready, at least 200 blocks each and no drops
+random        rounds of 3 to 10 ports with adaptation on and 75% sink ready. The first
+              round has all eight corners of the tap lengths at PERIOD 1024 and 48000,
+              every PAM order and decimation code, and the 86-cycle slot. Later rounds
+              draw corners and random values of PERIOD, lengths, PAM order, decimation,
+              mode, steps, gear, leakage and gain, with the far end on in data mode.
+              Halfway through a round one running port changes its PERIOD, steps, gear,
+              freeze bits and mode between two of its blocks
+refload       48 ports at PERIOD 1536 with (80, 24, 8) and decimation code 1, LOAD 57360
+              and BLOCKING 1536, then 2 ms (192,000 cycles) measured with the PERF
+              counters: no overruns, the last beat of every block accepted before its
+              port's next block is ready, busy fraction 0.875 within one block period's
+              slots (672 / PERF_CYCLES), every slot 14 cycles and slots at least 14
+              cycles apart, productive lane fraction at least 0.78
+backpressure  16 reference ports and a sink stall of 3072 cycles. Overruns must occur,
+              with the OVERRUN interrupt, IRQ_STATUS and IRQ_PORTS_LO, and the ports
+              stay bit-exact for 30,000 cycles after the recovery (design review DR-2)
+commit        every refusal reason with its code: CLEARING right after reset, RANGE at
+              each limit with the accepted boundary beside it, ALIGN, POOL with 32
+              regions of 192 words filling the pool exactly (DR-9), OVERLAP, INPLACE
+              (DR-4), LOAD with 47 reference ports and a long fast port, BLOCKING with
+              the DR-8 set, a 32 kbaud port of R = 43 among fast ports up to the load
+              limit accepted, BUSY while a change is pending and while stopping, and
+              mode off accepted with out-of-range fields
+odd           5 ports of different rates, lengths and modes, 70% sink ready
+reset         reset in mid-traffic with an APB access held open: outputs low during
+              reset, an ID read set up in the first cycle after reset completes after
+              one wait state, STATUS.READY low, a commit refused as CLEARING, a pool read
+              done no earlier than 384 cycles after reset and reading zero, then 4 new
+              ports bit-exact
+disable       mode off committed 3 cycles after a slot of the port issues, an immediate
+              re-enable refused as BUSY and another port's commit of the same region
+              refused as OVERLAP, then the region given to the other port and the first
+              port enabled elsewhere (DR-7)
+retap         48 reference ports, a new region filled over APB under full traffic, one
+              port's tap lengths and base changed, another port's base moved, an in-place
+              change refused, no overruns, every APB access done within 600 cycles
+              (DR-4, DR-5)
+clip          2 ports in echo training with the equalizer frozen and a burst of 12
+              full-scale samples: clipped blocks in TUSER, PORT_STATUS.CLIP on that port
+              only, IRQ_STATUS.CLIP, ``irq`` and IRQ_PORTS_LO
+============= ==========================================================================
+
+Cover points
+------------
+
+The cover properties of the checker are read from the coverage data of
+``make coverage``. The scoreboard's counts (blocks, drops, saturated beats,
+clipped and training blocks) are printed at the end of every test.
+
+================================================ ===========================
+Cover point                                      Aimed at by
+================================================ ===========================
+history-only job                                 backpressure
+first slot under a new configuration             commit, retap
+slot of a clipped block                          clip
+slot length 86, slot length 8                    random
+PERIOD 1024 and PERIOD 48000 in a slot           random
+decimation codes 0 and 3, PAM-4 and PAM-32       random
+echo training slot                               random, odd, clip
+row read and write-back in one cycle             every test with traffic
+overrun                                          backpressure
+stream stalled with data                         every test with backpressure
+every refusal reason                             commit
+================================================ ===========================
+
+Limits of the testbench
+-----------------------
+
+The block number in TUSER counts modulo 16, so the scoreboard cannot tell 16 or
+more consecutive drops of one port from none. The tests keep sink stalls short
+enough that a port drops only a few blocks in a row, and the OVERRUNS check at
+the end would show a miscount.
+
+The region check of the checker sees only slots, so it finds an overlap only
+when both ports run. A change of region whose first block is dropped rather
+than issued could be reported wrongly, and no test makes that case.
+
+While the timing and gain loops are not built, every AFE command is counted as
+an error, and the plant applies none.

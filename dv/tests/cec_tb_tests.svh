@@ -1,0 +1,801 @@
+// Top-level tests, one task per +test name
+class cec_tb_tests extends cec_tb_env;
+
+  // Slot monitor for the slot-length and load measurements
+  int slot_count = 0;
+  int slot_len_min = 1 << 30;
+  int slot_len_max = 0;
+  int slot_gap_min = 1 << 30;
+  longint slot_prev = -1;
+  bit slot_prev_hist = 0;
+
+  // Called by the top at every slot_valid
+  function void slot_seen(bit [`CEC_DESC_W-1:0] desc);
+    if (!desc[`CEC_DESC_HIST_ONLY]) begin
+      int len;
+      len = int'(desc[`CEC_CFG_LEN]);
+      slot_count++;
+      if (len < slot_len_min) slot_len_min = len;
+      if (len > slot_len_max) slot_len_max = len;
+    end
+    if (slot_prev >= 0 && !slot_prev_hist && cycle_now() - slot_prev < longint'(slot_gap_min))
+      slot_gap_min = int'(cycle_now() - slot_prev);
+    slot_prev = cycle_now();
+    slot_prev_hist = desc[`CEC_DESC_HIST_ONLY];
+  endfunction
+
+  function void slot_reset();
+    slot_prev = -1;
+  endfunction
+
+  function longint cycle_now();
+    return vif.cycle;
+  endfunction
+
+  task wait_slot(input int port, input longint limit = 100_000);
+    longint start;
+    start = vif.cycle;
+    forever begin
+      @(posedge vif.clk);
+      if (vif.slot_valid && !vif.slot_desc[`CEC_DESC_HIST_ONLY] && int'(vif.slot_desc[`CEC_DESC_PORT]) == port)
+        break;
+      if (vif.cycle - start > limit) begin
+        check(0, "testbench", $sformatf("no slot of port %0d", port));
+        break;
+      end
+    end
+  endtask
+
+  // Configurations
+  function cec_cfg_t make_cfg(int period, int nec, int nff, int nfb, int base, int mode, int pam,
+                              int decim, int freeze);
+    cec_cfg_t cfg;
+    cfg = cfg_default();
+    cfg.period = period;
+    cfg.nec = nec;
+    cfg.nff = nff;
+    cfg.nfb = nfb;
+    cfg.base = base;
+    cfg.mode = mode;
+    cfg.pam = pam;
+    cfg.decim = decim;
+    cfg.freeze = freeze;
+    return cfg;
+  endfunction
+
+  function cec_cfg_t reference_cfg(int port);
+    return make_cfg(1536, 80, 24, 8, port * 112, 2, 2, 1, 0);
+  endfunction
+
+  function void random_steps(ref cec_cfg_t cfg);
+    cfg.ec_start = random_range(6, 14);
+    cfg.ec_final = random_range(cfg.ec_start, 18);
+    cfg.ff_start = random_range(12, 18);
+    cfg.ff_final = random_range(cfg.ff_start, 22);
+    cfg.fb_start = random_range(8, 14);
+    cfg.fb_final = random_range(cfg.fb_start, 18);
+    case (random_range(
+        0, 3
+    ))
+      0: cfg.gear = 0;
+      1: cfg.gear = random_range(1, 8);
+      default: cfg.gear = 1024;
+    endcase
+    cfg.leak = (random_range(0, 3) == 0) ? random_range(12, 24) : 0;
+    cfg.gain = random_range(160, 640);
+  endfunction
+
+  // Ports with coefficients and traffic
+  task start_port(input int port, input cec_cfg_t cfg, input int loop_id = 0,
+                  input real noise = 4.0, input bit farend = 0);
+    load_coefficients(cfg, 1 << 17, 1 << 16);
+    plant.port_setup(port, loop_id % plant.loop_count, farend, noise, 1.0);
+    enable_port(port, cfg);
+  endtask
+
+  task run_cycles(input int count);
+    repeat (count) @(posedge vif.clk);
+  endtask
+
+  task settle_all();
+    for (int p = 0; p < NUM_PORTS; p++) if (tb_state[p] != 0 || tb_pending[p]) settle(p);
+  endtask
+
+  // Stops traffic, lets every block leave and accounts for blocks never delivered
+  task drain_ports();
+    int drain;
+    plant.stop_all();
+    drain = 2000;
+    for (int p = 0; p < NUM_PORTS; p++)
+      if (tb_state[p] != 0) drain = max2(drain, tb_active[p].period / 2 + 2000);
+    repeat (drain) @(posedge vif.clk);
+    sb_tail();
+  endtask
+
+  task disable_all();
+    for (int p = 0; p < NUM_PORTS; p++) if (tb_state[p] == 1) disable_port(p);
+    for (int p = 0; p < NUM_PORTS; p++) if (tb_state[p] == 2) settle(p);
+  endtask
+
+  function int blocks_of(int port);
+    return sb_blocks[port];
+  endfunction
+
+  // smoke: two ports, frozen filters, random coefficients
+  task test_smoke();
+    cec_cfg_t cfg;
+    int freeze;
+    if (!$value$plusargs("freeze=%d", freeze)) freeze = 7;
+    watchdog_limit = 400_000;
+    wait_ready();
+    sink_ready_percent = 80;
+    for (int p = 0; p < 2; p++) begin
+      cfg = make_cfg(1024, 80, 24, 8, p * 112, 2, 2, 1, freeze);
+      load_coefficients(cfg, 1 << 20, 1 << 19);
+      plant.port_setup(p, p, 0, 8.0, 1.0);
+      enable_port(p, cfg);
+    end
+    while ((blocks_of(0) < 200 || blocks_of(1) < 200) && vif.cycle < 300_000) run_cycles(1000);
+    finish_traffic();
+    for (int p = 0; p < 2; p++) begin
+      check(sb_blocks[p] >= 200, "progress", $sformatf(
+            "port %0d delivered %0d blocks", p, sb_blocks[p]));
+      check(sb_drops[p] == 0, "overruns", $sformatf("port %0d dropped %0d blocks", p, sb_drops[p]));
+    end
+  endtask
+
+  // random: corners and random configurations with adaptation on
+  function cec_cfg_t corner_cfg(int round, int index, int base);
+    cec_cfg_t cfg;
+    int nec;
+    int nff;
+    int nfb;
+    int period;
+    cfg = cfg_default();
+    random_steps(cfg);
+    if (round == 0) begin
+      nec = index[0] ? 256 : 16;
+      nff = index[1] ? 48 : 8;
+      nfb = index[2] ? 16 : 0;
+      period = (index % 2 == 0) ? 1024 : 48000;
+      // The longest slot, 86 cycles at decimation code 0
+      if (index >= 8) begin
+        nec = 256;
+        nff = 48;
+        nfb = 16;
+        period = 1024;
+      end
+    end else begin
+      case (random_range(
+          0, 3
+      ))
+        0: nec = 16;
+        1: nec = 256;
+        default: nec = random_range(16, 256);
+      endcase
+      case (random_range(
+          0, 3
+      ))
+        0: nff = 8;
+        1: nff = 48;
+        default: nff = random_range(8, 48);
+      endcase
+      case (random_range(
+          0, 3
+      ))
+        0: nfb = 0;
+        1: nfb = 16;
+        default: nfb = random_range(0, 16);
+      endcase
+      case (random_range(
+          0, 5
+      ))
+        0: period = 1024;
+        1: period = 48000;
+        2: period = random_range(1024, 1200);
+        default: period = random_range(1024, 6144);
+      endcase
+    end
+    cfg.period = period;
+    cfg.nec = nec;
+    cfg.nff = nff;
+    cfg.nfb = nfb;
+    cfg.base = base;
+    cfg.mode = random_range(1, 2);
+    cfg.pam = (round * 3 + index) % 4;
+    cfg.decim = (round + index) % 4;
+    cfg.freeze = 0;
+    return cfg;
+  endfunction
+
+  task test_random();
+    int rounds;
+    int ports;
+    int round_cycles;
+    if (!$value$plusargs("rounds=%d", rounds)) rounds = 3;
+    if (!$value$plusargs("round_cycles=%d", round_cycles)) round_cycles = 120_000;
+    watchdog_limit = longint'(rounds) * (longint'(round_cycles) + 150_000) + 200_000;
+    wait_ready();
+    sink_ready_percent = 75;
+    for (int round = 0; round < rounds; round++) begin
+      int base;
+      base  = 0;
+      ports = (round == 0) ? 9 : random_range(3, 10);
+      for (int i = 0; i < ports; i++) begin
+        cec_cfg_t cfg;
+        int port;
+        int tries;
+        port  = (round * 11 + i * 5) % NUM_PORTS;
+        tries = 0;
+        do begin
+          cfg = corner_cfg(tries == 0 ? round : round + 1, i, base);
+          tries++;
+        end while (predict_reason(
+            port, cfg
+        ) != REASON_NONE && tries < 30);
+        if (predict_reason(port, cfg) != REASON_NONE) continue;
+        $display("[%0d] round %0d port %0d %s", vif.cycle, round, port, cfg_text(cfg));
+        start_port(port, cfg, i, 2.0, cfg.mode == 2);
+        base += cfg_reserve(cfg);
+      end
+      run_cycles(round_cycles / 2);
+
+      // A running port changes rate, steps, freeze and mode between two of its blocks
+      begin
+        int port;
+        int reason;
+        cec_cfg_t cfg;
+        port = (round * 11) % NUM_PORTS;
+        if (tb_state[port] == 1 && tb_active[port].period <= 6144) begin
+          cfg = tb_active[port];
+          random_steps(cfg);
+          cfg.period = random_range(1024, 1536);
+          cfg.freeze = random_range(0, 7);
+          cfg.mode   = 3 - cfg.mode;
+          if (predict_reason(port, cfg) == REASON_NONE) begin
+            $display("[%0d] round %0d port %0d changes to %s", vif.cycle, round, port, cfg_text(cfg
+                     ));
+            commit(port, cfg, reason);
+            settle(port);
+          end
+        end
+      end
+
+      run_cycles(round_cycles / 2);
+      drain_ports();
+      disable_all();
+    end
+    finish_traffic();
+  endtask
+
+  // refload: the reference load over 2 ms
+  task test_refload();
+    bit [31:0] perf_cycles;
+    bit [31:0] perf_busy;
+    bit [31:0] perf_lanes;
+    bit [31:0] word;
+    int blocks_before;
+    int drops_before;
+    int late_before;
+    int slots_before;
+    real busy;
+    real lanes;
+    real tolerance;
+    watchdog_limit = 600_000;
+    wait_ready();
+    sink_ready_percent = 100;
+    for (int p = 0; p < NUM_PORTS; p++) start_port(p, reference_cfg(p), p, 4.0);
+    settle_all();
+    apb_read(REG_LOAD, word);
+    check(word[16:0] == 17'd57360, "admission", $sformatf(
+          "LOAD %0d at the reference load, want 57360", word[16:0]));
+    apb_read(REG_BLOCKING, word);
+    check(word[16:0] == 17'd1536, "admission", $sformatf("BLOCKING %0d, want 1536", word[16:0]));
+    run_cycles(5000);
+
+    // Measured window
+    blocks_before = sb_total_blocks;
+    drops_before  = sb_total_drops;
+    late_before   = sb_late;
+    slot_len_min  = 1 << 30;
+    slot_len_max  = 0;
+    slot_gap_min  = 1 << 30;
+    apb_write(REG_PERF_CLEAR, 32'h1);
+    slots_before = slot_count;
+    run_cycles(192_000);
+    apb_read(REG_PERF_CYCLES, perf_cycles);
+    apb_read(REG_PERF_BUSY, perf_busy);
+    apb_read(REG_PERF_LANES, perf_lanes);
+    busy = real'(perf_busy) / real'(perf_cycles);
+    lanes = real'(perf_lanes) / (64.0 * real'(perf_cycles));
+    tolerance = 672.0 / real'(perf_cycles);
+    $display(
+        "refload: %0d cycles, busy %0d (%.4f), lanes %0d (%.4f), slots %0d, slot length %0d to %0d, gap %0d",
+        perf_cycles, perf_busy, busy, perf_lanes, lanes, slot_count - slots_before, slot_len_min,
+        slot_len_max, slot_gap_min);
+    $display("refload: blocks %0d, drops %0d, late blocks %0d", sb_total_blocks - blocks_before,
+             sb_total_drops - drops_before, sb_late - late_before);
+    check(perf_cycles >= 192_000 && perf_cycles < 192_100, "perf", $sformatf(
+          "PERF_CYCLES %0d", perf_cycles));
+    check(busy >= 0.875 - tolerance && busy <= 0.875 + tolerance, "refload", $sformatf(
+          "busy fraction %.4f, want 0.875 within %.4f", busy, tolerance));
+    check(lanes >= 0.78, "refload", $sformatf("productive lane fraction %.4f below 0.78", lanes));
+    check(slot_len_min == 14 && slot_len_max == 14, "refload", $sformatf(
+          "slot lengths %0d to %0d, want 14", slot_len_min, slot_len_max));
+    check(slot_gap_min >= 14, "refload", $sformatf("slots %0d cycles apart", slot_gap_min));
+    check(sb_total_drops == drops_before, "refload", "overruns at the reference load");
+    check(sb_late == late_before, "refload",
+          "a block finished after its port's next block was ready");
+    check(sb_total_blocks - blocks_before >= 48 * 240, "refload", $sformatf(
+          "only %0d blocks in 2 ms", sb_total_blocks - blocks_before));
+    finish_traffic();
+  endtask
+
+  // backpressure: a sink stall into overruns, then recovery
+  task test_backpressure();
+    bit [31:0] word;
+    int drops_before;
+    watchdog_limit = 400_000;
+    wait_ready();
+    apb_write(REG_IRQ_ENABLE, 32'h1);
+    sink_ready_percent = 90;
+    for (int p = 0; p < 16; p++) start_port(p, reference_cfg(p), p, 4.0);
+    settle_all();
+    run_cycles(20_000);
+    check(!vif.irq, "irq", "interrupt before any overrun");
+    drops_before = sb_total_drops;
+
+    sink_stall   = 1;
+    run_cycles(3072);
+    sink_stall = 0;
+    run_cycles(2000);
+    apb_read(REG_IRQ_STATUS, word);
+    check(word[0], "irq", "IRQ_STATUS.OVERRUN not set after the stall");
+    check(vif.irq, "irq", "irq low after overruns with the overrun cause enabled");
+    apb_read(REG_IRQ_PORTS_LO, word);
+    check(word[15:0] != 0, "irq", "IRQ_PORTS_LO shows no port after overruns");
+    run_cycles(30_000);
+    check(sb_total_drops > drops_before, "stimulus", "the stall made no overrun");
+    finish_traffic();
+    $display("backpressure: %0d drops detected", sb_total_drops - drops_before);
+  endtask
+
+  // commit: every refusal reason with the design review's cases
+  task expect_commit(input int port, input cec_cfg_t cfg, input int want);
+    int reason;
+    commit(port, cfg, reason, want);
+    check(reason == want, "reason", $sformatf(
+          "port %0d %s: reason %0d, case wants %0d", port, cfg_text(cfg), reason, want));
+  endtask
+
+  task test_commit();
+    cec_cfg_t cfg;
+    cec_cfg_t bad;
+    int reason;
+    bit [31:0] word;
+    int base;
+    watchdog_limit = 1_500_000;
+
+    // Clearing after reset
+    apply_reset();
+    cfg = make_cfg(1536, 80, 24, 8, 0, 2, 2, 1, 0);
+    expect_commit(0, cfg, REASON_CLEARING);
+    wait_ready();
+
+    // Error responses and ignored writes
+    begin
+      bit [31:0] data;
+      bit error;
+      bit [15:0] unmapped[5];
+      unmapped = '{16'h0030, 16'h0002, 16'h1c00, 16'he000, 16'h1032};
+      foreach (unmapped[i]) begin
+        apb_access(1'b0, unmapped[i], 32'h0, data, error);
+        check(error, "apb-error", $sformatf("no PSLVERR on a read of 0x%04x", unmapped[i]));
+      end
+      apb_access(1'b1, REG_COMMIT, 32'd48, data, error);
+      check(error, "apb-error", "no PSLVERR on COMMIT of port 48");
+      apb_access(1'b1, REG_ID, 32'h1234_5678, data, error);
+      check(!error, "apb-error", "PSLVERR on a write to ID");
+      apb_read(REG_ID, data);
+      check(data == ID_VALUE, "apb-error", $sformatf("ID reads %08x after a write", data));
+    end
+
+    // Range, each limit and its accepted boundary
+    for (int i = 0; i < 22; i++) begin
+      bad = cfg;
+      case (i)
+        0: bad.period = 1023;
+        1: bad.period = 1024;
+        2: bad.period = 48001;
+        3: bad.period = 48000;
+        4: bad.nec = 15;
+        5: bad.nec = 16;
+        6: bad.nec = 257;
+        7: bad.nec = 256;
+        8: bad.nff = 7;
+        9: bad.nff = 8;
+        10: bad.nff = 49;
+        11: bad.nff = 48;
+        12: bad.nfb = 17;
+        13: bad.nfb = 16;
+        14: bad.mode = 3;
+        15: bad.mode = 1;
+        16: bad.ec_start = bad.ec_final + 1;
+        17: bad.ff_start = bad.ff_final + 1;
+        18: bad.fb_start = bad.fb_final + 1;
+        19: bad.ec_start = bad.ec_final;
+        20: bad.base = 8;
+        default: bad.base = 16;
+      endcase
+      expect_commit(0, bad,
+                    (i == 20) ? REASON_ALIGN : ((i < 16 && i % 2 == 0) || (i >= 16 && i <= 18)) ?
+                    REASON_RANGE : REASON_NONE);
+      if (tb_state[0] == 1) begin
+        disable_port(0);
+        settle(0);
+      end
+    end
+
+    // Mode off is accepted whatever the other fields hold
+    bad = cfg;
+    bad.mode = 0;
+    bad.period = 5;
+    bad.nec = 300;
+    bad.base = 7;
+    expect_commit(3, bad, REASON_NONE);
+
+    // Pool boundary (DR-9): 32 regions of 192 words fill the pool exactly
+    for (int p = 0; p < 32; p++)
+      expect_commit(p, make_cfg(4096, 48, 48, 16, p * 192, 2, 2, 1, 0), REASON_NONE);
+    expect_commit(32, make_cfg(4096, 48, 48, 16, 6144, 2, 2, 1, 0), REASON_POOL);
+    expect_commit(32, make_cfg(4096, 48, 48, 16, 6128, 2, 2, 1, 0), REASON_POOL);
+    expect_commit(32, make_cfg(4096, 16, 8, 0, 6112, 2, 2, 1, 0), REASON_OVERLAP);
+    disable_all();
+
+    // Load with the reference set, then one long fast slot too many
+    for (int p = 0; p < 47; p++) expect_commit(p, reference_cfg(p), REASON_NONE);
+    expect_commit(47, make_cfg(1024, 256, 24, 8, 5264, 2, 2, 1, 0), REASON_LOAD);
+    expect_commit(47, reference_cfg(47), REASON_NONE);
+    apb_read(REG_LOAD, word);
+    check(word[16:0] == 17'd57360, "admission", $sformatf("LOAD %0d, want 57360", word[16:0]));
+    apb_read(REG_BLOCKING, word);
+    check(word[16:0] == 17'd1536, "admission", $sformatf("BLOCKING %0d, want 1536", word[16:0]));
+    disable_all();
+
+    // Blocking (DR-8): a slow long port, two short fast ports and four long fast ports pass, the fifth fails
+    base = 0;
+    expect_commit(0, make_cfg(48000, 256, 48, 16, base, 2, 2, 0, 0), REASON_NONE);
+    base += 352;
+    for (int p = 1; p < 3; p++) begin
+      expect_commit(p, make_cfg(1024, 16, 8, 0, base, 2, 2, 1, 0), REASON_NONE);
+      base += 32;
+    end
+    for (int p = 3; p < 7; p++) begin
+      expect_commit(p, make_cfg(1024, 256, 8, 0, base, 2, 2, 0, 0), REASON_NONE);
+      base += 352;
+    end
+    expect_commit(7, make_cfg(1024, 256, 8, 0, base, 2, 2, 0, 0), REASON_BLOCKING);
+    disable_all();
+
+    // A 32 kbaud port with R = 43 among fast ports up to the load limit stays admitted
+    base = 0;
+    expect_commit(0, make_cfg(48000, 256, 24, 8, base, 2, 2, 1, 0), REASON_NONE);
+    base += 352;
+    for (int p = 1; p < 46; p++) begin
+      expect_commit(p, make_cfg(1024, 60, 8, 0, base, 2, 2, 1, 0), REASON_NONE);
+      base += 80;
+    end
+    expect_commit(46, make_cfg(1024, 60, 8, 0, base, 2, 2, 1, 0), REASON_LOAD);
+    disable_all();
+
+    // Overlap and in-place length change (DR-4) on a running port
+    start_port(1, reference_cfg(1), 1);
+    settle(1);
+    expect_commit(2, make_cfg(1536, 80, 24, 8, 208, 2, 2, 1, 0), REASON_OVERLAP);
+    expect_commit(1, make_cfg(1536, 80, 22, 8, 112, 2, 2, 1, 0), REASON_INPLACE);
+    expect_commit(1, make_cfg(1536, 80, 22, 8, 176, 2, 2, 1, 0), REASON_INPLACE);
+    cfg = reference_cfg(1);
+    cfg.ec_start = 8;
+    expect_commit(1, cfg, REASON_NONE);
+
+    // Busy while the change is pending
+    cfg.ec_start = 9;
+    expect_commit(1, cfg, REASON_BUSY);
+    settle(1);
+    cfg = make_cfg(1536, 80, 22, 8, 1024, 2, 2, 1, 0);
+    load_coefficients(cfg, 1 << 17, 1 << 16);
+    expect_commit(1, cfg, REASON_NONE);
+    settle(1);
+
+    // Busy while stopping: mode off lands on an issued slot, then a quick re-enable
+    apb_write(port_reg(1, PREG_MODE), mode_word(make_cfg(1536, 80, 22, 8, 1024, 0, 2, 1, 0)));
+    wait_slot(1);
+    bad = tb_active[1];
+    bad.mode = 0;
+    commit(1, bad, reason, REASON_NONE, 0, 1);
+    check(reason == REASON_NONE, "reason", "mode off refused");
+    apb_write(port_reg(1, PREG_MODE), mode_word(cfg));
+    commit(1, cfg, reason, REASON_BUSY, 0, 1);
+    check(reason == REASON_BUSY, "reason", $sformatf(
+          "re-enable while stopping gave reason %0d, want BUSY", reason));
+    settle(1);
+    finish_traffic();
+  endtask
+
+  // odd: an odd number of active ports
+  task test_odd();
+    cec_cfg_t cfg;
+    int base;
+    watchdog_limit = 500_000;
+    wait_ready();
+    sink_ready_percent = 70;
+    base = 0;
+    for (int i = 0; i < 5; i++) begin
+      cfg =
+          make_cfg(1024 + 128 * i, 40 + 40 * i, 8 + 8 * i, 3 * i, base, 1 + i % 2, i % 4, i % 4, 0);
+      random_steps(cfg);
+
+      // A large gain on the last port saturates gz and y
+      if (i == 4) cfg.gain = 200_000;
+      start_port(3 + 7 * i, cfg, i, 4.0, i % 2 == 1);
+      base += cfg_reserve(cfg);
+    end
+    run_cycles(150_000);
+    finish_traffic();
+    check(sb_total_blocks > 5 * 200, "progress", $sformatf("%0d blocks", sb_total_blocks));
+    check(sb_sat_beats > 0, "stimulus", "no saturated beat");
+  endtask
+
+  // reset: reset in mid-traffic, then an access in the first vif.cycle after it
+  task test_reset();
+    cec_cfg_t cfg;
+    bit [31:0] word;
+    int reason;
+    longint released;
+    longint started;
+    watchdog_limit = 400_000;
+    wait_ready();
+    sink_ready_percent = 85;
+    for (int p = 0; p < 4; p++) start_port(p * 3, reference_cfg(p), p);
+    run_cycles(30_000);
+
+    // Reset with an APB access held open and traffic running
+    @(posedge vif.clk);
+    vif.rst <= 1'b1;
+    vif.s_apb_psel <= 1'b1;
+    vif.s_apb_penable <= 1'b0;
+    vif.s_apb_pwrite <= 1'b0;
+    vif.s_apb_paddr <= REG_ID;
+    @(posedge vif.clk);
+    vif.s_apb_penable <= 1'b1;
+    repeat (12) begin
+      @(posedge vif.clk);
+      check(
+          !vif.s_apb_pready && !vif.s_apb_pslverr && !vif.m_axis_tvalid && !vif.m_cmd_valid && !vif.irq,
+          "reset", "an output is high during reset");
+    end
+    sb_reset();
+    plant.stop_all();
+
+    // First vif.cycle after reset: setup phase of an ID read
+    vif.rst <= 1'b0;
+    vif.s_apb_psel <= 1'b1;
+    vif.s_apb_penable <= 1'b0;
+    vif.s_apb_paddr <= REG_ID;
+    released = vif.cycle + 1;
+    @(posedge vif.clk);
+    check(!vif.s_apb_pready, "reset", "PREADY high in the setup phase");
+    vif.s_apb_penable <= 1'b1;
+    @(posedge vif.clk);
+    check(!vif.s_apb_pready, "reset", "PREADY high in the first access cycle");
+    @(posedge vif.clk);
+    check(vif.s_apb_pready && vif.s_apb_prdata == ID_VALUE && !vif.s_apb_pslverr, "reset",
+          $sformatf(
+          "ID access after reset: PREADY %0d PRDATA %08x PSLVERR %0d",
+          vif.s_apb_pready,
+          vif.s_apb_prdata,
+          vif.s_apb_pslverr
+          ));
+    vif.s_apb_psel <= 1'b0;
+    vif.s_apb_penable <= 1'b0;
+
+    // Clear in progress: STATUS.READY low, commits refused, pool access waits
+    apb_read(REG_STATUS, word);
+    check(!word[0], "reset", "STATUS.READY set right after reset");
+    cfg = reference_cfg(0);
+    commit(0, cfg, reason, REASON_CLEARING);
+    check(reason == REASON_CLEARING, "reset", $sformatf(
+          "commit during the clear gave reason %0d", reason));
+    started = vif.cycle;
+    apb_read(POOL_WINDOW + 16'h40, word);
+    check(apb_done_cycle - released >= 384, "reset", $sformatf(
+          "pool read finished %0d cycles after reset", apb_done_cycle - released));
+    check(word == 0, "reset", $sformatf("pool word 16 reads %06x after the clear", word));
+    wait_ready();
+    for (int p = 0; p < 4; p++) begin
+      cfg = reference_cfg(p);
+      cfg.decim = p;
+      start_port(p * 5, cfg, p);
+    end
+    run_cycles(40_000);
+    finish_traffic();
+    check(sb_total_blocks > 4 * 40, "progress", $sformatf("%0d blocks after reset", sb_total_blocks
+          ));
+  endtask
+
+  // disable: mode off mid-block, a quick re-enable and another port's overlapping commit (DR-7)
+  task test_disable();
+    cec_cfg_t cfg;
+    cec_cfg_t other;
+    cec_cfg_t off;
+    int reason;
+    bit [31:0] word;
+    watchdog_limit = 400_000;
+    wait_ready();
+    sink_ready_percent = 100;
+    for (int p = 0; p < 4; p++) start_port(p, reference_cfg(p), p);
+    settle_all();
+    run_cycles(20_000);
+
+    cfg = reference_cfg(2);
+    off = cfg;
+    off.mode = 0;
+    other = make_cfg(1536, 80, 24, 8, 2 * 112, 2, 2, 1, 0);
+    write_shadow(5, other);
+    apb_write(port_reg(2, PREG_MODE), mode_word(off));
+    wait_slot(2);
+    run_cycles(3);
+    commit(2, off, reason, REASON_NONE, 0, 1);
+    check(reason == REASON_NONE, "disable", "mode off refused");
+    apb_write(port_reg(2, PREG_MODE), mode_word(cfg));
+    commit(2, cfg, reason, REASON_BUSY, 0, 1);
+    check(reason == REASON_BUSY, "disable", $sformatf(
+          "re-enable while stopping gave %0d, want BUSY", reason));
+    commit(5, other, reason, REASON_OVERLAP, 0, 1);
+    check(reason == REASON_OVERLAP, "disable", $sformatf(
+          "overlap with a stopping port gave %0d", reason));
+    apb_read(port_reg(2, PREG_STATUS), word);
+    $display("disable: port 2 status after the attempts %03x", word[11:0]);
+    settle(2);
+    apb_read(REG_IRQ_STATUS, word);
+    apb_write(REG_IRQ_STATUS, 32'h10);
+
+    // After release the region can move to port 5 and port 2 comes back elsewhere
+    load_coefficients(other, 1 << 17, 1 << 16);
+    plant.port_setup(5, 0, 0, 4.0, 1.0);
+    enable_port(5, other);
+    cfg.base = 4 * 112;
+    load_coefficients(cfg, 1 << 17, 1 << 16);
+    enable_port(2, cfg);
+    run_cycles(30_000);
+    finish_traffic();
+    check(sb_blocks[5] > 30 && sb_blocks[2] > 30, "progress",
+          "ports 2 and 5 did not run after the change");
+  endtask
+
+  // retap: tap lengths and pool base of one port change under full traffic (DR-4, DR-5)
+  task test_retap();
+    cec_cfg_t cfg;
+    int reason;
+    watchdog_limit = 600_000;
+    wait_ready();
+    sink_ready_percent = 100;
+    for (int p = 0; p < NUM_PORTS; p++) start_port(p, reference_cfg(p), p, 4.0);
+    settle_all();
+    run_cycles(10_000);
+
+    // New region filled while the port runs on the old one
+    apb_wait_max = 0;
+    cfg = make_cfg(1536, 80, 22, 8, 5376, 2, 2, 1, 0);
+    load_coefficients(cfg, 1 << 17, 1 << 16);
+    check(apb_wait_max <= 600, "pool-access", $sformatf(
+          "pool access waited %0d cycles under load", apb_wait_max));
+    commit(7, cfg, reason, REASON_NONE);
+    check(reason == REASON_NONE, "retap", $sformatf(
+          "length and base change refused with %0d", reason));
+    settle(7);
+    run_cycles(20_000);
+
+    // Base move with the same lengths, then an in-place length change
+    cfg = reference_cfg(9);
+    cfg.base = 5488;
+    load_coefficients(cfg, 1 << 17, 1 << 16);
+    commit(9, cfg, reason, REASON_NONE);
+    check(reason == REASON_NONE, "retap", $sformatf("base move refused with %0d", reason));
+    settle(9);
+    cfg = make_cfg(1536, 80, 24, 6, 11 * 112, 2, 2, 1, 0);
+    commit(11, cfg, reason, REASON_INPLACE);
+    run_cycles(20_000);
+    check(apb_wait_max <= 600, "pool-access", $sformatf(
+          "pool access waited %0d cycles under load", apb_wait_max));
+    finish_traffic();
+    check(sb_total_drops == 0, "retap", $sformatf("%0d overruns", sb_total_drops));
+  endtask
+
+  // clip: a clipping burst during echo training
+  task test_clip();
+    cec_cfg_t cfg;
+    bit [31:0] word;
+    watchdog_limit = 300_000;
+    wait_ready();
+    apb_write(REG_IRQ_ENABLE, 32'h4);
+    sink_ready_percent = 90;
+    for (int p = 0; p < 2; p++) begin
+      cfg = make_cfg(1024, 80, 24, 8, p * 112, 1, 2, 1, 2);
+      cfg.ec_start = 10;
+      load_coefficients(cfg, 0, 0);
+      plant.port_setup(p, p, 0, 2.0, 1.0);
+      enable_port(p, cfg);
+    end
+    settle_all();
+    run_cycles(15_000);
+    check(!vif.irq, "irq", "interrupt before the burst");
+    plant.port_clip(1, 12);
+    run_cycles(8_000);
+    apb_read(port_reg(1, PREG_STATUS), word);
+    check(word[2], "clip", "PORT_STATUS.CLIP not set after the burst");
+    apb_read(port_reg(0, PREG_STATUS), word);
+    check(!word[2], "clip", "CLIP set on the port without a burst");
+    apb_read(REG_IRQ_STATUS, word);
+    check(word[2], "irq", "IRQ_STATUS.CLIP not set");
+    check(vif.irq, "irq", "irq low with the clip cause enabled");
+    apb_read(REG_IRQ_PORTS_LO, word);
+    check(word == 32'h2, "irq", $sformatf("IRQ_PORTS_LO %08x, want port 1", word));
+    run_cycles(20_000);
+    finish_traffic();
+    check(sb_clipped_blocks >= 2, "stimulus", $sformatf("%0d clipped blocks", sb_clipped_blocks));
+    check(sb_train_blocks == sb_total_blocks, "clip", "a block ran outside echo training");
+  endtask
+
+  // slowfast: one 32 kbaud port with R = 43 among 1.5 Mbaud ports near the load limit (DR-8)
+  task test_slowfast();
+    cec_cfg_t cfg;
+    bit [31:0] word;
+    int base;
+    watchdog_limit = 400_000;
+    wait_ready();
+    sink_ready_percent = 100;
+    cfg = make_cfg(48000, 256, 24, 8, 0, 2, 2, 1, 0);
+    start_port(0, cfg, 4, 4.0);
+    base = cfg_reserve(cfg);
+    for (int p = 1; p < 46; p++) begin
+      cfg = make_cfg(1024, 60, 8, 0, base, 2, p % 4, 1, 0);
+      start_port(p, cfg, p, 4.0);
+      base += cfg_reserve(cfg);
+    end
+    settle_all();
+    apb_read(REG_LOAD, word);
+    check(int'(word[16:0]) == utilization(), "admission", $sformatf(
+          "LOAD %0d, rules give %0d", word[16:0], utilization()));
+    run_cycles(80_000);
+    finish_traffic();
+    check(sb_total_drops == 0, "slowfast", $sformatf("%0d overruns", sb_total_drops));
+    check(sb_late == 0, "slowfast", $sformatf("%0d blocks finished late", sb_late));
+    check(sb_blocks[0] >= 3, "progress", $sformatf("slow port delivered %0d blocks", sb_blocks[0]));
+  endtask
+
+  task run_test(input string name);
+    case (name)
+      "smoke": test_smoke();
+      "random": test_random();
+      "refload": test_refload();
+      "backpressure": test_backpressure();
+      "commit": test_commit();
+      "odd": test_odd();
+      "reset": test_reset();
+      "disable": test_disable();
+      "retap": test_retap();
+      "clip": test_clip();
+      "slowfast": test_slowfast();
+      default: begin
+        $display("FAIL %s seed %0d: no such test", name, seed);
+        $fatal(1, "unknown test");
+      end
+    endcase
+  endtask
+
+  function new(virtual cec_tb_if bus, int unsigned seed_value);
+    super.new(bus, seed_value);
+  endfunction
+
+endclass
