@@ -163,8 +163,12 @@ padding words are not written.
 The shift is the filter's step for equalizer and feedback taps, and the step
 plus P + 1 for echo taps, so it reaches 35 at most. Each filter's step is
 min(final, start + gear), where gear is the port's gear offset. The gear offset starts at zero at enable and grows by one after every
-``interval`` blocks of the port, dropped blocks included, up to 31. An interval
-of zero keeps the offset at zero.
+``interval`` blocks of the port, dropped blocks included, up to 31. The port
+counts blocks since the last step and steps when that count reaches the
+interval of the block just issued, so a commit that shortens the interval
+steps at the next block. An interval of zero holds the offset and the count
+where they are. A configuration change keeps the offset and the count, and only
+an enable resets them.
 
 Why 60 dB is reachable
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -1,0 +1,271 @@
+// Slot timing, cool-down, block order and accounting of the scheduler
+`include "cec_defs.vh"
+
+module cec_sched_chk #(
+    parameter int WAIT_MAX = 26048
+) (
+    input logic                      clk,
+    input logic                      rst,
+    input logic                      rdy_valid,
+    input logic [   `CEC_PORT_W-1:0] rdy_port,
+    input logic [    `CEC_BUF_W-1:0] rdy_buf,
+    input logic                      rdy_gen,
+    input logic [`CEC_NUM_PORTS-1:0] port_run,
+    input logic                      stop_valid,
+    input logic [   `CEC_PORT_W-1:0] stop_port,
+    input logic                      fbs_done_valid,
+    input logic [   `CEC_PORT_W-1:0] fbs_done_port,
+    input logic                      credit_ok,
+    input logic                      gap_req,
+    input logic                      slot_valid,
+    input logic [   `CEC_DESC_W-1:0] slot_desc,
+    input logic                      slot_busy,
+    input logic [     `CEC_TS_W-1:0] now,
+    input logic                      issue_valid,
+    input logic [   `CEC_PORT_W-1:0] issue_port,
+    input logic                      issue_gen,
+    input logic                      overrun_valid,
+    input logic [   `CEC_PORT_W-1:0] overrun_port,
+    input logic [`CEC_NUM_PORTS-1:0] port_active,
+    input logic                      credit_take,
+    input logic                      gap_ack
+);
+
+  localparam int NPORTS = `CEC_NUM_PORTS;
+  localparam int QUEUE_MAX = 2;
+  localparam int GAP_TIMEOUT = `CEC_GAP_TIMEOUT;
+
+  logic                   desc_hist;
+  logic [`CEC_PORT_W-1:0] desc_port;
+  logic [ `CEC_BUF_W-1:0] desc_buf;
+  logic [ `CEC_LEN_W-1:0] desc_len;
+
+  assign desc_hist = slot_desc[`CEC_DESC_HIST_ONLY];
+  assign desc_port = slot_desc[`CEC_DESC_PORT];
+  assign desc_buf  = slot_desc[`CEC_DESC_BUF];
+  assign desc_len  = slot_desc[`CEC_CFG_LEN];
+
+  // Cycle parity from reset
+  logic parity_reg;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      parity_reg <= 1'b0;
+    end else begin
+      parity_reg <= !parity_reg;
+    end
+  end
+
+  // Job occupancy
+  int unsigned job_left_reg;
+  int unsigned gap_timer_reg;
+  logic        gap_ack_last_reg;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      job_left_reg     <= 0;
+      gap_timer_reg    <= GAP_TIMEOUT;
+      gap_ack_last_reg <= 1'b0;
+    end else begin
+      if (slot_valid) begin
+        job_left_reg <= (desc_hist ? `CEC_HIST_JOB_LEN : int'(desc_len)) - 1;
+      end else if (job_left_reg != 0) begin
+        job_left_reg <= job_left_reg - 1;
+      end
+      if (gap_ack) begin
+        gap_timer_reg <= 1;
+      end else if (gap_timer_reg < GAP_TIMEOUT) begin
+        gap_timer_reg <= gap_timer_reg + 1;
+      end
+      gap_ack_last_reg <= gap_ack;
+    end
+  end
+
+  // Mirror of the ready blocks and cool-down per port
+  logic        [`CEC_BUF_W-1:0] queue_buf    [NPORTS] [QUEUE_MAX+1];
+  logic                         queue_gen    [NPORTS] [QUEUE_MAX+1];
+  int unsigned                  queue_count  [NPORTS];
+  int unsigned                  head_age     [NPORTS];
+  logic        [    NPORTS-1:0] cool_reg;
+  logic                         head_match;
+  logic                         queue_room;
+  logic                         wait_ok;
+  logic                         cool_free;
+  logic                         done_cooling;
+  logic                         active_ok;
+
+  always_comb begin
+    head_match = 1'b1;
+    if (issue_valid) begin
+      head_match = (queue_count[issue_port] != 0) && (queue_buf[issue_port][0] == desc_buf) &&
+          (queue_gen[issue_port][0] == issue_gen);
+    end
+    queue_room = 1'b1;
+    wait_ok = 1'b1;
+    active_ok = 1'b1;
+    for (int p = 0; p < NPORTS; p++) begin
+      if (queue_count[p] > QUEUE_MAX) begin
+        queue_room = 1'b0;
+      end
+      if (queue_count[p] != 0 && head_age[p] > WAIT_MAX) begin
+        wait_ok = 1'b0;
+      end
+      if ((queue_count[p] != 0 || cool_reg[p]) && !port_active[p]) begin
+        active_ok = 1'b0;
+      end
+    end
+    cool_free    = !issue_valid || !cool_reg[issue_port];
+    done_cooling = !fbs_done_valid || cool_reg[fbs_done_port];
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      for (int p = 0; p < NPORTS; p++) begin
+        queue_count[p] <= 0;
+        head_age[p]    <= 0;
+      end
+      cool_reg <= '0;
+    end else begin
+      for (int p = 0; p < NPORTS; p++) begin
+        automatic int unsigned count = queue_count[p];
+        automatic logic        popped = 1'b0;
+        if (stop_valid && stop_port == p) begin
+          count = 0;
+        end else begin
+          if (issue_valid && issue_port == p && count != 0) begin
+            for (int e = 0; e < QUEUE_MAX; e++) begin
+              queue_buf[p][e] <= queue_buf[p][e+1];
+              queue_gen[p][e] <= queue_gen[p][e+1];
+            end
+            count  = count - 1;
+            popped = 1'b1;
+          end
+          if (rdy_valid && rdy_port == p && port_run[p] && count <= QUEUE_MAX) begin
+            queue_buf[p][count] <= rdy_buf;
+            queue_gen[p][count] <= rdy_gen;
+            count = count + 1;
+          end
+        end
+        queue_count[p] <= count;
+        if (count == 0 || popped || (queue_count[p] == 0)) begin
+          head_age[p] <= 0;
+        end else begin
+          head_age[p] <= head_age[p] + 1;
+        end
+      end
+      if (issue_valid) begin
+        cool_reg[issue_port] <= 1'b1;
+      end
+      if (fbs_done_valid) begin
+        cool_reg[fbs_done_port] <= 1'b0;
+      end
+    end
+  end
+
+  // Slots start on even cycles and never overlap
+  a_even_start :
+  assert property (@(posedge clk) disable iff (rst) slot_valid |-> !parity_reg && !now[0])
+  else $error("slot starts on an odd cycle");
+
+  a_no_overlap :
+  assert property (@(posedge clk) disable iff (rst) slot_valid |-> job_left_reg == 0)
+  else $error("slot starts while the previous job runs");
+
+  a_busy :
+  assert property (@(posedge clk) disable iff (rst) slot_busy == (slot_valid || job_left_reg != 0))
+  else $error("slot_busy %0d does not match the job occupancy", slot_busy);
+
+  a_slot_len :
+  assert property (@(posedge clk) disable iff (rst)
+      slot_valid && !desc_hist |-> desc_len >= `CEC_SLOT_LEN_MIN && !desc_len[0])
+  else $error("slot length %0d is odd or short", desc_len);
+
+  // Issue outputs agree with the descriptor
+  a_issue_fields :
+  assert property (@(posedge clk) disable iff (rst)
+      issue_valid == slot_valid && (!slot_valid ||
+      (issue_port == desc_port && issue_gen == slot_desc[`CEC_DESC_GEN])))
+  else $error("issue outputs disagree with the descriptor");
+
+  a_overrun_hist :
+  assert property (@(posedge clk) disable iff (rst)
+      overrun_valid == (slot_valid && desc_hist) && (!overrun_valid || overrun_port == desc_port))
+  else $error("overrun and history-only job disagree");
+
+  a_credit_take :
+  assert property (@(posedge clk) disable iff (rst) credit_take == (slot_valid && !desc_hist))
+  else $error("credit_take without a normal slot");
+
+  a_credit_ok :
+  assert property (@(posedge clk) disable iff (rst) credit_take |-> $past(credit_ok))
+  else $error("slot issued without credit");
+
+  // Never issued while cooling down
+  a_no_cooling :
+  assert property (@(posedge clk) disable iff (rst) cool_free)
+  else $error("port %0d issued while cooling down", issue_port);
+
+  a_done_cooling :
+  assert property (@(posedge clk) disable iff (rst) done_cooling)
+  else $error("feedback done for port %0d that is not cooling down", fbs_done_port);
+
+  // Blocks issue in order, each exactly once
+  a_order :
+  assert property (@(posedge clk) disable iff (rst) head_match)
+  else $error("port %0d issued a block that is not its oldest ready block", issue_port);
+
+  a_queue_room :
+  assert property (@(posedge clk) disable iff (rst) queue_room)
+  else $error("a port has more than two ready blocks");
+
+  a_wait :
+  assert property (@(posedge clk) disable iff (rst) wait_ok)
+  else $error("a ready block was neither issued nor dropped");
+
+  a_active :
+  assert property (@(posedge clk) disable iff (rst) active_ok)
+  else $error("port_active low while a block waits or the port cools down");
+
+  // Forced gaps
+  a_gap_rate :
+  assert property (@(posedge clk) disable iff (rst) gap_ack |-> gap_timer_reg >= GAP_TIMEOUT)
+  else $error("two gaps within %0d cycles", GAP_TIMEOUT);
+
+  a_gap_req :
+  assert property (@(posedge clk) disable iff (rst) gap_ack |-> $past(gap_req))
+  else $error("gap without a request");
+
+  a_gap_free :
+  assert property (@(posedge clk) disable iff (rst)
+      (gap_ack || gap_ack_last_reg) |-> !slot_valid && !slot_busy)
+  else $error("slot inside a gap");
+
+endmodule
+
+bind cec_sched cec_sched_chk u_chk (
+    .clk           (clk),
+    .rst           (rst),
+    .rdy_valid     (rdy_valid),
+    .rdy_port      (rdy_port),
+    .rdy_buf       (rdy_buf),
+    .rdy_gen       (rdy_gen),
+    .port_run      (port_run),
+    .stop_valid    (stop_valid),
+    .stop_port     (stop_port),
+    .fbs_done_valid(fbs_done_valid),
+    .fbs_done_port (fbs_done_port),
+    .credit_ok     (credit_ok),
+    .gap_req       (gap_req),
+    .slot_valid    (slot_valid),
+    .slot_desc     (slot_desc),
+    .slot_busy     (slot_busy),
+    .now           (now),
+    .issue_valid   (issue_valid),
+    .issue_port    (issue_port),
+    .issue_gen     (issue_gen),
+    .overrun_valid (overrun_valid),
+    .overrun_port  (overrun_port),
+    .port_active   (port_active),
+    .credit_take   (credit_take),
+    .gap_ack       (gap_ack)
+);

@@ -1,0 +1,1141 @@
+// Unit testbench of the slot scheduler
+`include "cec_defs.vh"
+
+module cec_sched_tb;
+
+  localparam int NP = `CEC_NUM_PORTS;
+  localparam int FRAME = 48;
+  localparam int RDY_LAT = `CEC_AFE_RDY_LAT;
+  localparam int DONE_EXTRA = 35;
+  localparam int HIST_DONE_LAT = 6;
+  localparam int PICK_LEAD = `CEC_PICK_LEAD;
+  localparam int GAP_TIMEOUT = `CEC_GAP_TIMEOUT;
+  localparam longint WATCHDOG_CYCLES = 64'd6_000_000;
+  localparam longint LOAD_LIMIT = 58982;
+  localparam longint LOAD_ONE = 65536;
+  localparam longint GAP_RESERVE = 256;
+
+  // Latest cycle, relative to a block's ready event, at which an idle engine
+  // must have started it: two cycles into the queue, the pick lead, and one
+  // cycle of even alignment.
+  localparam int START_BOUND = 2 + PICK_LEAD + 2;
+
+  // DUT
+  logic                        clk = 1'b0;
+  logic                        rst;
+  logic                        rdy_valid;
+  logic [     `CEC_PORT_W-1:0] rdy_port;
+  logic [      `CEC_BUF_W-1:0] rdy_buf;
+  logic                        rdy_gen;
+  logic                        rdy_clip;
+  logic [  `CEC_NUM_PORTS-1:0] port_run;
+  logic                        stop_valid;
+  logic [     `CEC_PORT_W-1:0] stop_port;
+  logic [      `CEC_CFG_W-1:0] cfg_rd_data;
+  logic [   `CEC_PERIOD_W-1:0] per_rd_data;
+  logic                        fbs_done_valid;
+  logic [     `CEC_PORT_W-1:0] fbs_done_port;
+  logic                        credit_ok;
+  logic                        gap_req;
+  logic [     `CEC_PORT_W-1:0] cfg_rd_port;
+  logic                        cfg_rd_gen;
+  logic [     `CEC_PORT_W-1:0] per_rd_port;
+  logic                        per_rd_gen;
+  logic                        slot_valid;
+  logic [     `CEC_DESC_W-1:0] slot_desc;
+  logic                        slot_busy;
+  logic [       `CEC_TS_W-1:0] now;
+  logic                        issue_valid;
+  logic [     `CEC_PORT_W-1:0] issue_port;
+  logic                        issue_gen;
+  logic                        overrun_valid;
+  logic [     `CEC_PORT_W-1:0] overrun_port;
+  logic [  `CEC_NUM_PORTS-1:0] port_active;
+  logic                        credit_take;
+  logic                        gap_ack;
+
+  // Output unit
+  logic                        beat_valid;
+  logic [     `CEC_BEAT_W-1:0] beat_data;
+  logic                        m_axis_tready;
+  logic                        m_axis_tvalid;
+  logic [`CEC_AXIS_DATA_W-1:0] m_axis_tdata;
+  logic [     `CEC_PORT_W-1:0] m_axis_tdest;
+  logic                        m_axis_tlast;
+  logic [`CEC_AXIS_USER_W-1:0] m_axis_tuser;
+  logic                        fb_sat_valid;
+  logic [     `CEC_PORT_W-1:0] fb_sat_port;
+  logic                        adapt_sat_valid;
+  logic [     `CEC_PORT_W-1:0] adapt_sat_port;
+  logic                        flag_clr_valid;
+  logic [     `CEC_PORT_W-1:0] flag_clr_port;
+  logic [     `CEC_FLAG_W-1:0] flag_clr_mask;
+  logic                        ovr_clr_valid;
+  logic [     `CEC_PORT_W-1:0] ovr_clr_port;
+  logic [     `CEC_PORT_W-1:0] mon_port;
+  logic                        out_credit_ok;
+  logic [  NP*`CEC_FLAG_W-1:0] port_flags;
+  logic [                15:0] mon_overruns;
+
+  always #5 clk = !clk;
+
+  cec_out_mon u_out (
+      .clk            (clk),
+      .rst            (rst),
+      .beat_valid     (beat_valid),
+      .beat_data      (beat_data),
+      .credit_take    (credit_take),
+      .m_axis_tready  (m_axis_tready),
+      .overrun_valid  (overrun_valid),
+      .overrun_port   (overrun_port),
+      .fb_sat_valid   (fb_sat_valid),
+      .fb_sat_port    (fb_sat_port),
+      .adapt_sat_valid(adapt_sat_valid),
+      .adapt_sat_port (adapt_sat_port),
+      .slot_valid     (slot_valid),
+      .slot_desc      (slot_desc),
+      .flag_clr_valid (flag_clr_valid),
+      .flag_clr_port  (flag_clr_port),
+      .flag_clr_mask  (flag_clr_mask),
+      .ovr_clr_valid  (ovr_clr_valid),
+      .ovr_clr_port   (ovr_clr_port),
+      .mon_port       (mon_port),
+      .credit_ok      (out_credit_ok),
+      .m_axis_tvalid  (m_axis_tvalid),
+      .m_axis_tdata   (m_axis_tdata),
+      .m_axis_tdest   (m_axis_tdest),
+      .m_axis_tlast   (m_axis_tlast),
+      .m_axis_tuser   (m_axis_tuser),
+      .port_flags     (port_flags),
+      .mon_overruns   (mon_overruns)
+  );
+
+  cec_sched u_dut (
+      .clk           (clk),
+      .rst           (rst),
+      .rdy_valid     (rdy_valid),
+      .rdy_port      (rdy_port),
+      .rdy_buf       (rdy_buf),
+      .rdy_gen       (rdy_gen),
+      .rdy_clip      (rdy_clip),
+      .port_run      (port_run),
+      .stop_valid    (stop_valid),
+      .stop_port     (stop_port),
+      .cfg_rd_data   (cfg_rd_data),
+      .per_rd_data   (per_rd_data),
+      .fbs_done_valid(fbs_done_valid),
+      .fbs_done_port (fbs_done_port),
+      .credit_ok     (credit_ok),
+      .gap_req       (gap_req),
+      .cfg_rd_port   (cfg_rd_port),
+      .cfg_rd_gen    (cfg_rd_gen),
+      .per_rd_port   (per_rd_port),
+      .per_rd_gen    (per_rd_gen),
+      .slot_valid    (slot_valid),
+      .slot_desc     (slot_desc),
+      .slot_busy     (slot_busy),
+      .now           (now),
+      .issue_valid   (issue_valid),
+      .issue_port    (issue_port),
+      .issue_gen     (issue_gen),
+      .overrun_valid (overrun_valid),
+      .overrun_port  (overrun_port),
+      .port_active   (port_active),
+      .credit_take   (credit_take),
+      .gap_ack       (gap_ack)
+  );
+
+  // Model state
+  typedef struct {
+    int     number;
+    int     buffer;
+    bit     gen;
+    bit     clip;
+    longint ready;
+    longint deadline;
+  } block_t;
+
+  block_t                   waiting            [NP]      [$];
+  bit                       enabled            [NP];
+  int                       period             [NP];
+  int                       slot_len           [NP]      [2];
+  int                       gear_interval      [NP];
+  int                       gen_run            [NP];
+  logic   [ `CEC_CFG_W-1:0] cfg_word           [NP]      [2];
+  longint                   next_symbol16      [NP];
+  int                       symbols            [NP];
+  int                       blocks             [NP];
+  bit                       cool               [NP];
+  longint                   free_since         [NP];
+  int                       done_at            [longint];
+  longint                   beat_at            [ $];
+  logic   [`CEC_BEAT_W-1:0] beat_plan          [ $];
+  logic   [`CEC_BEAT_W-1:0] beat_expect        [ $];
+  logic   [            2:0] flags_model        [NP];
+  int                       overruns_model     [NP];
+  logic   [           15:0] mon_expect;
+  bit                       mon_expect_valid;
+  bit                       credit_from_out;
+  int                       ready_percent;
+  longint                   sink_stall_from;
+  longint                   sink_stall_to;
+  longint                   stat_beats;
+  int                       ready_at           [longint];
+  block_t                   ready_block        [longint];
+
+  longint                   cycle;
+  longint                   job_until;
+  longint                   last_stop;
+  longint                   must_drop;
+  longint                   issued_after_stall;
+  longint                   resume_from;
+  longint                   last_gap;
+  longint                   gap_wait_start;
+  longint                   credit_high_since;
+  bit                       expect_phase;
+  int                       clip_percent;
+  bit                       credit_mode;
+  longint                   credit_low_from    [ $];
+  longint                   credit_low_to      [ $];
+  bit                       gap_mode;
+  bit                       allow_miss;
+  bit                       symbols_on;
+  int                       stop_request;
+  logic   [`CEC_PORT_W-1:0] cfg_port_last;
+  logic                     cfg_gen_last;
+  logic   [`CEC_PORT_W-1:0] per_port_last;
+  logic                     per_gen_last;
+
+  // Results
+  int                       errors;
+  int                       tests_passed;
+  int                       tests_failed;
+  longint                   stat_issued;
+  longint                   stat_dropped;
+  longint                   stat_discarded;
+  longint                   stat_ready;
+  longint                   stat_gaps;
+  longint                   stat_ties;
+  longint                   min_slack;
+  longint                   total_cycles;
+  longint                   trace_from;
+  longint                   trace_to;
+
+  task automatic fail(input string message);
+    errors++;
+    if (errors <= 30) begin
+      $display("ERROR cycle %0d: %s", cycle, message);
+    end
+  endtask
+
+  // Admission rule of the interface specification, computed here on its own
+  function automatic longint port_load(input int len, input int per);
+    return (longint'(len) * 131072 + per - 1) / per;
+  endfunction
+
+  function automatic bit admitted(output longint load, output longint blocking);
+    int len_max = 0;
+    int per_min = 1 << 30;
+    load = 0;
+    for (int p = 0; p < NP; p++) begin
+      if (enabled[p]) begin
+        int len = (slot_len[p][0] > slot_len[p][1]) ? slot_len[p][0] : slot_len[p][1];
+        load += port_load(len, period[p]);
+        if (len > len_max) len_max = len;
+        if (period[p] < per_min) per_min = period[p];
+      end
+    end
+    blocking = (len_max == 0) ? 0 : port_load(len_max + PICK_LEAD, per_min);
+    return (load <= LOAD_LIMIT) && (load + blocking + GAP_RESERVE <= LOAD_ONE);
+  endfunction
+
+  // Credit held low over the whole span [from, to)
+  function automatic bit in_credit_window(input longint from, input longint to);
+    for (int i = 0; i < credit_low_from.size(); i++) begin
+      if (from >= credit_low_from[i] && to <= credit_low_to[i]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit block_gen(input int p, input int number);
+    if (gen_run[p] == 0) return 1'b0;
+    return ((number / gen_run[p]) % 2) == 1;
+  endfunction
+
+  function automatic int gear_expected(input int p, input int number);
+    int offset;
+    if (gear_interval[p] == 0) return 0;
+    offset = number / gear_interval[p];
+    return (offset > 31) ? 31 : offset;
+  endfunction
+
+  // Port setup
+  task automatic clear_ports();
+    for (int p = 0; p < NP; p++) begin
+      enabled[p] = 1'b0;
+      period[p] = 1536;
+      slot_len[p][0] = 14;
+      slot_len[p][1] = 14;
+      gear_interval[p] = 0;
+      gen_run[p] = 0;
+      waiting[p].delete();
+      symbols[p] = 0;
+      blocks[p] = 0;
+      cool[p] = 1'b0;
+      free_since[p] = 0;
+      next_symbol16[p] = 0;
+    end
+  endtask
+
+  task automatic make_cfg(input int p);
+    for (int g = 0; g < 2; g++) begin
+      logic [`CEC_CFG_W-1:0] word;
+      for (int b = 0; b < `CEC_CFG_W; b += 32) begin
+        word[b+:32] = $urandom;
+      end
+      word[`CEC_CFG_PERIOD] = period[p][15:0];
+      word[`CEC_CFG_GEAR] = gear_interval[p][15:0];
+      word[`CEC_CFG_LEN] = slot_len[p][g][6:0];
+      cfg_word[p][g] = word;
+    end
+  endtask
+
+  task automatic set_port(input int p, input int per, input int len0, input int len1,
+                          input int gear, input int gens, input longint start16);
+    enabled[p] = 1'b1;
+    period[p] = per;
+    slot_len[p][0] = len0;
+    slot_len[p][1] = len1;
+    gear_interval[p] = gear;
+    gen_run[p] = gens;
+    next_symbol16[p] = start16;
+    symbols[p] = 0;
+    blocks[p] = 0;
+    make_cfg(p);
+  endtask
+
+  task automatic reset_dut();
+    rst = 1'b1;
+    rdy_valid = 1'b0;
+    rdy_port = '0;
+    rdy_buf = '0;
+    rdy_gen = 1'b0;
+    rdy_clip = 1'b0;
+    port_run = '0;
+    stop_valid = 1'b0;
+    stop_port = '0;
+    cfg_rd_data = '0;
+    per_rd_data = '0;
+    fbs_done_valid = 1'b0;
+    fbs_done_port = '0;
+    credit_ok = 1'b1;
+    gap_req = 1'b0;
+    beat_valid = 1'b0;
+    beat_data = '0;
+    m_axis_tready = 1'b0;
+    fb_sat_valid = 1'b0;
+    fb_sat_port = '0;
+    adapt_sat_valid = 1'b0;
+    adapt_sat_port = '0;
+    flag_clr_valid = 1'b0;
+    flag_clr_port = '0;
+    flag_clr_mask = '0;
+    ovr_clr_valid = 1'b0;
+    ovr_clr_port = '0;
+    mon_port = '0;
+    beat_at.delete();
+    beat_plan.delete();
+    beat_expect.delete();
+    for (int p = 0; p < NP; p++) begin
+      flags_model[p] = 3'b000;
+      overruns_model[p] = 0;
+    end
+    mon_expect_valid = 1'b0;
+    credit_from_out = 1'b0;
+    ready_percent = 100;
+    sink_stall_from = -1;
+    sink_stall_to = -1;
+    done_at.delete();
+    ready_at.delete();
+    ready_block.delete();
+    repeat (3) @(negedge clk);
+    rst = 1'b0;
+    // The next step() runs one cycle after the release
+    cycle = 1;
+    job_until = 0;
+    last_stop = -100;
+    last_gap = -GAP_TIMEOUT;
+    credit_low_from.delete();
+    credit_low_to.delete();
+    resume_from = -1;
+    gap_wait_start = -1;
+    credit_high_since = 0;
+    expect_phase = 1'b0;
+    cfg_port_last = '0;
+    cfg_gen_last = 1'b0;
+    per_port_last = '0;
+    per_gen_last = 1'b0;
+    credit_mode = 1'b1;
+    gap_mode = 1'b0;
+    allow_miss = 1'b0;
+    symbols_on = 1'b1;
+    stop_request = -1;
+    clip_percent = 0;
+  endtask
+
+  // One cycle: drive, check the outputs, then update the model
+  task automatic step();
+    bit     do_rdy;
+    int     rdy_p;
+    block_t blk;
+    bit     do_done;
+    int     done_p;
+    int     slot;
+
+    @(negedge clk);
+    total_cycles++;
+
+    // Read ports answer one cycle later
+    cfg_rd_data = (cfg_port_last < NP) ? cfg_word[cfg_port_last][cfg_gen_last] : '0;
+    per_rd_data = (per_port_last < NP) ? cfg_word[per_port_last][per_gen_last][`CEC_CFG_PERIOD] : '0;
+
+    // TDM symbols of the slot's own port
+    slot = int'(cycle % FRAME);
+    if (symbols_on && enabled[slot] && next_symbol16[slot] <= cycle * 16) begin
+      symbols[slot]++;
+      next_symbol16[slot] += period[slot];
+      if (symbols[slot] % 8 == 0) begin
+        block_t b;
+        b.number = blocks[slot];
+        b.buffer = blocks[slot] % 3;
+        b.gen = block_gen(slot, blocks[slot]);
+        b.clip = ($urandom_range(99) < clip_percent);
+        b.ready = cycle + RDY_LAT;
+        b.deadline = cycle + (period[slot] >> 1);
+        blocks[slot]++;
+        ready_at[cycle+RDY_LAT] = slot;
+        ready_block[cycle+RDY_LAT] = b;
+      end
+    end
+
+    do_rdy = ready_at.exists(cycle);
+    rdy_valid = do_rdy;
+    if (do_rdy) begin
+      rdy_p = ready_at[cycle];
+      blk = ready_block[cycle];
+      rdy_port = rdy_p[`CEC_PORT_W-1:0];
+      rdy_buf = blk.buffer[`CEC_BUF_W-1:0];
+      rdy_gen = blk.gen;
+      rdy_clip = blk.clip;
+      ready_at.delete(cycle);
+      ready_block.delete(cycle);
+    end
+
+    do_done = done_at.exists(cycle);
+    fbs_done_valid = do_done;
+    if (do_done) begin
+      done_p = done_at[cycle];
+      fbs_done_port = done_p[`CEC_PORT_W-1:0];
+      done_at.delete(cycle);
+    end
+
+    if (credit_from_out) credit_ok = out_credit_ok;
+    else credit_ok = credit_mode && !in_credit_window(cycle, cycle + 1);
+    if (!credit_ok) credit_high_since = cycle + 1;
+
+    gap_req = gap_mode && (cycle > last_gap + 1);
+    if (!gap_req) gap_wait_start = -1;
+    else if (gap_wait_start < 0) gap_wait_start = cycle;
+
+    // Beats a fixed time after their slot, one per cycle
+    beat_valid = (beat_at.size() != 0) && (beat_at[0] <= cycle);
+    if (beat_valid) begin
+      beat_data = beat_plan.pop_front();
+      void'(beat_at.pop_front());
+      beat_expect.push_back(beat_data);
+      stat_beats++;
+    end
+
+    // Sink, monitor events and clears
+    m_axis_tready = !(cycle >= sink_stall_from && cycle < sink_stall_to) &&
+        ($urandom_range(0, 99) < ready_percent);
+    fb_sat_valid = ($urandom_range(0, 99) < 2);
+    fb_sat_port = $urandom_range(0, NP - 1);
+    adapt_sat_valid = ($urandom_range(0, 99) < 2);
+    adapt_sat_port = $urandom_range(0, NP - 1);
+    flag_clr_valid = ($urandom_range(0, 99) < 3);
+    flag_clr_port = $urandom_range(0, NP - 1);
+    flag_clr_mask = $urandom_range(0, 15);
+    ovr_clr_valid = ($urandom_range(0, 999) < 3);
+    ovr_clr_port = $urandom_range(0, NP - 1);
+    mon_port = $urandom_range(0, NP - 1);
+
+    stop_valid = (stop_request >= 0);
+    if (stop_valid) begin
+      stop_port = stop_request[`CEC_PORT_W-1:0];
+      port_run[stop_request] = 1'b0;
+    end
+
+    #1;
+    check_outputs();
+    cfg_port_last = cfg_rd_port;
+    cfg_gen_last  = cfg_rd_gen;
+    per_port_last = per_rd_port;
+    per_gen_last  = per_rd_gen;
+    if (do_rdy && (per_rd_port != rdy_port || per_rd_gen != rdy_gen)) begin
+      fail("period read does not follow the ready event");
+    end
+
+    // Model updates from this cycle's inputs
+    if (do_rdy && port_run[rdy_p] && !(stop_valid && stop_request == rdy_p)) begin
+      waiting[rdy_p].push_back(blk);
+      stat_ready++;
+      if (in_credit_window(blk.ready, blk.deadline)) must_drop++;
+    end
+    if (do_done) begin
+      if (!cool[done_p]) fail($sformatf("done for port %0d without a job", done_p));
+      cool[done_p] = 1'b0;
+      free_since[done_p] = cycle + 1;
+    end
+    if (stop_valid) begin
+      stat_discarded += waiting[stop_request].size();
+      waiting[stop_request].delete();
+      last_stop = cycle;
+      stop_request = -1;
+    end
+
+    cycle++;
+  endtask
+
+  // Output checks of one cycle
+  task automatic check_outputs();
+    // Output unit, from the events of earlier cycles
+    for (int p = 0; p < NP; p++) begin
+      if (port_flags[`CEC_FLAG_W*p+:`CEC_FLAG_W] != {1'b0, flags_model[p]}) begin
+        fail($sformatf(
+             "port %0d flags %b, expected %b",
+             p,
+             port_flags[`CEC_FLAG_W*p+:`CEC_FLAG_W],
+             flags_model[p]
+             ));
+      end
+    end
+    if (mon_expect_valid && mon_overruns != mon_expect) begin
+      fail($sformatf("overrun count %0d, expected %0d", mon_overruns, mon_expect));
+    end
+    mon_expect = 16'(overruns_model[mon_port]);
+    mon_expect_valid = 1'b1;
+    if (m_axis_tvalid && m_axis_tready) begin
+      logic [`CEC_BEAT_W-1:0] b;
+      if (beat_expect.size() == 0) begin
+        fail("output beat that was never written");
+      end else begin
+        b = beat_expect.pop_front();
+        if (m_axis_tdata != {10'd0, b[21:0]} || m_axis_tdest != b[27:22] || m_axis_tlast != b[28] ||
+            m_axis_tuser != b[36:29]) begin
+          fail("output beat differs from the beat written");
+        end
+      end
+    end
+
+    // Clears go first, so a set in the same cycle wins
+    if (flag_clr_valid) begin
+      flags_model[flag_clr_port] &= ~{flag_clr_mask[`CEC_FLAG_CLIP], flag_clr_mask[`CEC_FLAG_SAT],
+                                      flag_clr_mask[`CEC_FLAG_OVERRUN]};
+    end
+    if (ovr_clr_valid) overruns_model[ovr_clr_port] = 0;
+    if (fb_sat_valid) flags_model[fb_sat_port][1] = 1'b1;
+    if (adapt_sat_valid) flags_model[adapt_sat_port][1] = 1'b1;
+
+    if (now != cycle[15:0]) fail($sformatf("now %0d, expected %0d", now, cycle[15:0]));
+
+    if (slot_valid) begin
+      check_slot();
+    end else if (issue_valid || overrun_valid || credit_take) begin
+      fail("issue, overrun or credit_take without slot_valid");
+    end
+
+    // Gaps
+    if (gap_ack) begin
+      stat_gaps++;
+      if (!gap_mode) fail("gap without a request");
+      if (cycle < job_until || slot_valid) fail("gap inside a job");
+      if (cycle - last_gap < GAP_TIMEOUT)
+        fail($sformatf("gaps %0d cycles apart", cycle - last_gap));
+      last_gap = cycle;
+    end
+
+    if (slot_busy != (slot_valid || cycle < job_until)) begin
+      fail($sformatf("slot_busy %0d, job until %0d", slot_busy, job_until));
+    end
+    if (gap_wait_start >= 0 && cycle - last_gap > GAP_TIMEOUT &&
+        cycle - ((gap_wait_start > last_gap + GAP_TIMEOUT) ? gap_wait_start : last_gap + GAP_TIMEOUT)
+        > `CEC_SLOT_LEN_MAX + 4) begin
+      fail("gap request not served within one slot");
+      gap_wait_start = cycle;
+    end
+
+    // Port activity
+    for (int p = 0; p < NP; p++) begin
+      bit expect_active = (waiting[p].size() != 0) || cool[p];
+      if (port_active[p] != expect_active) begin
+        fail($sformatf("port_active[%0d] %0d, expected %0d", p, port_active[p], expect_active));
+      end
+    end
+
+    check_idle();
+  endtask
+
+  task automatic check_slot();
+    int                      p = int'(slot_desc[`CEC_DESC_PORT]);
+    bit                      hist = slot_desc[`CEC_DESC_HIST_ONLY];
+    block_t                  head;
+    logic   [`CEC_CFG_W-1:0] expect_cfg;
+    int                      len;
+
+    if (cycle[0]) fail("slot on an odd cycle");
+    if (cycle < job_until) fail($sformatf("slot overlaps the previous job until %0d", job_until));
+    if (cycle < last_gap + 2) fail("slot inside a gap");
+    if (p >= NP) begin
+      fail($sformatf("slot for port %0d", p));
+      return;
+    end
+    if (cool[p]) fail($sformatf("port %0d issued while cooling down", p));
+    if (waiting[p].size() == 0) begin
+      fail($sformatf("port %0d issued with no ready block", p));
+      return;
+    end
+    head = waiting[p].pop_front();
+
+    if (issue_port != p || issue_gen != head.gen || !issue_valid) fail("issue outputs");
+    if (slot_desc[`CEC_DESC_BUF] != head.buffer[1:0]) begin
+      fail($sformatf(
+           "port %0d buffer %0d, expected %0d (block order)",
+           p,
+           slot_desc[`CEC_DESC_BUF],
+           head.buffer
+           ));
+    end
+    if (slot_desc[`CEC_DESC_GEN] != head.gen) fail("GEN");
+    if (slot_desc[`CEC_DESC_CLIP] != head.clip) fail("CLIP");
+    if (slot_desc[`CEC_DESC_FILL] != ((head.number > 33) ? 33 : head.number)) begin
+      fail($sformatf("FILL %0d for block %0d", slot_desc[`CEC_DESC_FILL], head.number));
+    end
+    if (slot_desc[`CEC_DESC_SEQ] != head.number % 16) fail("SEQ");
+    if (slot_desc[`CEC_DESC_MOD3] != head.number % 3) fail("MOD3");
+    if (slot_desc[`CEC_DESC_GEAR_OFS] != gear_expected(p, head.number)) begin
+      fail($sformatf(
+           "GEAR_OFS %0d for block %0d, expected %0d",
+           slot_desc[`CEC_DESC_GEAR_OFS],
+           head.number,
+           gear_expected(
+               p, head.number
+           )
+           ));
+    end
+    if (slot_desc[`CEC_DESC_CFG_FIRST] != (head.number != 0 && head.gen != block_gen(
+            p, head.number - 1
+        ))) begin
+      fail($sformatf("CFG_FIRST for block %0d", head.number));
+    end
+    expect_cfg = cfg_word[p][head.gen];
+    if (head.clip) flags_model[p][2] = 1'b1;
+    if (slot_desc[`CEC_DESC_CFG] != expect_cfg) fail("configuration word");
+
+    if (cycle >= trace_from && cycle < trace_to) begin
+      $display("     slot %0d port %0d hist %0d len %0d deadline %0d", cycle, p, hist,
+               hist ? `CEC_HIST_JOB_LEN : slot_len[p][head.gen], head.deadline);
+    end
+    if (hist) begin
+      stat_dropped++;
+      if (cycle < head.deadline) begin
+        fail($sformatf("port %0d dropped at %0d before its deadline %0d", p, cycle, head.deadline));
+      end
+      if (!allow_miss) fail($sformatf("deadline miss, port %0d deadline %0d", p, head.deadline));
+      // With the engine idle and the port free, the drop takes the first even
+      // cycle after the deadline.
+      if (job_until <= head.deadline - 1 && last_gap + 2 <= head.deadline - 1 &&
+          free_since[p] <= head.deadline - 1 && head.ready <= head.deadline - 4 &&
+          cycle > head.deadline + 2) begin
+        fail($sformatf("port %0d dropped at %0d, deadline %0d", p, cycle, head.deadline));
+      end
+      if (!overrun_valid || overrun_port != p) fail("history-only job without overrun");
+      flags_model[p][0] = 1'b1;
+      if (overruns_model[p] < 65535) overruns_model[p]++;
+      if (credit_take) fail("credit_take for a history-only job");
+      len = `CEC_HIST_JOB_LEN;
+      done_at[free_cycle(cycle+HIST_DONE_LAT)] = p;
+    end else begin
+      stat_issued++;
+      if (cycle >= head.deadline) begin
+        fail($sformatf("port %0d issued at %0d past its deadline %0d", p, cycle, head.deadline));
+      end
+      if (head.deadline - cycle < min_slack) min_slack = head.deadline - cycle;
+      if (overrun_valid) fail("overrun with a normal slot");
+      if (!credit_take) fail("normal slot without credit_take");
+      if (resume_from >= 0 && cycle >= resume_from) issued_after_stall++;
+      if (credit_high_since > cycle - 1) fail("slot issued while credit_ok was low");
+      if (slot_desc[`CEC_DESC_PHASE] != expect_phase) fail("PHASE does not alternate");
+      check_pick(p, head);
+      expect_phase = !expect_phase;
+      len = slot_len[p][head.gen];
+      done_at[free_cycle(cycle+len+DONE_EXTRA)] = p;
+      for (int sym = 0; sym < 8; sym++) begin
+        logic [`CEC_BEAT_W-1:0] b;
+        b[15:0] = 16'($urandom);
+        b[21:16] = 6'($urandom);
+        b[27:22] = p[5:0];
+        b[28] = (sym == 7);
+        b[32:29] = 4'(head.number % 16);
+        b[33] = head.clip;
+        b[34] = 1'($urandom);
+        b[35] = 1'($urandom);
+        b[36] = 1'b0;
+        beat_at.push_back(cycle + len + 20 + sym);
+        beat_plan.push_back(b);
+      end
+    end
+    cool[p]   = 1'b1;
+    job_until = cycle + len;
+  endtask
+
+  // EDF order of a normal slot at this cycle
+  // The pick uses the state four cycles earlier: a block counts if it was in
+  // the queue (two cycles after its ready event), its port was free and it was
+  // not yet due. A block due by the decision cycle must get its history-only
+  // job first.
+  task automatic check_pick(input int p, input block_t head);
+    longint sample = cycle - PICK_LEAD;
+    longint decide = cycle - 1;
+    for (int q = 0; q < NP; q++) begin
+      block_t other;
+      if (q == p || waiting[q].size() == 0 || cool[q]) continue;
+      other = waiting[q][0];
+      if (other.ready <= decide - 3 && free_since[q] <= decide - 1 && other.deadline <= decide) begin
+        fail($sformatf("normal slot of port %0d while port %0d waits to be dropped", p, q));
+      end
+      if (other.ready <= sample - 2 && free_since[q] <= sample && other.deadline >= sample + 2 &&
+          (other.deadline < head.deadline || (other.deadline == head.deadline && q < p))) begin
+        fail($sformatf(
+             "port %0d (deadline %0d) picked over port %0d (deadline %0d)",
+             p,
+             head.deadline,
+             q,
+             other.deadline
+             ));
+      end
+      if (other.ready <= sample - 2 && free_since[q] <= sample && other.deadline == head.deadline) begin
+        stat_ties++;
+      end
+    end
+  endtask
+
+  function automatic longint free_cycle(input longint at);
+    longint t = at;
+    while (done_at.exists(t)) t++;
+    return t;
+  endfunction
+
+  // No idle cycle while a block could have been started
+  // Cycles right after a stop, or with a block close to its deadline, are
+  // skipped, because the pick made four cycles earlier may then be void.
+  task automatic check_idle();
+    bit     near_due = 1'b0;
+    longint since;
+
+    if (slot_valid || cycle < job_until || cycle < last_gap + 2 || cycle[0]) return;
+    if (cycle - last_stop < START_BOUND) return;
+    for (int p = 0; p < NP; p++) begin
+      if (waiting[p].size() != 0 && waiting[p][0].deadline <= cycle + START_BOUND) near_due = 1'b1;
+    end
+    for (int p = 0; p < NP; p++) begin
+      if (waiting[p].size() == 0 || cool[p]) continue;
+      since = waiting[p][0].ready;
+      if (free_since[p] > since) since = free_since[p];
+      if (waiting[p][0].deadline <= cycle) begin
+        if (waiting[p][0].deadline > since) since = waiting[p][0].deadline;
+        if (cycle - since >= START_BOUND) begin
+          fail($sformatf("late block of port %0d not dropped", p));
+          return;
+        end
+      end else if (!near_due && cycle - since >= START_BOUND &&
+                   credit_high_since <= cycle - START_BOUND) begin
+        fail($sformatf("idle cycle while port %0d waits since %0d", p, since));
+        return;
+      end
+    end
+  endtask
+
+  // Run and drain
+  task automatic run(input longint cycles);
+    repeat (cycles) step();
+  endtask
+
+  task automatic drain();
+    longint start = cycle;
+    bit     busy;
+    symbols_on = 1'b0;
+    ready_percent = 100;
+    sink_stall_to = -1;
+    do begin
+      step();
+      busy = (ready_at.num() != 0) || (done_at.num() != 0) || (cycle < job_until) ||
+          (beat_at.size() != 0) || (beat_expect.size() != 0);
+      for (int p = 0; p < NP; p++) begin
+        if (waiting[p].size() != 0 || cool[p]) busy = 1'b1;
+      end
+      if (cycle - start > 60000) begin
+        fail("drain did not finish");
+        busy = 1'b0;
+      end
+    end while (busy);
+    repeat (4) step();
+  endtask
+
+  task automatic enable_all();
+    for (int p = 0; p < NP; p++) begin
+      port_run[p] = enabled[p];
+    end
+  endtask
+
+  task automatic begin_test(input string name);
+    $display("---- %s", name);
+    errors = 0;
+    stat_issued = 0;
+    stat_dropped = 0;
+    stat_discarded = 0;
+    stat_ready = 0;
+    stat_gaps = 0;
+    stat_ties = 0;
+    must_drop = 0;
+    stat_beats = 0;
+    issued_after_stall = 0;
+    min_slack = 1 << 30;
+    clear_ports();
+    reset_dut();
+  endtask
+
+  task automatic end_test(input string name, input bit extra_ok);
+    if (stat_ready != stat_issued + stat_dropped + stat_discarded) begin
+      fail($sformatf(
+           "accounting: %0d ready, %0d issued, %0d dropped, %0d discarded",
+           stat_ready,
+           stat_issued,
+           stat_dropped,
+           stat_discarded
+           ));
+    end
+    if (stat_beats != 8 * stat_issued) fail("beats written do not match the slots");
+    $display("     %0d ready, %0d issued, %0d dropped, %0d discarded, %0d gaps, min slack %0d",
+             stat_ready, stat_issued, stat_dropped, stat_discarded, stat_gaps, min_slack);
+    if (errors == 0 && extra_ok) begin
+      tests_passed++;
+      $display("PASS %s", name);
+    end else begin
+      tests_failed++;
+      $display("FAIL %s (%0d errors)", name, errors);
+    end
+  endtask
+
+  // Tests
+
+  // Mixed ports: generations, gear, clip, descriptor fields
+  task automatic test_basic();
+    begin_test("basic descriptors and order");
+    set_port(0, 1536, 14, 20, 3, 5, 16 * 5);
+    set_port(3, 1024, 8, 8, 1, 0, 16 * 40);
+    set_port(7, 2000, 22, 16, 0, 3, 16 * 77);
+    set_port(12, 4096, 30, 30, 7, 0, 16 * 3);
+    set_port(20, 1200, 10, 12, 2, 4, 16 * 100);
+    set_port(47, 48000, 86, 86, 1, 0, 16 * 9);
+    clip_percent = 20;
+    enable_all();
+    run(200000);
+    drain();
+    end_test("basic descriptors and order", stat_issued > 1000);
+  endtask
+
+  // Equal deadlines go to the lower port
+  // Ports 10, 11 and 12 have block periods of 1000, 999 and 998 cycles, so
+  // their deadlines meet whenever their eighth symbols land in one frame. The
+  // drift between them ends that after a few dozen blocks, and every round
+  // lines their symbols up again. The long slots of ports 0 to 3 keep them
+  // waiting.
+  task automatic test_ties();
+    begin_test("equal deadlines");
+    for (int p = 0; p < 4; p++) set_port(p, 1024, 86, 86, 0, 0, 16 * (30 + 130 * p));
+    set_port(10, 2000, 20, 20, 0, 0, 16 * 2);
+    set_port(11, 1998, 20, 20, 0, 0, 16 * 2);
+    set_port(12, 1996, 20, 20, 0, 0, 16 * 2);
+    enable_all();
+    for (int round = 0; round < 5; round++) begin
+      longint start16 = 16 * (cycle + 100 + $urandom_range(0, 47));
+      for (int p = 10; p <= 12; p++) next_symbol16[p] = start16;
+      run(30000);
+    end
+    drain();
+    $display("     %0d picks with an equal deadline waiting", stat_ties);
+    end_test("equal deadlines", stat_ties > 20);
+  endtask
+
+  // Reference load with forced gaps held on
+  task automatic test_reference();
+    longint load;
+    longint blocking;
+    bit     ok;
+    begin_test("reference load");
+    for (int p = 0; p < NP; p++) begin
+      set_port(p, 1536, 14, 14, 1024, 0, 16 * longint'($urandom_range(0, 767)));
+    end
+    ok = admitted(load, blocking);
+    $display("     U %0d, blocking %0d, sum %0d, admitted %0d", load, blocking,
+             load + blocking + GAP_RESERVE, ok);
+    if (!ok || load != 57360 || blocking != 1536) fail("reference load admission");
+    gap_mode = 1'b1;
+    enable_all();
+    run(200000);
+    drain();
+    end_test("reference load", stat_gaps > 300);
+  endtask
+
+  // One slow port ahead of a burst of fast ones
+  // Fast ports sit in TDM slots first_fast and up, so the burst of block
+  // burst_block arrives in consecutive cycles, and the slow port's block is
+  // ready one slot earlier and is picked alone.
+  task automatic build_burst(input int fast_count, input int fast_len[], input int slow_len,
+                             input int first_fast, input int burst_block);
+    longint burst16;
+    longint burst;
+    longint start;
+    longint slow_eighth;
+    int     shift;
+    burst16 = 64 * 16 * (8 * burst_block + 7);
+    shift   = int'((first_fast - (burst16 / 16) % FRAME + 2 * FRAME) % FRAME);
+    start   = 20 * FRAME + shift;
+    burst   = start + burst16 / 16;
+    for (int i = 0; i < fast_count; i++) begin
+      set_port(first_fast + i, 1024, fast_len[i], fast_len[i], 1024, 0, 16 * start);
+    end
+    slow_eighth = burst - 1;
+    set_port(first_fast - 1, 48000, slow_len, slow_len, 1024, 0, 16 * (slow_eighth - 7 * 3000));
+    $display("     burst of block %0d at cycle %0d, slow block ready at %0d", burst_block, burst,
+             slow_eighth + RDY_LAT);
+  endtask
+
+  // The refused set of the design review misses deadlines
+  task automatic test_refused_set();
+    int     lens     [];
+    longint load;
+    longint blocking;
+    bit     ok;
+    begin_test("refused long-slot set misses");
+    lens = new[7];
+    lens = '{86, 86, 86, 86, 86, 14, 14};
+    build_burst(7, lens, 86, 41, 40);
+    ok = admitted(load, blocking);
+    $display("     U %0d, blocking %0d, sum %0d, admitted %0d", load, blocking,
+             load + blocking + GAP_RESERVE, ok);
+    if (ok || load > LOAD_LIMIT) fail("set must pass the load check and fail the blocking check");
+    allow_miss = 1'b1;
+    enable_all();
+    run(30000);
+    drain();
+    end_test("refused long-slot set misses", stat_dropped > 0);
+  endtask
+
+  // A 32 kbaud port with L = 44 among 1.5 Mbaud ports at the load limit
+  task automatic test_slow_port_at_limit();
+    int     lens     [];
+    longint load;
+    longint blocking;
+    bit     ok;
+    begin_test("slow port at the load limit");
+    lens = new[46];
+    for (int i = 0; i < 46; i++) lens[i] = (i == 45) ? 8 : 10;
+    build_burst(46, lens, 44, 1, 40);
+    ok = admitted(load, blocking);
+    $display("     U %0d, blocking %0d, sum %0d, admitted %0d", load, blocking,
+             load + blocking + GAP_RESERVE, ok);
+    if (!ok) fail("set must be admitted");
+    gap_mode = 1'b1;
+    enable_all();
+    run(60000);
+    drain();
+    end_test("slow port at the load limit", stat_issued > 4000);
+  endtask
+
+  // Random admitted sets filled up to the admission boundary
+  task automatic random_port(output int per, output int len);
+    int kind = $urandom_range(0, 9);
+    if (kind < 5) per = $urandom_range(1024, 2048);
+    else if (kind < 8) per = $urandom_range(2048, 12000);
+    else per = $urandom_range(12000, 48000);
+    if ($urandom_range(0, 9) < 7) len = 2 * $urandom_range(4, 10);
+    else len = 2 * $urandom_range(11, 43);
+  endtask
+
+  task automatic test_random_sets(input int sets, input longint cycles);
+    for (int s = 0; s < sets; s++) begin
+      string  name;
+      int     order                                             [$];
+      int     count = 0;
+      longint load;
+      longint blocking;
+      bit     aligned = (s % 2 == 1);
+      longint common16 = 16 * longint'($urandom_range(0, 1000));
+      name = $sformatf("random admitted set %0d", s);
+      if (aligned) name = {name, ", aligned starts"};
+      begin_test(name);
+      for (int p = 0; p < NP; p++) order.push_back(p);
+      order.shuffle();
+      for (int i = 0; i < NP; i++) begin
+        int p = order[i];
+        bit placed = 1'b0;
+        for (int tries = 0; tries < 12 && !placed; tries++) begin
+          int per;
+          int len;
+          random_port(per, len);
+          set_port(p, per, len, len, 0, 0, aligned ? common16 : 16 * longint'($urandom_range(
+                   0, per / 16)) + $urandom_range(0, 15));
+          if (admitted(load, blocking)) begin
+            placed = 1'b1;
+            count++;
+          end else begin
+            enabled[p] = 1'b0;
+          end
+        end
+      end
+      void'(admitted(load, blocking));
+      $display("     %0d ports, U %0d, blocking %0d, sum %0d of %0d", count, load, blocking,
+               load + blocking + GAP_RESERVE, LOAD_ONE);
+      gap_mode = 1'b1;
+      enable_all();
+      run(cycles);
+      drain();
+      end_test(name, stat_issued > 0);
+    end
+  endtask
+
+  // Sink stall: drops at deadlines, one history-only job each, then order resumes
+  task automatic test_overrun();
+    begin_test("overrun under credit stall");
+    set_port(2, 1024, 10, 10, 2, 0, 16 * 10);
+    set_port(5, 1536, 14, 14, 1, 0, 16 * 200);
+    set_port(9, 2048, 40, 40, 3, 2, 16 * 60);
+    set_port(30, 1100, 8, 8, 0, 0, 16 * 333);
+    enable_all();
+    allow_miss = 1'b1;
+    // One long stall, then short ones that drop a few blocks between slots
+    credit_low_from.push_back(20000);
+    credit_low_to.push_back(26000);
+    for (int i = 0; i < 6; i++) begin
+      credit_low_from.push_back(28000 + 3000 * i);
+      credit_low_to.push_back(28000 + 3000 * i + $urandom_range(1100, 1700));
+    end
+    resume_from = 26000;
+    run(50000);
+    drain();
+    $display("     %0d blocks lived inside a stall, %0d slots after the first", must_drop,
+             issued_after_stall);
+    end_test("overrun under credit stall",
+             must_drop >= 20 && stat_dropped >= must_drop && issued_after_stall > 20);
+  endtask
+
+  // Stop with waiting blocks, ignored ready events, re-enable from block 0
+  task automatic test_stop();
+    begin_test("stop and re-enable");
+    set_port(4, 1024, 12, 12, 2, 0, 16 * 4);
+    set_port(6, 1024, 86, 86, 1, 0, 16 * 6);
+    set_port(8, 1024, 86, 86, 1, 0, 16 * 8);
+    set_port(10, 1024, 86, 86, 1, 0, 16 * 10);
+    set_port(11, 1024, 86, 86, 1, 0, 16 * 11);
+    set_port(13, 1024, 8, 8, 0, 0, 16 * 13);
+    enable_all();
+    port_run[13] = 1'b0;
+    run(5000);
+    for (int i = 0; i < 40; i++) begin
+      while (waiting[4].size() == 0) step();
+      stop_request = 4;
+      step();
+      repeat (20) step();
+      port_run[4] = 1'b1;
+      symbols[4] = 0;
+      blocks[4] = 0;
+      next_symbol16[4] = cycle * 16 + 16 * $urandom_range(0, 300);
+      run($urandom_range(600, 3000));
+    end
+    drain();
+    end_test("stop and re-enable", stat_discarded > 0);
+  endtask
+
+  // Reference load with credits from the output unit and a slow sink
+  task automatic test_reference_sink();
+    begin_test("reference load through the output unit");
+    for (int p = 0; p < NP; p++) begin
+      set_port(p, 1536, 14, 14, 1024, 0, 16 * longint'($urandom_range(0, 767)));
+    end
+    credit_from_out = 1'b1;
+    ready_percent = 70;
+    gap_mode = 1'b1;
+    enable_all();
+    run(100000);
+    drain();
+    end_test("reference load through the output unit", stat_issued > 6000);
+  endtask
+
+  // Sink stall through the output unit: FIFO full, credits gone, overruns
+  task automatic test_sink_stall();
+    begin_test("sink stall through the output unit");
+    set_port(2, 1024, 10, 10, 2, 0, 16 * 10);
+    set_port(5, 1536, 14, 14, 1, 0, 16 * 200);
+    set_port(9, 2048, 40, 40, 3, 2, 16 * 60);
+    set_port(30, 1100, 8, 8, 0, 0, 16 * 333);
+    set_port(31, 1024, 20, 20, 0, 0, 16 * 3);
+    credit_from_out = 1'b1;
+    ready_percent = 60;
+    sink_stall_from = 15000;
+    sink_stall_to = 25000;
+    resume_from = sink_stall_to;
+    allow_miss = 1'b1;
+    enable_all();
+    run(40000);
+    drain();
+    $display("     %0d beats, %0d slots after the stall", stat_beats, issued_after_stall);
+    end_test("sink stall through the output unit", stat_dropped > 40 && issued_after_stall > 20);
+  endtask
+
+  // Watchdog
+  always @(posedge clk) begin
+    if (total_cycles > WATCHDOG_CYCLES) begin
+      $display("FAIL watchdog after %0d cycles", total_cycles);
+      $fatal(1, "cycle watchdog");
+    end
+  end
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    if (!$value$plusargs("trace_from=%d", trace_from)) trace_from = 0;
+    if (!$value$plusargs("trace_to=%d", trace_to)) trace_to = 0;
+    tests_passed = 0;
+    tests_failed = 0;
+    total_cycles = 0;
+
+    test_basic();
+    test_ties();
+    test_reference();
+    test_refused_set();
+    test_slow_port_at_limit();
+    test_overrun();
+    test_stop();
+    test_reference_sink();
+    test_sink_stall();
+    test_random_sets(16, 150000);
+
+    $display("%0d passed, %0d failed", tests_passed, tests_failed);
+    if (tests_failed != 0) $fatal(1, "scheduler unit test failed");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,386 @@
+// Slot scheduler
+//
+// Ready blocks wait in a two-entry queue per port, and a pipelined tree picks
+// the earliest deadline among ports that are not cooling down, four cycles
+// ahead of the slot boundary. The issue stage decides in the last cycle of the
+// current job and re-checks the picked port there, and a block found at its
+// deadline is dropped and gets a two-cycle history-only job ahead of any slot.
+// Slots start on even cycles, back to back, with forced pool gaps between them.
+`include "cec_defs.vh"
+
+module cec_sched (
+    input  wire                      clk,
+    input  wire                      rst,
+    input  wire                      rdy_valid,
+    input  wire [   `CEC_PORT_W-1:0] rdy_port,
+    input  wire [    `CEC_BUF_W-1:0] rdy_buf,
+    input  wire                      rdy_gen,
+    input  wire                      rdy_clip,
+    input  wire [`CEC_NUM_PORTS-1:0] port_run,
+    input  wire                      stop_valid,
+    input  wire [   `CEC_PORT_W-1:0] stop_port,
+    input  wire [    `CEC_CFG_W-1:0] cfg_rd_data,
+    input  wire [ `CEC_PERIOD_W-1:0] per_rd_data,
+    input  wire                      fbs_done_valid,
+    input  wire [   `CEC_PORT_W-1:0] fbs_done_port,
+    input  wire                      credit_ok,
+    input  wire                      gap_req,
+    output wire [   `CEC_PORT_W-1:0] cfg_rd_port,
+    output wire                      cfg_rd_gen,
+    output wire [   `CEC_PORT_W-1:0] per_rd_port,
+    output wire                      per_rd_gen,
+    output wire                      slot_valid,
+    output wire [   `CEC_DESC_W-1:0] slot_desc,
+    output wire                      slot_busy,
+    output wire [     `CEC_TS_W-1:0] now,
+    output wire                      issue_valid,
+    output wire [   `CEC_PORT_W-1:0] issue_port,
+    output wire                      issue_gen,
+    output wire                      overrun_valid,
+    output wire [   `CEC_PORT_W-1:0] overrun_port,
+    output wire [`CEC_NUM_PORTS-1:0] port_active,
+    output wire                      credit_take,
+    output wire                      gap_ack
+);
+
+  localparam NPORTS = `CEC_NUM_PORTS;
+  localparam TS_W = `CEC_TS_W;
+  localparam [TS_W-1:0] RDY_LAT = `CEC_AFE_RDY_LAT;
+  localparam [`CEC_LEN_W-1:0] HIST_LEN = `CEC_HIST_JOB_LEN;
+  localparam [`CEC_LEN_W-1:0] GAP_LEN = `CEC_GAP_LEN;
+  localparam GAP_TIMER_W = 10;
+  localparam [GAP_TIMER_W-1:0] GAP_SPACING = `CEC_GAP_TIMEOUT - 1;
+
+  // Lowest set bit of eight
+  function [2:0] first_of8;
+    input [7:0] bits;
+    begin
+      casez (bits)
+        8'b???????1: first_of8 = 3'd0;
+        8'b??????10: first_of8 = 3'd1;
+        8'b?????100: first_of8 = 3'd2;
+        8'b????1000: first_of8 = 3'd3;
+        8'b???10000: first_of8 = 3'd4;
+        8'b??100000: first_of8 = 3'd5;
+        8'b?1000000: first_of8 = 3'd6;
+        default:     first_of8 = 3'd7;
+      endcase
+    end
+  endfunction
+
+  // Timestamp
+  reg [TS_W-1:0] now_reg;
+  reg [TS_W-1:0] now_plus2_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      now_reg       <= {TS_W{1'b0}};
+      now_plus2_reg <= {{(TS_W - 2) {1'b0}}, 2'd2};
+    end else begin
+      now_reg       <= now_reg + 1'b1;
+      now_plus2_reg <= now_plus2_reg + 1'b1;
+    end
+  end
+
+  // Ready events
+  // The period read goes out with the event, so its data and the deadline are
+  // ready one cycle later. A stop in either cycle cancels the event.
+  wire                   rdy_stopped = stop_valid && (stop_port == rdy_port);
+  wire                   rdy_accept = rdy_valid && port_run[rdy_port] && !rdy_stopped;
+
+  reg                    rdy1_valid_reg;
+  reg  [`CEC_PORT_W-1:0] rdy1_port_reg;
+  reg  [ `CEC_BUF_W-1:0] rdy1_buf_reg;
+  reg                    rdy1_gen_reg;
+  reg                    rdy1_clip_reg;
+  reg  [       TS_W-1:0] rdy1_base_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      rdy1_valid_reg <= 1'b0;
+    end else begin
+      rdy1_valid_reg <= rdy_accept;
+    end
+    rdy1_port_reg <= rdy_port;
+    rdy1_buf_reg  <= rdy_buf;
+    rdy1_gen_reg  <= rdy_gen;
+    rdy1_clip_reg <= rdy_clip;
+    rdy1_base_reg <= now_reg - RDY_LAT;
+  end
+
+  // PERIOD / 2 cycles per block, so the period's lowest bit is not used.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire period_lsb_unused = per_rd_data[0];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire rdy1_stopped = stop_valid && (stop_port == rdy1_port_reg);
+  wire rdy1_push = rdy1_valid_reg && port_run[rdy1_port_reg] && !rdy1_stopped;
+  wire [TS_W-1:0] rdy1_deadline = rdy1_base_reg + {1'b0, per_rd_data[`CEC_PERIOD_W-1:1]};
+
+  assign per_rd_port = rdy_port;
+  assign per_rd_gen  = rdy_gen;
+
+  // Issue stage registers
+  reg                    slot_valid_reg;
+  reg                    issue_hist_reg;
+  reg  [`CEC_PORT_W-1:0] issue_port_reg;
+  reg                    issue_gen_reg;
+  reg                    credit_take_reg;
+  reg                    gap_ack_reg;
+  reg  [ `CEC_LEN_W-1:0] job_left_reg;
+  reg  [ `CEC_LEN_W-1:0] gap_left_reg;
+  reg  [GAP_TIMER_W-1:0] gap_timer_reg;
+  reg                    phase_reg;
+
+  // Per-port state
+  wire [     NPORTS-1:0] has_block;
+  wire [     NPORTS-1:0] cooling;
+  wire [     NPORTS-1:0] head_due;
+  wire [     NPORTS-1:0] head_gen;
+  wire [     NPORTS-1:0] head_clip;
+  wire [NPORTS*TS_W-1:0] head_deadline;
+  wire [ `CEC_BUF_W-1:0] head_buf        [0:NPORTS-1];
+  wire [            5:0] fill            [0:NPORTS-1];
+  wire [            3:0] seq             [0:NPORTS-1];
+  wire [            1:0] mod3            [0:NPORTS-1];
+  wire [            4:0] gear_offset     [0:NPORTS-1];
+  wire [     NPORTS-1:0] last_gen;
+  wire [     NPORTS-1:0] pop;
+
+  genvar p;
+  generate
+    for (p = 0; p < NPORTS; p = p + 1) begin : g_port
+      cec_sched_port u_port (
+          .clk          (clk),
+          .rst          (rst),
+          .now_plus2    (now_plus2_reg),
+          .push         (rdy1_push && (rdy1_port_reg == p)),
+          .push_deadline(rdy1_deadline),
+          .push_buf     (rdy1_buf_reg),
+          .push_gen     (rdy1_gen_reg),
+          .push_clip    (rdy1_clip_reg),
+          .pop          (pop[p]),
+          .discard      (stop_valid && (stop_port == p)),
+          .done         (fbs_done_valid && (fbs_done_port == p)),
+          .gear_step    (slot_valid_reg && (issue_port_reg == p)),
+          .gear_interval(cfg_rd_data[`CEC_CFG_GEAR]),
+          .has_block    (has_block[p]),
+          .cooling      (cooling[p]),
+          .head_deadline(head_deadline[p*TS_W+:TS_W]),
+          .head_due     (head_due[p]),
+          .head_buf     (head_buf[p]),
+          .head_gen     (head_gen[p]),
+          .head_clip    (head_clip[p]),
+          .fill         (fill[p]),
+          .seq          (seq[p]),
+          .mod3         (mod3[p]),
+          .gear_offset  (gear_offset[p]),
+          .last_gen     (last_gen[p])
+      );
+    end
+  endgenerate
+
+  // Candidates
+  wire [     NPORTS-1:0] edf_cand = has_block & ~cooling & ~head_due;
+  wire [     NPORTS-1:0] hist_cand = has_block & ~cooling & head_due;
+
+  // Earliest deadline, picked four cycles before the issue cycle
+  wire                   edf_valid;
+  wire [`CEC_PORT_W-1:0] edf_port;
+  wire                   edf_gen;
+
+  cec_sched_edf u_edf (
+      .clk          (clk),
+      .rst          (rst),
+      .cand_valid   (edf_cand),
+      .cand_deadline(head_deadline),
+      .cand_gen     (head_gen),
+      .win_valid    (edf_valid),
+      .win_port     (edf_port),
+      .win_gen      (edf_gen)
+  );
+
+  // Dropped blocks, lowest port first
+  // This path is one stage deep, so a history-only job always sees the state
+  // left by the job before it, even when both are two cycles long.
+  wire [5:0] hist_group_any;
+  wire [2:0] hist_group_first[0:5];
+
+  genvar g;
+  generate
+    for (g = 0; g < 6; g = g + 1) begin : g_hist_group
+      assign hist_group_any[g]   = |hist_cand[8*g+:8];
+      assign hist_group_first[g] = first_of8(hist_cand[8*g+:8]);
+    end
+  endgenerate
+
+  reg [2:0] hist_group;
+
+  always @(*) begin
+    casez (hist_group_any)
+      6'b?????1: hist_group = 3'd0;
+      6'b????10: hist_group = 3'd1;
+      6'b???100: hist_group = 3'd2;
+      6'b??1000: hist_group = 3'd3;
+      6'b?10000: hist_group = 3'd4;
+      default:   hist_group = 3'd5;
+    endcase
+  end
+
+  wire [`CEC_PORT_W-1:0] hist_next_port = {hist_group, hist_group_first[hist_group]};
+
+  reg                    hist_valid_reg;
+  reg  [`CEC_PORT_W-1:0] hist_port_reg;
+  reg                    hist_gen_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      hist_valid_reg <= 1'b0;
+    end else begin
+      hist_valid_reg <= |hist_group_any;
+    end
+    hist_port_reg <= hist_next_port;
+    hist_gen_reg  <= head_gen[hist_next_port];
+  end
+
+  // Issue decision
+  // Decisions are taken on odd cycles in the last cycle of the running job, so
+  // the next job starts on the following even cycle. A pending history-only
+  // job owns the boundary, and a failed re-check leaves it empty.
+  wire dec_en = now_reg[0] && !slot_valid_reg && (job_left_reg <= 1) && (gap_left_reg <= 1);
+  wire take_gap = dec_en && gap_req && (gap_timer_reg >= GAP_SPACING);
+
+  wire [`CEC_PORT_W-1:0] sel_port = hist_valid_reg ? hist_port_reg : edf_port;
+  wire sel_gen = hist_valid_reg ? hist_gen_reg : edf_gen;
+  wire sel_stopped = stop_valid && (stop_port == sel_port);
+  wire sel_free = has_block[sel_port] && !cooling[sel_port] && !sel_stopped;
+
+  wire issue_hist = dec_en && !take_gap && hist_valid_reg && sel_free && head_due[sel_port];
+  wire issue_norm = dec_en && !take_gap && !hist_valid_reg && edf_valid && sel_free &&
+      !head_due[sel_port] && credit_ok;
+  wire issue_any = issue_hist || issue_norm;
+
+  generate
+    for (p = 0; p < NPORTS; p = p + 1) begin : g_pop
+      assign pop[p] = issue_any && (sel_port == p);
+    end
+  endgenerate
+
+  assign cfg_rd_port = sel_port;
+  assign cfg_rd_gen  = sel_gen;
+
+  // Descriptor fields
+  reg [`CEC_BUF_W-1:0] desc_buf_reg;
+  reg                  desc_phase_reg;
+  reg                  desc_cfg_first_reg;
+  reg [           5:0] desc_fill_reg;
+  reg [           3:0] desc_seq_reg;
+  reg [           1:0] desc_mod3_reg;
+  reg [           4:0] desc_gear_reg;
+  reg                  desc_clip_reg;
+  reg [`CEC_CFG_W-1:0] cfg_hold_reg;
+
+  always @(posedge clk) begin
+    if (issue_any) begin
+      desc_buf_reg       <= head_buf[sel_port];
+      desc_phase_reg     <= phase_reg;
+      desc_cfg_first_reg <= (fill[sel_port] != 6'd0) && (head_gen[sel_port] != last_gen[sel_port]);
+      desc_fill_reg      <= fill[sel_port];
+      desc_seq_reg       <= seq[sel_port];
+      desc_mod3_reg      <= mod3[sel_port];
+      desc_gear_reg      <= gear_offset[sel_port];
+      desc_clip_reg      <= head_clip[sel_port];
+    end
+    if (slot_valid_reg) begin
+      cfg_hold_reg <= cfg_rd_data;
+    end
+  end
+
+  // Issue and job timing
+  wire [`CEC_LEN_W-1:0] job_len = issue_hist_reg ? HIST_LEN : cfg_rd_data[`CEC_CFG_LEN];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      slot_valid_reg  <= 1'b0;
+      issue_hist_reg  <= 1'b0;
+      issue_port_reg  <= {`CEC_PORT_W{1'b0}};
+      issue_gen_reg   <= 1'b0;
+      credit_take_reg <= 1'b0;
+      gap_ack_reg     <= 1'b0;
+      job_left_reg    <= {`CEC_LEN_W{1'b0}};
+      gap_left_reg    <= {`CEC_LEN_W{1'b0}};
+      gap_timer_reg   <= GAP_SPACING;
+      phase_reg       <= 1'b0;
+    end else begin
+      slot_valid_reg  <= issue_any;
+      credit_take_reg <= issue_norm;
+      gap_ack_reg     <= take_gap;
+      if (issue_any) begin
+        issue_hist_reg <= issue_hist;
+        issue_port_reg <= sel_port;
+        issue_gen_reg  <= head_gen[sel_port];
+      end
+      if (issue_norm) begin
+        phase_reg <= !phase_reg;
+      end
+
+      if (slot_valid_reg) begin
+        job_left_reg <= job_len - 1'b1;
+      end else if (job_left_reg != 0) begin
+        job_left_reg <= job_left_reg - 1'b1;
+      end
+
+      if (take_gap) begin
+        gap_left_reg <= GAP_LEN;
+      end else if (gap_left_reg != 0) begin
+        gap_left_reg <= gap_left_reg - 1'b1;
+      end
+
+      if (take_gap) begin
+        gap_timer_reg <= {GAP_TIMER_W{1'b0}};
+      end else if (gap_timer_reg != GAP_SPACING) begin
+        gap_timer_reg <= gap_timer_reg + 1'b1;
+      end
+    end
+  end
+
+  // Descriptor
+  // The configuration word comes straight from the read port in the first
+  // cycle and from the hold register after it.
+  wire [`CEC_CFG_W-1:0] desc_cfg = slot_valid_reg ? cfg_rd_data : cfg_hold_reg;
+
+  assign slot_desc[`CEC_DESC_CFG]       = desc_cfg;
+  assign slot_desc[`CEC_DESC_PORT]      = issue_port_reg;
+  assign slot_desc[`CEC_DESC_BUF]       = desc_buf_reg;
+  assign slot_desc[`CEC_DESC_GEN]       = issue_gen_reg;
+  assign slot_desc[`CEC_DESC_PHASE]     = desc_phase_reg;
+  assign slot_desc[`CEC_DESC_HIST_ONLY] = issue_hist_reg;
+  assign slot_desc[`CEC_DESC_CFG_FIRST] = desc_cfg_first_reg;
+  assign slot_desc[`CEC_DESC_FILL]      = desc_fill_reg;
+  assign slot_desc[`CEC_DESC_SEQ]       = desc_seq_reg;
+  assign slot_desc[`CEC_DESC_MOD3]      = desc_mod3_reg;
+  assign slot_desc[`CEC_DESC_GEAR_OFS]  = desc_gear_reg;
+  assign slot_desc[`CEC_DESC_CLIP]      = desc_clip_reg;
+
+  // Outputs
+  wire [NPORTS-1:0] rdy1_onehot;
+
+  generate
+    for (p = 0; p < NPORTS; p = p + 1) begin : g_rdy1
+      assign rdy1_onehot[p] = rdy1_valid_reg && (rdy1_port_reg == p);
+    end
+  endgenerate
+
+  assign slot_valid    = slot_valid_reg;
+  assign slot_busy     = slot_valid_reg || (job_left_reg != 0);
+  assign now           = now_reg;
+  assign issue_valid   = slot_valid_reg;
+  assign issue_port    = issue_port_reg;
+  assign issue_gen     = issue_gen_reg;
+  assign overrun_valid = slot_valid_reg && issue_hist_reg;
+  assign overrun_port  = issue_port_reg;
+  assign port_active   = has_block | cooling | rdy1_onehot;
+  assign credit_take   = credit_take_reg;
+  assign gap_ack       = gap_ack_reg;
+
+endmodule
