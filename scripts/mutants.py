@@ -2,6 +2,7 @@
 """One-line RTL mutants: draw the table once, then run each row against its test."""
 
 import argparse
+import concurrent.futures
 import os
 import re
 import shutil
@@ -16,6 +17,8 @@ WAIVERS = os.path.join(ROOT, "dv", "mutants", "waivers.txt")
 WORK = os.path.join(ROOT, "build", "mutants")
 
 COUNT = 30
+WORKERS = max(1, (os.cpu_count() or 2) // 2)
+JOBS_PER_RUN = 2
 SEED = "crocus-ec mutants"
 
 # Units and the test that stands behind each one's mutants
@@ -32,6 +35,9 @@ UNITS = {
     "fb_slicer": ("data", "top-smoke"),
     "adapt": ("data", "unit-adapt"),
 }
+
+# Sub-module files that belong to a unit
+ALIASES = {"fb_phase": "fb_slicer", "fb_capture": "fb_slicer"}
 
 # Fixed operator list: name, pattern, replacement
 OPERATORS = [
@@ -64,6 +70,8 @@ def unit_of(path):
     if not name.startswith("cec_") or not name.endswith(".v"):
         return None
     stem = name[4:-2]
+    if stem in ALIASES:
+        return ALIASES[stem]
     for unit in sorted(UNITS, key=len, reverse=True):
         if stem == unit or stem.startswith(unit + "_"):
             return unit
@@ -91,7 +99,7 @@ def eligible_lines():
         path = os.path.join("rtl", name)
         with open(os.path.join(ROOT, path)) as handle:
             for number, line in enumerate(handle, 1):
-                text = code_part(line)
+                text = code_part(line.rstrip("\n"))
                 if not text.strip() or SKIP.match(text):
                     continue
                 if operators_for(text):
@@ -164,7 +172,7 @@ def read_list(path):
 def make(tree, target, timeout):
     try:
         done = subprocess.run(
-            ["make", "--no-print-directory", target],
+            ["make", "--no-print-directory", f"JOBS={JOBS_PER_RUN}", target],
             cwd=tree,
             capture_output=True,
             text=True,
@@ -225,8 +233,9 @@ def run(args):
         print("mutants: no rows selected")
         return 0 if args.ci and not ci_units else 1
     counts = {}
-    for row in rows:
-        result = run_one(row, args.timeout)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=WORKERS) as pool:
+        results = list(pool.map(lambda row: run_one(row, args.timeout), rows))
+    for row, result in zip(rows, results):
         if result == "survived" and row["id"] in waivers:
             result = "waived"
         counts[result] = counts.get(result, 0) + 1
