@@ -77,7 +77,8 @@ at most one symbol per frame.
 Symbols of a port are numbered from 0 at enable, and block k holds symbols 8k to
 8k+7. A block is ready in the cycle its eighth symbol arrives, and its deadline
 is the ready cycle plus PERIOD / 2 cycles (eight symbol periods, rounded down).
-A block clips when any of its samples is 32767 or -32768.
+A block clips when any of its samples is 32767 or -32768. A clipped block sets
+the port's CLIP flag whether it is processed or dropped.
 
 Commands leave in the port's slot, in the same cycle as that slot's input. The
 commands that block k causes are driven in the slot that carries the last symbol
@@ -118,7 +119,7 @@ TDEST        5:0      port
 TLAST                 symbol 7 of the block
 TUSER        3:0      block number modulo 16, counting dropped blocks
 TUSER        4        the block clipped
-TUSER        5        a value of this symbol saturated (z, gz, y, e, eg or soft)
+TUSER        5        a value of this symbol saturated (z, echo estimate, gz, y, e, eg or soft)
 TUSER        6        the block ran in echo training
 TUSER        7        zero
 ============ ======== ============================================================

@@ -66,11 +66,10 @@ flag and leaves the pool alone.
 
 The model also fixes a few points that the specification leaves open:
 
-* A clamped echo estimate sets the port's saturation flag but not the beat's
-  saturation bit, since the interface lists z, gz, y, e, eg and soft for that
-  bit.
-* Only a processed block sets the clip flag. A dropped block that holds a
-  full-scale sample sets only the overrun flag.
+* A clamped echo estimate sets both the port's saturation flag and the beat's
+  saturation bit.
+* A block that holds a full-scale sample sets the clip flag whether it is
+  processed or dropped.
 * The gear offset is kept as a count of blocks since the last step, and it steps
   when the count reaches the interval. A new configuration with a shorter
   interval therefore steps at the next block boundary if the count already

@@ -402,8 +402,8 @@ void cec_model_block(int port, const int rx[8], const int tx[8], int dec[8], int
 
     p->last_z[s] = (int)z;
     p->last_est[s] = (int)est;
-    /* A clamped estimate sets the port flag only, because the beat's bit lists z, gz, y, e, eg and soft. */
-    if (sat || est_sat) p->flags |= CEC_MODEL_FLAG_SAT;
+    sat |= est_sat;
+    if (sat) p->flags |= CEC_MODEL_FLAG_SAT;
     user[s] = (int)(p->block & 15) | (clip << 4) | (sat << 5) | ((p->mode == MODE_TRAIN) << 6);
   }
 
@@ -423,7 +423,7 @@ void cec_model_drop(int port, const int rx[8], const int tx[8]) {
   struct port_state *p = port_get(port);
 
   if (!p->enabled) fail("drop for a port that is off", port);
-  append_block(p, rx, tx);
+  if (append_block(p, rx, tx)) p->flags |= CEC_MODEL_FLAG_CLIP;
   memset(p->err, 0, sizeof(p->err));
   p->mark_dropped = 1;
   p->mark_clipped = 0;
