@@ -79,6 +79,16 @@ top-%-build: tb-build
 top-%: tb-build
 	$(BUILD)/top/cec_tb +test=$* +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
+# Synthesis and pre-layout timing of one unit
+UNIT ?= cec_top
+synth:
+	syn/synth.sh $(UNIT)
+
+# Loop responses for the behavioral AFE, regenerated on request only
+loops:
+	python3 -m pip install --quiet scipy
+	python3 dv/gen/loops.py
+
 mutants-draw:
 	python3 scripts/mutants.py draw
 

@@ -53,16 +53,17 @@ the verification document but cannot run until its unit exists.
      - A tap-length change of a running port must move to a region that does
        not overlap the current one (refused as INPLACE), and the first slot
        under a new configuration applies no gradient.
-     - ``make top-commit`` (INPLACE refusal); ``make top-retune`` (length and
-       base change under full traffic)
+     - ``make top-commit`` (INPLACE refusal); ``make top-retap`` (length and
+       base change under full traffic, then an in-place change refused)
    * - DR-5
      - One forced two-cycle gap per pending pool access let a region load of 80
        words take 552 cycles in every 512 at 89.8% load.
      - high
      - A pool access is served in the first idle cycle of its bank, and a
        forced gap comes at most once in 512 cycles, which admission reserves.
-     - gap phase of ``make unit-coef_store``; gap-rate assertion of the
-       scheduler checker; ``make top-retune``
+     - gap phase of ``make unit-coef_store``; gap-spacing assertion of the
+       scheduler checker; ``make top-retap`` (pool writes under full load, every
+       wait within 600 cycles, no overrun)
    * - DR-6
      - The AGC and the timing loop ran during echo training and changed the
        echo path being learned.
@@ -77,7 +78,8 @@ the verification document but cannot run until its unit exists.
      - high
      - After mode off the port is stopping, and every commit to it is BUSY,
        until its issued slot has left the feedback unit.
-     - ``make top-disable``
+     - ``make top-disable`` (mode off mid-block, BUSY re-enable, another
+       port's overlapping commit refused until release)
    * - DR-8
      - Five 1.5 Mbaud ports with L = 86, two short ones and a 32 kbaud port with
        L = 86 summed to 89.8% yet missed deadlines behind the long slot.
@@ -85,8 +87,10 @@ the verification document but cannot run until its unit exists.
      - Admission also requires U + (Lmax + 4) / (8 Tmin) + 2/512 at or below
        100%, and the EDF pick is taken only the tree depth before the slot
        boundary.
-     - boundary simulation of ``make unit-sched``; ``make top-commit``
-       (BLOCKING refusal of the case)
+     - boundary simulation of ``make unit-sched`` (random admitted sets and a
+       slow port timed before a burst, no miss; the refused set misses);
+       ``make top-commit`` (BLOCKING refusal); ``make top-slowfast`` (a 32 kbaud
+       port with R = 43 among 1.5 Mbaud ports near the limit, no overrun)
    * - DR-9
      - A (48, 48, 16) port reserves 192 words for 112 taps.
      - medium
@@ -114,25 +118,28 @@ the verification document but cannot run until its unit exists.
      - high
      - A mode-off commit is accepted unless the port is already stopping, and
        it cancels the pending change.
-     - ``make top-commit`` (mode off accepted while pending)
+     - ``make top-review``
    * - R-4
      - After a freeze commit software could not tell when the last slot under
        the old configuration had written back.
      - medium
      - PORT_STATUS.PENDING clears only when the first block under the new
        configuration issues, after every older slot has written back.
-     - ``make top-retune`` (freeze, wait for PENDING, write, check)
+     - PENDING is implemented and read by every commit in the top-level
+       tests, but no test yet freezes a running port, waits for PENDING and
+       then writes its region
    * - R-5
      - With 48-cycle TDM frames a 1.5 Mbaud block takes 480 or 528 cycles, so
        dropping a block when the next is ready dropped it before its deadline.
      - medium
      - A block is dropped only at its own deadline, and the next block waits
        behind it in the three-block buffer.
-     - frame-jitter runs of ``make unit-sched``
+     - ``make unit-sched`` (ready events only in each port's TDM slot of
+       48-cycle frames; drops checked against the deadline)
    * - R-6
      - A change from L = 86 to L = 44 freed the old slot length for admission
        while old blocks still had to run.
      - high
      - While a change is pending the port is charged the larger load and slot
        length and the smaller period of its two configurations.
-     - ``make top-commit`` (the refused follow-on commit)
+     - ``make top-review``

@@ -1,0 +1,251 @@
+Physical design
+===============
+
+Crocus-EC is synthesized with the OpenROAD flow on IHP SG13G2 at one 96 MHz
+core clock. The flow takes the engine whole or one unit at a time, from one
+configuration (``syn/config.mk``) and one constraint file
+(``syn/constraint.sdc``), and the same two files will serve ``make pnr``.
+Today the flow stops after synthesis and a static timing check of the
+synthesized netlist. Layout has not been run yet.
+
+Running synthesis
+-----------------
+
+``make synth UNIT=<module>`` synthesizes one module and its submodules, and
+``cec_top`` is the default. The target calls ``syn/synth.sh``, which works in
+``build/synth/<module>/`` and does the following:
+
+1. It copies ``rtl/`` and the synthesis RAM wrappers into the build folder and
+   records a SHA-1 of every copied file, so a result can always be traced to
+   the sources it came from.
+2. It collects the module's files by following its ``cec_*`` instances.
+3. It runs the flow's ``synth`` step. Yosys reads the sources through slang,
+   the coarse passes run with ``-noabc`` so adders keep their fast structure,
+   and ABC maps the result to the standard cells.
+4. It times the netlist in OpenROAD twice, as synthesized
+   (``sta_synth.rpt``) and after buffering (``sta_buffered.rpt``), beside the
+   flow's ``synth_stat.txt`` in ``reports/ihp-sg13g2/<module>/base/``.
+
+Yosys must run with a short ``TMPDIR`` because ABC can hang otherwise, so the
+script sets ``TMPDIR=/tmp``.
+
+Constraints
+-----------
+
+Every port except ``clk`` gets a maximum and a minimum delay against ``clk``.
+The same budgets apply to every unit, so a path between two units is given
+the period less two port budgets.
+
+============================= ============ ==============================================
+Constraint                    Value        Reason
+============================= ============ ==============================================
+clock ``clk``                 10.417 ns    96 MHz core clock
+input delay, maximum          3.125 ns     30% of the period for the sending unit
+input delay, minimum          0.1 ns       a neighbouring flop drives the pin directly
+output delay, maximum         3.125 ns     30% of the period for the receiving unit
+output delay, minimum         -0.1 ns      hold time of the receiving flop
+============================= ============ ==============================================
+
+There are no timing exceptions in the constraint file.
+
+RAM macros
+----------
+
+The flow refuses any memory over 4,096 bits. Synthesis therefore reads
+``syn/cec_ram_1p.v`` and ``syn/cec_ram_2p.v`` in place of the behavioral
+wrappers in ``rtl/``. They have the same module names, ports and read
+behaviour, and they build each array from the PDK's SRAM macros. An array of
+4,096 bits or less stays in flip-flops. Simulation keeps using the behavioral
+wrappers, so no RTL file depends on the macros.
+
+The macros are placed in a grid of tiles. Columns are 32 or 64 bits wide, and
+unused upper bits are tied off. When an array is deeper than one macro, the
+upper address bits select the row of tiles, and a small register remembers
+which row the last read went to, so the output holds until the next read as
+the behavioral wrapper does. Port A of a two-port macro writes and port B
+reads. The write mask goes to the macro's bit mask.
+
+The read access time of a macro grows quickly with depth, and at the slow
+corner the deeper macros use up most of the cycle:
+
+========================== =========================================
+Macro depth                Clock to read data, slow corner
+========================== =========================================
+256 words                  5.1 to 5.4 ns
+512 words                  6.3 to 6.7 ns
+1,024 words                7.1 to 7.5 ns
+2,048 words                9.0 to 9.1 ns
+========================== =========================================
+
+We therefore use 512-word macros for single-port arrays and 256-word or
+512-word macros for two-port arrays, and we never use deeper ones. The
+figures are the Liberty values at the smallest load and input slew.
+
+============================== ============= ================================ ======
+Instance                       Array         Macro                            Count
+============================== ============= ================================ ======
+coefficient bank (each of 16)  384 x 24      RM_IHPSG13_1P_512x32_c2_bm_bist  1
+transmit history line          1,584 x 48    RM_IHPSG13_1P_512x64_c2_bm_bist  4
+receive history line           336 x 128     RM_IHPSG13_1P_512x64_c2_bm_bist  2
+block buffer                   144 x 176     RM_IHPSG13_2P_256x32_c2_bm_bist  6
+active configuration           96 x 140      RM_IHPSG13_2P_256x32_c2_bm_bist  5
+shadow configuration           48 x 127      RM_IHPSG13_2P_256x32_c2_bm_bist  4
+feedback state                 48 x 307      RM_IHPSG13_2P_256x32_c2_bm_bist  10
+period table                   96 x 16       flip-flops                       
+output FIFO                    64 x 37       flip-flops                       
+============================== ============= ================================ ======
+
+The macros' LEF, GDS and slow, typical and fast Liberty files are taken from
+the PDK by ``syn/config.mk``. The power grid for the macros (``VDD!``,
+``VDDARRAY!`` and ``VSS!``) belongs to layout and is not configured yet.
+
+Timing before layout
+--------------------
+
+The netlist is timed for setup at the slow corner (1.08 V, 125 C) and for
+hold at the fast corner (1.32 V, -40 C). The clock is ideal and nets have no wire
+load, because nothing is placed yet. Paths from ``rst`` are not timed here
+because the reset net is buffered only at placement. Port paths are reported
+in their own groups (``input`` and ``output``), because they depend on the
+assumed budgets of the neighbouring units, and the ``clk`` group holds the
+paths between registers and macros inside the module.
+
+ABC buffers the logic it maps in chains of small buffers, often more buffers
+than gates, but it leaves flop outputs unbuffered. A valid or select flop
+that drives a thousand enables then shows 10 ns or more on its own output.
+At floorplan the flow takes buffers out of failing paths, and at placement it
+buffers high-fanout nets. The second timing run does both before layout, with
+``remove_buffers`` and ``repair_design -pre_placement``, and it is the better
+estimate of what layout will see. The run as synthesized is kept because it
+needs no repair step to explain it. For example, the adaptation unit has
+152,121 cells after synthesis, and 78,335 of them are buffers.
+
+Hold slack before clock tree synthesis is not meaningful. The macros need up
+to 0.34 ns of hold at the fast corner, which a flop driving a macro pin
+directly does not give with an ideal clock. Hold is repaired after clock tree
+synthesis with a margin of 0.2 ns (``HOLD_SLACK_MARGIN``).
+
+Results
+-------
+
+Every figure below was measured by ``make synth UNIT=<unit>`` with the unit
+named in the first column, on the RTL of the time the table was written. The
+cell count includes the macros, and the area is that of the standard cells
+alone. A slack is the worst over all path groups at the slow corner. The path
+column gives the worst path inside the unit after rebuffering, with the
+number of logic cells on it (buffers not counted).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 9 9 16 9 9 34
+
+   * - Unit
+     - Cells
+     - Area (mm²)
+     - Macros
+     - Slack as synthesized (ns)
+     - Slack rebuffered (ns)
+     - Worst internal path, rebuffered
+   * - cec_ff_array
+     - 206,200
+     - 2.01
+     - none
+     - -17.87
+     - 2.46
+     - ``rx_window_reg`` to ``ff_product_reg``, 32 cells, 3.15 ns
+   * - cec_adapt
+     - 152,121
+     - 1.64
+     - none
+     - -11.97
+     - 2.95
+     - ``u_grad.regr_reg`` to ``u_grad.g_lane[1].hi_q``, 33 cells, 2.95 ns
+   * - cec_fb_slicer
+     - 122,225
+     - 1.47
+     - none
+     - -9.09
+     - 1.76
+     - ``u_phase.z1_reg`` to ``u_phase.gain_product_reg``, 39 cells, 1.76 ns
+   * - cec_sched
+     - 43,804
+     - 0.61
+     - none
+     - 1.72
+     - 3.29
+     - ``u_port.gear_count_reg`` to ``u_port.gear_offset``, 16 cells, 5.64 ns
+   * - cec_ctrl
+     - 141,000
+     - 1.74
+     - 9 of 2P 256x32
+     - 0.48
+     - 1.01
+     - ``u_admit.issue_port_reg`` to ``u_admit.pend_valid_reg``, 4 cells, 1.21 ns
+   * - cec_coef_store
+     - 3,907
+     - 0.06
+     - 16 of 1P 512x32
+     - 0.39
+     - 0.40
+     - bank macro to ``row_words``, 3 cells, 3.50 ns
+   * - cec_hist_store
+     - 16,825
+     - 0.31
+     - 6 of 1P 512x64
+     - 2.42
+     - 2.61
+     - transmit line macro to ``win_tx``, 7 cells, 2.61 ns
+   * - cec_afe_if
+     - 2,291
+     - 0.04
+     - 6 of 2P 256x32
+     - 2.05
+     - 2.05
+     - ``slot_reg`` to ``buf_index_reg``, 9 cells, 7.37 ns
+   * - cec_out_mon
+     - 16,278
+     - 0.33
+     - none
+     - 5.27
+     - 5.34
+     - ``rd_ptr_reg`` to the output FIFO, 6 cells, 7.79 ns
+
+The large negative slacks as synthesized all start at a single flop that
+drives a whole array: ``valid_pipe_reg[3]`` in the feed-forward array (1,000
+loads, 14.8 ns), ``first_pipe_reg[3]`` and ``hold2_valid_reg`` in the
+adaptation unit (487 and 955 loads) and ``run_bank_reg`` in the feedback unit
+(1,178 loads). Once these are buffered, every unit meets 96 MHz before layout.
+The longest logic is in the multiplier stages of the feed-forward array, the
+adaptation gradient and the feedback gain, with 32 to 39 cells in one cycle.
+
+Where a port is the worst path, the unit hands out data late in the cycle.
+The coefficient store drives ``pool_resp_rdata`` from the macros through two
+multiplexers without a register, so 6.9 ns of the cycle is gone at the port
+(0.40 ns slack against the output budget). The block buffer read data
+``bb_rd_data`` leaves the AFE interface straight from the macro at 5.2 ns, and
+the active configuration ``cfg_rd_data`` leaves control the same way. In
+control, ``lane_count`` runs through 23 cells into the lane counter
+(``perf_lanes_reg``), with 1.01 ns slack after its 30% input budget. The
+scheduler drives ``slot_desc`` combinationally from ``cfg_rd_data``.
+
+Known limits
+------------
+
+* Layout has not been run, so ``make pnr`` has no results. The macro power
+  grid, die size and macro placement are not configured yet.
+* ``cec_top`` has not been synthesized, so the full-size figures of
+  ``make synth`` are missing. On a shared machine the coarse passes took 15
+  minutes, and ABC had not finished mapping the whole engine after 22 minutes
+  when the run was stopped. The units in the table are the engine's large
+  units, but their sum is not the engine.
+* The timing before layout has an ideal clock and no wire load, and the port
+  budgets of 30% are our own assumption, not a figure of the specification.
+* Rebuffering before placement is an estimate. In control it built a chain of
+  52 buffers on the worst path, which placement will shorten.
+* The fast-corner Liberty files of the macros are characterized at -55 C and
+  those of the standard cells at -40 C. The PDK has no macro view at -40 C.
+* ABC maps against the typical library, which is the flow default, and the
+  netlist is then timed at the slow corner.
+* The synthesis RAM wrappers have no testbench in the project. They must be
+  compared in simulation with the behavioral wrappers, using functional models
+  of the macros.
