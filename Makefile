@@ -79,6 +79,10 @@ top-%-build: tb-build
 top-%: tb-build
 	$(BUILD)/top/cec_tb +test=$* +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
+# Echo training on the RTL for the full 60,000 symbols (about ten minutes)
+echo-rtl: tb-build
+	$(BUILD)/top/cec_tb +test=echo +symbols=60000 +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED)
+
 # Synthesis and pre-layout timing of one unit
 UNIT ?= cec_top
 synth:

@@ -154,7 +154,7 @@ Offset  Name             Type Fields
 0x000   ID               RO   0x0CEC0100
 0x004   STATUS           RO   [0] READY, pool clear finished; [1] EVALUATING, a commit is in evaluation
 0x008   LOAD             RO   [16:0] utilization U charged to all ports, Q0.16
-0x00C   BLOCKING         RO   [16:0] blocking term of the last evaluation, Q0.16
+0x00C   BLOCKING         RO   [16:0] blocking term of the last evaluation that reached the load checks, Q0.16
 0x010   COMMIT           WO   [5:0] port; starts the commit of that port's shadow registers
 0x014   COMMIT_STATUS    RO   [5:0] port; [9:8] result; [15:12] reason
 0x020   IRQ_STATUS       RW   [0] OVERRUN, [1] SAT, [2] CLIP, [3] FAREND: OR over ports, read-only; [4] COMMIT, write 1 to clear
@@ -255,7 +255,8 @@ write coefficients of a running port commits a freeze and waits for PENDING to
 clear. The first slot under a new configuration applies no gradient.
 
 Enabling a port (a commit of a mode other than off to a port that is off) starts
-block 0 at the port's next symbol. History and decisions from before the enable
+block 0 at the port's next symbol. An enable is pending like a change, with
+PENDING set until block 0 is issued or dropped. History and decisions from before the enable
 read as zero, and the coefficients are kept, so software writes the initial set
 first.
 

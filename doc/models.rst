@@ -144,35 +144,36 @@ decaying over 20 symbols (decay80) and over 6 symbols (decay24), a random
 response without decay (flat80), a hybrid with a strong main pulse and a
 ringing tail (hybrid), and a fast decay with a reflection near lag 60 (bridge).
 
-Results of ``make echo`` with the formats of the datapath specification and
-steps 7 to 12, gear interval 1024:
+Results of ``make echo`` with the formats of the datapath specification, where
+echo taps are scaled by the PAM order, and the reset steps 2 to 7 with gear
+interval 1024:
 
 ======== ======= ===== ========== ========== ========== ======
 Path     PAM     Peak  Bit-exact  Double     Difference Result
 ======== ======= ===== ========== ========== ========== ======
-decay80  PAM-4   0.40  21.37      21.36      0.00       fail
-decay80  PAM-8   0.40  60.18      69.77      -9.60      fail
-decay80  PAM-16  0.40  62.21      69.68      -7.47      fail
-decay24  PAM-4   0.30  21.53      21.56      -0.03      fail
-decay24  PAM-16  0.30  65.92      69.28      -3.36      fail
-flat80   PAM-4   0.50  21.73      21.73      0.00       fail
-flat80   PAM-16  0.50  64.65      69.68      -5.03      fail
-hybrid   PAM-4   0.40  21.76      21.75      0.01       fail
-hybrid   PAM-16  0.40  62.15      69.43      -7.27      fail
-bridge   PAM-4   0.50  21.62      21.62      0.00       fail
-bridge   PAM-8   0.50  62.47      69.76      -7.29      fail
-bridge   PAM-16  0.50  64.52      69.81      -5.29      fail
-decay80  PAM-32  0.40  57.42      69.53      -12.12     fail
-hybrid   PAM-32  0.40  60.61      69.15      -8.53      fail
+decay80  PAM-4   0.40  69.06      69.41      -0.35      pass
+decay80  PAM-8   0.40  69.47      69.86      -0.38      pass
+decay80  PAM-16  0.40  69.18      69.69      -0.51      pass
+decay24  PAM-4   0.30  69.35      69.82      -0.46      pass
+decay24  PAM-16  0.30  68.96      69.29      -0.33      pass
+flat80   PAM-4   0.50  69.37      69.66      -0.29      pass
+flat80   PAM-16  0.50  69.51      69.69      -0.18      pass
+hybrid   PAM-4   0.40  69.53      69.93      -0.40      pass
+hybrid   PAM-16  0.40  69.22      69.44      -0.22      pass
+bridge   PAM-4   0.50  69.54      69.82      -0.28      pass
+bridge   PAM-8   0.50  69.52      69.77      -0.25      pass
+bridge   PAM-16  0.50  69.67      69.82      -0.15      pass
+decay80  PAM-32  0.40  69.43      69.65      -0.22      pass
+hybrid   PAM-32  0.40  69.04      69.25      -0.22      pass
 ======== ======= ===== ========== ========== ========== ======
 
-Every case misses the target, for two reasons. The echo loop gain grows with the
-transmit level power, which is 17 times larger at PAM-16 than at PAM-4, so a
-start step that is stable at PAM-16 is far too slow at PAM-4 (both models reach
-only 21 dB). At PAM-8 and above, the 20-bit echo multiplicand resolves 2^-19 of
-full scale per level, which is coarse for echoes whose peak is below half full
-scale at these level counts. The bit-exact model then settles 3 to 12 dB short of
-the double model.
+The first formats, with echo words in full scale per level and steps 7 to 12,
+missed on every case. The echo loop gain grew with the transmit level power, 17
+times larger at PAM-16 than at PAM-4, so no single start step suited both, and
+at PAM-8 and above the echo multiplicand was too coarse for echoes peaking
+below half full scale, so the bit-exact model settled 3 to 12 dB short of the
+double model. Scaling the echo taps by the PAM order fixed both, and the steps
+were moved to 2 to 7 to match.
 
 Options
 ~~~~~~~

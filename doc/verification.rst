@@ -49,7 +49,8 @@ transmit levels scaled to a unit peak and convolved with the loop's echo
 response), the far-end signal (an independent PAM sequence through the loop's
 far-end response, when enabled) and noise, times the port's gain, rounded and
 clipped to 16 bits. A test can force a burst of full-scale samples. Every
-symbol is recorded with the cycle in which the engine samples it.
+symbol is recorded with the cycle in which the engine samples it and with its
+echo part.
 
 The loop responses are made by ``python3 dv/gen/loops.py`` (make loops, which
 installs SciPy first) and are kept in ``dv/tests/cases``. The generator models
@@ -144,9 +145,9 @@ Tests
 -----
 
 Every test is run by ``make test``. The smoke test takes ``+freeze=N`` to
-choose which filters adapt (7, all frozen, by default), and the random test
+choose which filters adapt (7, all frozen, by default), the random test
 takes ``+rounds=N`` and ``+round_cycles=N`` (3 rounds of 120,000 cycles by
-default).
+default), and the echo test takes ``+symbols=N`` (10,000 by default).
 
 ============= ==========================================================================
 Test          Stimulus and checks
@@ -193,6 +194,24 @@ retap         48 reference ports, a new region filled over APB under full traffi
 clip          2 ports in echo training with the equalizer frozen and a burst of 12
               full-scale samples: clipped blocks in TUSER, PORT_STATUS.CLIP on that port
               only, IRQ_STATUS.CLIP, ``irq`` and IRQ_PORTS_LO
+echo          4 ports at PERIOD 1024, one per PAM order, each on its own loop with the far
+              end silent and noise 70 dB below the echo. Echo training from zero echo
+              taps with the equalizer frozen at a unit cursor on f(0) and the feedback
+              frozen, decimation code 1, the reset STEP and GEAR values (read back after
+              reset) and g = 256. Each port sends exactly ``+symbols=N`` symbols (10,000 by
+              default) and prints its echo reduction over the last 2,000. With N of 60,000
+              or more every port must reach 60 dB
+gear          1 port in echo training with echo steps 2 to 31 and gear interval 2, then
+              interval 0 for 30 blocks, then 1, then 6 and 2 once the count has passed 2.
+              The descriptor's GEAR_OFS of every slot and the model's offset after every
+              block must follow the rule of Datapath, "Arithmetic", recomputed in the
+              testbench
+review        design review R-3: a change committed after a port's symbols stopped stays
+              pending, keeps both regions reserved (OVERLAP) and makes a second change BUSY,
+              then mode off is accepted, clears PENDING at once and frees both regions for
+              two other ports. R-6: a port with L = 86 among 35 silent reference ports,
+              its change to L = 44 held pending, a reference port refused as BLOCKING until
+              the change lands and then accepted, with LOAD and BLOCKING read back
 ============= ==========================================================================
 
 Cover points
@@ -232,3 +251,9 @@ than issued could be reported wrongly, and no test makes that case.
 
 While the timing and gain loops are not built, every AFE command is counted as
 an error, and the plant applies none.
+
+The engine's z is not visible at the ports, so the echo test measures the
+residual on z of the bit-exact model (``cec_model_last_z``) after each block.
+The figure holds for the engine only because every output beat of the run
+matched the model. The echo power is the plant's echo part before noise and
+rounding.

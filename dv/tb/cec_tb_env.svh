@@ -337,6 +337,7 @@ class cec_tb_env;
     check(ok, "scoreboard", $sformatf(
           "port %0d block %0d dropped before its symbols were sent", port, sb_next[port]));
     cec_model_drop(port, rx, tx);
+    block_done(port, sb_next[port], 1);
     sb_drops[port]++;
     sb_total_drops++;
     sb_next[port]++;
@@ -399,9 +400,14 @@ class cec_tb_env;
     for (int s = 0; s < 8; s++) if (user[s][5]) sb_sat_beats++;
     if (user[0][4]) sb_clipped_blocks++;
     if (user[0][6]) sb_train_blocks++;
+    block_done(port, sb_next[port], 0);
     sb_blocks[port]++;
     sb_total_blocks++;
     sb_next[port]++;
+  endfunction
+
+  // Called after the model has run or dropped each block, for tests that follow the model's state
+  virtual function void block_done(int port, int block, bit dropped);
   endfunction
 
   int beats_total = 0;

@@ -161,7 +161,7 @@ package cec_tb_pkg;
     return {11'd0, 5'(cfg.leak), 16'(cfg.gear)};
   endfunction
 
-  // Reset values of the shadow registers
+  // Starting configuration of the tests (the reference load, echo steps 7 to 12)
   function automatic cec_cfg_t cfg_default();
     cec_cfg_t cfg;
     cfg.period = 1536;

@@ -34,6 +34,10 @@ class cec_tb_plant;
   int tx_log[NUM_PORTS][$];
   longint cycle_log[NUM_PORTS][$];
 
+  // Echo part of each receive sample in LSBs, before noise and rounding
+  real echo_now[NUM_PORTS];
+  real echo_log[NUM_PORTS][$];
+
   int commands_seen = 0;
 
   function new(int unsigned seed);
@@ -163,6 +167,7 @@ class cec_tb_plant;
     for (int i = 0; i < ECHO_TAPS; i++) begin
       if (n - i >= 0) acc += echo_path[loop_id][i] * real'(tx_hist[port][(n-i)%HIST]);
     end
+    echo_now[port] = gain[port] * acc / real'(levels - 1) * 32768.0;
     if (farend_on[port]) begin
       for (int i = FAREND_TAPS - 1; i > 0; i--) farend_hist[port][i] = farend_hist[port][i-1];
       farend_hist[port][0] = 2 * int'(next_random(port) % levels) - (levels - 1);
@@ -196,6 +201,7 @@ class cec_tb_plant;
       rx_log[port].push_back(rx);
       tx_log[port].push_back(tx);
       cycle_log[port].push_back(now + 1);
+      echo_log[port].push_back(echo_now[port]);
       if (period_at[port] == sent[port] + 1) begin
         base16[port] = due16(port) + longint'(period_next[port]);
         base_sym[port] = sent[port] + 1;

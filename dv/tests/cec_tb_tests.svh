@@ -1,4 +1,8 @@
 // Top-level tests, one task per +test name
+
+// Gear offset of the model, which cec_model_pkg does not import
+import "DPI-C" function int cec_model_gear(input int port);
+
 class cec_tb_tests extends cec_tb_env;
 
   // Slot monitor for the slot-length and load measurements
@@ -11,6 +15,7 @@ class cec_tb_tests extends cec_tb_env;
 
   // Called by the top at every slot_valid
   function void slot_seen(bit [`CEC_DESC_W-1:0] desc);
+    gear_slot(desc);
     if (!desc[`CEC_DESC_HIST_ONLY]) begin
       int len;
       len = int'(desc[`CEC_CFG_LEN]);
@@ -774,6 +779,430 @@ class cec_tb_tests extends cec_tb_env;
     check(sb_blocks[0] >= 3, "progress", $sformatf("slow port delivered %0d blocks", sb_blocks[0]));
   endtask
 
+  // Shadow register values after reset
+  function cec_cfg_t cfg_reset_values();
+    cec_cfg_t cfg;
+    cfg = cfg_default();
+    cfg.period = int'(`CEC_RST_PERIOD);
+    cfg.nec = int'(`CEC_RST_NEC);
+    cfg.nff = int'(`CEC_RST_NFF);
+    cfg.nfb = int'(`CEC_RST_NFB);
+    cfg.base = 0;
+    cfg.mode = 0;
+    cfg.pam = int'(`CEC_RST_PAM);
+    cfg.decim = int'(`CEC_RST_DECIM);
+    cfg.freeze = 0;
+    cfg.ec_start = int'(`CEC_RST_EC_START);
+    cfg.ec_final = int'(`CEC_RST_EC_FINAL);
+    cfg.ff_start = int'(`CEC_RST_FF_START);
+    cfg.ff_final = int'(`CEC_RST_FF_FINAL);
+    cfg.fb_start = int'(`CEC_RST_FB_START);
+    cfg.fb_final = int'(`CEC_RST_FB_FINAL);
+    cfg.gear = int'(`CEC_RST_GEAR);
+    cfg.leak = int'(`CEC_RST_LEAK);
+    cfg.gain = 256;
+    return cfg;
+  endfunction
+
+  // Zero echo and feedback taps, equalizer at a unit cursor on f(0), zero padding
+  task load_unit_cursor(input cec_cfg_t cfg);
+    int kind[8 * 43];
+    region_kinds(cfg, kind);
+    for (int i = 0; i < 8 * cfg_rows(cfg); i++)
+      pool_write(cfg.base + i, (kind[i] == 4) ? (1 << 22) : 0);
+  endtask
+
+  task wait_symbols(input int port, input int count);
+    int target;
+    target = plant.sent[port] + count;
+    while (plant.sent[port] < target) @(posedge vif.clk);
+  endtask
+
+  // Stops the port's symbols right after the last symbol of a block
+  task stop_at_block(input int port);
+    forever begin
+      @(posedge vif.clk);
+      if (plant.sent[port] > sb_epoch_start(port) && (plant.sent[port] - sb_epoch_start(port)) % 8 == 0)
+        break;
+    end
+    plant.port_stop(port);
+  endtask
+
+  // Block hook: echo measurement and the gear rule
+  virtual function void block_done(int port, int block, bit dropped);
+    if (echo_on[port] && !dropped) echo_measure(port, block);
+    if (port == gear_port) gear_follow(port, block);
+  endfunction
+
+  // echo: echo training from zero echo taps on the plant's loops
+  int echo_symbols = 10_000;
+  bit echo_on[NUM_PORTS];
+  real echo_power[NUM_PORTS];
+  real residual_power[NUM_PORTS];
+  int echo_window[NUM_PORTS];
+
+  // The engine's z is not visible at the ports, so the model's z is measured. It stands for the engine's
+  // only because every beat has matched the model.
+  function void echo_measure(int port, int block);
+    int z[8];
+    int est[8];
+    cec_model_last_z(port, z, est);
+    for (int s = 0; s < 8; s++) begin
+      int n;
+      real echo;
+      real residual;
+      n = 8 * block + s;
+      if (n >= echo_symbols - 2000 && n < echo_symbols) begin
+        echo = plant.echo_log[port][sb_start[port]+n];
+        residual = real'(z[s]) / 32.0;
+        echo_power[port] += echo * echo;
+        residual_power[port] += residual * residual;
+        echo_window[port]++;
+      end
+    end
+  endfunction
+
+  // Echo rms in receive LSBs for uniform levels of the PAM order
+  function real echo_rms(int loop_id, int pam_code);
+    real sum;
+    int levels;
+    levels = 4 << pam_code;
+    sum = 0.0;
+    for (int i = 0; i < cec_tb_plant::ECHO_TAPS; i++)
+      sum += plant.echo_path[loop_id][i] * plant.echo_path[loop_id][i];
+    return $sqrt(sum * real'(levels * levels - 1) / 3.0) / real'(levels - 1) * 32768.0;
+  endfunction
+
+  task test_echo();
+    localparam int ECHO_PORTS = 4;
+    localparam int WINDOW = 2000;
+    cec_cfg_t cfg;
+    cec_cfg_t reset_cfg;
+    bit [31:0] word;
+    bit stopped;
+    if (!$value$plusargs("symbols=%d", echo_symbols)) echo_symbols = 10_000;
+    if (echo_symbols < WINDOW || echo_symbols % 8 != 0) begin
+      check(0, "testbench", $sformatf("+symbols=%0d is not a multiple of 8 of at least %0d",
+                                      echo_symbols, WINDOW));
+      return;
+    end
+    watchdog_limit = longint'(echo_symbols) * 64 + 500_000;
+    wait_ready();
+    sink_ready_percent = 90;
+
+    // Steps and gear keep their reset values
+    reset_cfg = cfg_reset_values();
+    for (int p = 0; p < ECHO_PORTS; p++) begin
+      apb_read(port_reg(p, PREG_STEP), word);
+      check(word == step_word(reset_cfg), "reset-values", $sformatf(
+            "port %0d STEP %08x after reset, want %08x", p, word, step_word(reset_cfg)));
+      apb_read(port_reg(p, PREG_GEAR), word);
+      check(word == gear_word(reset_cfg), "reset-values", $sformatf(
+            "port %0d GEAR %08x after reset, want %08x", p, word, gear_word(reset_cfg)));
+      apb_read(port_reg(p, PREG_GAIN), word);
+      check(word == 32'd256, "reset-values", $sformatf("port %0d GAIN %0d after reset", p, word));
+    end
+
+    // One port per PAM order, far end silent, noise 70 dB below the echo
+    for (int p = 0; p < ECHO_PORTS; p++) begin
+      cfg = reset_cfg;
+      cfg.period = 1024;
+      cfg.base = p * cfg_reserve(cfg);
+      cfg.mode = 1;
+      cfg.pam = p;
+      cfg.decim = 1;
+      cfg.freeze = (1 << `CEC_FREEZE_FF) | (1 << `CEC_FREEZE_FB);
+      load_unit_cursor(cfg);
+      plant.port_setup(p, p, 0, echo_rms(p, p) * $pow(10.0, -3.5), 1.0);
+      echo_on[p] = 1;
+      echo_power[p] = 0.0;
+      residual_power[p] = 0.0;
+      echo_window[p] = 0;
+      $display("[%0d] echo: port %0d loop %0d %s", vif.cycle, p, p, cfg_text(cfg));
+      enable_port(p, cfg);
+    end
+
+    // Exactly the requested number of symbols per port
+    do begin
+      @(posedge vif.clk);
+      stopped = 1;
+      for (int p = 0; p < ECHO_PORTS; p++) begin
+        if (plant.running[p] && plant.sent[p] - sb_epoch_start(p) >= echo_symbols) plant.port_stop(p);
+        stopped &= !plant.running[p];
+      end
+    end while (!stopped);
+    finish_traffic();
+
+    $display("echo: residual is z of the bit-exact model (cec_model_last_z), echo is the plant's echo part");
+    $display("echo: the engine's z is not visible at the ports, so the figure rests on every beat matching");
+    for (int p = 0; p < ECHO_PORTS; p++) begin
+      real reduction;
+      check(sb_drops[p] == 0, "echo", $sformatf("port %0d dropped %0d blocks", p, sb_drops[p]));
+      check(echo_window[p] == WINDOW, "echo", $sformatf(
+            "port %0d has %0d symbols in the window, want %0d", p, echo_window[p], WINDOW));
+      check(residual_power[p] > 0.0 && echo_power[p] > 0.0, "echo", $sformatf(
+            "port %0d echo power %g residual power %g", p, echo_power[p], residual_power[p]));
+      reduction = (residual_power[p] > 0.0 && echo_power[p] > 0.0) ?
+          10.0 * $log10(echo_power[p] / residual_power[p]) : 0.0;
+      $display("echo: port %0d PAM-%0d symbols %0d reduction %.2f dB", p, 4 << p, echo_symbols,
+               reduction);
+      if (echo_symbols >= 60_000)
+        check(reduction >= 60.0, "echo-target", $sformatf(
+              "port %0d PAM-%0d reduction %.2f dB below 60 dB", p, 4 << p, reduction));
+    end
+    check(sb_train_blocks == sb_total_blocks && sb_total_blocks > 0, "echo",
+          "a block ran outside echo training");
+  endtask
+
+  // gear: the gear offset across interval changes of a running port
+  int gear_port = -1;
+  int gear_change_block[$];
+  int gear_change_interval[$];
+  int gear_offset = 0;
+  int gear_count = 0;
+  int gear_expect[$];
+  int gear_count_before[$];
+  int gear_seen[$];
+
+  // GEAR_OFS and SEQ of every slot and history-only job of the followed port
+  function void gear_slot(bit [`CEC_DESC_W-1:0] desc);
+    if (gear_port < 0 || int'(desc[`CEC_DESC_PORT]) != gear_port) return;
+    check(int'(desc[`CEC_DESC_SEQ]) == gear_seen.size() % 16, "gear-desc", $sformatf(
+          "slot %0d of port %0d has SEQ %0d", gear_seen.size(), gear_port, desc[`CEC_DESC_SEQ]));
+    gear_seen.push_back(int'(desc[`CEC_DESC_GEAR_OFS]));
+  endfunction
+
+  function int gear_interval_of(int block);
+    int interval;
+    interval = 0;
+    foreach (gear_change_block[i]) if (gear_change_block[i] <= block) interval = gear_change_interval[i];
+    return interval;
+  endfunction
+
+  // The rule of Datapath, Arithmetic, applied to each block in order
+  function void gear_follow(int port, int block);
+    int interval;
+    check(block == gear_expect.size(), "gear", $sformatf(
+          "block %0d followed after %0d blocks", block, gear_expect.size()));
+    interval = gear_interval_of(block);
+    gear_expect.push_back(gear_offset);
+    gear_count_before.push_back(gear_count);
+    if (interval != 0) begin
+      gear_count++;
+      if (gear_count >= interval) begin
+        gear_count  = 0;
+        gear_offset = min2(gear_offset + 1, 31);
+      end
+    end
+    check(cec_model_gear(port) == gear_offset, "gear-model", $sformatf(
+          "after block %0d the model's offset is %0d, rule gives %0d", block, cec_model_gear(port),
+          gear_offset));
+    if (block < gear_seen.size())
+      check(gear_seen[block] == gear_expect[block], "gear-desc", $sformatf(
+            "block %0d ran with GEAR_OFS %0d, rule gives %0d", block, gear_seen[block],
+            gear_expect[block]));
+    else check(0, "gear-desc", $sformatf("block %0d delivered without a slot", block));
+  endfunction
+
+  task gear_commit(input cec_cfg_t cfg, output int block);
+    int reason;
+    commit(gear_port, cfg, reason, REASON_NONE);
+    check(reason == REASON_NONE, "gear", $sformatf("interval %0d refused with %0d", cfg.gear, reason));
+    block = -1;
+    if (reason == REASON_NONE && sb_events[gear_port].size() > 0 &&
+        sb_events[gear_port][sb_events[gear_port].size()-1].kind == EV_CFG)
+      block = sb_events[gear_port][sb_events[gear_port].size()-1].block;
+    check(block >= 0, "testbench", "no configuration event for the gear commit");
+    gear_change_block.push_back(block);
+    gear_change_interval.push_back(cfg.gear);
+    $display("[%0d] gear: interval %0d from block %0d", vif.cycle, cfg.gear, block);
+    settle(gear_port);
+  endtask
+
+  task test_gear();
+    cec_cfg_t cfg;
+    int hold_block;
+    int one_block;
+    int six_block;
+    int two_block;
+    bit same;
+    watchdog_limit = 600_000;
+    wait_ready();
+    sink_ready_percent = 90;
+
+    // Echo training with a wide echo step range, so every offset changes the step
+    cfg = make_cfg(1024, 80, 24, 8, 0, 1, 2, 1, 6);
+    cfg.ec_start = 2;
+    cfg.ec_final = 31;
+    cfg.gear = 2;
+    load_unit_cursor(cfg);
+    plant.port_setup(0, 0, 0, 2.0, 1.0);
+    gear_port = 0;
+    gear_change_block.push_back(0);
+    gear_change_interval.push_back(2);
+    enable_port(0, cfg);
+    wait_symbols(0, 8 * 24);
+
+    // Interval 0 holds the offset
+    cfg.gear = 0;
+    gear_commit(cfg, hold_block);
+    wait_symbols(0, 8 * 30);
+
+    // Interval 1 is shorter than the count left by interval 2
+    cfg.gear = 1;
+    gear_commit(cfg, one_block);
+    wait_symbols(0, 8 * 10);
+
+    // Interval 6, then interval 2 once the count has passed 2
+    cfg.gear = 6;
+    gear_commit(cfg, six_block);
+    while (plant.sent[0] - sb_epoch_start(0) < 8 * (six_block + 7) + 1) @(posedge vif.clk);
+    cfg.gear = 2;
+    gear_commit(cfg, two_block);
+    wait_symbols(0, 8 * 12);
+    finish_traffic();
+
+    // Stimulus reached the intended states
+    check(gear_expect.size() > two_block + 2 && two_block > six_block && six_block > one_block &&
+          one_block > hold_block && hold_block > 0, "stimulus", $sformatf(
+          "blocks %0d, changes at %0d %0d %0d %0d", gear_expect.size(), hold_block, one_block,
+          six_block, two_block));
+    if (gear_expect.size() > two_block + 2 && hold_block > 0) begin
+      check(gear_expect[hold_block] >= 10, "stimulus", $sformatf(
+            "offset %0d at the hold, want 10 or more", gear_expect[hold_block]));
+      same = 1;
+      for (int b = hold_block; b < one_block; b++) same &= (gear_expect[b] == gear_expect[hold_block]);
+      check(same && one_block - hold_block >= 20, "stimulus", "offset not held over 20 blocks");
+      check(gear_expect[one_block+1] == gear_expect[one_block] + 1, "stimulus",
+            "no step after the first block at interval 1");
+      check(gear_count_before[two_block] >= 2 && gear_expect[two_block+1] == gear_expect[two_block] + 1,
+            "stimulus", $sformatf("count %0d before interval 2, offsets %0d then %0d",
+            gear_count_before[two_block], gear_expect[two_block], gear_expect[two_block+1]));
+      $display("gear: offsets %0d at the hold, %0d and %0d around interval 1, %0d and %0d around interval 2",
+               gear_expect[hold_block], gear_expect[one_block], gear_expect[one_block+1],
+               gear_expect[two_block], gear_expect[two_block+1]);
+    end
+    check(gear_seen.size() == gear_expect.size(), "gear-desc", $sformatf(
+          "%0d slots for %0d blocks", gear_seen.size(), gear_expect.size()));
+  endtask
+
+  // review: design review cases R-3 and R-6 at the top level
+  task port_status_check(input int port, input bit pending, input bit stopping, input int mode,
+                         input string when);
+    bit [31:0] word;
+    apb_read(port_reg(port, PREG_STATUS), word);
+    check(word[8] == pending && word[9] == stopping && int'(word[11:10]) == mode, "port-status",
+          $sformatf("port %0d %s: PENDING %0d STOPPING %0d mode %0d, want %0d %0d %0d", port, when,
+          word[8], word[9], word[11:10], pending, stopping, mode));
+  endtask
+
+  task load_check(input string when);
+    bit [31:0] word;
+    apb_read(REG_LOAD, word);
+    check(int'(word[16:0]) == utilization(), "admission", $sformatf(
+          "LOAD %0d %s, rules give %0d", word[16:0], when, utilization()));
+  endtask
+
+  task test_review();
+    cec_cfg_t cfg;
+    cec_cfg_t change;
+    cec_cfg_t off;
+    cec_cfg_t other;
+    bit [31:0] word;
+    int reason;
+    watchdog_limit = 800_000;
+    wait_ready();
+    sink_ready_percent = 100;
+
+    // R-3: a pending change on a port whose symbols have stopped
+    cfg = make_cfg(1536, 80, 24, 8, 4480, 2, 2, 1, 0);
+    start_port(40, cfg, 1);
+    settle(40);
+    run_cycles(10_000);
+    stop_at_block(40);
+    run_cycles(3000);
+    change = cfg;
+    change.base = 4592;
+    change.ec_start = 8;
+    load_coefficients(change, 1 << 17, 1 << 16);
+    expect_commit(40, change, REASON_NONE);
+    run_cycles(4000);
+    port_status_check(40, 1, 0, 2, "with the change pending");
+    load_check("with the change pending");
+
+    // Both regions stay reserved, and a second change is busy
+    other = make_cfg(1536, 80, 24, 8, 4592, 2, 2, 1, 0);
+    expect_commit(41, other, REASON_OVERLAP);
+    other.base = 4480;
+    expect_commit(41, other, REASON_OVERLAP);
+    cfg.ec_start = 9;
+    expect_commit(40, cfg, REASON_BUSY);
+
+    // Mode off is accepted and cancels the change
+    off = change;
+    off.mode = 0;
+    commit(40, off, reason, REASON_NONE, 0);
+    check(reason == REASON_NONE, "r3", $sformatf("mode off with a change pending refused with %0d",
+                                                 reason));
+    apb_read(port_reg(40, PREG_STATUS), word);
+    check(!word[8] && word[11:10] == 2'd0, "r3", $sformatf(
+          "PORT_STATUS %03x right after mode off, want PENDING clear and mode off", word[11:0]));
+    settle(40);
+    port_status_check(40, 0, 0, 0, "after mode off");
+    load_check("after mode off");
+
+    // Both regions go to other ports, which run bit-exact
+    other = make_cfg(1536, 80, 24, 8, 4480, 2, 2, 1, 0);
+    start_port(41, other, 2);
+    other.base = 4592;
+    start_port(42, other, 3);
+    settle_all();
+    run_cycles(15_000);
+    check(sb_blocks[40] > 10, "progress", $sformatf("port 40 delivered %0d blocks", sb_blocks[40]));
+    disable_all();
+
+    // R-6: a long slot (L = 86) among reference ports at the blocking limit
+    cfg = make_cfg(1024, 256, 48, 16, 0, 2, 2, 0, 0);
+    start_port(0, cfg, 2);
+    settle(0);
+
+    // Silent ports stay pending until their first block, which never comes
+    for (int p = 1; p <= 35; p++) enable_port(p, reference_cfg(p - 1 + 4), 0);
+    other = reference_cfg(39);
+    expect_commit(36, other, REASON_BLOCKING);
+    run_cycles(5000);
+
+    // The change to L = 44 stays pending while the symbols are stopped
+    stop_at_block(0);
+    run_cycles(3000);
+    change = cfg;
+    change.decim = 1;
+    expect_commit(0, change, REASON_NONE);
+    run_cycles(4000);
+    port_status_check(0, 1, 0, 2, "with the shorter slot pending");
+    load_check("with the shorter slot pending");
+
+    // Refused while pending, with the old slot still charged
+    expect_commit(36, other, REASON_BLOCKING);
+    apb_read(REG_BLOCKING, word);
+    check(int'(word[16:0]) == tb_last_blocking, "admission", $sformatf(
+          "BLOCKING %0d after the refusal, rules give %0d", word[16:0], tb_last_blocking));
+    port_status_check(0, 1, 0, 2, "after the refused commit");
+
+    // Symbols resume, the change lands and the same commit is accepted
+    plant.port_start(0, change.period, change.pam, vif.cycle);
+    settle(0);
+    load_check("after the change landed");
+    expect_commit(36, other, REASON_NONE);
+    apb_read(REG_BLOCKING, word);
+    check(int'(word[16:0]) == tb_last_blocking, "admission", $sformatf(
+          "BLOCKING %0d after the acceptance, rules give %0d", word[16:0], tb_last_blocking));
+    run_cycles(10_000);
+    finish_traffic();
+    check(sb_blocks[0] > 20 && sb_blocks[41] > 10 && sb_blocks[42] > 10, "progress", $sformatf(
+          "blocks of ports 0, 41, 42: %0d %0d %0d", sb_blocks[0], sb_blocks[41], sb_blocks[42]));
+  endtask
+
   task run_test(input string name);
     case (name)
       "smoke": test_smoke();
@@ -787,6 +1216,9 @@ class cec_tb_tests extends cec_tb_env;
       "retap": test_retap();
       "clip": test_clip();
       "slowfast": test_slowfast();
+      "echo": test_echo();
+      "gear": test_gear();
+      "review": test_review();
       default: begin
         $display("FAIL %s seed %0d: no such test", name, seed);
         $fatal(1, "unknown test");
