@@ -257,3 +257,26 @@ residual on z of the bit-exact model (``cec_model_last_z``) after each block.
 The figure holds for the engine only because every output beat of the run
 matched the model. The echo power is the plant's echo part before noise and
 rounding.
+
+Planned tests
+-------------
+
+These tests wait for parts that are not built or for test code not yet
+written.
+
+======================== ==================================================================
+Test                     What it will check
+======================== ==================================================================
+AFE gain step            After training to 60 dB, a data-mode AGC step of the AFE gain must
+                         leave the residual echo within the target, because the receive
+                         path scales samples back to the training gain (loops unit)
+gain race                Block k+1 of a 1.5 Mbaud port issued right after block k's slot
+                         must use the gain and loop state that block k produced, under
+                         heavy contention and in a quiet engine alike (loops unit)
+freeze and write         A running adapting port is committed frozen, the test waits for
+                         PENDING to clear, writes its region over APB and checks that no
+                         later write-back changed any written word
+COMMIT during evaluation A second COMMIT write inside an evaluation gets PSLVERR
+far-end start-up         Far-end activity during echo training marks the blocks and stops
+                         their gradients (monitors)
+======================== ==================================================================

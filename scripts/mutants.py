@@ -14,6 +14,7 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 CI_UNITS = os.path.join(ROOT, "dv", "mutants", "ci_units.txt")
 WAIVERS = os.path.join(ROOT, "dv", "mutants", "waivers.txt")
+SURVIVORS = os.path.join(ROOT, "dv", "mutants", "survivors.txt")
 WORK = os.path.join(ROOT, "build", "mutants")
 
 COUNT = 30
@@ -25,14 +26,14 @@ SEED = "crocus-ec mutants"
 UNITS = {
     "ctrl": ("control", "top-commit"),
     "sched": ("control", "unit-sched"),
-    "afe_if": ("control", "top-smoke"),
+    "afe_if": ("control", "top-random"),
     "out_mon": ("control", "top-backpressure"),
     "row_seq": ("control", "unit-coef_store"),
     "coef_store": ("data", "unit-coef_store"),
-    "hist_store": ("data", "top-smoke"),
-    "ff_array": ("data", "top-smoke"),
-    "fb_state": ("data", "top-smoke"),
-    "fb_slicer": ("data", "top-smoke"),
+    "hist_store": ("data", "top-random"),
+    "ff_array": ("data", "top-random"),
+    "fb_state": ("data", "top-random"),
+    "fb_slicer": ("data", "top-random"),
     "adapt": ("data", "unit-adapt"),
 }
 
@@ -227,8 +228,11 @@ def run(args):
     rows = read_table()
     ci_units = read_list(CI_UNITS)
     waivers = read_list(WAIVERS)
+    known = read_list(SURVIVORS)
     if args.ci:
         rows = [row for row in rows if row["unit"] in ci_units]
+    if args.only:
+        rows = [row for row in rows if row["id"] in args.only.split(",")]
     if not rows:
         print("mutants: no rows selected")
         return 0 if args.ci and not ci_units else 1
@@ -238,6 +242,8 @@ def run(args):
     for row, result in zip(rows, results):
         if result == "survived" and row["id"] in waivers:
             result = "waived"
+        elif result == "survived" and row["id"] in known:
+            result = "survived (listed)"
         counts[result] = counts.get(result, 0) + 1
         print(f"{row['id']} {row['unit']:<10} {row['test']:<18} {result}")
     summary = ", ".join(f"{count} {name}" for name, count in sorted(counts.items()))
@@ -253,6 +259,7 @@ def main():
     runner = sub.add_parser("run")
     runner.add_argument("--ci", action="store_true", help="only units listed in ci_units.txt")
     runner.add_argument("--timeout", type=int, default=900)
+    runner.add_argument("--only", help="comma-separated mutant ids")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
