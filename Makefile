@@ -22,7 +22,7 @@ all: lint elab test
 
 lint:
 	verilator --lint-only -Wall -f $(RTL_F) --top-module $(TOP)
-	slang -q -f $(RTL_F) --top $(TOP)
+	slang -q -Werror -f $(RTL_F) --top $(TOP)
 
 elab:
 	scripts/elab.sh $(RTL_F) $(TOP)
