@@ -100,14 +100,19 @@ and have not been synthesized.
 
 ## Documents
 
-* `doc/interface.rst`: ports, reset, TDM bus, APB4, AXI4-Stream, registers, commit and admission
-* `doc/datapath.rst`: row format, arithmetic, slot timing and the signals between units
-* `doc/design_review.rst`: the review findings, their fixes and the tests that cover them
-* `doc/verification.rst`: testbench, tests and checkers
-* `doc/models.rst`: the C models and the echo run
-* `doc/physical.rst`: synthesis and timing setup
+The documents are in `doc/`, in reStructuredText:
+
+* Interface: ports, reset, TDM bus, APB4, AXI4-Stream, registers, commit and admission
+* Datapath and unit interfaces: row format, arithmetic, slot timing and the signals between units
+* Design review: the review findings, their fixes and the tests that cover them
+* Verification: testbench, tests, checkers and planned tests
+* Models: the C models and the echo run
+* Physical design: synthesis and timing setup
 
 `sw/cec_regs.h` is the register header for software.
+
+CI (`.ci/run`) takes about 30 minutes on eight cores, most of it in the mutant
+run, against an aim of ten.
 
 ## Known issues
 
