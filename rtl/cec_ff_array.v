@@ -36,8 +36,7 @@ module cec_ff_array (
   localparam FF_SUM_W = `CEC_FF_PROD_W + 1;
   localparam ACC_W = `CEC_ACC_W;
   localparam ROUND_W = ACC_W - `CEC_FF_ROUND;
-  localparam EC2_W = ACC_W;
-  localparam DIFF_W = EC2_W + 1;
+  localparam DIFF_W = ACC_W + 1;
   localparam Z_W = `CEC_Z_W;
   localparam signed [DIFF_W-1:0] Z_MAX = (1 <<< (Z_W - 1)) - 1;
   localparam signed [DIFF_W-1:0] Z_MIN = -(1 <<< (Z_W - 1));
@@ -66,7 +65,7 @@ module cec_ff_array (
 
   // Final sums of the finished slot
   reg [                `CEC_SYMS*ROUND_W-1:0] ff_round_reg;
-  reg [                  `CEC_SYMS*EC2_W-1:0] ec_double_reg;
+  reg [                  `CEC_SYMS*ACC_W-1:0] ec_final_reg;
 
   // Control pipeline: valid, first, last, phase per stage
   localparam STAGES = 5;
@@ -223,7 +222,7 @@ module cec_ff_array (
     if (valid_pipe_reg[4] && last_pipe_reg[4]) begin
       for (s = 0; s < `CEC_SYMS; s = s + 1) begin
         ff_round_reg[s*ROUND_W+:ROUND_W] <= round_sum(ff_acc_reg[s*ACC_W+:ACC_W]);
-        ec_double_reg[s*EC2_W+:EC2_W] <= ec_acc_reg[s*ACC_W+:ACC_W];
+        ec_final_reg[s*ACC_W+:ACC_W] <= ec_acc_reg[s*ACC_W+:ACC_W];
       end
       final_phase_reg <= phase_pipe_reg[4];
       final_pam_reg   <= pam_pipe_reg[4*`CEC_PAM_W+:`CEC_PAM_W];
@@ -265,7 +264,7 @@ module cec_ff_array (
     z_est_next = {`CEC_SYMS * Z_W{1'b0}};
     z_sat_next = {`CEC_SYMS{1'b0}};
     for (s = 0; s < `CEC_SYMS; s = s + 1) begin
-      estimate = round_echo(ec_double_reg[s*EC2_W+:EC2_W], final_pam_reg);
+      estimate = round_echo(ec_final_reg[s*ACC_W+:ACC_W], final_pam_reg);
       difference = {{(DIFF_W - ROUND_W) {ff_round_reg[s*ROUND_W+ROUND_W-1]}},
                     ff_round_reg[s*ROUND_W+:ROUND_W]} - estimate;
       if (difference > Z_MAX) begin
