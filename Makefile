@@ -14,9 +14,9 @@ CFLAGS_MODEL := -O2 -std=c99 -Wall -Wextra -Werror -Idv/model
 VTB := verilator --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
 	+incdir+rtl +incdir+dv/model -CFLAGS "-O1 -I$(CURDIR)/dv/model -I$(CURDIR)/sw"
 
-MODEL_C := dv/model/cec_model.c
+MODEL_SRC := dv/model/cec_model.c dv/model/cec_model_double.c
 
-.PHONY: all lint elab test model-test echo unit-tests top-tests mutants mutants-draw clean
+.PHONY: all lint elab test model-test echo regs-test tb-build echo-rtl synth loops mutants mutants-draw clean
 
 all: lint elab test
 
@@ -31,13 +31,13 @@ test:
 	scripts/run_tests.sh
 
 # C models
-$(BUILD)/model/test_model: dv/model/test_model.c dv/model/cec_model.c dv/model/cec_model_double.c dv/model/*.h
+$(BUILD)/model/test_model: dv/model/test_model.c $(MODEL_SRC) dv/model/*.h
 	@mkdir -p $(@D)
-	gcc $(CFLAGS_MODEL) dv/model/test_model.c dv/model/cec_model.c dv/model/cec_model_double.c -lm -o $@
+	gcc $(CFLAGS_MODEL) dv/model/test_model.c $(MODEL_SRC) -lm -o $@
 
-$(BUILD)/model/echo_run: dv/model/echo_run.c dv/model/cec_model.c dv/model/cec_model_double.c dv/model/*.h
+$(BUILD)/model/echo_run: dv/model/echo_run.c $(MODEL_SRC) dv/model/*.h
 	@mkdir -p $(@D)
-	gcc $(CFLAGS_MODEL) dv/model/echo_run.c dv/model/cec_model.c dv/model/cec_model_double.c -lm -o $@
+	gcc $(CFLAGS_MODEL) dv/model/echo_run.c $(MODEL_SRC) -lm -o $@
 
 model-test: $(BUILD)/model/test_model
 	$(BUILD)/model/test_model
