@@ -216,7 +216,7 @@ module cec_ctrl_admit (
   // A change is charged the larger of its old and new slot, and the tree
   // already holds the old one, so taking the new one in covers both cases
   wire [SLOT_W-1:0] slot_max = ({1'b0, tree_len} > slot_len_reg) ? {1'b0, tree_len} : slot_len_reg;
-  wire [SLOT_W-1:0] slot_lead = slot_max + `CEC_PICK_LEAD;
+  wire [SLOT_W-1:0] slot_lead = slot_max + `CEC_BLOCK_LEAD;
   wire [PERIOD_W-1:0] period_min = (tree_period < cand_period) ? tree_period : cand_period;
 
   // Load and blocking dividers

@@ -31,7 +31,7 @@ package cec_tb_pkg;
   localparam int LOAD_LIMIT = int'(`CEC_LOAD_LIMIT);
   localparam int LOAD_ONE = int'(`CEC_LOAD_ONE);
   localparam int GAP_RESERVE = int'(`CEC_GAP_RESERVE);
-  localparam int PICK_LEAD = `CEC_PICK_LEAD;
+  localparam int BLOCK_LEAD = `CEC_BLOCK_LEAD;
 
   // Register map
   localparam bit [15:0] REG_ID = `CEC_REG_ID;
@@ -119,7 +119,7 @@ package cec_tb_pkg;
   endfunction
 
   function automatic int blocking_term(int len_max, int period_min);
-    return ceil_div64((longint'(len_max) + longint'(PICK_LEAD)) * 131072, longint'(period_min));
+    return ceil_div64((longint'(len_max) + longint'(BLOCK_LEAD)) * 131072, longint'(period_min));
   endfunction
 
   function automatic bit regions_overlap(int base_a, int size_a, int base_b, int size_b);
