@@ -171,6 +171,8 @@ module cec_ctrl_apb (
   end
 
   localparam [SHADOW_W-1:0] RESET_WORD = {
+    {`CEC_MONREG_W{1'b0}},
+    {`CEC_LOOPREG_W{1'b0}},
     `CEC_GAIN_ONE,
     `CEC_RST_LEAK,
     `CEC_RST_GEAR,
@@ -275,13 +277,17 @@ module cec_ctrl_apb (
   reg [31:0] perf_busy_reg;
   reg [31:0] perf_lanes_reg;
 
+  // IRQ_STATUS keeps COMMIT at bit 4, so CONV sits one bit above its flag
+  wire [`CEC_FLAG_W-1:0] flag_enable = {
+    irq_enable_reg[`CEC_IRQ_CONV], irq_enable_reg[`CEC_FLAG_FAREND:0]
+  };
   reg [`CEC_NUM_PORTS-1:0] irq_ports;
   reg [`CEC_FLAG_W-1:0] flag_any;
   integer p;
   always @(*) begin
     flag_any = {`CEC_FLAG_W{1'b0}};
     for (p = 0; p < `CEC_NUM_PORTS; p = p + 1) begin
-      irq_ports[p] = |(port_flags[p*`CEC_FLAG_W+:`CEC_FLAG_W] & irq_enable_reg[`CEC_FLAG_W-1:0]);
+      irq_ports[p] = |(port_flags[p*`CEC_FLAG_W+:`CEC_FLAG_W] & flag_enable);
       flag_any = flag_any | port_flags[p*`CEC_FLAG_W+:`CEC_FLAG_W];
     end
   end
@@ -304,7 +310,9 @@ module cec_ctrl_apb (
           read_value[`CEC_COMMIT_STATUS_RESULT] = status_result;
           read_value[`CEC_COMMIT_STATUS_REASON] = status_reason;
         end
-        `CEC_REG_IRQ_STATUS: read_value[`CEC_IRQ_W-1:0] = {commit_flag_reg, flag_any};
+        `CEC_REG_IRQ_STATUS: read_value[`CEC_IRQ_W-1:0] = {
+          flag_any[`CEC_FLAG_CONV], commit_flag_reg, flag_any[`CEC_FLAG_FAREND:0]
+        };
         `CEC_REG_IRQ_ENABLE: read_value[`CEC_IRQ_W-1:0] = irq_enable_reg;
         `CEC_REG_IRQ_PORTS_LO: read_value = irq_ports[31:0];
         `CEC_REG_IRQ_PORTS_HI: read_value[`CEC_NUM_PORTS-33:0] = irq_ports[`CEC_NUM_PORTS-1:32];

@@ -171,24 +171,26 @@
 `define CEC_CFG_GEAR 103:88
 `define CEC_CFG_LEAK 108:104
 `define CEC_CFG_GAIN 126:109
-`define CEC_CFG_ROWS 132:127
-`define CEC_CFG_LEN 139:133
-`define CEC_CFG_W 140
+`define CEC_CFG_LOOP 157:127
+`define CEC_CFG_MON 186:158
+`define CEC_CFG_ROWS 192:187
+`define CEC_CFG_LEN 199:193
+`define CEC_CFG_W 200
 
 // Slot descriptor: configuration plus per-block fields
-`define CEC_DESC_CFG 139:0
-`define CEC_DESC_PORT 145:140
-`define CEC_DESC_BUF 147:146
-`define CEC_DESC_GEN 148
-`define CEC_DESC_PHASE 149
-`define CEC_DESC_HIST_ONLY 150
-`define CEC_DESC_CFG_FIRST 151
-`define CEC_DESC_FILL 157:152
-`define CEC_DESC_SEQ 161:158
-`define CEC_DESC_MOD3 163:162
-`define CEC_DESC_GEAR_OFS 168:164
-`define CEC_DESC_CLIP 169
-`define CEC_DESC_W 170
+`define CEC_DESC_CFG 199:0
+`define CEC_DESC_PORT 205:200
+`define CEC_DESC_BUF 207:206
+`define CEC_DESC_GEN 208
+`define CEC_DESC_PHASE 209
+`define CEC_DESC_HIST_ONLY 210
+`define CEC_DESC_CFG_FIRST 211
+`define CEC_DESC_FILL 217:212
+`define CEC_DESC_SEQ 221:218
+`define CEC_DESC_MOD3 223:222
+`define CEC_DESC_GEAR_OFS 228:224
+`define CEC_DESC_CLIP 229
+`define CEC_DESC_W 230
 
 // History lines
 `define CEC_FILL_MAX 33
@@ -230,11 +232,12 @@
 `define CEC_BEAT_W 37
 
 // Per-port sticky flags
-`define CEC_FLAG_W 4
+`define CEC_FLAG_W 5
 `define CEC_FLAG_OVERRUN 0
 `define CEC_FLAG_SAT 1
 `define CEC_FLAG_CLIP 2
 `define CEC_FLAG_FAREND 3
+`define CEC_FLAG_CONV 4
 
 // APB
 `define CEC_APB_ADDR_W 16
@@ -263,8 +266,11 @@
 `define CEC_PREG_STEP 6'h10
 `define CEC_PREG_GEAR 6'h14
 `define CEC_PREG_GAIN 6'h18
+`define CEC_PREG_LOOP 6'h1c
 `define CEC_PREG_STATUS 6'h20
 `define CEC_PREG_OVERRUNS 6'h24
+`define CEC_PREG_MON 6'h28
+`define CEC_STAT_BASE 16'h2000
 `define CEC_POOL_WIN_BASE 16'h8000
 `define CEC_POOL_WIN_END 16'he000
 
@@ -284,6 +290,22 @@
 `define CEC_STEP_FB_FINAL 29:25
 `define CEC_GEARREG_INTERVAL 15:0
 `define CEC_GEARREG_LEAK 20:16
+`define CEC_LOOPREG_KP 4:0
+`define CEC_LOOPREG_KI 9:5
+`define CEC_LOOPREG_AGC_STEP 14:10
+`define CEC_LOOPREG_THRESH 19:15
+`define CEC_LOOPREG_RAW_LOW 23:20
+`define CEC_LOOPREG_RAW_HIGH 27:24
+`define CEC_LOOPREG_PLL_ON 28
+`define CEC_LOOPREG_AGC_ON 29
+`define CEC_LOOPREG_AFE_GAIN_ON 30
+`define CEC_LOOPREG_W 31
+`define CEC_MONREG_MSE_AVG 3:0
+`define CEC_MONREG_RES_AVG 7:4
+`define CEC_MONREG_FE_RATIO 11:8
+`define CEC_MONREG_CONV_BLOCKS 23:12
+`define CEC_MONREG_CONV_EXP 28:24
+`define CEC_MONREG_W 29
 `define CEC_PSTAT_PENDING 8
 `define CEC_PSTAT_STOPPING 9
 `define CEC_PSTAT_MODE 11:10
@@ -295,7 +317,8 @@
 `define CEC_IRQ_CLIP 2
 `define CEC_IRQ_FAREND 3
 `define CEC_IRQ_COMMIT 4
-`define CEC_IRQ_W 5
+`define CEC_IRQ_CONV 5
+`define CEC_IRQ_W 6
 
 // Shadow register reset values
 `define CEC_RST_PERIOD 16'd1536

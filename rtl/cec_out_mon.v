@@ -173,13 +173,14 @@ module cec_out_mon (
       assign port_flags[`CEC_FLAG_W*p+`CEC_FLAG_SAT]     = flag_reg[3*p+1];
       assign port_flags[`CEC_FLAG_W*p+`CEC_FLAG_CLIP]    = flag_reg[3*p+2];
       assign port_flags[`CEC_FLAG_W*p+`CEC_FLAG_FAREND]  = 1'b0;
+      assign port_flags[`CEC_FLAG_W*p+`CEC_FLAG_CONV]    = 1'b0;
     end
   endgenerate
 
-  // Only PORT and CLIP of the descriptor are used here, and the far-end clear
-  // bit has no flag behind it yet.
+  // Only PORT and CLIP of the descriptor are used here, and the far-end and
+  // convergence clear bits have no flag behind them yet.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire farend_clr_unused = flag_clr_mask[`CEC_FLAG_FAREND];
+  wire [1:0] monitor_clr_unused = flag_clr_mask[`CEC_FLAG_CONV:`CEC_FLAG_FAREND];
   wire [`CEC_DESC_W-1:0] desc_unused = slot_desc;
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -69,6 +69,7 @@
 #define CEC_PSTAT_SAT (1u << 1)
 #define CEC_PSTAT_CLIP (1u << 2)
 #define CEC_PSTAT_FAREND (1u << 3)
+#define CEC_PSTAT_CONV (1u << 4)
 #define CEC_PSTAT_PENDING (1u << 8)
 #define CEC_PSTAT_STOPPING (1u << 9)
 #define CEC_PSTAT_MODE(v) (((v) >> 10) & 3u)
@@ -99,5 +100,6 @@
 #define CEC_IRQ_CLIP (1u << 2)
 #define CEC_IRQ_FAREND (1u << 3)
 #define CEC_IRQ_COMMIT (1u << 4)
+#define CEC_IRQ_CONV (1u << 5)
 
 #endif
