@@ -328,7 +328,8 @@ Other links
 Link                      From         To          Signals
 ========================= ============ =========== ================================================
 block ready               afe_if       sched       rdy_valid, rdy_port, rdy_buf, rdy_gen, rdy_clip
-block buffer read         hist_store   afe_if      bb_rd_en, bb_rd_port, bb_rd_buf; bb_rd_data next cycle
+block buffer read         hist_store   afe_if      bb_rd_en, bb_rd_port, bb_rd_buf; bb_rd_data next cycle,
+                                                   also taken by loops (raw peak)
 port run state            ctrl         afe_if,     port_run[47:0], port_gen[47:0]
                                        sched
 port stop                 ctrl         afe_if,     stop_valid, stop_port
@@ -340,15 +341,18 @@ pool access               ctrl         coef_store  pool_req_valid, pool_req_writ
 gap request               coef_store   sched       gap_req (level until the gap starts), gap_ack
 clear done                coef_store   ctrl        clear_done (level)
 feedback-state read data  fb_state     fb, adapt   fbs_valid, fbs_phase, fbs_data (t0 + 2)
-feedback-state write      fb_slicer    fb_state    fbw_valid, fbw_port, fbw_mod3, fbw_dec, fbw_err,
-                                                   fbw_marks
-feedback-state done       fb_state     sched       fbs_done_valid, fbs_done_port
+feedback-state write      fb_slicer    fb_state,   fbw_valid, fbw_port, fbw_mod3, fbw_dec, fbw_err,
+                                       loops       fbw_marks
+feedback-state done       fb_state     loops       fbs_done_valid, fbs_done_port
+post done                 loops        sched       post_done_valid, post_done_port (cool-down end)
 z bundle                  ff_array     fb_slicer   z_valid, z_phase, z_values, z_est, z_sat
-output beats              fb_slicer    out_mon     beat_valid, beat_data (CEC_BEAT_W)
+output beats              fb_slicer    out_mon,    beat_valid, beat_data (CEC_BEAT_W)
+                                       loops
 credit                    out_mon      sched       credit_ok (room for one more block)
 saturation events         ff_array,    out_mon     *_sat_valid, *_sat_port
                           fb_slicer,
-                          adapt
+                          adapt,
+                          afe_if
 lane count                ff_array     ctrl        lane_count (productive lanes this cycle)
 flags and counters        out_mon      ctrl        port_flags[191:0], overrun counts by port select
 ========================= ============ =========== ================================================
@@ -356,11 +360,65 @@ flags and counters        out_mon      ctrl        port_flags[191:0], overrun co
 A beat is {user[7:0], last, port[5:0], decision[5:0], soft[15:0]} from bit 36
 down to bit 0.
 
+Loops, AFE interface and feedback capture
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+================== ======= ========= ==========================================================
+Signal             Width   From, to  Meaning
+================== ======= ========= ==========================================================
+loop_gain_valid    1       loops,    gain of a normal slot, exactly t0 + 2 (with fbs_valid)
+                           fb
+loop_gain_phase    1                 feedback phase of the slot (descriptor PHASE)
+loop_gain          18                g(k), UQ10.8
+cmd_req_valid      1       loops,    a command for block cmd_req_seq + 2 of the port
+                           afe_if
+cmd_req_port       6
+cmd_req_seq        4                 SEQ of the block that made the command
+cmd_req_phase      2                 00 none, 01 later, 11 earlier
+cmd_req_gain       2                 00 none, 01 up, 11 down
+afe_sat_valid      1       afe_if,   a compensated sample was clamped
+                           out_mon
+afe_sat_port       6
+fe_valid           1       mon,      far-end decision of a block, exactly CEC_FE_LAT (12)
+                           fb        cycles after the block's z_valid
+fe_phase           1                 feedback phase of the block (z_phase)
+fe_mark            1                 the block is far-end; ORed into FAREND of fbw_marks
+stat_rd_valid      1       ctrl,     status read of the block at 0x2000 + 0x40 p (pulse)
+                           loops,
+                           mon
+stat_rd_port       6
+stat_rd_word       4                 word index, byte offset / 4
+stat_rd_ack        1       loops,    answer for words 0 to 4, two or three cycles later
+                           ctrl
+stat_rd_data       32                word value, valid with stat_rd_ack
+================== ======= ========= ==========================================================
+
+The feedback unit takes the gain of a block from ``loop_gain``, captured by
+phase into the slot's capture bank as ``fbs_data`` is, and no longer from the
+descriptor's GAIN. The far-end mark is captured by phase as well and belongs to
+the block whose ``z_valid`` of that phase came last, because the z bundles of
+one phase are at least 16 cycles apart. It reaches ``fbw_marks`` at that
+block's exit, which is never earlier than z_valid + 16.
+
+The loops unit answers words 0 to 4 (LIVE_GAIN, AFE_GAIN, PHASE_POS,
+LOOP_INTEG and LOOP_ACC) and stays silent for the others:
+
+====== =========== ====================================================
+Word   Name        Fields
+====== =========== ====================================================
+0      LIVE_GAIN   [17:0] g
+1      AFE_GAIN    [3:0] n, signed; [31:16] gain steps
+2      PHASE_POS   [15:0] phase position, signed; [31:16] phase steps
+3      LOOP_INTEG  [31:0] I
+4      LOOP_ACC    [31:0] A
+====== =========== ====================================================
+
 Ready events and stops
 ----------------------
 
-The AFE interface raises ``rdy_valid`` exactly AFE_RDY_LAT = 2 cycles after the
-strobe of a block's eighth symbol, once the symbol is in the block buffer. The
+The AFE interface raises ``rdy_valid`` exactly AFE_RDY_LAT = 4 cycles after the
+strobe of a block's eighth symbol, once the symbol is in the block buffer. Two
+of the four cycles are the gain compensation multiply. The
 scheduler timestamps the event with ``now`` and sets the deadline to
 now - AFE_RDY_LAT + PERIOD / 2, which is the interface's deadline. It reads the
 block's PERIOD through the period read port of control (``per_rd_port``,
@@ -376,21 +434,240 @@ it releases the port's load and regions.
 Cool-down
 ---------
 
-A port cools down from the cycle its slot or history-only job issues until its
-feedback-state write has landed (``fbs_done_valid``). The coefficient
-write-backs and the history append of a slot always land before its block
-leaves the feedback unit, so every read of a port's state in its next slot sees
-the previous block's writes. Once the timing and gain loops and the far-end
-monitor exist, cool-down also waits for their writes of the block's gain, loop
-state and marks, so that block k+1 always uses them.
+A port cools down from the cycle its slot or history-only job issues until
+``post_done_valid`` names it. The loops unit raises ``post_done_valid`` exactly
+CEC_POST_LAT = 12 cycles after every ``fbs_done_valid``, with the same port, for
+slots and history-only jobs alike. By then the feedback state, the loop state and
+the monitor state of the block have all been written, and the coefficient
+write-backs and the history append landed even earlier, so every read of a
+port's state in its next slot sees the previous block's writes. The loops unit
+and the monitors each assert that their own write of a block comes before its
+``post_done_valid``.
 
 Timing and gain loops
 ---------------------
 
-The loops unit is not built yet. Two rules bind it when it is. First, an AFE
-gain step must not undo the echo cancellation: from the first symbol received
-at a new AFE gain, the receive path scales samples back to the gain used in
-training, before the history and the filters, and the AFE step itself is
-chosen from the raw sample level. Second, cool-down covers its writes, as
-described above, so block k+1 always uses the gain and loop state that block k
-produced.
+Every port has a timing loop and two gain loops. The timing loop is a
+Mueller-Muller detector with a PI filter that moves the AFE's sampling phase
+in steps of 1/64 of the symbol period. The AGC trims the gain g in front of the
+slicer. The AFE gain loop steps the analog gain by 2^(1/4) (about 1.5 dB) when
+the raw samples get too large or too small for the converter. All three run
+once per block in data mode only, the first two from the block's output beats
+and the third from its raw peak.
+
+The card is the timing master, so a port's receive signal has no frequency
+offset, and the integrator of the PI filter is usually left off (KI = 31).
+
+AFE gain compensation
+~~~~~~~~~~~~~~~~~~~~~
+
+An AFE gain step would change every sample that the echo canceller and the
+equalizer have been trained on. The AFE interface therefore keeps n, the net
+AFE gain position of each port in steps since its enable (signed, -8 to +7),
+and scales every receive sample back to the gain at enable before it enters
+the block buffer:
+
+.. code-block:: text
+
+   r_comp = sat(rnd(r_raw * C[n], 14), 16)
+   C[n]   = round(2^14 * 2^(-n/4))
+
+============ ======= ======= ======= ======= ======= ======= ======= =======
+n            -8      -7      -6      -5      -4      -3      -2      -1
+C[n]         65536   55109   46341   38968   32768   27554   23170   19484
+n            0       1       2       3       4       5       6       7
+C[n]         16384   13777   11585   9742    8192    6889    5793    4871
+============ ======= ======= ======= ======= ======= ======= ======= =======
+
+C is a 17-bit unsigned constant, and r_raw * C is formed exactly. At n = 0 the
+result equals r_raw, so a port that never steps its AFE gain sees exactly the
+samples of the bus. A clamp by the sat sets the port's SAT flag (a saturation
+event from the AFE interface to the output unit) and sets no TUSER bit. The
+history, the filters and the slicer all see r_comp. Only the CLIP detection
+and the block's raw peak use r_raw.
+
+n starts at zero when the port is enabled and changes only when the interface
+drives a gain command for the port (see the interface document, TDM bus). A
+command up adds one and a command down subtracts one, from the next symbol of
+the port on. The sample that travels with the command still uses the old n.
+The interface clamps n to -8 and +7, and the loops never ask past the clamp.
+
+Block buffer word
+~~~~~~~~~~~~~~~~~
+
+The block buffer word is 192 bits (CEC_BB_W). Bits 175 to 0 hold the eight
+symbols as before, with r_comp in place of the bus sample. Bits 179 to 176 hold
+the block's raw peak, and bits 191 to 180 are zero:
+
+.. code-block:: text
+
+   P = min(max over s = 0..7 of |r_raw(s)|, 32767) >> 11          (0 to 15)
+
+The peak is written together with the eighth symbol.
+
+Loop arithmetic
+~~~~~~~~~~~~~~~
+
+The loops use the soft value soft(s) (Q7.8) and the slicer decision q(s) of
+each symbol, as they appear on the output beats. q is the slicer output in both
+modes. ``rnd`` and ``sat`` are those of the arithmetic section, and every sum
+is exact. For block k of a port:
+
+.. code-block:: text
+
+   m  = sum over s = 0..7 of soft(s) * q(s-1) - soft(s-1) * q(s)      (25 bits)
+   a  = sum over s = 0..7 of |q(s)| * 256 - |soft(s)|                 (20 bits)
+
+Symbol -1 is the last symbol of the port's previous block, taken from the loop
+state, when the stored SEQ of that symbol equals SEQ - 1 (mod 16) and FILL is
+not zero. Otherwise soft(-1) = q(-1) = 0, which is the case after a dropped
+block and in block 0. A negative m means that the AFE samples late.
+
+The block updates the loops when it is a data-mode block whose marks, as the
+feedback unit writes them at block exit (``fbw_marks``), show neither CLIP nor
+FAREND. Such a block is called an update block below.
+
+.. code-block:: text
+
+   PI filter (update block and PLL_ON):
+     I' = sat(I + rnd(m, KI), 32)
+     A1 = sat(A + rnd(m, KP) + I', 32)
+     if A1 >=  2^THRESH:  phase command 01 (later),   A' = A1 - 2^THRESH
+     elif A1 <= -2^THRESH: phase command 11 (earlier), A' = A1 + 2^THRESH
+     else:                no phase command,           A' = A1
+   otherwise I' = I, A' = A and no phase command.
+
+   AGC (update block and AGC_ON):
+     g' = min(max(g + rnd(a, AGC_STEP), 1), 2^18 - 1)
+   otherwise g' = g.
+
+   AFE gain step (data-mode block without FAREND, and AFE_GAIN_ON):
+     if P >= RAW_HIGH and n > -8:                 gain command 11 (down), n' = n - 1
+     elif no CLIP and P < RAW_LOW and n < 7:      gain command 01 (up),   n' = n + 1
+     else:                                        no gain command
+   otherwise no gain command.
+
+Here g is the gain g(k) that the block used (see below) and n is the loop
+state's own n. KP, KI, AGC_STEP and THRESH are shift counts from 0 to 31. KI = 31 holds I at
+its value, because rnd(m, 31) is zero for every 25-bit m. A1 never reaches
+2^31, so THRESH = 31 gives no later command. A clipped data-mode block may still
+step the AFE gain down, because a port that clips in every block would
+otherwise never leave clipping. It never steps the gain up.
+
+The gain step is chosen from the raw peak only, and g is not changed by it.
+The compensation keeps the signal at the filters and the slicer where it was,
+so a correction of g by the step ratio would move the slicer levels instead.
+
+The gain g that block k uses is
+
+.. code-block:: text
+
+   g(k) = GAIN of the block's configuration   when FILL = 0 or AGC_ON = 0
+   g(k) = g' of the port's previous block      otherwise
+
+so with AGC_ON clear the GAIN register sets the gain block by block, as
+before. A new configuration does not restart the loops. Only block 0 after an
+enable starts from the initial state: I = A = 0, n = 0, phase position and
+counts zero, and no last symbol.
+
+Blocks that do not update
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* An echo-training block keeps g, I, A and n, sends no command and still
+  stores its last symbol.
+* A data-mode block marked CLIP or FAREND keeps g, I and A, sends no phase
+  command and still stores its last symbol. A FAREND mark also blocks the gain
+  step, and a CLIP mark allows only a step down.
+* A dropped block never reaches the loops. Its successor finds a last symbol
+  whose SEQ does not match and uses zero for symbol -1. After 16 or more
+  consecutive drops the SEQ of the stored symbol can match again, and that
+  stale symbol is used.
+
+Loop state
+~~~~~~~~~~
+
+Each port's loop state is one RAM word, read at slot issue (normal slots only)
+and written once, after the block's last output beat.
+
+==================== ====== ======================================================
+Field                Bits   Meaning
+==================== ====== ======================================================
+g                    18     g' of the block, UQ10.8
+I                    32     integrator, signed
+A                    32     phase accumulator, signed
+n                    4      AFE gain position after every command sent so far
+phase position       16     later commands minus earlier commands, wraps
+phase steps          16     phase commands sent, wraps
+gain steps           16     gain commands sent, wraps
+last soft            16     soft(7) of the block
+last decision        6      q(7) of the block
+last SEQ             4      SEQ of the block
+==================== ====== ======================================================
+
+"Sent" means requested from the AFE interface. Every request reaches the AFE
+unless the port is stopped first, and a stop ends the run of the loops too.
+
+Commands
+~~~~~~~~
+
+At most one request is made per block, carrying the phase and the gain command
+together, and only when one of them is not 00. The AFE interface keeps two
+pending commands per port, one for even and one for odd block numbers. The
+command of block k is driven with symbol 8(k+2)+7, the last symbol of block
+k+2, and the AFE applies it from the first symbol of block k+3. A command
+reaches its block in time because block k is issued before its deadline, one
+block period after it is ready, and its request follows within about 100
+cycles, while block k+2 ends one more block period later.
+
+A loop step therefore shows in block k+3 at the earliest. The loop state has
+already counted it at the end of block k, so n in the loop state runs up to two
+blocks ahead of the interface's n.
+
+Timing loop acquisition
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The detector gain Kd is the mean of -m per block for a sampling instant one
+phase step late. With the pulse p seen at the slicer (p(0) = 1 slicer level
+per level) and E[q^2] the mean square level (5 for PAM-4),
+
+.. code-block:: text
+
+   Kd = 8 * 256 * E[q^2] * (p(-T + T/64) - p(T + T/64))
+
+A Nyquist (sinc) pulse at PAM-4 gives Kd = 320. The acquisition test uses
+PAM-4 in data mode, equalizer and feedback filter frozen (a unit cursor and
+no feedback taps) so that the detector sees the plant's own pulse, AGC and
+AFE gain loops off, and LOOP with PLL_ON, KP = 4, KI = 31 and THRESH = 8. The
+AFE starts eight phase steps late. We worked this loop block by block with a
+linear detector (m = -Kd times the offset in steps) and the three-block delay of
+every command. Near lock one step of offset adds Kd / 16 to A per block, so a
+command takes at least 256 / 40 = 6.4 blocks to build up there, more than the
+delay, and the loop does not overshoot. Far from lock the loop sends about one
+command per block. For Kd from 160 to 640 the offset is within one step by block
+43 (Kd = 160 is the slowest, Kd = 320 takes 21 blocks), and it never passes zero.
+
+The test passes when PHASE_POS reads -8 plus or minus 1 by block 64 after the
+enable and stays within that range to the end of the run, and the plant's
+pulse gives a Kd between 160 and 640.
+
+Unit timing
+~~~~~~~~~~~
+
+Relative to the slot's first cycle t0, and to the feedback unit's
+``fbs_done_valid`` of the block:
+
+=================================== =============================================
+Event                               Cycle
+=================================== =============================================
+loop state read                     t0 (normal slots)
+raw peak leaves the block buffer    t0 + 1
+loop_gain_valid to the feedback     t0 + 2, with fbs_valid
+unit
+block's last beat                   fbs_done_valid - 1 in the current feedback unit
+loop state write, command request   last beat + 8
+post_done_valid                     fbs_done_valid + CEC_POST_LAT (12)
+=================================== =============================================
+
+A status read is answered two or three cycles after ``stat_rd_valid``, three
+when it meets a slot's state read. It returns the state written by the port's
+last block, and zero for a port that has not finished a block since reset.

@@ -80,11 +80,43 @@ is the ready cycle plus PERIOD / 2 cycles (eight symbol periods, rounded down).
 A block clips when any of its samples is 32767 or -32768. A clipped block sets
 the port's CLIP flag whether it is processed or dropped.
 
-Commands leave in the port's slot, in the same cycle as that slot's input. The
-commands that block k causes are driven in the slot that carries the last symbol
-of block k+2, so the AFE applies them from the first symbol of block k+3. In
-echo training no command is sent. The timing and gain loops are not built yet,
-so ``m_cmd_valid`` is held low.
+Commands for the AFE leave in the port's own slot. A command has a phase part
+(01 samples later by 1/64 of the port's symbol period, 11 earlier) and a gain
+part (01 raises the AFE gain by a factor of 2^(1/4), 11 lowers it), and either
+part can be 00. A command caused by block k belongs to symbol 8(k+2)+7, the
+last symbol of block k+2. The engine drives it in every slot of the port from
+the one after symbol 8(k+2)+6 arrives up to and including the slot that carries
+symbol 8(k+2)+7. The AFE takes a command only in a slot whose ``s_tdm_strobe``
+is high, so it takes this one exactly once, with symbol 8(k+2)+7, and applies it
+from symbol 8(k+3), the first symbol of block k+3. In every other cycle
+``m_cmd_valid`` is low and both parts are 00.
+
+.. code-block:: text
+
+   slot of port p     ...  p      p      p      p      ...
+   s_tdm_strobe            6             7      0          (symbol of block k+2, k+3)
+   m_cmd_valid             0      1      1      0
+   AFE gain position       n      n      n      n+1        (gain part 01)
+
+The timing and gain loops make at most one command per block, only in data
+mode, and none for a clipped or far-end block (a clipped block may still lower
+the gain). The datapath document gives the rules. Blocks in echo training send
+no command, but a command from an earlier data-mode block is still delivered.
+
+The engine keeps n, the AFE gain position of each port in steps since its
+enable. n is zero at enable and changes by one with every gain part that the
+AFE takes, so it counts from the symbol after that command. Every receive
+sample is multiplied by 2^(-n/4) in fixed point before it is used (datapath
+document, AFE gain compensation), so the filters keep seeing the signal at the
+gain the port was enabled with. CLIP is still detected on the bus sample.
+
+Commands of a port that is stopped are discarded, and none is driven in a slot
+whose port is off or is stopped in that cycle. At the next enable n and the
+loop state start from zero, whatever gain and phase the AFE kept. The command
+lines are registered and follow the engine's own slot count, one cycle ahead.
+A marker that restarts the count out of turn makes the command lines of its own
+cycle and of the next one follow the old count, so the marker must only move
+while every port is off.
 
 APB4
 ----
