@@ -390,7 +390,7 @@ stat_rd_port       6
 stat_rd_word       4                 word index, byte offset / 4
 stat_rd_ack        1       loops,    answer for words 0 to 4, two or three cycles later
                            ctrl
-stat_rd_data       32                word value, valid with stat_rd_ack
+stat_rd_data       32                word value with stat_rd_ack, zero otherwise
 ================== ======= ========= ==========================================================
 
 The feedback unit takes the gain of a block from ``loop_gain``, captured by

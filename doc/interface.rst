@@ -110,8 +110,9 @@ sample is multiplied by 2^(-n/4) in fixed point before it is used (datapath
 document, AFE gain compensation), so the filters keep seeing the signal at the
 gain the port was enabled with. CLIP is still detected on the bus sample.
 
-Commands of a port that is stopped are discarded, and none is driven in a slot
-whose port is off or is stopped in that cycle. At the next enable n and the
+Pending commands of a port are discarded when it stops, and none is driven for
+a port that is off. A command already on the lines in the cycle of the stop can
+still reach the AFE. That does no harm, because at the next enable n and the
 loop state start from zero, whatever gain and phase the AFE kept. The command
 lines are registered and follow the engine's own slot count, one cycle ahead.
 A marker that restarts the count out of turn makes the command lines of its own

@@ -15,6 +15,8 @@ rtl/cec_fb_slicer.v
 rtl/cec_fb_state.v
 rtl/cec_ff_array.v
 rtl/cec_hist_store.v
+rtl/cec_loops.v
+rtl/cec_loops_update.v
 rtl/cec_out_mon.v
 rtl/cec_ram_1p.v
 rtl/cec_ram_2p.v

@@ -53,7 +53,7 @@
 `define CEC_HIST_JOB_LEN 2
 `define CEC_GAP_TIMEOUT 512
 `define CEC_GAP_LEN 2
-`define CEC_AFE_RDY_LAT 2
+`define CEC_AFE_RDY_LAT 4
 `define CEC_STOP_SETTLE 4
 
 // Sample and level formats
@@ -203,9 +203,12 @@
 `define CEC_TX_WIN 13
 `define CEC_RX_WIN 9
 
-// Block buffer word: eight symbols of {tx, rx}
+// Block buffer word: eight symbols of {tx, rx}, then the block's raw peak
 `define CEC_BB_SYM_W 22
-`define CEC_BB_W 176
+`define CEC_BB_SYMS_W 176
+`define CEC_BB_PEAK 179:176
+`define CEC_BB_PEAK_W 4
+`define CEC_BB_W 192
 `define CEC_BB_DEPTH 144
 `define CEC_BB_ADDR_W 8
 
@@ -230,6 +233,40 @@
 `define CEC_OUT_FIFO_DEPTH 64
 `define CEC_OUT_FIFO_AW 6
 `define CEC_BEAT_W 37
+
+// Timing and gain loops
+`define CEC_POST_LAT 12
+`define CEC_LOOP_CMD_NONE 2'b00
+`define CEC_LOOP_CMD_UP 2'b01
+`define CEC_LOOP_CMD_DOWN 2'b11
+`define CEC_LOOP_CMD_W 2
+`define CEC_LOOP_SHIFT_W 5
+`define CEC_LOOP_N_W 4
+`define CEC_LOOP_COMP_W 17
+`define CEC_LOOP_COMP_FRAC 14
+`define CEC_LOOP_M_W 25
+`define CEC_LOOP_AGC_W 20
+`define CEC_LOOP_ACC_W 32
+`define CEC_LOOP_COUNT_W 16
+// Loop state word
+`define CEC_LOOP_ST_G 17:0
+`define CEC_LOOP_ST_I 49:18
+`define CEC_LOOP_ST_A 81:50
+`define CEC_LOOP_ST_N 85:82
+`define CEC_LOOP_ST_POS 101:86
+`define CEC_LOOP_ST_PHASE_STEPS 117:102
+`define CEC_LOOP_ST_GAIN_STEPS 133:118
+`define CEC_LOOP_ST_SOFT 149:134
+`define CEC_LOOP_ST_DEC 155:150
+`define CEC_LOOP_ST_SEQ 159:156
+`define CEC_LOOP_ST_W 160
+// Status words served by the loops
+`define CEC_STAT_WORD_W 4
+`define CEC_LOOP_STAT_LIVE_GAIN 4'd0
+`define CEC_LOOP_STAT_AFE_GAIN 4'd1
+`define CEC_LOOP_STAT_PHASE_POS 4'd2
+`define CEC_LOOP_STAT_INTEG 4'd3
+`define CEC_LOOP_STAT_ACC 4'd4
 
 // Per-port sticky flags
 `define CEC_FLAG_W 5

@@ -1,7 +1,8 @@
 // Capture banks of one feedback phase. A slot fills one bank with its
-// descriptor fields, feedback taps and older decisions, and later its z
+// descriptor fields, gain, feedback taps and older decisions, and later its z
 // bundle. The two banks alternate, so the next slot of the phase can fill one
-// while the phase still works from the other.
+// while the phase still works from the other. The far-end marks of the
+// phase's blocks are kept in z order until each block exits.
 
 `include "cec_defs.vh"
 
@@ -11,7 +12,7 @@ module cec_fb_capture #(
     input  wire                                  clk,
     input  wire                                  rst,
     input  wire                                  slot_valid,
-    // A phase reads only the per-block fields, PAM, mode and gain.
+    // A phase reads only the per-block fields, PAM and mode.
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [               `CEC_DESC_W-1:0] slot_desc,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -20,6 +21,9 @@ module cec_fb_capture #(
     input  wire [`CEC_ROW_WORDS*`CEC_KIND_W-1:0] row_kind,
     input  wire [          `CEC_ROW_WORDS*4-1:0] row_fb_idx,
     input  wire [`CEC_ROW_WORDS*`CEC_COEF_W-1:0] row_words,
+    input  wire                                  loop_gain_valid,
+    input  wire                                  loop_gain_phase,
+    input  wire [               `CEC_GAIN_W-1:0] loop_gain,
     input  wire                                  fbs_valid,
     input  wire                                  fbs_phase,
     // Errors and marks of the state word belong to the adaptation.
@@ -30,14 +34,19 @@ module cec_fb_capture #(
     input  wire                                  z_phase,
     input  wire [        `CEC_SYMS*`CEC_Z_W-1:0] z_values,
     input  wire [                 `CEC_SYMS-1:0] z_sat,
+    input  wire                                  fe_valid,
+    input  wire                                  fe_phase,
+    input  wire                                  fe_mark,
     input  wire                                  release_bank,
+    input  wire                                  block_exit,
     output wire                                  bank_ready,
     output wire [                          15:0] bank_info,
     output wire [               `CEC_GAIN_W-1:0] bank_gain,
     output wire [         16*`CEC_FB_MULT_W-1:0] bank_taps,
     output wire [    2*`CEC_SYMS*`CEC_DEC_W-1:0] bank_old,
     output wire [        `CEC_SYMS*`CEC_Z_W-1:0] bank_z,
-    output wire [                 `CEC_SYMS-1:0] bank_zsat
+    output wire [                 `CEC_SYMS-1:0] bank_zsat,
+    output wire                                  exit_farend
 );
 
   localparam SYMS = `CEC_SYMS;
@@ -58,6 +67,8 @@ module cec_fb_capture #(
   wire                slot_here = slot_valid & ~slot_desc[`CEC_DESC_HIST_ONLY] &
                                   (slot_desc[`CEC_DESC_PHASE] == PHASE);
   wire row_here = row_valid & (row_phase == PHASE);
+  wire gain_here = loop_gain_valid & (loop_gain_phase == PHASE);
+  wire fe_here = fe_valid & (fe_phase == PHASE);
   wire fbs_here = fbs_valid & (fbs_phase == PHASE);
   wire z_here = z_valid & (z_phase == PHASE);
 
@@ -111,11 +122,52 @@ module cec_fb_capture #(
   always @(posedge clk) begin
     if (slot_here) begin
       bank_info_reg[slot_bank*INFO_W+:INFO_W] <= slot_info;
-      bank_gain_reg[slot_bank*G_W+:G_W] <= slot_desc[`CEC_CFG_GAIN];
       bank_fill_reg[slot_bank*2] <= slot_desc[`CEC_DESC_FILL] != 6'd0;
       bank_fill_reg[slot_bank*2+1] <= slot_desc[`CEC_DESC_FILL] > 6'd1;
     end
   end
+
+  // Gain from the loops, two cycles after the slot like the state word
+  always @(posedge clk) begin
+    if (gain_here) begin
+      bank_gain_reg[capture_bank_reg*G_W+:G_W] <= loop_gain;
+    end
+  end
+
+  // Far-end marks in z order. A mark arrives a fixed time after its block's
+  // z bundle and before the next z bundle of the phase, so it always belongs
+  // to the newest entry. The block's exit retires the oldest.
+  localparam MARKS = 4;
+  localparam MARK_AW = 2;
+
+  reg [  MARKS-1:0] farend_reg;
+  reg [MARK_AW-1:0] mark_push_reg;
+  reg [MARK_AW-1:0] mark_exit_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      mark_push_reg <= {MARK_AW{1'b0}};
+      mark_exit_reg <= {MARK_AW{1'b0}};
+    end else begin
+      if (z_here) begin
+        mark_push_reg <= mark_push_reg + 1'b1;
+      end
+      if (block_exit) begin
+        mark_exit_reg <= mark_exit_reg + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (z_here) begin
+      farend_reg[mark_push_reg] <= 1'b0;
+    end
+    if (fe_here) begin
+      farend_reg[mark_push_reg-1'b1] <= fe_mark;
+    end
+  end
+
+  assign exit_farend = farend_reg[mark_exit_reg];
 
   // Feedback taps from the row bus. Taps past Nfb never arrive, so the bank
   // is cleared at the descriptor and they stay zero.

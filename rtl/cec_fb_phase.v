@@ -19,6 +19,9 @@ module cec_fb_phase #(
     input  wire [`CEC_ROW_WORDS*`CEC_KIND_W-1:0] row_kind,
     input  wire [          `CEC_ROW_WORDS*4-1:0] row_fb_idx,
     input  wire [`CEC_ROW_WORDS*`CEC_COEF_W-1:0] row_words,
+    input  wire                                  loop_gain_valid,
+    input  wire                                  loop_gain_phase,
+    input  wire [               `CEC_GAIN_W-1:0] loop_gain,
     input  wire                                  fbs_valid,
     input  wire                                  fbs_phase,
     input  wire [                `CEC_FBS_W-1:0] fbs_data,
@@ -26,6 +29,9 @@ module cec_fb_phase #(
     input  wire                                  z_phase,
     input  wire [        `CEC_SYMS*`CEC_Z_W-1:0] z_values,
     input  wire [                 `CEC_SYMS-1:0] z_sat,
+    input  wire                                  fe_valid,
+    input  wire                                  fe_phase,
+    input  wire                                  fe_mark,
     output reg                                   beat_valid,
     output reg  [               `CEC_BEAT_W-1:0] beat_data,
     output reg                                   fbw_valid,
@@ -79,34 +85,43 @@ module cec_fb_phase #(
   wire [  SYMS-1:0] bank_zsat;
   wire              release_bank;
   wire              start;
+  wire              exit_farend;
 
   cec_fb_capture #(
       .PHASE(PHASE)
   ) u_capture (
-      .clk         (clk),
-      .rst         (rst),
-      .slot_valid  (slot_valid),
-      .slot_desc   (slot_desc),
-      .row_valid   (row_valid),
-      .row_phase   (row_phase),
-      .row_kind    (row_kind),
-      .row_fb_idx  (row_fb_idx),
-      .row_words   (row_words),
-      .fbs_valid   (fbs_valid),
-      .fbs_phase   (fbs_phase),
-      .fbs_data    (fbs_data),
-      .z_valid     (z_valid),
-      .z_phase     (z_phase),
-      .z_values    (z_values),
-      .z_sat       (z_sat),
-      .release_bank(release_bank),
-      .bank_ready  (bank_ready),
-      .bank_info   (bank_info),
-      .bank_gain   (bank_gain),
-      .bank_taps   (bank_taps),
-      .bank_old    (bank_old),
-      .bank_z      (bank_z),
-      .bank_zsat   (bank_zsat)
+      .clk            (clk),
+      .rst            (rst),
+      .slot_valid     (slot_valid),
+      .slot_desc      (slot_desc),
+      .row_valid      (row_valid),
+      .row_phase      (row_phase),
+      .row_kind       (row_kind),
+      .row_fb_idx     (row_fb_idx),
+      .row_words      (row_words),
+      .loop_gain_valid(loop_gain_valid),
+      .loop_gain_phase(loop_gain_phase),
+      .loop_gain      (loop_gain),
+      .fbs_valid      (fbs_valid),
+      .fbs_phase      (fbs_phase),
+      .fbs_data       (fbs_data),
+      .z_valid        (z_valid),
+      .z_phase        (z_phase),
+      .z_values       (z_values),
+      .z_sat          (z_sat),
+      .fe_valid       (fe_valid),
+      .fe_phase       (fe_phase),
+      .fe_mark        (fe_mark),
+      .release_bank   (release_bank),
+      .block_exit     (fbw_valid),
+      .bank_ready     (bank_ready),
+      .bank_info      (bank_info),
+      .bank_gain      (bank_gain),
+      .bank_taps      (bank_taps),
+      .bank_old       (bank_old),
+      .bank_z         (bank_z),
+      .bank_zsat      (bank_zsat),
+      .exit_farend    (exit_farend)
   );
 
   // Block sequencing. A block starts on a cycle whose parity matches the
@@ -632,7 +647,7 @@ module cec_fb_phase #(
       fbw_mod3  <= info9_reg[INFO_MOD3+:2];
       fbw_dec   <= current_reg;
       fbw_err   <= {gradient_error[EG_W-1:0], errors_reg};
-      fbw_marks <= {1'b0, info9_reg[INFO_CLIP], 1'b0};
+      fbw_marks <= {exit_farend, info9_reg[INFO_CLIP], 1'b0};
       sat_port  <= info9_reg[INFO_PORT+:`CEC_PORT_W];
     end
   end

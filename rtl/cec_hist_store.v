@@ -19,7 +19,7 @@ module cec_hist_store (
     input  wire                             seq_last,
     // verilator lint_on UNUSED
     input  wire [           `CEC_ROW_W-1:0] seq_row,
-    input  wire [            `CEC_BB_W-1:0] bb_rd_data,
+    input  wire [       `CEC_BB_SYMS_W-1:0] bb_rd_data,
     output wire                             bb_rd_en,
     output wire [          `CEC_PORT_W-1:0] bb_rd_port,
     output wire [           `CEC_BUF_W-1:0] bb_rd_buf,
@@ -133,7 +133,7 @@ module cec_hist_store (
   reg block_load_reg;
   reg block_ready_reg;
   reg slot_tag_reg;
-  reg [`CEC_BB_W-1:0] block_reg;
+  reg [`CEC_BB_SYMS_W-1:0] block_reg;
 
   // Read targets from the row just read
   wire [8:0] row_ext = {3'b000, seq_row};
@@ -179,7 +179,7 @@ module cec_hist_store (
   wire [`CEC_RX_ADDR_W-1:0] rx_addr = rx_wr_en ? rx_append_addr : rx_rd_addr;
 
   // Append data, straight from the block buffer for a history-only job
-  wire [`CEC_BB_W-1:0] append_block = job_append_reg ? bb_rd_data : block_reg;
+  wire [`CEC_BB_SYMS_W-1:0] append_block = job_append_reg ? bb_rd_data : block_reg;
   wire [`CEC_TX_WORD_W-1:0] tx_wdata;
   wire [`CEC_RX_WORD_W-1:0] rx_wdata;
   wire [`CEC_TX_WORD_W-1:0] bb_tx;

@@ -2,8 +2,9 @@
 //
 // The AFE interface assembles each port's blocks, the scheduler issues one slot
 // per ready block, and the slot streams the port's coefficient rows through the
-// array and the adaptation unit. Decided symbols leave on AXI4-Stream. The top
-// level only connects the units.
+// array and the adaptation unit. Decided symbols leave on AXI4-Stream, and the
+// loops unit turns them into AFE commands. The top level only connects the
+// units.
 `include "cec_defs.vh"
 
 module cec_top (
@@ -59,7 +60,10 @@ module cec_top (
   wire bb_rd_en;
   wire [PORT_W-1:0] bb_rd_port;
   wire [`CEC_BUF_W-1:0] bb_rd_buf;
+  // The bits above the block's raw peak are zero.
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [`CEC_BB_W-1:0] bb_rd_data;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Scheduler
   wire [PORT_W-1:0] cfg_rd_port;
@@ -145,6 +149,8 @@ module cec_top (
   wire [`CEC_FBS_W-1:0] fbs_data;
   wire fbs_done_valid;
   wire [PORT_W-1:0] fbs_done_port;
+  wire post_done_valid;
+  wire [PORT_W-1:0] post_done_port;
   wire fbw_valid;
   wire [PORT_W-1:0] fbw_port;
   wire [1:0] fbw_mod3;
@@ -167,6 +173,37 @@ module cec_top (
   wire [PORT_W-1:0] ovr_clr_port;
   wire [PORT_W-1:0] mon_port;
   wire [15:0] mon_overruns;
+
+  // Timing and gain loops
+  wire loop_gain_valid;
+  wire loop_gain_phase;
+  wire [`CEC_GAIN_W-1:0] loop_gain;
+  wire cmd_req_valid;
+  wire [PORT_W-1:0] cmd_req_port;
+  wire [3:0] cmd_req_seq;
+  wire [`CEC_LOOP_CMD_W-1:0] cmd_req_phase;
+  wire [`CEC_LOOP_CMD_W-1:0] cmd_req_gain;
+
+  // The output unit does not take the compensation's saturation events yet.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire afe_sat_valid;
+  wire [PORT_W-1:0] afe_sat_port;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Far-end marks stay low until the monitors drive them.
+  wire fe_valid = 1'b0;
+  wire fe_phase = 1'b0;
+  wire fe_mark = 1'b0;
+
+  // Status reads stay off until control forwards them, and the answer is
+  // not read yet.
+  wire stat_rd_valid = 1'b0;
+  wire [PORT_W-1:0] stat_rd_port = {PORT_W{1'b0}};
+  wire [`CEC_STAT_WORD_W-1:0] stat_rd_word = {`CEC_STAT_WORD_W{1'b0}};
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire stat_rd_ack;
+  wire [`CEC_APB_DATA_W-1:0] stat_rd_data;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   cec_ctrl u_ctrl (
       .clk            (clk),
@@ -216,28 +253,35 @@ module cec_top (
   );
 
   cec_afe_if u_afe_if (
-      .clk         (clk),
-      .rst         (rst),
-      .s_tdm_frame (s_tdm_frame),
-      .s_tdm_strobe(s_tdm_strobe),
-      .s_tdm_rx    (s_tdm_rx),
-      .s_tdm_tx    (s_tdm_tx),
-      .m_cmd_valid (m_cmd_valid),
-      .m_cmd_phase (m_cmd_phase),
-      .m_cmd_gain  (m_cmd_gain),
-      .port_run    (port_run),
-      .port_gen    (port_gen),
-      .stop_valid  (stop_valid),
-      .stop_port   (stop_port),
-      .rdy_valid   (rdy_valid),
-      .rdy_port    (rdy_port),
-      .rdy_buf     (rdy_buf),
-      .rdy_gen     (rdy_gen),
-      .rdy_clip    (rdy_clip),
-      .bb_rd_en    (bb_rd_en),
-      .bb_rd_port  (bb_rd_port),
-      .bb_rd_buf   (bb_rd_buf),
-      .bb_rd_data  (bb_rd_data)
+      .clk          (clk),
+      .rst          (rst),
+      .s_tdm_frame  (s_tdm_frame),
+      .s_tdm_strobe (s_tdm_strobe),
+      .s_tdm_rx     (s_tdm_rx),
+      .s_tdm_tx     (s_tdm_tx),
+      .m_cmd_valid  (m_cmd_valid),
+      .m_cmd_phase  (m_cmd_phase),
+      .m_cmd_gain   (m_cmd_gain),
+      .port_run     (port_run),
+      .port_gen     (port_gen),
+      .stop_valid   (stop_valid),
+      .stop_port    (stop_port),
+      .rdy_valid    (rdy_valid),
+      .rdy_port     (rdy_port),
+      .rdy_buf      (rdy_buf),
+      .rdy_gen      (rdy_gen),
+      .rdy_clip     (rdy_clip),
+      .bb_rd_en     (bb_rd_en),
+      .bb_rd_port   (bb_rd_port),
+      .bb_rd_buf    (bb_rd_buf),
+      .cmd_req_valid(cmd_req_valid),
+      .cmd_req_port (cmd_req_port),
+      .cmd_req_seq  (cmd_req_seq),
+      .cmd_req_phase(cmd_req_phase),
+      .cmd_req_gain (cmd_req_gain),
+      .afe_sat_valid(afe_sat_valid),
+      .afe_sat_port (afe_sat_port),
+      .bb_rd_data   (bb_rd_data)
   );
 
   cec_sched u_sched (
@@ -257,8 +301,8 @@ module cec_top (
       .per_rd_port   (per_rd_port),
       .per_rd_gen    (per_rd_gen),
       .per_rd_data   (per_rd_data),
-      .fbs_done_valid(fbs_done_valid),
-      .fbs_done_port (fbs_done_port),
+      .fbs_done_valid(post_done_valid),
+      .fbs_done_port (post_done_port),
       .credit_ok     (credit_ok),
       .gap_req       (gap_req),
       .slot_valid    (slot_valid),
@@ -334,7 +378,7 @@ module cec_top (
       .seq_first  (seq_first),
       .seq_last   (seq_last),
       .seq_row    (seq_row),
-      .bb_rd_data (bb_rd_data),
+      .bb_rd_data (bb_rd_data[`CEC_BB_SYMS_W-1:0]),
       .bb_rd_en   (bb_rd_en),
       .bb_rd_port (bb_rd_port),
       .bb_rd_buf  (bb_rd_buf),
@@ -384,32 +428,68 @@ module cec_top (
   );
 
   cec_fb_slicer u_fb_slicer (
-      .clk       (clk),
-      .rst       (rst),
-      .slot_valid(slot_valid),
-      .slot_desc (slot_desc),
-      .row_valid (row_valid),
-      .row_phase (row_phase),
-      .row_kind  (row_kind),
-      .row_fb_idx(row_fb_idx),
-      .row_words (row_words),
-      .fbs_valid (fbs_valid),
-      .fbs_phase (fbs_phase),
-      .fbs_data  (fbs_data),
-      .z_valid   (z_valid),
-      .z_phase   (z_phase),
-      .z_values  (z_values),
-      .z_sat     (z_sat),
-      .beat_valid(beat_valid),
-      .beat_data (beat_data),
-      .fbw_valid (fbw_valid),
-      .fbw_port  (fbw_port),
-      .fbw_mod3  (fbw_mod3),
-      .fbw_dec   (fbw_dec),
-      .fbw_err   (fbw_err),
-      .fbw_marks (fbw_marks),
-      .sat_valid (fb_sat_valid),
-      .sat_port  (fb_sat_port)
+      .clk            (clk),
+      .rst            (rst),
+      .slot_valid     (slot_valid),
+      .slot_desc      (slot_desc),
+      .row_valid      (row_valid),
+      .row_phase      (row_phase),
+      .row_kind       (row_kind),
+      .row_fb_idx     (row_fb_idx),
+      .row_words      (row_words),
+      .loop_gain_valid(loop_gain_valid),
+      .loop_gain_phase(loop_gain_phase),
+      .loop_gain      (loop_gain),
+      .fbs_valid      (fbs_valid),
+      .fbs_phase      (fbs_phase),
+      .fbs_data       (fbs_data),
+      .z_valid        (z_valid),
+      .z_phase        (z_phase),
+      .z_values       (z_values),
+      .z_sat          (z_sat),
+      .fe_valid       (fe_valid),
+      .fe_phase       (fe_phase),
+      .fe_mark        (fe_mark),
+      .beat_valid     (beat_valid),
+      .beat_data      (beat_data),
+      .fbw_valid      (fbw_valid),
+      .fbw_port       (fbw_port),
+      .fbw_mod3       (fbw_mod3),
+      .fbw_dec        (fbw_dec),
+      .fbw_err        (fbw_err),
+      .fbw_marks      (fbw_marks),
+      .sat_valid      (fb_sat_valid),
+      .sat_port       (fb_sat_port)
+  );
+
+  cec_loops u_loops (
+      .clk            (clk),
+      .rst            (rst),
+      .slot_valid     (slot_valid),
+      .slot_desc      (slot_desc),
+      .bb_rd_peak     (bb_rd_data[`CEC_BB_PEAK]),
+      .beat_valid     (beat_valid),
+      .beat_data      (beat_data),
+      .fbw_valid      (fbw_valid),
+      .fbw_port       (fbw_port),
+      .fbw_marks      (fbw_marks),
+      .fbs_done_valid (fbs_done_valid),
+      .fbs_done_port  (fbs_done_port),
+      .stat_rd_valid  (stat_rd_valid),
+      .stat_rd_port   (stat_rd_port),
+      .stat_rd_word   (stat_rd_word),
+      .loop_gain_valid(loop_gain_valid),
+      .loop_gain_phase(loop_gain_phase),
+      .loop_gain      (loop_gain),
+      .cmd_req_valid  (cmd_req_valid),
+      .cmd_req_port   (cmd_req_port),
+      .cmd_req_seq    (cmd_req_seq),
+      .cmd_req_phase  (cmd_req_phase),
+      .cmd_req_gain   (cmd_req_gain),
+      .post_done_valid(post_done_valid),
+      .post_done_port (post_done_port),
+      .stat_rd_ack    (stat_rd_ack),
+      .stat_rd_data   (stat_rd_data)
   );
 
   cec_adapt u_adapt (

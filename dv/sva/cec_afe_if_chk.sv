@@ -1,21 +1,31 @@
 `include "cec_defs.vh"
 
-// Bound checker for the AFE interface
+// Bound checker for the AFE interface: ready events, buffer order and the
+// delivery of the loops' commands
 module cec_afe_if_chk (
-    input wire                      clk,
-    input wire                      rst,
-    input wire                      s_tdm_frame,
-    input wire                      s_tdm_strobe,
-    input wire [`CEC_NUM_PORTS-1:0] port_run,
-    input wire                      stop_valid,
-    input wire [   `CEC_PORT_W-1:0] stop_port,
-    input wire                      m_cmd_valid,
-    input wire                      rdy_valid,
-    input wire [   `CEC_PORT_W-1:0] rdy_port,
-    input wire [    `CEC_BUF_W-1:0] rdy_buf
+    input wire                       clk,
+    input wire                       rst,
+    input wire                       s_tdm_frame,
+    input wire                       s_tdm_strobe,
+    input wire [ `CEC_NUM_PORTS-1:0] port_run,
+    input wire                       stop_valid,
+    input wire [    `CEC_PORT_W-1:0] stop_port,
+    input wire                       cmd_req_valid,
+    input wire [    `CEC_PORT_W-1:0] cmd_req_port,
+    input wire [                3:0] cmd_req_seq,
+    input wire [`CEC_LOOP_CMD_W-1:0] cmd_req_phase,
+    input wire [`CEC_LOOP_CMD_W-1:0] cmd_req_gain,
+    input wire                       m_cmd_valid,
+    input wire [`CEC_LOOP_CMD_W-1:0] m_cmd_phase,
+    input wire [`CEC_LOOP_CMD_W-1:0] m_cmd_gain,
+    input wire                       rdy_valid,
+    input wire [    `CEC_PORT_W-1:0] rdy_port,
+    input wire [     `CEC_BUF_W-1:0] rdy_buf
 );
 
   localparam LAST_SLOT = `CEC_NUM_PORTS - 1;
+  localparam LAT = `CEC_AFE_RDY_LAT;
+  localparam ENTRY_W = 4 + 2 * `CEC_LOOP_CMD_W;
 
   // Own slot count and symbol bookkeeping
   reg [`CEC_PORT_W-1:0] slot;
@@ -23,65 +33,109 @@ module cec_afe_if_chk (
   reg [`CEC_PORT_W-1:0] strobe_slot;
   reg strobe_ran;
   reg [3:0] taken[0:`CEC_NUM_PORTS-1];
+  reg [3:0] block[0:`CEC_NUM_PORTS-1];
   reg [`CEC_BUF_W-1:0] next_buf[0:`CEC_NUM_PORTS-1];
+  reg [1:0] pend_valid[0:`CEC_NUM_PORTS-1];
+  reg [ENTRY_W-1:0] pend_entry[0:`CEC_NUM_PORTS-1][0:1];
+  integer position[0:`CEC_NUM_PORTS-1];
   reg [`CEC_NUM_PORTS-1:0] run_before;
-  reg [`CEC_NUM_PORTS-1:0] run_two_before;
-  reg expect_rdy;
-  reg [`CEC_PORT_W-1:0] expect_port;
+  reg [`CEC_NUM_PORTS-1:0] run_at_strobe[1:LAT];
+  reg expect_rdy[2:LAT];
+  reg [`CEC_PORT_W-1:0] expect_port[2:LAT];
+  reg cmd_seen;
+  reg [ENTRY_W-1:0] cmd_seen_entry;
   reg after_reset;
 
-  wire [   `CEC_PORT_W-1:0] slot_now = s_tdm_frame ? {`CEC_PORT_W{1'b0}} :
+  wire [`CEC_PORT_W-1:0] slot_now = s_tdm_frame ? {`CEC_PORT_W{1'b0}} :
       slot == LAST_SLOT[`CEC_PORT_W-1:0] ? {`CEC_PORT_W{1'b0}} : slot + 1'b1;
   wire stopped = stop_valid && stop_port == strobe_slot;
   wire take = strobe_seen && strobe_ran && !stopped;
+  wire eighth = take && taken[strobe_slot] == 4'd7;
+  wire [3:0] strobe_block = block[strobe_slot];
+  wire due = eighth && pend_valid[strobe_slot][strobe_block[0]] &&
+      pend_entry[strobe_slot][strobe_block[0]][2*`CEC_LOOP_CMD_W+:4] + 4'd2 == strobe_block;
+  wire [ENTRY_W-1:0] due_entry = pend_entry[strobe_slot][strobe_block[0]];
+  wire [3:0] request_lead = block[cmd_req_port] - cmd_req_seq;
 
   integer port;
+  integer stage;
   always @(posedge clk) begin
     if (rst) begin
-      slot           <= LAST_SLOT[`CEC_PORT_W-1:0];
-      strobe_seen    <= 1'b0;
-      expect_rdy     <= 1'b0;
-      run_before     <= {`CEC_NUM_PORTS{1'b0}};
-      run_two_before <= {`CEC_NUM_PORTS{1'b0}};
-      after_reset    <= 1'b1;
+      slot        <= LAST_SLOT[`CEC_PORT_W-1:0];
+      strobe_seen <= 1'b0;
+      run_before  <= {`CEC_NUM_PORTS{1'b0}};
+      cmd_seen    <= 1'b0;
+      after_reset <= 1'b1;
+      for (stage = 2; stage <= LAT; stage = stage + 1) expect_rdy[stage] <= 1'b0;
       for (port = 0; port < `CEC_NUM_PORTS; port = port + 1) begin
-        taken[port]    <= 4'd0;
-        next_buf[port] <= {`CEC_BUF_W{1'b0}};
+        taken[port]      <= 4'd0;
+        block[port]      <= 4'd0;
+        next_buf[port]   <= {`CEC_BUF_W{1'b0}};
+        pend_valid[port] <= 2'b00;
+        position[port]   <= 0;
       end
     end else begin
-      after_reset    <= 1'b0;
-      slot           <= slot_now;
-      strobe_seen    <= s_tdm_strobe;
-      strobe_slot    <= slot_now;
-      strobe_ran     <= port_run[slot_now];
-      run_before     <= port_run;
-      run_two_before <= run_before;
-      expect_rdy     <= take && taken[strobe_slot] == 4'd7;
-      expect_port    <= strobe_slot;
+      after_reset      <= 1'b0;
+      slot             <= slot_now;
+      strobe_seen      <= s_tdm_strobe;
+      strobe_slot      <= slot_now;
+      strobe_ran       <= port_run[slot_now];
+      run_before       <= port_run;
+      run_at_strobe[1] <= port_run;
+      for (stage = 2; stage <= LAT; stage = stage + 1)
+      run_at_strobe[stage] <= run_at_strobe[stage-1];
+      cmd_seen       <= m_cmd_valid;
+      cmd_seen_entry <= {4'd0, m_cmd_phase, m_cmd_gain};
+
+      // Ready pipeline, cancelled by a stop of its port
+      expect_rdy[2]  <= eighth;
+      expect_port[2] <= strobe_slot;
+      for (stage = 3; stage <= LAT; stage = stage + 1) begin
+        expect_rdy[stage] <= expect_rdy[stage-1] &&
+            !(stop_valid && stop_port == expect_port[stage-1]);
+        expect_port[stage] <= expect_port[stage-1];
+      end
+
       if (rdy_valid) begin
         next_buf[rdy_port] <= next_buf[rdy_port] == 2'd2 ? 2'd0 : next_buf[rdy_port] + 2'd1;
       end
-      for (port = 0; port < `CEC_NUM_PORTS; port = port + 1) begin
-        if (!run_before[port] || (stop_valid && stop_port == port[`CEC_PORT_W-1:0])) begin
-          taken[port]    <= 4'd0;
-          next_buf[port] <= {`CEC_BUF_W{1'b0}};
-        end
+      if (cmd_req_valid) begin
+        pend_valid[cmd_req_port][cmd_req_seq[0]] <= 1'b1;
+        pend_entry[cmd_req_port][cmd_req_seq[0]] <= {cmd_req_seq, cmd_req_phase, cmd_req_gain};
       end
       if (take) begin
         taken[strobe_slot] <= taken[strobe_slot] == 4'd7 ? 4'd0 : taken[strobe_slot] + 4'd1;
+      end
+      if (eighth) begin
+        block[strobe_slot] <= strobe_block + 4'd1;
+        pend_valid[strobe_slot][strobe_block[0]] <= 1'b0;
+      end
+      if (due && due_entry[1:0] == `CEC_LOOP_CMD_UP) begin
+        position[strobe_slot] <= position[strobe_slot] + 1;
+      end else if (due && due_entry[1:0] == `CEC_LOOP_CMD_DOWN) begin
+        position[strobe_slot] <= position[strobe_slot] - 1;
+      end
+      for (port = 0; port < `CEC_NUM_PORTS; port = port + 1) begin
+        if (!run_before[port] || (stop_valid && stop_port == port[`CEC_PORT_W-1:0])) begin
+          taken[port]      <= 4'd0;
+          block[port]      <= 4'd0;
+          next_buf[port]   <= {`CEC_BUF_W{1'b0}};
+          pend_valid[port] <= 2'b00;
+          position[port]   <= 0;
+        end
       end
     end
   end
 
   // One ready event per eight taken symbols, only for running ports
   a_rdy_count :
-  assert property (@(posedge clk) disable iff (rst || after_reset) rdy_valid == expect_rdy);
+  assert property (@(posedge clk) disable iff (rst || after_reset) rdy_valid == expect_rdy[LAT]);
   a_rdy_port :
   assert property (@(posedge clk) disable iff (rst || after_reset)
-      rdy_valid |-> rdy_port == expect_port);
+      rdy_valid |-> rdy_port == expect_port[LAT]);
   a_rdy_running :
   assert property (@(posedge clk) disable iff (rst || after_reset)
-      rdy_valid |-> run_two_before[rdy_port]);
+      rdy_valid |-> run_at_strobe[LAT][rdy_port]);
 
   // Buffer index runs 0, 1, 2 from the enable
   a_rdy_buf :
@@ -90,22 +144,55 @@ module cec_afe_if_chk (
   a_rdy_buf_range :
   assert property (@(posedge clk) disable iff (rst) rdy_valid |-> rdy_buf < 2'd3);
 
-  // No AFE commands while the loops are not built
-  a_no_cmd :
-  assert property (@(posedge clk) !m_cmd_valid);
+  // Command lines carry a command or nothing
+  a_cmd_idle :
+  assert property (@(posedge clk) disable iff (rst)
+      !m_cmd_valid |-> m_cmd_phase == `CEC_LOOP_CMD_NONE && m_cmd_gain == `CEC_LOOP_CMD_NONE);
+  a_cmd_not_empty :
+  assert property (@(posedge clk) disable iff (rst)
+      m_cmd_valid |-> m_cmd_phase != `CEC_LOOP_CMD_NONE || m_cmd_gain != `CEC_LOOP_CMD_NONE);
+
+  // A request reaches the interface before its slot, at most once per block
+  a_cmd_req_in_time :
+  assert property (@(posedge clk) disable iff (rst || after_reset)
+      cmd_req_valid && port_run[cmd_req_port] |-> request_lead == 4'd1 || request_lead == 4'd2);
+  a_cmd_req_once :
+  assert property (@(posedge clk) disable iff (rst || after_reset)
+      cmd_req_valid && port_run[cmd_req_port] |-> !pend_valid[cmd_req_port][cmd_req_seq[0]]);
+
+  // The command of block k rides with the strobe of symbol 8(k+2)+7, and no
+  // other strobe carries one
+  a_cmd_delivered :
+  assert property (@(posedge clk) disable iff (rst || after_reset)
+      due |-> cmd_seen && cmd_seen_entry[2*`CEC_LOOP_CMD_W-1:0] == due_entry[2*`CEC_LOOP_CMD_W-1:0]);
+  a_cmd_only_when_due :
+  assert property (@(posedge clk) disable iff (rst || after_reset) take && cmd_seen |-> due);
+
+  // The loops never ask past the gain clamp
+  a_gain_clamp :
+  assert property (@(posedge clk) disable iff (rst || after_reset)
+      due |-> !(due_entry[1:0] == `CEC_LOOP_CMD_UP && position[strobe_slot] >= 7) &&
+      !(due_entry[1:0] == `CEC_LOOP_CMD_DOWN && position[strobe_slot] <= -8));
 
 endmodule
 
 bind cec_afe_if cec_afe_if_chk u_afe_if_chk (
-    .clk         (clk),
-    .rst         (rst),
-    .s_tdm_frame (s_tdm_frame),
-    .s_tdm_strobe(s_tdm_strobe),
-    .port_run    (port_run),
-    .stop_valid  (stop_valid),
-    .stop_port   (stop_port),
-    .m_cmd_valid (m_cmd_valid),
-    .rdy_valid   (rdy_valid),
-    .rdy_port    (rdy_port),
-    .rdy_buf     (rdy_buf)
+    .clk          (clk),
+    .rst          (rst),
+    .s_tdm_frame  (s_tdm_frame),
+    .s_tdm_strobe (s_tdm_strobe),
+    .port_run     (port_run),
+    .stop_valid   (stop_valid),
+    .stop_port    (stop_port),
+    .cmd_req_valid(cmd_req_valid),
+    .cmd_req_port (cmd_req_port),
+    .cmd_req_seq  (cmd_req_seq),
+    .cmd_req_phase(cmd_req_phase),
+    .cmd_req_gain (cmd_req_gain),
+    .m_cmd_valid  (m_cmd_valid),
+    .m_cmd_phase  (m_cmd_phase),
+    .m_cmd_gain   (m_cmd_gain),
+    .rdy_valid    (rdy_valid),
+    .rdy_port     (rdy_port),
+    .rdy_buf      (rdy_buf)
 );

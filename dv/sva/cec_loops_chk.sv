@@ -1,0 +1,252 @@
+`include "cec_defs.vh"
+
+// Bound checkers of the timing and gain loops: block contexts, command
+// requests, state writes against cool-down, and the links to the feedback
+// unit and the scheduler
+
+module cec_loops_chk (
+    input logic                       clk,
+    input logic                       rst,
+    input logic                       slot_read,
+    input logic [    `CEC_PORT_W-1:0] slot_port,
+    input logic                       issue_valid,
+    input logic                       issue_phase,
+    input logic [                2:0] tail_ptr_0,
+    input logic [                2:0] tail_ptr_1,
+    input logic [                2:0] beat_ptr_0,
+    input logic [                2:0] beat_ptr_1,
+    input logic [                2:0] free_ptr_0,
+    input logic [                2:0] free_ptr_1,
+    input logic [    `CEC_PORT_W-1:0] beat_port_0,
+    input logic [    `CEC_PORT_W-1:0] beat_port_1,
+    input logic [                3:0] beat_seq_0,
+    input logic [                3:0] beat_seq_1,
+    input logic                       b1_valid,
+    input logic [    `CEC_BEAT_W-1:0] b1_data,
+    input logic [     `CEC_SYM_W-1:0] b1_sym_count,
+    input logic                       b1_phase,
+    input logic [                1:0] marks_here,
+    input logic                       end_valid,
+    input logic                       end_phase,
+    input logic                       state_wr_en,
+    input logic [    `CEC_PORT_W-1:0] state_wr_port,
+    input logic                       cmd_req_valid,
+    input logic [    `CEC_PORT_W-1:0] cmd_req_port,
+    input logic                       post_done_valid,
+    input logic [    `CEC_PORT_W-1:0] post_done_port,
+    input logic                       stat_rd_valid,
+    input logic                       stat_rd_ack,
+    input logic [`CEC_APB_DATA_W-1:0] stat_rd_data
+);
+
+  localparam DEPTH = 4;
+  localparam NPORTS = `CEC_NUM_PORTS;
+
+  wire [`CEC_PORT_W-1:0] beat_port = b1_data[22+:`CEC_PORT_W];
+  wire [3:0] beat_seq = b1_data[29+:4];
+  wire beat_last = b1_data[28];
+  wire beating_0 = beat_ptr_0 != tail_ptr_0;
+  wire beating_1 = beat_ptr_1 != tail_ptr_1;
+  wire match_0 = beating_0 && beat_port_0 == beat_port;
+  wire match_1 = beating_1 && beat_port_1 == beat_port;
+  wire [2:0] held_0 = tail_ptr_0 - free_ptr_0;
+  wire [2:0] held_1 = tail_ptr_1 - free_ptr_1;
+
+  logic [NPORTS-1:0] in_flight;
+  logic [NPORTS-1:0] requested;
+  logic [1:0] marks_seen;
+  logic stat_open;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      in_flight  <= '0;
+      requested  <= '0;
+      marks_seen <= 2'b00;
+      stat_open  <= 1'b0;
+    end else begin
+      if (slot_read) begin
+        in_flight[slot_port] <= 1'b1;
+        requested[slot_port] <= 1'b0;
+      end
+      if (state_wr_en) in_flight[state_wr_port] <= 1'b0;
+      if (cmd_req_valid) requested[cmd_req_port] <= 1'b1;
+      for (int phase = 0; phase < 2; phase++) begin
+        if (marks_here[phase]) marks_seen[phase] <= 1'b1;
+        if (end_valid && end_phase == phase[0]) marks_seen[phase] <= 1'b0;
+      end
+      if (stat_rd_valid) stat_open <= 1'b1;
+      if (stat_rd_ack) stat_open <= 1'b0;
+    end
+  end
+
+  // One context per queued block, never more than the queue holds
+  a_queue_room_0 :
+  assert property (@(posedge clk) disable iff (rst) held_0 <= DEPTH);
+  a_queue_room_1 :
+  assert property (@(posedge clk) disable iff (rst) held_1 <= DEPTH);
+  a_queue_push_room :
+  assert property (@(posedge clk) disable iff (rst)
+      issue_valid |-> (issue_phase ? held_1 : held_0) < DEPTH);
+
+  // Every beat belongs to the block at the head of exactly one phase, in
+  // symbol order
+  a_beat_matched :
+  assert property (@(posedge clk) disable iff (rst) b1_valid |-> match_0 != match_1);
+  a_beat_seq :
+  assert property (@(posedge clk) disable iff (rst)
+      b1_valid |-> beat_seq == (b1_phase ? beat_seq_1 : beat_seq_0));
+  a_beat_symbol :
+  assert property (@(posedge clk) disable iff (rst)
+      b1_valid |-> beat_last == (b1_sym_count == 3'd7));
+
+  // The block's marks arrive before its update starts
+  a_marks_first :
+  assert property (@(posedge clk) disable iff (rst) end_valid |-> marks_seen[end_phase]);
+
+  // One state write per normal block, and it lands before cool-down ends
+  a_write_once :
+  assert property (@(posedge clk) disable iff (rst) state_wr_en |-> in_flight[state_wr_port]);
+  a_write_before_post :
+  assert property (@(posedge clk) disable iff (rst) post_done_valid |-> !in_flight[post_done_port]);
+  a_write_before_read :
+  assert property (@(posedge clk) disable iff (rst) slot_read |-> !in_flight[slot_port]);
+
+  // At most one command per block
+  a_one_command :
+  assert property (@(posedge clk) disable iff (rst) cmd_req_valid |-> !requested[cmd_req_port]);
+
+  // Status answers are pulses within four cycles, with zero data otherwise
+  a_stat_quiet :
+  assert property (@(posedge clk) disable iff (rst) !stat_rd_ack |-> stat_rd_data == '0);
+  a_stat_one_open :
+  assert property (@(posedge clk) disable iff (rst) stat_rd_valid |-> !stat_open);
+  a_stat_bound :
+  assert property (@(posedge clk) disable iff (rst) stat_rd_ack |-> $past(
+      stat_rd_valid, 2
+  ) || $past(
+      stat_rd_valid, 3
+  ));
+
+endmodule
+
+bind cec_loops cec_loops_chk u_loops_chk (
+    .clk            (clk),
+    .rst            (rst),
+    .slot_read      (slot_read),
+    .slot_port      (slot_desc[`CEC_DESC_PORT]),
+    .issue_valid    (issue_valid_reg),
+    .issue_phase    (issue_phase),
+    .tail_ptr_0     (tail_ptr_reg[0]),
+    .tail_ptr_1     (tail_ptr_reg[1]),
+    .beat_ptr_0     (beat_ptr_reg[0]),
+    .beat_ptr_1     (beat_ptr_reg[1]),
+    .free_ptr_0     (free_ptr_reg[0]),
+    .free_ptr_1     (free_ptr_reg[1]),
+    .beat_port_0    (beat_ctx_0[`CEC_PORT_W-1:0]),
+    .beat_port_1    (beat_ctx_1[`CEC_PORT_W-1:0]),
+    .beat_seq_0     (beat_ctx_0[`CEC_PORT_W+:4]),
+    .beat_seq_1     (beat_ctx_1[`CEC_PORT_W+:4]),
+    .b1_valid       (b1_valid_reg),
+    .b1_data        (b1_data_reg),
+    .b1_sym_count   (sym_count_reg[b1_phase]),
+    .b1_phase       (b1_phase),
+    .marks_here     (marks_here),
+    .end_valid      (end_valid_reg),
+    .end_phase      (end_phase_reg),
+    .state_wr_en    (state_wr_en),
+    .state_wr_port  (state_wr_port),
+    .cmd_req_valid  (cmd_req_valid),
+    .cmd_req_port   (cmd_req_port),
+    .post_done_valid(post_done_valid),
+    .post_done_port (post_done_port),
+    .stat_rd_valid  (stat_rd_valid),
+    .stat_rd_ack    (stat_rd_ack),
+    .stat_rd_data   (stat_rd_data)
+);
+
+// Links of the loops unit at the top level
+module cec_loops_link_chk (
+    input logic                   clk,
+    input logic                   rst,
+    input logic                   loop_gain_valid,
+    input logic                   loop_gain_phase,
+    input logic                   fbs_valid,
+    input logic                   fbs_phase,
+    input logic                   fbs_done_valid,
+    input logic [`CEC_PORT_W-1:0] fbs_done_port,
+    input logic                   post_done_valid,
+    input logic [`CEC_PORT_W-1:0] post_done_port
+);
+
+  localparam int POST_LAT = `CEC_POST_LAT;
+
+  // The gain reaches the feedback unit with the state word
+  a_gain_with_fbs :
+  assert property (@(posedge clk) disable iff (rst) loop_gain_valid == fbs_valid);
+  a_gain_phase :
+  assert property (@(posedge clk) disable iff (rst)
+      loop_gain_valid |-> loop_gain_phase == fbs_phase);
+
+  // Cool-down ends a fixed time after every feedback-state write
+  a_post_delay :
+  assert property (@(posedge clk) disable iff (rst) post_done_valid |-> $past(
+      fbs_done_valid, POST_LAT
+  ) && post_done_port == $past(
+      fbs_done_port, POST_LAT
+  ));
+  a_post_every :
+  assert property (@(posedge clk) disable iff (rst) fbs_done_valid |-> ##POST_LAT post_done_valid);
+
+endmodule
+
+bind cec_top cec_loops_link_chk u_loops_link_chk (
+    .clk            (clk),
+    .rst            (rst),
+    .loop_gain_valid(loop_gain_valid),
+    .loop_gain_phase(loop_gain_phase),
+    .fbs_valid      (fbs_valid),
+    .fbs_phase      (fbs_phase),
+    .fbs_done_valid (fbs_done_valid),
+    .fbs_done_port  (fbs_done_port),
+    .post_done_valid(post_done_valid),
+    .post_done_port (post_done_port)
+);
+
+// Far-end marks of one feedback phase stay in step with its blocks
+module cec_fb_marks_chk (
+    input logic       clk,
+    input logic       rst,
+    input logic [1:0] mark_push,
+    input logic [1:0] mark_exit,
+    input logic       z_here,
+    input logic       fe_here,
+    input logic       block_exit
+);
+
+  logic [2:0] held;
+
+  always_ff @(posedge clk) begin
+    if (rst) held <= '0;
+    else held <= held + 3'(z_here) - 3'(block_exit);
+  end
+
+  a_marks_room :
+  assert property (@(posedge clk) disable iff (rst) held <= 3'd4);
+  a_marks_exit :
+  assert property (@(posedge clk) disable iff (rst) block_exit |-> held != 3'd0);
+  a_marks_block :
+  assert property (@(posedge clk) disable iff (rst) fe_here |-> held != 3'd0);
+  a_marks_in_step :
+  assert property (@(posedge clk) disable iff (rst) held[1:0] == mark_push - mark_exit);
+
+endmodule
+
+bind cec_fb_capture cec_fb_marks_chk u_fb_marks_chk (
+    .clk       (clk),
+    .rst       (rst),
+    .mark_push (mark_push_reg),
+    .mark_exit (mark_exit_reg),
+    .z_here    (z_here),
+    .fe_here   (fe_here),
+    .block_exit(block_exit)
+);

@@ -1,0 +1,559 @@
+`include "cec_defs.vh"
+
+// Timing and gain loops. Each normal slot reads its port's loop state, hands
+// the block's gain to the feedback unit two cycles later and queues the state
+// under the slot's feedback phase. The block's output beats, which carry the
+// port, are matched to the oldest block of either phase and run through the
+// Mueller-Muller detector and the AGC sum at one symbol per cycle. After the
+// last beat the update stages produce the new state, which is written back
+// together with the AFE command request.
+module cec_loops (
+    input  wire                        clk,
+    input  wire                        rst,
+    input  wire                        slot_valid,
+    // Only the per-block fields, mode, gain and loop register are used here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [     `CEC_DESC_W-1:0] slot_desc,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [  `CEC_BB_PEAK_W-1:0] bb_rd_peak,
+    input  wire                        beat_valid,
+    input  wire [     `CEC_BEAT_W-1:0] beat_data,
+    input  wire                        fbw_valid,
+    input  wire [     `CEC_PORT_W-1:0] fbw_port,
+    // The dropped mark is never set at a block exit.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [                 2:0] fbw_marks,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                        fbs_done_valid,
+    input  wire [     `CEC_PORT_W-1:0] fbs_done_port,
+    input  wire                        stat_rd_valid,
+    input  wire [     `CEC_PORT_W-1:0] stat_rd_port,
+    input  wire [`CEC_STAT_WORD_W-1:0] stat_rd_word,
+    output reg                         loop_gain_valid,
+    output reg                         loop_gain_phase,
+    output reg  [     `CEC_GAIN_W-1:0] loop_gain,
+    output wire                        cmd_req_valid,
+    output wire [     `CEC_PORT_W-1:0] cmd_req_port,
+    output wire [                 3:0] cmd_req_seq,
+    output wire [ `CEC_LOOP_CMD_W-1:0] cmd_req_phase,
+    output wire [ `CEC_LOOP_CMD_W-1:0] cmd_req_gain,
+    output wire                        post_done_valid,
+    output wire [     `CEC_PORT_W-1:0] post_done_port,
+    output reg                         stat_rd_ack,
+    output reg  [ `CEC_APB_DATA_W-1:0] stat_rd_data
+);
+
+  localparam PORTS = `CEC_NUM_PORTS;
+  localparam PORT_W = `CEC_PORT_W;
+  localparam SEQ_W = 4;
+  localparam G_W = `CEC_GAIN_W;
+  localparam LOOP_W = `CEC_LOOPREG_W;
+  localparam ACC_W = `CEC_LOOP_ACC_W;
+  localparam N_W = `CEC_LOOP_N_W;
+  localparam COUNT_W = `CEC_LOOP_COUNT_W;
+  localparam SOFT_W = `CEC_SOFT_W;
+  localparam DEC_W = `CEC_DEC_W;
+  localparam PEAK_W = `CEC_BB_PEAK_W;
+  localparam M_W = `CEC_LOOP_M_W;
+  localparam AGC_W = `CEC_LOOP_AGC_W;
+  localparam STATE_W = `CEC_LOOP_ST_W;
+  localparam WORD_W = `CEC_STAT_WORD_W;
+  localparam DATA_W = `CEC_APB_DATA_W;
+  localparam SYMBOL_W = SOFT_W + DEC_W;
+  localparam TERM_W = SOFT_W + DEC_W;
+  localparam AGC_TERM_W = SOFT_W + 2;
+  localparam POST_LAT = `CEC_POST_LAT;
+
+  // Queued blocks per feedback phase. A phase holds at most three blocks
+  // between slot issue and its last beat, because its z bundles arrive at
+  // least 16 cycles apart and it decides a block in 16 cycles.
+  localparam QUEUE_DEPTH = 4;
+  localparam QUEUE_AW = 2;
+  localparam PTR_W = QUEUE_AW + 1;
+
+  // Queue entry: descriptor fields, loop state and the block's raw peak
+  localparam CTX_PORT = 0;
+  localparam CTX_SEQ = CTX_PORT + PORT_W;
+  localparam CTX_DATA = CTX_SEQ + SEQ_W;
+  localparam CTX_LOOP = CTX_DATA + 1;
+  localparam CTX_G = CTX_LOOP + LOOP_W;
+  localparam CTX_I = CTX_G + G_W;
+  localparam CTX_A = CTX_I + ACC_W;
+  localparam CTX_N = CTX_A + ACC_W;
+  localparam CTX_POS = CTX_N + N_W;
+  localparam CTX_PHASE_STEPS = CTX_POS + COUNT_W;
+  localparam CTX_GAIN_STEPS = CTX_PHASE_STEPS + COUNT_W;
+  localparam CTX_PREV_OK = CTX_GAIN_STEPS + COUNT_W;
+  localparam CTX_PREV = CTX_PREV_OK + 1;
+  localparam CTX_PEAK = CTX_PREV + SYMBOL_W;
+  localparam CTX_W = CTX_PEAK + PEAK_W;
+
+  // Beat fields
+  localparam BEAT_SOFT = 0;
+  localparam BEAT_DEC = 16;
+  localparam BEAT_PORT = 22;
+  localparam BEAT_LAST = 28;
+
+  // Loop state RAM
+  wire               slot_read = slot_valid && !slot_desc[`CEC_DESC_HIST_ONLY];
+  wire               stat_go;
+  reg  [ PORT_W-1:0] stat_go_port;
+  reg                state_wr_en;
+  reg  [ PORT_W-1:0] state_wr_port;
+  reg  [STATE_W-1:0] state_wr_data;
+  wire [STATE_W-1:0] state_rd_data;
+
+  cec_ram_2p #(
+      .WIDTH (STATE_W),
+      .DEPTH (PORTS),
+      .ADDR_W(PORT_W)
+  ) u_state_ram (
+      .clk    (clk),
+      .wr_en  (state_wr_en),
+      .wr_addr(state_wr_port),
+      .wr_data(state_wr_data),
+      .wr_mask({STATE_W{1'b1}}),
+      .rd_en  (slot_read || stat_go),
+      .rd_addr(slot_read ? slot_desc[`CEC_DESC_PORT] : stat_go_port),
+      .rd_data(state_rd_data)
+  );
+
+  // Slot issue, one cycle after the read. The descriptor is held until the
+  // next slot, which comes two cycles after this one at the earliest.
+  reg issue_valid_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      issue_valid_reg <= 1'b0;
+    end else begin
+      issue_valid_reg <= slot_read;
+    end
+  end
+
+  wire issue_phase = slot_desc[`CEC_DESC_PHASE];
+  wire [SEQ_W-1:0] issue_seq = slot_desc[`CEC_DESC_SEQ];
+  wire issue_first = slot_desc[`CEC_DESC_FILL] == {6{1'b0}};
+  wire [LOOP_W-1:0] issue_loop = slot_desc[`CEC_CFG_LOOP];
+  wire issue_data = slot_desc[`CEC_CFG_MODE] == `CEC_MODE_DATA;
+  wire [   G_W-1:0] issue_gain = (issue_first || !issue_loop[`CEC_LOOPREG_AGC_ON]) ?
+      slot_desc[`CEC_CFG_GAIN] : state_rd_data[`CEC_LOOP_ST_G];
+  wire issue_prev_ok = !issue_first && state_rd_data[`CEC_LOOP_ST_SEQ] == issue_seq - 1'b1;
+
+  // Block 0 starts every loop from zero
+  reg [CTX_W-1:0] issue_ctx;
+
+  always @(*) begin
+    issue_ctx = {CTX_W{1'b0}};
+    issue_ctx[CTX_PORT+:PORT_W] = slot_desc[`CEC_DESC_PORT];
+    issue_ctx[CTX_SEQ+:SEQ_W] = issue_seq;
+    issue_ctx[CTX_DATA] = issue_data;
+    issue_ctx[CTX_LOOP+:LOOP_W] = issue_loop;
+    issue_ctx[CTX_G+:G_W] = issue_gain;
+    if (!issue_first) begin
+      issue_ctx[CTX_I+:ACC_W] = state_rd_data[`CEC_LOOP_ST_I];
+      issue_ctx[CTX_A+:ACC_W] = state_rd_data[`CEC_LOOP_ST_A];
+      issue_ctx[CTX_N+:N_W] = state_rd_data[`CEC_LOOP_ST_N];
+      issue_ctx[CTX_POS+:COUNT_W] = state_rd_data[`CEC_LOOP_ST_POS];
+      issue_ctx[CTX_PHASE_STEPS+:COUNT_W] = state_rd_data[`CEC_LOOP_ST_PHASE_STEPS];
+      issue_ctx[CTX_GAIN_STEPS+:COUNT_W] = state_rd_data[`CEC_LOOP_ST_GAIN_STEPS];
+    end
+    issue_ctx[CTX_PREV_OK] = issue_prev_ok;
+    issue_ctx[CTX_PREV+:SYMBOL_W] = {
+      state_rd_data[`CEC_LOOP_ST_SOFT], state_rd_data[`CEC_LOOP_ST_DEC]
+    };
+    issue_ctx[CTX_PEAK+:PEAK_W] = bb_rd_peak;
+  end
+
+  // Gain to the feedback unit
+  always @(posedge clk) begin
+    if (rst) begin
+      loop_gain_valid <= 1'b0;
+    end else begin
+      loop_gain_valid <= issue_valid_reg;
+    end
+    loop_gain_phase <= issue_phase;
+    loop_gain       <= issue_gain;
+  end
+
+  // Block queues
+  reg [CTX_W-1:0] ctx_reg[0:2*QUEUE_DEPTH-1];
+  reg [PTR_W-1:0] tail_ptr_reg[0:1];
+  reg [PTR_W-1:0] beat_ptr_reg[0:1];
+  reg [PTR_W-1:0] free_ptr_reg[0:1];
+
+  wire [CTX_W-1:0] beat_ctx_0 = ctx_reg[{1'b0, beat_ptr_reg[0][QUEUE_AW-1:0]}];
+  wire [CTX_W-1:0] beat_ctx_1 = ctx_reg[{1'b1, beat_ptr_reg[1][QUEUE_AW-1:0]}];
+  wire [CTX_W-1:0] oldest_ctx_0 = ctx_reg[{1'b0, free_ptr_reg[0][QUEUE_AW-1:0]}];
+  wire [CTX_W-1:0] oldest_ctx_1 = ctx_reg[{1'b1, free_ptr_reg[1][QUEUE_AW-1:0]}];
+  wire beating_1 = beat_ptr_reg[1] != tail_ptr_reg[1];
+
+  always @(posedge clk) begin
+    if (issue_valid_reg) begin
+      ctx_reg[{issue_phase, tail_ptr_reg[issue_phase][QUEUE_AW-1:0]}] <= issue_ctx;
+    end
+  end
+
+  // Beat stage 1: match the beat to a phase and pick symbol -1
+  reg                   b1_valid_reg;
+  reg [`CEC_BEAT_W-1:0] b1_data_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      b1_valid_reg <= 1'b0;
+    end else begin
+      b1_valid_reg <= beat_valid;
+    end
+    b1_data_reg <= beat_data;
+  end
+
+  wire [SOFT_W-1:0] b1_soft = b1_data_reg[BEAT_SOFT+:SOFT_W];
+  wire [DEC_W-1:0] b1_dec = b1_data_reg[BEAT_DEC+:DEC_W];
+  wire [PORT_W-1:0] b1_port = b1_data_reg[BEAT_PORT+:PORT_W];
+  wire b1_last = b1_data_reg[BEAT_LAST];
+  wire b1_match_1 = beating_1 && beat_ctx_1[CTX_PORT+:PORT_W] == b1_port;
+  wire b1_phase = b1_match_1;
+  wire [CTX_W-1:0] b1_ctx = b1_phase ? beat_ctx_1 : beat_ctx_0;
+
+  reg [`CEC_SYM_W-1:0] sym_count_reg[0:1];
+  reg [SYMBOL_W-1:0] prev_symbol_reg[0:1];
+  reg [SYMBOL_W-1:0] last_symbol_reg[0:1];
+
+  wire b1_first = sym_count_reg[b1_phase] == {`CEC_SYM_W{1'b0}};
+  wire [   SYMBOL_W-1:0] b1_prev = !b1_first ? prev_symbol_reg[b1_phase] :
+      b1_ctx[CTX_PREV_OK] ? b1_ctx[CTX_PREV+:SYMBOL_W] : {SYMBOL_W{1'b0}};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      sym_count_reg[0] <= {`CEC_SYM_W{1'b0}};
+      sym_count_reg[1] <= {`CEC_SYM_W{1'b0}};
+    end else if (b1_valid_reg) begin
+      sym_count_reg[b1_phase] <= b1_last ? {`CEC_SYM_W{1'b0}} : sym_count_reg[b1_phase] + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (b1_valid_reg) begin
+      prev_symbol_reg[b1_phase] <= {b1_soft, b1_dec};
+      if (b1_last) begin
+        last_symbol_reg[b1_phase] <= {b1_soft, b1_dec};
+      end
+    end
+  end
+
+  reg              b2_valid_reg;
+  reg              b2_phase_reg;
+  reg              b2_first_reg;
+  reg              b2_last_reg;
+  reg [SOFT_W-1:0] b2_soft_reg;
+  reg [ DEC_W-1:0] b2_dec_reg;
+  reg [SOFT_W-1:0] b2_prev_soft_reg;
+  reg [ DEC_W-1:0] b2_prev_dec_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      b2_valid_reg <= 1'b0;
+    end else begin
+      b2_valid_reg <= b1_valid_reg;
+    end
+    b2_phase_reg     <= b1_phase;
+    b2_first_reg     <= b1_first;
+    b2_last_reg      <= b1_last;
+    b2_soft_reg      <= b1_soft;
+    b2_dec_reg       <= b1_dec;
+    b2_prev_soft_reg <= b1_prev[DEC_W+:SOFT_W];
+    b2_prev_dec_reg  <= b1_prev[0+:DEC_W];
+  end
+
+  // Beat stage 2: detector products and the AGC term
+  wire [DEC_W-1:0] dec_magnitude = b2_dec_reg[DEC_W-1] ? -b2_dec_reg : b2_dec_reg;
+  wire [  SOFT_W:0] soft_magnitude = b2_soft_reg[SOFT_W-1] ?
+      -{b2_soft_reg[SOFT_W-1], b2_soft_reg} : {1'b0, b2_soft_reg};
+
+  reg b3_valid_reg;
+  reg b3_phase_reg;
+  reg b3_first_reg;
+  reg b3_last_reg;
+  reg [TERM_W-1:0] b3_late_reg;
+  reg [TERM_W-1:0] b3_early_reg;
+  reg [AGC_TERM_W-1:0] b3_agc_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      b3_valid_reg <= 1'b0;
+    end else begin
+      b3_valid_reg <= b2_valid_reg;
+    end
+    b3_phase_reg <= b2_phase_reg;
+    b3_first_reg <= b2_first_reg;
+    b3_last_reg <= b2_last_reg;
+    b3_late_reg <= $signed(b2_soft_reg) * $signed(b2_prev_dec_reg);
+    b3_early_reg <= $signed(b2_prev_soft_reg) * $signed(b2_dec_reg);
+    b3_agc_reg <= {{(AGC_TERM_W - DEC_W - 8) {1'b0}}, dec_magnitude, 8'h00} -
+        {{(AGC_TERM_W - SOFT_W - 1) {1'b0}}, soft_magnitude};
+  end
+
+  // Beat stage 3: block sums per phase
+  reg [M_W-1:0] m_sum_reg[0:1];
+  reg [AGC_W-1:0] a_sum_reg[0:1];
+
+  wire [M_W-1:0] m_base = b3_first_reg ? {M_W{1'b0}} : m_sum_reg[b3_phase_reg];
+  wire [AGC_W-1:0] a_base = b3_first_reg ? {AGC_W{1'b0}} : a_sum_reg[b3_phase_reg];
+
+  always @(posedge clk) begin
+    if (b3_valid_reg) begin
+      m_sum_reg[b3_phase_reg] <= m_base + {{(M_W - TERM_W) {b3_late_reg[TERM_W-1]}}, b3_late_reg} -
+          {{(M_W - TERM_W) {b3_early_reg[TERM_W-1]}}, b3_early_reg};
+      a_sum_reg[b3_phase_reg] <= a_base + {{(AGC_W - AGC_TERM_W) {b3_agc_reg[AGC_TERM_W-1]}}, b3_agc_reg};
+    end
+  end
+
+  reg end_valid_reg;
+  reg end_phase_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      end_valid_reg <= 1'b0;
+    end else begin
+      end_valid_reg <= b3_valid_reg && b3_last_reg;
+    end
+    end_phase_reg <= b3_phase_reg;
+  end
+
+  // Block marks from the feedback unit's block exit, matched to the oldest
+  // block of each phase
+  reg              fbw_valid_reg;
+  reg [PORT_W-1:0] fbw_port_reg;
+  reg              fbw_clip_reg;
+  reg              fbw_farend_reg;
+  reg [       1:0] clip_mark_reg;
+  reg [       1:0] farend_mark_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      fbw_valid_reg <= 1'b0;
+    end else begin
+      fbw_valid_reg <= fbw_valid;
+    end
+    fbw_port_reg   <= fbw_port;
+    fbw_clip_reg   <= fbw_marks[`CEC_FBS_CLIPPED-`CEC_FBS_DROPPED];
+    fbw_farend_reg <= fbw_marks[`CEC_FBS_FAREND-`CEC_FBS_DROPPED];
+  end
+
+  wire [1:0] marks_here = {
+    fbw_valid_reg && oldest_ctx_1[CTX_PORT+:PORT_W] == fbw_port_reg && free_ptr_reg[1] != tail_ptr_reg[1],
+    fbw_valid_reg && oldest_ctx_0[CTX_PORT+:PORT_W] == fbw_port_reg && free_ptr_reg[0] != tail_ptr_reg[0]
+  };
+
+  always @(posedge clk) begin : marks_capture
+    integer phase;
+    for (phase = 0; phase < 2; phase = phase + 1) begin
+      if (marks_here[phase]) begin
+        clip_mark_reg[phase]   <= fbw_clip_reg;
+        farend_mark_reg[phase] <= fbw_farend_reg;
+      end
+    end
+  end
+
+  // Queue pointers
+  always @(posedge clk) begin : queue_pointers
+    integer phase;
+    for (phase = 0; phase < 2; phase = phase + 1) begin
+      if (rst) begin
+        tail_ptr_reg[phase] <= {PTR_W{1'b0}};
+        beat_ptr_reg[phase] <= {PTR_W{1'b0}};
+        free_ptr_reg[phase] <= {PTR_W{1'b0}};
+      end else begin
+        if (issue_valid_reg && issue_phase == phase[0]) begin
+          tail_ptr_reg[phase] <= tail_ptr_reg[phase] + 1'b1;
+        end
+        if (b1_valid_reg && b1_last && b1_phase == phase[0]) begin
+          beat_ptr_reg[phase] <= beat_ptr_reg[phase] + 1'b1;
+        end
+        if (end_valid_reg && end_phase_reg == phase[0]) begin
+          free_ptr_reg[phase] <= free_ptr_reg[phase] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Block end. The update stages keep every field they need, so the entry
+  // leaves the queue as the block enters them.
+  wire [          CTX_W-1:0] end_ctx = end_phase_reg ? oldest_ctx_1 : oldest_ctx_0;
+
+  wire                       update_valid;
+  wire [            G_W-1:0] update_g;
+  wire [          ACC_W-1:0] update_integ;
+  wire [          ACC_W-1:0] update_acc;
+  wire [            N_W-1:0] update_n;
+  wire [        COUNT_W-1:0] update_pos;
+  wire [        COUNT_W-1:0] update_phase_steps;
+  wire [        COUNT_W-1:0] update_gain_steps;
+  wire [`CEC_LOOP_CMD_W-1:0] update_phase_cmd;
+  wire [`CEC_LOOP_CMD_W-1:0] update_gain_cmd;
+
+  cec_loops_update u_update (
+      .clk            (clk),
+      .rst            (rst),
+      .in_valid       (end_valid_reg),
+      .in_m           (m_sum_reg[end_phase_reg]),
+      .in_a           (a_sum_reg[end_phase_reg]),
+      .in_loop        (end_ctx[CTX_LOOP+:LOOP_W]),
+      .in_data        (end_ctx[CTX_DATA]),
+      .in_clip        (clip_mark_reg[end_phase_reg]),
+      .in_farend      (farend_mark_reg[end_phase_reg]),
+      .in_g           (end_ctx[CTX_G+:G_W]),
+      .in_integ       (end_ctx[CTX_I+:ACC_W]),
+      .in_acc         (end_ctx[CTX_A+:ACC_W]),
+      .in_n           (end_ctx[CTX_N+:N_W]),
+      .in_pos         (end_ctx[CTX_POS+:COUNT_W]),
+      .in_phase_steps (end_ctx[CTX_PHASE_STEPS+:COUNT_W]),
+      .in_gain_steps  (end_ctx[CTX_GAIN_STEPS+:COUNT_W]),
+      .in_peak        (end_ctx[CTX_PEAK+:PEAK_W]),
+      .out_valid      (update_valid),
+      .out_g          (update_g),
+      .out_integ      (update_integ),
+      .out_acc        (update_acc),
+      .out_n          (update_n),
+      .out_pos        (update_pos),
+      .out_phase_steps(update_phase_steps),
+      .out_gain_steps (update_gain_steps),
+      .out_phase_cmd  (update_phase_cmd),
+      .out_gain_cmd   (update_gain_cmd)
+  );
+
+  // Port, block number and last symbol beside the update stages
+  localparam UPDATE_LAT = 4;
+  localparam TAG_W = PORT_W + SEQ_W + SYMBOL_W;
+
+  reg [TAG_W-1:0] tag_pipe_reg[0:UPDATE_LAT-1];
+
+  always @(posedge clk) begin : tag_pipe
+    integer stage;
+    tag_pipe_reg[0] <= {
+      end_ctx[CTX_PORT+:PORT_W], end_ctx[CTX_SEQ+:SEQ_W], last_symbol_reg[end_phase_reg]
+    };
+    for (stage = 1; stage < UPDATE_LAT; stage = stage + 1) begin
+      tag_pipe_reg[stage] <= tag_pipe_reg[stage-1];
+    end
+  end
+
+  wire [  PORT_W-1:0] update_port = tag_pipe_reg[UPDATE_LAT-1][SEQ_W+SYMBOL_W+:PORT_W];
+  wire [   SEQ_W-1:0] update_seq = tag_pipe_reg[UPDATE_LAT-1][SYMBOL_W+:SEQ_W];
+  wire [SYMBOL_W-1:0] update_symbol = tag_pipe_reg[UPDATE_LAT-1][0+:SYMBOL_W];
+
+  // State write
+  always @(*) begin
+    state_wr_en = update_valid;
+    state_wr_port = update_port;
+    state_wr_data = {STATE_W{1'b0}};
+    state_wr_data[`CEC_LOOP_ST_G] = update_g;
+    state_wr_data[`CEC_LOOP_ST_I] = update_integ;
+    state_wr_data[`CEC_LOOP_ST_A] = update_acc;
+    state_wr_data[`CEC_LOOP_ST_N] = update_n;
+    state_wr_data[`CEC_LOOP_ST_POS] = update_pos;
+    state_wr_data[`CEC_LOOP_ST_PHASE_STEPS] = update_phase_steps;
+    state_wr_data[`CEC_LOOP_ST_GAIN_STEPS] = update_gain_steps;
+    state_wr_data[`CEC_LOOP_ST_SOFT] = update_symbol[DEC_W+:SOFT_W];
+    state_wr_data[`CEC_LOOP_ST_DEC] = update_symbol[0+:DEC_W];
+    state_wr_data[`CEC_LOOP_ST_SEQ] = update_seq;
+  end
+
+  // Command request
+  assign cmd_req_valid = update_valid &&
+      (update_phase_cmd != `CEC_LOOP_CMD_NONE || update_gain_cmd != `CEC_LOOP_CMD_NONE);
+  assign cmd_req_port = update_port;
+  assign cmd_req_seq = update_seq;
+  assign cmd_req_phase = update_phase_cmd;
+  assign cmd_req_gain = update_gain_cmd;
+
+  // Cool-down end, a fixed delay of every feedback-state write
+  reg [POST_LAT-1:0] post_valid_reg;
+  reg [  PORT_W-1:0] post_port_reg  [0:POST_LAT-1];
+
+  always @(posedge clk) begin : post_delay
+    integer stage;
+    if (rst) begin
+      post_valid_reg <= {POST_LAT{1'b0}};
+    end else begin
+      post_valid_reg <= {post_valid_reg[POST_LAT-2:0], fbs_done_valid};
+    end
+    post_port_reg[0] <= fbs_done_port;
+    for (stage = 1; stage < POST_LAT; stage = stage + 1) begin
+      post_port_reg[stage] <= post_port_reg[stage-1];
+    end
+  end
+
+  assign post_done_valid = post_valid_reg[POST_LAT-1];
+  assign post_done_port  = post_port_reg[POST_LAT-1];
+
+  // Status reads. A read that meets a slot's state read waits one cycle,
+  // which is always free because slots are at least two cycles apart.
+  wire              stat_mine = stat_rd_valid && stat_rd_word <= `CEC_LOOP_STAT_ACC;
+
+  reg               stat_wait_reg;
+  reg  [PORT_W-1:0] stat_port_reg;
+  reg  [WORD_W-1:0] stat_word_reg;
+  reg               stat_read_reg;
+  reg  [WORD_W-1:0] stat_read_word_reg;
+  reg               stat_read_seen_reg;
+  reg  [ PORTS-1:0] port_seen_reg;
+
+  assign stat_go = (stat_mine || stat_wait_reg) && !slot_read;
+
+  always @(*) begin
+    stat_go_port = stat_wait_reg ? stat_port_reg : stat_rd_port;
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      stat_wait_reg <= 1'b0;
+      stat_read_reg <= 1'b0;
+      stat_rd_ack   <= 1'b0;
+      port_seen_reg <= {PORTS{1'b0}};
+    end else begin
+      stat_wait_reg <= (stat_mine || stat_wait_reg) && slot_read;
+      stat_read_reg <= stat_go;
+      stat_rd_ack   <= stat_read_reg;
+      if (state_wr_en) begin
+        port_seen_reg[state_wr_port] <= 1'b1;
+      end
+    end
+    if (stat_mine) begin
+      stat_port_reg <= stat_rd_port;
+      stat_word_reg <= stat_rd_word;
+    end
+    if (stat_go) begin
+      stat_read_word_reg <= stat_wait_reg ? stat_word_reg : stat_rd_word;
+      stat_read_seen_reg <= port_seen_reg[stat_go_port];
+    end
+  end
+
+  reg [DATA_W-1:0] stat_value;
+
+  always @(*) begin
+    stat_value = {DATA_W{1'b0}};
+    case (stat_read_word_reg)
+      `CEC_LOOP_STAT_LIVE_GAIN: stat_value[G_W-1:0] = state_rd_data[`CEC_LOOP_ST_G];
+      `CEC_LOOP_STAT_AFE_GAIN: begin
+        stat_value[N_W-1:0] = state_rd_data[`CEC_LOOP_ST_N];
+        stat_value[DATA_W-1-:COUNT_W] = state_rd_data[`CEC_LOOP_ST_GAIN_STEPS];
+      end
+      `CEC_LOOP_STAT_PHASE_POS: begin
+        stat_value[COUNT_W-1:0] = state_rd_data[`CEC_LOOP_ST_POS];
+        stat_value[DATA_W-1-:COUNT_W] = state_rd_data[`CEC_LOOP_ST_PHASE_STEPS];
+      end
+      `CEC_LOOP_STAT_INTEG: stat_value = state_rd_data[`CEC_LOOP_ST_I];
+      default: stat_value = state_rd_data[`CEC_LOOP_ST_A];
+    endcase
+  end
+
+  // The answers of all units are ORed, so the data is zero without the ack.
+  always @(posedge clk) begin
+    if (rst || !stat_read_reg || !stat_read_seen_reg) begin
+      stat_rd_data <= {DATA_W{1'b0}};
+    end else begin
+      stat_rd_data <= stat_value;
+    end
+  end
+
+endmodule
