@@ -1,0 +1,504 @@
+// Unit testbench for the timing and gain loops, against a reference of the
+// loop arithmetic written from the datapath document
+
+`include "cec_defs.vh"
+
+module cec_loops_tb;
+
+  localparam int PORTS = 6;
+  localparam int BLOCKS = 3000;
+  localparam int WATCHDOG = BLOCKS * 80 + 1000;
+
+  // DUT
+  logic clk = 1'b0;
+  logic rst;
+  logic slot_valid;
+  logic [`CEC_DESC_W-1:0] slot_desc;
+  logic [`CEC_BB_PEAK_W-1:0] bb_rd_peak;
+  logic beat_valid;
+  logic [`CEC_BEAT_W-1:0] beat_data;
+  logic fbw_valid;
+  logic [`CEC_PORT_W-1:0] fbw_port;
+  logic [2:0] fbw_marks;
+  logic fbs_done_valid;
+  logic [`CEC_PORT_W-1:0] fbs_done_port;
+  logic stat_rd_valid;
+  logic [`CEC_PORT_W-1:0] stat_rd_port;
+  logic [`CEC_STAT_WORD_W-1:0] stat_rd_word;
+  wire loop_gain_valid;
+  wire loop_gain_phase;
+  wire [`CEC_GAIN_W-1:0] loop_gain;
+  wire cmd_req_valid;
+  wire [`CEC_PORT_W-1:0] cmd_req_port;
+  wire [3:0] cmd_req_seq;
+  wire [1:0] cmd_req_phase;
+  wire [1:0] cmd_req_gain;
+  wire post_done_valid;
+  wire [`CEC_PORT_W-1:0] post_done_port;
+  wire stat_rd_ack;
+  wire [31:0] stat_rd_data;
+
+  cec_loops dut (
+      .clk            (clk),
+      .rst            (rst),
+      .slot_valid     (slot_valid),
+      .slot_desc      (slot_desc),
+      .bb_rd_peak     (bb_rd_peak),
+      .beat_valid     (beat_valid),
+      .beat_data      (beat_data),
+      .fbw_valid      (fbw_valid),
+      .fbw_port       (fbw_port),
+      .fbw_marks      (fbw_marks),
+      .fbs_done_valid (fbs_done_valid),
+      .fbs_done_port  (fbs_done_port),
+      .stat_rd_valid  (stat_rd_valid),
+      .stat_rd_port   (stat_rd_port),
+      .stat_rd_word   (stat_rd_word),
+      .loop_gain_valid(loop_gain_valid),
+      .loop_gain_phase(loop_gain_phase),
+      .loop_gain      (loop_gain),
+      .cmd_req_valid  (cmd_req_valid),
+      .cmd_req_port   (cmd_req_port),
+      .cmd_req_seq    (cmd_req_seq),
+      .cmd_req_phase  (cmd_req_phase),
+      .cmd_req_gain   (cmd_req_gain),
+      .post_done_valid(post_done_valid),
+      .post_done_port (post_done_port),
+      .stat_rd_ack    (stat_rd_ack),
+      .stat_rd_data   (stat_rd_data)
+  );
+
+  always #5 clk = ~clk;
+
+  // Reference loop state per port
+  typedef struct {
+    longint g;
+    longint integ;
+    longint acc;
+    int n;
+    int pos;
+    int phase_steps;
+    int gain_steps;
+    int last_soft;
+    int last_dec;
+    int last_seq;
+    bit seen;
+  } state_t;
+
+  // One block as driven
+  typedef struct {
+    int port;
+    int phase;
+    int seq;
+    int fill;
+    bit data;
+    bit [30:0] loop;
+    int gain;
+    int peak;
+    bit clip;
+    bit farend;
+    int soft_values[8];
+    int decisions[8];
+  } block_t;
+
+  state_t ref_state[PORTS];
+  int next_seq[PORTS];
+  int fill_count[PORTS];
+  int checks = 0;
+  int errors = 0;
+  int commands_expected = 0;
+  int commands_seen = 0;
+  int steps_later = 0;
+  int steps_earlier = 0;
+  int steps_up = 0;
+  int steps_down = 0;
+  int agc_changes = 0;
+  int expected_gain_queue[$];
+  int expected_cmd_queue[$];
+
+  task automatic check(input bit ok, input string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      if (errors < 20) $display("ERROR %0t: %s", $time, what);
+    end
+  endtask
+
+  function automatic longint rnd(input longint value, input int shift);
+    if (shift == 0) return value;
+    return (value + (64'sd1 <<< (shift - 1))) >>> shift;
+  endfunction
+
+  function automatic longint sat32(input longint value);
+    if (value > 64'sd2147483647) return 64'sd2147483647;
+    if (value < -64'sd2147483648) return -64'sd2147483648;
+    return value;
+  endfunction
+
+  function automatic int abs_int(input int value);
+    return value < 0 ? -value : value;
+  endfunction
+
+  // Gain used by the block, and the start of its state
+  function automatic int block_gain(input block_t b);
+    if (b.fill == 0 || !b.loop[`CEC_LOOPREG_AGC_ON]) return b.gain;
+    return int'(ref_state[b.port].g);
+  endfunction
+
+  // Block end, as the datapath document gives it; returns {phase, gain}
+  function automatic int block_end(input block_t b, input int gain_used);
+    state_t s;
+    longint m = 0;
+    longint a = 0;
+    int prev_soft;
+    int prev_dec;
+    int phase_cmd = 0;
+    int gain_cmd = 0;
+    bit update;
+    int kp = b.loop[`CEC_LOOPREG_KP];
+    int ki = b.loop[`CEC_LOOPREG_KI];
+    int agc_step = b.loop[`CEC_LOOPREG_AGC_STEP];
+    int thresh = b.loop[`CEC_LOOPREG_THRESH];
+    int raw_low = b.loop[`CEC_LOOPREG_RAW_LOW];
+    int raw_high = b.loop[`CEC_LOOPREG_RAW_HIGH];
+    longint threshold = 64'sd1 <<< thresh;
+    longint acc1;
+
+    s = ref_state[b.port];
+    if (b.fill == 0) begin
+      s.integ = 0;
+      s.acc = 0;
+      s.n = 0;
+      s.pos = 0;
+      s.phase_steps = 0;
+      s.gain_steps = 0;
+    end
+    if (b.fill != 0 && s.last_seq == ((b.seq + 15) % 16)) begin
+      prev_soft = s.last_soft;
+      prev_dec  = s.last_dec;
+    end else begin
+      prev_soft = 0;
+      prev_dec  = 0;
+    end
+    for (int i = 0; i < 8; i++) begin
+      m += longint'(b.soft_values[i]) * prev_dec - longint'(prev_soft) * b.decisions[i];
+      a += abs_int(b.decisions[i]) * 256 - abs_int(b.soft_values[i]);
+      prev_soft = b.soft_values[i];
+      prev_dec  = b.decisions[i];
+    end
+
+    s.g = gain_used;
+    update = b.data && !b.clip && !b.farend;
+    if (update && b.loop[`CEC_LOOPREG_PLL_ON]) begin
+      s.integ = sat32(s.integ + rnd(m, ki));
+      acc1 = sat32(s.acc + rnd(m, kp) + s.integ);
+      if (acc1 >= threshold) begin
+        phase_cmd = 1;
+        acc1 -= threshold;
+        s.pos++;
+        steps_later++;
+      end else if (acc1 <= -threshold) begin
+        phase_cmd = 3;
+        acc1 += threshold;
+        s.pos--;
+        steps_earlier++;
+      end
+      s.acc = acc1;
+    end
+    if (update && b.loop[`CEC_LOOPREG_AGC_ON]) begin
+      s.g = s.g + rnd(a, agc_step);
+      if (s.g < 1) s.g = 1;
+      if (s.g > 262143) s.g = 262143;
+      if (s.g != gain_used) agc_changes++;
+    end
+    if (b.data && !b.farend && b.loop[`CEC_LOOPREG_AFE_GAIN_ON]) begin
+      if (b.peak >= raw_high && s.n > -8) begin
+        gain_cmd = 3;
+        s.n--;
+        steps_down++;
+      end else if (!b.clip && b.peak < raw_low && s.n < 7) begin
+        gain_cmd = 1;
+        s.n++;
+        steps_up++;
+      end
+    end
+    if (phase_cmd != 0) s.phase_steps = (s.phase_steps + 1) % 65536;
+    if (gain_cmd != 0) s.gain_steps = (s.gain_steps + 1) % 65536;
+    s.pos = s.pos & 16'hffff;
+    s.last_soft = b.soft_values[7];
+    s.last_dec = b.decisions[7];
+    s.last_seq = b.seq;
+    s.seen = 1'b1;
+    ref_state[b.port] = s;
+    return phase_cmd * 4 + gain_cmd;
+  endfunction
+
+  // Random block contents
+  function automatic int random_soft();
+    case ($urandom_range(
+        0, 9
+    ))
+      0: return -32768;
+      1: return 32767;
+      2: return $urandom_range(0, 65535) - 32768;
+      default: return int'($urandom_range(0, 4000)) - 2000;
+    endcase
+  endfunction
+
+  function automatic int random_dec();
+    return 2 * int'($urandom_range(0, 31)) - 31;
+  endfunction
+
+  function automatic bit [30:0] random_loop();
+    bit [30:0] loop = '0;
+    loop[`CEC_LOOPREG_KP] = 5'($urandom_range(0, 8));
+    loop[`CEC_LOOPREG_KI] = ($urandom_range(0, 3) == 0) ? 5'd31 : 5'($urandom_range(2, 14));
+    loop[`CEC_LOOPREG_AGC_STEP] = 5'($urandom_range(0, 12));
+    loop[`CEC_LOOPREG_THRESH] = ($urandom_range(0, 9) == 0) ? 5'd31 : 5'($urandom_range(0, 20));
+    loop[`CEC_LOOPREG_RAW_LOW] = 4'($urandom_range(0, 15));
+    loop[`CEC_LOOPREG_RAW_HIGH] = 4'($urandom_range(0, 15));
+    loop[`CEC_LOOPREG_PLL_ON] = $urandom_range(0, 3) != 0;
+    loop[`CEC_LOOPREG_AGC_ON] = $urandom_range(0, 3) != 0;
+    loop[`CEC_LOOPREG_AFE_GAIN_ON] = $urandom_range(0, 3) != 0;
+    return loop;
+  endfunction
+
+  bit [30:0] port_loop[PORTS];
+
+  function automatic block_t next_block(input int port, input int phase);
+    block_t b;
+    b.port  = port;
+    b.phase = phase;
+    // Now and then a block is dropped or the port is enabled again
+    if ($urandom_range(0, 19) == 0) next_seq[port] = (next_seq[port] + 1) % 16;
+    if ($urandom_range(0, 49) == 0) begin
+      next_seq[port]   = 0;
+      fill_count[port] = 0;
+    end
+    if ($urandom_range(0, 29) == 0) port_loop[port] = random_loop();
+    b.seq = next_seq[port];
+    b.fill = fill_count[port];
+    next_seq[port] = (next_seq[port] + 1) % 16;
+    if (fill_count[port] < 33) fill_count[port]++;
+    b.data   = $urandom_range(0, 5) != 0;
+    b.loop   = port_loop[port];
+    b.gain   = $urandom_range(1, 262143);
+    b.peak   = $urandom_range(0, 15);
+    b.clip   = $urandom_range(0, 9) == 0;
+    b.farend = $urandom_range(0, 9) == 0;
+    for (int i = 0; i < 8; i++) begin
+      b.soft_values[i] = random_soft();
+      b.decisions[i]   = random_dec();
+    end
+    return b;
+  endfunction
+
+  function automatic logic [`CEC_DESC_W-1:0] descriptor(input block_t b);
+    logic [`CEC_DESC_W-1:0] d = '0;
+    d[`CEC_DESC_PORT]  = 6'(b.port);
+    d[`CEC_DESC_PHASE] = 1'(b.phase);
+    d[`CEC_DESC_SEQ]   = 4'(b.seq);
+    d[`CEC_DESC_FILL]  = 6'(b.fill);
+    d[`CEC_CFG_MODE]   = b.data ? `CEC_MODE_DATA : `CEC_MODE_TRAIN;
+    d[`CEC_CFG_GAIN]   = 18'(b.gain);
+    d[`CEC_CFG_LOOP]   = b.loop;
+    return d;
+  endfunction
+
+  function automatic logic [`CEC_BEAT_W-1:0] beat(input block_t b, input int s);
+    return {
+      1'b0,
+      !b.data,
+      1'b0,
+      b.clip,
+      4'(b.seq),
+      s == 7,
+      6'(b.port),
+      6'(b.decisions[s]),
+      16'(b.soft_values[s])
+    };
+  endfunction
+
+  // Gain and command monitors
+  always @(posedge clk) begin
+    if (!rst && loop_gain_valid) begin
+      check(expected_gain_queue.size() > 0, "unexpected loop gain");
+      if (expected_gain_queue.size() > 0) begin
+        int expected;
+        expected = expected_gain_queue.pop_front();
+        check(int'(loop_gain) == expected, $sformatf(
+              "loop gain %0d, expected %0d", loop_gain, expected));
+      end
+    end
+    if (!rst && cmd_req_valid) begin
+      commands_seen++;
+      check(expected_cmd_queue.size() > 0, "unexpected command request");
+      if (expected_cmd_queue.size() > 0) begin
+        int expected;
+        int got;
+        expected = expected_cmd_queue.pop_front();
+        got = {cmd_req_port, cmd_req_seq, cmd_req_phase, cmd_req_gain};
+        check(got == expected, $sformatf("command %h, expected %h", got, expected));
+      end
+    end
+  end
+
+  // Status read of one word, compared with the reference
+  task automatic read_status(input int port, input int word);
+    int cycles = 0;
+    logic [31:0] expected;
+    state_t s = ref_state[port];
+    @(negedge clk);
+    stat_rd_valid = 1'b1;
+    stat_rd_port  = 6'(port);
+    stat_rd_word  = 4'(word);
+    @(negedge clk);
+    stat_rd_valid = 1'b0;
+    while (!stat_rd_ack && cycles < 4) begin
+      @(negedge clk);
+      cycles++;
+    end
+    check(stat_rd_ack, "no status answer");
+    case (word)
+      0: expected = 32'(s.g);
+      1: expected = {16'(s.gain_steps), 12'h000, 4'(s.n)};
+      2: expected = {16'(s.phase_steps), 16'(s.pos)};
+      3: expected = 32'(s.integ);
+      default: expected = 32'(s.acc);
+    endcase
+    if (!s.seen) expected = 32'h0;
+    check(stat_rd_data == expected, $sformatf(
+          "port %0d word %0d read %h, expected %h", port, word, stat_rd_data, expected));
+  endtask
+
+  // A pair of slots on both phases, their interleaved beats and block exits
+  task automatic run_pair(input block_t first, input block_t second);
+    block_t b[2];
+    int gain_used[2];
+    b[0] = first;
+    b[1] = second;
+    for (int i = 0; i < 2; i++) begin
+      @(negedge clk);
+      slot_valid = 1'b1;
+      slot_desc = descriptor(b[i]);
+      gain_used[i] = block_gain(b[i]);
+      expected_gain_queue.push_back(gain_used[i]);
+      @(negedge clk);
+      slot_valid = 1'b0;
+      bb_rd_peak = 4'(b[i].peak);
+    end
+
+    // A history-only job of another port in between
+    @(negedge clk);
+    slot_valid = 1'b1;
+    slot_desc = '0;
+    slot_desc[`CEC_DESC_HIST_ONLY] = 1'b1;
+    slot_desc[`CEC_DESC_PORT] = 6'(PORTS + 1);
+    @(negedge clk);
+    slot_valid = 1'b0;
+    fbs_done_valid = 1'b1;
+    fbs_done_port = 6'(PORTS + 1);
+    @(negedge clk);
+    fbs_done_valid = 1'b0;
+    repeat ($urandom_range(2, 8)) @(negedge clk);
+
+    for (int step = 0; step < 16; step++) begin
+      int i = step % 2;
+      int s = step / 2;
+      beat_valid = 1'b1;
+      beat_data = beat(b[i], s);
+      fbw_valid = s == 7;
+      fbw_port = 6'(b[i].port);
+      fbw_marks = {b[i].farend, b[i].clip, 1'b0};
+      fbs_done_valid = step == 15;
+      fbs_done_port = 6'(b[0].port);
+      @(negedge clk);
+    end
+    beat_valid = 1'b0;
+    fbw_valid = 1'b0;
+    fbs_done_valid = 1'b1;
+    fbs_done_port = 6'(b[1].port);
+    @(negedge clk);
+    fbs_done_valid = 1'b0;
+
+    for (int i = 0; i < 2; i++) begin
+      int result = block_end(b[i], gain_used[i]);
+      if (result != 0) begin
+        commands_expected++;
+        expected_cmd_queue.push_back({6'(b[i].port), 4'(b[i].seq), 2'(result / 4), 2'(result % 4)});
+      end
+    end
+    repeat (14) @(negedge clk);
+  endtask
+
+  // Post-done delay
+  int done_times[$];
+  int cycle = 0;
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (!rst && fbs_done_valid) done_times.push_back(cycle);
+    if (!rst && post_done_valid) begin
+      check(done_times.size() > 0 && cycle - done_times.pop_front() == `CEC_POST_LAT,
+            "post_done not CEC_POST_LAT after fbs_done");
+    end
+    if (cycle > WATCHDOG) begin
+      $display("FAIL loops: watchdog at cycle %0d", cycle);
+      $finish;
+    end
+  end
+
+  initial begin
+    int seed;
+    int port_a;
+    int port_b;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    rst = 1'b1;
+    slot_valid = 1'b0;
+    slot_desc = '0;
+    bb_rd_peak = '0;
+    beat_valid = 1'b0;
+    beat_data = '0;
+    fbw_valid = 1'b0;
+    fbw_port = '0;
+    fbw_marks = '0;
+    fbs_done_valid = 1'b0;
+    fbs_done_port = '0;
+    stat_rd_valid = 1'b0;
+    stat_rd_port = '0;
+    stat_rd_word = '0;
+    for (int p = 0; p < PORTS; p++) begin
+      next_seq[p]   = 0;
+      fill_count[p] = 0;
+      port_loop[p]  = random_loop();
+      ref_state[p]  = '{default: 0};
+    end
+    repeat (4) @(negedge clk);
+    rst = 1'b0;
+
+    // A port never run reads zero
+    read_status(0, 0);
+
+    for (int pair = 0; pair < BLOCKS / 2; pair++) begin
+      port_a = $urandom_range(0, PORTS - 1);
+      port_b = (port_a + $urandom_range(1, PORTS - 1)) % PORTS;
+      run_pair(next_block(port_a, 0), next_block(port_b, 1));
+      if (pair % 8 == 0) begin
+        for (int w = 0; w < 5; w++) read_status(port_a, w);
+      end
+    end
+    repeat (20) @(negedge clk);
+
+    check(expected_gain_queue.size() == 0, "gains not delivered");
+    check(expected_cmd_queue.size() == 0, "commands not requested");
+    $display(
+        "loops: %0d checks, %0d commands (%0d later, %0d earlier, %0d up, %0d down), %0d AGC changes",
+        checks, commands_seen, steps_later, steps_earlier, steps_up, steps_down, agc_changes);
+    check(steps_later > 0 && steps_earlier > 0 && steps_up > 0 && steps_down > 0 && agc_changes > 0,
+          "every kind of step happened");
+    if (errors == 0) $display("PASS loops seed %0d: %0d checks", seed, checks);
+    else $display("FAIL loops seed %0d: %0d of %0d checks failed", seed, errors, checks);
+    $finish;
+  end
+
+endmodule
