@@ -225,6 +225,7 @@ static void build_layout(struct port_state *p) {
 void cec_model_init(void) {
   memset(pool, 0, sizeof(pool));
   memset(ports, 0, sizeof(ports));
+  cec_loops_init();
 }
 
 void cec_model_pool_write(int addr, int data) {
@@ -293,6 +294,7 @@ void cec_model_configure(int port, int period, int nec, int nff, int nfb, int ba
     memset(p, 0, sizeof(*p));
     p->enabled = 1;
     p->flags = flags;
+    cec_loops_enable(port);
   } else {
     p->cfg_first = 1;
   }
@@ -365,13 +367,17 @@ static void adapt(struct port_state *p, int no_grad) {
 void cec_model_block(int port, const int rx[8], const int tx[8], int dec[8], int soft[8], int user[8]) {
   struct port_state *p = port_get(port);
   long long n0;
-  int no_grad, clip, s, i, j;
+  int no_grad, clip, comp_sat, s, i, j;
   int eg[SYMS];
+  int rx_comp[SYMS];
+  int gain = cec_loops_gain(port, p->block, p->gain);
 
   if (!p->enabled) fail("block for a port that is off", port);
   n0 = 8 * p->block;
   no_grad = p->block == 0 || p->cfg_first || p->mark_dropped || p->mark_clipped || p->mark_farend;
-  clip = append_block(p, rx, tx);
+  clip = cec_loops_receive(port, p->block, rx, rx_comp, &comp_sat);
+  (void)append_block(p, rx_comp, tx);
+  if (comp_sat) p->flags |= CEC_MODEL_FLAG_SAT;
 
   for (s = 0; s < SYMS; s++) {
     long long n = n0 + s;
@@ -388,7 +394,7 @@ void cec_model_block(int port, const int rx[8], const int tx[8], int dec[8], int
     z = cec_model_sat(cec_model_rnd(ff_acc, FF_ROUND) - cec_model_rnd(ec_acc, p->pam_code), Z_W, &sat);
 
     /* gain, feedback and slicer */
-    gz = cec_model_sat(cec_model_rnd((long long)p->gain * z, GZ_ROUND), Y_W, &sat);
+    gz = cec_model_sat(cec_model_rnd((long long)gain * z, GZ_ROUND), Y_W, &sat);
     for (j = 1; j <= p->nfb; j++) fb_acc += asr(coef_at(p->fb_addr[j - 1]), FB_DROP) * hist_at(p->dec_hist, n - j);
     check_acc(fb_acc, "feedback accumulator exceeds 40 bits");
     y = cec_model_sat(gz - fb_acc, Y_W, &sat);
@@ -416,14 +422,20 @@ void cec_model_block(int port, const int rx[8], const int tx[8], int dec[8], int
   p->mark_clipped = clip;
   p->mark_farend = 0;
   if (clip) p->flags |= CEC_MODEL_FLAG_CLIP;
+  cec_loops_block(port, p->block, p->mode, p->mark_clipped, p->mark_farend, gain, soft, dec);
   end_block(p);
 }
 
 void cec_model_drop(int port, const int rx[8], const int tx[8]) {
   struct port_state *p = port_get(port);
 
+  int rx_comp[SYMS];
+  int comp_sat;
+
   if (!p->enabled) fail("drop for a port that is off", port);
-  if (append_block(p, rx, tx)) p->flags |= CEC_MODEL_FLAG_CLIP;
+  if (cec_loops_receive(port, p->block, rx, rx_comp, &comp_sat)) p->flags |= CEC_MODEL_FLAG_CLIP;
+  (void)append_block(p, rx_comp, tx);
+  if (comp_sat) p->flags |= CEC_MODEL_FLAG_SAT;
   memset(p->err, 0, sizeof(p->err));
   p->mark_dropped = 1;
   p->mark_clipped = 0;

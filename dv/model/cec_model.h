@@ -35,6 +35,13 @@ void cec_model_clear_flags(int port, int mask);
 void cec_model_last_z(int port, int z[8], int est[8]);
 int cec_model_lms_word(int word, long long grad, int step, int leak, int sign, int no_grad, int *sat);
 
+/* Timing and gain loops: LOOP register word, command of the last block ([1:0] phase, [3:2] gain),
+   AFE gain position that compensated the last block, status words 0x00 to 0x10 */
+void cec_model_loop_config(int port, int loop_word);
+int cec_model_loop_command(int port);
+int cec_model_rx_gain(int port);
+void cec_model_loop_status(int port, int status[5]);
+
 /* Helpers for unit tests and the echo run (not imported over DPI) */
 long long cec_model_rnd(long long value, int shift);
 long long cec_model_sat(long long value, int width, int *clamped);
@@ -42,6 +49,15 @@ int cec_model_slice(long long y, int pam_code);
 int cec_model_rows(int nec, int nff, int nfb);
 int cec_model_word_tap(int nec, int nff, int nfb, int offset, int *index);
 int cec_model_gear(int port);
+
+/* Loops hooks of the block model (cec_model_loops.c) */
+void cec_loops_init(void);
+void cec_loops_enable(int port);
+int cec_loops_receive(int port, long long block, const int raw[8], int comp[8], int *sat);
+int cec_loops_gain(int port, long long block, int config_gain);
+void cec_loops_block(int port, long long block, int mode, int clipped, int farend, int gain, const int soft[8],
+                     const int dec[8]);
+int cec_loops_comp_coef(int n);
 
 #ifdef __cplusplus
 }

@@ -2,6 +2,7 @@
 #include "cec_model_double.h"
 
 #include <math.h>
+#include <stdlib.h>
 #include <string.h>
 
 #define SYMS 8
@@ -35,6 +36,15 @@ void cec_double_configure(struct cec_double_port *port, const struct cec_double_
 
   if (!port->enabled) {
     port->enabled = 1;
+    port->gain = cfg->gain;
+    port->integ = 0.0;
+    port->acc = 0.0;
+    port->n = 0;
+    port->rx_n = 0;
+    memset(port->rx_delta, 0, sizeof(port->rx_delta));
+    port->phase_pos = 0;
+    port->have_last = 0;
+    port->command = 0;
     port->block = 0;
     port->cfg_first = 0;
     port->gear = 0;
@@ -68,17 +78,76 @@ static int dec_at(const struct cec_double_port *p, long long n) { return n < 0 ?
 static int append_block(struct cec_double_port *p, const int rx[8], const int tx[8]) {
   long long n0 = 8 * p->block;
   int clip = 0;
+  int peak = 0;
   int s;
+
+  /* gain steps reach the receive path three blocks after the block that caused them */
+  p->rx_n += p->rx_delta[p->block & 3];
+  p->rx_delta[p->block & 3] = 0;
 
   for (s = 0; s < SYMS; s++) {
     int sample = ((rx[s] & 0xffff) ^ 0x8000) - 0x8000;
     int level = ((tx[s] & 63) ^ 32) - 32;
-    p->rx_hist[(n0 + s) & HIST_MASK] = sample / RX_FULL;
+    if (abs(sample) > peak) peak = abs(sample);
+    p->rx_hist[(n0 + s) & HIST_MASK] = sample / RX_FULL * pow(2.0, -p->rx_n / 4.0);
     p->tx_hist[(n0 + s) & HIST_MASK] = level;
     p->dec_hist[(n0 + s) & HIST_MASK] = 0;
     if (sample == 32767 || sample == -32768) clip = 1;
   }
+  p->peak = (peak > 32767 ? 32767 : peak) >> 11;
   return clip;
+}
+
+/* Same rules as the bit-exact loops: MM error and PI filter, AGC, AFE step from the raw peak */
+static void loops(struct cec_double_port *p, int clip, double gain, const int dec[8], const double soft[8]) {
+  int w = p->cfg.loop;
+  double prev_soft = p->have_last ? p->last_soft : 0.0;
+  int prev_dec = p->have_last ? p->last_dec : 0;
+  int s;
+
+  p->command = 0;
+  p->gain = gain;
+  if (p->cfg.mode == MODE_DATA) {
+    if (!clip && ((w >> 28) & 1)) {
+      double mm = 0.0;
+      double threshold = ldexp(1.0, (w >> 15) & 31);
+      for (s = 0; s < SYMS; s++) {
+        double soft_before = s == 0 ? prev_soft : soft[s - 1];
+        int dec_before = s == 0 ? prev_dec : dec[s - 1];
+        mm += 256.0 * (soft[s] * dec_before - soft_before * dec[s]);
+      }
+      p->integ += ldexp(mm, -((w >> 5) & 31));
+      p->acc += ldexp(mm, -(w & 31)) + p->integ;
+      if (p->acc >= threshold) {
+        p->command |= 1;
+        p->acc -= threshold;
+        p->phase_pos++;
+      } else if (p->acc <= -threshold) {
+        p->command |= 3;
+        p->acc += threshold;
+        p->phase_pos--;
+      }
+    }
+    if (!clip && ((w >> 29) & 1)) {
+      double level = 0.0;
+      for (s = 0; s < SYMS; s++) level += 256.0 * (abs(dec[s]) - fabs(soft[s]));
+      p->gain = fmin(fmax(gain + ldexp(level, -((w >> 10) & 31)), 1.0), 262143.0);
+    }
+    if ((w >> 30) & 1) {
+      if (p->peak >= ((w >> 24) & 15) && p->n > -8) {
+        p->command |= 3 << 2;
+        p->n--;
+        p->rx_delta[(p->block + 3) & 3]--;
+      } else if (!clip && p->peak < ((w >> 20) & 15) && p->n < 7) {
+        p->command |= 1 << 2;
+        p->n++;
+        p->rx_delta[(p->block + 3) & 3]++;
+      }
+    }
+  }
+  p->have_last = 1;
+  p->last_soft = soft[SYMS - 1];
+  p->last_dec = dec[SYMS - 1];
 }
 
 static void end_block(struct cec_double_port *p) {
@@ -135,6 +204,7 @@ void cec_double_block(struct cec_double_port *p, const int rx[8], const int tx[8
   const struct cec_double_config *c = &p->cfg;
   long long n0 = 8 * p->block;
   int no_grad = p->block == 0 || p->cfg_first || p->mark_dropped || p->mark_clipped;
+  double gain = p->block == 0 || !((c->loop >> 29) & 1) ? c->gain : p->gain;
   int clip = append_block(p, rx, tx);
   double err[SYMS];
   int s, i, j;
@@ -150,7 +220,7 @@ void cec_double_block(struct cec_double_port *p, const int rx[8], const int tx[8
 
     p->last_est[s] = est;
     p->last_z[s] = ff - est;
-    y = c->gain / 256.0 * p->last_z[s] - fb;
+    y = gain / 256.0 * p->last_z[s] - fb;
     q = slice(y, c->pam_code);
     d = c->mode == MODE_DATA ? q : 0;
     err[s] = y - d;
@@ -164,11 +234,13 @@ void cec_double_block(struct cec_double_port *p, const int rx[8], const int tx[8
   memcpy(p->err, err, sizeof(err));
   p->mark_dropped = 0;
   p->mark_clipped = clip;
+  loops(p, clip, gain, dec, soft);
   end_block(p);
 }
 
 void cec_double_drop(struct cec_double_port *p, const int rx[8], const int tx[8]) {
   append_block(p, rx, tx);
+  p->have_last = 0;
   memset(p->err, 0, sizeof(p->err));
   p->mark_dropped = 1;
   p->mark_clipped = 0;

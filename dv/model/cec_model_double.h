@@ -29,6 +29,7 @@ struct cec_double_config {
   int gear_interval;
   int leak;
   int gain;
+  int loop;
 };
 
 /* Coefficients in real units: echo taps in full scale per level, equalizer
@@ -54,6 +55,21 @@ struct cec_double_port {
 
   double last_z[8];
   double last_est[8];
+
+  /* Timing and gain loops in real numbers, with the same shifts as the LOOP register. The receive
+     path divides by the AFE gain exactly. */
+  double gain;
+  double integ;
+  double acc;
+  int n;
+  int rx_n;
+  int rx_delta[4];
+  int phase_pos;
+  int have_last;
+  double last_soft;
+  int last_dec;
+  int peak;
+  int command;
 };
 
 /* Clears everything, coefficients included */

@@ -57,6 +57,18 @@ package cec_model_pkg;
     output int est[8]
   );
 
+  // Timing and gain loops
+  import "DPI-C" function void cec_model_loop_config(
+    input int port,
+    input int loop_word
+  );
+  import "DPI-C" function int cec_model_loop_command(input int port);
+  import "DPI-C" function int cec_model_rx_gain(input int port);
+  import "DPI-C" function void cec_model_loop_status(
+    input  int port,
+    output int status[5]
+  );
+
   // Lane arithmetic
   import "DPI-C" function int cec_model_lms_word(
     input int word,

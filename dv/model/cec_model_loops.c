@@ -1,0 +1,248 @@
+/* Crocus-EC bit-exact model of the timing and gain loops and the receive gain compensation */
+#include "cec_model.h"
+
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#define SYMS CEC_MODEL_SYMS
+#define MODE_DATA 2
+
+/* Formats */
+#define RX_MAX 32767
+#define RX_MIN (-32768)
+#define COMP_FRAC 14
+#define PEAK_SHIFT 11
+#define GAIN_MAX ((1 << 18) - 1)
+#define GAIN_MIN 1
+#define LOOP_W 32
+#define N_MIN (-8)
+#define N_MAX 7
+#define COUNT_MASK 0xffff
+#define LEVEL_ONE 256
+
+/* LOOP register fields */
+#define LOOP_KP(w) ((w) & 31)
+#define LOOP_KI(w) (((w) >> 5) & 31)
+#define LOOP_AGC_STEP(w) (((w) >> 10) & 31)
+#define LOOP_THRESH(w) (((w) >> 15) & 31)
+#define LOOP_RAW_LOW(w) (((w) >> 20) & 15)
+#define LOOP_RAW_HIGH(w) (((w) >> 24) & 15)
+#define LOOP_PLL_ON(w) (((w) >> 28) & 1)
+#define LOOP_AGC_ON(w) (((w) >> 29) & 1)
+#define LOOP_AFE_GAIN_ON(w) (((w) >> 30) & 1)
+
+/* Command codes at the pins */
+#define STEP_UP 1
+#define STEP_DOWN 3
+
+/* Blocks between the block that causes a gain step and the first block received at the new gain */
+#define GAIN_DELAY 3
+
+/* C[n] = round(2^14 * 2^(-n/4)) for n = -8 to 7 */
+static const int comp_table[16] = {65536, 55109, 46341, 38968, 32768, 27554, 23170, 19484,
+                                   16384, 13777, 11585, 9742,  8192,  6889,  5793,  4871};
+
+struct loop_state {
+  int loop_word;
+
+  /* loop state as stored per port, kept across an enable until block 0 runs */
+  int gain;
+  long long integ;
+  long long acc;
+  int n;
+  int phase_pos;
+  int phase_steps;
+  int gain_steps;
+  int have_last;
+  int last_soft;
+  int last_dec;
+  int last_seq;
+
+  /* receive path: gain position of the interface and steps still on their way, cleared at enable */
+  int rx_n;
+  int rx_delta[GAIN_DELAY + 1];
+  long long rx_block;
+  int peak;
+
+  int command;
+};
+
+static struct loop_state loops[CEC_MODEL_PORTS];
+
+static struct loop_state *loop_get(int port) {
+  if (port < 0 || port >= CEC_MODEL_PORTS) {
+    fprintf(stderr, "cec_model_loops: port out of range (%d)\n", port);
+    abort();
+  }
+  return &loops[port];
+}
+
+static long long asr(long long value, int shift) { return value >= 0 ? value >> shift : ~((~value) >> shift); }
+
+static long long rnd(long long value, int shift) { return shift == 0 ? value : asr(value + (1LL << (shift - 1)), shift); }
+
+static long long sat_loop(long long value) {
+  long long max = (1LL << (LOOP_W - 1)) - 1;
+  long long min = -(1LL << (LOOP_W - 1));
+  return value > max ? max : value < min ? min : value;
+}
+
+static int magnitude(int value) { return value < 0 ? -value : value; }
+
+void cec_loops_init(void) { memset(loops, 0, sizeof(loops)); }
+
+void cec_loops_enable(int port) {
+  struct loop_state *l = loop_get(port);
+  l->rx_n = 0;
+  memset(l->rx_delta, 0, sizeof(l->rx_delta));
+  l->rx_block = 0;
+  l->command = 0;
+}
+
+void cec_model_loop_config(int port, int loop_word) { loop_get(port)->loop_word = loop_word & 0x7fffffff; }
+
+/* g(k): the configuration's GAIN in block 0 and while AGC_ON is clear, else g' of the previous block */
+int cec_loops_gain(int port, long long block, int config_gain) {
+  struct loop_state *l = loop_get(port);
+  return block == 0 || !LOOP_AGC_ON(l->loop_word) ? config_gain : l->gain;
+}
+
+int cec_model_loop_command(int port) { return loop_get(port)->command; }
+
+int cec_model_rx_gain(int port) { return loop_get(port)->rx_n; }
+
+int cec_loops_comp_coef(int n) { return comp_table[n - N_MIN]; }
+
+/* Scales the raw samples of a block back to the gain at enable. Steps sent for earlier blocks take
+   effect here, and the block's raw peak and clip are taken before the scaling. */
+int cec_loops_receive(int port, long long block, const int raw[8], int comp[8], int *sat) {
+  struct loop_state *l = loop_get(port);
+  int clip = 0;
+  int peak = 0;
+  int s;
+
+  while (l->rx_block < block) {
+    l->rx_block++;
+    l->rx_n += l->rx_delta[l->rx_block % (GAIN_DELAY + 1)];
+    l->rx_delta[l->rx_block % (GAIN_DELAY + 1)] = 0;
+  }
+  if (l->rx_n < N_MIN || l->rx_n > N_MAX) {
+    fprintf(stderr, "cec_model_loops: port %d gain position %d outside the clamp\n", port, l->rx_n);
+    abort();
+  }
+
+  *sat = 0;
+  for (s = 0; s < SYMS; s++) {
+    int sample = ((raw[s] & 0xffff) ^ 0x8000) - 0x8000;
+    long long scaled = asr((long long)sample * comp_table[l->rx_n - N_MIN] + (1 << (COMP_FRAC - 1)), COMP_FRAC);
+    if (scaled > RX_MAX) {
+      scaled = RX_MAX;
+      *sat = 1;
+    } else if (scaled < RX_MIN) {
+      scaled = RX_MIN;
+      *sat = 1;
+    }
+    comp[s] = (int)scaled;
+    if (sample == RX_MAX || sample == RX_MIN) clip = 1;
+    if (magnitude(sample) > peak) peak = magnitude(sample);
+  }
+  l->peak = (peak > RX_MAX ? RX_MAX : peak) >> PEAK_SHIFT;
+  return clip;
+}
+
+/* Loops of one processed block, after its decisions and marks are known */
+void cec_loops_block(int port, long long block, int mode, int clipped, int farend, int gain, const int soft[8],
+                     const int dec[8]) {
+  struct loop_state *l = loop_get(port);
+  int seq = (int)(block & 15);
+  int prev_soft = 0;
+  int prev_dec = 0;
+  int phase_cmd = 0;
+  int gain_cmd = 0;
+  int update = mode == MODE_DATA && !clipped && !farend;
+  int w = l->loop_word;
+  int s;
+
+  /* Block 0 after an enable starts the loops afresh. */
+  if (block == 0) {
+    l->integ = 0;
+    l->acc = 0;
+    l->n = 0;
+    l->phase_pos = 0;
+    l->phase_steps = 0;
+    l->gain_steps = 0;
+    l->have_last = 0;
+  }
+
+  l->command = 0;
+  if (block != 0 && l->have_last && l->last_seq == ((seq - 1) & 15)) {
+    prev_soft = l->last_soft;
+    prev_dec = l->last_dec;
+  }
+
+  /* Mueller-Muller timing error and PI filter */
+  if (update && LOOP_PLL_ON(w)) {
+    long long mm = 0;
+    long long threshold = 1LL << LOOP_THRESH(w);
+    for (s = 0; s < SYMS; s++) {
+      int soft_before = s == 0 ? prev_soft : soft[s - 1];
+      int dec_before = s == 0 ? prev_dec : dec[s - 1];
+      mm += (long long)soft[s] * dec_before - (long long)soft_before * dec[s];
+    }
+    l->integ = sat_loop(l->integ + rnd(mm, LOOP_KI(w)));
+    l->acc = sat_loop(l->acc + rnd(mm, LOOP_KP(w)) + l->integ);
+    if (l->acc >= threshold) {
+      phase_cmd = STEP_UP;
+      l->acc -= threshold;
+      l->phase_pos++;
+    } else if (l->acc <= -threshold) {
+      phase_cmd = STEP_DOWN;
+      l->acc += threshold;
+      l->phase_pos--;
+    }
+  }
+
+  /* Decision-directed AGC of the gain in front of the slicer */
+  l->gain = gain;
+  if (update && LOOP_AGC_ON(w)) {
+    long long level = 0;
+    long long next;
+    for (s = 0; s < SYMS; s++) level += (long long)magnitude(dec[s]) * LEVEL_ONE - magnitude(soft[s]);
+    next = gain + rnd(level, LOOP_AGC_STEP(w));
+    l->gain = (int)(next < GAIN_MIN ? GAIN_MIN : next > GAIN_MAX ? GAIN_MAX : next);
+  }
+
+  /* AFE gain step from the raw peak. A clipped block may only step down. */
+  if (mode == MODE_DATA && !farend && LOOP_AFE_GAIN_ON(w)) {
+    if (l->peak >= LOOP_RAW_HIGH(w) && l->n > N_MIN) {
+      gain_cmd = STEP_DOWN;
+      l->n--;
+    } else if (!clipped && l->peak < LOOP_RAW_LOW(w) && l->n < N_MAX) {
+      gain_cmd = STEP_UP;
+      l->n++;
+    }
+  }
+
+  if (phase_cmd) l->phase_steps = (l->phase_steps + 1) & COUNT_MASK;
+  if (gain_cmd) {
+    l->gain_steps = (l->gain_steps + 1) & COUNT_MASK;
+    l->rx_delta[(block + GAIN_DELAY) % (GAIN_DELAY + 1)] += gain_cmd == STEP_UP ? 1 : -1;
+  }
+  l->command = phase_cmd | (gain_cmd << 2);
+
+  l->have_last = 1;
+  l->last_soft = soft[SYMS - 1];
+  l->last_dec = dec[SYMS - 1];
+  l->last_seq = seq;
+}
+
+/* Status words 0x00 to 0x10 of the port's status block */
+void cec_model_loop_status(int port, int status[5]) {
+  struct loop_state *l = loop_get(port);
+  status[0] = l->gain;
+  status[1] = (l->n & 15) | (l->gain_steps << 16);
+  status[2] = (l->phase_pos & 0xffff) | (l->phase_steps << 16);
+  status[3] = (int)l->integ;
+  status[4] = (int)l->acc;
+}
