@@ -33,8 +33,9 @@ module cec_tb_afe (
       s_tdm_rx <= 16'(rx);
       s_tdm_tx <= 6'(tx);
 
-      // The timing and gain loops are not built, so every command counts as an error
-      if (!rst && m_cmd_valid) plant.commands_seen++;
+      // Command lines of the slot sampled at this edge, logged whenever they are not idle
+      if (!rst && (m_cmd_valid || m_cmd_phase != 2'b00 || m_cmd_gain != 2'b00))
+        plant.command(cycle, m_cmd_valid, int'(m_cmd_phase), int'(m_cmd_gain));
     end
   end
 

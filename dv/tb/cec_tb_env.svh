@@ -1,4 +1,6 @@
 // Testbench environment: APB driver, commits with the admission rules, scoreboard and end checks
+`include "cec_tb_loops.svh"
+
 class cec_tb_env;
 
   virtual cec_tb_if vif;
@@ -10,6 +12,7 @@ class cec_tb_env;
   longint watchdog_limit = 2_000_000;
   int errors = 0;
   int checks = 0;
+  cec_tb_loops loops;
   int check_count[string];
   int error_count[string];
 
@@ -252,6 +255,7 @@ class cec_tb_env;
     cec_model_configure(port, cfg.period, cfg.nec, cfg.nff, cfg.nfb, cfg.base, cfg.mode, cfg.pam,
                         cfg.decim, cfg.freeze, cfg.ec_start, cfg.ec_final, cfg.ff_start,
                         cfg.ff_final, cfg.fb_start, cfg.fb_final, cfg.gear, cfg.leak, cfg.gain);
+    cec_model_loop_config(port, cfg.loop);
   endfunction
 
   function void sb_reset();
@@ -268,9 +272,11 @@ class cec_tb_env;
       tb_pending[p] = 0;
       tb_active[p] = cfg_default();
       tb_next[p] = cfg_default();
+      loop_shadow[p] = 0;
     end
     tb_clear_done = 0;
     cec_model_init();
+    loops.reset();
   endfunction
 
   function longint block_ready_cycle(int port, int start_sym, int block);
@@ -329,14 +335,17 @@ class cec_tb_env;
   endfunction
 
   function void sb_drop(int port);
-    int rx [8];
-    int tx [8];
+    int rx  [8];
+    int tx  [8];
+    int none[8];
     bit ok;
+    for (int s = 0; s < 8; s++) none[s] = 0;
     sb_configs(port, sb_next[port]);
     block_symbols(port, sb_next[port], rx, tx, ok);
     check(ok, "scoreboard", $sformatf(
           "port %0d block %0d dropped before its symbols were sent", port, sb_next[port]));
     cec_model_drop(port, rx, tx);
+    loops.block(port, sb_next[port], sb_start[port], 1, none, none, none, vif.cycle);
     block_done(port, sb_next[port], 1);
     sb_drops[port]++;
     sb_total_drops++;
@@ -397,6 +406,7 @@ class cec_tb_env;
     next_ready = block_ready_cycle(port, sb_start[port], sb_next[port] + 1);
     if (next_ready <= last_cycle) sb_late++;
 
+    loops.block(port, sb_next[port], sb_start[port], 0, dec, soft_value, user, last_cycle);
     for (int s = 0; s < 8; s++) if (user[s][5]) sb_sat_beats++;
     if (user[0][4]) sb_clipped_blocks++;
     if (user[0][6]) sb_train_blocks++;
@@ -448,8 +458,9 @@ class cec_tb_env;
     end
   endfunction
 
-  // Configuration commits
+  // Configuration commits; LOOP is written only when it changes
   longint commit_write_cycle;
+  int loop_shadow[NUM_PORTS];
   longint commit_done_cycle;
 
   task write_shadow(input int port, input cec_cfg_t cfg);
@@ -460,6 +471,10 @@ class cec_tb_env;
     apb_write(port_reg(port, PREG_STEP), step_word(cfg));
     apb_write(port_reg(port, PREG_GEAR), gear_word(cfg));
     apb_write(port_reg(port, PREG_GAIN), 32'(cfg.gain));
+    if (cfg.loop != loop_shadow[port]) begin
+      apb_write(port_reg(port, PREG_LOOP), 32'(cfg.loop));
+      loop_shadow[port] = cfg.loop;
+    end
   endtask
 
   task wait_block_start(input int port);
@@ -660,8 +675,7 @@ class cec_tb_env;
             "port %0d flags %03b, model %03b", p, word[2:0], 3'(flags)));
     end
     if (read_pool) pool_compare();
-    check(plant.commands_seen == 0, "commands", $sformatf(
-          "%0d AFE commands while the loops are not built", plant.commands_seen));
+    loops.finish();
   endtask
 
   task pool_compare();
@@ -706,9 +720,10 @@ class cec_tb_env;
 
 
   function new(virtual cec_tb_if bus, int unsigned seed_value);
-    vif  = bus;
-    seed = seed_value;
-    rng  = seed_mix(seed, 1);
+    vif   = bus;
+    seed  = seed_value;
+    rng   = seed_mix(seed, 1);
+    loops = new(this);
   endfunction
 
 endclass

@@ -24,6 +24,7 @@ package cec_tb_pkg;
     int gear;
     int leak;
     int gain;
+    int loop;
   } cec_cfg_t;
 
   localparam int NUM_PORTS = `CEC_NUM_PORTS;
@@ -55,6 +56,8 @@ package cec_tb_pkg;
   localparam bit [15:0] PREG_STEP = 16'(`CEC_PREG_STEP);
   localparam bit [15:0] PREG_GEAR = 16'(`CEC_PREG_GEAR);
   localparam bit [15:0] PREG_GAIN = 16'(`CEC_PREG_GAIN);
+  localparam bit [15:0] PREG_LOOP = 16'(`CEC_PREG_LOOP);
+  localparam bit [15:0] STAT_BASE = `CEC_STAT_BASE;
   localparam bit [15:0] PREG_STATUS = 16'(`CEC_PREG_STATUS);
   localparam bit [15:0] PREG_OVERRUNS = 16'(`CEC_PREG_OVERRUNS);
   localparam bit [15:0] POOL_WINDOW = `CEC_POOL_WIN_BASE;
@@ -182,6 +185,7 @@ package cec_tb_pkg;
     cfg.gear = 1024;
     cfg.leak = 0;
     cfg.gain = 256;
+    cfg.loop = 0;
     return cfg;
   endfunction
 

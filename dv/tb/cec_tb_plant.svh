@@ -5,11 +5,18 @@ class cec_tb_plant;
   localparam int MAX_LOOPS = 8;
   localparam int ECHO_TAPS = 80;
   localparam int FAREND_TAPS = 16;
+  localparam int PHASES = 64;
+  localparam int ECHO_FINE = PHASES * (ECHO_TAPS + 2) + 1;
+  localparam int FAREND_FINE = PHASES * (FAREND_TAPS + 2) + 1;
+  localparam int GAIN_MIN = -8;
+  localparam int GAIN_MAX = 7;
 
-  // Loop responses
+  // Loop responses, at the symbol rate and at PHASES phases per symbol from one symbol before tap 0
   int loop_count = 0;
   real echo_path[MAX_LOOPS][ECHO_TAPS];
   real farend_path[MAX_LOOPS][FAREND_TAPS];
+  real echo_fine[MAX_LOOPS][ECHO_FINE];
+  real farend_fine[MAX_LOOPS][FAREND_FINE];
 
   // Per-port plant
   bit running[NUM_PORTS];
@@ -28,6 +35,12 @@ class cec_tb_plant;
   int tx_hist[NUM_PORTS][HIST];
   int farend_hist[NUM_PORTS][FAREND_TAPS];
   int unsigned rng[NUM_PORTS];
+  int unsigned seed;
+
+  // AFE sampling phase in 1/PHASES symbol and AFE gain position in 2^(1/4) steps
+  int phase[NUM_PORTS];
+  int afe_gain[NUM_PORTS];
+  int range_errors = 0;
 
   // Record by port and symbol index, cycle is the edge that samples the strobe
   int rx_log[NUM_PORTS][$];
@@ -37,10 +50,21 @@ class cec_tb_plant;
   // Echo part of each receive sample in LSBs, before noise and rounding
   real echo_now[NUM_PORTS];
   real echo_log[NUM_PORTS][$];
+  int afe_gain_log[NUM_PORTS][$];
+  int phase_log[NUM_PORTS][$];
 
-  int commands_seen = 0;
+  // Command lines in every cycle they are not idle, and the commands the AFE took
+  typedef struct {
+    longint cycle;
+    bit valid;
+    int code;
+    int symbol;
+  } cmd_event_t;
+  cmd_event_t cmd_driven[NUM_PORTS][$];
+  cmd_event_t cmd_taken [NUM_PORTS][$];
 
-  function new(int unsigned seed);
+  function new(int unsigned seed_value);
+    seed = seed_value;
     for (int p = 0; p < NUM_PORTS; p++) begin
       running[p] = 0;
       period[p] = 1536;
@@ -52,6 +76,8 @@ class cec_tb_plant;
       noise_lsb[p] = 0.0;
       gain[p] = 1.0;
       clip_left[p] = 0;
+      phase[p] = 0;
+      afe_gain[p] = 0;
       rng[p] = seed_mix(seed, 100 + p);
       for (int i = 0; i < HIST; i++) tx_hist[p][i] = 0;
       for (int i = 0; i < FAREND_TAPS; i++) farend_hist[p][i] = 0;
@@ -63,7 +89,8 @@ class cec_tb_plant;
     return rng[port];
   endfunction
 
-  // Loop files: comment lines, then "echo N" and "farend N" each followed by N values
+  // Loop files: comment lines, then sections "echo", "farend", "echo_fine" and "farend_fine", each a
+  // name and a count followed by that many values, one a line
   function bit load_loop(string path);
     int fd;
     int count;
@@ -72,12 +99,12 @@ class cec_tb_plant;
     string key;
     real value;
     int index;
+    int found;
     if (loop_count == MAX_LOOPS) return 0;
     fd = $fopen(path, "r");
     if (fd == 0) return 0;
     index = loop_count;
-    for (int i = 0; i < ECHO_TAPS; i++) echo_path[index][i] = 0.0;
-    for (int i = 0; i < FAREND_TAPS; i++) farend_path[index][i] = 0.0;
+    found = 0;
     while (!$feof(
         fd
     )) begin
@@ -86,22 +113,46 @@ class cec_tb_plant;
       if (line.len() == 0 || line[0] == "#") continue;
       code = $sscanf(line, "%s %d", key, count);
       if (code != 2) continue;
-      if (key == "echo" || key == "farend") begin
-        for (int i = 0; i < count; i++) begin
-          code = $fgets(line, fd);
-          code = $sscanf(line, "%f", value);
-          if (code != 1) begin
-            $fclose(fd);
-            return 0;
-          end
-          if (key == "echo" && i < ECHO_TAPS) echo_path[index][i] = value;
-          if (key == "farend" && i < FAREND_TAPS) farend_path[index][i] = value;
+      if (key == "phases" && count != PHASES) break;
+      if ((key == "echo" && count != ECHO_TAPS) || (key == "farend" && count != FAREND_TAPS) ||
+          (key == "echo_fine" && count != ECHO_FINE) || (key == "farend_fine" && count != FAREND_FINE))
+        break;
+      if (key != "echo" && key != "farend" && key != "echo_fine" && key != "farend_fine") continue;
+      for (int i = 0; i < count; i++) begin
+        code = $fgets(line, fd);
+        code = $sscanf(line, "%f", value);
+        if (code != 1) begin
+          $fclose(fd);
+          return 0;
         end
+        case (key)
+          "echo": echo_path[index][i] = value;
+          "farend": farend_path[index][i] = value;
+          "echo_fine": echo_fine[index][i] = value;
+          default: farend_fine[index][i] = value;
+        endcase
       end
+      found++;
     end
     $fclose(fd);
+    if (found != 4) return 0;
+
+    // Phase 0 of the fine tables is the symbol-rate response
+    for (int i = 0; i < ECHO_TAPS; i++)
+    if (echo_fine[index][PHASES*(i+1)] != echo_path[index][i]) return 0;
+    for (int i = 0; i < FAREND_TAPS; i++)
+    if (farend_fine[index][PHASES*(i+1)] != farend_path[index][i]) return 0;
     loop_count++;
     return 1;
+  endfunction
+
+  // Responses at a sampling phase, in 1/PHASES symbol, later for a positive phase
+  function real echo_at(int loop_id, int tap, int at_phase);
+    return echo_fine[loop_id][PHASES*(tap+1)+at_phase];
+  endfunction
+
+  function real farend_at(int loop_id, int tap, int at_phase);
+    return farend_fine[loop_id][PHASES*(tap+1)+at_phase];
   endfunction
 
   // Port control
@@ -110,6 +161,19 @@ class cec_tb_plant;
     farend_on[port] = farend;
     noise_lsb[port] = noise;
     gain[port] = gain_value;
+  endfunction
+
+  // Start offset of the sampling phase; the AFE gain returns to its reset position
+  function void port_phase(int port, int start_phase);
+    phase[port] = start_phase;
+    afe_gain[port] = 0;
+  endfunction
+
+  // Restarts a port's random streams and line, so that a later run repeats its input
+  function void port_reseed(int port, int unsigned stream);
+    rng[port] = seed_mix(seed, stream);
+    for (int i = 0; i < HIST; i++) tx_hist[port][i] = 0;
+    for (int i = 0; i < FAREND_TAPS; i++) farend_hist[port][i] = 0;
   endfunction
 
   function void port_start(int port, int period_value, int pam_code, longint now);
@@ -150,11 +214,14 @@ class cec_tb_plant;
     return sum * noise_lsb[port] / 1.1547 / 32768.0;
   endfunction
 
-  // Transmit levels are scaled to a unit peak, so a loop's echo stays below full scale for every PAM order
+  // Transmit levels are scaled to a unit peak, so a loop's echo stays below full scale for every PAM order.
+  // The AFE gain scales the line signal and its noise.
   function void make_symbol(int port, output int rx, output int tx);
     int  levels;
     int  n;
     int  loop_id;
+    int  at_phase;
+    real afe;
     real acc;
     real value;
     levels = 4 << pam[port];
@@ -162,20 +229,22 @@ class cec_tb_plant;
     loop_id = loop_of[port];
     tx = 2 * int'(next_random(port) % levels) - (levels - 1);
     tx_hist[port][n%HIST] = tx;
+    at_phase = phase[port];
+    afe = $pow(2.0, real'(afe_gain[port]) / 4.0);
 
     acc = 0.0;
     for (int i = 0; i < ECHO_TAPS; i++) begin
-      if (n - i >= 0) acc += echo_path[loop_id][i] * real'(tx_hist[port][(n-i)%HIST]);
+      if (n - i >= 0) acc += echo_at(loop_id, i, at_phase) * real'(tx_hist[port][(n-i)%HIST]);
     end
-    echo_now[port] = gain[port] * acc / real'(levels - 1) * 32768.0;
+    echo_now[port] = afe * gain[port] * acc / real'(levels - 1) * 32768.0;
     if (farend_on[port]) begin
       for (int i = FAREND_TAPS - 1; i > 0; i--) farend_hist[port][i] = farend_hist[port][i-1];
       farend_hist[port][0] = 2 * int'(next_random(port) % levels) - (levels - 1);
       for (int i = 0; i < FAREND_TAPS; i++)
-      acc += farend_path[loop_id][i] * real'(farend_hist[port][i]);
+      acc += farend_at(loop_id, i, at_phase) * real'(farend_hist[port][i]);
     end
     acc   = acc / real'(levels - 1);
-    value = (gain[port] * acc + noise_sample(port)) * 32768.0;
+    value = afe * (gain[port] * acc + noise_sample(port)) * 32768.0;
 
     if (value > 32767.0) rx = 32767;
     else if (value < -32768.0) rx = -32768;
@@ -183,6 +252,41 @@ class cec_tb_plant;
     if (clip_left[port] > 0) begin
       rx = (n % 2 == 0) ? 32767 : -32768;
       clip_left[port]--;
+    end
+  endfunction
+
+  // Command lines seen in the slot sampled at edge now. The AFE takes a command only with a strobe and
+  // applies it from the port's next symbol.
+  function void command(longint now, bit valid, int phase_code, int gain_code);
+    cmd_event_t item;
+    int port;
+    port = int'(now % longint'(NUM_PORTS));
+    item.cycle = now;
+    item.valid = valid;
+    item.code = phase_code | (gain_code << 2);
+    item.symbol = -1;
+    cmd_driven[port].push_back(item);
+    if (!valid || cycle_log[port].size() == 0 || cycle_log[port][cycle_log[port].size()-1] != now)
+      return;
+    item.symbol = sent[port] - 1;
+    cmd_taken[port].push_back(item);
+    if (phase_code == 1) phase[port]++;
+    if (phase_code == 3) phase[port]--;
+    if (gain_code == 1) afe_gain[port]++;
+    if (gain_code == 3) afe_gain[port]--;
+    if (phase[port] < -PHASES || phase[port] > PHASES || afe_gain[port] < GAIN_MIN || afe_gain[port] > GAIN_MAX)
+    begin
+      range_errors++;
+      phase[port] = (phase[port] < -PHASES) ? -PHASES : (phase[port] > PHASES) ? PHASES : phase[port];
+      afe_gain[port] = (afe_gain[port] < GAIN_MIN) ? GAIN_MIN :
+          (afe_gain[port] > GAIN_MAX) ? GAIN_MAX : afe_gain[port];
+    end
+  endfunction
+
+  function void clear_commands();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      cmd_driven[p].delete();
+      cmd_taken[p].delete();
     end
   endfunction
 
@@ -202,6 +306,8 @@ class cec_tb_plant;
       tx_log[port].push_back(tx);
       cycle_log[port].push_back(now + 1);
       echo_log[port].push_back(echo_now[port]);
+      afe_gain_log[port].push_back(afe_gain[port]);
+      phase_log[port].push_back(phase[port]);
       if (period_at[port] == sent[port] + 1) begin
         base16[port] = due16(port) + longint'(period_next[port]);
         base_sym[port] = sent[port] + 1;

@@ -1,0 +1,277 @@
+// Loop checks: AFE commands against the model, and a per-block trace of the loops and the echo residual
+typedef class cec_tb_env;
+
+class cec_tb_loops;
+
+  typedef struct {
+    int dec[8];
+    int soft_value[8];
+    int user[8];
+    int status[5];
+    int code;
+    bit training;
+    bit dropped;
+    real error_power;
+    real echo_power;
+    real residual_power;
+    longint cycle;
+  } block_trace_t;
+
+  cec_tb_env env;
+
+  // Commands the model made, by port and symbol of the slot that must carry them
+  int expect_code[NUM_PORTS][int];
+  int expect_block[NUM_PORTS][int];
+  int expect_start[NUM_PORTS][int];
+  bit training_at[NUM_PORTS][int];
+
+  // Trace of the current epoch of every port, indexed by block
+  block_trace_t trace[NUM_PORTS][$];
+
+  int commands_expected = 0;
+  int commands_matched = 0;
+  int phase_commands = 0;
+  int gain_commands = 0;
+
+  function new(cec_tb_env owner);
+    env = owner;
+  endfunction
+
+  // C[n] of the gain compensation, from its definition
+  function int comp_coef(int n);
+    return int'(16384.0 * $pow(2.0, -real'(n) / 4.0));
+  endfunction
+
+  // Called by the scoreboard after the model has run or dropped a block
+  function void block(int port, int index, int start, bit dropped, int dec[8], int soft_value[8],
+                      int user[8], longint when);
+    block_trace_t item;
+    int z[8];
+    int est[8];
+    if (index == 0) trace[port].delete();
+    env.check(index == trace[port].size(), "loops-trace", $sformatf(
+              "port %0d block %0d traced after %0d blocks", port, index, trace[port].size()));
+    cec_model_loop_status(port, item.status);
+    item.code = dropped ? 0 : cec_model_loop_command(port);
+    item.training = !dropped && user[0][6];
+    item.dropped = dropped;
+    item.cycle = when;
+    item.dec = dec;
+    item.soft_value = soft_value;
+    item.user = user;
+    item.error_power = 0.0;
+    item.echo_power = 0.0;
+    item.residual_power = 0.0;
+    if (!dropped) begin
+      cec_model_last_z(port, z, est);
+      for (int s = 0; s < 8; s++) begin
+        int  sym;
+        real error;
+        real echo;
+        error = real'(soft_value[s]) - 256.0 * real'(dec[s]);
+        item.error_power += error * error;
+
+        // Echo as the filters see it after the engine's compensation, which is the model's because every
+        // beat matched, against the model's echo estimate. Rounding of the samples is left out.
+        sym  = start + 8 * index + s;
+        echo = plant.echo_log[port][sym] * real'(comp_coef(cec_model_rx_gain(port))) / 16384.0;
+        item.echo_power += echo * echo;
+        item.residual_power += (echo - real'(est[s]) / 32.0) * (echo - real'(est[s]) / 32.0);
+      end
+    end
+    trace[port].push_back(item);
+
+    if (item.code != 0) begin
+      int symbol;
+      symbol = start + 8 * (index + 2) + 7;
+      expect_code[port][symbol] = item.code;
+      expect_block[port][symbol] = index;
+      expect_start[port][symbol] = start;
+      commands_expected++;
+      if (item.code[1:0] != 0) phase_commands++;
+      if (item.code[3:2] != 0) gain_commands++;
+    end
+    training_at[port][start+8*index] = item.training;
+  endfunction
+
+  // First symbol of the port sampled at or after the cycle, or the next symbol to come
+  function int symbol_at(int port, longint cycle);
+    int low;
+    int high;
+    low  = 0;
+    high = plant.cycle_log[port].size();
+    while (low < high) begin
+      int middle;
+      middle = (low + high) / 2;
+      if (plant.cycle_log[port][middle] < cycle) low = middle + 1;
+      else high = middle;
+    end
+    return low;
+  endfunction
+
+  // The block whose command would go with a symbol starts 23 symbols before it
+  function string cause_text(int port, int symbol);
+    if (!training_at[port].exists(symbol - 23))
+      return "(no block of the port ends there two blocks later)";
+    if (training_at[port][symbol-23]) return "(its block was in echo training)";
+    return "(its block made no command)";
+  endfunction
+
+  // Every command the AFE took, and every cycle the lines were not idle, against the model
+  function void reconcile();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      bit matched[int];
+      foreach (plant.cmd_taken[p][i]) begin
+        cec_tb_plant::cmd_event_t item;
+        item = plant.cmd_taken[p][i];
+        if (expect_code[p].exists(item.symbol)) begin
+          env.check(item.code == expect_code[p][item.symbol], "commands", $sformatf(
+                    "port %0d symbol %0d (block %0d + 2): command %04b, model %04b",
+                    p,
+                    item.symbol,
+                    expect_block[p][item.symbol],
+                    item.code[3:0],
+                    4'(expect_code[p][item.symbol])
+                    ));
+          matched[item.symbol] = 1;
+          commands_matched++;
+        end else
+          env.check(0, "commands", $sformatf(
+                    "port %0d cycle %0d: command %04b taken with symbol %0d %s",
+                    p,
+                    item.cycle,
+                    item.code[3:0],
+                    item.symbol,
+                    cause_text(
+                        p, item.symbol
+                    )
+                    ));
+      end
+      foreach (expect_code[p][symbol]) begin
+        if (symbol < plant.sent[p])
+          env.check(matched.exists(symbol), "commands", $sformatf(
+                    "port %0d block %0d: command %04b not taken with symbol %0d",
+                    p,
+                    expect_block[p][symbol],
+                    4'(expect_code[p][symbol]),
+                    symbol
+                    ));
+      end
+
+      // Lines are driven from the slot after symbol 8(k+2)+6 up to the one that carries symbol 8(k+2)+7
+      foreach (plant.cmd_driven[p][i]) begin
+        cec_tb_plant::cmd_event_t item;
+        int symbol;
+        item   = plant.cmd_driven[p][i];
+        symbol = symbol_at(p, item.cycle);
+        if (!item.valid) begin
+          env.check(
+              0, "command-lines", $sformatf(
+              "port %0d cycle %0d: parts %04b with m_cmd_valid low", p, item.cycle, item.code[3:0]
+              ));
+        end else if (!expect_code[p].exists(symbol)) begin
+          env.check(0, "command-lines", $sformatf(
+                    "port %0d cycle %0d: command %04b driven before symbol %0d %s",
+                    p,
+                    item.cycle,
+                    item.code[3:0],
+                    symbol,
+                    cause_text(
+                        p, symbol
+                    )
+                    ));
+        end else begin
+          env.check(
+              item.code == expect_code[p][symbol] && (symbol == 0 ||
+                    item.cycle > plant.cycle_log[p][symbol-1]),
+              "command-lines", $sformatf(
+              "port %0d cycle %0d: command %04b driven for symbol %0d, model %04b",
+              p,
+              item.cycle,
+              item.code[3:0],
+              symbol,
+              4'(expect_code[p][symbol])
+              ));
+        end
+      end
+    end
+    env.check(plant.range_errors == 0, "commands", $sformatf(
+              "%0d commands took the AFE past its phase table or gain range", plant.range_errors));
+  endfunction
+
+  // Engine reset: what was sent so far is settled, and later commands start afresh
+  function void reset();
+    reconcile();
+    plant.clear_commands();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      expect_code[p].delete();
+      expect_block[p].delete();
+      expect_start[p].delete();
+      training_at[p].delete();
+      trace[p].delete();
+    end
+  endfunction
+
+  function void finish();
+    reconcile();
+    $display("loops: %0d commands made by the model (%0d phase, %0d gain), %0d taken and matched",
+             commands_expected, phase_commands, gain_commands, commands_matched);
+  endfunction
+
+  // Helpers for the tests
+
+  function int phase_position(int port, int index);
+    return int'(16'(trace[port][index].status[2]));
+  endfunction
+
+  function int live_gain(int port, int index);
+    return trace[port][index].status[0];
+  endfunction
+
+  function real error_db(int port, int first, int last);
+    real sum;
+    int  count;
+    sum   = 0.0;
+    count = 0;
+    for (int b = first; b <= last && b < trace[port].size(); b++) begin
+      if (trace[port][b].dropped) continue;
+      sum += trace[port][b].error_power;
+      count += 8;
+    end
+    return (count == 0 || sum <= 0.0) ? 0.0 : 10.0 * $log10(sum / real'(count) / 65536.0);
+  endfunction
+
+  // Echo over residual echo, both after compensation, over a range of blocks
+  function real echo_reduction_db(int port, int first, int last);
+    real echo;
+    real residual;
+    echo = 0.0;
+    residual = 0.0;
+    for (int b = first; b <= last && b < trace[port].size(); b++) begin
+      echo += trace[port][b].echo_power;
+      residual += trace[port][b].residual_power;
+    end
+    return (echo <= 0.0 || residual <= 0.0) ? 0.0 : 10.0 * $log10(echo / residual);
+  endfunction
+
+  function real residual_db(int port, int first, int last);
+    real residual;
+    int  count;
+    residual = 0.0;
+    count = 0;
+    for (int b = first; b <= last && b < trace[port].size(); b++) begin
+      residual += trace[port][b].residual_power;
+      count += 8;
+    end
+    return (count == 0 || residual <= 0.0) ? -999.0 : 10.0 * $log10(residual / real'(count));
+  endfunction
+
+  function int commands_taken(int port, int code_mask);
+    int count;
+    count = 0;
+    foreach (plant.cmd_taken[port][i])
+    if ((plant.cmd_taken[port][i].code & code_mask) != 0) count++;
+    return count;
+  endfunction
+
+endclass
