@@ -16,6 +16,7 @@ class cec_tb_tests extends cec_tb_env;
   // Called by the top at every slot_valid
   function void slot_seen(bit [`CEC_DESC_W-1:0] desc);
     gear_slot(desc);
+    loop_slot(desc);
     if (!desc[`CEC_DESC_HIST_ONLY]) begin
       int len;
       len = int'(desc[`CEC_CFG_LEN]);
@@ -1203,6 +1204,8 @@ class cec_tb_tests extends cec_tb_env;
           "blocks of ports 0, 41, 42: %0d %0d %0d", sb_blocks[0], sb_blocks[41], sb_blocks[42]));
   endtask
 
+  `include "cec_tb_tests_loops.svh"
+
   task run_test(input string name);
     case (name)
       "smoke": test_smoke();
@@ -1219,6 +1222,13 @@ class cec_tb_tests extends cec_tb_env;
       "echo": test_echo();
       "gear": test_gear();
       "review": test_review();
+      "loopphase": test_loopphase();
+      "loopagc": test_loopagc();
+      "loopmode": test_loopmode();
+      "looptrain": test_looptrain();
+      "loopload": test_loopload();
+      "loopcool": test_loopcool();
+      "loopstat": test_loopstat();
       default: begin
         $display("FAIL %s seed %0d: no such test", name, seed);
         $fatal(1, "unknown test");

@@ -1,0 +1,536 @@
+  // Timing and gain loop tests, included in the body of cec_tb_tests
+
+  localparam int LOOP_SHORT = 0;  // loop_g04_short.txt, the only loop whose PAM-4 eye is open at a unit cursor
+
+  function int loop_word(int kp, int ki, int agc_step, int thresh, int raw_low, int raw_high, bit pll_on,
+                         bit agc_on, bit afe_gain_on);
+    return kp | (ki << 5) | (agc_step << 10) | (thresh << 15) | (raw_low << 20) | (raw_high << 24) |
+        (int'(pll_on) << 28) | (int'(agc_on) << 29) | (int'(afe_gain_on) << 30);
+  endfunction
+
+  function real magnitude(real value);
+    return (value < 0.0) ? -value : value;
+  endfunction
+
+  // Main cursor of a loop's far-end response at phase 0
+  function int farend_cursor(int loop_id);
+    int cursor;
+    cursor = 0;
+    for (int i = 1; i < cec_tb_plant::FAREND_TAPS; i++)
+    if (magnitude(plant.farend_path[loop_id][i]) > magnitude(plant.farend_path[loop_id][cursor])) cursor = i;
+    return cursor;
+  endfunction
+
+  // Mueller-Muller error of the far-end pulse at a unit cursor, in full scale: post-cursor minus precursor
+  function real mm_error(int loop_id, int at_phase);
+    int cursor;
+    cursor = farend_cursor(loop_id);
+    return plant.farend_at(loop_id, cursor + 1, at_phase) - plant.farend_at(loop_id, cursor - 1, at_phase);
+  endfunction
+
+  // Phase step nearest to the zero of the detector
+  function int mm_lock(int loop_id);
+    int best;
+    best = 0;
+    for (int at_phase = -32; at_phase <= 32; at_phase++)
+    if (magnitude(mm_error(loop_id, at_phase)) < magnitude(mm_error(loop_id, best))) best = at_phase;
+    return best;
+  endfunction
+
+  // Detector gain per block for one step of late sampling (Datapath, Timing loop acquisition). The zero of
+  // the detector falls between two steps, so the slope over the steps either side of the lock is used.
+  function real detector_gain(int loop_id, int lock, int pam_code);
+    int levels;
+    real mean_square;
+    levels = 4 << pam_code;
+    mean_square = real'(levels * levels - 1) / 3.0;
+    return 8.0 * 256.0 * mean_square * (mm_error(loop_id, lock - 1) - mm_error(loop_id, lock + 1)) / 2.0 /
+        plant.farend_at(loop_id, farend_cursor(loop_id), lock);
+  endfunction
+
+  // g that puts the slicer levels on the far-end levels, for a transmit peak scaled by level
+  function int ideal_gain(int loop_id, int at_phase, int pam_code, real level);
+    return int'(256.0 * real'((4 << pam_code) - 1) /
+                (level * plant.farend_at(loop_id, farend_cursor(loop_id), at_phase)));
+  endfunction
+
+  // Echo taps of the plant at the start phase, equalizer at a unit cursor on f(0), feedback and padding zero
+  task load_plant_echo(input cec_cfg_t cfg, input int loop_id, input int at_phase, input real level);
+    int kind[8 * 43];
+    int echo_index;
+    int levels;
+    region_kinds(cfg, kind);
+    levels = 4 << cfg.pam;
+    echo_index = 0;
+    for (int i = 0; i < 8 * cfg_rows(cfg); i++) begin
+      int value;
+      value = 0;
+      if (kind[i] == 1) begin
+        int c;
+        int w;
+        c = i / 8;
+        w = i % 8;
+        echo_index = 6 * c + w;
+        if (echo_index < cec_tb_plant::ECHO_TAPS)
+          value = int'(plant.echo_at(loop_id, echo_index, at_phase) * level *
+                       $pow(2.0, real'(24 + cfg.pam)) / real'(levels - 1));
+      end else if (kind[i] == 4) value = 1 << 22;
+      pool_write(cfg.base + i, value);
+    end
+  endtask
+
+  task start_loop_port(input int port, input cec_cfg_t cfg, input int loop_id, input int at_phase,
+                       input real level, input bit farend, input real noise);
+    load_plant_echo(cfg, loop_id, at_phase, level);
+    plant.port_setup(port, loop_id, farend, noise, level);
+    plant.port_phase(port, at_phase);
+    enable_port(port, cfg);
+  endtask
+
+  task run_blocks(input int port, input int count, input longint limit = 2_000_000);
+    int target;
+    target = sb_blocks[port] + count;
+    while (sb_blocks[port] < target && vif.cycle < limit) run_cycles(256);
+    check(sb_blocks[port] >= target, "progress", $sformatf(
+          "port %0d delivered %0d of %0d blocks", port, sb_blocks[port], target));
+  endtask
+
+  function int loop_blocks_arg(int fallback);
+    int count;
+    if (!$value$plusargs("loop_blocks=%d", count)) count = fallback;
+    return count;
+  endfunction
+
+  // First block from which the phase position stays within one step of want, or -1
+  function int settle_block(int port, int want);
+    int last_out;
+    last_out = -1;
+    foreach (loops.trace[port][b])
+    if (loops.phase_position(port, b) < want - 1 || loops.phase_position(port, b) > want + 1) last_out = b;
+    return (last_out + 1 < loops.trace[port].size()) ? last_out + 1 : -1;
+  endfunction
+
+  // loopphase: acquisition from a static phase offset (Datapath, Timing loop acquisition), port 0
+  // sampling eight steps late and port 1 eight steps early
+  task test_loopphase();
+    cec_cfg_t cfg;
+    int blocks;
+    int lock;
+    real kd;
+    int want[2];
+    blocks = loop_blocks_arg(256);
+    watchdog_limit = longint'(blocks) * 600 + 400_000;
+    wait_ready();
+    sink_ready_percent = 90;
+
+    lock = mm_lock(LOOP_SHORT);
+    kd = detector_gain(LOOP_SHORT, lock, 0);
+    $display("loopphase: detector zero at phase %0d, Kd %.1f", lock, kd);
+    check(kd >= 160.0 && kd <= 640.0, "loop-phase", $sformatf("plant pulse gives Kd %.1f", kd));
+
+    want = '{-8, 8};
+    for (int p = 0; p < 2; p++) begin
+      cfg = make_cfg(1024, 80, 8, 0, p * 112, 2, 0, 1, (1 << `CEC_FREEZE_FF) | (1 << `CEC_FREEZE_FB));
+      cfg.gain = ideal_gain(LOOP_SHORT, lock, 0, 1.0);
+      cfg.loop = loop_word(4, 31, 0, 8, 0, 15, 1, 0, 0);
+      start_loop_port(p, cfg, LOOP_SHORT, lock - want[p], 1.0, 1, 2.0);
+    end
+    run_blocks(0, blocks);
+    run_blocks(1, blocks - sb_blocks[1]);
+    finish_traffic();
+
+    for (int p = 0; p < 2; p++) begin
+      int settled;
+      real first_db;
+      real last_db;
+      settled = settle_block(p, want[p]);
+      first_db = loops.error_db(p, 0, 7);
+      last_db = loops.error_db(p, blocks - 128, blocks - 1);
+      $display("loopphase: port %0d PHASE_POS %0d at the end, within %0d +- 1 from block %0d, error %.2f dB then %.2f dB",
+               p, loops.phase_position(p, loops.trace[p].size() - 1), want[p], settled, first_db, last_db);
+      check(settled >= 0 && settled <= 64, "loop-phase", $sformatf(
+            "port %0d: phase position within %0d +- 1 from block %0d, want block 64 or earlier", p, want[p],
+            settled));
+      check(plant.phase[p] - (lock - want[p]) == loops.phase_position(p, loops.trace[p].size() - 1),
+            "loop-phase", $sformatf("port %0d: AFE moved %0d steps, PHASE_POS %0d", p,
+            plant.phase[p] - (lock - want[p]), loops.phase_position(p, loops.trace[p].size() - 1)));
+      check(last_db <= first_db - 1.0, "loop-phase", $sformatf(
+            "port %0d: slicer error %.2f dB in blocks 0-7, %.2f dB in the last 128", p, first_db, last_db));
+      check(sb_drops[p] == 0, "loop-phase", $sformatf("port %0d dropped %0d blocks", p, sb_drops[p]));
+    end
+  endtask
+
+  // loopagc: echo training, then data mode with the slicer gain 6 dB high and a raw level that makes the
+  // AFE step its gain down. The AGC must correct g, and the residual echo must stay where training left it.
+  task test_loopagc();
+    localparam int WINDOW = 96;
+    cec_cfg_t cfg;
+    int blocks;
+    int lock;
+    int ideal;
+    int data_start;
+    real noise;
+    real before_db;
+    real after_db;
+    real reduction_db;
+    real gain_error_db;
+    int last;
+    blocks = loop_blocks_arg(2 * WINDOW);
+    watchdog_limit = longint'(blocks + 2 * WINDOW) * 600 + 400_000;
+    wait_ready();
+    sink_ready_percent = 90;
+    lock = mm_lock(LOOP_SHORT);
+    ideal = ideal_gain(LOOP_SHORT, lock, 0, 1.0);
+
+    // Training from the plant's echo taps with noise 60 dB below the echo, far end silent
+    cfg = make_cfg(1024, 80, 8, 0, 0, 1, 0, 1, (1 << `CEC_FREEZE_FF) | (1 << `CEC_FREEZE_FB));
+    cfg.ec_start = 7;
+    cfg.ec_final = 7;
+    cfg.gain = 2 * ideal;
+    cfg.loop = loop_word(0, 31, 5, 20, 0, 12, 0, 1, 1);
+    noise = echo_rms(LOOP_SHORT, 0) * 1.0e-3;
+    start_loop_port(0, cfg, LOOP_SHORT, lock, 1.0, 0, noise);
+    run_blocks(0, 64);
+
+    // Echo taps frozen and the far end on, still in training
+    cfg.freeze = 7;
+    commit_loops(0, cfg);
+    plant.farend_on[0] = 1;
+    run_blocks(0, WINDOW + 2);
+
+    // Data mode: AGC and AFE gain loop run
+    cfg.mode = 2;
+    commit_loops(0, cfg);
+    data_start = sb_events_block(0);
+    run_blocks(0, blocks + data_start - sb_blocks[0]);
+    finish_traffic();
+
+    last = loops.trace[0].size() - 1;
+    before_db = loops.residual_db(0, data_start - WINDOW, data_start - 1);
+    reduction_db = loops.echo_reduction_db(0, data_start - WINDOW, data_start - 1);
+    after_db = loops.residual_db(0, last - WINDOW + 1, last);
+    gain_error_db = 20.0 * $log10(real'(loops.live_gain(0, last)) / real'(ideal));
+    $display("loopagc: echo reduction %.2f dB in training, residual echo %.2f dB then %.2f dB (LSB^2)",
+             reduction_db, before_db, after_db);
+    $display("loopagc: g %0d at the end, ideal %0d (%.2f dB), AFE gain position %0d, %0d gain steps",
+             loops.live_gain(0, last), ideal, gain_error_db, plant.afe_gain[0], loops.commands_taken(0, 12));
+    check(reduction_db >= 60.0, "stimulus", $sformatf("training reached only %.2f dB", reduction_db));
+    check(plant.afe_gain_log[0][sb_start[0]+8*(last-WINDOW+1)] != 0, "stimulus",
+          "no AFE gain step before the measurement window");
+    check(after_db <= before_db + 1.0 && after_db >= before_db - 1.0, "loop-agc", $sformatf(
+          "residual echo %.2f dB before the AFE gain steps, %.2f dB after", before_db, after_db));
+    check(magnitude(gain_error_db) <= 1.0, "loop-agc", $sformatf(
+          "g %0d ends %.2f dB from the ideal %0d", loops.live_gain(0, last), gain_error_db, ideal));
+    check(sb_drops[0] == 0, "loop-agc", $sformatf("port 0 dropped %0d blocks", sb_drops[0]));
+  endtask
+
+  // Commit of a running port, applied from its next block, and settled
+  task commit_loops(input int port, input cec_cfg_t cfg);
+    int reason;
+    commit(port, cfg, reason);
+    check(reason == REASON_NONE, "commit", $sformatf("port %0d refused with %0d", port, reason));
+    settle(port);
+  endtask
+
+  // Block from which the newest configuration event of the port applies
+  function int sb_events_block(int port);
+    int block;
+    block = -1;
+    foreach (sb_events[port][i]) if (sb_events[port][i].kind == EV_CFG) block = sb_events[port][i].block;
+    if (block < 0) block = sb_next[port];
+    return block;
+  endfunction
+
+  // Loop status words of every traced block within [first, last] must equal those at first
+  function bit status_held(int port, int first, int last);
+    for (int b = first + 1; b <= last && b < loops.trace[port].size(); b++)
+    for (int w = 0; w < 5; w++) if (loops.trace[port][b].status[w] != loops.trace[port][first].status[w]) return 0;
+    return 1;
+  endfunction
+
+  // loopmode: all three loops on across training, data, training and data
+  task test_loopmode();
+    cec_cfg_t cfg;
+    int lock;
+    int change[3];
+    int phase_count;
+    int gain_count;
+    watchdog_limit = 800_000;
+    wait_ready();
+    sink_ready_percent = 85;
+    lock = mm_lock(LOOP_SHORT);
+    cfg = make_cfg(1024, 80, 8, 0, 0, 1, 0, 1, 7);
+    cfg.gain = ideal_gain(LOOP_SHORT, lock, 0, 0.7) * 5 / 4;
+    cfg.loop = loop_word(3, 31, 6, 8, 4, 15, 1, 1, 1);
+    start_loop_port(0, cfg, LOOP_SHORT, lock + 6, 0.7, 1, 2.0);
+    run_blocks(0, 24);
+    cfg.mode = 2;
+    commit_loops(0, cfg);
+    change[0] = sb_events_block(0);
+    run_blocks(0, 48);
+    cfg.mode = 1;
+    commit_loops(0, cfg);
+    change[1] = sb_events_block(0);
+    run_blocks(0, 32);
+    cfg.mode = 2;
+    commit_loops(0, cfg);
+    change[2] = sb_events_block(0);
+    run_blocks(0, 24);
+    finish_traffic();
+
+    // Training holds g, I, A, n and the counts; the first data block starts from them
+    check(status_held(0, 0, change[0] - 1), "loop-mode", "loop state changed in the first training stretch");
+    check(status_held(0, change[1] - 1, change[2] - 1), "loop-mode", $sformatf(
+          "loop state changed between blocks %0d and %0d in training", change[1] - 1, change[2] - 1));
+    phase_count = 0;
+    gain_count = 0;
+    for (int b = change[0]; b < change[1]; b++) begin
+      if (loops.trace[0][b].code[1:0] != 0) phase_count++;
+      if (loops.trace[0][b].code[3:2] != 0) gain_count++;
+    end
+    $display("loopmode: training to block %0d, data to %0d, training to %0d, then data; %0d phase and %0d gain commands in the first data stretch",
+             change[0], change[1], change[2], phase_count, gain_count);
+    check(phase_count > 0 && gain_count > 0, "stimulus", "no phase or no gain command in data mode");
+    check(loops.commands_taken(0, 15) == loops.commands_expected, "loop-mode", $sformatf(
+          "the AFE took %0d commands, the model made %0d", loops.commands_taken(0, 15),
+          loops.commands_expected));
+  endtask
+
+  // looptrain: the raw level asks for a gain step in every block, which echo training must never send
+  task test_looptrain();
+    cec_cfg_t cfg;
+    int change;
+    watchdog_limit = 600_000;
+    wait_ready();
+    sink_ready_percent = 90;
+    cfg = make_cfg(1024, 80, 8, 0, 0, 1, 0, 1, 6);
+    cfg.loop = loop_word(0, 31, 0, 20, 15, 15, 0, 0, 1);
+    start_loop_port(0, cfg, LOOP_SHORT, 0, 0.2, 1, 2.0);
+    run_blocks(0, 24);
+    plant.port_clip(0, 10);
+    run_blocks(0, 24);
+    check(loops.commands_expected == 0 && loops.commands_taken(0, 15) == 0, "loop-train", $sformatf(
+          "%0d commands made and %0d taken in echo training", loops.commands_expected,
+          loops.commands_taken(0, 15)));
+
+    // Data mode steps up in every block until the clamp at +7
+    cfg.mode = 2;
+    commit_loops(0, cfg);
+    change = sb_events_block(0);
+    run_blocks(0, 24);
+    finish_traffic();
+    $display("looptrain: %0d clipped blocks in training, %0d gain steps in data mode, AFE gain position %0d",
+             sb_clipped_blocks, loops.commands_taken(0, 12), plant.afe_gain[0]);
+    check(sb_clipped_blocks > 0, "stimulus", "no clipped block in training");
+    check(loops.commands_taken(0, 12) == 7 && plant.afe_gain[0] == 7, "loop-train", $sformatf(
+          "%0d gain steps taken in data mode, AFE gain position %0d, want 7 and 7",
+          loops.commands_taken(0, 12), plant.afe_gain[0]));
+    check(cec_model_rx_gain(0) == 7, "loop-train", $sformatf(
+          "compensation at position %0d after the clamp", cec_model_rx_gain(0)));
+  endtask
+
+  // Loop settings for the reference-load and contention runs, drawn from the seed
+  function int random_loop_word();
+    return loop_word(random_range(2, 5), 31, random_range(5, 8), random_range(7, 10), random_range(2, 5),
+                     random_range(12, 15), 1, 1, 1);
+  endfunction
+
+  task start_random_loop_port(input int port, input cec_cfg_t cfg, input int lock);
+    real level;
+    int offset;
+    level = 0.4 + 0.1 * real'(random_range(0, 5));
+    offset = random_range(4, 10) * ((random_range(0, 1) == 0) ? -1 : 1);
+    cfg.gain = ideal_gain(LOOP_SHORT, lock, cfg.pam, level) * random_range(80, 125) / 100;
+    cfg.loop = random_loop_word();
+    start_loop_port(port, cfg, LOOP_SHORT, lock + offset, level, 1, 2.0);
+  endtask
+
+  // loopload: every port of the reference load runs all three loops
+  task test_loopload();
+    cec_cfg_t cfg;
+    int cycles;
+    int lock;
+    if (!$value$plusargs("loop_cycles=%d", cycles)) cycles = 60_000;
+    watchdog_limit = longint'(cycles) + 600_000;
+    wait_ready();
+    sink_ready_percent = 100;
+    lock = mm_lock(LOOP_SHORT);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      cfg = reference_cfg(p);
+      cfg.freeze = (1 << `CEC_FREEZE_FF) | (1 << `CEC_FREEZE_FB);
+      cfg.pam = 0;
+      start_random_loop_port(p, cfg, lock);
+    end
+    settle_all();
+    run_cycles(cycles);
+    finish_traffic();
+    $display("loopload: %0d blocks, %0d commands taken", sb_total_blocks, loops.commands_matched);
+    check(sb_total_drops == 0, "loop-load", $sformatf("%0d overruns", sb_total_drops));
+    check(sb_late == 0, "loop-load", $sformatf("%0d blocks finished late", sb_late));
+    check(loops.phase_commands >= NUM_PORTS && loops.gain_commands > 0, "stimulus", $sformatf(
+          "%0d phase and %0d gain commands", loops.phase_commands, loops.gain_commands));
+  endtask
+
+  // loopcool: one 1.5 Mbaud port with all loops, first alone and then among 31 more ports at the same rate
+  // with sink stalls that hold its block until just before the deadline, so that its next block is ready
+  // while the held block is still in the engine. Its beats, commands and loop state must not change.
+  localparam int COOL_PORTS = 32;
+  localparam int COOL_GAP = 96;
+  localparam int COOL_HOLD = 440;
+  bit cool_on = 0;
+  longint cool_issue[$];
+
+  // Called by slot_seen for every slot
+  function void loop_slot(bit [`CEC_DESC_W-1:0] desc);
+    if (cool_on && !desc[`CEC_DESC_HIST_ONLY] && int'(desc[`CEC_DESC_PORT]) == 0) cool_issue.push_back(vif.cycle);
+  endfunction
+
+  // Cycle by which block k of port 0 is ready, from the plant's symbol timing
+  function longint ready_estimate(int block);
+    return (plant.base16[0] + longint'(8 * block + 7 - plant.base_sym[0]) * 1024) / 16 + 48 +
+        `CEC_AFE_RDY_LAT;
+  endfunction
+
+  task cool_run(input bit contention, input int blocks, output cec_tb_loops::block_trace_t result[$],
+                output int close_blocks);
+    cec_cfg_t port_cfg[COOL_PORTS];
+    int lock;
+    int ports;
+    int unsigned draw;
+    longint start;
+    int min_gap;
+    int max_wait;
+    apply_reset();
+    wait_ready();
+    cool_issue.delete();
+    cool_on = 1;
+    lock = mm_lock(LOOP_SHORT);
+    ports = contention ? COOL_PORTS : 1;
+
+    // Port 0 draws its level, offset and loop settings from its own stream, the same in both runs
+    draw = rng;
+    rng = seed_mix(seed, 901);
+    for (int p = 0; p < ports; p++) begin
+      real level;
+      int offset;
+      port_cfg[p] = make_cfg(1024, 80, 24, 8, p * 112, 2, 0, 1,
+                             (1 << `CEC_FREEZE_FF) | (1 << `CEC_FREEZE_FB));
+      level = 0.4 + 0.1 * real'(random_range(0, 5));
+      offset = random_range(-8, 8);
+      port_cfg[p].gain = ideal_gain(LOOP_SHORT, lock, 0, level) * random_range(80, 125) / 100;
+      port_cfg[p].loop = random_loop_word();
+      load_plant_echo(port_cfg[p], LOOP_SHORT, lock + offset, level);
+      plant.port_setup(p, LOOP_SHORT, 1, 2.0, level);
+      plant.port_phase(p, lock + offset);
+      if (p == 0) rng = draw;
+    end
+    for (int p = 0; p < ports; p++) enable_port(p, port_cfg[p], 0);
+
+    // Port 0 starts a frame ahead of the others, so its blocks have the earliest deadlines
+    plant.port_reseed(0, 900);
+    start = (vif.cycle / 48 + 2) * 48;
+    plant.port_start(0, 1024, 0, start);
+    for (int p = 1; p < ports; p++) plant.port_start(p, 1024, 0, start + 48);
+
+    // Stalls that end COOL_HOLD cycles after a block of port 0 was ready
+    if (contention) begin
+      for (int b = 16; b + 8 < blocks; b += 12) begin
+        while (vif.cycle < ready_estimate(b) - 300) run_cycles(1);
+        sink_stall = 1;
+        while (vif.cycle < ready_estimate(b) + COOL_HOLD) run_cycles(1);
+        sink_stall = 0;
+      end
+    end
+    run_blocks(0, blocks - sb_blocks[0], vif.cycle + longint'(blocks) * 2000);
+    drain_ports();
+    cool_on = 0;
+    check(sb_drops[0] == 0 && loops.trace[0].size() >= blocks, "loop-cool", $sformatf(
+          "port 0 traced %0d blocks and dropped %0d", loops.trace[0].size(), sb_drops[0]));
+    result.delete();
+    for (int b = 0; b < blocks && b < loops.trace[0].size(); b++) result.push_back(loops.trace[0][b]);
+
+    // Waits of port 0, and blocks whose successor was ready soon after their slot issued
+    min_gap = 1 << 30;
+    max_wait = 0;
+    close_blocks = 0;
+    for (int b = 0; b + 1 < cool_issue.size() && b + 1 < blocks; b++) begin
+      longint ready;
+      longint next_ready;
+      ready = plant.cycle_log[0][sb_start[0]+8*b+7] + `CEC_AFE_RDY_LAT;
+      next_ready = plant.cycle_log[0][sb_start[0]+8*b+15] + `CEC_AFE_RDY_LAT;
+      max_wait = max2(max_wait, int'(cool_issue[b] - ready));
+      min_gap = min2(min_gap, int'(next_ready - cool_issue[b]));
+      if (next_ready - cool_issue[b] < COOL_GAP) close_blocks++;
+    end
+    $display("loopcool: %s, port 0 waited up to %0d cycles, next block ready %0d cycles after a slot at least, %0d blocks closer than %0d, %0d drops of other ports",
+             contention ? "contention" : "quiet", max_wait, min_gap, close_blocks, COOL_GAP,
+             sb_total_drops - sb_drops[0]);
+  endtask
+
+  task test_loopcool();
+    cec_tb_loops::block_trace_t quiet[$];
+    cec_tb_loops::block_trace_t busy[$];
+    int blocks;
+    int close_quiet;
+    int close_busy;
+    int differ;
+    blocks = loop_blocks_arg(96);
+    watchdog_limit = longint'(blocks) * 2000 + 1_200_000;
+    sink_ready_percent = 100;
+    cool_run(0, blocks, quiet, close_quiet);
+    cool_run(1, blocks, busy, close_busy);
+    finish_traffic();
+
+    differ = 0;
+    for (int b = 0; b < blocks && b < quiet.size() && b < busy.size(); b++) begin
+      bit same;
+      same = quiet[b].code == busy[b].code && quiet[b].status == busy[b].status &&
+          quiet[b].dec == busy[b].dec && quiet[b].soft_value == busy[b].soft_value &&
+          quiet[b].user == busy[b].user;
+      if (!same && differ < 4)
+        $display("    block %0d: quiet g %0d A %0d command %04b, contention g %0d A %0d command %04b", b,
+                 quiet[b].status[0], quiet[b].status[4], 4'(quiet[b].code), busy[b].status[0],
+                 busy[b].status[4], 4'(busy[b].code));
+      if (!same) differ++;
+    end
+    check(quiet.size() == blocks && busy.size() == blocks && differ == 0, "loop-cool", $sformatf(
+          "%0d of %0d blocks differ between the quiet and the busy engine", differ, blocks));
+    check(close_busy > 0, "stimulus", $sformatf(
+          "no block of port 0 had its successor ready within %0d cycles of its slot", COOL_GAP));
+  endtask
+
+  // loopstat: loop status words over APB against the model
+  task test_loopstat();
+    cec_cfg_t cfg;
+    int lock;
+    bit [31:0] word;
+    int status[5];
+    string names[5];
+    names = '{"LIVE_GAIN", "AFE_GAIN", "PHASE_POS", "LOOP_INTEG", "LOOP_ACC"};
+    watchdog_limit = 500_000;
+    wait_ready();
+    sink_ready_percent = 90;
+    lock = mm_lock(LOOP_SHORT);
+    for (int p = 0; p < 2; p++) begin
+      cfg = make_cfg(1024, 80, 8, 0, p * 112, 2, 0, 1, 6);
+      cfg.gain = ideal_gain(LOOP_SHORT, lock, 0, 0.5) * 3 / 2;
+      cfg.loop = loop_word(2, 12, 6, 8, 4, 15, 1, 1, 1);
+      start_loop_port(p, cfg, LOOP_SHORT, lock + 6 - 12 * p, 0.5, 1, 2.0);
+    end
+    run_blocks(0, 48);
+    finish_traffic();
+
+    // Port 2 was never enabled and reads zero
+    for (int p = 0; p < 3; p++) begin
+      cec_model_loop_status(p, status);
+      for (int w = 0; w < 5; w++) begin
+        apb_read(STAT_BASE + 16'(p) * `CEC_PORT_REG_STRIDE + 16'(4 * w), word);
+        check(word == 32'(status[w]), "loop-status", $sformatf(
+              "port %0d %s reads %08x, model %08x", p, names[w], word, status[w]));
+      end
+      for (int w = 9; w < 16; w++) begin
+        apb_read(STAT_BASE + 16'(p) * `CEC_PORT_REG_STRIDE + 16'(4 * w), word);
+        check(word == 0, "loop-status", $sformatf("port %0d status word %0d reads %08x", p, w, word));
+      end
+    end
+  endtask
