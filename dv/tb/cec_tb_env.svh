@@ -345,7 +345,8 @@ class cec_tb_env;
     check(ok, "scoreboard", $sformatf(
           "port %0d block %0d dropped before its symbols were sent", port, sb_next[port]));
     cec_model_drop(port, rx, tx);
-    loops.block(port, sb_next[port], sb_start[port], 1, none, none, none, vif.cycle);
+    loops.block(port, sb_next[port], sb_start[port], 1, none, none, none, sb_data[port],
+                sb_user[port], vif.cycle);
     block_done(port, sb_next[port], 1);
     sb_drops[port]++;
     sb_total_drops++;
@@ -406,7 +407,8 @@ class cec_tb_env;
     next_ready = block_ready_cycle(port, sb_start[port], sb_next[port] + 1);
     if (next_ready <= last_cycle) sb_late++;
 
-    loops.block(port, sb_next[port], sb_start[port], 0, dec, soft_value, user, last_cycle);
+    loops.block(port, sb_next[port], sb_start[port], 0, dec, soft_value, user, sb_data[port],
+                sb_user[port], last_cycle);
     for (int s = 0; s < 8; s++) if (user[s][5]) sb_sat_beats++;
     if (user[0][4]) sb_clipped_blocks++;
     if (user[0][6]) sb_train_blocks++;

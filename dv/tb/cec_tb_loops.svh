@@ -7,6 +7,8 @@ class cec_tb_loops;
     int dec[8];
     int soft_value[8];
     int user[8];
+    bit [31:0] seen_data[8];
+    bit [7:0] seen_user[8];
     int status[5];
     int code;
     bit training;
@@ -43,8 +45,9 @@ class cec_tb_loops;
   endfunction
 
   // Called by the scoreboard after the model has run or dropped a block
+  // The model's outputs and the beats the engine delivered
   function void block(int port, int index, int start, bit dropped, int dec[8], int soft_value[8],
-                      int user[8], longint when);
+                      int user[8], bit [31:0] seen_data[8], bit [7:0] seen_user[8], longint when);
     block_trace_t item;
     int z[8];
     int est[8];
@@ -59,6 +62,8 @@ class cec_tb_loops;
     item.dec = dec;
     item.soft_value = soft_value;
     item.user = user;
+    item.seen_data = seen_data;
+    item.seen_user = seen_user;
     item.error_power = 0.0;
     item.echo_power = 0.0;
     item.residual_power = 0.0;

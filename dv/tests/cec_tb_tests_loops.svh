@@ -387,12 +387,12 @@
 
   // Cycle by which block k of port 0 is ready, from the plant's symbol timing
   function longint ready_estimate(int block);
-    return (plant.base16[0] + longint'(8 * block + 7 - plant.base_sym[0]) * 1024) / 16 + 48 +
+    return (plant.base16[0] + longint'(8 * block + 7) * 1024) / 16 + 48 +
         `CEC_AFE_RDY_LAT;
   endfunction
 
   task cool_run(input bit contention, input int blocks, output cec_tb_loops::block_trace_t result[$],
-                output int close_blocks);
+                output int taken[$], output int close_blocks);
     cec_cfg_t port_cfg[COOL_PORTS];
     int lock;
     int ports;
@@ -439,6 +439,8 @@
         sink_stall = 1;
         while (vif.cycle < ready_estimate(b) + COOL_HOLD) run_cycles(1);
         sink_stall = 0;
+        $display("[%0d] loopcool: sink stalled until %0d cycles after block %0d of port 0 is ready",
+                 vif.cycle, COOL_HOLD, b);
       end
     end
     run_blocks(0, blocks - sb_blocks[0], vif.cycle + longint'(blocks) * 2000);
@@ -448,6 +450,14 @@
           "port 0 traced %0d blocks and dropped %0d", loops.trace[0].size(), sb_drops[0]));
     result.delete();
     for (int b = 0; b < blocks && b < loops.trace[0].size(); b++) result.push_back(loops.trace[0][b]);
+
+    // Commands the AFE took from port 0, as symbol within the run and code
+    taken.delete();
+    foreach (plant.cmd_taken[0][i])
+    if (plant.cmd_taken[0][i].symbol >= sb_start[0]) begin
+      taken.push_back(plant.cmd_taken[0][i].symbol - sb_start[0]);
+      taken.push_back(plant.cmd_taken[0][i].code);
+    end
 
     // Waits of port 0, and blocks whose successor was ready soon after their slot issued
     min_gap = 1 << 30;
@@ -470,6 +480,8 @@
   task test_loopcool();
     cec_tb_loops::block_trace_t quiet[$];
     cec_tb_loops::block_trace_t busy[$];
+    int quiet_taken[$];
+    int busy_taken[$];
     int blocks;
     int close_quiet;
     int close_busy;
@@ -477,24 +489,25 @@
     blocks = loop_blocks_arg(96);
     watchdog_limit = longint'(blocks) * 2000 + 1_200_000;
     sink_ready_percent = 100;
-    cool_run(0, blocks, quiet, close_quiet);
-    cool_run(1, blocks, busy, close_busy);
+    cool_run(0, blocks, quiet, quiet_taken, close_quiet);
+    cool_run(1, blocks, busy, busy_taken, close_busy);
     finish_traffic();
 
+    // The engine's own beats and commands of the two runs, compared with each other
     differ = 0;
     for (int b = 0; b < blocks && b < quiet.size() && b < busy.size(); b++) begin
-      bit same;
-      same = quiet[b].code == busy[b].code && quiet[b].status == busy[b].status &&
-          quiet[b].dec == busy[b].dec && quiet[b].soft_value == busy[b].soft_value &&
-          quiet[b].user == busy[b].user;
-      if (!same && differ < 4)
-        $display("    block %0d: quiet g %0d A %0d command %04b, contention g %0d A %0d command %04b", b,
-                 quiet[b].status[0], quiet[b].status[4], 4'(quiet[b].code), busy[b].status[0],
-                 busy[b].status[4], 4'(busy[b].code));
-      if (!same) differ++;
+      if (quiet[b].seen_data == busy[b].seen_data && quiet[b].seen_user == busy[b].seen_user) continue;
+      if (differ < 4)
+        for (int s = 0; s < 8; s++)
+        $display("    block %0d symbol %0d: quiet %08x %02x, contention %08x %02x", b, s,
+                 quiet[b].seen_data[s], quiet[b].seen_user[s], busy[b].seen_data[s], busy[b].seen_user[s]);
+      differ++;
     end
     check(quiet.size() == blocks && busy.size() == blocks && differ == 0, "loop-cool", $sformatf(
           "%0d of %0d blocks differ between the quiet and the busy engine", differ, blocks));
+    check(quiet_taken == busy_taken, "loop-cool", $sformatf(
+          "the AFE took %0d commands in the quiet run and %0d under contention, or they differ",
+          quiet_taken.size() / 2, busy_taken.size() / 2));
     check(close_busy > 0, "stimulus", $sformatf(
           "no block of port 0 had its successor ready within %0d cycles of its slot", COOL_GAP));
   endtask
