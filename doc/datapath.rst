@@ -436,13 +436,19 @@ Cool-down
 
 A port cools down from the cycle its slot or history-only job issues until
 ``post_done_valid`` names it. The loops unit raises ``post_done_valid`` exactly
-CEC_POST_LAT = 12 cycles after every ``fbs_done_valid``, with the same port, for
+CEC_POST_LAT = 14 cycles after every ``fbs_done_valid``, with the same port, for
 slots and history-only jobs alike. By then the feedback state, the loop state and
 the monitor state of the block have all been written, and the coefficient
 write-backs and the history append landed even earlier, so every read of a
 port's state in its next slot sees the previous block's writes. The loops unit
-and the monitors each assert that their own write of a block comes before its
-``post_done_valid``.
+and the monitors each assert that their own write of a block comes in an
+earlier cycle than its ``post_done_valid``.
+
+The last of these writes is the monitors' block-end write, 13 cycles after
+``fbs_done_valid``. A RAM read in the cycle of a write to the same word returns
+the old word, so ``post_done_valid`` comes one cycle later, at 14. The port's
+next slot then sees every write, even from a scheduler that issues it in the
+cycle in which ``post_done_valid`` arrives.
 
 Timing and gain loops
 ---------------------
@@ -548,11 +554,13 @@ FAREND. Such a block is called an update block below.
    otherwise no gain command.
 
 Here g is the gain g(k) that the block used (see below) and n is the loop
-state's own n. KP, KI, AGC_STEP and THRESH are shift counts from 0 to 31. KI = 31 holds I at
-its value, because rnd(m, 31) is zero for every 25-bit m. A1 never reaches
-2^31, so THRESH = 31 gives no later command. A clipped data-mode block may still
-step the AFE gain down, because a port that clips in every block would
-otherwise never leave clipping. It never steps the gain up.
+state's own n. KP, KI, AGC_STEP and THRESH are shift counts from 0 to 31.
+KI = 31 holds I at its value, because rnd(m, 31) is zero for every 25-bit m.
+A1 never reaches 2^31, so THRESH = 31 gives no later command. It still gives
+an earlier command once A1 has saturated at -2^31, so only PLL_ON turns the
+phase commands off. A clipped data-mode block may still step the AFE gain
+down, because a port that clips in every block would otherwise never leave
+clipping. It never steps the gain up.
 
 The gain step is chosen from the raw peak only, and g is not changed by it.
 The compensation keeps the signal at the filters and the slicer where it was,
@@ -574,7 +582,11 @@ Blocks that do not update
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 * An echo-training block keeps g, I, A and n, sends no command and still
-  stores its last symbol.
+  stores its last symbol. It uses g(k) like any other block, and with d = 0
+  its error is g times z, so the echo gradients scale with g. A port committed
+  to echo training with AGC_ON set therefore trains at the gain the AGC
+  reached. Software clears AGC_ON in the configuration it trains under, which
+  makes training run at GAIN.
 * A data-mode block marked CLIP or FAREND keeps g, I and A, sends no phase
   command and still stores its last symbol. A FAREND mark also blocks the gain
   step, and a CLIP mark allows only a step down.
@@ -614,14 +626,37 @@ At most one request is made per block, carrying the phase and the gain command
 together, and only when one of them is not 00. The AFE interface keeps two
 pending commands per port, one for even and one for odd block numbers. The
 command of block k is driven with symbol 8(k+2)+7, the last symbol of block
-k+2, and the AFE applies it from the first symbol of block k+3. A command
-reaches its block in time because block k is issued before its deadline, one
-block period after it is ready, and its request follows within about 100
-cycles, while block k+2 ends one more block period later.
+k+2, and the AFE applies it from the first symbol of block k+3. The request
+must reach the interface at least two cycles before the port's TDM slot that
+carries symbol 8(k+2)+7, because the command lines are registered. Block k is
+issued before its deadline, one block period after it is ready. Symbols arrive
+only in the port's own TDM slot, so the slot of symbol 8(k+2)+7 comes no
+earlier than one block period minus 47 cycles after that deadline. At the
+shortest block period of 512 cycles the request therefore has more than 460
+cycles after the deadline, which covers the longest slot (86 cycles), the
+feedback unit and the update stages several times over. The AFE interface
+checker asserts that every request of a running port arrives before its target
+block ends and is then driven with that block's last symbol.
 
 A loop step therefore shows in block k+3 at the earliest. The loop state has
 already counted it at the end of block k, so n in the loop state runs up to two
 blocks ahead of the interface's n.
+
+Phase steps and the echo path
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A phase step moves the sampling instant of the echo as well as that of the
+far-end signal, and unlike a gain step it is not compensated. Every echo tap
+changes by about the step times the slope of the echo response at that tap.
+For an echo whose energy lies below half the symbol rate the change is at most
+pi/64 of the path, so one step can raise the residual echo of a canceller at
+60 dB to about 26 dB below the echo, and the eight steps of the acquisition
+test to about 8 dB below, until the data-mode adaptation has followed. We
+therefore acquire the phase before echo training, in data mode with the far
+end transmitting and the port's own transmitter silent, then train, and then
+leave the timing loop to track, where steps are rare because the port has no
+frequency offset. A port whose echo filter is frozen in data mode keeps PLL_ON
+clear.
 
 Timing loop acquisition
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -665,7 +700,7 @@ loop_gain_valid to the feedback     t0 + 2, with fbs_valid
 unit
 block's last beat                   fbs_done_valid - 1 in the current feedback unit
 loop state write, command request   last beat + 8
-post_done_valid                     fbs_done_valid + CEC_POST_LAT (12)
+post_done_valid                     fbs_done_valid + CEC_POST_LAT (14)
 =================================== =============================================
 
 A status read is answered two or three cycles after ``stat_rd_valid``, three

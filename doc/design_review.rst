@@ -3,7 +3,9 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through it and reported only faults they could show.
-A second reading of the plan added cases R-1 to R-6. Each row gives the failing
+A second reading of the plan added cases R-1 to R-6, and a review of the
+timing and gain loops specification added cases L-1 to L-11. A fix marked open
+is named but not yet made in the RTL. Each row gives the failing
 case, its severity, the fix now in the design or the reason for none, and the
 test or run that covers it. A test marked "not built" is in the test plan of
 the verification document but cannot run until its unit exists.
@@ -143,3 +145,137 @@ the verification document but cannot run until its unit exists.
      - While a change is pending the port is charged the larger load and slot
        length and the smaller period of its two configurations.
      - ``make top-review``
+   * - L-1
+     - The loops set CEC_POST_LAT = 12, but the monitors' block-end write lands
+       13 cycles after ``fbs_done_valid``. At ``post_done_valid`` the
+       monitor state is not yet written, so the monitors' assertion that their
+       write comes first fails on every block. A scheduler that issued the
+       port's next slot in the ``post_done_valid`` cycle would read the old
+       word, and the far-end test of block k+1 would use block k-1's
+       average, depending on load. No run failed only because the present
+       scheduler issues at least three cycles after ``post_done_valid``.
+     - high
+     - CEC_POST_LAT = 14, one cycle after the last write, so that a read in the
+       ``post_done_valid`` cycle sees it (datapath text changed). Open: the
+       value in ``cec_defs.vh``, the monitors' text (which asks for 13 or more)
+       and their assertion in the strict form, and the cool-down of the
+       scheduler's boundary simulation, which ends 35 cycles after the slot
+       and leaves out this delay.
+     - ``a_write_before_post`` of the loops checker in every top-level test;
+       the monitors' assertion and ``make top-loops-contention`` planned
+   * - L-2
+     - A port is enabled while the sink stalls, so block 0 is dropped and
+       block 1 issues with FILL = 1. The loops start afresh only at FILL = 0,
+       so block 1 takes g, I, A, the counts and n of the previous run from the
+       loop state RAM. With a stale n of -3 the loops still ask for a step up
+       when the interface is at +7. The AFE takes it, the interface clamps n,
+       and the compensation is one step off from then on (residual echo at
+       16% of the echo).
+     - high
+     - Open (RTL): a history-only job with FILL = 0 sets a per-port restart
+       bit in the loops unit, and the port's next normal slot starts from the
+       initial state and clears it. The text then names the first normal slot
+       since the enable in place of block 0.
+     - ``make top-loops-mode`` planned (enable under a stalled sink with a
+       stale loop state); ``a_gain_clamp`` of the AFE interface checker sees
+       only the clamp case
+   * - L-3
+     - AFE_GAIN_ON, RAW_LOW = 8, RAW_HIGH = 12 and a raw peak of 25000
+       (P = 12). Block k steps down, and blocks k+1 and k+2, sampled at the old
+       gain, step down as well, so the AFE drops 4.5 dB for one overload. At
+       n = -3 the peak reads 7, three steps up follow, and the gain swings
+       by three steps with a period of ten blocks (worked block by block).
+     - medium
+     - Open (RTL): a block makes no gain command when block SEQ - 1 or
+       SEQ - 2 made one, from the SEQ of the last gain command kept in the
+       loop state with a valid bit. The same case then settles after one step.
+     - ``make top-loops-agc`` planned (plant level stepped past RAW_HIGH, one
+       gain command expected)
+   * - L-4
+     - A signal that peaks at 1.1 of full scale at the enable gain clips the
+       raw samples, and the AFE gain loop steps down until the raw peak is
+       below RAW_HIGH (n = -2 or lower). The compensation scales the samples
+       back to the enable gain and clamps r_comp at full scale in every block, but CLIP is taken from the raw sample, so the blocks are
+       not marked. Their gradients are applied and the loops update from them,
+       while the same signal at n = 0 would have been marked and skipped.
+     - medium
+     - Open (decision and RTL): count a compensation clamp as a clip of the
+       block (ready event, TUSER bit 4, CLIP flag, no gradient, no loop
+       update), or give it a mark of its own with the same effect on the
+       gradients.
+     - ``make top-loops-agc`` planned
+   * - L-5
+     - The data-mode AGC has raised g to 1024, and the port is committed to
+       echo training for a retrain with AGC_ON still set. Training blocks use
+       g(k) = 1024, and with d = 0 the error is g z, so every echo gradient is
+       four times that at GAIN = 256, for which the steps and the 60 dB target
+       were set.
+     - medium
+     - Text now tells software to clear AGC_ON for training. Open (RTL):
+       training blocks use GAIN and the loop state keeps the AGC's g for the
+       return to data mode.
+     - ``make top-loops-train`` planned
+   * - L-6
+     - The AFE gain loop has stepped down twice on a trained port. The port is
+       stopped and enabled again in data mode on its kept coefficients. n
+       restarts at 0, the samples reach the filters 3 dB below the trained
+       level, and the residual echo rises to 29% of the echo. The interface
+       text said the restart does no harm, and AFE_GAIN can be ahead of the
+       AFE by two discarded commands.
+     - medium
+     - Interface text now says that the AFE's gain and phase at the enable are
+       the new reference, that the status words count requests, and that a
+       port whose AFE gain or phase has moved is trained again. Open (optional
+       RTL): a status field with the interface's own n.
+     - ``make top-loops-mode`` planned (stop with a gain command pending, then
+       re-enable)
+   * - L-7
+     - Block k in data mode asks for a later phase, and a commit to echo
+       training takes effect from block k+1. The command rides with symbol
+       8(k+2)+7 and the AFE samples later from block k+3, a training block,
+       although DR-6 says no command is sent in training.
+     - low
+     - Interface text now says that the commands of the last two data-mode
+       blocks can land in the first three training blocks. DR-6 covers
+       commands made by training blocks.
+     - ``make top-loops-train`` planned
+   * - L-8
+     - A port trained to 60 dB enters data mode eight phase steps late, as in
+       the acquisition test. The timing loop moves the sampling instant by
+       T/8, each sampled echo tap changes by up to pi/8 of the echo path, and
+       the residual echo can rise to about 8 dB below the echo until the
+       data-mode adaptation follows. With the echo filter frozen it stays
+       there. R-1 covered the gain step only.
+     - high
+     - Datapath text now gives the effect and the bring-up order: acquire in
+       data mode with the port's own transmitter silent, then train, then
+       track. The order is a proposal that needs a decision.
+     - ``make top-loops-acquire`` planned, with an echo path and the residual
+       echo measured after acquisition
+   * - L-9
+     - PLL_ON, THRESH = 31 and a port that samples late long enough for A to
+       saturate at -2^31. Then A1 <= -2^31 gives an earlier command and
+       A' = 0, although the text implied that THRESH = 31 stops the commands.
+     - low
+     - Text now says that only PLL_ON turns the phase commands off.
+     - directed case in ``make unit-loops`` planned
+   * - L-10
+     - A 1.5 Mbaud block issued one cycle before its deadline in an 86-cycle
+       slot makes its request 131 cycles after the slot starts, not within
+       about 100, and the TDM phasing brings the slot of symbol 8(k+2)+7 up to
+       47 cycles early. The margin is still over 300 cycles.
+     - low
+     - Text now gives the budget (more than 460 cycles after the deadline at
+       the shortest block period) and names the checker.
+     - ``a_cmd_req_in_time`` and ``a_cmd_delivered`` of the AFE interface
+       checker; the request latency (L + 43 to L + 45) was read with a
+       temporary probe in ``make top-slowfast`` and ``make top-retap`` that is
+       not part of the project
+   * - L-11
+     - With the compensation in front of the filters, correcting g by the step
+       ratio after an AFE gain step moves the slicer levels by that ratio, and
+       outer PAM-32 levels are decided wrongly until the AGC pulls g back.
+     - decision
+     - g is not changed by an AFE gain step. The compensation alone keeps the
+       level at the filters and the slicer.
+     - ``make top-loops-agc`` planned (g unchanged across an AFE step)

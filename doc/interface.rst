@@ -102,6 +102,10 @@ The timing and gain loops make at most one command per block, only in data
 mode, and none for a clipped or far-end block (a clipped block may still lower
 the gain). The datapath document gives the rules. Blocks in echo training send
 no command, but a command from an earlier data-mode block is still delivered.
+After a commit from data mode to echo training, the commands of the last two
+data-mode blocks can therefore take effect in the first three training blocks.
+A gain step there is compensated like any other, while a phase step moves the
+echo path that training has just started to learn.
 
 The engine keeps n, the AFE gain position of each port in steps since its
 enable. n is zero at enable and changes by one with every gain part that the
@@ -112,8 +116,14 @@ gain the port was enabled with. CLIP is still detected on the bus sample.
 
 Pending commands of a port are discarded when it stops, and none is driven for
 a port that is off. A command already on the lines in the cycle of the stop can
-still reach the AFE. That does no harm, because at the next enable n and the
-loop state start from zero, whatever gain and phase the AFE kept. The command
+still reach the AFE. At the next enable n and the loop state start from zero,
+so the gain and phase that the AFE has then become the new reference. The
+coefficients are kept across a stop, but they match the samples only while the
+AFE is at the gain and phase of the enable they were trained under. The
+AFE_GAIN and PHASE_POS words count requests, so after a stop they can be ahead
+of the AFE by the commands that were still pending, two at most. A port whose
+AFE gain or phase has moved is therefore trained again after it is enabled,
+rather than run in data mode on its old coefficients. The command
 lines are registered and follow the engine's own slot count, one cycle ahead.
 A marker that restarts the count out of turn makes the command lines of its own
 cycle and of the next one follow the old count, so the marker must only move
