@@ -91,7 +91,10 @@ Arithmetic
 ----------
 
 All shifts of signed values are arithmetic. ``rnd(v, n)`` is round half up,
-(v + 2^(n-1)) >> n, and rnd(v, 0) = v. ``sat(v, w)`` clamps v to the signed
+(v + 2^(n-1)) >> n, and rnd(v, 0) = v. The coefficient update alone uses
+``rnde(v, n)``, round half to even, which is
+(v + 2^(n-1) - 1 + ((v >> n) & 1)) >> n with rnde(v, 0) = v. For example
+rnde(24, 4) = 2, rnde(40, 4) = 2 and rnde(-8, 4) = 0. ``sat(v, w)`` clamps v to the signed
 w-bit range and, when it clamps, sets the port's saturation flag. Every sum
 below is formed exactly, so the order of additions never matters.
 
@@ -149,7 +152,7 @@ The slot of block k updates each word with the errors of block k-1:
 .. code-block:: text
 
    G        = sum over kept s of eg(s) * v(8(k-1) + s - i)
-   delta    = rnd(G, shift)
+   delta    = rnde(G, shift)
    leak     = (leakage == 0) ? 0 : (c >> leakage)
    c'       = sat(c - leak + sign * delta, 24)
 
@@ -159,6 +162,12 @@ and -1 for equalizer taps. The delta is zero, and leakage still applies, in the
 first slot after enable, in the first slot under a new configuration, and when
 block k-1 was dropped, clipped or marked far-end. A frozen filter's words and
 padding words are not written.
+
+The update rounds ties to even because, once the gear has reached a fine
+step, most updates of a converged filter are a fraction of one word LSB and a
+tie is one of the few that move the word at all. Rounding every tie up then
+moves every small tap the same way, and the idle taps of a long canceller
+drift away from zero.
 
 The shift is the filter's step for equalizer and feedback taps, and the step
 plus P + 1 for echo taps, so it reaches 35 at most. Each filter's step is
@@ -180,7 +189,10 @@ per level, and 80 taps carrying PAM-32 levels (rms 18.5) would leave a
 quantization residual of 18.5 x sqrt(80) x 2^-19 / sqrt(12) = 9e-5 of full
 scale, only 61 dB below that echo. With levels scaled by 2^-(P+1) the
 multiplicand resolves 2^-(20+P) per level, which moves the residual to about 80
-dB below the echo for every PAM order. The four bits of each stored word below
+dB below the echo for every PAM order. With 256 taps the residual is 5 dB
+higher, about 75 dB below the echo, and the double-precision model has no such
+floor, so a 256-tap canceller ends further from that model than an 80-tap one
+on the same path. The four bits of each stored word below
 the multiplicand hold the small LMS increments. The gradient error resolves
 2^-16 of a level, so at g = 1 an error 60 dB below a 0.1 rms echo is still about
 6 LSBs. The receive sample limits the floor at 2^-15 / sqrt(12), about 75 dB

@@ -49,7 +49,7 @@ Function                         Use
 The SystemVerilog imports are in package ``cec_model_pkg``. The output array of
 soft values is named ``soft_value`` there, because ``soft`` is a keyword of
 SystemVerilog. The C header also offers helpers that are not imported over DPI:
-``rnd``, ``sat``, the slicer, R and the word-to-tap map of the row format, and a
+``rnd``, ``rnd_even``, ``sat``, the slicer, R and the word-to-tap map of the row format, and a
 port's gear offset.
 
 Port life cycle
@@ -103,9 +103,9 @@ Self-test
 ``make model-test`` builds ``test_model`` and prints one line per failed check
 and a closing count. The directed checks use values worked out by hand from the
 specification's formulas, which are written next to each expected value. They
-cover rounding and saturation at their corners, the slicer of every PAM order at
+cover both roundings and saturation at their corners, the slicer of every PAM order at
 ties and clamps, the placement of the four worked examples of the row format,
-single coefficient updates with leakage and step, a two-tap echo over three
+single coefficient updates with leakage, step and ties, a two-tap echo over three
 blocks (the filter sees the words before the slot's update, the update uses the
 previous block's errors), the slots that apply no gradient, re-enable, a
 feedback tap in data mode, saturation flags and the gear offset. Six small
@@ -113,7 +113,7 @@ random cases then run both models side by side for 400 blocks, and the z
 difference over the second half must stay 30 dB below the receive power. In
 data mode the decisions must agree on 99% of the symbols.
 
-The last run gave 577 passed and 0 failed.
+The last run gave 598 passed and 0 failed.
 
 Echo training run
 -----------------
@@ -126,7 +126,7 @@ measures the reset configuration.
 ================================= =================================================
 Setting                           Value
 ================================= =================================================
-taps                              Nec 80, Nff 24, Nfb 8
+taps                              Nec 80 (256 where the table says), Nff 24, Nfb 8
 equalizer                         frozen, unit cursor at f(0) (word 2^22)
 mode, gain                        echo training, g = 256 (1.0)
 transmit levels                   uniform random, PAM-4, 8, 16 and 32
@@ -144,28 +144,39 @@ decaying over 20 symbols (decay80) and over 6 symbols (decay24), a random
 response without decay (flat80), a hybrid with a strong main pulse and a
 ringing tail (hybrid), and a fast decay with a reflection near lag 60 (bridge).
 
-Results of ``make echo`` with the formats of the datapath specification, where
-echo taps are scaled by the PAM order, and the reset steps 2 to 7 with gear
-interval 1024:
+Results of ``make echo`` with the formats and the update rounding of the
+datapath specification, and the reset steps 2 to 7 with gear interval 1024:
 
-======== ======= ===== ========== ========== ========== ======
-Path     PAM     Peak  Bit-exact  Double     Difference Result
-======== ======= ===== ========== ========== ========== ======
-decay80  PAM-4   0.40  69.06      69.41      -0.35      pass
-decay80  PAM-8   0.40  69.47      69.86      -0.38      pass
-decay80  PAM-16  0.40  69.18      69.69      -0.51      pass
-decay24  PAM-4   0.30  69.35      69.82      -0.46      pass
-decay24  PAM-16  0.30  68.96      69.29      -0.33      pass
-flat80   PAM-4   0.50  69.37      69.66      -0.29      pass
-flat80   PAM-16  0.50  69.51      69.69      -0.18      pass
-hybrid   PAM-4   0.40  69.53      69.93      -0.40      pass
-hybrid   PAM-16  0.40  69.22      69.44      -0.22      pass
-bridge   PAM-4   0.50  69.54      69.82      -0.28      pass
-bridge   PAM-8   0.50  69.52      69.77      -0.25      pass
-bridge   PAM-16  0.50  69.67      69.82      -0.15      pass
-decay80  PAM-32  0.40  69.43      69.65      -0.22      pass
-hybrid   PAM-32  0.40  69.04      69.25      -0.22      pass
-======== ======= ===== ========== ========== ========== ======
+======== ==== ======= ===== ========== ========== ========== ======
+Path     Nec  PAM     Peak  Bit-exact  Double     Difference Result
+======== ==== ======= ===== ========== ========== ========== ======
+decay80  80   PAM-4   0.40  69.16      69.41      -0.24      pass
+decay80  80   PAM-8   0.40  69.62      69.86      -0.24      pass
+decay80  80   PAM-16  0.40  69.23      69.69      -0.46      pass
+decay24  80   PAM-4   0.30  69.46      69.82      -0.36      pass
+decay24  80   PAM-16  0.30  68.89      69.29      -0.41      pass
+flat80   80   PAM-4   0.50  69.39      69.66      -0.28      pass
+flat80   80   PAM-16  0.50  69.57      69.69      -0.13      pass
+hybrid   80   PAM-4   0.40  69.67      69.93      -0.26      pass
+hybrid   80   PAM-16  0.40  69.32      69.44      -0.13      pass
+bridge   80   PAM-4   0.50  69.62      69.82      -0.20      pass
+bridge   80   PAM-8   0.50  69.54      69.77      -0.24      pass
+bridge   80   PAM-16  0.50  69.68      69.82      -0.15      pass
+decay80  80   PAM-32  0.40  69.42      69.65      -0.22      pass
+hybrid   80   PAM-32  0.40  69.05      69.25      -0.20      pass
+decay80  256  PAM-4   0.40  68.68      69.65      -0.97      pass
+decay80  256  PAM-16  0.40  68.39      69.44      -1.05      FAIL
+decay24  256  PAM-4   0.30  69.22      69.68      -0.46      pass
+decay24  256  PAM-16  0.30  68.49      69.11      -0.62      pass
+flat80   256  PAM-8   0.50  69.09      69.83      -0.74      pass
+hybrid   256  PAM-32  0.40  68.90      69.62      -0.72      pass
+bridge   256  PAM-16  0.50  68.57      69.21      -0.64      pass
+======== ==== ======= ===== ========== ========== ========== ======
+
+Every case reaches 60 dB, and one 256-tap case misses the 1 dB match by 0.05
+dB, so ``make echo`` fails and is listed as a known failure. The 256-tap
+cases are the long canceller on paths of at most 80 symbols, where the taps
+past the path must settle at zero.
 
 The first formats, with echo words in full scale per level and steps 7 to 12,
 missed on every case. The echo loop gain grew with the transmit level power, 17
@@ -174,6 +185,22 @@ at PAM-8 and above the echo multiplicand was too coarse for echoes peaking
 below half full scale, so the bit-exact model settled 3 to 12 dB short of the
 double model. Scaling the echo taps by the PAM order fixed both, and the steps
 were moved to 2 to 7 to match.
+
+With 256 taps and the update rounded half up, the bit-exact model ended 1.1
+to 2.1 dB from the double model, and up to 3.3 dB with the noise 75 dB down
+(``echo_run --nec=256``). Two changes of the update rounding were tried in
+the model. A dithered rounding, which adds a pseudo-random fraction of a step
+before the shift, was worse by up to another 0.7 dB, because the dither adds
+noise to every word in every block. Round half to even brought the 256-tap
+cases to 0.46 to 1.05 dB (the table) and the 80-tap cases to 0.13 to 0.46 dB,
+and it is what the specification now defines. Two limits remain, and both
+come from the word formats. The 20-bit echo multiplicand leaves a
+quantization floor that the double model does not have, and it accounts for
+roughly half of the remaining difference (a modified copy of the model that multiplies by
+the whole 24-bit word, which the array cannot do, ends 0.26 to 0.60 dB from
+the double model). The rest comes from updates that still round to zero once the
+step is fine. With the noise 75 dB down the 256-tap cases end 0.73 to 1.69
+dB from the double model (``echo_run --noise-db=75``).
 
 Options
 ~~~~~~~

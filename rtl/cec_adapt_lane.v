@@ -19,28 +19,27 @@ module cec_adapt_lane (
   localparam SUM_W = GRAD_W + 2;
 
   // Rounding offset and leakage
-  reg [ROUND_W-1:0] round_bit;
   wire [ROUND_W-1:0] grad_ext = {grad[GRAD_W-1], grad};
   wire signed [COEF_W-1:0] word_signed = word;
   wire signed [COEF_W-1:0] word_shifted = word_signed >>> leak;
   wire [COEF_W-1:0] leak_term = (leak == {`CEC_LEAK_W{1'b0}}) ? {COEF_W{1'b0}} : word_shifted;
 
+  // Round half to even: add one less than half a step, plus the lowest bit
+  // that the shift keeps. Rounding every tie up would push the small updates
+  // of a converged filter one way, and the idle taps of a long canceller drift.
+  wire step_on = (step != {`CEC_SHIFT_W{1'b0}});
   wire [`CEC_SHIFT_W-1:0] round_pos = step - 1'b1;
+  wire kept_lsb = (step >= ROUND_W) ? grad[GRAD_W-1] : grad_ext[step];
+  wire [ROUND_W-1:0] below_half = step_on ? ~({ROUND_W{1'b1}} << round_pos) : {ROUND_W{1'b0}};
+  wire [ROUND_W-1:0] kept_odd = {{(ROUND_W - 1) {1'b0}}, step_on & kept_lsb};
 
-  always @* begin
-    round_bit = {ROUND_W{1'b0}};
-    if (step != {`CEC_SHIFT_W{1'b0}}) begin
-      round_bit[round_pos] = 1'b1;
-    end
-  end
-
-  reg [     ROUND_W-1:0] rounded_reg;
-  reg [      COEF_W-1:0] base_reg;
+  reg [ROUND_W-1:0] rounded_reg;
+  reg [COEF_W-1:0] base_reg;
   reg [`CEC_SHIFT_W-1:0] step_reg;
-  reg                    negate_reg;
+  reg negate_reg;
 
   always @(posedge clk) begin
-    rounded_reg <= grad_ext + round_bit;
+    rounded_reg <= grad_ext + below_half + kept_odd;
     base_reg <= word - leak_term;
     step_reg <= step;
     negate_reg <= negate;

@@ -124,6 +124,13 @@ long long cec_model_rnd(long long value, int shift) {
   return asr(value + (1LL << (shift - 1)), shift);
 }
 
+/* Round half to even, for the coefficient update only. A tie rounding up would
+   push every tap upward whenever its gradient sits at half a step. */
+long long cec_model_rnd_even(long long value, int shift) {
+  if (shift == 0) return value;
+  return asr(value + (1LL << (shift - 1)) - 1 + (asr(value, shift) & 1), shift);
+}
+
 long long cec_model_sat(long long value, int width, int *clamped) {
   long long max = (1LL << (width - 1)) - 1;
   long long min = -(1LL << (width - 1));
@@ -152,7 +159,7 @@ int cec_model_slice(long long y, int pam_code) {
 
 int cec_model_lms_word(int word, long long grad, int step, int leak, int sign, int no_grad, int *sat) {
   long long coef = sign_extend(word, COEF_W);
-  long long delta = no_grad ? 0 : cec_model_rnd(grad, step);
+  long long delta = no_grad ? 0 : cec_model_rnd_even(grad, step);
   long long leak_term = leak == 0 ? 0 : asr(coef, leak);
   int clamped = 0;
   long long next;

@@ -37,6 +37,7 @@ int cec_model_lms_word(int word, long long grad, int step, int leak, int sign, i
 
 /* Helpers for unit tests and the echo run (not imported over DPI) */
 long long cec_model_rnd(long long value, int shift);
+long long cec_model_rnd_even(long long value, int shift);
 long long cec_model_sat(long long value, int width, int *clamped);
 int cec_model_slice(long long y, int pam_code);
 int cec_model_rows(int nec, int nff, int nfb);

@@ -40,6 +40,7 @@ struct defaults {
 
 struct echo_case {
   const char *path;
+  int nec;
   int pam_code;
   double peak;
   unsigned long long seed;
@@ -155,7 +156,7 @@ static double noise_db = NOISE_DB;
 
 static double to_db(double echo, double residual) { return 10.0 * log10(echo / residual); }
 
-static void run_case(const struct echo_case *ec, const struct defaults *d, struct result *result) {
+static void run_case(const struct echo_case *ec, const struct defaults *defaults, struct result *result) {
   static int tx[RUN_SYMBOLS];
   static int rx[RUN_SYMBOLS];
   static double echo[RUN_SYMBOLS];
@@ -165,8 +166,12 @@ static void run_case(const struct echo_case *ec, const struct defaults *d, struc
   double fixed_power = 0.0, double_power = 0.0, window_echo = 0.0, window_fixed = 0.0, window_double = 0.0;
   struct cec_double_port *dbl = calloc(1, sizeof(*dbl));
   struct cec_double_config cfg;
+  struct defaults case_defaults = *defaults;
+  const struct defaults *d = &case_defaults;
   int i, n, k, s;
 
+  /* A case with its own echo length keeps it under --nec */
+  if (ec->nec != 0) case_defaults.nec = ec->nec;
   rng_state = ec->seed;
   if (!dbl || !make_path(ec->path, h)) {
     fprintf(stderr, "echo_run: bad case %s\n", ec->path);
@@ -266,13 +271,16 @@ static void run_case(const struct echo_case *ec, const struct defaults *d, struc
   free(dbl);
 }
 
+/* Echo length 0 takes the default or --nec. The 256-tap cases cover the
+   longest canceller on paths of at most 80 symbols. */
 static const struct echo_case cases[] = {
-    {"decay80", 0, 0.4, 101}, {"decay80", 1, 0.4, 102}, {"decay80", 2, 0.4, 103},
-    {"decay24", 0, 0.3, 201}, {"decay24", 2, 0.3, 202},
-    {"flat80", 0, 0.5, 301},  {"flat80", 2, 0.5, 302},
-    {"hybrid", 0, 0.4, 401},  {"hybrid", 2, 0.4, 402},
-    {"bridge", 0, 0.5, 501},  {"bridge", 1, 0.5, 503}, {"bridge", 2, 0.5, 502},
-    {"decay80", 3, 0.4, 104}, {"hybrid", 3, 0.4, 403},
+    {"decay80", 0, 0, 0.4, 101},   {"decay80", 0, 1, 0.4, 102},   {"decay80", 0, 2, 0.4, 103},
+    {"decay24", 0, 0, 0.3, 201},   {"decay24", 0, 2, 0.3, 202},   {"flat80", 0, 0, 0.5, 301},
+    {"flat80", 0, 2, 0.5, 302},    {"hybrid", 0, 0, 0.4, 401},    {"hybrid", 0, 2, 0.4, 402},
+    {"bridge", 0, 0, 0.5, 501},    {"bridge", 0, 1, 0.5, 503},    {"bridge", 0, 2, 0.5, 502},
+    {"decay80", 0, 3, 0.4, 104},   {"hybrid", 0, 3, 0.4, 403},    {"decay80", 256, 0, 0.4, 601},
+    {"decay80", 256, 2, 0.4, 602}, {"decay24", 256, 0, 0.3, 603}, {"decay24", 256, 2, 0.3, 604},
+    {"flat80", 256, 1, 0.5, 605},  {"hybrid", 256, 3, 0.4, 606},  {"bridge", 256, 2, 0.5, 607},
 };
 
 static int parse_int_option(const char *arg, const char *name, int *value) {
@@ -315,13 +323,14 @@ int main(int argc, char **argv) {
     return 2;
   }
 
-  printf("Echo training, Nec %d, Nff %d (frozen unit cursor), Nfb %d, decimation code %d, gain 1.0\n", d.nec, d.nff,
-         d.nfb, d.decim);
+  printf("Echo training, Nec %d unless given, Nff %d (frozen unit cursor), Nfb %d, decimation code %d, gain 1.0\n",
+         d.nec, d.nff, d.nfb, d.decim);
   printf("Echo steps %d to %d, gear interval %d blocks, leakage %d\n", d.ec_start, d.ec_final, d.gear, d.leak);
   if (overridden) printf("Settings overridden on the command line\n");
   printf("Noise %.0f dB below the echo power, reduction over symbols %d to %d\n\n", noise_db,
          RUN_SYMBOLS - MEASURE_SYMBOLS, RUN_SYMBOLS - 1);
-  printf("%-8s %-6s %5s %10s %10s %7s %s\n", "path", "PAM", "peak", "fixed dB", "double dB", "diff", "result");
+  printf("%-8s %4s %-6s %5s %10s %10s %7s %s\n", "path", "Nec", "PAM", "peak", "fixed dB", "double dB", "diff",
+         "result");
 
   for (i = 0; i < count; i++) {
     struct result r;
@@ -333,7 +342,8 @@ int main(int argc, char **argv) {
     diff = r.fixed_db - r.double_db;
     pass = r.fixed_db >= TARGET_DB && fabs(diff) <= MATCH_DB;
     if (!pass) failures++;
-    printf("%-8s PAM-%-2d %5.2f %10.2f %10.2f %7.2f %s%s\n", cases[i].path, 4 << cases[i].pam_code, cases[i].peak,
+    printf("%-8s %4d PAM-%-2d %5.2f %10.2f %10.2f %7.2f %s%s\n", cases[i].path,
+           cases[i].nec != 0 ? cases[i].nec : d.nec, 4 << cases[i].pam_code, cases[i].peak,
            r.fixed_db, r.double_db, diff, pass ? "pass" : "FAIL", r.flags & CEC_MODEL_FLAG_SAT ? " (saturated)" : "");
     if (trace) {
       printf("    fixed ");

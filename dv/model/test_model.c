@@ -63,6 +63,24 @@ static void test_rnd_sat(void) {
   check_int(cec_model_rnd(-123, 0), -123, "rnd(v,0) = v");
   check_int(cec_model_rnd(-(1LL << 39), 12), -(1LL << 27), "rnd of the 40-bit minimum");
 
+  /* update rounding, half to even */
+  check_int(cec_model_rnd_even(3, 1), 2, "rnde(3,1) tie goes to 2");
+  check_int(cec_model_rnd_even(5, 1), 2, "rnde(5,1) tie goes to 2");
+  check_int(cec_model_rnd_even(-3, 1), -2, "rnde(-3,1) tie goes to -2");
+  check_int(cec_model_rnd_even(-5, 1), -2, "rnde(-5,1) tie goes to -2");
+  check_int(cec_model_rnd_even(6, 2), 2, "rnde(6,2) tie goes to 2");
+  check_int(cec_model_rnd_even(10, 2), 2, "rnde(10,2) tie goes to 2");
+  check_int(cec_model_rnd_even(7, 2), 2, "rnde(7,2) above the tie");
+  check_int(cec_model_rnd_even(9, 2), 2, "rnde(9,2) below the tie");
+  check_int(cec_model_rnd_even(-7, 2), -2, "rnde(-7,2)");
+  check_int(cec_model_rnd_even(-9, 2), -2, "rnde(-9,2)");
+  check_int(cec_model_rnd_even(1, 1), 0, "rnde(1,1) tie goes to 0");
+  check_int(cec_model_rnd_even(-1, 1), 0, "rnde(-1,1) tie goes to 0");
+  check_int(cec_model_rnd_even(-123, 0), -123, "rnde(v,0) = v");
+  check_int(cec_model_rnd_even(1LL << 34, 35), 0, "rnde(2^34, 35) tie goes to 0");
+  check_int(cec_model_rnd_even(3LL << 34, 35), 2, "rnde(3 x 2^34, 35) tie goes to 2");
+  check_int(cec_model_rnd_even(-(1LL << 39), 35), -16, "rnde of the 40-bit minimum");
+
   clamped = 0;
   check_int(cec_model_sat(8388607, 24, &clamped), 8388607, "sat 24 at max");
   check_int(clamped, 0, "sat 24 at max does not clamp");
@@ -212,19 +230,24 @@ static void test_rows(void) {
   check_complete(48, 48, 16);
 }
 
-/* One coefficient update: c' = sat(c - leak + sign * rnd(G, step), 24) */
+/* One coefficient update: c' = sat(c - leak + sign * rnde(G, step), 24) */
 
 static void test_lms_word(void) {
   int sat = -1;
 
-  check_int(cec_model_lms_word(0x100000, 1000, 4, 0, 1, 0, &sat), 1048576 + 63, "word + rnd(1000, 4)");
+  check_int(cec_model_lms_word(0x100000, 1000, 4, 0, 1, 0, &sat), 1048576 + 62, "word + rnde(1000, 4), 62.5 goes to 62");
   check_int(sat, 0, "no saturation");
-  check_int(cec_model_lms_word(0x100000, 1000, 4, 3, 1, 0, &sat), 1048576 - 131072 + 63, "leak 3 and step 4");
+  check_int(cec_model_lms_word(0x100000, 1000, 4, 3, 1, 0, &sat), 1048576 - 131072 + 62, "leak 3 and step 4");
   check_int(cec_model_lms_word(word24(-1000), 40, 3, 2, -1, 0, &sat), -1000 + 250 - 5,
             "negative word, leak 2, sign -1, step 3");
   check_int(cec_model_lms_word(word24(-5), 0, 0, 1, 1, 0, &sat), -2, "leak of -5 >> 1 is -3");
-  check_int(cec_model_lms_word(0, -24, 4, 0, 1, 0, &sat), -1, "rnd(-24, 4) is -1");
-  check_int(cec_model_lms_word(0, -8, 4, 0, 1, 0, &sat), 0, "rnd(-8, 4) tie is 0");
+  check_int(cec_model_lms_word(0, -24, 4, 0, 1, 0, &sat), -2, "rnde(-24, 4), -1.5 goes to -2");
+  check_int(cec_model_lms_word(0, -8, 4, 0, 1, 0, &sat), 0, "rnde(-8, 4), -0.5 goes to 0");
+  check_int(cec_model_lms_word(0, 8, 4, 0, 1, 0, &sat), 0, "rnde(8, 4), 0.5 goes to 0");
+  check_int(cec_model_lms_word(0, 24, 4, 0, 1, 0, &sat), 2, "rnde(24, 4), 1.5 goes to 2");
+  check_int(cec_model_lms_word(0, 25, 4, 0, 1, 0, &sat), 2, "rnde(25, 4) above the tie");
+  check_int(cec_model_lms_word(0, 23, 4, 0, 1, 0, &sat), 1, "rnde(23, 4) below the tie");
+  check_int(cec_model_lms_word(100, 24, 4, 0, -1, 0, &sat), 98, "sign -1 subtracts rnde(24, 4)");
   check_int(cec_model_lms_word(0x100000, -1942, 5, 10, 1, 0, &sat), 1048576 - 1024 - 61, "leak 10 and step 5");
 
   check_int(cec_model_lms_word(8388600, 1 << 20, 0, 0, 1, 0, &sat), 8388607, "positive saturation");

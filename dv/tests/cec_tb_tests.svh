@@ -874,8 +874,13 @@ class cec_tb_tests extends cec_tb_env;
   endfunction
 
   task test_echo();
-    localparam int ECHO_PORTS = 4;
+    localparam int ECHO_PORTS = 6;
     localparam int WINDOW = 2000;
+    // One port per PAM order at the reset length, then the longest canceller on two loops
+    localparam int ECHO_PAM[ECHO_PORTS] = '{0, 1, 2, 3, 0, 2};
+    localparam int ECHO_NEC[ECHO_PORTS] = '{80, 80, 80, 80, 256, 256};
+    localparam int ECHO_LOOP[ECHO_PORTS] = '{0, 1, 2, 3, 4, 1};
+    int base;
     cec_cfg_t cfg;
     cec_cfg_t reset_cfg;
     bit [31:0] word;
@@ -903,22 +908,25 @@ class cec_tb_tests extends cec_tb_env;
       check(word == 32'd256, "reset-values", $sformatf("port %0d GAIN %0d after reset", p, word));
     end
 
-    // One port per PAM order, far end silent, noise 70 dB below the echo
+    // Far end silent, noise 70 dB below the echo
+    base = 0;
     for (int p = 0; p < ECHO_PORTS; p++) begin
       cfg = reset_cfg;
       cfg.period = 1024;
-      cfg.base = p * cfg_reserve(cfg);
+      cfg.nec = ECHO_NEC[p];
+      cfg.base = base;
       cfg.mode = 1;
-      cfg.pam = p;
+      cfg.pam = ECHO_PAM[p];
       cfg.decim = 1;
       cfg.freeze = (1 << `CEC_FREEZE_FF) | (1 << `CEC_FREEZE_FB);
+      base += cfg_reserve(cfg);
       load_unit_cursor(cfg);
-      plant.port_setup(p, p, 0, echo_rms(p, p) * $pow(10.0, -3.5), 1.0);
+      plant.port_setup(p, ECHO_LOOP[p], 0, echo_rms(ECHO_LOOP[p], ECHO_PAM[p]) * $pow(10.0, -3.5), 1.0);
       echo_on[p] = 1;
       echo_power[p] = 0.0;
       residual_power[p] = 0.0;
       echo_window[p] = 0;
-      $display("[%0d] echo: port %0d loop %0d %s", vif.cycle, p, p, cfg_text(cfg));
+      $display("[%0d] echo: port %0d loop %0d %s", vif.cycle, p, ECHO_LOOP[p], cfg_text(cfg));
       enable_port(p, cfg);
     end
 
@@ -944,11 +952,12 @@ class cec_tb_tests extends cec_tb_env;
             "port %0d echo power %g residual power %g", p, echo_power[p], residual_power[p]));
       reduction = (residual_power[p] > 0.0 && echo_power[p] > 0.0) ?
           10.0 * $log10(echo_power[p] / residual_power[p]) : 0.0;
-      $display("echo: port %0d PAM-%0d symbols %0d reduction %.2f dB", p, 4 << p, echo_symbols,
-               reduction);
+      $display("echo: port %0d PAM-%0d Nec %0d symbols %0d reduction %.2f dB", p, 4 << ECHO_PAM[p],
+               ECHO_NEC[p], echo_symbols, reduction);
       if (echo_symbols >= 60_000)
         check(reduction >= 60.0, "echo-target", $sformatf(
-              "port %0d PAM-%0d reduction %.2f dB below 60 dB", p, 4 << p, reduction));
+              "port %0d PAM-%0d Nec %0d reduction %.2f dB below 60 dB", p, 4 << ECHO_PAM[p],
+              ECHO_NEC[p], reduction));
     end
     check(sb_train_blocks == sb_total_blocks && sb_total_blocks > 0, "echo",
           "a block ran outside echo training");
