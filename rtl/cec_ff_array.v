@@ -1,8 +1,9 @@
 // The feed-forward array filters one block per slot, one coefficient row per
 // cycle. Each row drives 48 echo lanes and 16 equalizer lanes through a
-// three-stage multiply, and per symbol an adder tree feeds one echo and one
-// equalizer accumulator. After the slot's last row we round, subtract and
-// saturate, and the block's eight z values leave as one bundle.
+// three-stage multiply (operands, two partial products, their sum), and per
+// symbol an adder tree feeds one echo and one equalizer accumulator. After the
+// slot's last row we round, subtract and saturate, and the block's eight z
+// values leave as one bundle.
 
 `include "cec_defs.vh"
 
@@ -42,50 +43,83 @@ module cec_ff_array (
   localparam signed [DIFF_W-1:0] Z_MIN = -(1 <<< (Z_W - 1));
 
   // Lane operands
-  reg [          EC_WORDS*`CEC_EC_MULT_W-1:0] ec_operand_reg;
-  reg [          FF_WORDS*`CEC_FF_MULT_W-1:0] ff_operand_reg;
-  reg [            `CEC_TX_WIN*`CEC_TX_W-1:0] tx_window_reg;
-  reg [            `CEC_RX_WIN*`CEC_RX_W-1:0] rx_window_reg;
+  reg [EC_WORDS*`CEC_EC_MULT_W-1:0] ec_operand_reg;
+  reg [FF_WORDS*`CEC_FF_MULT_W-1:0] ff_operand_reg;
+  reg [  `CEC_TX_WIN*`CEC_TX_W-1:0] tx_window_reg;
+  reg [  `CEC_RX_WIN*`CEC_RX_W-1:0] rx_window_reg;
 
-  // Products, two register stages
-  reg [EC_WORDS*`CEC_SYMS*`CEC_EC_PROD_W-1:0] ec_product_reg;
-  reg [FF_WORDS*`CEC_SYMS*`CEC_FF_PROD_W-1:0] ff_product_reg;
-  reg [EC_WORDS*`CEC_SYMS*`CEC_EC_PROD_W-1:0] ec_product_hold_reg;
-  reg [FF_WORDS*`CEC_SYMS*`CEC_FF_PROD_W-1:0] ff_product_hold_reg;
+  // Partial products: the coefficient operand is split into an unsigned low
+  // part and a signed high part
+  localparam EC_LO_W = 10;
+  localparam EC_HI_W = `CEC_EC_MULT_W - EC_LO_W;
+  localparam EC_PLO_W = `CEC_TX_W + EC_LO_W + 1;
+  localparam EC_PHI_W = `CEC_TX_W + EC_HI_W;
+  localparam FF_LO_W = 9;
+  localparam FF_HI_W = `CEC_FF_MULT_W - FF_LO_W;
+  localparam FF_PLO_W = `CEC_RX_W + FF_LO_W + 1;
+  localparam FF_PHI_W = `CEC_RX_W + FF_HI_W;
+
+  wire [      EC_WORDS*`CEC_SYMS*EC_PLO_W-1:0] ec_part_lo_next;
+  wire [      EC_WORDS*`CEC_SYMS*EC_PHI_W-1:0] ec_part_hi_next;
+  wire [      FF_WORDS*`CEC_SYMS*FF_PLO_W-1:0] ff_part_lo_next;
+  wire [      FF_WORDS*`CEC_SYMS*FF_PHI_W-1:0] ff_part_hi_next;
+  reg  [      EC_WORDS*`CEC_SYMS*EC_PLO_W-1:0] ec_part_lo_reg;
+  reg  [      EC_WORDS*`CEC_SYMS*EC_PHI_W-1:0] ec_part_hi_reg;
+  reg  [      FF_WORDS*`CEC_SYMS*FF_PLO_W-1:0] ff_part_lo_reg;
+  reg  [      FF_WORDS*`CEC_SYMS*FF_PHI_W-1:0] ff_part_hi_reg;
+
+  // Products
+  wire [EC_WORDS*`CEC_SYMS*`CEC_EC_PROD_W-1:0] ec_product_next;
+  wire [FF_WORDS*`CEC_SYMS*`CEC_FF_PROD_W-1:0] ff_product_next;
+  reg  [EC_WORDS*`CEC_SYMS*`CEC_EC_PROD_W-1:0] ec_product_reg;
+  reg  [FF_WORDS*`CEC_SYMS*`CEC_FF_PROD_W-1:0] ff_product_reg;
 
   // Row sums and accumulators
-  reg [               `CEC_SYMS*EC_SUM_W-1:0] ec_row_sum;
-  reg [               `CEC_SYMS*FF_SUM_W-1:0] ff_row_sum;
-  reg [               `CEC_SYMS*EC_SUM_W-1:0] ec_sum_reg;
-  reg [               `CEC_SYMS*FF_SUM_W-1:0] ff_sum_reg;
-  reg [                  `CEC_SYMS*ACC_W-1:0] ec_acc_reg;
-  reg [                  `CEC_SYMS*ACC_W-1:0] ff_acc_reg;
-  reg [                  `CEC_SYMS*ACC_W-1:0] ec_acc_next;
-  reg [                  `CEC_SYMS*ACC_W-1:0] ff_acc_next;
+  reg  [               `CEC_SYMS*EC_SUM_W-1:0] ec_row_sum;
+  reg  [               `CEC_SYMS*FF_SUM_W-1:0] ff_row_sum;
+  reg  [               `CEC_SYMS*EC_SUM_W-1:0] ec_sum_reg;
+  reg  [               `CEC_SYMS*FF_SUM_W-1:0] ff_sum_reg;
+  reg  [                  `CEC_SYMS*ACC_W-1:0] ec_acc_reg;
+  reg  [                  `CEC_SYMS*ACC_W-1:0] ff_acc_reg;
+  reg  [                  `CEC_SYMS*ACC_W-1:0] ec_acc_next;
+  reg  [                  `CEC_SYMS*ACC_W-1:0] ff_acc_next;
 
   // Final sums of the finished slot
-  reg [                `CEC_SYMS*ROUND_W-1:0] ff_round_reg;
-  reg [                  `CEC_SYMS*ACC_W-1:0] ec_final_reg;
+  reg  [                `CEC_SYMS*ROUND_W-1:0] ff_round_reg;
+  reg  [                  `CEC_SYMS*ACC_W-1:0] ec_final_reg;
 
   // Control pipeline: valid, first, last, phase per stage
   localparam STAGES = 5;
-  reg        [           STAGES-1:0] valid_pipe_reg;
-  reg        [           STAGES-2:0] first_pipe_reg;
-  reg        [           STAGES-1:0] last_pipe_reg;
-  reg        [           STAGES-1:0] phase_pipe_reg;
-  reg        [`CEC_PAM_W*STAGES-1:0] pam_pipe_reg;
-  reg        [     `CEC_PAM_W*2-1:0] pam_by_phase_reg;
-  reg        [       `CEC_PAM_W-1:0] final_pam_reg;
-  wire       [       `CEC_PAM_W-1:0] row_pam = pam_by_phase_reg[row_phase*`CEC_PAM_W+:`CEC_PAM_W];
+  reg  [           STAGES-1:0] valid_pipe_reg;
+  reg  [           STAGES-3:0] first_pipe_reg;
+  reg  [           STAGES-1:0] last_pipe_reg;
+  reg  [           STAGES-1:0] phase_pipe_reg;
+  reg  [`CEC_PAM_W*STAGES-1:0] pam_pipe_reg;
+  reg  [     `CEC_PAM_W*2-1:0] pam_by_phase_reg;
+  reg  [       `CEC_PAM_W-1:0] final_pam_reg;
+  wire [       `CEC_PAM_W-1:0] row_pam = pam_by_phase_reg[row_phase*`CEC_PAM_W+:`CEC_PAM_W];
 
-  reg                                final_valid_reg;
-  reg                                final_phase_reg;
-  reg signed [           DIFF_W-1:0] difference;
-  reg signed [           DIFF_W-1:0] estimate;
-  reg        [                  6:0] lane_count_next;
-  reg        [    `CEC_SYMS*Z_W-1:0] z_values_next;
-  reg        [    `CEC_SYMS*Z_W-1:0] z_est_next;
-  reg        [        `CEC_SYMS-1:0] z_sat_next;
+  // Load enables and the accumulator select, one copy per group of eight
+  // lanes: per row word up to the products, per symbol from the row sums on.
+  // Each copy follows the control pipeline above, so no enable net spans the
+  // whole array.
+  localparam GROUPS = `CEC_ROW_WORDS;
+  reg        [       GROUPS-1:0] operand_valid_reg;
+  reg        [       GROUPS-1:0] part_valid_reg;
+  reg        [       GROUPS-1:0] product_valid_reg;
+  reg        [       GROUPS-1:0] sum_valid_reg;
+  reg        [       GROUPS-1:0] sum_first_reg;
+  reg        [       GROUPS-1:0] final_take_reg;
+  reg        [       GROUPS-1:0] z_take_reg;
+
+  reg                            final_valid_reg;
+  reg                            final_phase_reg;
+  reg signed [       DIFF_W-1:0] difference;
+  reg signed [       DIFF_W-1:0] estimate;
+  reg        [              6:0] lane_count_next;
+  reg        [`CEC_SYMS*Z_W-1:0] z_values_next;
+  reg        [`CEC_SYMS*Z_W-1:0] z_est_next;
+  reg        [    `CEC_SYMS-1:0] z_sat_next;
 
 
   // Operand capture
@@ -113,31 +147,90 @@ module cec_ff_array (
     end
   end
 
-  // Multiply
-  always @(posedge clk) begin : lane_multiply
-    integer j;
-    integer s;
-    if (valid_pipe_reg[0]) begin
-      for (j = 0; j < EC_WORDS; j = j + 1) begin
-        for (s = 0; s < `CEC_SYMS; s = s + 1) begin
-          ec_product_reg[(j*`CEC_SYMS+s)*`CEC_EC_PROD_W+:`CEC_EC_PROD_W] <=
-              $signed(tx_window_reg[(s-j+5)*`CEC_TX_W+:`CEC_TX_W]) *
-              $signed(ec_operand_reg[j*`CEC_EC_MULT_W+:`CEC_EC_MULT_W]);
-        end
+  // Partial products and products
+  genvar lane_word;
+  genvar lane_symbol;
+  generate
+    for (lane_word = 0; lane_word < EC_WORDS; lane_word = lane_word + 1) begin : g_ec_word
+      for (lane_symbol = 0; lane_symbol < `CEC_SYMS; lane_symbol = lane_symbol + 1) begin : g_lane
+        localparam LANE = lane_word * `CEC_SYMS + lane_symbol;
+        wire signed [`CEC_TX_W-1:0] level = tx_window_reg[(lane_symbol-lane_word+5)*`CEC_TX_W+:`CEC_TX_W];
+        wire [`CEC_EC_MULT_W-1:0] operand = ec_operand_reg[lane_word*`CEC_EC_MULT_W+:`CEC_EC_MULT_W];
+        wire signed [EC_PLO_W-1:0] level_lo = {
+          {(EC_PLO_W - `CEC_TX_W) {level[`CEC_TX_W-1]}}, level
+        };
+        wire signed [EC_PLO_W-1:0] operand_lo = {
+          {(EC_PLO_W - EC_LO_W) {1'b0}}, operand[EC_LO_W-1:0]
+        };
+        wire signed [EC_PHI_W-1:0] level_hi = {
+          {(EC_PHI_W - `CEC_TX_W) {level[`CEC_TX_W-1]}}, level
+        };
+        wire signed [EC_PHI_W-1:0] operand_hi = {
+          {(EC_PHI_W - EC_HI_W) {operand[`CEC_EC_MULT_W-1]}}, operand[EC_LO_W+:EC_HI_W]
+        };
+        wire [EC_PLO_W-1:0] part_lo = ec_part_lo_reg[LANE*EC_PLO_W+:EC_PLO_W];
+        wire [EC_PHI_W-1:0] part_hi = ec_part_hi_reg[LANE*EC_PHI_W+:EC_PHI_W];
+
+        assign ec_part_lo_next[LANE*EC_PLO_W+:EC_PLO_W] = level_lo * operand_lo;
+        assign ec_part_hi_next[LANE*EC_PHI_W+:EC_PHI_W] = level_hi * operand_hi;
+        assign ec_product_next[LANE*`CEC_EC_PROD_W+:`CEC_EC_PROD_W] = {part_hi, {EC_LO_W{1'b0}}} +
+            {{(`CEC_EC_PROD_W - EC_PLO_W) {part_lo[EC_PLO_W-1]}}, part_lo};
       end
-      for (j = 0; j < FF_WORDS; j = j + 1) begin
-        for (s = 0; s < `CEC_SYMS; s = s + 1) begin
-          ff_product_reg[(j*`CEC_SYMS+s)*`CEC_FF_PROD_W+:`CEC_FF_PROD_W] <=
-              $signed(rx_window_reg[(s-j+1)*`CEC_RX_W+:`CEC_RX_W]) *
-              $signed(ff_operand_reg[j*`CEC_FF_MULT_W+:`CEC_FF_MULT_W]);
+
+      always @(posedge clk) begin
+        if (operand_valid_reg[lane_word]) begin
+          ec_part_lo_reg[lane_word*`CEC_SYMS*EC_PLO_W+:`CEC_SYMS*EC_PLO_W] <=
+              ec_part_lo_next[lane_word*`CEC_SYMS*EC_PLO_W+:`CEC_SYMS*EC_PLO_W];
+          ec_part_hi_reg[lane_word*`CEC_SYMS*EC_PHI_W+:`CEC_SYMS*EC_PHI_W] <=
+              ec_part_hi_next[lane_word*`CEC_SYMS*EC_PHI_W+:`CEC_SYMS*EC_PHI_W];
+        end
+        if (part_valid_reg[lane_word]) begin
+          ec_product_reg[lane_word*`CEC_SYMS*`CEC_EC_PROD_W+:`CEC_SYMS*`CEC_EC_PROD_W] <=
+              ec_product_next[lane_word*`CEC_SYMS*`CEC_EC_PROD_W+:`CEC_SYMS*`CEC_EC_PROD_W];
         end
       end
     end
-    if (valid_pipe_reg[1]) begin
-      ec_product_hold_reg <= ec_product_reg;
-      ff_product_hold_reg <= ff_product_reg;
+
+    for (lane_word = 0; lane_word < FF_WORDS; lane_word = lane_word + 1) begin : g_ff_word
+      for (lane_symbol = 0; lane_symbol < `CEC_SYMS; lane_symbol = lane_symbol + 1) begin : g_lane
+        localparam LANE = lane_word * `CEC_SYMS + lane_symbol;
+        wire signed [`CEC_RX_W-1:0] sample = rx_window_reg[(lane_symbol-lane_word+1)*`CEC_RX_W+:`CEC_RX_W];
+        wire [`CEC_FF_MULT_W-1:0] operand = ff_operand_reg[lane_word*`CEC_FF_MULT_W+:`CEC_FF_MULT_W];
+        wire signed [FF_PLO_W-1:0] sample_lo = {
+          {(FF_PLO_W - `CEC_RX_W) {sample[`CEC_RX_W-1]}}, sample
+        };
+        wire signed [FF_PLO_W-1:0] operand_lo = {
+          {(FF_PLO_W - FF_LO_W) {1'b0}}, operand[FF_LO_W-1:0]
+        };
+        wire signed [FF_PHI_W-1:0] sample_hi = {
+          {(FF_PHI_W - `CEC_RX_W) {sample[`CEC_RX_W-1]}}, sample
+        };
+        wire signed [FF_PHI_W-1:0] operand_hi = {
+          {(FF_PHI_W - FF_HI_W) {operand[`CEC_FF_MULT_W-1]}}, operand[FF_LO_W+:FF_HI_W]
+        };
+        wire [FF_PLO_W-1:0] part_lo = ff_part_lo_reg[LANE*FF_PLO_W+:FF_PLO_W];
+        wire [FF_PHI_W-1:0] part_hi = ff_part_hi_reg[LANE*FF_PHI_W+:FF_PHI_W];
+
+        assign ff_part_lo_next[LANE*FF_PLO_W+:FF_PLO_W] = sample_lo * operand_lo;
+        assign ff_part_hi_next[LANE*FF_PHI_W+:FF_PHI_W] = sample_hi * operand_hi;
+        assign ff_product_next[LANE*`CEC_FF_PROD_W+:`CEC_FF_PROD_W] = {part_hi, {FF_LO_W{1'b0}}} +
+            {{(`CEC_FF_PROD_W - FF_PLO_W) {part_lo[FF_PLO_W-1]}}, part_lo};
+      end
+
+      always @(posedge clk) begin
+        if (operand_valid_reg[EC_WORDS+lane_word]) begin
+          ff_part_lo_reg[lane_word*`CEC_SYMS*FF_PLO_W+:`CEC_SYMS*FF_PLO_W] <=
+              ff_part_lo_next[lane_word*`CEC_SYMS*FF_PLO_W+:`CEC_SYMS*FF_PLO_W];
+          ff_part_hi_reg[lane_word*`CEC_SYMS*FF_PHI_W+:`CEC_SYMS*FF_PHI_W] <=
+              ff_part_hi_next[lane_word*`CEC_SYMS*FF_PHI_W+:`CEC_SYMS*FF_PHI_W];
+        end
+        if (part_valid_reg[EC_WORDS+lane_word]) begin
+          ff_product_reg[lane_word*`CEC_SYMS*`CEC_FF_PROD_W+:`CEC_SYMS*`CEC_FF_PROD_W] <=
+              ff_product_next[lane_word*`CEC_SYMS*`CEC_FF_PROD_W+:`CEC_SYMS*`CEC_FF_PROD_W];
+        end
+      end
     end
-  end
+  endgenerate
 
   // Adder trees, one per symbol and filter
   always @(*) begin : adder_tree
@@ -148,19 +241,22 @@ module cec_ff_array (
     for (s = 0; s < `CEC_SYMS; s = s + 1) begin
       for (j = 0; j < EC_WORDS; j = j + 1) begin
         ec_row_sum[s*EC_SUM_W+:EC_SUM_W] = ec_row_sum[s*EC_SUM_W+:EC_SUM_W] +
-            ec_extend(ec_product_hold_reg, j, s);
+            ec_extend(ec_product_reg, j, s);
       end
       for (j = 0; j < FF_WORDS; j = j + 1) begin
         ff_row_sum[s*FF_SUM_W+:FF_SUM_W] = ff_row_sum[s*FF_SUM_W+:FF_SUM_W] +
-            ff_extend(ff_product_hold_reg, j, s);
+            ff_extend(ff_product_reg, j, s);
       end
     end
   end
 
-  always @(posedge clk) begin
-    if (valid_pipe_reg[2]) begin
-      ec_sum_reg <= ec_row_sum;
-      ff_sum_reg <= ff_row_sum;
+  always @(posedge clk) begin : row_sum_load
+    integer s;
+    for (s = 0; s < `CEC_SYMS; s = s + 1) begin
+      if (product_valid_reg[s]) begin
+        ec_sum_reg[s*EC_SUM_W+:EC_SUM_W] <= ec_row_sum[s*EC_SUM_W+:EC_SUM_W];
+        ff_sum_reg[s*FF_SUM_W+:FF_SUM_W] <= ff_row_sum[s*FF_SUM_W+:FF_SUM_W];
+      end
     end
   end
 
@@ -190,7 +286,7 @@ module cec_ff_array (
   always @(*) begin : accumulate
     integer s;
     for (s = 0; s < `CEC_SYMS; s = s + 1) begin
-      if (first_pipe_reg[3]) begin
+      if (sum_first_reg[s]) begin
         ec_acc_next[s*ACC_W+:ACC_W] = {
           {(ACC_W - EC_SUM_W) {ec_sum_reg[s*EC_SUM_W+EC_SUM_W-1]}}, ec_sum_reg[s*EC_SUM_W+:EC_SUM_W]
         };
@@ -208,10 +304,13 @@ module cec_ff_array (
     end
   end
 
-  always @(posedge clk) begin
-    if (valid_pipe_reg[3]) begin
-      ec_acc_reg <= ec_acc_next;
-      ff_acc_reg <= ff_acc_next;
+  always @(posedge clk) begin : acc_load
+    integer s;
+    for (s = 0; s < `CEC_SYMS; s = s + 1) begin
+      if (sum_valid_reg[s]) begin
+        ec_acc_reg[s*ACC_W+:ACC_W] <= ec_acc_next[s*ACC_W+:ACC_W];
+        ff_acc_reg[s*ACC_W+:ACC_W] <= ff_acc_next[s*ACC_W+:ACC_W];
+      end
     end
   end
 
@@ -219,11 +318,13 @@ module cec_ff_array (
   // accumulators in the cycle right after this slot's last row
   always @(posedge clk) begin : final_sum
     integer s;
-    if (valid_pipe_reg[4] && last_pipe_reg[4]) begin
-      for (s = 0; s < `CEC_SYMS; s = s + 1) begin
+    for (s = 0; s < `CEC_SYMS; s = s + 1) begin
+      if (final_take_reg[s]) begin
         ff_round_reg[s*ROUND_W+:ROUND_W] <= round_sum(ff_acc_reg[s*ACC_W+:ACC_W]);
         ec_final_reg[s*ACC_W+:ACC_W] <= ec_acc_reg[s*ACC_W+:ACC_W];
       end
+    end
+    if (valid_pipe_reg[4] && last_pipe_reg[4]) begin
       final_phase_reg <= phase_pipe_reg[4];
       final_pam_reg   <= pam_pipe_reg[4*`CEC_PAM_W+:`CEC_PAM_W];
     end
@@ -288,11 +389,16 @@ module cec_ff_array (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : z_load
+    integer s;
+    for (s = 0; s < `CEC_SYMS; s = s + 1) begin
+      if (z_take_reg[s]) begin
+        z_values[s*Z_W+:Z_W] <= z_values_next[s*Z_W+:Z_W];
+        z_est[s*Z_W+:Z_W] <= z_est_next[s*Z_W+:Z_W];
+        z_sat[s] <= z_sat_next[s];
+      end
+    end
     if (final_valid_reg) begin
-      z_values <= z_values_next;
-      z_est <= z_est_next;
-      z_sat <= z_sat_next;
       z_phase <= final_phase_reg;
     end
   end
@@ -311,10 +417,33 @@ module cec_ff_array (
   end
 
   always @(posedge clk) begin
-    first_pipe_reg <= {first_pipe_reg[STAGES-3:0], row_first};
+    first_pipe_reg <= {first_pipe_reg[STAGES-4:0], row_first};
     last_pipe_reg  <= {last_pipe_reg[STAGES-2:0], row_last};
     phase_pipe_reg <= {phase_pipe_reg[STAGES-2:0], row_phase};
     pam_pipe_reg   <= {pam_pipe_reg[`CEC_PAM_W*(STAGES-1)-1:0], row_pam};
+  end
+
+  // Group copies
+  always @(posedge clk) begin
+    if (rst) begin
+      operand_valid_reg <= {GROUPS{1'b0}};
+      part_valid_reg <= {GROUPS{1'b0}};
+      product_valid_reg <= {GROUPS{1'b0}};
+      sum_valid_reg <= {GROUPS{1'b0}};
+      final_take_reg <= {GROUPS{1'b0}};
+      z_take_reg <= {GROUPS{1'b0}};
+    end else begin
+      operand_valid_reg <= {GROUPS{row_valid}};
+      part_valid_reg <= operand_valid_reg;
+      product_valid_reg <= part_valid_reg;
+      sum_valid_reg <= product_valid_reg;
+      final_take_reg <= sum_valid_reg & {GROUPS{last_pipe_reg[3]}};
+      z_take_reg <= final_take_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    sum_first_reg <= {GROUPS{first_pipe_reg[2]}};
   end
 
   // PAM code of each phase's slot. The next slot of the same phase starts at

@@ -12,8 +12,17 @@ module cec_ff_array_chk (
     input wire                                    z_valid,
     input wire                                    z_phase,
     input wire [                             6:0] lane_count,
-    input wire                                    acc_update,
-    input wire                                    acc_first,
+    input wire [                             4:0] valid_pipe,
+    input wire                                    last_final,
+    input wire                                    first_sum,
+    input wire                                    final_valid,
+    input wire [                   `CEC_SYMS-1:0] operand_valid,
+    input wire [                   `CEC_SYMS-1:0] part_valid,
+    input wire [                   `CEC_SYMS-1:0] product_valid,
+    input wire [                   `CEC_SYMS-1:0] acc_update,
+    input wire [                   `CEC_SYMS-1:0] acc_first,
+    input wire [                   `CEC_SYMS-1:0] final_take,
+    input wire [                   `CEC_SYMS-1:0] z_take,
     input wire [`CEC_SYMS*(`CEC_EC_PROD_W+3)-1:0] ec_sum,
     input wire [`CEC_SYMS*(`CEC_FF_PROD_W+1)-1:0] ff_sum,
     input wire [        `CEC_SYMS*`CEC_ACC_W-1:0] ec_acc,
@@ -49,6 +58,24 @@ module cec_ff_array_chk (
   lane_count_range :
   assert property (lane_count[2:0] == 3'd0 && lane_count <= 7'd64);
 
+  // Group copies of the enables and the accumulator select
+  localparam GROUPS = `CEC_SYMS;
+
+  operand_valid_copies :
+  assert property (operand_valid == {GROUPS{valid_pipe[0]}});
+  part_valid_copies :
+  assert property (part_valid == {GROUPS{valid_pipe[1]}});
+  product_valid_copies :
+  assert property (product_valid == {GROUPS{valid_pipe[2]}});
+  sum_valid_copies :
+  assert property (acc_update == {GROUPS{valid_pipe[3]}});
+  final_take_copies :
+  assert property (final_take == {GROUPS{valid_pipe[4] && last_final}});
+  z_take_copies :
+  assert property (z_take == {GROUPS{final_valid}});
+  sum_first_copies :
+  assert property (valid_pipe[3] |-> acc_first == {GROUPS{$past(first_sum)}});
+
   // Accumulators never leave the signed 40-bit range
   genvar s;
   generate
@@ -65,28 +92,37 @@ module cec_ff_array_chk (
       );
 
       ec_acc_no_wrap :
-      assert property (acc_update && !acc_first |-> ec_total[ACC_W] == ec_total[ACC_W-1]);
+      assert property (acc_update[s] && !acc_first[s] |-> ec_total[ACC_W] == ec_total[ACC_W-1]);
       ff_acc_no_wrap :
-      assert property (acc_update && !acc_first |-> ff_total[ACC_W] == ff_total[ACC_W-1]);
+      assert property (acc_update[s] && !acc_first[s] |-> ff_total[ACC_W] == ff_total[ACC_W-1]);
     end
   endgenerate
 
 endmodule
 
 bind cec_ff_array cec_ff_array_chk u_cec_ff_array_chk (
-    .clk       (clk),
-    .rst       (rst),
-    .row_valid (row_valid),
-    .row_first (row_first),
-    .row_last  (row_last),
-    .row_phase (row_phase),
-    .z_valid   (z_valid),
-    .z_phase   (z_phase),
-    .lane_count(lane_count),
-    .acc_update(valid_pipe_reg[3]),
-    .acc_first (first_pipe_reg[3]),
-    .ec_sum    (ec_sum_reg),
-    .ff_sum    (ff_sum_reg),
-    .ec_acc    (ec_acc_reg),
-    .ff_acc    (ff_acc_reg)
+    .clk          (clk),
+    .rst          (rst),
+    .row_valid    (row_valid),
+    .row_first    (row_first),
+    .row_last     (row_last),
+    .row_phase    (row_phase),
+    .z_valid      (z_valid),
+    .z_phase      (z_phase),
+    .lane_count   (lane_count),
+    .valid_pipe   (valid_pipe_reg),
+    .last_final   (last_pipe_reg[4]),
+    .first_sum    (first_pipe_reg[2]),
+    .final_valid  (final_valid_reg),
+    .operand_valid(operand_valid_reg),
+    .part_valid   (part_valid_reg),
+    .product_valid(product_valid_reg),
+    .acc_update   (sum_valid_reg),
+    .acc_first    (sum_first_reg),
+    .final_take   (final_take_reg),
+    .z_take       (z_take_reg),
+    .ec_sum       (ec_sum_reg),
+    .ff_sum       (ff_sum_reg),
+    .ec_acc       (ec_acc_reg),
+    .ff_acc       (ff_acc_reg)
 );
