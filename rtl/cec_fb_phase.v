@@ -156,9 +156,28 @@ module cec_fb_phase #(
   reg [ OLD_W-1:0] run_old_reg;
   reg [INFO_W-1:0] run_info_reg;
 
+  // The load enable is registered once per group (taps b1 to b8, taps b9 to
+  // b16, decisions and fields) and fires in the same cycle as release_bank.
+  localparam LOAD_GROUPS = 3;
+  localparam HALF_TAPS_W = TAPS_W / 2;
+  reg [LOAD_GROUPS-1:0] release_copy_reg;
+
   always @(posedge clk) begin
-    if (release_bank) begin
-      run_taps_reg <= bank_taps;
+    if (rst) begin
+      release_copy_reg <= {LOAD_GROUPS{1'b0}};
+    end else begin
+      release_copy_reg <= {LOAD_GROUPS{running_reg & (step_reg == RELEASE_STEP - 4'd1)}};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (release_copy_reg[0]) begin
+      run_taps_reg[0+:HALF_TAPS_W] <= bank_taps[0+:HALF_TAPS_W];
+    end
+    if (release_copy_reg[1]) begin
+      run_taps_reg[HALF_TAPS_W+:HALF_TAPS_W] <= bank_taps[HALF_TAPS_W+:HALF_TAPS_W];
+    end
+    if (release_copy_reg[2]) begin
       run_old_reg  <= bank_old;
       run_info_reg <= bank_info;
     end
@@ -196,11 +215,23 @@ module cec_fb_phase #(
     end
   end
 
-  // Gain product
-  reg                 v2_reg;
-  reg [          2:0] s2_reg;
-  reg [GZ_PROD_W-1:0] gain_product_reg;
-  reg                 sat2_reg;
+  // Gain partial products: g times the unsigned low half and the signed high
+  // half of z
+  localparam Z_LO_W = 12;
+  localparam Z_HI_W = Z_W - Z_LO_W;
+  localparam GZ_LO_W = G_W + 1 + Z_LO_W + 1;
+  localparam GZ_HI_W = G_W + 1 + Z_HI_W;
+
+  reg                       v2_reg;
+  reg         [        2:0] s2_reg;
+  reg         [GZ_LO_W-1:0] gain_part_lo_reg;
+  reg         [GZ_HI_W-1:0] gain_part_hi_reg;
+  reg                       sat2_reg;
+
+  wire signed [GZ_LO_W-1:0] gain_lo = {{(GZ_LO_W - G_W) {1'b0}}, g1_reg};
+  wire signed [GZ_LO_W-1:0] z_lo = {{(GZ_LO_W - Z_LO_W) {1'b0}}, z1_reg[Z_LO_W-1:0]};
+  wire signed [GZ_HI_W-1:0] gain_hi = {{(GZ_HI_W - G_W) {1'b0}}, g1_reg};
+  wire signed [GZ_HI_W-1:0] z_hi = {{(GZ_HI_W - Z_HI_W) {z1_reg[Z_W-1]}}, z1_reg[Z_LO_W+:Z_HI_W]};
 
   always @(posedge clk) begin
     if (rst) begin
@@ -212,14 +243,15 @@ module cec_fb_phase #(
 
   always @(posedge clk) begin
     s2_reg <= s1_reg;
-    gain_product_reg <= $signed({1'b0, g1_reg}) * $signed(z1_reg);
+    gain_part_lo_reg <= gain_lo * z_lo;
+    gain_part_hi_reg <= gain_hi * z_hi;
     sat2_reg <= sat1_reg;
   end
 
-  // Product register, the multiply's third stage
+  // Gain product
   reg                 v2b_reg;
   reg [          2:0] s2b_reg;
-  reg [GZ_PROD_W-1:0] gain_hold_reg;
+  reg [GZ_PROD_W-1:0] gain_product_reg;
   reg                 sat2b_reg;
 
   always @(posedge clk) begin
@@ -232,7 +264,8 @@ module cec_fb_phase #(
 
   always @(posedge clk) begin
     s2b_reg <= s2_reg;
-    gain_hold_reg <= gain_product_reg;
+    gain_product_reg <= {gain_part_hi_reg, {Z_LO_W{1'b0}}} +
+        {{(GZ_PROD_W - GZ_LO_W) {gain_part_lo_reg[GZ_LO_W-1]}}, gain_part_lo_reg};
     sat2b_reg <= sat2_reg;
   end
 
@@ -246,7 +279,7 @@ module cec_fb_phase #(
   reg                 gz_clamped;
 
   always @(*) begin
-    gain_rounded = $signed(gain_hold_reg) +
+    gain_rounded = $signed(gain_product_reg) +
         $signed({{(GZ_PROD_W - `CEC_GZ_ROUND) {1'b0}}, 1'b1, {(`CEC_GZ_ROUND - 1) {1'b0}}});
     gain_rounded = $signed(gain_rounded) >>> `CEC_GZ_ROUND;
     {gz_clamped, gz_next} = saturate_y(gain_rounded[SUM_W:0]);
@@ -273,10 +306,16 @@ module cec_fb_phase #(
     end
   end
 
+  // The DFE term selects take their own copies of the symbol, one per half sum
+  reg [2:0] s3_low_reg;
+  reg [2:0] s3_high_reg;
+
   always @(posedge clk) begin
-    s3_reg   <= s2b_reg;
-    gz3_reg  <= gz_next;
-    sat3_reg <= sat2b_reg | gz_clamped;
+    s3_reg      <= s2b_reg;
+    s3_low_reg  <= s2b_reg;
+    s3_high_reg <= s2b_reg;
+    gz3_reg     <= gz_next;
+    sat3_reg    <= sat2b_reg | gz_clamped;
   end
 
   // DFE terms b3 to b16
@@ -307,7 +346,7 @@ module cec_fb_phase #(
     dfe_decisions = {(TAPS - 2) * DEC_W{1'b0}};
     for (j = 3; j <= TAPS; j = j + 1) begin
       for (k = 0; k < SYMS; k = k + 1) begin
-        if (s3_reg == k[2:0]) begin
+        if (((j < 10) ? s3_low_reg : s3_high_reg) == k[2:0]) begin
           dfe_decisions[(j-3)*DEC_W+:DEC_W] = decision_window[(k+2*SYMS-j)*DEC_W+:DEC_W];
         end
       end

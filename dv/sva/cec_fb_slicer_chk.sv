@@ -20,7 +20,11 @@ module cec_fb_slicer_chk (
     input wire [            1:0] capture_bank,
     input wire [            1:0] z_bank,
     input wire [            1:0] run_bank,
-    input wire [            3:0] bank_ready
+    input wire [            3:0] bank_ready,
+    input wire [            5:0] release_copy,
+    input wire [            5:0] symbol_dfe,
+    input wire [            5:0] symbol_dfe_low,
+    input wire [            5:0] symbol_dfe_high
 );
 
   // Longest wait of a ready block for its phase, from the feedback budget
@@ -101,6 +105,13 @@ module cec_fb_slicer_chk (
 
       sat_event_with_state_write :
       assert property (sat_valid[p] |-> fbw_valid[p]);
+
+      // Register copies agree with the signal they stand for
+      release_copies :
+      assert property (release_copy[3*p+:3] == {3{release_bank[p]}});
+      dfe_symbol_copies :
+      assert property (symbol_dfe_low[3*p+:3] == symbol_dfe[3*p+:3] &&
+                       symbol_dfe_high[3*p+:3] == symbol_dfe[3*p+:3]);
     end
   endgenerate
 
@@ -130,5 +141,9 @@ bind cec_fb_slicer cec_fb_slicer_chk u_cec_fb_slicer_chk (
     }),
     .bank_ready({
       g_phase[1].u_phase.u_capture.bank_ready_reg, g_phase[0].u_phase.u_capture.bank_ready_reg
-    })
+    }),
+    .release_copy({g_phase[1].u_phase.release_copy_reg, g_phase[0].u_phase.release_copy_reg}),
+    .symbol_dfe({g_phase[1].u_phase.s3_reg, g_phase[0].u_phase.s3_reg}),
+    .symbol_dfe_low({g_phase[1].u_phase.s3_low_reg, g_phase[0].u_phase.s3_low_reg}),
+    .symbol_dfe_high({g_phase[1].u_phase.s3_high_reg, g_phase[0].u_phase.s3_high_reg})
 );
