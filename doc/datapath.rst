@@ -224,6 +224,61 @@ at cycle 0, appends the block to both history lines at cycle 1, and writes the
 port's feedback state for block k as dropped (zero decisions, zero errors). It
 takes no feedback phase and produces no output.
 
+Array pipeline
+--------------
+
+A row spends seven register stages in the array. Its multiplies take the first
+three of them, and the multiply itself is split in two. The coefficient
+operand is cut into an unsigned low part and a signed high part, each lane
+forms the two partial products in stage 2, and stage 3 adds the high one,
+shifted, to the low one, so each stage compresses half as many partial
+products as a whole 16 x 18 multiply would.
+
+===== ======================= ===========================================================
+Stage Registers               Work
+===== ======================= ===========================================================
+1     operands, windows       echo operand word >> 4, equalizer operand word >> 6, zero
+                              for words of another kind
+2     partial products        echo: x times operand bits 9:0 and times bits 19:10;
+                              equalizer: r times operand bits 8:0 and times bits 17:9
+3     products                high partial product shifted left by 10 (echo) or 9
+                              (equalizer), plus the low one
+4     row sums                per symbol, six echo products and two equalizer products
+5     accumulators            the slot's first row loads, later rows add
+6     final sums              after the last row: rnd(ff_acc, 11), ec_acc kept
+7     z bundle                rnd(ec_acc, P), subtract, saturate, ``z_valid``
+===== ======================= ===========================================================
+
+Stage numbers count cycles from the row at the lanes (read cycle + ROW_LAT),
+so ``z_valid`` rises 7 cycles after the slot's last row reaches the lanes.
+
+The load enables of stages 2 and 3 are kept as one register per row word
+(eight lanes each), and those of stages 4 to 7 and the accumulator's load or
+add select as one register per symbol. Every copy is loaded from the same
+control pipeline, and the array's bound checker asserts that all copies equal
+the valid bit they stand for.
+
+Feedback symbol pipeline
+------------------------
+
+A feedback phase issues one symbol every two cycles into a ten-stage
+pipeline. The gain multiply takes three stages, split as in the array: g times
+the unsigned low 12 bits of z and g times the signed high 12 bits in the
+first, their sum in the second, and the rounding and saturation of gz in the
+third. The DFE terms of b3 to b16, two half sums, the subtraction from gz and
+the term of b2 follow, and the last two stages form the two-cycle decision
+loop (the term of b1, then the slicer). The beat, the stored decision and the
+error of a symbol leave one cycle after the slicer.
+
+The DFE terms select their decisions by symbol through two copies of the
+symbol register, one per half sum. The load of the taps, older decisions and
+block fields at bank release uses three registered enables (taps b1 to b8,
+taps b9 to b16, decisions and fields), which fire in the same cycle as the
+release. In the adaptation unit the held-row select has four copies (words 0
+to 3, words 4 to 7, the transmit window with the row fields, the receive
+window), and the gradient sums take one accumulate select per word. The bound
+checkers of both units assert that the copies agree.
+
 Descriptor
 ----------
 

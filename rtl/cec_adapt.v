@@ -196,20 +196,26 @@ module cec_adapt (
   wire bus_paired = (decim_reg[row_phase] == {DECIM_W{1'b0}});
   wire hold1_valid_next = row_valid && bus_paired;
 
-  reg  hold1_valid_reg;
-  reg  hold1_odd_reg;
-  reg  hold2_valid_reg;
-  reg  held_reg;
+  // The held-row select drives every lane source, so it is kept once per
+  // group: words 0 to 3, words 4 to 7, the transmit window with the row
+  // fields, and the receive window.
+  localparam HELD_COPIES = 4;
+  localparam HALF_WORDS = WORDS / 2;
+
+  reg                   hold1_valid_reg;
+  reg                   hold1_odd_reg;
+  reg                   hold2_valid_reg;
+  reg [HELD_COPIES-1:0] held_reg;
 
   always @(posedge clk) begin
     if (rst) begin
       hold1_valid_reg <= 1'b0;
       hold2_valid_reg <= 1'b0;
-      held_reg <= 1'b0;
+      held_reg <= {HELD_COPIES{1'b0}};
     end else begin
       hold1_valid_reg <= hold1_valid_next;
       hold2_valid_reg <= hold1_valid_reg && hold1_odd_reg;
-      held_reg <= hold1_valid_next || (hold1_valid_reg && hold1_odd_reg);
+      held_reg <= {HELD_COPIES{hold1_valid_next || (hold1_valid_reg && hold1_odd_reg)}};
     end
   end
 
@@ -267,16 +273,32 @@ module cec_adapt (
     end
   end
 
-  wire src_phase = held_reg ? held_phase_reg : row_phase;
-  wire [ADDR_W-1:0] src_addr = held_reg ? held_addr_reg : row_addr;
-  wire [WORDS*KIND_W-1:0] src_kind = held_reg ? held_kind_reg : row_kind;
-  wire [WORDS*FB_IDX_W-1:0] src_fb_idx = held_reg ? held_fb_idx_reg : row_fb_idx;
-  wire [WORDS*COEF_W-1:0] src_words = held_reg ? held_words_reg : row_words;
-  wire [`CEC_TX_WIN*TX_W-1:0] src_tx = held_reg ? held_tx_reg : win_tx_grad;
-  wire [`CEC_RX_WIN*RX_W-1:0] src_rx = held_reg ? held_rx_reg : win_rx_grad;
+  wire src_phase = held_reg[2] ? held_phase_reg : row_phase;
+  wire [ADDR_W-1:0] src_addr = held_reg[2] ? held_addr_reg : row_addr;
+  wire [`CEC_TX_WIN*TX_W-1:0] src_tx = held_reg[2] ? held_tx_reg : win_tx_grad;
+  wire [`CEC_RX_WIN*RX_W-1:0] src_rx = held_reg[3] ? held_rx_reg : win_rx_grad;
+  wire [WORDS*KIND_W-1:0] src_kind;
+  wire [WORDS*FB_IDX_W-1:0] src_fb_idx;
+  wire [WORDS*COEF_W-1:0] src_words;
+
+  assign src_kind[0+:HALF_WORDS*KIND_W] = held_reg[0] ? held_kind_reg[0+:HALF_WORDS*KIND_W] :
+      row_kind[0+:HALF_WORDS*KIND_W];
+  assign src_kind[HALF_WORDS*KIND_W+:HALF_WORDS*KIND_W] = held_reg[1] ?
+      held_kind_reg[HALF_WORDS*KIND_W+:HALF_WORDS*KIND_W] :
+      row_kind[HALF_WORDS*KIND_W+:HALF_WORDS*KIND_W];
+  assign src_fb_idx[0+:HALF_WORDS*FB_IDX_W] = held_reg[0] ?
+      held_fb_idx_reg[0+:HALF_WORDS*FB_IDX_W] : row_fb_idx[0+:HALF_WORDS*FB_IDX_W];
+  assign src_fb_idx[HALF_WORDS*FB_IDX_W+:HALF_WORDS*FB_IDX_W] = held_reg[1] ?
+      held_fb_idx_reg[HALF_WORDS*FB_IDX_W+:HALF_WORDS*FB_IDX_W] :
+      row_fb_idx[HALF_WORDS*FB_IDX_W+:HALF_WORDS*FB_IDX_W];
+  assign src_words[0+:HALF_WORDS*COEF_W] = held_reg[0] ? held_words_reg[0+:HALF_WORDS*COEF_W] :
+      row_words[0+:HALF_WORDS*COEF_W];
+  assign src_words[HALF_WORDS*COEF_W+:HALF_WORDS*COEF_W] = held_reg[1] ?
+      held_words_reg[HALF_WORDS*COEF_W+:HALF_WORDS*COEF_W] :
+      row_words[HALF_WORDS*COEF_W+:HALF_WORDS*COEF_W];
 
   // Held passes only occur at decimation code 0.
-  wire [DECIM_W-1:0] src_decim = held_reg ? {DECIM_W{1'b0}} : decim_reg[row_phase];
+  wire [DECIM_W-1:0] src_decim = held_reg[2] ? {DECIM_W{1'b0}} : decim_reg[row_phase];
   wire [SYMS*ERR_W-1:0] src_err = err_reg[src_phase];
   wire [3*GROUP_W-1:0] src_dec = dec_reg[src_phase];
   wire [FREEZE_W-1:0] src_freeze = freeze_reg[src_phase];
@@ -332,7 +354,7 @@ module cec_adapt (
   wire [WORDS-1:0] word_negate;
   wire [WORDS-1:0] word_write;
   wire [WORDS*GRAD_W-1:0] word_grad;
-  wire accumulate;
+  wire [WORDS-1:0] accumulate;
 
   generate
     for (w = 0; w < WORDS; w = w + 1) begin : g_word
@@ -376,7 +398,7 @@ module cec_adapt (
             .clk(clk),
             .lane_err(lane_err_reg),
             .regr_next(regr_next),
-            .accumulate(accumulate),
+            .accumulate(accumulate[w]),
             .grad_reg(word_grad[w*GRAD_W+:GRAD_W])
         );
       end else begin : g_wide
@@ -398,7 +420,7 @@ module cec_adapt (
             .clk(clk),
             .lane_err(lane_err_reg),
             .regr_next(regr_next),
-            .accumulate(accumulate),
+            .accumulate(accumulate[w]),
             .grad_reg(word_grad[w*GRAD_W+:GRAD_W])
         );
       end
@@ -410,7 +432,10 @@ module cec_adapt (
   reg [WORDS*SHIFT_W-1:0] step_pipe_reg[1:GRAD_STAGE];
   reg [WORDS-1:0] negate_pipe_reg[1:GRAD_STAGE];
   reg [LEAK_W-1:0] leak_pipe_reg[1:GRAD_STAGE];
-  reg [GRAD_STAGE-1:1] first_pipe_reg;
+  reg [GRAD_STAGE-2:1] first_pipe_reg;
+
+  // The accumulate select of the gradient sums, one copy per word
+  reg [WORDS-1:0] first_word_reg;
 
   reg [LAST_STAGE:1] done_pipe_reg;
   reg [1:0] extra_pipe_reg[1:LAST_STAGE];
@@ -440,14 +465,15 @@ module cec_adapt (
       negate_pipe_reg[n] <= negate_pipe_reg[n-1];
       leak_pipe_reg[n]   <= leak_pipe_reg[n-1];
     end
-    for (n = 2; n < GRAD_STAGE; n = n + 1) begin
+    for (n = 2; n < GRAD_STAGE - 1; n = n + 1) begin
       first_pipe_reg[n] <= first_pipe_reg[n-1];
     end
+    first_word_reg <= {WORDS{first_pipe_reg[GRAD_STAGE-2]}};
 
     extra_pipe_reg[1] <= src_extra;
-    addr_pipe_reg[1]  <= src_addr;
+    addr_pipe_reg[1] <= src_addr;
     write_pipe_reg[1] <= word_write;
-    port_pipe_reg[1]  <= port_reg[src_phase];
+    port_pipe_reg[1] <= port_reg[src_phase];
     for (n = 2; n <= LAST_STAGE; n = n + 1) begin
       extra_pipe_reg[n] <= extra_pipe_reg[n-1];
       addr_pipe_reg[n]  <= addr_pipe_reg[n-1];
@@ -456,7 +482,7 @@ module cec_adapt (
     end
   end
 
-  assign accumulate = !first_pipe_reg[GRAD_STAGE-1];
+  assign accumulate = ~first_word_reg;
 
   // Word updates
   wire [WORDS*COEF_W-1:0] update_words;

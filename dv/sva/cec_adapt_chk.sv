@@ -23,7 +23,9 @@ module cec_adapt_chk (
     input wire                                  job_bus,
     input wire                                  job_hold1,
     input wire                                  job_hold2,
-    input wire                                  held
+    input wire [                           3:0] held,
+    input wire                                  first_last_stage,
+    input wire [            `CEC_ROW_WORDS-1:0] first_word
 );
 
   localparam int WORDS = `CEC_ROW_WORDS;
@@ -93,7 +95,11 @@ module cec_adapt_chk (
   lane_pass_unique :
   assert property ($onehot0({job_bus, job_hold1, job_hold2}));
   held_flag_matches :
-  assert property (held == (job_hold1 || job_hold2));
+  assert property (held == {4{job_hold1 || job_hold2}});
+
+  // Per-word copies of the accumulate select
+  first_word_copies :
+  assert property (first_word == {WORDS{$past(first_last_stage)}});
 
   // Inputs: feedback state two cycles after a normal slot, legal word kinds
   fbs_after_slot :
@@ -110,22 +116,24 @@ module cec_adapt_chk (
 endmodule
 
 bind cec_adapt cec_adapt_chk u_adapt_chk (
-    .clk       (clk),
-    .rst       (rst),
-    .slot_valid(slot_valid),
-    .slot_desc (slot_desc),
-    .row_valid (row_valid),
-    .row_phase (row_phase),
-    .row_addr  (row_addr),
-    .row_kind  (row_kind),
-    .fbs_valid (fbs_valid),
-    .fbs_phase (fbs_phase),
-    .wb_valid  (wb_valid),
-    .wb_addr   (wb_addr),
-    .wb_mask   (wb_mask),
-    .sat_valid (sat_valid),
-    .job_bus   (job_bus),
-    .job_hold1 (job_hold1),
-    .job_hold2 (job_hold2),
-    .held      (held_reg)
+    .clk             (clk),
+    .rst             (rst),
+    .slot_valid      (slot_valid),
+    .slot_desc       (slot_desc),
+    .row_valid       (row_valid),
+    .row_phase       (row_phase),
+    .row_addr        (row_addr),
+    .row_kind        (row_kind),
+    .fbs_valid       (fbs_valid),
+    .fbs_phase       (fbs_phase),
+    .wb_valid        (wb_valid),
+    .wb_addr         (wb_addr),
+    .wb_mask         (wb_mask),
+    .sat_valid       (sat_valid),
+    .job_bus         (job_bus),
+    .job_hold1       (job_hold1),
+    .job_hold2       (job_hold2),
+    .held            (held_reg),
+    .first_last_stage(first_pipe_reg[2]),
+    .first_word      (first_word_reg)
 );
