@@ -186,9 +186,9 @@ below half full scale, so the bit-exact model settled 3 to 12 dB short of the
 double model. Scaling the echo taps by the PAM order fixed both, and the steps
 were moved to 2 to 7 to match.
 
-With 256 taps and the update rounded half up, the bit-exact model ended 1.1
-to 2.1 dB from the double model, and up to 3.3 dB with the noise 75 dB down
-(``echo_run --nec=256``). Two changes of the update rounding were tried in
+With the update rounded half up, the fourteen 80-tap cases run at 256 taps
+(``echo_run --nec=256``) ended 0.56 to 2.08 dB from the double model, and 1.11
+to 3.32 dB with the noise 75 dB down. Two changes of the update rounding were tried in
 the model. A dithered rounding, which adds a pseudo-random fraction of a step
 before the shift, was worse by up to another 0.7 dB, because the dither adds
 noise to every word in every block. Round half to even brought the 256-tap
