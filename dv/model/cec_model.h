@@ -44,6 +44,7 @@ void cec_model_loop_status(int port, int status[5]);
 
 /* Helpers for unit tests and the echo run (not imported over DPI) */
 long long cec_model_rnd(long long value, int shift);
+long long cec_model_rnd_even(long long value, int shift);
 long long cec_model_sat(long long value, int width, int *clamped);
 int cec_model_slice(long long y, int pam_code);
 int cec_model_rows(int nec, int nff, int nfb);
