@@ -16,7 +16,7 @@ VTB := verilator --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno
 
 MODEL_SRC := dv/model/cec_model.c dv/model/cec_model_loops.c dv/model/cec_model_double.c
 
-.PHONY: all lint elab test model-test echo regs-test tb-build echo-rtl synth loops mutants mutants-draw clean
+.PHONY: all lint elab test model-test echo echo-default echo-256 regs-test tb-build echo-rtl synth loops mutants mutants-draw clean
 
 all: lint elab test
 
@@ -44,6 +44,13 @@ model-test: $(BUILD)/model/test_model
 
 echo: $(BUILD)/model/echo_run
 	$(BUILD)/model/echo_run
+
+# The same run split into the default-length and the 256-tap cases
+echo-default: $(BUILD)/model/echo_run
+	$(BUILD)/model/echo_run --default-taps
+
+echo-256: $(BUILD)/model/echo_run
+	$(BUILD)/model/echo_run --long-taps
 
 # Register header against the RTL register map
 $(BUILD)/regs/Vcec_regs_tb: sw/cec_regs.h dv/tests/regs/cec_regs_tb.sv dv/tests/regs/cec_regs_dpi.c rtl/cec_defs.vh

@@ -293,8 +293,9 @@ static int parse_int_option(const char *arg, const char *name, int *value) {
 int main(int argc, char **argv) {
   const char *defs_path = "rtl/cec_defs.vh";
   struct defaults d;
-  int overridden = 0, trace = 0, failures = 0;
+  int overridden = 0, trace = 0, failures = 0, run = 0;
   int count = (int)(sizeof(cases) / sizeof(cases[0]));
+  int set = 0;
   int i, j;
 
   for (i = 1; i < argc; i++)
@@ -306,6 +307,11 @@ int main(int argc, char **argv) {
     if (!strncmp(argv[i], "--defs=", 7)) continue;
     if (!strcmp(argv[i], "--trace")) {
       trace = 1;
+      continue;
+    }
+    /* Case sets: 1 the cases at the default echo length, 2 the 256-tap cases */
+    if (!strcmp(argv[i], "--default-taps") || !strcmp(argv[i], "--long-taps")) {
+      set = argv[i][2] == 'd' ? 1 : 2;
       continue;
     }
     if (parse_int_option(argv[i], "--ec-start", &d.ec_start) || parse_int_option(argv[i], "--ec-final", &d.ec_final) ||
@@ -337,6 +343,8 @@ int main(int argc, char **argv) {
     double diff;
     int pass;
 
+    if ((set == 1 && cases[i].nec != 0) || (set == 2 && cases[i].nec == 0)) continue;
+    run++;
     memset(&r, 0, sizeof(r));
     run_case(&cases[i], &d, &r);
     diff = r.fixed_db - r.double_db;
@@ -354,7 +362,7 @@ int main(int argc, char **argv) {
     }
   }
 
-  printf("\n%d passed, %d failed (target >= %.0f dB, within %.0f dB of the double model)\n", count - failures,
+  printf("\n%d passed, %d failed (target >= %.0f dB, within %.0f dB of the double model)\n", run - failures,
          failures, TARGET_DB, MATCH_DB);
-  return failures ? 1 : 0;
+  return (failures || run == 0) ? 1 : 0;
 }
