@@ -245,6 +245,204 @@ block exit the feedback unit writes one group, the errors and the marks, with a
 bit mask. A history-only job writes the same fields with zeros and the dropped
 mark. Groups of blocks older than the port's enable are masked to zero by FILL.
 
+Monitors
+--------
+
+The monitors keep four running figures per port: the mean square error at the
+slicer (MSE), the residual echo power and the echo estimate power during echo
+training, and a convergence count. They also watch each training block for
+far-end speech. All of it is computed from values the datapath already
+produces, so the monitors never change a decision, an error or a coefficient.
+The one exception is the far-end mark, which the feedback unit ORs into the
+FAREND mark of the block's feedback state, so the adaptation then skips that
+block's gradient as it does for a clipped block.
+
+Per-port state
+~~~~~~~~~~~~~~
+
+Each port has one state word in a two-port RAM. It is read when the port's
+slot issues and written once when the block has left the feedback unit.
+
+============ ==== =============================================================
+Field        Bits Meaning
+============ ==== =============================================================
+mse_avg      48   MSE average, UQ32.16 in units of 2^-26 level²
+res_avg      48   residual power average, UQ32.16 in units of 2^-34 of full scale²
+est_avg      48   echo estimate power average, same units as res_avg
+avg_count    5    training blocks averaged, 0 to 16, saturating
+mse_seeded   1    the MSE average has taken at least one block
+conv_below   1    the MSE average was below the threshold after the last update
+conv_count   12   consecutive blocks with the MSE average below the threshold,
+                  saturating at 4095
+============ ==== =============================================================
+
+The status words show the integer part of each average, bits 47:16.
+
+Every job whose descriptor has FILL = 0 or CFG_FIRST set, history-only jobs
+included, restarts its port's state: the block works from an all-zero state,
+and the port's status words read zero from the job's issue until the next
+block-end write of the port. An enable and every accepted commit therefore
+start the averages, the far-end reference and the convergence count afresh.
+After reset every port reads zero.
+
+Block values
+~~~~~~~~~~~~
+
+For every block that the array filters, the monitors square its eight z values
+and eight echo estimates exactly, and at block exit they square the eight
+gradient errors eg(s) of the feedback-state write (``fbw_err``). Each block
+value is the sum of eight exact squares, shifted and saturated once:
+
+.. code-block:: text
+
+   R = min((sum over s of z(s)^2)   >> 9, 2^32 - 1)    residual power, 2^-34 full scale²
+   E = min((sum over s of est(s)^2) >> 9, 2^32 - 1)    echo estimate power, same units
+   M = min((sum over s of eg(s)^2)  >> 9, 2^32 - 1)    MSE, 2^-26 level²
+
+The shift by 9 divides by eight for the mean and drops six fraction bits. With z
+and est in Q3.20, R and E are in units of 2^-34 of full scale squared, so a
+value of 2^32 would be a quarter of full scale squared (an rms of half full
+scale). With eg in Q3.16, M is in units of 2^-26 level squared. The clamps
+set no flag.
+
+Averages
+~~~~~~~~
+
+Each average is a power-of-two exponential average held with 16 fraction
+bits. With block value B, state A and shift k (0 to 15):
+
+.. code-block:: text
+
+   first block after a restart:  A' = B << 16
+   later blocks:                 A' = A + (((B << 16) - A) >>> k)
+
+The difference is formed in 49 signed bits and shifted arithmetically, so it
+rounds toward minus infinity. A' always lies between A and B << 16, so it
+needs no clamp, and for a constant B the integer part settles at B or B - 1.
+With k = 0 the average is the last block value.
+
+===================== ============ =========== ==============================================
+Average               Value        Shift k     Updated by
+===================== ============ =========== ==============================================
+mse_avg               M            MSE_AVG     data-mode blocks that are not clipped
+res_avg, est_avg      R, E         RES_AVG     echo-training blocks that are neither clipped
+                                               nor marked far-end
+===================== ============ =========== ==============================================
+
+"First block after a restart" means mse_seeded = 0 for mse_avg and
+avg_count = 0 for res_avg and est_avg. An update sets mse_seeded, or raises
+avg_count by one up to 16. The shifts and the other MON fields are those of the
+block's own descriptor. A clipped block is one whose descriptor has CLIP set.
+A dropped block (history-only job) updates nothing, and neither does a block in
+the other mode, so the training averages keep their last values through data
+mode and the MSE keeps its value through training.
+
+Far-end detection
+~~~~~~~~~~~~~~~~~
+
+In echo training a block is marked far-end when all of these hold:
+
+* FE_RATIO is not zero,
+* the block is not clipped,
+* avg_count is 16 (at least 16 training blocks averaged since the restart),
+* R > (res_avg >> 16) << FE_RATIO, with the left side and the right side
+  compared exactly in 48 bits.
+
+FE_RATIO = r therefore marks a block whose residual power exceeds the average
+by more than 3r dB. A marked block does not update res_avg, est_avg or
+avg_count, so the reference stays at the level before the far end started and
+every block stays marked until the far end stops. A lasting rise of the
+residual for another reason, such as a changed echo path, keeps the blocks
+marked as well, until a commit of the port restarts the state. The 16 blocks give the echo
+path time to fill after an enable. Without them the first blocks of training,
+whose residual still grows, would be marked and would never be averaged. A
+data-mode block is never marked, and FE_RATIO = 0 (the reset value of MON)
+turns the detector off.
+
+Convergence
+~~~~~~~~~~~
+
+After each update of mse_avg, conv_below is set when mse_avg >> 16 is below
+2^CONV_EXP. If it is, conv_count rises by one (saturating at 4095), and
+otherwise it returns to zero. The block whose update raises conv_count from
+CONV_BLOCKS - 1 to CONV_BLOCKS sets the port's sticky CONV flag. CONV_BLOCKS =
+0 (the reset value) never sets the flag, although the count still runs. Blocks
+that do not update mse_avg leave conv_below and conv_count as they are, so a
+dropped block neither breaks nor extends a run.
+
+For example, a PAM-16 port has a mean symbol power of 85 level². With CONV_EXP
+= 23 the threshold is 2^23 x 2^-26 = 0.125 level², which is an SNR at the
+slicer of 28.3 dB, and CONV_BLOCKS = 1000 sets the flag once the average has
+stayed below it for 1000 data blocks in a row.
+
+Timing
+~~~~~~
+
+The monitors keep one context per feedback phase and square one symbol per
+cycle in each phase. Times are counted from the cycle in which ``z_valid``
+is high (Z) and from the cycle of the block's ``fbw_valid`` (X).
+
+=================================================== ===================================
+Event                                               Cycle
+=================================================== ===================================
+state read                                          slot issue (``slot_valid``)
+far-end mark ``fe_valid``, for every filtered block Z + CEC_FE_LAT (12)
+FAREND flag set (seen in PORT_STATUS)               Z + 13
+block-end write, CONV flag set                      X + CEC_MON_WR_LAT (14)
+new values seen by a slot read or a status read     X + 15 and later
+=================================================== ===================================
+
+``fe_valid`` is raised for every block that has a z bundle, with ``fe_mark``
+low unless the block is marked, and ``fe_phase`` repeats ``z_phase``. Block exit
+is never earlier than Z + 16, so the mark has always reached the feedback
+unit's capture bank by then, and the monitors have finished the block's
+training averages. Because ``fbs_done_valid`` follows ``fbw_valid`` by
+one cycle, the write is made 13 cycles after ``fbs_done_valid``. The end of
+cool-down (``post_done_valid``, CEC_POST_LAT cycles after ``fbs_done_valid``)
+must not come before the write, which needs CEC_POST_LAT >= 13, and only then
+does the port's next slot read the new state.
+
+Status words
+~~~~~~~~~~~~
+
+The monitors answer status reads of words 0x14 to 0x20 of a port's status
+block. A request (``stat_rd_valid``) is served from the state RAM's read port
+in its own cycle, or in the next cycle if a slot's state read takes the port
+in it, and
+``stat_rd_ack`` with ``stat_rd_data`` follows two cycles after the RAM read,
+so at most three cycles after the request.
+
+====== ========== ==================================================================
+Word   Name       Contents
+====== ========== ==================================================================
+0x14   MSE        mse_avg >> 16
+0x18   RES_POWER  res_avg >> 16
+0x1C   EST_POWER  est_avg >> 16
+0x20   CONV       [0] conv_below, [27:16] conv_count
+====== ========== ==================================================================
+
+A status read in the cycle of the port's block-end write returns the values
+from before that block.
+
+Echo reduction
+~~~~~~~~~~~~~~
+
+RES_POWER and EST_POWER are averaged over the same blocks with the same shift
+and in the same units, so software takes the echo reduction as
+
+.. code-block:: text
+
+   reduction (dB) = 10 log10(EST_POWER / RES_POWER)
+
+It compares the power of the echo the canceller subtracts with the power of
+what is left at the summing point. With the far end silent and the canceller
+converged, the estimate is close to the echo and the figure approaches the
+echo return loss enhancement, limited by the noise at the receiver. For
+example, an echo of 0.1 of full scale rms gives EST_POWER near 0.01 x 2^34 =
+1.7e8, and a residual of 1e-4 of full scale rms gives RES_POWER near 172, so
+the reduction reads 60 dB. The figure means little while the far end speaks,
+which is why marked blocks are left out of both averages.
+
 Signals between units
 ---------------------
 
@@ -343,14 +541,20 @@ feedback-state read data  fb_state     fb, adapt   fbs_valid, fbs_phase, fbs_dat
 feedback-state write      fb_slicer    fb_state    fbw_valid, fbw_port, fbw_mod3, fbw_dec, fbw_err,
                                                    fbw_marks
 feedback-state done       fb_state     sched       fbs_done_valid, fbs_done_port
-z bundle                  ff_array     fb_slicer   z_valid, z_phase, z_values, z_est, z_sat
+z bundle                  ff_array     fb_slicer,  z_valid, z_phase, z_values, z_est, z_sat
+                                       mon
+far-end mark              mon          fb_slicer   fe_valid, fe_phase, fe_mark (Z + CEC_FE_LAT)
+block exit                fb_slicer    mon         fbw_valid, fbw_port, fbw_err
+monitor flags             mon          out_mon     farend_valid, farend_port, conv_valid, conv_port
+status read               ctrl         mon         stat_rd_valid, stat_rd_port, stat_rd_word[3:0];
+                                                   stat_rd_ack, stat_rd_data[31:0]
 output beats              fb_slicer    out_mon     beat_valid, beat_data (CEC_BEAT_W)
 credit                    out_mon      sched       credit_ok (room for one more block)
-saturation events         ff_array,    out_mon     *_sat_valid, *_sat_port
-                          fb_slicer,
-                          adapt
+saturation events         fb_slicer,   out_mon     *_sat_valid, *_sat_port
+                          adapt,
+                          afe_if
 lane count                ff_array     ctrl        lane_count (productive lanes this cycle)
-flags and counters        out_mon      ctrl        port_flags[191:0], overrun counts by port select
+flags and counters        out_mon      ctrl        port_flags[239:0], overrun counts by port select
 ========================= ============ =========== ================================================
 
 A beat is {user[7:0], last, port[5:0], decision[5:0], soft[15:0]} from bit 36

@@ -137,7 +137,51 @@ Interrupt
 ---------
 
 ``irq`` is high while any port flag is set whose cause is enabled in
-IRQ_ENABLE, or while IRQ_STATUS.COMMIT is set and enabled.
+IRQ_ENABLE, or while IRQ_STATUS.COMMIT is set and enabled. The port flags
+OVERRUN, SAT, CLIP and FAREND (PORT_STATUS bits 0 to 3) are enabled by
+IRQ_ENABLE bits 0 to 3, and CONV (PORT_STATUS bit 4) by IRQ_ENABLE bit 5,
+because bit 4 is COMMIT. Every port flag is sticky and is cleared by writing
+one to its bit of PORT_STATUS. A flag that is set and cleared in the same cycle
+stays set, so no event is lost.
+
+A port flag is set by these events:
+
+========= =====================================================================
+Flag      Set when
+========= =====================================================================
+OVERRUN   a block of the port is dropped at its deadline
+SAT       a value of a processed block saturates (any of those flagged in
+          TUSER bit 5, a coefficient or leakage update, or the gain
+          compensation of a receive sample)
+CLIP      a block holds a full-scale receive sample, processed or dropped
+FAREND    an echo-training block is marked far-end
+CONV      the convergence count of the port reaches CONV_BLOCKS
+========= =====================================================================
+
+Monitors
+--------
+
+Each port keeps its MSE, residual echo power, echo estimate power and a
+convergence count, which software reads from the port's status block. The
+datapath document gives their arithmetic and timing in its Monitors section.
+The MON register selects the averaging shifts, the far-end ratio and the
+convergence threshold, and its reset value 0 turns the far-end detector and
+the CONV flag off while the averages still run.
+
+The figures restart from zero at an enable and at every accepted commit of the
+port, and they keep their last values while the port is off. MSE is updated
+only in data mode, and the residual and echo estimate powers only in echo
+training, so after a switch from training to data they still show the end of
+training. Clipped and dropped blocks are left out of every figure, and
+far-end blocks out of the training powers.
+
+A typical bring-up trains the echo canceller with the far end silent and
+reads the echo reduction as 10 log10(EST_POWER / RES_POWER), which should
+pass 60 dB before the port is switched to data mode. With FE_RATIO set, far-end
+start-up during training sets FAREND and stops the echo adaptation on every
+marked block, so software can wait or restart training. In data mode, CONV
+tells software without polling that the slicer error has stayed below
+2^CONV_EXP (in units of 2^-26 level²) for CONV_BLOCKS blocks in a row.
 
 Registers
 ---------
@@ -297,4 +341,9 @@ Pool access under full load        served in the first idle cycle of its bank,
                                    at most 600 cycles
 Block ready at the same cycle as   EDF order; equal deadlines go to the lower port
 another port's block
+Status read of a monitor word in   returns the values from before that block
+the cycle of the port's block-end
+write
+Status read of a monitor word     served one cycle later
+while a slot of any port issues
 ================================== ================================================
