@@ -280,8 +280,8 @@ The status words show the integer part of each average, bits 47:16.
 
 Every job whose descriptor has FILL = 0 or CFG_FIRST set, history-only jobs
 included, restarts its port's state: the block works from an all-zero state,
-and the port's status words read zero from the job's issue until the next
-block-end write of the port. An enable and every accepted commit therefore
+and the port's status words read zero from the cycle after the job's issue
+until the next block-end write of the port. An enable and every accepted commit therefore
 start the averages, the far-end reference and the convergence count afresh.
 After reset every port reads zero.
 
@@ -378,18 +378,19 @@ stayed below it for 1000 data blocks in a row.
 Timing
 ~~~~~~
 
-The monitors keep one context per feedback phase and square one symbol per
-cycle in each phase. Times are counted from the cycle in which ``z_valid``
-is high (Z) and from the cycle of the block's ``fbw_valid`` (X).
+The monitors keep the contexts of the two feedback phases apart and square
+one symbol per cycle in each phase. Times are counted from the cycle in which
+``z_valid`` is high (Z) and from the cycle of the block's ``fbw_valid`` (X).
 
 =================================================== ===================================
 Event                                               Cycle
 =================================================== ===================================
 state read                                          slot issue (``slot_valid``)
 far-end mark ``fe_valid``, for every filtered block Z + CEC_FE_LAT (12)
-FAREND flag set (seen in PORT_STATUS)               Z + 13
-block-end write, CONV flag set                      X + CEC_MON_WR_LAT (14)
-new values seen by a slot read or a status read     X + 15 and later
+FAREND flag set                                     Z + 13
+block-end write and CONV event                      X + CEC_MON_WR_LAT (14)
+CONV flag set, new values seen by a slot read or    X + 15
+a status read
 =================================================== ===================================
 
 ``fe_valid`` is raised for every block that has a z bundle, with ``fe_mark``

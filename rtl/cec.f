@@ -15,6 +15,10 @@ rtl/cec_fb_slicer.v
 rtl/cec_fb_state.v
 rtl/cec_ff_array.v
 rtl/cec_hist_store.v
+rtl/cec_mon.v
+rtl/cec_mon_phase.v
+rtl/cec_mon_power.v
+rtl/cec_mon_square.v
 rtl/cec_out_mon.v
 rtl/cec_ram_1p.v
 rtl/cec_ram_2p.v

@@ -239,6 +239,40 @@
 `define CEC_FLAG_FAREND 3
 `define CEC_FLAG_CONV 4
 
+// Monitors: far-end mark after z_valid, block-end write after fbw_valid
+`define CEC_FE_LAT 12
+`define CEC_MON_WR_LAT 14
+`define CEC_MON_CTX_DEPTH 4
+`define CEC_MON_CTX_AW 2
+`define CEC_MON_POWER_W 32
+`define CEC_MON_POWER_SHIFT 9
+`define CEC_MON_AVG_W 48
+`define CEC_MON_AVG_FRAC 16
+`define CEC_MON_COUNT_W 5
+`define CEC_MON_FE_MIN 5'd16
+`define CEC_MON_CONV_W 12
+`define CEC_MON_THRESH_W 47
+
+// Monitor state word per port
+`define CEC_MON_ST_MSE 47:0
+`define CEC_MON_ST_RES 95:48
+`define CEC_MON_ST_EST 143:96
+`define CEC_MON_ST_COUNT 148:144
+`define CEC_MON_ST_SEEDED 149
+`define CEC_MON_ST_BELOW 150
+`define CEC_MON_ST_CONV 162:151
+`define CEC_MON_ST_W 163
+`define CEC_MON_ST_MSE_INT 47:16
+`define CEC_MON_ST_RES_INT 95:64
+`define CEC_MON_ST_EST_INT 143:112
+
+// Monitor words of the per-port status block, by word index
+`define CEC_MON_WORD_MSE 4'd5
+`define CEC_MON_WORD_RES 4'd6
+`define CEC_MON_WORD_EST 4'd7
+`define CEC_MON_WORD_CONV 4'd8
+`define CEC_MON_CONV_COUNT_LSB 16
+
 // APB
 `define CEC_APB_ADDR_W 16
 `define CEC_APB_DATA_W 32

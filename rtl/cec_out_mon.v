@@ -20,6 +20,12 @@ module cec_out_mon (
     input  wire [               `CEC_PORT_W-1:0] fb_sat_port,
     input  wire                                  adapt_sat_valid,
     input  wire [               `CEC_PORT_W-1:0] adapt_sat_port,
+    input  wire                                  afe_sat_valid,
+    input  wire [               `CEC_PORT_W-1:0] afe_sat_port,
+    input  wire                                  farend_valid,
+    input  wire [               `CEC_PORT_W-1:0] farend_port,
+    input  wire                                  conv_valid,
+    input  wire [               `CEC_PORT_W-1:0] conv_port,
     input  wire                                  slot_valid,
     input  wire [               `CEC_DESC_W-1:0] slot_desc,
     input  wire                                  flag_clr_valid,
@@ -145,42 +151,43 @@ module cec_out_mon (
 
   // Sticky flags
   // A set and a clear of the same flag in one cycle leave it set, so no event
-  // is lost. The far-end flag has no source yet and reads zero.
-  reg [NPORTS*3-1:0] flag_reg;
+  // is lost.
+  localparam FLAG_W = `CEC_FLAG_W;
+
+  reg [NPORTS*FLAG_W-1:0] flag_reg;
 
   genvar p;
   generate
     for (p = 0; p < NPORTS; p = p + 1) begin : g_flags
       wire clr_hit = flag_clr_valid && (flag_clr_port == p);
-      wire set_overrun = overrun_valid && (overrun_port == p);
-      wire set_sat = (fb_sat_valid && (fb_sat_port == p)) ||
-          (adapt_sat_valid && (adapt_sat_port == p));
-      wire set_clip = slot_valid && slot_desc[`CEC_DESC_CLIP] && (slot_desc[`CEC_DESC_PORT] == p);
-      wire [2:0] set_bits = {set_clip, set_sat, set_overrun};
-      wire [2:0] clr_bits = clr_hit ? {
-        flag_clr_mask[`CEC_FLAG_CLIP], flag_clr_mask[`CEC_FLAG_SAT], flag_clr_mask[`CEC_FLAG_OVERRUN]
-      } : 3'b000;
+      reg [FLAG_W-1:0] set_bits;
+
+      always @(*) begin
+        set_bits = {FLAG_W{1'b0}};
+        set_bits[`CEC_FLAG_OVERRUN] = overrun_valid && (overrun_port == p);
+        set_bits[`CEC_FLAG_SAT] = (fb_sat_valid && (fb_sat_port == p)) ||
+            (adapt_sat_valid && (adapt_sat_port == p)) || (afe_sat_valid && (afe_sat_port == p));
+        set_bits[`CEC_FLAG_CLIP] = slot_valid && slot_desc[`CEC_DESC_CLIP] &&
+            (slot_desc[`CEC_DESC_PORT] == p);
+        set_bits[`CEC_FLAG_FAREND] = farend_valid && (farend_port == p);
+        set_bits[`CEC_FLAG_CONV] = conv_valid && (conv_port == p);
+      end
 
       always @(posedge clk) begin
         if (rst) begin
-          flag_reg[3*p+:3] <= 3'b000;
+          flag_reg[FLAG_W*p+:FLAG_W] <= {FLAG_W{1'b0}};
         end else begin
-          flag_reg[3*p+:3] <= (flag_reg[3*p+:3] & ~clr_bits) | set_bits;
+          flag_reg[FLAG_W*p+:FLAG_W] <= (flag_reg[FLAG_W*p+:FLAG_W] &
+              ~(clr_hit ? flag_clr_mask : {FLAG_W{1'b0}})) | set_bits;
         end
       end
-
-      assign port_flags[`CEC_FLAG_W*p+`CEC_FLAG_OVERRUN] = flag_reg[3*p];
-      assign port_flags[`CEC_FLAG_W*p+`CEC_FLAG_SAT]     = flag_reg[3*p+1];
-      assign port_flags[`CEC_FLAG_W*p+`CEC_FLAG_CLIP]    = flag_reg[3*p+2];
-      assign port_flags[`CEC_FLAG_W*p+`CEC_FLAG_FAREND]  = 1'b0;
-      assign port_flags[`CEC_FLAG_W*p+`CEC_FLAG_CONV]    = 1'b0;
     end
   endgenerate
 
-  // Only PORT and CLIP of the descriptor are used here, and the far-end and
-  // convergence clear bits have no flag behind them yet.
+  assign port_flags = flag_reg;
+
+  // Only PORT and CLIP of the descriptor are used here.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [1:0] monitor_clr_unused = flag_clr_mask[`CEC_FLAG_CONV:`CEC_FLAG_FAREND];
   wire [`CEC_DESC_W-1:0] desc_unused = slot_desc;
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -132,10 +132,7 @@ module cec_top (
   wire z_valid;
   wire z_phase;
   wire [Z_BITS-1:0] z_values;
-  // Echo estimate for the residual-echo monitor, which is not built yet
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [Z_BITS-1:0] z_est;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [`CEC_SYMS-1:0] z_sat;
   wire [6:0] lane_count;
 
@@ -167,6 +164,30 @@ module cec_top (
   wire [PORT_W-1:0] ovr_clr_port;
   wire [PORT_W-1:0] mon_port;
   wire [15:0] mon_overruns;
+
+  // Monitors
+  // The feedback unit does not take the far-end mark yet, so the mark only
+  // sets the FAREND flag, and no unit reports a gain compensation clamp.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire fe_valid;
+  wire fe_phase;
+  wire fe_mark;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire afe_sat_valid = 1'b0;
+  wire [PORT_W-1:0] afe_sat_port = {PORT_W{1'b0}};
+  wire farend_valid;
+  wire [PORT_W-1:0] farend_port;
+  wire conv_valid;
+  wire [PORT_W-1:0] conv_port;
+
+  // Control does not forward status reads yet, so the request is held off.
+  wire stat_rd_valid = 1'b0;
+  wire [PORT_W-1:0] stat_rd_port = {PORT_W{1'b0}};
+  wire [3:0] stat_rd_word = 4'd0;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire stat_rd_ack;
+  wire [`CEC_APB_DATA_W-1:0] stat_rd_data;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   cec_ctrl u_ctrl (
       .clk            (clk),
@@ -452,6 +473,12 @@ module cec_top (
       .fb_sat_port    (fb_sat_port),
       .adapt_sat_valid(adapt_sat_valid),
       .adapt_sat_port (adapt_sat_port),
+      .afe_sat_valid  (afe_sat_valid),
+      .afe_sat_port   (afe_sat_port),
+      .farend_valid   (farend_valid),
+      .farend_port    (farend_port),
+      .conv_valid     (conv_valid),
+      .conv_port      (conv_port),
       .slot_valid     (slot_valid),
       .slot_desc      (slot_desc),
       .flag_clr_valid (flag_clr_valid),
@@ -468,6 +495,32 @@ module cec_top (
       .m_axis_tuser   (m_axis_tuser),
       .port_flags     (port_flags),
       .mon_overruns   (mon_overruns)
+  );
+
+  cec_mon u_mon (
+      .clk          (clk),
+      .rst          (rst),
+      .slot_valid   (slot_valid),
+      .slot_desc    (slot_desc),
+      .z_valid      (z_valid),
+      .z_phase      (z_phase),
+      .z_values     (z_values),
+      .z_est        (z_est),
+      .fbw_valid    (fbw_valid),
+      .fbw_port     (fbw_port),
+      .fbw_err      (fbw_err),
+      .stat_rd_valid(stat_rd_valid),
+      .stat_rd_port (stat_rd_port),
+      .stat_rd_word (stat_rd_word),
+      .fe_valid     (fe_valid),
+      .fe_phase     (fe_phase),
+      .fe_mark      (fe_mark),
+      .farend_valid (farend_valid),
+      .farend_port  (farend_port),
+      .conv_valid   (conv_valid),
+      .conv_port    (conv_port),
+      .stat_rd_ack  (stat_rd_ack),
+      .stat_rd_data (stat_rd_data)
   );
 
 endmodule

@@ -1,19 +1,27 @@
-// Stream handshake, FIFO room, credits and beat order of the output unit
+// Stream handshake, FIFO room, credits, beat order and monitor flags of the output unit
 `include "cec_defs.vh"
 
 module cec_out_mon_chk (
-    input logic                        clk,
-    input logic                        rst,
-    input logic                        beat_valid,
-    input logic [     `CEC_BEAT_W-1:0] beat_data,
-    input logic                        credit_take,
-    input logic                        credit_ok,
-    input logic                        m_axis_tvalid,
-    input logic                        m_axis_tready,
-    input logic [`CEC_AXIS_DATA_W-1:0] m_axis_tdata,
-    input logic [     `CEC_PORT_W-1:0] m_axis_tdest,
-    input logic                        m_axis_tlast,
-    input logic [`CEC_AXIS_USER_W-1:0] m_axis_tuser
+    input logic                                  clk,
+    input logic                                  rst,
+    input logic                                  beat_valid,
+    input logic [               `CEC_BEAT_W-1:0] beat_data,
+    input logic                                  credit_take,
+    input logic                                  credit_ok,
+    input logic                                  m_axis_tvalid,
+    input logic                                  m_axis_tready,
+    input logic [          `CEC_AXIS_DATA_W-1:0] m_axis_tdata,
+    input logic [               `CEC_PORT_W-1:0] m_axis_tdest,
+    input logic                                  m_axis_tlast,
+    input logic [          `CEC_AXIS_USER_W-1:0] m_axis_tuser,
+    input logic                                  farend_valid,
+    input logic [               `CEC_PORT_W-1:0] farend_port,
+    input logic                                  conv_valid,
+    input logic [               `CEC_PORT_W-1:0] conv_port,
+    input logic                                  flag_clr_valid,
+    input logic [               `CEC_PORT_W-1:0] flag_clr_port,
+    input logic [               `CEC_FLAG_W-1:0] flag_clr_mask,
+    input logic [`CEC_NUM_PORTS*`CEC_FLAG_W-1:0] port_flags
 );
 
   localparam int DEPTH = `CEC_OUT_FIFO_DEPTH;
@@ -92,19 +100,57 @@ module cec_out_mon_chk (
   assert property (@(posedge clk) disable iff (rst) credit_take |-> $past(credit_ok))
   else $error("credit taken while credit_ok was low");
 
+  // Monitor flags: set by their event even against a clear, cleared only by
+  // a write of one
+  a_farend_set :
+  assert property (@(posedge clk) disable iff (rst) farend_valid |=> port_flags[$past(
+      farend_port
+  )*`CEC_FLAG_W+`CEC_FLAG_FAREND])
+  else $error("far-end mark did not set FAREND");
+
+  a_conv_set :
+  assert property (@(posedge clk) disable iff (rst) conv_valid |=> port_flags[$past(
+      conv_port
+  )*`CEC_FLAG_W+`CEC_FLAG_CONV])
+  else $error("convergence did not set CONV");
+
+  a_conv_clear :
+  assert property (@(posedge clk) disable iff (rst) $fell(
+      port_flags[0*`CEC_FLAG_W+`CEC_FLAG_CONV]
+  ) |-> $past(
+      flag_clr_valid && flag_clr_port == 0 && flag_clr_mask[`CEC_FLAG_CONV]
+  ))
+  else $error("CONV of port 0 fell without a clear");
+
+  a_farend_clear :
+  assert property (@(posedge clk) disable iff (rst) $fell(
+      port_flags[0*`CEC_FLAG_W+`CEC_FLAG_FAREND]
+  ) |-> $past(
+      flag_clr_valid && flag_clr_port == 0 && flag_clr_mask[`CEC_FLAG_FAREND]
+  ))
+  else $error("FAREND of port 0 fell without a clear");
+
 endmodule
 
 bind cec_out_mon cec_out_mon_chk u_chk (
-    .clk          (clk),
-    .rst          (rst),
-    .beat_valid   (beat_valid),
-    .beat_data    (beat_data),
-    .credit_take  (credit_take),
-    .credit_ok    (credit_ok),
-    .m_axis_tvalid(m_axis_tvalid),
-    .m_axis_tready(m_axis_tready),
-    .m_axis_tdata (m_axis_tdata),
-    .m_axis_tdest (m_axis_tdest),
-    .m_axis_tlast (m_axis_tlast),
-    .m_axis_tuser (m_axis_tuser)
+    .clk           (clk),
+    .rst           (rst),
+    .beat_valid    (beat_valid),
+    .beat_data     (beat_data),
+    .credit_take   (credit_take),
+    .credit_ok     (credit_ok),
+    .m_axis_tvalid (m_axis_tvalid),
+    .m_axis_tready (m_axis_tready),
+    .m_axis_tdata  (m_axis_tdata),
+    .m_axis_tdest  (m_axis_tdest),
+    .m_axis_tlast  (m_axis_tlast),
+    .m_axis_tuser  (m_axis_tuser),
+    .farend_valid  (farend_valid),
+    .farend_port   (farend_port),
+    .conv_valid    (conv_valid),
+    .conv_port     (conv_port),
+    .flag_clr_valid(flag_clr_valid),
+    .flag_clr_port (flag_clr_port),
+    .flag_clr_mask (flag_clr_mask),
+    .port_flags    (port_flags)
 );

@@ -1,0 +1,265 @@
+// Per-port monitors: MSE, residual echo power, echo estimate power,
+// convergence count and the far-end mark of echo-training blocks.
+//
+// Each port's state sits in a two-port RAM that is read when the port's slot
+// issues and written once after the block has left the feedback unit. The two
+// feedback phases each keep their own contexts and square one symbol a cycle.
+// Status reads share the RAM read port and wait one cycle behind a slot read.
+`include "cec_defs.vh"
+
+module cec_mon (
+    input  wire                             clk,
+    input  wire                             rst,
+    input  wire                             slot_valid,
+    // Only the port, per-block fields, mode and MON of the descriptor are used.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [          `CEC_DESC_W-1:0] slot_desc,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                             z_valid,
+    input  wire                             z_phase,
+    input  wire [   `CEC_SYMS*`CEC_Z_W-1:0] z_values,
+    input  wire [   `CEC_SYMS*`CEC_Z_W-1:0] z_est,
+    input  wire                             fbw_valid,
+    input  wire [          `CEC_PORT_W-1:0] fbw_port,
+    input  wire [`CEC_SYMS*`CEC_GERR_W-1:0] fbw_err,
+    input  wire                             stat_rd_valid,
+    input  wire [          `CEC_PORT_W-1:0] stat_rd_port,
+    input  wire [                      3:0] stat_rd_word,
+    output wire                             fe_valid,
+    output wire                             fe_phase,
+    output wire                             fe_mark,
+    output wire                             farend_valid,
+    output wire [          `CEC_PORT_W-1:0] farend_port,
+    output wire                             conv_valid,
+    output wire [          `CEC_PORT_W-1:0] conv_port,
+    output reg                              stat_rd_ack,
+    output reg  [      `CEC_APB_DATA_W-1:0] stat_rd_data
+);
+
+  localparam PORTS = `CEC_NUM_PORTS;
+  localparam PORT_W = `CEC_PORT_W;
+  localparam MON_W = `CEC_MONREG_W;
+  localparam ST_W = `CEC_MON_ST_W;
+  localparam THRESH_W = `CEC_MON_THRESH_W;
+  localparam POWER_W = `CEC_MON_POWER_W;
+  localparam DATA_W = `CEC_APB_DATA_W;
+  localparam CONV_W = `CEC_MON_CONV_W;
+
+  // Slot fields
+  wire [PORT_W-1:0] slot_port = slot_desc[`CEC_DESC_PORT];
+  wire slot_read = slot_valid & ~slot_desc[`CEC_DESC_HIST_ONLY];
+  wire slot_restart = slot_valid &
+      ((slot_desc[`CEC_DESC_FILL] == 6'd0) | slot_desc[`CEC_DESC_CFG_FIRST]);
+
+  // A port's RAM word is valid from its first block-end write until the next
+  // restart. Invalid words read as zero, so the RAM needs no clearing.
+  reg [PORTS-1:0] state_valid_reg;
+
+  wire phase_wr_valid[0:1];
+  wire [PORT_W-1:0] phase_wr_port[0:1];
+  wire [ST_W-1:0] phase_wr_state[0:1];
+
+  wire wr_valid = phase_wr_valid[0] | phase_wr_valid[1];
+  wire wr_select = phase_wr_valid[1];
+  wire [PORT_W-1:0] wr_port = phase_wr_port[wr_select];
+  wire [ST_W-1:0] wr_state = phase_wr_state[wr_select];
+
+  genvar p;
+  generate
+    for (p = 0; p < PORTS; p = p + 1) begin : g_valid
+      always @(posedge clk) begin
+        if (rst) begin
+          state_valid_reg[p] <= 1'b0;
+        end else if (slot_restart && (slot_port == p)) begin
+          state_valid_reg[p] <= 1'b0;
+        end else if (wr_valid && (wr_port == p)) begin
+          state_valid_reg[p] <= 1'b1;
+        end
+      end
+    end
+  endgenerate
+
+  // Status read requests
+  wire stat_served = (stat_rd_word == `CEC_MON_WORD_MSE) || (stat_rd_word == `CEC_MON_WORD_RES) ||
+      (stat_rd_word == `CEC_MON_WORD_EST) || (stat_rd_word == `CEC_MON_WORD_CONV);
+  wire stat_request = stat_rd_valid & stat_served;
+
+  reg stat_wait_reg;
+  reg [PORT_W-1:0] stat_port_reg;
+  reg [3:0] stat_word_reg;
+
+  wire stat_read = (stat_request & ~slot_read) | stat_wait_reg;
+  wire [PORT_W-1:0] stat_read_port = stat_wait_reg ? stat_port_reg : stat_rd_port;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      stat_wait_reg <= 1'b0;
+    end else begin
+      stat_wait_reg <= stat_request & slot_read;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (stat_request) begin
+      stat_port_reg <= stat_rd_port;
+      stat_word_reg <= stat_rd_word;
+    end
+  end
+
+  // State RAM
+  wire [ST_W-1:0] ram_rd_data;
+
+  cec_ram_2p #(
+      .WIDTH (ST_W),
+      .DEPTH (PORTS),
+      .ADDR_W(PORT_W)
+  ) u_state_ram (
+      .clk    (clk),
+      .wr_en  (wr_valid),
+      .wr_addr(wr_port),
+      .wr_data(wr_state),
+      .wr_mask({ST_W{1'b1}}),
+      .rd_en  (slot_read | stat_read),
+      .rd_addr(slot_read ? slot_port : stat_read_port),
+      .rd_data(ram_rd_data)
+  );
+
+  // Slot contexts
+  reg issue_valid_reg;
+  reg issue_phase_reg;
+  reg issue_zero_reg;
+  reg [PORT_W-1:0] issue_port_reg;
+  reg issue_train_reg;
+  reg issue_data_reg;
+  reg issue_clip_reg;
+  reg [MON_W-1:0] issue_mon_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      issue_valid_reg <= 1'b0;
+    end else begin
+      issue_valid_reg <= slot_read;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (slot_read) begin
+      issue_phase_reg <= slot_desc[`CEC_DESC_PHASE];
+      issue_zero_reg  <= slot_restart | ~state_valid_reg[slot_port];
+      issue_port_reg  <= slot_port;
+      issue_train_reg <= slot_desc[`CEC_CFG_MODE] == `CEC_MODE_TRAIN;
+      issue_data_reg  <= slot_desc[`CEC_CFG_MODE] == `CEC_MODE_DATA;
+      issue_clip_reg  <= slot_desc[`CEC_DESC_CLIP];
+      issue_mon_reg   <= slot_desc[`CEC_CFG_MON];
+    end
+  end
+
+  wire [ST_W-1:0] issue_state = issue_zero_reg ? {ST_W{1'b0}} : ram_rd_data;
+  wire [POWER_W-1:0] issue_residual = issue_state[`CEC_MON_ST_RES_INT];
+  wire [THRESH_W-1:0] issue_thresh = {{(THRESH_W - POWER_W) {1'b0}}, issue_residual} <<
+      issue_mon_reg[`CEC_MONREG_FE_RATIO];
+
+  // Feedback phases
+  wire [1:0] phase_fe_valid;
+  wire [1:0] phase_fe_mark;
+  wire [PORT_W-1:0] phase_fe_port[0:1];
+  wire [1:0] phase_conv_valid;
+  // The phases' exit matches are read by the bound checker only.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [1:0] phase_exit_match;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  generate
+    for (p = 0; p < 2; p = p + 1) begin : g_phase
+      cec_mon_phase #(
+          .PHASE(p)
+      ) u_phase (
+          .clk        (clk),
+          .rst        (rst),
+          .push_valid (issue_valid_reg && (issue_phase_reg == p)),
+          .push_port  (issue_port_reg),
+          .push_train (issue_train_reg),
+          .push_data  (issue_data_reg),
+          .push_clip  (issue_clip_reg),
+          .push_mon   (issue_mon_reg),
+          .push_state (issue_state),
+          .push_thresh(issue_thresh),
+          .z_valid    (z_valid),
+          .z_phase    (z_phase),
+          .z_values   (z_values),
+          .z_est      (z_est),
+          .fbw_valid  (fbw_valid),
+          .fbw_port   (fbw_port),
+          .fbw_err    (fbw_err),
+          .fe_valid   (phase_fe_valid[p]),
+          .fe_mark    (phase_fe_mark[p]),
+          .fe_port    (phase_fe_port[p]),
+          .exit_match (phase_exit_match[p]),
+          .wr_valid   (phase_wr_valid[p]),
+          .wr_port    (phase_wr_port[p]),
+          .wr_state   (phase_wr_state[p]),
+          .conv_valid (phase_conv_valid[p])
+      );
+    end
+  endgenerate
+
+  // Far-end marks and flags. The phases never answer in the same cycle,
+  // because z bundles and block exits come one at a time.
+  wire fe_select = phase_fe_valid[1];
+
+  assign fe_valid = |phase_fe_valid;
+  assign fe_phase = fe_select;
+  assign fe_mark = phase_fe_mark[fe_select];
+  assign farend_valid = fe_valid & fe_mark;
+  assign farend_port = phase_fe_port[fe_select];
+  assign conv_valid = |phase_conv_valid;
+  assign conv_port = wr_port;
+
+  // Status answers
+  reg stat_answer_reg;
+  reg stat_answer_valid_reg;
+  reg [3:0] stat_answer_word_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      stat_answer_reg <= 1'b0;
+    end else begin
+      stat_answer_reg <= stat_read;
+    end
+  end
+
+  // The valid bit is taken with the read, so a read that meets the port's
+  // first write returns zero, as the RAM returns the old word.
+  always @(posedge clk) begin
+    if (stat_read) begin
+      stat_answer_valid_reg <= state_valid_reg[stat_read_port];
+      stat_answer_word_reg  <= stat_wait_reg ? stat_word_reg : stat_rd_word;
+    end
+  end
+
+  reg [DATA_W-1:0] stat_value;
+
+  always @(*) begin
+    stat_value = {DATA_W{1'b0}};
+    case (stat_answer_word_reg)
+      `CEC_MON_WORD_MSE: stat_value = ram_rd_data[`CEC_MON_ST_MSE_INT];
+      `CEC_MON_WORD_RES: stat_value = ram_rd_data[`CEC_MON_ST_RES_INT];
+      `CEC_MON_WORD_EST: stat_value = ram_rd_data[`CEC_MON_ST_EST_INT];
+      default: begin
+        stat_value[0] = ram_rd_data[`CEC_MON_ST_BELOW];
+        stat_value[`CEC_MON_CONV_COUNT_LSB+:CONV_W] = ram_rd_data[`CEC_MON_ST_CONV];
+      end
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      stat_rd_ack  <= 1'b0;
+      stat_rd_data <= {DATA_W{1'b0}};
+    end else begin
+      stat_rd_ack  <= stat_answer_reg;
+      stat_rd_data <= (stat_answer_reg && stat_answer_valid_reg) ? stat_value : {DATA_W{1'b0}};
+    end
+  end
+
+endmodule
