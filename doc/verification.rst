@@ -214,6 +214,19 @@ review        design review R-3: a change committed after a port's symbols stopp
               the change lands and then accepted, with LOAD and BLOCKING read back
 ============= ==========================================================================
 
+Monitor unit testbench
+~~~~~~~~~~~~~~~~~~~~~~
+
+``make unit-mon`` (``dv/unit/mon``) drives ``cec_mon`` alone with 6,000 rounds
+of two slots, their z bundles and block exits on ten ports, with random MON
+settings, clipped blocks, far-end bursts, restarts by FILL = 0 and CFG_FIRST
+(history-only jobs included) and status reads of every word. Its reference
+follows the Monitors section of the datapath document and checks every
+far-end mark, every block-end state word, every CONV event and every status
+answer. A quarter of the blocks that can be marked put the residual power
+exactly at the threshold or one above it. The run fails if it saw no mark, no
+CONV event or no status answer.
+
 Cover points
 ------------
 

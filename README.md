@@ -57,7 +57,7 @@ make lint elab test mutants
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the shipped build (`rtl/cec.f`) |
 | `make elab` | Yosys elaboration of `cec_top`, failing on a latch, loop, undriven or multiply driven net |
-| `make test` | model self-test, echo target run, register header check, unit testbenches of the coefficient store, scheduler and adaptation, and the top-level tests of `dv/tests/top_tests.txt` |
+| `make test` | model self-test, echo target run, register header check, unit testbenches of the coefficient store, scheduler, adaptation and monitors, and the top-level tests of `dv/tests/top_tests.txt` |
 | `make top-NAME` | one top-level test (`SEED=N` selects the seed) |
 | `make echo` | the C-level echo-training run of both models |
 | `make mutants` | the one-line RTL mutants of the units listed for CI |
@@ -119,9 +119,16 @@ run, against an aim of ten.
 * The timing and gain loops are not built. No AFE command is sent
   (`m_cmd_valid` is held low), and the gain is the GAIN register of the port's
   configuration.
-* The monitors other than overrun counting are not built: MSE, residual echo
-  power, convergence and the far-end detector. The FAREND flag is never set, and
-  their registers are not mapped (an access gets PSLVERR).
+* The monitors (`cec_mon`) are built and checked by their unit testbench, but
+  control does not forward status reads to them yet, so the request is tied
+  off in `cec_top` and the MSE, RES_POWER, EST_POWER and CONV words cannot be
+  read. The feedback unit does not take the far-end mark yet, so a marked
+  block only sets FAREND and still adapts. No top-level test enables MON.
+* Cool-down ends at `fbs_done_valid`, before the monitors' block-end write
+  (13 cycles later). A port whose next slot issues inside that window would
+  read its old monitor state, which the checker `a_read_after_write` reports. It
+  did not fire in the top-level tests run, and the end of cool-down after the
+  monitors' write (`post_done_valid`) is not built.
 * `cec_top` has not been synthesized as a whole (the run was stopped after 40
   minutes of technology mapping), and no layout has been made. The unit figures
   above are pre-layout and rely on the flow's buffering of a few nets that
