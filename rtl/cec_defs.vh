@@ -235,7 +235,7 @@
 `define CEC_BEAT_W 37
 
 // Timing and gain loops
-`define CEC_POST_LAT 12
+`define CEC_POST_LAT 14
 `define CEC_LOOP_CMD_NONE 2'b00
 `define CEC_LOOP_CMD_UP 2'b01
 `define CEC_LOOP_CMD_DOWN 2'b11
