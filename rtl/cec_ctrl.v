@@ -1,9 +1,10 @@
 // Control unit: APB registers, commit and admission, port run state
 //
-// The register file takes APB accesses and forwards pool-window accesses to the
-// coefficient store. A write to COMMIT hands the port to the admission block,
-// which evaluates the shadow configuration and, when it is accepted, writes it
-// into the port's active copy and drives the port's run and generation bits.
+// The register file takes APB accesses, forwards pool-window accesses to the
+// coefficient store and status-block reads to the loops and monitor units. A
+// write to COMMIT hands the port to the admission block, which evaluates the
+// shadow configuration and, when it is accepted, writes it into the port's
+// active copy and drives the port's run and generation bits.
 `include "cec_defs.vh"
 
 module cec_ctrl (
@@ -40,6 +41,13 @@ module cec_ctrl (
     output wire [               `CEC_COEF_W-1:0] pool_req_wdata,
     input  wire                                  pool_resp_valid,
     input  wire [               `CEC_COEF_W-1:0] pool_resp_rdata,
+    output wire                                  stat_rd_valid,
+    output wire [               `CEC_PORT_W-1:0] stat_rd_port,
+    output wire [          `CEC_STAT_WORD_W-1:0] stat_rd_word,
+    input  wire                                  stat_loops_ack,
+    input  wire [           `CEC_APB_DATA_W-1:0] stat_loops_data,
+    input  wire                                  stat_mon_ack,
+    input  wire [           `CEC_APB_DATA_W-1:0] stat_mon_data,
     input  wire                                  clear_done,
     input  wire                                  slot_busy,
     input  wire [                           6:0] lane_count,
@@ -55,21 +63,26 @@ module cec_ctrl (
 
   localparam SHADOW_W = `CEC_CFG_W - `CEC_ROW_W - `CEC_LEN_W;
 
-  wire                                  commit_start;
-  wire [               `CEC_PORT_W-1:0] commit_port;
-  wire                                  evaluating;
-  wire                                  commit_done;
-  wire [               `CEC_PORT_W-1:0] status_port;
-  wire [                           1:0] status_result;
-  wire [             `CEC_REASON_W-1:0] status_reason;
-  wire [               `CEC_LOAD_W-1:0] load_value;
-  wire [               `CEC_LOAD_W-1:0] blocking_value;
-  wire [            `CEC_NUM_PORTS-1:0] port_pending;
-  wire [            `CEC_NUM_PORTS-1:0] port_stopping;
+  wire commit_start;
+  wire [`CEC_PORT_W-1:0] commit_port;
+  wire evaluating;
+  wire commit_done;
+  wire [`CEC_PORT_W-1:0] status_port;
+  wire [1:0] status_result;
+  wire [`CEC_REASON_W-1:0] status_reason;
+  wire [`CEC_LOAD_W-1:0] load_value;
+  wire [`CEC_LOAD_W-1:0] blocking_value;
+  wire [`CEC_NUM_PORTS-1:0] port_pending;
+  wire [`CEC_NUM_PORTS-1:0] port_stopping;
   wire [`CEC_NUM_PORTS*`CEC_MODE_W-1:0] port_mode;
-  wire                                  shadow_rd_en;
-  wire [               `CEC_PORT_W-1:0] shadow_rd_port;
-  wire [                  SHADOW_W-1:0] shadow_word;
+  wire shadow_rd_en;
+  wire [`CEC_PORT_W-1:0] shadow_rd_port;
+  wire [SHADOW_W-1:0] shadow_word;
+
+  // Status answers, one unit per word
+  wire stat_rd_ack = stat_loops_ack || stat_mon_ack;
+  wire [`CEC_APB_DATA_W-1:0] stat_rd_data = ({`CEC_APB_DATA_W{stat_loops_ack}} & stat_loops_data) |
+                                            ({`CEC_APB_DATA_W{stat_mon_ack}} & stat_mon_data);
 
   cec_ctrl_apb u_apb (
       .clk            (clk),
@@ -100,6 +113,11 @@ module cec_ctrl (
       .pool_req_wdata (pool_req_wdata),
       .pool_resp_valid(pool_resp_valid),
       .pool_resp_rdata(pool_resp_rdata),
+      .stat_rd_valid  (stat_rd_valid),
+      .stat_rd_port   (stat_rd_port),
+      .stat_rd_word   (stat_rd_word),
+      .stat_rd_ack    (stat_rd_ack),
+      .stat_rd_data   (stat_rd_data),
       .commit_start   (commit_start),
       .commit_port    (commit_port),
       .evaluating     (evaluating),

@@ -1,10 +1,11 @@
 // Control register file, APB4 slave side
 //
-// Register accesses answer after one wait state from registered read data,
-// and pool-window accesses are held until the coefficient store has served
-// them. The per-port shadow registers sit in a small two-port RAM, and a
-// written bit per register stands in for the reset value until the first
-// write, so the RAM itself needs no clearing.
+// Register accesses answer after one wait state from registered read data.
+// The per-port shadow registers sit in a small two-port RAM whose output is
+// registered, so a shadow read takes a second wait state, and a written bit
+// per register stands in for the reset value until the first write. Pool
+// accesses wait for the coefficient store, and status-block reads wait for the
+// unit that serves the word, or for a short time-out.
 `include "cec_defs.vh"
 
 module cec_ctrl_apb (
@@ -36,6 +37,11 @@ module cec_ctrl_apb (
     output reg  [                     `CEC_COEF_W-1:0] pool_req_wdata,
     input  wire                                        pool_resp_valid,
     input  wire [                     `CEC_COEF_W-1:0] pool_resp_rdata,
+    output reg                                         stat_rd_valid,
+    output reg  [                     `CEC_PORT_W-1:0] stat_rd_port,
+    output reg  [                `CEC_STAT_WORD_W-1:0] stat_rd_word,
+    input  wire                                        stat_rd_ack,
+    input  wire [                 `CEC_APB_DATA_W-1:0] stat_rd_data,
     output reg                                         commit_start,
     output reg  [                     `CEC_PORT_W-1:0] commit_port,
     input  wire                                        evaluating,
@@ -54,29 +60,41 @@ module cec_ctrl_apb (
 );
 
   localparam SHADOW_W = `CEC_CFG_W - `CEC_ROW_W - `CEC_LEN_W;
-  localparam NUM_SHADOW = 7;
+  localparam PORTS = `CEC_NUM_PORTS;
   localparam [5:0] PORT_LIMIT = `CEC_NUM_PORTS;
+  localparam INDEX_W = 4;
+  localparam STAT_TIMER_W = 3;
+  localparam [STAT_TIMER_W-1:0] STAT_TIMEOUT = `CEC_STAT_ANSWER_MAX;
+  localparam [`CEC_STAT_WORD_W-1:0] STAT_WORDS = `CEC_STAT_WORDS;
+
+  // Shadow registers by word index: 0 to 6 as at reset, 7 LOOP and 10 MON
+  localparam NUM_SHADOW = 9;
+  localparam [5:0] OFFSET_LOOP = `CEC_PREG_LOOP;
+  localparam [5:0] OFFSET_MON = `CEC_PREG_MON;
+  localparam [INDEX_W-1:0] INDEX_LOOP = OFFSET_LOOP[5:2];
+  localparam [INDEX_W-1:0] INDEX_MON = OFFSET_MON[5:2];
+  localparam [3:0] SLOT_MON = 4'd8;
 
   // Bits of one shadow register inside the configuration word
   function [SHADOW_W-1:0] field_mask;
-    input [2:0] index;
+    input [3:0] slot;
     begin
       field_mask = {SHADOW_W{1'b0}};
-      case (index)
-        3'd0: field_mask[`CEC_CFG_PERIOD] = {`CEC_PERIOD_W{1'b1}};
-        3'd1: begin
+      case (slot)
+        4'd0: field_mask[`CEC_CFG_PERIOD] = {`CEC_PERIOD_W{1'b1}};
+        4'd1: begin
           field_mask[`CEC_CFG_NEC] = {`CEC_NEC_W{1'b1}};
           field_mask[`CEC_CFG_NFF] = {`CEC_NFF_W{1'b1}};
           field_mask[`CEC_CFG_NFB] = {`CEC_NFB_W{1'b1}};
         end
-        3'd2: field_mask[`CEC_CFG_BASE] = {`CEC_POOL_ADDR_W{1'b1}};
-        3'd3: begin
+        4'd2: field_mask[`CEC_CFG_BASE] = {`CEC_POOL_ADDR_W{1'b1}};
+        4'd3: begin
           field_mask[`CEC_CFG_MODE] = {`CEC_MODE_W{1'b1}};
           field_mask[`CEC_CFG_PAM] = {`CEC_PAM_W{1'b1}};
           field_mask[`CEC_CFG_DECIM] = {`CEC_DECIM_W{1'b1}};
           field_mask[`CEC_CFG_FREEZE] = {`CEC_FREEZE_W{1'b1}};
         end
-        3'd4: begin
+        4'd4: begin
           field_mask[`CEC_CFG_EC_START] = {`CEC_STEP_W{1'b1}};
           field_mask[`CEC_CFG_EC_FINAL] = {`CEC_STEP_W{1'b1}};
           field_mask[`CEC_CFG_FF_START] = {`CEC_STEP_W{1'b1}};
@@ -84,25 +102,32 @@ module cec_ctrl_apb (
           field_mask[`CEC_CFG_FB_START] = {`CEC_STEP_W{1'b1}};
           field_mask[`CEC_CFG_FB_FINAL] = {`CEC_STEP_W{1'b1}};
         end
-        3'd5: begin
+        4'd5: begin
           field_mask[`CEC_CFG_GEAR] = {`CEC_GEAR_W{1'b1}};
           field_mask[`CEC_CFG_LEAK] = {`CEC_LEAK_W{1'b1}};
         end
-        default: field_mask[`CEC_CFG_GAIN] = {`CEC_GAIN_W{1'b1}};
+        4'd6: field_mask[`CEC_CFG_GAIN] = {`CEC_GAIN_W{1'b1}};
+        4'd7: field_mask[`CEC_CFG_LOOP] = {`CEC_LOOPREG_W{1'b1}};
+        default: field_mask[`CEC_CFG_MON] = {`CEC_MONREG_W{1'b1}};
       endcase
     end
   endfunction
 
   // Access decode
   wire [`CEC_APB_ADDR_W-1:0] paddr = s_apb_paddr;
+  wire [3:0] addr_page = paddr[15:12];
   wire [`CEC_PORT_W-1:0] addr_port = paddr[11:6];
   wire [5:0] addr_offset = paddr[5:0];
+  wire [INDEX_W-1:0] addr_index = paddr[5:2];
   wire aligned = paddr[1:0] == 2'b00;
-  wire in_global = paddr[15:12] == 4'h0;
-  wire in_ports = (paddr[15:12] == 4'h1) && (addr_port < PORT_LIMIT);
+  wire port_exists = addr_port < PORT_LIMIT;
+  wire in_global = addr_page == 4'h0;
+  wire in_ports = (addr_page == 4'h1) && port_exists;
+  wire in_stat = (addr_page == `CEC_STAT_PAGE) && port_exists;
   wire in_pool = (paddr >= `CEC_POOL_WIN_BASE) && (paddr < `CEC_POOL_WIN_END);
-  wire in_shadow = in_ports && (addr_offset <= `CEC_PREG_GAIN);
-  wire [2:0] shadow_index = addr_offset[4:2];
+  wire in_shadow = in_ports && ((addr_index <= INDEX_LOOP) || (addr_index == INDEX_MON));
+  wire [3:0] shadow_slot = (addr_index == INDEX_MON) ? SLOT_MON : addr_index;
+  wire stat_served = addr_index < STAT_WORDS;
 
   reg global_known;
   always @(*) begin
@@ -118,33 +143,38 @@ module cec_ctrl_apb (
 
   wire port_known = in_shadow || (in_ports && ((addr_offset == `CEC_PREG_STATUS) ||
                                                (addr_offset == `CEC_PREG_OVERRUNS)));
-  wire mapped = aligned && ((in_global && global_known) || port_known);
+  wire mapped = aligned && ((in_global && global_known) || port_known || in_stat);
   wire pool_access = in_pool && aligned;
+
+  // Shadow reads and served status reads finish later than the other registers
+  wire shadow_fetch = !s_apb_pwrite && in_shadow && aligned;
+  wire stat_forward = !s_apb_pwrite && in_stat && aligned && stat_served;
 
   reg pready_reg;
   reg pslverr_reg;
   reg [`CEC_APB_DATA_W-1:0] prdata_reg;
+  reg shadow_wait_reg;
+  reg stat_wait_reg;
+  reg [STAT_TIMER_W-1:0] stat_timer_reg;
 
   wire setup = s_apb_psel && !s_apb_penable;
   wire access = s_apb_psel && s_apb_penable;
-  wire reg_start = access && !pready_reg && !pool_access;
+  wire reg_start = access && !pready_reg && !pool_access && !shadow_wait_reg && !stat_wait_reg;
+  wire reg_quick = reg_start && !shadow_fetch && !stat_forward;
   wire reg_write = reg_start && s_apb_pwrite && mapped;
-  wire reg_read = reg_start && !s_apb_pwrite && mapped;
+  wire reg_read = reg_quick && !s_apb_pwrite && mapped;
   wire commit_write = reg_write && in_global && (paddr == `CEC_REG_COMMIT);
   wire commit_refused = evaluating || (s_apb_pwdata[`CEC_PORT_W-1:0] >= PORT_LIMIT);
 
   // Shadow RAM
-  reg [`CEC_NUM_PORTS*NUM_SHADOW-1:0] written_reg;
-  reg [NUM_SHADOW-1:0] written_snap_reg;
-  wire [SHADOW_W-1:0] shadow_ram_data;
   // The commit read comes in the second access cycle of the COMMIT write. That
   // is never a setup cycle, so it cannot meet an APB shadow read.
   wire shadow_setup_read = setup && in_shadow;
   wire shadow_read = shadow_rd_en || shadow_setup_read;
   wire [`CEC_PORT_W-1:0] shadow_read_port = shadow_rd_en ? shadow_rd_port : addr_port;
   wire shadow_write = reg_write && in_shadow;
-
-  wire [SHADOW_W-1:0] write_mask = field_mask(shadow_index);
+  wire [SHADOW_W-1:0] write_mask = field_mask(shadow_slot);
+  wire [SHADOW_W-1:0] shadow_ram_data;
 
   // Bus fields at their configuration bits
   reg [SHADOW_W-1:0] write_word;
@@ -168,6 +198,8 @@ module cec_ctrl_apb (
     write_word[`CEC_CFG_GEAR] = s_apb_pwdata[`CEC_GEARREG_INTERVAL];
     write_word[`CEC_CFG_LEAK] = s_apb_pwdata[`CEC_GEARREG_LEAK];
     write_word[`CEC_CFG_GAIN] = s_apb_pwdata[`CEC_GAIN_W-1:0];
+    write_word[`CEC_CFG_LOOP] = s_apb_pwdata[`CEC_LOOPREG_W-1:0];
+    write_word[`CEC_CFG_MON] = s_apb_pwdata[`CEC_MONREG_W-1:0];
   end
 
   localparam [SHADOW_W-1:0] RESET_WORD = {
@@ -195,7 +227,7 @@ module cec_ctrl_apb (
 
   cec_ram_2p #(
       .WIDTH (SHADOW_W),
-      .DEPTH (`CEC_NUM_PORTS),
+      .DEPTH (PORTS),
       .ADDR_W(`CEC_PORT_W)
   ) u_shadow_ram (
       .clk    (clk),
@@ -208,52 +240,86 @@ module cec_ctrl_apb (
       .rd_data(shadow_ram_data)
   );
 
+  // Written bits, reset with the engine because the RAM is not
+  wire [PORTS*NUM_SHADOW-1:0] written_flat;
+  reg [NUM_SHADOW-1:0] written_pick;
+  reg [NUM_SHADOW-1:0] written_snap_reg;
+  reg [NUM_SHADOW-1:0] written_data_reg;
+  reg [SHADOW_W-1:0] shadow_data_reg;
+  reg shadow_read_reg;
+
+  genvar g;
+  generate
+    for (g = 0; g < PORTS; g = g + 1) begin : g_written
+      reg [NUM_SHADOW-1:0] written_reg;
+      always @(posedge clk) begin
+        if (rst) begin
+          written_reg <= {NUM_SHADOW{1'b0}};
+        end else if (shadow_write && (addr_port == g)) begin
+          written_reg[shadow_slot] <= 1'b1;
+        end
+      end
+      assign written_flat[g*NUM_SHADOW+:NUM_SHADOW] = written_reg;
+    end
+  endgenerate
+
+  integer w;
+  always @(*) begin
+    written_pick = {NUM_SHADOW{1'b0}};
+    for (w = 0; w < PORTS; w = w + 1) begin
+      written_pick = written_pick | ({NUM_SHADOW{shadow_read_port == w[`CEC_PORT_W-1:0]}} &
+                                     written_flat[w*NUM_SHADOW+:NUM_SHADOW]);
+    end
+  end
+
+  // Shadow word, merged from the registered RAM data
+  always @(posedge clk) begin
+    if (rst) begin
+      shadow_read_reg <= 1'b0;
+    end else begin
+      shadow_read_reg <= shadow_read;
+    end
+    if (shadow_read) begin
+      written_snap_reg <= written_pick;
+    end
+    if (shadow_read_reg) begin
+      shadow_data_reg  <= shadow_ram_data;
+      written_data_reg <= written_snap_reg;
+    end
+  end
+
   reg [SHADOW_W-1:0] written_mask;
   integer r;
   always @(*) begin
     written_mask = {SHADOW_W{1'b0}};
     for (r = 0; r < NUM_SHADOW; r = r + 1) begin
-      if (written_snap_reg[r]) begin
-        written_mask = written_mask | field_mask(r[2:0]);
+      if (written_data_reg[r]) begin
+        written_mask = written_mask | field_mask(r[3:0]);
       end
     end
   end
 
-  assign shadow_word = (shadow_ram_data & written_mask) | (RESET_WORD & ~written_mask);
-
-  always @(posedge clk) begin
-    if (rst) begin
-      written_reg      <= {(`CEC_NUM_PORTS * NUM_SHADOW) {1'b0}};
-      written_snap_reg <= {NUM_SHADOW{1'b0}};
-    end else begin
-      if (shadow_write) begin
-        written_reg[addr_port*NUM_SHADOW+{3'd0, shadow_index}] <= 1'b1;
-      end
-      if (shadow_read) begin
-        written_snap_reg <= written_reg[shadow_read_port*NUM_SHADOW+:NUM_SHADOW];
-      end
-    end
-  end
+  assign shadow_word = (shadow_data_reg & written_mask) | (RESET_WORD & ~written_mask);
 
   // Shadow read data
   reg [`CEC_APB_DATA_W-1:0] shadow_rdata;
   always @(*) begin
     shadow_rdata = {`CEC_APB_DATA_W{1'b0}};
-    case (shadow_index)
-      3'd0: shadow_rdata[15:0] = shadow_word[`CEC_CFG_PERIOD];
-      3'd1: begin
+    case (shadow_slot)
+      4'd0: shadow_rdata[15:0] = shadow_word[`CEC_CFG_PERIOD];
+      4'd1: begin
         shadow_rdata[`CEC_TAPS_NEC] = shadow_word[`CEC_CFG_NEC];
         shadow_rdata[`CEC_TAPS_NFF] = shadow_word[`CEC_CFG_NFF];
         shadow_rdata[`CEC_TAPS_NFB] = shadow_word[`CEC_CFG_NFB];
       end
-      3'd2: shadow_rdata[`CEC_POOL_ADDR_W-1:0] = shadow_word[`CEC_CFG_BASE];
-      3'd3: begin
+      4'd2: shadow_rdata[`CEC_POOL_ADDR_W-1:0] = shadow_word[`CEC_CFG_BASE];
+      4'd3: begin
         shadow_rdata[`CEC_MODEREG_MODE] = shadow_word[`CEC_CFG_MODE];
         shadow_rdata[`CEC_MODEREG_PAM] = shadow_word[`CEC_CFG_PAM];
         shadow_rdata[`CEC_MODEREG_DECIM] = shadow_word[`CEC_CFG_DECIM];
         shadow_rdata[`CEC_MODEREG_FREEZE] = shadow_word[`CEC_CFG_FREEZE];
       end
-      3'd4: begin
+      4'd4: begin
         shadow_rdata[`CEC_STEP_EC_START] = shadow_word[`CEC_CFG_EC_START];
         shadow_rdata[`CEC_STEP_EC_FINAL] = shadow_word[`CEC_CFG_EC_FINAL];
         shadow_rdata[`CEC_STEP_FF_START] = shadow_word[`CEC_CFG_FF_START];
@@ -261,11 +327,13 @@ module cec_ctrl_apb (
         shadow_rdata[`CEC_STEP_FB_START] = shadow_word[`CEC_CFG_FB_START];
         shadow_rdata[`CEC_STEP_FB_FINAL] = shadow_word[`CEC_CFG_FB_FINAL];
       end
-      3'd5: begin
+      4'd5: begin
         shadow_rdata[`CEC_GEARREG_INTERVAL] = shadow_word[`CEC_CFG_GEAR];
         shadow_rdata[`CEC_GEARREG_LEAK] = shadow_word[`CEC_CFG_LEAK];
       end
-      default: shadow_rdata[`CEC_GAIN_W-1:0] = shadow_word[`CEC_CFG_GAIN];
+      4'd6: shadow_rdata[`CEC_GAIN_W-1:0] = shadow_word[`CEC_CFG_GAIN];
+      4'd7: shadow_rdata[`CEC_LOOPREG_W-1:0] = shadow_word[`CEC_CFG_LOOP];
+      default: shadow_rdata[`CEC_MONREG_W-1:0] = shadow_word[`CEC_CFG_MON];
     endcase
   end
 
@@ -281,19 +349,24 @@ module cec_ctrl_apb (
   wire [`CEC_FLAG_W-1:0] flag_enable = {
     irq_enable_reg[`CEC_IRQ_CONV], irq_enable_reg[`CEC_FLAG_FAREND:0]
   };
-  reg [`CEC_NUM_PORTS-1:0] irq_ports;
+  reg [PORTS-1:0] irq_ports;
   reg [`CEC_FLAG_W-1:0] flag_any;
+  reg [`CEC_FLAG_W-1:0] flags_here;
+  reg [`CEC_MODE_W-1:0] mode_here;
   integer p;
   always @(*) begin
-    flag_any = {`CEC_FLAG_W{1'b0}};
-    for (p = 0; p < `CEC_NUM_PORTS; p = p + 1) begin
+    flag_any   = {`CEC_FLAG_W{1'b0}};
+    flags_here = {`CEC_FLAG_W{1'b0}};
+    mode_here  = {`CEC_MODE_W{1'b0}};
+    for (p = 0; p < PORTS; p = p + 1) begin
       irq_ports[p] = |(port_flags[p*`CEC_FLAG_W+:`CEC_FLAG_W] & flag_enable);
       flag_any = flag_any | port_flags[p*`CEC_FLAG_W+:`CEC_FLAG_W];
+      flags_here = flags_here | ({`CEC_FLAG_W{addr_port == p[`CEC_PORT_W-1:0]}} &
+                                 port_flags[p*`CEC_FLAG_W+:`CEC_FLAG_W]);
+      mode_here = mode_here | ({`CEC_MODE_W{addr_port == p[`CEC_PORT_W-1:0]}} &
+                               port_mode[p*`CEC_MODE_W+:`CEC_MODE_W]);
     end
   end
-
-  wire [`CEC_FLAG_W-1:0] flags_here = port_flags[addr_port*`CEC_FLAG_W+:`CEC_FLAG_W];
-  wire [`CEC_MODE_W-1:0] mode_here = port_mode[addr_port*`CEC_MODE_W+:`CEC_MODE_W];
 
   // Read data
   reg [`CEC_APB_DATA_W-1:0] read_value;
@@ -310,26 +383,53 @@ module cec_ctrl_apb (
           read_value[`CEC_COMMIT_STATUS_RESULT] = status_result;
           read_value[`CEC_COMMIT_STATUS_REASON] = status_reason;
         end
-        `CEC_REG_IRQ_STATUS: read_value[`CEC_IRQ_W-1:0] = {
+        `CEC_REG_IRQ_STATUS:
+        read_value[`CEC_IRQ_W-1:0] = {
           flag_any[`CEC_FLAG_CONV], commit_flag_reg, flag_any[`CEC_FLAG_FAREND:0]
         };
         `CEC_REG_IRQ_ENABLE: read_value[`CEC_IRQ_W-1:0] = irq_enable_reg;
         `CEC_REG_IRQ_PORTS_LO: read_value = irq_ports[31:0];
-        `CEC_REG_IRQ_PORTS_HI: read_value[`CEC_NUM_PORTS-33:0] = irq_ports[`CEC_NUM_PORTS-1:32];
+        `CEC_REG_IRQ_PORTS_HI: read_value[PORTS-33:0] = irq_ports[PORTS-1:32];
         `CEC_REG_PERF_CYCLES: read_value = perf_cycles_reg;
         `CEC_REG_PERF_BUSY: read_value = perf_busy_reg;
         `CEC_REG_PERF_LANES: read_value = perf_lanes_reg;
         default: read_value = {`CEC_APB_DATA_W{1'b0}};
       endcase
-    end else if (in_shadow) begin
-      read_value = shadow_rdata;
-    end else if (addr_offset == `CEC_PREG_STATUS) begin
+    end else if (in_ports && (addr_offset == `CEC_PREG_STATUS)) begin
       read_value[`CEC_FLAG_W-1:0] = flags_here;
       read_value[`CEC_PSTAT_PENDING] = port_pending[addr_port];
       read_value[`CEC_PSTAT_STOPPING] = port_stopping[addr_port];
       read_value[`CEC_PSTAT_MODE] = mode_here;
-    end else begin
+    end else if (in_ports && (addr_offset == `CEC_PREG_OVERRUNS)) begin
       read_value[15:0] = mon_overruns;
+    end
+  end
+
+  // Status block
+  // A served word goes out as a one-cycle request. The answer, or zero once
+  // no unit has answered for ANSWER_MAX cycles, completes the transfer.
+  wire stat_start = reg_start && stat_forward;
+  wire stat_answer = stat_wait_reg && (stat_rd_ack || (stat_timer_reg == STAT_TIMEOUT));
+
+  always @(posedge clk) begin
+    if (rst) begin
+      stat_rd_valid  <= 1'b0;
+      stat_wait_reg  <= 1'b0;
+      stat_timer_reg <= {STAT_TIMER_W{1'b0}};
+    end else begin
+      stat_rd_valid <= stat_start;
+      if (stat_start) begin
+        stat_wait_reg  <= 1'b1;
+        stat_timer_reg <= {STAT_TIMER_W{1'b0}};
+      end else if (stat_answer) begin
+        stat_wait_reg <= 1'b0;
+      end else if (stat_wait_reg) begin
+        stat_timer_reg <= stat_timer_reg + 1'b1;
+      end
+    end
+    if (stat_start) begin
+      stat_rd_port <= addr_port;
+      stat_rd_word <= addr_index;
     end
   end
 
@@ -339,15 +439,21 @@ module cec_ctrl_apb (
 
   always @(posedge clk) begin
     if (rst) begin
-      pready_reg  <= 1'b0;
-      pslverr_reg <= 1'b0;
-      prdata_reg  <= {`CEC_APB_DATA_W{1'b0}};
+      pready_reg      <= 1'b0;
+      pslverr_reg     <= 1'b0;
+      shadow_wait_reg <= 1'b0;
+      prdata_reg      <= {`CEC_APB_DATA_W{1'b0}};
     end else begin
-      pready_reg  <= reg_start || pool_served;
-      pslverr_reg <= reg_start && (!mapped || (commit_write && commit_refused));
-      prdata_reg  <= {`CEC_APB_DATA_W{1'b0}};
+      pready_reg      <= reg_quick || shadow_wait_reg || stat_answer || pool_served;
+      pslverr_reg     <= reg_quick && (!mapped || (commit_write && commit_refused));
+      shadow_wait_reg <= reg_start && shadow_fetch;
+      prdata_reg      <= {`CEC_APB_DATA_W{1'b0}};
       if (reg_read) begin
         prdata_reg <= read_value;
+      end else if (shadow_wait_reg) begin
+        prdata_reg <= shadow_rdata;
+      end else if (stat_answer && stat_rd_ack) begin
+        prdata_reg <= stat_rd_data;
       end else if (pool_served && !pool_req_write) begin
         prdata_reg[`CEC_COEF_W-1:0] <= pool_resp_rdata;
       end
@@ -444,6 +550,6 @@ module cec_ctrl_apb (
   // the count by the first access cycle
   assign mon_port = addr_port;
 
-  wire unused_pwdata = &{1'b0, s_apb_pwdata[31:30]};
+  wire unused_pwdata = &{1'b0, s_apb_pwdata[31]};
 
 endmodule

@@ -47,7 +47,8 @@
 // Slot pipeline timing, in cycles from the slot's first cycle
 `define CEC_ROW_LAT 3
 `define CEC_WB_DELAY 13
-`define CEC_PICK_LEAD 4
+`define CEC_PICK_LEAD 6
+`define CEC_CFG_RD_LAT 2
 // Cycles added to the longest slot in the admission blocking term
 `define CEC_BLOCK_LEAD `CEC_PICK_LEAD
 `define CEC_HIST_JOB_LEN 2
@@ -271,6 +272,7 @@
 `define CEC_PREG_OVERRUNS 6'h24
 `define CEC_PREG_MON 6'h28
 `define CEC_STAT_BASE 16'h2000
+`define CEC_STAT_PAGE 4'h2
 `define CEC_POOL_WIN_BASE 16'h8000
 `define CEC_POOL_WIN_END 16'he000
 
@@ -309,6 +311,23 @@
 `define CEC_PSTAT_PENDING 8
 `define CEC_PSTAT_STOPPING 9
 `define CEC_PSTAT_MODE 11:10
+
+// Status block: word index within a port, answers at most ANSWER_MAX cycles
+// after the forwarded read
+`define CEC_STAT_WORD_W 4
+`define CEC_STAT_WORDS 9
+`define CEC_STAT_ANSWER_MAX 4
+`define CEC_STAT_LIVE_GAIN 4'd0
+`define CEC_STAT_AFE_GAIN 4'd1
+`define CEC_STAT_PHASE_POS 4'd2
+`define CEC_STAT_LOOP_INTEG 4'd3
+`define CEC_STAT_LOOP_ACC 4'd4
+`define CEC_STAT_MSE 4'd5
+`define CEC_STAT_RES_POWER 4'd6
+`define CEC_STAT_EST_POWER 4'd7
+`define CEC_STAT_CONV 4'd8
+
+// Commit status and interrupt bits
 `define CEC_COMMIT_STATUS_PORT 5:0
 `define CEC_COMMIT_STATUS_RESULT 9:8
 `define CEC_COMMIT_STATUS_REASON 15:12

@@ -120,7 +120,7 @@ module cec_sched (
   assign per_rd_port = rdy_port;
   assign per_rd_gen  = rdy_gen;
 
-  // Issue stage registers
+  // Issue and pick registers
   reg                    slot_valid_reg;
   reg                    issue_hist_reg;
   reg  [`CEC_PORT_W-1:0] issue_port_reg;
@@ -131,6 +131,17 @@ module cec_sched (
   reg  [ `CEC_LEN_W-1:0] gap_left_reg;
   reg  [GAP_TIMER_W-1:0] gap_timer_reg;
   reg                    phase_reg;
+  reg  [ `CEC_CFG_W-1:0] desc_cfg_reg;
+  reg                    pick1_valid_reg;
+  reg                    pick1_hist_reg;
+  reg                    pick1_stale_reg;
+  reg  [`CEC_PORT_W-1:0] pick1_port_reg;
+  reg                    pick1_gen_reg;
+  reg                    pick2_valid_reg;
+  reg                    pick2_hist_reg;
+  reg                    pick2_stale_reg;
+  reg  [`CEC_PORT_W-1:0] pick2_port_reg;
+  reg                    pick2_gen_reg;
 
   // Per-port state
   wire [     NPORTS-1:0] has_block;
@@ -163,7 +174,7 @@ module cec_sched (
           .discard      (stop_valid && (stop_port == p)),
           .done         (fbs_done_valid && (fbs_done_port == p)),
           .gear_step    (slot_valid_reg && (issue_port_reg == p)),
-          .gear_interval(cfg_rd_data[`CEC_CFG_GEAR]),
+          .gear_interval(desc_cfg_reg[`CEC_CFG_GEAR]),
           .has_block    (has_block[p]),
           .cooling      (cooling[p]),
           .head_deadline(head_deadline[p*TS_W+:TS_W]),
@@ -184,7 +195,7 @@ module cec_sched (
   wire [     NPORTS-1:0] edf_cand = has_block & ~cooling & ~head_due;
   wire [     NPORTS-1:0] hist_cand = has_block & ~cooling & head_due;
 
-  // Earliest deadline, picked four cycles before the issue cycle
+  // Earliest deadline, three register stages
   wire                   edf_valid;
   wire [`CEC_PORT_W-1:0] edf_port;
   wire                   edf_gen;
@@ -200,17 +211,37 @@ module cec_sched (
       .win_gen      (edf_gen)
   );
 
+  // Job timing ahead of the register
+  wire dec_en;
+  wire take_gap;
+  wire [`CEC_LEN_W-1:0] job_len = issue_hist_reg ? HIST_LEN : desc_cfg_reg[`CEC_CFG_LEN];
+  wire [`CEC_LEN_W-1:0] job_left_next = slot_valid_reg ? job_len - 1'b1 :
+      (job_left_reg != 0) ? job_left_reg - 1'b1 : {`CEC_LEN_W{1'b0}};
+  wire [`CEC_LEN_W-1:0] gap_left_next = take_gap ? GAP_LEN :
+      (gap_left_reg != 0) ? gap_left_reg - 1'b1 : {`CEC_LEN_W{1'b0}};
+
   // Dropped blocks, lowest port first
-  // This path is one stage deep, so a history-only job always sees the state
-  // left by the job before it, even when both are two cycles long.
+  // A pick is decided two cycles after it is made, so the pop of a history-only
+  // job decided next cycle is not yet visible here. Its port is left out when
+  // that decision is certain (dec_next is exact), and if the job is not issued
+  // after all, the pick made without it is marked stale and skipped.
+  wire dec_next = !now_reg[0] && (job_left_next <= 1) && (gap_left_next <= 1);
+  wire hist_skip = dec_next && pick1_valid_reg && pick1_hist_reg && !pick1_stale_reg;
+  wire [NPORTS-1:0] hist_open;
   wire [5:0] hist_group_any;
   wire [2:0] hist_group_first[0:5];
+
+  generate
+    for (p = 0; p < NPORTS; p = p + 1) begin : g_hist_open
+      assign hist_open[p] = hist_cand[p] && !(hist_skip && (pick1_port_reg == p));
+    end
+  endgenerate
 
   genvar g;
   generate
     for (g = 0; g < 6; g = g + 1) begin : g_hist_group
-      assign hist_group_any[g]   = |hist_cand[8*g+:8];
-      assign hist_group_first[g] = first_of8(hist_cand[8*g+:8]);
+      assign hist_group_any[g]   = |hist_open[8*g+:8];
+      assign hist_group_first[g] = first_of8(hist_open[8*g+:8]);
     end
   endgenerate
 
@@ -230,44 +261,77 @@ module cec_sched (
   wire [`CEC_PORT_W-1:0] hist_next_port = {hist_group, hist_group_first[hist_group]};
 
   reg                    hist_valid_reg;
+  reg                    hist_skip_reg;
   reg  [`CEC_PORT_W-1:0] hist_port_reg;
   reg                    hist_gen_reg;
 
   always @(posedge clk) begin
     if (rst) begin
       hist_valid_reg <= 1'b0;
+      hist_skip_reg  <= 1'b0;
     end else begin
       hist_valid_reg <= |hist_group_any;
+      hist_skip_reg  <= hist_skip;
     end
     hist_port_reg <= hist_next_port;
     hist_gen_reg  <= head_gen[hist_next_port];
   end
 
+  // Pick and configuration read
+  // Control answers the read two cycles later from a register, so the issue
+  // stage decides on the pick made two cycles before and re-checks it there.
+  wire pick_valid = hist_valid_reg || edf_valid;
+  wire [`CEC_PORT_W-1:0] pick_port = hist_valid_reg ? hist_port_reg : edf_port;
+  wire pick_gen = hist_valid_reg ? hist_gen_reg : edf_gen;
+
+  assign cfg_rd_port = pick_port;
+  assign cfg_rd_gen = pick_gen;
+
   // Issue decision
   // Decisions are taken on odd cycles in the last cycle of the running job, so
   // the next job starts on the following even cycle. A pending history-only
   // job owns the boundary, and a failed re-check leaves it empty.
-  wire dec_en = now_reg[0] && !slot_valid_reg && (job_left_reg <= 1) && (gap_left_reg <= 1);
-  wire take_gap = dec_en && gap_req && (gap_timer_reg >= GAP_SPACING);
+  assign dec_en = now_reg[0] && !slot_valid_reg && (job_left_reg <= 1) && (gap_left_reg <= 1);
+  assign take_gap = dec_en && gap_req && (gap_timer_reg >= GAP_SPACING);
 
-  wire [`CEC_PORT_W-1:0] sel_port = hist_valid_reg ? hist_port_reg : edf_port;
-  wire sel_gen = hist_valid_reg ? hist_gen_reg : edf_gen;
+  wire [`CEC_PORT_W-1:0] sel_port = pick2_port_reg;
   wire sel_stopped = stop_valid && (stop_port == sel_port);
-  wire sel_free = has_block[sel_port] && !cooling[sel_port] && !sel_stopped;
+  wire sel_free = pick2_valid_reg && !pick2_stale_reg && has_block[sel_port] &&
+      !cooling[sel_port] && !sel_stopped && (head_gen[sel_port] == pick2_gen_reg);
 
-  wire issue_hist = dec_en && !take_gap && hist_valid_reg && sel_free && head_due[sel_port];
-  wire issue_norm = dec_en && !take_gap && !hist_valid_reg && edf_valid && sel_free &&
+  wire issue_hist = dec_en && !take_gap && pick2_hist_reg && sel_free && head_due[sel_port];
+  wire issue_norm = dec_en && !take_gap && !pick2_hist_reg && sel_free &&
       !head_due[sel_port] && credit_ok;
   wire issue_any = issue_hist || issue_norm;
+  wire pick_stale = hist_skip_reg && !issue_hist;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      pick1_valid_reg <= 1'b0;
+      pick1_hist_reg  <= 1'b0;
+      pick1_stale_reg <= 1'b0;
+      pick2_valid_reg <= 1'b0;
+      pick2_hist_reg  <= 1'b0;
+      pick2_stale_reg <= 1'b0;
+    end else begin
+      pick1_valid_reg <= pick_valid;
+      pick1_hist_reg  <= hist_valid_reg;
+      pick1_stale_reg <= pick_stale;
+      pick2_valid_reg <= pick1_valid_reg;
+      pick2_hist_reg  <= pick1_hist_reg;
+      pick2_stale_reg <= pick1_stale_reg;
+    end
+    pick1_port_reg <= pick_port;
+    pick1_gen_reg  <= pick_gen;
+    pick2_port_reg <= pick1_port_reg;
+    pick2_gen_reg  <= pick1_gen_reg;
+  end
 
   generate
     for (p = 0; p < NPORTS; p = p + 1) begin : g_pop
       assign pop[p] = issue_any && (sel_port == p);
     end
   endgenerate
-
-  assign cfg_rd_port = sel_port;
-  assign cfg_rd_gen  = sel_gen;
 
   // Descriptor fields
   reg [`CEC_BUF_W-1:0] desc_buf_reg;
@@ -278,7 +342,6 @@ module cec_sched (
   reg [           1:0] desc_mod3_reg;
   reg [           4:0] desc_gear_reg;
   reg                  desc_clip_reg;
-  reg [`CEC_CFG_W-1:0] cfg_hold_reg;
 
   always @(posedge clk) begin
     if (issue_any) begin
@@ -290,15 +353,11 @@ module cec_sched (
       desc_mod3_reg      <= mod3[sel_port];
       desc_gear_reg      <= gear_offset[sel_port];
       desc_clip_reg      <= head_clip[sel_port];
-    end
-    if (slot_valid_reg) begin
-      cfg_hold_reg <= cfg_rd_data;
+      desc_cfg_reg       <= cfg_rd_data;
     end
   end
 
   // Issue and job timing
-  wire [`CEC_LEN_W-1:0] job_len = issue_hist_reg ? HIST_LEN : cfg_rd_data[`CEC_CFG_LEN];
-
   always @(posedge clk) begin
     if (rst) begin
       slot_valid_reg  <= 1'b0;
@@ -315,6 +374,8 @@ module cec_sched (
       slot_valid_reg  <= issue_any;
       credit_take_reg <= issue_norm;
       gap_ack_reg     <= take_gap;
+      job_left_reg    <= job_left_next;
+      gap_left_reg    <= gap_left_next;
       if (issue_any) begin
         issue_hist_reg <= issue_hist;
         issue_port_reg <= sel_port;
@@ -322,18 +383,6 @@ module cec_sched (
       end
       if (issue_norm) begin
         phase_reg <= !phase_reg;
-      end
-
-      if (slot_valid_reg) begin
-        job_left_reg <= job_len - 1'b1;
-      end else if (job_left_reg != 0) begin
-        job_left_reg <= job_left_reg - 1'b1;
-      end
-
-      if (take_gap) begin
-        gap_left_reg <= GAP_LEN;
-      end else if (gap_left_reg != 0) begin
-        gap_left_reg <= gap_left_reg - 1'b1;
       end
 
       if (take_gap) begin
@@ -345,11 +394,7 @@ module cec_sched (
   end
 
   // Descriptor
-  // The configuration word comes straight from the read port in the first
-  // cycle and from the hold register after it.
-  wire [`CEC_CFG_W-1:0] desc_cfg = slot_valid_reg ? cfg_rd_data : cfg_hold_reg;
-
-  assign slot_desc[`CEC_DESC_CFG]       = desc_cfg;
+  assign slot_desc[`CEC_DESC_CFG]       = desc_cfg_reg;
   assign slot_desc[`CEC_DESC_PORT]      = issue_port_reg;
   assign slot_desc[`CEC_DESC_BUF]       = desc_buf_reg;
   assign slot_desc[`CEC_DESC_GEN]       = issue_gen_reg;

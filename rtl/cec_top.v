@@ -168,6 +168,13 @@ module cec_top (
   wire [PORT_W-1:0] mon_port;
   wire [15:0] mon_overruns;
 
+  // Status-block reads, unanswered until the loops and monitor units exist
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire stat_rd_valid;
+  wire [PORT_W-1:0] stat_rd_port;
+  wire [`CEC_STAT_WORD_W-1:0] stat_rd_word;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   cec_ctrl u_ctrl (
       .clk            (clk),
       .rst            (rst),
@@ -202,6 +209,13 @@ module cec_top (
       .pool_req_wdata (pool_req_wdata),
       .pool_resp_valid(pool_resp_valid),
       .pool_resp_rdata(pool_resp_rdata),
+      .stat_rd_valid  (stat_rd_valid),
+      .stat_rd_port   (stat_rd_port),
+      .stat_rd_word   (stat_rd_word),
+      .stat_loops_ack (1'b0),
+      .stat_loops_data({`CEC_APB_DATA_W{1'b0}}),
+      .stat_mon_ack   (1'b0),
+      .stat_mon_data  ({`CEC_APB_DATA_W{1'b0}}),
       .clear_done     (clear_done),
       .slot_busy      (slot_busy),
       .lane_count     (lane_count),

@@ -15,7 +15,6 @@ module cec_ctrl_chk #(
     input wire                         s_apb_pslverr,
     input wire                         irq,
     input wire                         commit_start,
-    input wire                         shadow_rd_en,
     input wire                         evaluating,
     input wire [                  1:0] status_result,
     input wire [      `CEC_LOAD_W-1:0] load_value,
@@ -24,8 +23,16 @@ module cec_ctrl_chk #(
     input wire [      `CEC_LOAD_W-1:0] load_release,
     input wire [            PORTS-1:0] run,
     input wire [            PORTS-1:0] stopping,
-    input wire [PORTS*`CEC_LOAD_W-1:0] cur_u,
-    input wire [PORTS*`CEC_LOAD_W-1:0] excess_u,
+    input wire [            PORTS-1:0] excess_live,
+    input wire                         finish_config,
+    input wire [      `CEC_PORT_W-1:0] eval_port,
+    input wire [      `CEC_LOAD_W-1:0] u_new,
+    input wire [      `CEC_LOAD_W-1:0] surplus,
+    input wire                         stat_rd_valid,
+    input wire                         stat_rd_ack,
+    input wire                         release_read,
+    input wire                         shadow_rd_en,
+    input wire                         issue_valid,
     input wire [          2*PORTS-1:0] live,
     input wire [   2*PORTS*BASE_W-1:0] base,
     input wire [    2*PORTS*END_W-1:0] region_end
@@ -59,14 +66,49 @@ module cec_ctrl_chk #(
       evaluating
   ) |-> ((status_result == `CEC_COMMIT_ACCEPT) || (status_result == `CEC_COMMIT_REFUSE)));
 
+  // Status-block reads: one outstanding, answered once within ANSWER_MAX cycles
+  int unsigned stat_age;
+  bit          stat_open;
+  always @(posedge clk) begin
+    if (rst) begin
+      stat_open <= 1'b0;
+      stat_age  <= 0;
+    end else if (stat_rd_valid) begin
+      stat_open <= !stat_rd_ack;
+      stat_age  <= 1;
+    end else if (stat_open) begin
+      stat_open <= !stat_rd_ack && (stat_age < `CEC_STAT_ANSWER_MAX);
+      stat_age  <= stat_age + 1;
+    end
+  end
+
+  ap_stat_one_outstanding :
+  assert property (@(posedge clk) disable iff (rst) stat_rd_valid |-> !stat_open);
+  ap_stat_answer_in_window :
+  assert property (@(posedge clk) disable iff (rst) stat_rd_ack |-> (stat_open || stat_rd_valid));
+
+  // The release reads its two tables only in cycles the commit and pending stage leave free
+  ap_release_read_alone :
+  assert property (@(posedge clk) disable iff (rst) release_read |-> !shadow_rd_en && !issue_valid);
+
+  // Charged loads of every port, kept here from the accepted commits
+  logic [`CEC_LOAD_W-1:0] cur_u   [PORTS];
+  logic [`CEC_LOAD_W-1:0] excess_u[PORTS];
+  always @(posedge clk) begin
+    if (finish_config) begin
+      cur_u[eval_port]    <= u_new;
+      excess_u[eval_port] <= surplus;
+    end
+  end
+
   // Utilization is the sum of the charged loads
   logic [31:0] charge_sum;
   always_comb begin
     charge_sum = '0;
     for (int p = 0; p < PORTS; p++) begin
       if (run[p] || stopping[p]) begin
-        charge_sum += 32'(cur_u[p*`CEC_LOAD_W+:`CEC_LOAD_W]);
-        charge_sum += 32'(excess_u[p*`CEC_LOAD_W+:`CEC_LOAD_W]);
+        charge_sum += 32'(cur_u[p]);
+        if (excess_live[p]) charge_sum += 32'(excess_u[p]);
       end
     end
   end
@@ -118,9 +160,16 @@ bind cec_ctrl cec_ctrl_chk u_ctrl_chk (
     .load_release (u_admit.load_release_reg),
     .run          (port_run),
     .stopping     (port_stopping),
-    .cur_u        (u_admit.cur_u_reg),
-    .excess_u     (u_admit.excess_u_reg),
-    .live         (u_admit.live_reg),
-    .base         (u_admit.base_reg),
-    .region_end   (u_admit.end_reg)
+    .excess_live  (u_admit.excess_live),
+    .finish_config(u_admit.finish_config),
+    .eval_port    (u_admit.eval_port),
+    .u_new        (u_admit.u_new_reg),
+    .surplus      (u_admit.surplus_reg),
+    .stat_rd_valid(stat_rd_valid),
+    .stat_rd_ack  (stat_rd_ack),
+    .release_read (u_admit.release_read),
+    .issue_valid  (issue_valid),
+    .live         (u_admit.live),
+    .base         (u_admit.base_flat),
+    .region_end   (u_admit.end_flat)
 );

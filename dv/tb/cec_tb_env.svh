@@ -35,6 +35,7 @@ class cec_tb_env;
   endfunction
 
   // APB4 driver
+  longint apb_start_cycle;
   longint apb_done_cycle;
   longint apb_wait_max = 0;
 
@@ -50,6 +51,7 @@ class cec_tb_env;
     @(posedge vif.clk);
     vif.s_apb_penable <= 1'b1;
     start = vif.cycle;
+    apb_start_cycle = start;
     do @(posedge vif.clk); while (!vif.s_apb_pready);
     rdata = vif.s_apb_prdata;
     error = vif.s_apb_pslverr;

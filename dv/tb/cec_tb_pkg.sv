@@ -55,8 +55,22 @@ package cec_tb_pkg;
   localparam bit [15:0] PREG_STEP = 16'(`CEC_PREG_STEP);
   localparam bit [15:0] PREG_GEAR = 16'(`CEC_PREG_GEAR);
   localparam bit [15:0] PREG_GAIN = 16'(`CEC_PREG_GAIN);
+  localparam bit [15:0] PREG_LOOP = 16'(`CEC_PREG_LOOP);
   localparam bit [15:0] PREG_STATUS = 16'(`CEC_PREG_STATUS);
   localparam bit [15:0] PREG_OVERRUNS = 16'(`CEC_PREG_OVERRUNS);
+  localparam bit [15:0] PREG_MON = 16'(`CEC_PREG_MON);
+  localparam bit [15:0] STAT_BASE = `CEC_STAT_BASE;
+  localparam int STAT_WORDS = `CEC_STAT_WORDS;
+  localparam int STAT_ANSWER_MAX = `CEC_STAT_ANSWER_MAX;
+  localparam bit [3:0] STAT_LIVE_GAIN = `CEC_STAT_LIVE_GAIN;
+  localparam bit [3:0] STAT_AFE_GAIN = `CEC_STAT_AFE_GAIN;
+  localparam bit [3:0] STAT_PHASE_POS = `CEC_STAT_PHASE_POS;
+  localparam bit [3:0] STAT_LOOP_INTEG = `CEC_STAT_LOOP_INTEG;
+  localparam bit [3:0] STAT_LOOP_ACC = `CEC_STAT_LOOP_ACC;
+  localparam bit [3:0] STAT_MSE = `CEC_STAT_MSE;
+  localparam bit [3:0] STAT_RES_POWER = `CEC_STAT_RES_POWER;
+  localparam bit [3:0] STAT_EST_POWER = `CEC_STAT_EST_POWER;
+  localparam bit [3:0] STAT_CONV = `CEC_STAT_CONV;
   localparam bit [15:0] POOL_WINDOW = `CEC_POOL_WIN_BASE;
   localparam bit [31:0] ID_VALUE = `CEC_ID_VALUE;
 
@@ -78,6 +92,10 @@ package cec_tb_pkg;
 
   function automatic bit [15:0] port_reg(int port, bit [15:0] offset);
     return `CEC_PORT_REG_BASE + 16'(port) * `CEC_PORT_REG_STRIDE + offset;
+  endfunction
+
+  function automatic bit [15:0] stat_reg(int port, bit [3:0] word);
+    return STAT_BASE + 16'(port) * `CEC_PORT_REG_STRIDE + 16'(4 * word);
   endfunction
 
   function automatic int ceil_div(int num, int den);

@@ -295,7 +295,8 @@ class cec_tb_tests extends cec_tb_env;
     check(word[16:0] == 17'd57360, "admission", $sformatf(
           "LOAD %0d at the reference load, want 57360", word[16:0]));
     apb_read(REG_BLOCKING, word);
-    check(word[16:0] == 17'd1536, "admission", $sformatf("BLOCKING %0d, want 1536", word[16:0]));
+    check(int'(word[16:0]) == blocking_term(14, 1536), "admission", $sformatf(
+          "BLOCKING %0d, want %0d", word[16:0], blocking_term(14, 1536)));
     run_cycles(5000);
 
     // Measured window
@@ -405,6 +406,70 @@ class cec_tb_tests extends cec_tb_env;
       check(data == ID_VALUE, "apb-error", $sformatf("ID reads %08x after a write", data));
     end
 
+    // Loop and monitor words, status block and convergence bits
+    begin
+      bit [31:0] data;
+      bit error;
+      longint waited;
+      apb_read(port_reg(5, PREG_LOOP), data);
+      check(data == 0, "registers", $sformatf("LOOP reads %08x after reset", data));
+      apb_read(port_reg(5, PREG_MON), data);
+      check(data == 0, "registers", $sformatf("MON reads %08x after reset", data));
+      apb_write(port_reg(5, PREG_LOOP), 32'hffff_ffff);
+      apb_write(port_reg(5, PREG_MON), 32'hffff_ffff);
+      apb_read(port_reg(5, PREG_LOOP), data);
+      check(data == 32'h7fff_ffff, "registers", $sformatf("LOOP reads %08x", data));
+      apb_read(port_reg(5, PREG_MON), data);
+      check(data == 32'h1fff_ffff, "registers", $sformatf("MON reads %08x", data));
+      apb_read(port_reg(5, PREG_GAIN), data);
+      check(data == 256, "registers", $sformatf("GAIN reads %0d after LOOP and MON writes", data));
+      apb_read(port_reg(6, PREG_MON), data);
+      check(data == 0, "registers", $sformatf("MON of port 6 reads %08x", data));
+      apb_write(port_reg(5, PREG_LOOP), 32'h0);
+      apb_write(port_reg(5, PREG_MON), 32'h0);
+
+      for (int w = 0; w < 16; w++) begin
+        apb_access(1'b0, stat_reg(7, 4'(w)), 32'h0, data, error);
+        waited = apb_done_cycle - apb_start_cycle;
+        check(!error, "registers", $sformatf("PSLVERR on status word %0d", w));
+        check(waited <= STAT_ANSWER_MAX + 3, "registers", $sformatf(
+              "status word %0d answered after %0d cycles", w, waited));
+        if (w >= STAT_WORDS) begin
+          check(data == 0, "registers", $sformatf("status word %0d reads %08x", w, data));
+        end
+      end
+      apb_access(1'b1, stat_reg(7, STAT_MSE), 32'h1234_5678, data, error);
+      check(!error, "registers", "PSLVERR on a write to the status block");
+      apb_access(1'b0, stat_reg(48, STAT_LIVE_GAIN), 32'h0, data, error);
+      check(error, "registers", "no PSLVERR on the status block of port 48");
+
+      apb_write(REG_IRQ_ENABLE, 32'hffff_ffff);
+      apb_read(REG_IRQ_ENABLE, data);
+      check(data == 32'h3f, "registers", $sformatf("IRQ_ENABLE reads %08x", data));
+      apb_write(REG_IRQ_ENABLE, 32'h0);
+      apb_write(port_reg(5, PREG_STATUS), 32'h10);
+    end
+
+    // LOOP and MON travel with the committed configuration
+    begin
+      bit [31:0] loop_value;
+      bit [31:0] mon_value;
+      loop_value = 32'h5a5a_5a5a & 32'h7fff_ffff;
+      mon_value = 32'h1c3a_5a5a & 32'h1fff_ffff;
+      apb_write(port_reg(9, PREG_LOOP), loop_value);
+      apb_write(port_reg(9, PREG_MON), mon_value);
+      start_port(9, make_cfg(1536, 80, 24, 8, 1008, 2, 2, 1, 0), 9);
+      wait_slot(9);
+      check(vif.slot_desc[`CEC_CFG_LOOP] == loop_value[`CEC_LOOPREG_W-1:0], "registers",
+            "LOOP not in the slot descriptor");
+      check(vif.slot_desc[`CEC_CFG_MON] == mon_value[`CEC_MONREG_W-1:0], "registers",
+            "MON not in the slot descriptor");
+      disable_port(9);
+      settle(9);
+      apb_write(port_reg(9, PREG_LOOP), 32'h0);
+      apb_write(port_reg(9, PREG_MON), 32'h0);
+    end
+
     // Range, each limit and its accepted boundary
     for (int i = 0; i < 22; i++) begin
       bad = cfg;
@@ -464,7 +529,8 @@ class cec_tb_tests extends cec_tb_env;
     apb_read(REG_LOAD, word);
     check(word[16:0] == 17'd57360, "admission", $sformatf("LOAD %0d, want 57360", word[16:0]));
     apb_read(REG_BLOCKING, word);
-    check(word[16:0] == 17'd1536, "admission", $sformatf("BLOCKING %0d, want 1536", word[16:0]));
+    check(int'(word[16:0]) == blocking_term(14, 1536), "admission", $sformatf(
+          "BLOCKING %0d, want %0d", word[16:0], blocking_term(14, 1536)));
     disable_all();
 
     // Blocking (DR-8): a slow long port, two short fast ports and four long fast ports pass, the fifth fails

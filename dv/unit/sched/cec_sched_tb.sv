@@ -203,6 +203,8 @@ module cec_sched_tb;
   int                       stop_request;
   logic   [`CEC_PORT_W-1:0] cfg_port_last;
   logic                     cfg_gen_last;
+  logic   [`CEC_PORT_W-1:0] cfg_port_older;
+  logic                     cfg_gen_older;
   logic   [`CEC_PORT_W-1:0] per_port_last;
   logic                     per_gen_last;
 
@@ -373,6 +375,8 @@ module cec_sched_tb;
     expect_phase = 1'b0;
     cfg_port_last = '0;
     cfg_gen_last = 1'b0;
+    cfg_port_older = '0;
+    cfg_gen_older = 1'b0;
     per_port_last = '0;
     per_gen_last = 1'b0;
     credit_mode = 1'b1;
@@ -395,8 +399,8 @@ module cec_sched_tb;
     @(negedge clk);
     total_cycles++;
 
-    // Read ports answer one cycle later
-    cfg_rd_data = (cfg_port_last < NP) ? cfg_word[cfg_port_last][cfg_gen_last] : '0;
+    // The period read answers one cycle later, the configuration read two cycles later
+    cfg_rd_data = (cfg_port_older < NP) ? cfg_word[cfg_port_older][cfg_gen_older] : '0;
     per_rd_data = (per_port_last < NP) ? cfg_word[per_port_last][per_gen_last][`CEC_CFG_PERIOD] : '0;
 
     // TDM symbols of the slot's own port
@@ -478,8 +482,10 @@ module cec_sched_tb;
 
     #1;
     check_outputs();
-    cfg_port_last = cfg_rd_port;
-    cfg_gen_last  = cfg_rd_gen;
+    cfg_port_older = cfg_port_last;
+    cfg_gen_older  = cfg_gen_last;
+    cfg_port_last  = cfg_rd_port;
+    cfg_gen_last   = cfg_rd_gen;
     per_port_last = per_rd_port;
     per_gen_last  = per_rd_gen;
     if (do_rdy && (per_rd_port != rdy_port || per_rd_gen != rdy_gen)) begin
@@ -653,10 +659,10 @@ module cec_sched_tb;
       end
       if (!allow_miss) fail($sformatf("deadline miss, port %0d deadline %0d", p, head.deadline));
       // With the engine idle and the port free, the drop takes the first even
-      // cycle after the deadline.
+      // cycle after the history-only pick that follows the deadline.
       if (job_until <= head.deadline - 1 && last_gap + 2 <= head.deadline - 1 &&
           free_since[p] <= head.deadline - 1 && head.ready <= head.deadline - 4 &&
-          cycle > head.deadline + 2) begin
+          cycle > head.deadline + PICK_LEAD - 2) begin
         fail($sformatf("port %0d dropped at %0d, deadline %0d", p, cycle, head.deadline));
       end
       if (!overrun_valid || overrun_port != p) fail("history-only job without overrun");
@@ -700,18 +706,20 @@ module cec_sched_tb;
   endtask
 
   // EDF order of a normal slot at this cycle
-  // The pick uses the state four cycles earlier: a block counts if it was in
+  // The pick uses the state PICK_LEAD cycles before the slot, and the
+  // history-only pick two cycles later: a block counts if it was in
   // the queue (two cycles after its ready event), its port was free and it was
   // not yet due. A block due by the decision cycle must get its history-only
   // job first.
   task automatic check_pick(input int p, input block_t head);
     longint sample = cycle - PICK_LEAD;
-    longint decide = cycle - 1;
+    longint hist_sample = sample + 2;
     for (int q = 0; q < NP; q++) begin
       block_t other;
       if (q == p || waiting[q].size() == 0 || cool[q]) continue;
       other = waiting[q][0];
-      if (other.ready <= decide - 3 && free_since[q] <= decide - 1 && other.deadline <= decide) begin
+      if (other.ready <= hist_sample - 2 && free_since[q] <= hist_sample &&
+          other.deadline <= hist_sample + 1) begin
         fail($sformatf("normal slot of port %0d while port %0d waits to be dropped", p, q));
       end
       if (other.ready <= sample - 2 && free_since[q] <= sample && other.deadline >= sample + 2 &&
@@ -738,7 +746,7 @@ module cec_sched_tb;
 
   // No idle cycle while a block could have been started
   // Cycles right after a stop, or with a block close to its deadline, are
-  // skipped, because the pick made four cycles earlier may then be void.
+  // skipped, because the pick made PICK_LEAD cycles earlier may then be void.
   task automatic check_idle();
     bit     near_due = 1'b0;
     longint since;
@@ -890,7 +898,9 @@ module cec_sched_tb;
     ok = admitted(load, blocking);
     $display("     U %0d, blocking %0d, sum %0d, admitted %0d", load, blocking,
              load + blocking + GAP_RESERVE, ok);
-    if (!ok || load != 57360 || blocking != 1536) fail("reference load admission");
+    if (!ok || load != 57360 || blocking != port_load(14 + PICK_LEAD, 1536)) begin
+      fail("reference load admission");
+    end
     gap_mode = 1'b1;
     enable_all();
     run(200000);
