@@ -198,6 +198,11 @@ even cycle). Cycle numbers below are relative to t0.
 =============================== ===========================================
 Event                           Cycle
 =============================== ===========================================
+EDF pick samples the queues     -PICK_LEAD (-6)
+history-only pick samples them  -4
+configuration read address      -3
+configuration word from control -1 (CFG_RD_LAT = 2 after the address)
+issue decision and re-check     -1
 descriptor, feedback-state read 0
 block buffer read (hist store)  0
 row c read address              c, or 4j and 4j+1 at D = 1
@@ -206,6 +211,15 @@ row c write-back                read cycle + WB_DELAY (13)
 history append                  before cycle L
 next slot                       L (or L + 2 after a gap request)
 =============================== ===========================================
+
+The scheduler reads the picked port's configuration three cycles before t0,
+and control returns it from a register, so the issue decision at t0 - 1 works on
+a pick made two cycles earlier. The decision re-checks the pick (queue, cool-down,
+stop, generation and due state) and leaves the boundary empty when the check
+fails. A history-only job lasts only two cycles, so its pop is not yet visible
+to the history-only pick for the next boundary, and that pick leaves the port
+out. If the job is not issued after all, for example because a forced gap took
+the boundary, the pick that left it out is not used either.
 
 A history-only job (HIST_ONLY set) lasts two cycles. It reads the block buffer
 at cycle 0, appends the block to both history lines at cycle 1, and writes the
@@ -259,7 +273,7 @@ Scheduler outputs (cec_sched)
 Signal             Width  Meaning
 ================== ====== ========================================================
 slot_valid         1      first cycle of a slot or history-only job
-slot_desc          170    descriptor, held until the next slot_valid
+slot_desc          230    descriptor, from registers, held until the next slot_valid
 slot_busy          1      a slot or job occupies this cycle (for the busy counter)
 now                16     free-running timestamp
 issue_valid        1      a block was issued or dropped (to control)
@@ -268,7 +282,7 @@ issue_gen          1
 overrun_valid      1      a block missed its deadline (to monitors)
 overrun_port       6
 port_active        48     per port: a ready block waits or a slot is cooling down
-cfg_rd_port        6      configuration read (to control), data the next cycle
+cfg_rd_port        6      configuration read (to control), data two cycles later
 cfg_rd_gen         1
 credit_take        1      reserves eight output beats (with slot_valid)
 ================== ====== ========================================================
@@ -333,7 +347,8 @@ port run state            ctrl         afe_if,     port_run[47:0], port_gen[47:0
                                        sched
 port stop                 ctrl         afe_if,     stop_valid, stop_port
                                        sched
-configuration read        sched        ctrl        cfg_rd_port, cfg_rd_gen; cfg_rd_data next cycle
+configuration read        sched        ctrl        cfg_rd_port, cfg_rd_gen; cfg_rd_data two cycles
+                                                   later, from a register
 period read               sched        ctrl        per_rd_port, per_rd_gen; per_rd_data next cycle
 pool access               ctrl         coef_store  pool_req_valid, pool_req_write, pool_req_addr,
                                                    pool_req_wdata; pool_resp_valid, pool_resp_rdata
@@ -350,7 +365,10 @@ saturation events         ff_array,    out_mon     *_sat_valid, *_sat_port
                           fb_slicer,
                           adapt
 lane count                ff_array     ctrl        lane_count (productive lanes this cycle)
-flags and counters        out_mon      ctrl        port_flags[191:0], overrun counts by port select
+flags and counters        out_mon      ctrl        port_flags[239:0], overrun counts by port select
+status read               ctrl         loops, mon  stat_rd_valid, stat_rd_port, stat_rd_word[3:0];
+                                                   stat_rd_ack and stat_rd_data[31:0] from the unit
+                                                   keeping the word, 0 to 4 cycles after the request
 ========================= ============ =========== ================================================
 
 A beat is {user[7:0], last, port[5:0], decision[5:0], soft[15:0]} from bit 36

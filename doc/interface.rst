@@ -89,14 +89,17 @@ so ``m_cmd_valid`` is held low.
 APB4
 ----
 
-Every register access takes one wait state: ``s_apb_pready`` rises in the second
-cycle of the access phase. A pool-window access holds ``s_apb_pready`` low until
-its bank is free. Under full load that takes at most 512 cycles plus one forced
-gap and one slot of 86 cycles, so at most 600 cycles, plus the 384-cycle clear
-right after reset. ``s_apb_pslverr`` is raised, with ``s_apb_pready``, for:
+A register access takes one wait state: ``s_apb_pready`` rises in the second
+cycle of the access phase. Reads of the shadow registers take two wait states,
+because the shadow RAM's output is registered before it is used. A read of a
+served status word waits for the unit that serves it, which takes two to six
+wait states (see Status block). A pool-window access holds ``s_apb_pready`` low
+until its bank is free. Under full load that takes at most 512 cycles plus one
+forced gap and one slot of 86 cycles, so at most 600 cycles, plus the 384-cycle
+clear right after reset. ``s_apb_pslverr`` is raised, with ``s_apb_pready``, for:
 
-* an address that maps to no register, including the monitor registers that are
-  not built yet,
+* an address that maps to no register, including the per-port and status
+  blocks of ports above 47,
 * an address whose two low bits are not zero,
 * a write to COMMIT while a commit is still being evaluated, or with a port
   number above 47.
@@ -137,7 +140,8 @@ Interrupt
 ---------
 
 ``irq`` is high while any port flag is set whose cause is enabled in
-IRQ_ENABLE, or while IRQ_STATUS.COMMIT is set and enabled.
+IRQ_ENABLE, or while IRQ_STATUS.COMMIT is set and enabled. The flags OVERRUN,
+SAT, CLIP and FAREND are enabled by IRQ_ENABLE bits 0 to 3 and CONV by bit 5.
 
 Registers
 ---------
@@ -157,8 +161,8 @@ Offset  Name             Type Fields
 0x00C   BLOCKING         RO   [16:0] blocking term of the last evaluation that reached the load checks, Q0.16
 0x010   COMMIT           WO   [5:0] port; starts the commit of that port's shadow registers
 0x014   COMMIT_STATUS    RO   [5:0] port; [9:8] result; [15:12] reason
-0x020   IRQ_STATUS       RW   [0] OVERRUN, [1] SAT, [2] CLIP, [3] FAREND: OR over ports, read-only; [4] COMMIT, write 1 to clear
-0x024   IRQ_ENABLE       RW   [4:0] enables for the bits of IRQ_STATUS
+0x020   IRQ_STATUS       RW   [0] OVERRUN, [1] SAT, [2] CLIP, [3] FAREND, [5] CONV: OR over ports, read-only; [4] COMMIT, write 1 to clear
+0x024   IRQ_ENABLE       RW   [5:0] enables for the bits of IRQ_STATUS
 0x028   IRQ_PORTS_LO     RO   [31:0] ports 0-31 with an enabled flag set
 0x02C   IRQ_PORTS_HI     RO   [15:0] ports 32-47 with an enabled flag set
 0x040   PERF_CYCLES      RO   cycles since the last PERF_CLEAR
@@ -173,8 +177,9 @@ and 3 refused. The performance counters wrap at 2^32.
 Per-port registers
 ~~~~~~~~~~~~~~~~~~
 
-Port p has 16 words at 0x1000 + 0x40 p. The first seven are shadow registers.
-They are read and written freely and take effect only through a commit.
+Port p has 16 words at 0x1000 + 0x40 p. Nine of them (0x00 to 0x1C and 0x28)
+are shadow registers. They are read and written freely and take effect only
+through a commit.
 
 ======= ============ ==== ============================================ =================
 Offset  Name         Type Fields                                       Reset
@@ -190,17 +195,70 @@ Offset  Name         Type Fields                                       Reset
 0x14    GEAR         RW   [15:0] gear interval in blocks; [20:16]       1024, 0
                           leakage shift
 0x18    GAIN         RW   [17:0] gain g, UQ10.8                         256
+0x1C    LOOP         RW   [4:0] KP; [9:5] KI; [14:10] AGC_STEP;         0
+                          [19:15] THRESH; [23:20] RAW_LOW;
+                          [27:24] RAW_HIGH; [28] PLL_ON; [29] AGC_ON;
+                          [30] AFE_GAIN_ON
 0x20    PORT_STATUS  RW   [0] OVERRUN, [1] SAT, [2] CLIP, [3] FAREND,   0
-                          sticky, write 1 to clear; [8] PENDING;
-                          [9] STOPPING; [11:10] mode, read-only
+                          [4] CONV, sticky, write 1 to clear;
+                          [8] PENDING; [9] STOPPING; [11:10] mode,
+                          read-only
 0x24    OVERRUNS     RW   [15:0] overrun count, saturating; any write   0
                           clears it
+0x28    MON          RW   [3:0] MSE_AVG; [7:4] RES_AVG; [11:8]          0
+                          FE_RATIO; [23:12] CONV_BLOCKS; [28:24]
+                          CONV_EXP
 ======= ============ ==== ============================================ =================
 
 Mode is 0 off, 1 echo training, 2 data (3 is refused). PAM codes 0 to 3 select
 PAM-4, 8, 16 and 32. Decimation codes 0 to 3 keep every first, second, fourth
 or eighth error. PORT_STATUS.mode is the mode of the newest accepted
 configuration, and reads off while the port is stopping.
+
+LOOP configures the port's timing and gain loops, which the datapath document
+specifies. The phase loop runs when PLL_ON is set. It is a PI filter of the
+Mueller-Muller error with the shifts KP and KI, and it sends one phase step
+each time its accumulator reaches 2^THRESH. The gain g follows the slicer levels
+with the shift AGC_STEP when AGC_ON is set. With AFE_GAIN_ON the AFE gain steps
+down when the block's raw peak P (the top four bits of the largest receive
+magnitude) is at least RAW_HIGH, and up when P is below RAW_LOW. The reset value
+0 keeps all three loops off.
+
+MON configures the monitors. MSE_AVG is the averaging shift of the MSE, and
+RES_AVG that of the residual and echo-estimate powers in echo training. A block
+is marked far-end when its residual power exceeds the running average shifted
+left by FE_RATIO. CONV is set once the MSE average has stayed below 2^CONV_EXP
+for CONV_BLOCKS consecutive blocks.
+
+Status block
+~~~~~~~~~~~~
+
+Port p has 16 read-only words at 0x2000 + 0x40 p. Words 0x00 to 0x20 are kept
+by the timing and gain loops and by the monitors, and words 0x24 to 0x3C read
+as zero. Writes are ignored and return no error.
+
+======= ============ ================================================= =========
+Offset  Name         Fields                                            Kept by
+======= ============ ================================================= =========
+0x00    LIVE_GAIN    [17:0] gain g in use, UQ10.8                      loops
+0x04    AFE_GAIN     [3:0] net AFE gain steps n, signed; [31:16] gain  loops
+                     steps sent, wrapping
+0x08    PHASE_POS    [15:0] net phase steps, signed; [31:16] phase     loops
+                     steps sent, wrapping
+0x0C    LOOP_INTEG   [31:0] phase loop integrator I, signed            loops
+0x10    LOOP_ACC     [31:0] phase accumulator A, signed                loops
+0x14    MSE          [31:0] MSE average                                monitors
+0x18    RES_POWER    [31:0] residual power average                     monitors
+0x1C    EST_POWER    [31:0] echo-estimate power average                monitors
+0x20    CONV         [0] MSE average below 2^CONV_EXP now; [27:16]     monitors
+                     consecutive blocks below it
+======= ============ ================================================= =========
+
+Control forwards a read of words 0x00 to 0x20 to the unit that keeps the word,
+and that unit answers within ``CEC_STAT_ANSWER_MAX`` = 4 cycles. The read
+therefore ends two to six cycles after the first access cycle, and a word that
+is not answered in time reads as zero. The timing and gain loops and the monitors are not built
+yet, so every status word reads as zero today, after the full wait.
 
 The pool window at 0x8000 + 4A, for A from 0 to 6143, reads and writes pool
 word A in bits [23:0].
@@ -236,12 +294,13 @@ cancels a pending change.
 The load of one configuration is u = ceil(L x 2^17 / PERIOD) in units of
 2^-16, which is L / (8T) rounded up. Utilization U is the sum of the charged
 loads of all ports that are not off. The blocking term is
-ceil((Lmax + 4) x 2^17 / Pmin), where Lmax is the longest charged slot and Pmin
-the shortest charged PERIOD. The gap reserve is 256 (2 cycles in 512). A port
+ceil((Lmax + 6) x 2^17 / Pmin), where Lmax is the longest charged slot, Pmin
+the shortest charged PERIOD, and 6 cycles is the scheduler's pick lead
+(``CEC_BLOCK_LEAD``). The gap reserve is 256 (2 cycles in 512). A port
 is charged its configuration's u, L and PERIOD, and while a change is pending it
 is charged the larger u and L and the smaller PERIOD of its old and new
 configurations. At the reference load (48 ports, PERIOD 1536, L = 14) each port
-is charged 1195, U = 57360, the blocking term is 1536 and the sum is 59152.
+is charged 1195, U = 57360, the blocking term is 1707 and the sum is 59323.
 
 A port reserves its region from acceptance until it is off again. While a
 change is pending it reserves both its old and its new region.
@@ -297,4 +356,8 @@ Pool access under full load        served in the first idle cycle of its bank,
                                    at most 600 cycles
 Block ready at the same cycle as   EDF order; equal deadlines go to the lower port
 another port's block
+Status read of a word whose unit   zero, ``CEC_STAT_ANSWER_MAX`` cycles after the
+does not answer                    request
+Shadow write and commit of the     the commit sees the write, because the COMMIT
+same port back to back             access follows the write's last cycle
 ================================== ================================================

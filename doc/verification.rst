@@ -162,7 +162,7 @@ random        rounds of 3 to 10 ports with adaptation on and 75% sink ready. The
               Halfway through a round one running port changes its PERIOD, steps, gear,
               freeze bits and mode between two of its blocks
 refload       48 ports at PERIOD 1536 with (80, 24, 8) and decimation code 1, LOAD 57360
-              and BLOCKING 1536, then 2 ms (192,000 cycles) measured with the PERF
+              and BLOCKING as the admission rule gives it, then 2 ms (192,000 cycles) measured with the PERF
               counters: no overruns, the last beat of every block accepted before its
               port's next block is ready, busy fraction 0.875 within one block period's
               slots (672 / PERF_CYCLES), every slot 14 cycles and slots at least 14
@@ -176,7 +176,12 @@ commit        every refusal reason with its code: CLEARING right after reset, RA
               (DR-4), LOAD with 47 reference ports and a long fast port, BLOCKING with
               the DR-8 set, a 32 kbaud port of R = 43 among fast ports up to the load
               limit accepted, BUSY while a change is pending and while stopping, and
-              mode off accepted with out-of-range fields
+              mode off accepted with out-of-range fields. It also reads and writes LOOP
+              and MON (reset value, stored bits, no effect on the other shadow words),
+              checks that both reach the slot descriptor after a commit, reads all 16
+              words of a status block (no PSLVERR, unserved words zero, answer within
+              ANSWER_MAX + 3 cycles), writes one (ignored), reads the block of port 48
+              (PSLVERR) and reads back IRQ_ENABLE bit 5
 odd           5 ports of different rates, lengths and modes, 70% sink ready
 reset         reset in mid-traffic with an APB access held open: outputs low during
               reset, an ID read set up in the first cycle after reset completes after

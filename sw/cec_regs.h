@@ -37,8 +37,22 @@
 #define CEC_STEP(p) (CEC_PORT_BASE(p) + 0x10u)
 #define CEC_GEAR(p) (CEC_PORT_BASE(p) + 0x14u)
 #define CEC_GAIN(p) (CEC_PORT_BASE(p) + 0x18u)
+#define CEC_LOOP(p) (CEC_PORT_BASE(p) + 0x1cu)
 #define CEC_PORT_STATUS(p) (CEC_PORT_BASE(p) + 0x20u)
 #define CEC_OVERRUNS(p) (CEC_PORT_BASE(p) + 0x24u)
+#define CEC_MON(p) (CEC_PORT_BASE(p) + 0x28u)
+
+/* Per-port status block, read-only */
+#define CEC_STAT_BASE(p) (0x2000u + 0x40u * (uint32_t)(p))
+#define CEC_STAT_LIVE_GAIN(p) (CEC_STAT_BASE(p) + 0x00u)
+#define CEC_STAT_AFE_GAIN(p) (CEC_STAT_BASE(p) + 0x04u)
+#define CEC_STAT_PHASE_POS(p) (CEC_STAT_BASE(p) + 0x08u)
+#define CEC_STAT_LOOP_INTEG(p) (CEC_STAT_BASE(p) + 0x0cu)
+#define CEC_STAT_LOOP_ACC(p) (CEC_STAT_BASE(p) + 0x10u)
+#define CEC_STAT_MSE(p) (CEC_STAT_BASE(p) + 0x14u)
+#define CEC_STAT_RES_POWER(p) (CEC_STAT_BASE(p) + 0x18u)
+#define CEC_STAT_EST_POWER(p) (CEC_STAT_BASE(p) + 0x1cu)
+#define CEC_STAT_CONV(p) (CEC_STAT_BASE(p) + 0x20u)
 
 /* Pool window */
 #define CEC_POOL_WORD(a) (0x8000u + 4u * (uint32_t)(a))
@@ -64,6 +78,22 @@
 
 #define CEC_GEAR_VALUE(interval, leak) (((uint32_t)(interval) & 0xffffu) | (((uint32_t)(leak) & 31u) << 16))
 
+/* Timing and gain loops */
+#define CEC_LOOP_PLL_ON (1u << 28)
+#define CEC_LOOP_AGC_ON (1u << 29)
+#define CEC_LOOP_AFE_GAIN_ON (1u << 30)
+#define CEC_LOOP_VALUE(kp, ki, agc_step, thresh, raw_low, raw_high, enables)          \
+  (((uint32_t)(kp) & 31u) | (((uint32_t)(ki) & 31u) << 5) |                           \
+   (((uint32_t)(agc_step) & 31u) << 10) | (((uint32_t)(thresh) & 31u) << 15) |        \
+   (((uint32_t)(raw_low) & 15u) << 20) | (((uint32_t)(raw_high) & 15u) << 24) |       \
+   ((uint32_t)(enables) & (CEC_LOOP_PLL_ON | CEC_LOOP_AGC_ON | CEC_LOOP_AFE_GAIN_ON)))
+
+/* Monitors */
+#define CEC_MON_VALUE(mse_avg, res_avg, fe_ratio, conv_blocks, conv_exp)             \
+  (((uint32_t)(mse_avg) & 15u) | (((uint32_t)(res_avg) & 15u) << 4) |                 \
+   (((uint32_t)(fe_ratio) & 15u) << 8) | (((uint32_t)(conv_blocks) & 0xfffu) << 12) |  \
+   (((uint32_t)(conv_exp) & 31u) << 24))
+
 /* Port status */
 #define CEC_PSTAT_OVERRUN (1u << 0)
 #define CEC_PSTAT_SAT (1u << 1)
@@ -73,6 +103,14 @@
 #define CEC_PSTAT_PENDING (1u << 8)
 #define CEC_PSTAT_STOPPING (1u << 9)
 #define CEC_PSTAT_MODE(v) (((v) >> 10) & 3u)
+
+/* Status block fields */
+#define CEC_STAT_GAIN_G(v) ((v) & 0x3ffffu)
+#define CEC_STAT_AFE_GAIN_N(v) ((int32_t)((v) & 7u) - (int32_t)((v) & 8u))
+#define CEC_STAT_PHASE_NET(v) ((int32_t)((v) & 0x7fffu) - (int32_t)((v) & 0x8000u))
+#define CEC_STAT_STEPS_SENT(v) (((v) >> 16) & 0xffffu)
+#define CEC_STAT_CONV_BELOW (1u << 0)
+#define CEC_STAT_CONV_COUNT(v) (((v) >> 16) & 0xfffu)
 
 /* Commit status */
 #define CEC_COMMIT_PORT(v) ((v) & 0x3fu)

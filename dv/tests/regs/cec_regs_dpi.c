@@ -32,6 +32,18 @@ unsigned cec_regs_addr(int index, int port) {
     case 22: return CEC_OVERRUNS(port);
     case 23: return CEC_POOL_WORD(port * 128);
     case 24: return CEC_ID_VALUE;
+    case 25: return CEC_LOOP(port);
+    case 26: return CEC_MON(port);
+    case 27: return CEC_STAT_LIVE_GAIN(port);
+    case 28: return CEC_STAT_AFE_GAIN(port);
+    case 29: return CEC_STAT_PHASE_POS(port);
+    case 30: return CEC_STAT_LOOP_INTEG(port);
+    case 31: return CEC_STAT_LOOP_ACC(port);
+    case 32: return CEC_STAT_MSE(port);
+    case 33: return CEC_STAT_RES_POWER(port);
+    case 34: return CEC_STAT_EST_POWER(port);
+    case 35: return CEC_STAT_CONV(port);
+    case 36: return CEC_STAT_BASE(port);
     default: return 0xffffffffu;
   }
 }
@@ -45,6 +57,12 @@ unsigned cec_regs_field(int index) {
     case 4: return CEC_PSTAT_PENDING | CEC_PSTAT_STOPPING | CEC_PSTAT_CLIP;
     case 5: return (CEC_RESULT_REFUSED << 8) | (CEC_REASON_CLEARING << 12) | 47u;
     case 6: return CEC_IRQ_COMMIT | CEC_IRQ_OVERRUN;
+    case 7: return CEC_LOOP_VALUE(3, 5, 7, 20, 2, 12, CEC_LOOP_PLL_ON | CEC_LOOP_AFE_GAIN_ON);
+    case 8: return CEC_LOOP_VALUE(31, 0, 31, 0, 15, 0, CEC_LOOP_AGC_ON);
+    case 9: return CEC_MON_VALUE(4, 6, 3, 1000, 17);
+    case 10: return CEC_MON_VALUE(15, 0, 15, 0xfff, 0);
+    case 11: return CEC_PSTAT_CONV | CEC_PSTAT_FAREND | CEC_PSTAT_OVERRUN;
+    case 12: return CEC_IRQ_CONV | CEC_IRQ_COMMIT | CEC_IRQ_FAREND;
     default: return 0xffffffffu;
   }
 }

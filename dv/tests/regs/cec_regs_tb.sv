@@ -13,6 +13,39 @@ module cec_regs_tb;
     return 32'(`CEC_PORT_REG_BASE) + 32'(`CEC_PORT_REG_STRIDE) * port + 32'(offset);
   endfunction
 
+  function automatic logic [31:0] stat_reg(input int port, input logic [3:0] word);
+    return 32'(`CEC_STAT_BASE) + 32'(`CEC_PORT_REG_STRIDE) * port + 4 * 32'(word);
+  endfunction
+
+  function automatic logic [31:0] loop_word(input int kp, input int ki, input int agc_step,
+                                            input int thresh, input int raw_low,
+                                            input int raw_high, input bit pll_on,
+                                            input bit agc_on, input bit afe_gain_on);
+    logic [31:0] word = '0;
+    word[`CEC_LOOPREG_KP] = 5'(kp);
+    word[`CEC_LOOPREG_KI] = 5'(ki);
+    word[`CEC_LOOPREG_AGC_STEP] = 5'(agc_step);
+    word[`CEC_LOOPREG_THRESH] = 5'(thresh);
+    word[`CEC_LOOPREG_RAW_LOW] = 4'(raw_low);
+    word[`CEC_LOOPREG_RAW_HIGH] = 4'(raw_high);
+    word[`CEC_LOOPREG_PLL_ON] = pll_on;
+    word[`CEC_LOOPREG_AGC_ON] = agc_on;
+    word[`CEC_LOOPREG_AFE_GAIN_ON] = afe_gain_on;
+    return word;
+  endfunction
+
+  function automatic logic [31:0] mon_word(input int mse_avg, input int res_avg,
+                                           input int fe_ratio, input int conv_blocks,
+                                           input int conv_exp);
+    logic [31:0] word = '0;
+    word[`CEC_MONREG_MSE_AVG] = 4'(mse_avg);
+    word[`CEC_MONREG_RES_AVG] = 4'(res_avg);
+    word[`CEC_MONREG_FE_RATIO] = 4'(fe_ratio);
+    word[`CEC_MONREG_CONV_BLOCKS] = 12'(conv_blocks);
+    word[`CEC_MONREG_CONV_EXP] = 5'(conv_exp);
+    return word;
+  endfunction
+
   task automatic check(input string name, input logic [31:0] header, input logic [31:0] rtl);
     if (header === rtl) begin
       passed++;
@@ -58,6 +91,18 @@ module cec_regs_tb;
       check("PORT_STATUS", cec_regs_addr(21, port), port_reg(port, `CEC_PREG_STATUS));
       check("OVERRUNS", cec_regs_addr(22, port), port_reg(port, `CEC_PREG_OVERRUNS));
       check("pool word", cec_regs_addr(23, port), 32'(`CEC_POOL_WIN_BASE) + 32'(4 * 128 * port));
+      check("LOOP", cec_regs_addr(25, port), port_reg(port, `CEC_PREG_LOOP));
+      check("MON", cec_regs_addr(26, port), port_reg(port, `CEC_PREG_MON));
+      check("LIVE_GAIN", cec_regs_addr(27, port), stat_reg(port, `CEC_STAT_LIVE_GAIN));
+      check("AFE_GAIN", cec_regs_addr(28, port), stat_reg(port, `CEC_STAT_AFE_GAIN));
+      check("PHASE_POS", cec_regs_addr(29, port), stat_reg(port, `CEC_STAT_PHASE_POS));
+      check("LOOP_INTEG", cec_regs_addr(30, port), stat_reg(port, `CEC_STAT_LOOP_INTEG));
+      check("LOOP_ACC", cec_regs_addr(31, port), stat_reg(port, `CEC_STAT_LOOP_ACC));
+      check("MSE", cec_regs_addr(32, port), stat_reg(port, `CEC_STAT_MSE));
+      check("RES_POWER", cec_regs_addr(33, port), stat_reg(port, `CEC_STAT_RES_POWER));
+      check("EST_POWER", cec_regs_addr(34, port), stat_reg(port, `CEC_STAT_EST_POWER));
+      check("CONV", cec_regs_addr(35, port), stat_reg(port, `CEC_STAT_CONV));
+      check("status block", cec_regs_addr(36, port), stat_reg(port, 4'd0));
     end
 
     taps = '0;
@@ -103,6 +148,23 @@ module cec_regs_tb;
     irq[`CEC_IRQ_COMMIT] = 1'b1;
     irq[`CEC_IRQ_OVERRUN] = 1'b1;
     check("IRQ fields", cec_regs_field(6), irq);
+
+    check("LOOP fields", cec_regs_field(7), loop_word(3, 5, 7, 20, 2, 12, 1'b1, 1'b0, 1'b1));
+    check("LOOP fields, edges", cec_regs_field(8), loop_word(31, 0, 31, 0, 15, 0, 1'b0, 1'b1, 1'b0));
+    check("MON fields", cec_regs_field(9), mon_word(4, 6, 3, 1000, 17));
+    check("MON fields, edges", cec_regs_field(10), mon_word(15, 0, 15, 4095, 0));
+
+    pstat = '0;
+    pstat[`CEC_FLAG_CONV] = 1'b1;
+    pstat[`CEC_FLAG_FAREND] = 1'b1;
+    pstat[`CEC_FLAG_OVERRUN] = 1'b1;
+    check("PORT_STATUS flags", cec_regs_field(11), pstat);
+
+    irq = '0;
+    irq[`CEC_IRQ_CONV] = 1'b1;
+    irq[`CEC_IRQ_COMMIT] = 1'b1;
+    irq[`CEC_IRQ_FAREND] = 1'b1;
+    check("IRQ fields, convergence", cec_regs_field(12), irq);
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "register header does not match the register map");

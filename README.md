@@ -67,9 +67,9 @@ make lint elab test mutants
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Reference load, busy fraction | 87.5% | 87.50% (168,006 of 192,003 cycles) | `make top-refload` |
+| Reference load, busy fraction | 87.5% | 87.50% (168,007 of 192,003 cycles) | `make top-refload` |
 | Reference load, productive lane-cycles | at least 78% | 81.25% | `make top-refload` |
-| Reference load, overruns and late blocks over 2 ms | none | none (12,000 slots of 14 cycles) | `make top-refload` |
+| Reference load, overruns and late blocks over 2 ms | none | none (12,001 slots of 14 cycles) | `make top-refload` |
 | Echo reduction by 60,000 symbols, bit-exact model | at least 60 dB | 68.96 to 69.67 dB over 14 cases | `make echo` |
 | Bit-exact model against the double-precision model | within 1 dB | 0.15 to 0.51 dB | `make echo` |
 | Echo reduction on the RTL, 4 ports PAM-4 to PAM-32, 60,000 symbols | at least 60 dB | 68.49 to 70.12 dB, every beat bit-exact | `make echo-rtl` |
@@ -120,8 +120,13 @@ run, against an aim of ten.
   (`m_cmd_valid` is held low), and the gain is the GAIN register of the port's
   configuration.
 * The monitors other than overrun counting are not built: MSE, residual echo
-  power, convergence and the far-end detector. The FAREND flag is never set, and
-  their registers are not mapped (an access gets PSLVERR).
+  power, convergence and the far-end detector. The FAREND and CONV flags are
+  never set. LOOP and MON are stored and committed with the configuration, but
+  no unit reads them yet.
+* The status block (0x2000 + 0x40 p) has no unit to answer it: `cec_top` ties
+  the loops and monitor answers low, so control answers every word with zero,
+  the served words after the four-cycle time-out. No test has yet seen a unit
+  answer a forwarded read.
 * `cec_top` has not been synthesized as a whole (the run was stopped after 40
   minutes of technology mapping), and no layout has been made. The unit figures
   above are pre-layout and rely on the flow's buffering of a few nets that
@@ -130,12 +135,11 @@ run, against an aim of ten.
   the planned fix.
 * The gain multiply of the feedback unit (g times z) has 39 logic cells in one
   stage, above the house limit of about 25 levels, although it meets timing
-  before layout. `pool_resp_rdata`, `bb_rd_data` and `cfg_rd_data` leave their
-  units straight from a macro, and the scheduler drives `slot_desc` from
-  `cfg_rd_data` without a register.
+  before layout. `pool_resp_rdata` and `bb_rd_data` leave their units straight
+  from a macro.
 * The scheduler sees a ready event two cycles after the AFE interface raises
-  it, on top of the four-cycle pick lead, while the admission blocking term
-  counts only Lmax + 4. No deadline was missed in any run, but it is not proven.
+  it, on top of the six-cycle pick lead, while the admission blocking term
+  counts only Lmax + 6. No deadline was missed in any run, but it is not proven.
 * A per-port PENDING bit tells software when a frozen port's region may be
   written, but no test yet freezes a running port, waits for it and writes.
 * The C-level match to the double-precision model has about 0.5 dB of margin on
