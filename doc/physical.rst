@@ -88,10 +88,11 @@ coefficient bank (each of 16)  384 x 24      RM_IHPSG13_1P_512x32_c2_bm_bist  1
 transmit history line          1,584 x 48    RM_IHPSG13_1P_512x64_c2_bm_bist  4
 receive history line           336 x 128     RM_IHPSG13_1P_512x64_c2_bm_bist  2
 block buffer                   144 x 176     RM_IHPSG13_2P_256x32_c2_bm_bist  6
-active configuration           96 x 140      RM_IHPSG13_2P_256x32_c2_bm_bist  5
-shadow configuration           48 x 127      RM_IHPSG13_2P_256x32_c2_bm_bist  4
+active configuration           96 x 200      RM_IHPSG13_2P_256x32_c2_bm_bist  7
+shadow configuration           48 x 187      RM_IHPSG13_2P_256x32_c2_bm_bist  6
 feedback state                 48 x 307      RM_IHPSG13_2P_256x32_c2_bm_bist  10
-period table                   96 x 16       flip-flops                       
+control port table             48 x 56       flip-flops                       
+control excess table           48 x 17       flip-flops                       
 output FIFO                    64 x 37       flip-flops                       
 ============================== ============= ================================ ======
 
@@ -175,12 +176,12 @@ number of logic cells on it (buffers not counted).
      - 3.29
      - ``u_port.gear_count_reg`` to ``u_port.gear_offset``, 16 cells, 5.64 ns
    * - cec_ctrl
-     - 141,000
-     - 1.74
-     - 9 of 2P 256x32
-     - 0.48
-     - 1.01
-     - ``u_admit.issue_port_reg`` to ``u_admit.pend_valid_reg``, 4 cells, 1.21 ns
+     - 121,066
+     - 1.63
+     - 13 of 2P 256x32
+     - 2.56
+     - 3.61
+     - shadow RAM macro to ``u_apb.shadow_data_reg``, 1 cell, 5.39 ns
    * - cec_coef_store
      - 3,907
      - 0.06
@@ -210,6 +211,19 @@ number of logic cells on it (buffers not counted).
      - 5.34
      - ``rd_ptr_reg`` to the output FIFO, 6 cells, 7.79 ns
 
+Control used to keep its per-port tables (taps, loads, excess, regions, slot
+lengths, periods, modes and settle counters) as flat vectors written and read at
+a port index computed at run time, which synthesis turns into shifters across
+the whole vector, and it held the period table twice. We moved the tables read
+one port at a time behind the RAM wrappers, gave the per-entry fields that the
+overlap comparators and the trees need at once their own registers with decoded
+write enables, and serve the scheduler's period read from those registers. The
+unit went from 141,000 cells (1.74 mm²) to 121,066 cells (1.63 mm²), although
+its configuration RAMs grew by the loop and monitor words. Of those cells,
+66,053 are buffers that the rebuffering step removes and 10,749 are flops. In a
+plain Yosys run of the unit the two pipelined trees are the largest logic left,
+about 14,000 of its 41,000 generic cells.
+
 The large negative slacks as synthesized all start at a single flop that
 drives a whole array: ``valid_pipe_reg[3]`` in the feed-forward array (1,000
 loads, 14.8 ns), ``first_pipe_reg[3]`` and ``hold2_valid_reg`` in the
@@ -222,11 +236,11 @@ Where a port is the worst path, the unit hands out data late in the cycle.
 The coefficient store drives ``pool_resp_rdata`` from the macros through two
 multiplexers without a register, so 6.9 ns of the cycle is gone at the port
 (0.40 ns slack against the output budget). The block buffer read data
-``bb_rd_data`` leaves the AFE interface straight from the macro at 5.2 ns, and
-the active configuration ``cfg_rd_data`` leaves control the same way. In
+``bb_rd_data`` leaves the AFE interface straight from the macro at 5.2 ns. In
 control, ``lane_count`` runs through 23 cells into the lane counter
-(``perf_lanes_reg``), with 1.01 ns slack after its 30% input budget. The
-scheduler drives ``slot_desc`` combinationally from ``cfg_rd_data``.
+(``perf_lanes_reg``), with 1.01 ns slack after its 30% input budget. Control
+now registers the active configuration before ``cfg_rd_data`` leaves it, and
+the scheduler registers the descriptor, so neither path starts at a macro.
 
 Known limits
 ------------

@@ -225,7 +225,11 @@ module cec_sched (
   // job decided next cycle is not yet visible here. Its port is left out when
   // that decision is certain (dec_next is exact), and if the job is not issued
   // after all, the pick made without it is marked stale and skipped.
-  wire dec_next = !now_reg[0] && (job_left_next <= 1) && (gap_left_next <= 1);
+  // dec_en of the next cycle, tested on this cycle's registers to keep the
+  // decrements out of the path
+  wire job_ends_next = slot_valid_reg ? (job_len <= 2) : (job_left_reg <= 2);
+  wire gap_ends_next = !take_gap && (gap_left_reg <= 2);
+  wire dec_next = !now_reg[0] && job_ends_next && gap_ends_next;
   wire hist_skip = dec_next && pick1_valid_reg && pick1_hist_reg && !pick1_stale_reg;
   wire [NPORTS-1:0] hist_open;
   wire [5:0] hist_group_any;

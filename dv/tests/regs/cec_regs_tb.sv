@@ -3,7 +3,10 @@
 
 module cec_regs_tb;
 
-  import "DPI-C" function int unsigned cec_regs_addr(input int index, input int port);
+  import "DPI-C" function int unsigned cec_regs_addr(
+    input int index,
+    input int port
+  );
   import "DPI-C" function int unsigned cec_regs_field(input int index);
 
   int passed = 0;
@@ -17,10 +20,9 @@ module cec_regs_tb;
     return 32'(`CEC_STAT_BASE) + 32'(`CEC_PORT_REG_STRIDE) * port + 4 * 32'(word);
   endfunction
 
-  function automatic logic [31:0] loop_word(input int kp, input int ki, input int agc_step,
-                                            input int thresh, input int raw_low,
-                                            input int raw_high, input bit pll_on,
-                                            input bit agc_on, input bit afe_gain_on);
+  function automatic logic [31:0] loop_word(
+      input int kp, input int ki, input int agc_step, input int thresh, input int raw_low,
+      input int raw_high, input bit pll_on, input bit agc_on, input bit afe_gain_on);
     logic [31:0] word = '0;
     word[`CEC_LOOPREG_KP] = 5'(kp);
     word[`CEC_LOOPREG_KI] = 5'(ki);
@@ -34,9 +36,8 @@ module cec_regs_tb;
     return word;
   endfunction
 
-  function automatic logic [31:0] mon_word(input int mse_avg, input int res_avg,
-                                           input int fe_ratio, input int conv_blocks,
-                                           input int conv_exp);
+  function automatic logic [31:0] mon_word(input int mse_avg, input int res_avg, input int fe_ratio,
+                                           input int conv_blocks, input int conv_exp);
     logic [31:0] word = '0;
     word[`CEC_MONREG_MSE_AVG] = 4'(mse_avg);
     word[`CEC_MONREG_RES_AVG] = 4'(res_avg);
@@ -150,7 +151,8 @@ module cec_regs_tb;
     check("IRQ fields", cec_regs_field(6), irq);
 
     check("LOOP fields", cec_regs_field(7), loop_word(3, 5, 7, 20, 2, 12, 1'b1, 1'b0, 1'b1));
-    check("LOOP fields, edges", cec_regs_field(8), loop_word(31, 0, 31, 0, 15, 0, 1'b0, 1'b1, 1'b0));
+    check("LOOP fields, edges", cec_regs_field(8), loop_word(31, 0, 31, 0, 15, 0, 1'b0, 1'b1, 1'b0
+          ));
     check("MON fields", cec_regs_field(9), mon_word(4, 6, 3, 1000, 17));
     check("MON fields, edges", cec_regs_field(10), mon_word(15, 0, 15, 4095, 0));
 
