@@ -192,17 +192,14 @@ module cec_top (
   wire conv_valid;
   wire [PORT_W-1:0] conv_port;
 
-  // Status reads stay off until control forwards them, and the answers are
-  // not read yet.
-  wire stat_rd_valid = 1'b0;
-  wire [PORT_W-1:0] stat_rd_port = {PORT_W{1'b0}};
-  wire [`CEC_STAT_WORD_W-1:0] stat_rd_word = {`CEC_STAT_WORD_W{1'b0}};
-  /* verilator lint_off UNUSEDSIGNAL */
+  // Status-block reads and the answers of the loops and monitors
+  wire stat_rd_valid;
+  wire [PORT_W-1:0] stat_rd_port;
+  wire [`CEC_STAT_WORD_W-1:0] stat_rd_word;
   wire loop_stat_rd_ack;
   wire [`CEC_APB_DATA_W-1:0] loop_stat_rd_data;
   wire mon_stat_rd_ack;
   wire [`CEC_APB_DATA_W-1:0] mon_stat_rd_data;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   cec_ctrl u_ctrl (
       .clk            (clk),
@@ -238,6 +235,13 @@ module cec_top (
       .pool_req_wdata (pool_req_wdata),
       .pool_resp_valid(pool_resp_valid),
       .pool_resp_rdata(pool_resp_rdata),
+      .stat_rd_valid  (stat_rd_valid),
+      .stat_rd_port   (stat_rd_port),
+      .stat_rd_word   (stat_rd_word),
+      .stat_loops_ack (loop_stat_rd_ack),
+      .stat_loops_data(loop_stat_rd_data),
+      .stat_mon_ack   (mon_stat_rd_ack),
+      .stat_mon_data  (mon_stat_rd_data),
       .clear_done     (clear_done),
       .slot_busy      (slot_busy),
       .lane_count     (lane_count),

@@ -67,9 +67,9 @@ make lint elab test mutants
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Reference load, busy fraction | 87.5% | 87.50% (168,006 of 192,003 cycles) | `make top-refload` |
+| Reference load, busy fraction | 87.5% | 87.50% (168,007 of 192,003 cycles) | `make top-refload` |
 | Reference load, productive lane-cycles | at least 78% | 81.25% | `make top-refload` |
-| Reference load, overruns and late blocks over 2 ms | none | none (12,000 slots of 14 cycles) | `make top-refload` |
+| Reference load, overruns and late blocks over 2 ms | none | none (12,001 slots of 14 cycles) | `make top-refload` |
 | Echo reduction by 60,000 symbols, bit-exact model | at least 60 dB | 68.96 to 69.67 dB over 14 cases | `make echo` |
 | Bit-exact model against the double-precision model | within 1 dB | 0.15 to 0.51 dB | `make echo` |
 | Echo reduction on the RTL, 4 ports PAM-4 to PAM-32, 60,000 symbols | at least 60 dB | 68.49 to 70.12 dB, every beat bit-exact | `make echo-rtl` |
@@ -91,7 +91,7 @@ and have not been synthesized.
 | cec_ff_array | 206,200 | 2.01 | +2.46 |
 | cec_adapt | 152,121 | 1.64 | +2.95 |
 | cec_fb_slicer | 122,225 | 1.47 | +1.76 |
-| cec_ctrl | 141,000 | 1.74 | +1.01 |
+| cec_ctrl | 121,066 | 1.63 | +3.61 |
 | cec_sched | 43,804 | 0.61 | +3.29 |
 | cec_out_mon | 16,278 | 0.33 | +5.34 |
 | cec_hist_store | 16,825 | 0.31 | +2.61 |
@@ -119,16 +119,6 @@ run, against an aim of ten.
 * The timing and gain loops are not built. No AFE command is sent
   (`m_cmd_valid` is held low), and the gain is the GAIN register of the port's
   configuration.
-* The monitors (`cec_mon`) are built and checked by their unit testbench, but
-  control does not forward status reads to them yet, so the request is tied
-  off in `cec_top` and the MSE, RES_POWER, EST_POWER and CONV words cannot be
-  read. The feedback unit does not take the far-end mark yet, so a marked
-  block only sets FAREND and still adapts. No top-level test enables MON.
-* Cool-down ends at `fbs_done_valid`, before the monitors' block-end write
-  (13 cycles later). A port whose next slot issues inside that window would
-  read its old monitor state, which the checker `a_read_after_write` reports. It
-  did not fire in the top-level tests run, and the end of cool-down after the
-  monitors' write (`post_done_valid`) is not built.
 * `cec_top` has not been synthesized as a whole (the run was stopped after 40
   minutes of technology mapping), and no layout has been made. The unit figures
   above are pre-layout and rely on the flow's buffering of a few nets that
@@ -137,12 +127,11 @@ run, against an aim of ten.
   the planned fix.
 * The gain multiply of the feedback unit (g times z) has 39 logic cells in one
   stage, above the house limit of about 25 levels, although it meets timing
-  before layout. `pool_resp_rdata`, `bb_rd_data` and `cfg_rd_data` leave their
-  units straight from a macro, and the scheduler drives `slot_desc` from
-  `cfg_rd_data` without a register.
+  before layout. `pool_resp_rdata` and `bb_rd_data` leave their units straight
+  from a macro.
 * The scheduler sees a ready event two cycles after the AFE interface raises
-  it, on top of the four-cycle pick lead, while the admission blocking term
-  counts only Lmax + 4. No deadline was missed in any run, but it is not proven.
+  it, on top of the six-cycle pick lead, while the admission blocking term
+  counts only Lmax + 6. No deadline was missed in any run, but it is not proven.
 * A per-port PENDING bit tells software when a frozen port's region may be
   written, but no test yet freezes a running port, waits for it and writes.
 * The C-level match to the double-precision model has about 0.5 dB of margin on
