@@ -366,6 +366,27 @@ now - AFE_RDY_LAT + PERIOD / 2, which is the interface's deadline. It reads the
 block's PERIOD through the period read port of control (``per_rd_port``,
 ``per_rd_gen``, ``per_rd_data`` the next cycle).
 
+The block then takes a fixed path to the earliest slot that can carry it:
+
+=================== ======== ==================================================
+Latency             Cycles   Path
+=================== ======== ==================================================
+AFE_RDY_LAT         2        last strobe to ``rdy_valid``
+SCHED_RDY_LAT       2        ``rdy_valid`` to the port queue, after the period read
+PICK_LEAD           4        queue to ``slot_valid``, through the three-stage pick
+                             and the issue decision
+BLOCK_LEAD          8        the sum, last strobe to the earliest slot
+=================== ======== ==================================================
+
+An idle engine therefore starts a block 8 cycles after its last strobe, or 9
+when that falls on an odd cycle. A slot picked in those cycles cannot see the
+block, so with a long slot just picked the block waits up to Lmax + BLOCK_LEAD
+cycles before the earliest-deadline order reaches it. The admission blocking
+term charges exactly that, and ``CEC_BLOCK_LEAD`` is defined as the sum of the
+three names, so a change to any of them moves the admission rule with it. At
+the reference load (Lmax = 14, PERIOD 1536) the term is
+ceil(22 x 2^17 / 1536) = 1878.
+
 When control accepts a mode-off commit, it drops ``port_run`` and pulses
 ``stop_valid``. The AFE interface discards the partial block, and the scheduler
 discards the port's ready blocks, ignores its later ready events while

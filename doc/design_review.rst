@@ -84,11 +84,14 @@ the verification document but cannot run until its unit exists.
      - Five 1.5 Mbaud ports with L = 86, two short ones and a 32 kbaud port with
        L = 86 summed to 89.8% yet missed deadlines behind the long slot.
      - high
-     - Admission also requires U + (Lmax + 4) / (8 Tmin) + 2/512 at or below
-       100%, and the EDF pick is taken only the tree depth before the slot
-       boundary.
-     - boundary simulation of ``make unit-sched`` (random admitted sets and a
-       slow port timed before a burst, no miss; the refused set misses);
+     - Admission also requires U + (Lmax + 8) / (8 Tmin) + 2/512 at or below
+       100%, where the 8 cycles run from a block's last strobe to the first
+       slot that can take it, and the EDF pick is taken only the tree depth
+       before the slot boundary.
+     - boundary simulation of ``make unit-sched`` (random admitted sets and
+       three sets at the limit, two of them exactly, with the slow slot
+       started just before a burst of fast blocks, no miss; the refused set
+       misses);
        ``make top-commit`` (BLOCKING refusal); ``make top-slowfast`` (a 32 kbaud
        port with R = 43 among 1.5 Mbaud ports near the limit, no overrun)
    * - DR-9

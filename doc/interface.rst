@@ -236,12 +236,21 @@ cancels a pending change.
 The load of one configuration is u = ceil(L x 2^17 / PERIOD) in units of
 2^-16, which is L / (8T) rounded up. Utilization U is the sum of the charged
 loads of all ports that are not off. The blocking term is
-ceil((Lmax + 4) x 2^17 / Pmin), where Lmax is the longest charged slot and Pmin
+ceil((Lmax + 8) x 2^17 / Pmin), where Lmax is the longest charged slot and Pmin
 the shortest charged PERIOD. The gap reserve is 256 (2 cycles in 512). A port
 is charged its configuration's u, L and PERIOD, and while a change is pending it
 is charged the larger u and L and the smaller PERIOD of its old and new
 configurations. At the reference load (48 ports, PERIOD 1536, L = 14) each port
-is charged 1195, U = 57360, the blocking term is 1536 and the sum is 59152.
+is charged 1195, U = 57360, the blocking term is 1878 and the sum is 59494.
+
+The blocking term covers a long slot that starts just before a burst of blocks
+becomes ready. Slots cannot be interrupted, and the engine learns of a block
+only 8 cycles after the strobe of its last symbol (the block lead in the
+datapath document, Ready events), so a block can wait up to Lmax + 8 cycles
+before the earliest-deadline order applies to it. Charging that wait once at
+the shortest block period, on top of the utilization, is the usual sufficient
+condition for non-preemptive earliest-deadline-first scheduling with each
+deadline counted from the moment the engine sees the block.
 
 A port reserves its region from acceptance until it is off again. While a
 change is pending it reserves both its old and its new region.

@@ -162,7 +162,7 @@ random        rounds of 3 to 10 ports with adaptation on and 75% sink ready. The
               Halfway through a round one running port changes its PERIOD, steps, gear,
               freeze bits and mode between two of its blocks
 refload       48 ports at PERIOD 1536 with (80, 24, 8) and decimation code 1, LOAD 57360
-              and BLOCKING 1536, then 2 ms (192,000 cycles) measured with the PERF
+              and BLOCKING 1878, then 2 ms (192,000 cycles) measured with the PERF
               counters: no overruns, the last beat of every block accepted before its
               port's next block is ready, busy fraction 0.875 within one block period's
               slots (672 / PERF_CYCLES), every slot 14 cycles and slots at least 14
@@ -213,6 +213,37 @@ review        design review R-3: a change committed after a port's symbols stopp
               its change to L = 44 held pending, a reference port refused as BLOCKING until
               the change lands and then accepted, with LOAD and BLOCKING read back
 ============= ==========================================================================
+
+Scheduler at the admission limit
+--------------------------------
+
+The scheduler's unit testbench (``make unit-sched``) drives the scheduler and
+the output unit with its own model of the ports, one TDM slot per cycle, and
+fails on any block that is dropped or issued at or after its deadline. Three
+of its sets sit at the admission limit with the worst phasing we know. Fast
+ports at PERIOD 1024 fill consecutive TDM slots and share one start, so the
+last symbols of every third block land in consecutive cycles. A slow port one
+slot earlier has its last symbol one cycle before that burst, so an idle
+engine starts its long slot BLOCK_LEAD cycles after that symbol, just before
+the burst becomes visible, and every fast block waits behind it.
+
+=========================== ============================================== =========
+Set                         Ports                                          Sum
+=========================== ============================================== =========
+burst of short slots        slow L = 84 at PERIOD 43008, 40 fast L = 10,   65536
+                            2 fast L = 8
+long fast slots             slow L = 84 at PERIOD 43008, 4 fast L = 84,    65536
+                            8 fast L = 10
+32 kbaud port               slow L = 86 at PERIOD 48000, 39 fast L = 10,   65515
+                            3 fast L = 8
+=========================== ============================================== =========
+
+The sum is utilization plus blocking plus gap reserve, and two more cycles on
+the slow slot must be refused. A slow block period of 21,504 cycles is 14
+times the fast burst pattern, so in the first two sets every slow block meets
+a burst (five in 110,000 cycles), and the test counts these meetings. The 32
+kbaud port meets the burst once in its 40,000 cycles. Forced pool gaps are
+taken as often as the scheduler allows.
 
 Cover points
 ------------

@@ -48,8 +48,9 @@
 `define CEC_ROW_LAT 3
 `define CEC_WB_DELAY 13
 `define CEC_PICK_LEAD 4
-// Cycles added to the longest slot in the admission blocking term
-`define CEC_BLOCK_LEAD `CEC_PICK_LEAD
+`define CEC_SCHED_RDY_LAT 2
+// Strobe of a block's last symbol to the earliest slot that can take it
+`define CEC_BLOCK_LEAD (`CEC_AFE_RDY_LAT + `CEC_SCHED_RDY_LAT + `CEC_PICK_LEAD)
 `define CEC_HIST_JOB_LEN 2
 `define CEC_GAP_TIMEOUT 512
 `define CEC_GAP_LEN 2

@@ -28,12 +28,14 @@ module cec_sched_chk #(
     input logic [   `CEC_PORT_W-1:0] overrun_port,
     input logic [`CEC_NUM_PORTS-1:0] port_active,
     input logic                      credit_take,
-    input logic                      gap_ack
+    input logic                      gap_ack,
+    input logic [`CEC_NUM_PORTS-1:0] has_block
 );
 
   localparam int NPORTS = `CEC_NUM_PORTS;
   localparam int QUEUE_MAX = 2;
   localparam int GAP_TIMEOUT = `CEC_GAP_TIMEOUT;
+  localparam int RDY_LAT = `CEC_SCHED_RDY_LAT;
 
   logic                   desc_hist;
   logic [`CEC_PORT_W-1:0] desc_port;
@@ -162,6 +164,32 @@ module cec_sched_chk #(
     end
   end
 
+  // Ready path latency
+  // The admission blocking term counts RDY_LAT cycles from a ready event to
+  // its block in the pick, so the block of a running port must be in its
+  // queue by then unless a stop discarded it.
+  logic                   rdy_pipe_valid[RDY_LAT];
+  logic [`CEC_PORT_W-1:0] rdy_pipe_port [RDY_LAT];
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < RDY_LAT; i++) begin
+      automatic logic valid = (i == 0) ? rdy_valid : rdy_pipe_valid[i-1];
+      automatic logic [`CEC_PORT_W-1:0] port = (i == 0) ? rdy_port : rdy_pipe_port[i-1];
+      rdy_pipe_valid[i] <= !rst && valid && port_run[port] && !(stop_valid && stop_port == port);
+      rdy_pipe_port[i]  <= port;
+    end
+  end
+
+  a_ready_latency :
+  assert property (@(posedge clk) disable iff (rst)
+      rdy_pipe_valid[RDY_LAT-1] |-> has_block[rdy_pipe_port[RDY_LAT-1]])
+  else
+    $error(
+        "ready block of port %0d not in the pick %0d cycles after its event",
+        rdy_pipe_port[RDY_LAT-1],
+        RDY_LAT
+    );
+
   // Slots start on even cycles and never overlap
   a_even_start :
   assert property (@(posedge clk) disable iff (rst) slot_valid |-> !parity_reg && !now[0])
@@ -267,5 +295,6 @@ bind cec_sched cec_sched_chk u_chk (
     .overrun_port  (overrun_port),
     .port_active   (port_active),
     .credit_take   (credit_take),
-    .gap_ack       (gap_ack)
+    .gap_ack       (gap_ack),
+    .has_block     (has_block)
 );

@@ -295,7 +295,8 @@ class cec_tb_tests extends cec_tb_env;
     check(word[16:0] == 17'd57360, "admission", $sformatf(
           "LOAD %0d at the reference load, want 57360", word[16:0]));
     apb_read(REG_BLOCKING, word);
-    check(word[16:0] == 17'd1536, "admission", $sformatf("BLOCKING %0d, want 1536", word[16:0]));
+    check(int'(word[16:0]) == blocking_term(14, 1536), "admission", $sformatf(
+          "BLOCKING %0d, rules give %0d", word[16:0], blocking_term(14, 1536)));
     run_cycles(5000);
 
     // Measured window
@@ -464,7 +465,8 @@ class cec_tb_tests extends cec_tb_env;
     apb_read(REG_LOAD, word);
     check(word[16:0] == 17'd57360, "admission", $sformatf("LOAD %0d, want 57360", word[16:0]));
     apb_read(REG_BLOCKING, word);
-    check(word[16:0] == 17'd1536, "admission", $sformatf("BLOCKING %0d, want 1536", word[16:0]));
+    check(int'(word[16:0]) == blocking_term(14, 1536), "admission", $sformatf(
+          "BLOCKING %0d, rules give %0d", word[16:0], blocking_term(14, 1536)));
     disable_all();
 
     // Blocking (DR-8): a slow long port, two short fast ports and four long fast ports pass, the fifth fails

@@ -9,6 +9,7 @@ module cec_sched_tb;
   localparam int DONE_EXTRA = 35;
   localparam int HIST_DONE_LAT = 6;
   localparam int PICK_LEAD = `CEC_PICK_LEAD;
+  localparam int BLOCK_LEAD = `CEC_BLOCK_LEAD;
   localparam int GAP_TIMEOUT = `CEC_GAP_TIMEOUT;
   localparam longint WATCHDOG_CYCLES = 64'd6_000_000;
   localparam longint LOAD_LIMIT = 58982;
@@ -245,7 +246,7 @@ module cec_sched_tb;
         if (period[p] < per_min) per_min = period[p];
       end
     end
-    blocking = (len_max == 0) ? 0 : port_load(len_max + PICK_LEAD, per_min);
+    blocking = (len_max == 0) ? 0 : port_load(len_max + BLOCK_LEAD, per_min);
     return (load <= LOAD_LIMIT) && (load + blocking + GAP_RESERVE <= LOAD_ONE);
   endfunction
 
@@ -890,7 +891,7 @@ module cec_sched_tb;
     ok = admitted(load, blocking);
     $display("     U %0d, blocking %0d, sum %0d, admitted %0d", load, blocking,
              load + blocking + GAP_RESERVE, ok);
-    if (!ok || load != 57360 || blocking != 1536) fail("reference load admission");
+    if (!ok || load != 57360 || blocking != 1878) fail("reference load admission");
     gap_mode = 1'b1;
     enable_all();
     run(200000);
@@ -951,7 +952,7 @@ module cec_sched_tb;
     bit     ok;
     begin_test("slow port at the load limit");
     lens = new[46];
-    for (int i = 0; i < 46; i++) lens[i] = (i == 45) ? 8 : 10;
+    for (int i = 0; i < 46; i++) lens[i] = (i >= 44) ? 8 : 10;
     build_burst(46, lens, 44, 1, 40);
     ok = admitted(load, blocking);
     $display("     U %0d, blocking %0d, sum %0d, admitted %0d", load, blocking,
@@ -962,6 +963,87 @@ module cec_sched_tb;
     run(60000);
     drain();
     end_test("slow port at the load limit", stat_issued > 4000);
+  endtask
+
+  // Admission boundary under the worst TDM phasing
+  // The fast ports sit in consecutive TDM slots from first_fast and share one
+  // start, so the last symbols of every third block land in consecutive
+  // cycles. The slow port's last symbol lands one slot earlier, so an idle
+  // engine picks its long slot alone, one cycle before the first fast block
+  // can be seen, and the whole burst waits behind it. A slow block period
+  // that is a multiple of three fast ones meets the burst with every block.
+  task automatic test_boundary_burst(input string name, input int fast_len[], input int slow_len,
+                                     input int slow_period, input int first_fast, input bit exact,
+                                     input longint cycles);
+    localparam longint FAST_PATTERN = 3 * 512;
+    int     slow_port = first_fast - 1;
+    int     hits = 0;
+    int     expected_hits = 0;
+    longint slow_block = slow_period / 2;
+    longint burst16;
+    longint start;
+    longint slow_strobe;
+    longint load;
+    longint blocking;
+    bit     ok;
+
+    begin_test(name);
+    burst16 = 64 * 16 * (8 * 40 + 7);
+    start = 20 * FRAME + (first_fast - (burst16 / 16) % FRAME + 2 * FRAME) % FRAME;
+    slow_strobe = start + burst16 / 16 - 1;
+    for (int i = 0; i < fast_len.size(); i++) begin
+      set_port(first_fast + i, 1024, fast_len[i], fast_len[i], 1024, 0, 16 * start);
+    end
+    set_port(slow_port, slow_period, slow_len, slow_len, 1024, 0,
+             16 * slow_strobe - 7 * longint'(slow_period));
+
+    ok = admitted(load, blocking);
+    $display("     U %0d, blocking %0d, sum %0d, admitted %0d", load, blocking,
+             load + blocking + GAP_RESERVE, ok);
+    if (!ok) fail("set must be admitted");
+    if (exact && load + blocking + GAP_RESERVE != LOAD_ONE)
+      fail("set must sit exactly at the limit");
+
+    // Two more cycles on the long slot must cross the limit
+    slot_len[slow_port][0] += 2;
+    slot_len[slow_port][1] += 2;
+    if (admitted(load, blocking)) fail("two more cycles on the long slot must be refused");
+    slot_len[slow_port][0] -= 2;
+    slot_len[slow_port][1] -= 2;
+
+    for (longint k = 0; slow_strobe + k * slow_block + BLOCK_LEAD <= cycles; k++) begin
+      if ((k * slow_block) % FAST_PATTERN == 0) expected_hits++;
+    end
+
+    gap_mode = 1'b1;
+    enable_all();
+    repeat (cycles) begin
+      step();
+      if (slot_valid && !slot_desc[`CEC_DESC_HIST_ONLY] && slot_desc[`CEC_DESC_PORT] == slow_port) begin
+        longint since = cycle - 1 - slow_strobe;
+        if (since % slow_block == BLOCK_LEAD && (since - BLOCK_LEAD) % FAST_PATTERN == 0) hits++;
+      end
+    end
+    drain();
+    $display("     slow slot picked ahead of the burst %0d of %0d times, min slack %0d", hits,
+             expected_hits, min_slack);
+    if (hits != expected_hits) fail("the slow slot did not meet the burst as planned");
+    end_test(name, expected_hits > 0);
+  endtask
+
+  // Sets at the limit: short fast slots, long fast slots, and a 32 kbaud port
+  // whose period cannot reach the limit exactly and stops 21 short of it
+  task automatic test_boundary();
+    int lens[];
+    lens = new[42];
+    foreach (lens[i]) lens[i] = (i < 40) ? 10 : 8;
+    test_boundary_burst("boundary, burst of short slots", lens, 84, 43008, 1, 1'b1, 110000);
+    lens = new[12];
+    foreach (lens[i]) lens[i] = (i < 4) ? 84 : 10;
+    test_boundary_burst("boundary, long fast slots", lens, 84, 43008, 1, 1'b1, 110000);
+    lens = new[42];
+    foreach (lens[i]) lens[i] = (i < 39) ? 10 : 8;
+    test_boundary_burst("boundary, 32 kbaud port", lens, 86, 48000, 1, 1'b0, 40000);
   endtask
 
   // Random admitted sets filled up to the admission boundary
@@ -1127,6 +1209,7 @@ module cec_sched_tb;
     test_reference();
     test_refused_set();
     test_slow_port_at_limit();
+    test_boundary();
     test_overrun();
     test_stop();
     test_reference_sink();

@@ -67,7 +67,7 @@ make lint elab test mutants
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Reference load, busy fraction | 87.5% | 87.50% (168,006 of 192,003 cycles) | `make top-refload` |
+| Reference load, busy fraction | 87.5% | 87.50% (168,007 of 192,003 cycles) | `make top-refload` |
 | Reference load, productive lane-cycles | at least 78% | 81.25% | `make top-refload` |
 | Reference load, overruns and late blocks over 2 ms | none | none (12,000 slots of 14 cycles) | `make top-refload` |
 | Echo reduction by 60,000 symbols, bit-exact model | at least 60 dB | 68.96 to 69.67 dB over 14 cases | `make echo` |
@@ -130,12 +130,14 @@ run, against an aim of ten.
   the planned fix.
 * The gain multiply of the feedback unit (g times z) has 39 logic cells in one
   stage, above the house limit of about 25 levels, although it meets timing
-  before layout. `pool_resp_rdata`, `bb_rd_data` and `cfg_rd_data` leave their
-  units straight from a macro, and the scheduler drives `slot_desc` from
-  `cfg_rd_data` without a register.
-* The scheduler sees a ready event two cycles after the AFE interface raises
-  it, on top of the four-cycle pick lead, while the admission blocking term
-  counts only Lmax + 4. No deadline was missed in any run, but it is not proven.
+  before layout. `bb_rd_data` and `cfg_rd_data` leave their units straight
+  from a macro, and the scheduler drives `slot_desc` from `cfg_rd_data`
+  without a register. The history store registers `bb_rd_data` before its
+  logic, but its appends write it straight into the line macros.
+* The admission blocking term counts Lmax + 8 cycles, the whole lead from a
+  block's last strobe to the first slot that can take it. The scheduler
+  testbench runs sets at the limit with the worst phasing we know and misses
+  no deadline, which is a simulation, not a proof.
 * A per-port PENDING bit tells software when a frozen port's region may be
   written, but no test yet freezes a running port, waits for it and writes.
 * The C-level match to the double-precision model has about 0.5 dB of margin on
