@@ -328,7 +328,8 @@ Other links
 Link                      From         To          Signals
 ========================= ============ =========== ================================================
 block ready               afe_if       sched       rdy_valid, rdy_port, rdy_buf, rdy_gen, rdy_clip
-block buffer read         hist_store   afe_if      bb_rd_en, bb_rd_port, bb_rd_buf; bb_rd_data next cycle
+block buffer read         hist_store   afe_if      bb_rd_en, bb_rd_port, bb_rd_buf; bb_rd_data next cycle,
+                                                   held until the next read
 port run state            ctrl         afe_if,     port_run[47:0], port_gen[47:0]
                                        sched
 port stop                 ctrl         afe_if,     stop_valid, stop_port
@@ -337,6 +338,7 @@ configuration read        sched        ctrl        cfg_rd_port, cfg_rd_gen; cfg_
 period read               sched        ctrl        per_rd_port, per_rd_gen; per_rd_data next cycle
 pool access               ctrl         coef_store  pool_req_valid, pool_req_write, pool_req_addr,
                                                    pool_req_wdata; pool_resp_valid, pool_resp_rdata
+                                                   from a register, two cycles after the bank access
 gap request               coef_store   sched       gap_req (level until the gap starts), gap_ack
 clear done                coef_store   ctrl        clear_done (level)
 feedback-state read data  fb_state     fb, adapt   fbs_valid, fbs_phase, fbs_data (t0 + 2)

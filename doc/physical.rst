@@ -219,11 +219,15 @@ The longest logic is in the multiplier stages of the feed-forward array, the
 adaptation gradient and the feedback gain, with 32 to 39 cells in one cycle.
 
 Where a port is the worst path, the unit hands out data late in the cycle.
-The coefficient store drives ``pool_resp_rdata`` from the macros through two
-multiplexers without a register, so 6.9 ns of the cycle is gone at the port
-(0.40 ns slack against the output budget). The block buffer read data
-``bb_rd_data`` leaves the AFE interface straight from the macro at 5.2 ns, and
-the active configuration ``cfg_rd_data`` leaves control the same way. In
+In the runs above the coefficient store drove ``pool_resp_rdata`` from the
+macros through two multiplexers without a register, so 6.9 ns of the cycle was
+gone at the port (0.40 ns slack against the output budget). It now answers from
+a register, one cycle later, which has not been synthesized yet. The block
+buffer read data ``bb_rd_data`` leaves the AFE interface straight from the
+macro at 5.2 ns. The history store registers it before any logic, but its
+appends take it straight into the data pins of the line macros, a path with
+no logic between two macros. The active configuration ``cfg_rd_data`` leaves
+control straight from its macro as well. In
 control, ``lane_count`` runs through 23 cells into the lane counter
 (``perf_lanes_reg``), with 1.01 ns slack after its 30% input budget. The
 scheduler drives ``slot_desc`` combinationally from ``cfg_rd_data``.

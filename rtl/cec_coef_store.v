@@ -4,8 +4,9 @@
 // so a row fills one half of the banks. Row reads and write-backs are registered on
 // the way in and reach the banks one cycle later, and the odd write-back delay keeps
 // them in opposite halves. A pool access from APB takes its bank in the first cycle
-// that bank is idle, and a request that has waited too long asks the scheduler for a
-// gap. After reset every bank is cleared in parallel before anything else is served.
+// that bank is idle, answers through a register two cycles later, and asks the scheduler
+// for a gap when it has waited too long. After reset every bank is cleared in parallel
+// before anything else is served.
 `include "cec_defs.vh"
 
 module cec_coef_store (
@@ -141,14 +142,16 @@ module cec_coef_store (
   assign bank_busy = bank_read | bank_write | bank_clear;
 
   // Pool access
-  // The request is still valid in its response cycle, and pool_served_reg keeps it from
+  // The request stays valid until its response, so the two served stages keep it from
   // being served twice.
   reg               pool_served_reg;
+  reg               pool_resp_valid_reg;
   reg  [ SEL_W-1:0] pool_bank_reg;
+  reg  [WORD_W-1:0] pool_rdata_reg;
   reg  [WAIT_W-1:0] wait_count_reg;
 
   wire [ SEL_W-1:0] pool_bank = pool_req_addr[SEL_W-1:0];
-  wire              pool_pending = pool_req_valid && !pool_served_reg;
+  wire              pool_pending = pool_req_valid && !pool_served_reg && !pool_resp_valid_reg;
   wire              pool_serve = pool_pending && clear_done && !bank_busy[pool_bank];
   wire              pool_waiting = pool_pending && clear_done && !pool_serve;
 
@@ -156,10 +159,12 @@ module cec_coef_store (
 
   always @(posedge clk) begin
     if (rst) begin
-      pool_served_reg <= 1'b0;
-      pool_bank_reg   <= {SEL_W{1'b0}};
+      pool_served_reg     <= 1'b0;
+      pool_resp_valid_reg <= 1'b0;
+      pool_bank_reg       <= {SEL_W{1'b0}};
     end else begin
-      pool_served_reg <= pool_serve;
+      pool_served_reg     <= pool_serve;
+      pool_resp_valid_reg <= pool_served_reg;
       if (pool_serve) begin
         pool_bank_reg <= pool_bank;
       end
@@ -243,7 +248,14 @@ module cec_coef_store (
   assign row_valid = valid_pipe_reg[2];
   assign {row_first, row_last, row_phase, row_index, row_addr, row_kind, row_fb_idx} = meta3_reg;
 
-  assign pool_resp_valid = pool_served_reg;
-  assign pool_resp_rdata = bank_rdata[pool_bank_reg*WORD_W+:WORD_W];
+  // Pool response register
+  always @(posedge clk) begin
+    if (pool_served_reg) begin
+      pool_rdata_reg <= bank_rdata[pool_bank_reg*WORD_W+:WORD_W];
+    end
+  end
+
+  assign pool_resp_valid = pool_resp_valid_reg;
+  assign pool_resp_rdata = pool_rdata_reg;
 
 endmodule

@@ -6,7 +6,8 @@
 // paced a few blocks ahead of the row sequencer, into small rings indexed by
 // block distance, and each row's windows are cut from four (transmit) or three
 // (receive) consecutive ring words. The slot's own block comes from the block
-// buffer and is appended to both lines once the slot has read what it needs.
+// buffer through an output register and is appended to both lines once the
+// slot has read what it needs.
 module cec_hist_store (
     input  wire                             clk,
     input  wire                             rst,
@@ -45,6 +46,7 @@ module cec_hist_store (
   localparam RX_TOP = `CEC_RX_LINE_WORDS - 1;
   localparam TX_WIN_W = `CEC_TX_WIN * `CEC_TX_W;
   localparam RX_WIN_W = `CEC_RX_WIN * `CEC_RX_W;
+  localparam BLOCK_W = `CEC_SYMS * `CEC_BB_SYM_W;
 
   // Read pacing and the append
   //
@@ -133,7 +135,7 @@ module cec_hist_store (
   reg block_load_reg;
   reg block_ready_reg;
   reg slot_tag_reg;
-  reg [`CEC_BB_W-1:0] block_reg;
+  reg [BLOCK_W-1:0] block_reg;
 
   // Read targets from the row just read
   wire [8:0] row_ext = {3'b000, seq_row};
@@ -178,21 +180,29 @@ module cec_hist_store (
   wire [`CEC_TX_ADDR_W-1:0] tx_addr = tx_wr_en ? tx_append_addr : tx_rd_addr;
   wire [`CEC_RX_ADDR_W-1:0] rx_addr = rx_wr_en ? rx_append_addr : rx_rd_addr;
 
-  // Append data, straight from the block buffer for a history-only job
-  wire [`CEC_BB_W-1:0] append_block = job_append_reg ? bb_rd_data : block_reg;
+  // Append data
+  // The lines take the block buffer's output straight into their data pins,
+  // with no logic between, because a history-only job appends in its second
+  // cycle and has no cycle for a register. The buffer holds its output until
+  // the next job's read, and every append lands before then.
   wire [`CEC_TX_WORD_W-1:0] tx_wdata;
   wire [`CEC_RX_WORD_W-1:0] rx_wdata;
-  wire [`CEC_TX_WORD_W-1:0] bb_tx;
-  wire [`CEC_RX_WORD_W-1:0] bb_rx;
+  wire [`CEC_TX_WORD_W-1:0] block_tx;
+  wire [`CEC_RX_WORD_W-1:0] block_rx;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the symbol fields are used here, the bits above them belong to other units.
+  wire [`CEC_BB_W-1:0] bb_unused = bb_rd_data;
+  // verilator lint_on UNUSEDSIGNAL
 
   genvar sym;
   generate
     for (sym = 0; sym < `CEC_SYMS; sym = sym + 1) begin : g_split
       localparam BB_LSB = sym * `CEC_BB_SYM_W;
-      assign tx_wdata[sym*`CEC_TX_W+:`CEC_TX_W] = append_block[BB_LSB+`CEC_RX_W+:`CEC_TX_W];
-      assign rx_wdata[sym*`CEC_RX_W+:`CEC_RX_W] = append_block[BB_LSB+:`CEC_RX_W];
-      assign bb_tx[sym*`CEC_TX_W+:`CEC_TX_W] = bb_rd_data[BB_LSB+`CEC_RX_W+:`CEC_TX_W];
-      assign bb_rx[sym*`CEC_RX_W+:`CEC_RX_W] = bb_rd_data[BB_LSB+:`CEC_RX_W];
+      assign tx_wdata[sym*`CEC_TX_W+:`CEC_TX_W] = bb_rd_data[BB_LSB+`CEC_RX_W+:`CEC_TX_W];
+      assign rx_wdata[sym*`CEC_RX_W+:`CEC_RX_W] = bb_rd_data[BB_LSB+:`CEC_RX_W];
+      assign block_tx[sym*`CEC_TX_W+:`CEC_TX_W] = block_reg[BB_LSB+`CEC_RX_W+:`CEC_TX_W];
+      assign block_rx[sym*`CEC_RX_W+:`CEC_RX_W] = block_reg[BB_LSB+:`CEC_RX_W];
     end
   endgenerate
 
@@ -242,8 +252,9 @@ module cec_hist_store (
       rx_newest_sel_reg <= rx_newest;
     end
 
+    // Block buffer output register, for the slot's own block in the windows
     if (block_load_reg) begin
-      block_reg <= bb_rd_data;
+      block_reg <= bb_rd_data[BLOCK_W-1:0];
     end
 
     if (rst) begin
@@ -357,7 +368,7 @@ module cec_hist_store (
   wire [`CEC_TX_WORD_W-1:0] tx_return = tx_return_zero_reg ? {`CEC_TX_WORD_W{1'b0}} : tx_rdata;
   wire [`CEC_RX_WORD_W-1:0] rx_return = rx_return_zero_reg ? {`CEC_RX_WORD_W{1'b0}} : rx_rdata;
 
-  // Word rings, slot d mod size, block k in slot 0
+  // Word rings, slot d mod size
   reg [`CEC_TX_WORD_W-1:0] tx_ring_reg[0:TX_RING-1];
   reg [`CEC_RX_WORD_W-1:0] rx_ring_reg[0:RX_RING-1];
 
@@ -367,10 +378,6 @@ module cec_hist_store (
     end
     if (rx_return_reg) begin
       rx_ring_reg[rx_return_dist_reg[RX_RING_W-1:0]] <= rx_return;
-    end
-    if (block_load_reg) begin
-      tx_ring_reg[0] <= bb_tx;
-      rx_ring_reg[0] <= bb_rx;
     end
   end
 
@@ -409,10 +416,12 @@ module cec_hist_store (
 
   // Span words, oldest block first
   //
-  // Row 0 needs block k-2, which cannot be read before cycle 1, so a word is
-  // taken straight from the RAM output in the cycle it returns and only lands
-  // in its ring slot a cycle later. The slot tag stops a word read by the next
-  // slot from standing in for the last rows of the slot before.
+  // Block k itself comes from the block register, loaded in cycle 1 and held
+  // for the whole slot. Row 0 needs block k-2, which cannot be read before
+  // cycle 1, so a word is taken straight from the RAM output in the cycle it
+  // returns and only lands in its ring slot a cycle later. The slot tag stops
+  // a word read by the next slot from standing in for the last rows of the
+  // slot before.
   // verilator lint_off UNUSEDSIGNAL
   // A window never starts on the first symbol of a block, so the cut leaves
   // the span's ends unused.
@@ -425,17 +434,19 @@ module cec_hist_store (
     for (word = 0; word < TX_SPAN; word = word + 1) begin : g_tx_span
       localparam [DIST_W-1:0] AGE = word;
       wire [DIST_W-1:0] block_dist = tx_oldest_reg - AGE;
+      wire own = block_dist == {DIST_W{1'b0}};
       wire bypass = tx_return_reg && tx_return_tag_reg == row_c_tag_reg
           && tx_return_dist_reg == block_dist;
-      assign tx_span[word*`CEC_TX_WORD_W+:`CEC_TX_WORD_W] =
+      assign tx_span[word*`CEC_TX_WORD_W+:`CEC_TX_WORD_W] = own ? block_tx :
           bypass ? tx_return : tx_ring_reg[block_dist[TX_RING_W-1:0]];
     end
     for (word = 0; word < RX_SPAN; word = word + 1) begin : g_rx_span
       localparam [DIST_W-1:0] AGE = word;
       wire [DIST_W-1:0] block_dist = rx_oldest_reg - AGE;
+      wire own = block_dist == {DIST_W{1'b0}};
       wire bypass = rx_return_reg && rx_return_tag_reg == row_c_tag_reg
           && rx_return_dist_reg == block_dist;
-      assign rx_span[word*`CEC_RX_WORD_W+:`CEC_RX_WORD_W] =
+      assign rx_span[word*`CEC_RX_WORD_W+:`CEC_RX_WORD_W] = own ? block_rx :
           bypass ? rx_return : rx_ring_reg[block_dist[RX_RING_W-1:0]];
     end
   endgenerate

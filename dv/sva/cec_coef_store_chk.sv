@@ -220,7 +220,7 @@ module cec_coef_store_chk (
 
   a_gap_served :
   assert property (@(posedge clk) disable iff (rst)
-      gap_ack && pool_req_valid && !pool_resp_valid |-> ##[1:3] pool_resp_valid)
+      gap_ack && pool_req_valid && !pool_resp_valid |-> ##[1:4] pool_resp_valid)
   else $error("pool request not served in the gap");
 
 endmodule

@@ -14,6 +14,7 @@ module cec_hist_store_chk (
     input wire                      bb_rd_en,
     input wire [   `CEC_PORT_W-1:0] bb_rd_port,
     input wire [    `CEC_BUF_W-1:0] bb_rd_buf,
+    input wire [     `CEC_BB_W-1:0] bb_rd_data,
     input wire                      tx_rd_en,
     input wire                      tx_wr_en,
     input wire                      rx_rd_en,
@@ -130,6 +131,11 @@ module cec_hist_store_chk (
       bb_rd_en |-> bb_rd_port == slot_desc[`CEC_DESC_PORT]
       && bb_rd_buf == slot_desc[`CEC_DESC_BUF]);
 
+  // The appends take the block buffer output unregistered, so it must hold
+  // between reads
+  a_bb_hold :
+  assert property (@(posedge clk) disable iff (rst) !$past(bb_rd_en) |-> $stable(bb_rd_data));
+
   // Windows follow their row by exactly ROW_LAT cycles
   a_win_aligned :
   assert property (@(posedge clk) disable iff (rst || warm != 2'd3) win_valid_reg == $past(
@@ -153,6 +159,7 @@ bind cec_hist_store cec_hist_store_chk u_hist_store_chk (
     .bb_rd_en     (bb_rd_en),
     .bb_rd_port   (bb_rd_port),
     .bb_rd_buf    (bb_rd_buf),
+    .bb_rd_data   (bb_rd_data),
     .tx_rd_en     (tx_rd_en),
     .tx_wr_en     (tx_wr_en),
     .rx_rd_en     (rx_rd_en),

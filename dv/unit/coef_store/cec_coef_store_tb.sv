@@ -570,7 +570,7 @@ module cec_coef_store_tb;
         if (waited > pool_wait_worst) pool_wait_worst = waited;
         check(waited <= POOL_WAIT_MAX, $sformatf(
               "pool access to %0d waited %0d cycles", pool_addr, waited));
-        if (gap_with_request && cycle - gap_ack_cycle <= 3) begin
+        if (gap_with_request && cycle - gap_ack_cycle <= 4) begin
           gaps_served++;
           gap_with_request = 1'b0;
         end
