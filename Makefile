@@ -16,13 +16,20 @@ VTB := verilator --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno
 
 MODEL_SRC := dv/model/cec_model.c dv/model/cec_model_double.c
 
-.PHONY: all lint elab test model-test echo regs-test tb-build echo-rtl synth loops mutants mutants-draw clean
+.PHONY: all lint elab test model-test echo regs-test tb-build echo-rtl synth loops mutants mutants-draw clean \
+	syn-unit-coef_store syn-tb-build
 
 all: lint elab test
+
+# Synthesis RAM wrappers on the macro models, in place of the behavioral wrappers
+SYN_RAMS := syn/cec_ram_1p.v syn/cec_ram_2p.v $(sort $(wildcard dv/macros/*.v))
+SYN_RTL := $(filter-out rtl/cec_ram_%,$(shell cat $(RTL_F))) $(SYN_RAMS)
 
 lint:
 	verilator --lint-only -Wall -f $(RTL_F) --top-module $(TOP)
 	slang -q -Werror -f $(RTL_F) --top $(TOP)
+	verilator --lint-only -Wall $(SYN_RTL) --top-module $(TOP)
+	slang -q -Werror $(SYN_RTL) --top $(TOP)
 
 elab:
 	scripts/elab.sh $(RTL_F) $(TOP)
@@ -61,6 +68,15 @@ unit-%-build:
 unit-%: unit-%-build
 	$(BUILD)/unit-$*/Vcec_$*_tb +seed=$(SEED)
 
+# Coefficient store testbench on the synthesis RAM wrappers
+SYN_COEF_SRC := $(filter-out rtl/cec_ram_%,$(shell cat dv/unit/coef_store/files.f)) $(SYN_RAMS)
+
+syn-unit-coef_store:
+	@mkdir -p $(BUILD)/syn-unit-coef_store
+	$(VTB) -DCEC_SYN_RAMS -Mdir $(BUILD)/syn-unit-coef_store --top-module cec_coef_store_tb \
+		$(SYN_COEF_SRC)
+	$(BUILD)/syn-unit-coef_store/Vcec_coef_store_tb +seed=$(SEED)
+
 # Top-level testbench, every bound checker included, random initial state
 TB_SRC := dv/model/cec_model_pkg.sv dv/tb/cec_tb_if.sv dv/tb/cec_tb_pkg.sv dv/tb/cec_tb_afe.sv \
 	dv/tb/cec_tb_axis_sink.sv $(wildcard dv/sva/*.sv) dv/tb/cec_tb_top.sv dv/model/cec_model.c
@@ -78,6 +94,17 @@ top-%-build: tb-build
 
 top-%: tb-build
 	$(BUILD)/top/cec_tb +test=$* +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED)
+
+# The same testbench on the synthesis RAM wrappers
+$(BUILD)/syn-top/cec_tb: $(TB_DEPS) $(SYN_RAMS)
+	@mkdir -p $(BUILD)/syn-top
+	$(VTB) --x-assign unique --x-initial unique --timescale 1ns/1ps -Idv/tb -Idv/tests \
+		--top-module cec_tb_top $(SYN_RTL) $(TB_SRC) -Mdir $(BUILD)/syn-top -o cec_tb
+
+syn-tb-build: $(BUILD)/syn-top/cec_tb
+
+syn-top-%: syn-tb-build
+	$(BUILD)/syn-top/cec_tb +test=$* +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 # Echo training on the RTL for the full 60,000 symbols (about ten minutes)
 echo-rtl: tb-build

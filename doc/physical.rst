@@ -55,8 +55,20 @@ The flow refuses any memory over 4,096 bits. Synthesis therefore reads
 ``syn/cec_ram_1p.v`` and ``syn/cec_ram_2p.v`` in place of the behavioral
 wrappers in ``rtl/``. They have the same module names, ports and read
 behaviour, and they build each array from the PDK's SRAM macros. An array of
-4,096 bits or less stays in flip-flops. Simulation keeps using the behavioral
+4,096 bits or less stays in flip-flops. Simulation normally uses the behavioral
 wrappers, so no RTL file depends on the macros.
+
+The synthesis wrappers are simulated on our own cycle models of the four
+macros in ``dv/macros/``, written from the PDK's datasheets and behavioral
+Verilog. A read returns its word at the next clock edge and the output holds
+until the next read, a write merges under the bit mask, and the two-port model
+returns X for a read of the word the other port writes in the same cycle,
+because the macro has no conflict handling. The models check that BIST is off
+and the delay select is tied high. Access and setup times are not modelled.
+``make syn-unit-coef_store`` runs the coefficient store testbench and
+``make syn-top-smoke`` the top-level smoke test on these models, each in its
+own build folder, and ``make lint`` also lints this build with Verilator and
+slang.
 
 The macros are placed in a grid of tiles. Columns are 32 or 64 bits wide, and
 unused upper bits are tied off. When an array is deeper than one macro, the
@@ -250,6 +262,6 @@ Known limits
   those of the standard cells at -40 C. The PDK has no macro view at -40 C.
 * ABC maps against the typical library, which is the flow default, and the
   netlist is then timed at the slow corner.
-* The synthesis RAM wrappers have no testbench in the project. They must be
-  compared in simulation with the behavioral wrappers, using functional models
-  of the macros.
+* The macro models are cycle models without access or setup times, and only
+  the coefficient store testbench and the top-level smoke test run on the
+  synthesis wrappers.

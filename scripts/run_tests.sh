@@ -8,7 +8,7 @@ cd "$(dirname "$0")/.."
 mkdir -p build/logs
 known=dv/known_failures.txt
 
-tests=(model-test echo regs-test unit-coef_store unit-sched unit-adapt)
+tests=(model-test echo regs-test unit-coef_store unit-sched unit-adapt syn-unit-coef_store syn-top-smoke)
 if [ -f dv/tests/top_tests.txt ]; then
   while read -r name _; do
     case "$name" in ''|\#*) continue ;; esac

@@ -585,7 +585,13 @@ module cec_coef_store_tb;
   for (genvar bank = 0; bank < `CEC_NUM_BANKS; bank++) begin : g_fill
     initial begin
       for (int a = 0; a < `CEC_BANK_DEPTH; a++) begin
+`ifdef CEC_SYN_RAMS
+        // One 512 x 32 macro model per bank, the word in its low bits
+        u_store.g_bank[bank].u_ram.g_macros.g_row[0].g_col[0].g_512x32.u_macro.u_core.mem[a] =
+            32'(24'(32'h9e37_79b9 * (bank * 512 + a + 1)));
+`else
         u_store.g_bank[bank].u_ram.mem[a] = 24'(32'h9e37_79b9 * (bank * 512 + a + 1));
+`endif
       end
     end
   end

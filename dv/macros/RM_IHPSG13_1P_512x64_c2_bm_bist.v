@@ -1,0 +1,43 @@
+// Simulation model of the SG13G2 macro RM_IHPSG13_1P_512x64_c2_bm_bist
+module RM_IHPSG13_1P_512x64_c2_bm_bist (
+    input  wire        A_CLK,
+    input  wire        A_MEN,
+    input  wire        A_WEN,
+    input  wire        A_REN,
+    input  wire [ 8:0] A_ADDR,
+    input  wire [63:0] A_DIN,
+    input  wire        A_DLY,
+    output wire [63:0] A_DOUT,
+    input  wire [63:0] A_BM,
+    input  wire        A_BIST_CLK,
+    input  wire        A_BIST_EN,
+    input  wire        A_BIST_MEN,
+    input  wire        A_BIST_WEN,
+    input  wire        A_BIST_REN,
+    input  wire [ 8:0] A_BIST_ADDR,
+    input  wire [63:0] A_BIST_DIN,
+    input  wire [63:0] A_BIST_BM
+);
+
+  // The BIST port is not modelled
+  // verilator lint_off UNUSEDSIGNAL
+  wire bist_unused = ^{A_BIST_CLK, A_BIST_MEN, A_BIST_WEN, A_BIST_REN, A_BIST_ADDR, A_BIST_DIN, A_BIST_BM};
+  // verilator lint_on UNUSEDSIGNAL
+
+  cec_sram_1p_model #(
+      .DATA_W(64),
+      .ADDR_W(9)
+  ) u_core (
+      .clk    (A_CLK),
+      .men    (A_MEN),
+      .wen    (A_WEN),
+      .ren    (A_REN),
+      .addr   (A_ADDR),
+      .din    (A_DIN),
+      .bm     (A_BM),
+      .dly    (A_DLY),
+      .bist_en(A_BIST_EN),
+      .dout   (A_DOUT)
+  );
+
+endmodule

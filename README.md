@@ -55,9 +55,9 @@ make lint elab test mutants
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the shipped build (`rtl/cec.f`) |
+| `make lint` | Verilator `-Wall` and slang on the shipped build (`rtl/cec.f`) and on the build with the synthesis RAM wrappers |
 | `make elab` | Yosys elaboration of `cec_top`, failing on a latch, loop, undriven or multiply driven net |
-| `make test` | model self-test, echo target run, register header check, unit testbenches of the coefficient store, scheduler and adaptation, and the top-level tests of `dv/tests/top_tests.txt` |
+| `make test` | model self-test, echo target run, register header check, unit testbenches of the coefficient store, scheduler and adaptation, the coefficient store testbench and the smoke test on the synthesis RAM wrappers, and the top-level tests of `dv/tests/top_tests.txt` |
 | `make top-NAME` | one top-level test (`SEED=N` selects the seed) |
 | `make echo` | the C-level echo-training run of both models |
 | `make mutants` | the one-line RTL mutants of the units listed for CI |
@@ -154,5 +154,6 @@ run, against an aim of ten.
   equivalent but not yet proved with eqy, and one is a scheduler queue case no
   test reaches. `make mutants` reports them without failing.
 * Coverage and formal proofs have not been run. Synthesis uses its own RAM
-  wrappers built from the PDK's SRAM macros (`syn/`), while simulation uses the
-  behavioral wrappers in `rtl/`.
+  wrappers built from the PDK's SRAM macros (`syn/`). Only the coefficient
+  store testbench and the top-level smoke test also run on them, with our own
+  cycle models of the macros (`make syn-unit-coef_store`, `make syn-top-smoke`).
