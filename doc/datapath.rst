@@ -385,9 +385,7 @@ when that falls on an odd cycle. A slot picked in those cycles cannot see the
 block, so with a long slot just picked the block waits up to Lmax + BLOCK_LEAD
 cycles before the earliest-deadline order reaches it. The admission blocking
 term charges exactly that, and ``CEC_BLOCK_LEAD`` is defined as the sum of the
-three names, so a change to any of them moves the admission rule with it. At
-the reference load (Lmax = 14, PERIOD 1536) the term is
-ceil(22 x 2^17 / 1536) = 1878.
+three names, so a change to any of them moves the admission rule with it.
 
 When control accepts a mode-off commit, it drops ``port_run`` and pulses
 ``stop_valid``. The AFE interface discards the partial block, and the scheduler

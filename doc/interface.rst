@@ -244,10 +244,10 @@ configurations. At the reference load (48 ports, PERIOD 1536, L = 14) each port
 is charged 1195, U = 57360, the blocking term is 1878 and the sum is 59494.
 
 The blocking term covers a long slot that starts just before a burst of blocks
-becomes ready. Slots cannot be interrupted, and the engine learns of a block
-only 8 cycles after the strobe of its last symbol (the block lead in the
-datapath document, Ready events), so a block can wait up to Lmax + 8 cycles
-before the earliest-deadline order applies to it. Charging that wait once at
+becomes ready. Slots cannot be interrupted, and the earliest slot that can
+take a block starts 8 cycles after the strobe of its last symbol (the block
+lead of Datapath and unit interfaces, "Ready events and stops"), so a block can
+wait up to Lmax + 8 cycles before the earliest-deadline order applies to it. Charging that wait once at
 the shortest block period, on top of the utilization, is the usual sufficient
 condition for non-preemptive earliest-deadline-first scheduling with each
 deadline counted from the moment the engine sees the block.
