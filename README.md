@@ -137,7 +137,11 @@ run, against an aim of ten.
 * The admission blocking term counts Lmax + 8 cycles, the whole lead from a
   block's last strobe to the first slot that can take it. The scheduler
   testbench runs sets at the limit with the worst phasing we know and misses
-  no deadline, which is a simulation, not a proof.
+  no deadline, which is a simulation, not a proof. Its tightest set keeps 24
+  cycles of slack, and a probe on a copy with 26 more cycles of fast slots per
+  block period (beyond the limit) still missed nothing, so these sets do not
+  show that the whole lead is needed, only that admitted sets meet their
+  deadlines.
 * A per-port PENDING bit tells software when a frozen port's region may be
   written, but no test yet freezes a running port, waits for it and writes.
 * The C-level match to the double-precision model has about 0.5 dB of margin on
