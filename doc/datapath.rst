@@ -609,7 +609,8 @@ Link                      From         To          Signals
 ========================= ============ =========== ================================================
 block ready               afe_if       sched       rdy_valid, rdy_port, rdy_buf, rdy_gen, rdy_clip
 block buffer read         hist_store   afe_if      bb_rd_en, bb_rd_port, bb_rd_buf; bb_rd_data next cycle,
-                                                   also taken by loops (raw peak)
+                                                   also taken by loops (raw peak),
+                                                   held until the next read
 port run state            ctrl         afe_if,     port_run[47:0], port_gen[47:0]
                                        sched
 port stop                 ctrl         afe_if,     stop_valid, stop_port
@@ -619,6 +620,7 @@ configuration read        sched        ctrl        cfg_rd_port, cfg_rd_gen; cfg_
 period read               sched        ctrl        per_rd_port, per_rd_gen; per_rd_data next cycle
 pool access               ctrl         coef_store  pool_req_valid, pool_req_write, pool_req_addr,
                                                    pool_req_wdata; pool_resp_valid, pool_resp_rdata
+                                                   from a register, two cycles after the bank access
 gap request               coef_store   sched       gap_req (level until the gap starts), gap_ack
 clear done                coef_store   ctrl        clear_done (level)
 feedback-state read data  fb_state     fb, adapt   fbs_valid, fbs_phase, fbs_data (t0 + 2)
@@ -708,6 +710,26 @@ scheduler timestamps the event with ``now`` and sets the deadline to
 now - AFE_RDY_LAT + PERIOD / 2, which is the interface's deadline. It reads the
 block's PERIOD through the period read port of control (``per_rd_port``,
 ``per_rd_gen``, ``per_rd_data`` the next cycle).
+
+The block then takes a fixed path to the earliest slot that can carry it:
+
+=================== ======== ==================================================
+Latency             Cycles   Path
+=================== ======== ==================================================
+AFE_RDY_LAT         4        last strobe to ``rdy_valid``, through the gain
+                             compensation
+SCHED_RDY_LAT       2        ``rdy_valid`` to the port queue, after the period read
+PICK_LEAD           6        queue to ``slot_valid``, through the three-stage pick,
+                             the configuration read and the issue decision
+BLOCK_LEAD          12       the sum, last strobe to the earliest slot
+=================== ======== ==================================================
+
+An idle engine therefore starts a block 12 cycles after its last strobe, or 13
+when that falls on an odd cycle. A slot picked in those cycles cannot see the
+block, so with a long slot just picked the block waits up to Lmax + BLOCK_LEAD
+cycles before the earliest-deadline order reaches it. The admission blocking
+term charges exactly that, and ``CEC_BLOCK_LEAD`` is defined as the sum of the
+three names, so a change to any of them moves the admission rule with it.
 
 When control accepts a mode-off commit, it drops ``port_run`` and pulses
 ``stop_valid``. The AFE interface discards the partial block, and the scheduler

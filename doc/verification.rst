@@ -232,6 +232,37 @@ answer. A quarter of the blocks that can be marked put the residual power
 exactly at the threshold or one above it. The run fails if it saw no mark, no
 CONV event or no status answer.
 
+Scheduler at the admission limit
+--------------------------------
+
+The scheduler's unit testbench (``make unit-sched``) drives the scheduler and
+the output unit with its own model of the ports, one TDM slot per cycle, and
+fails on any block that is dropped or issued at or after its deadline. Three
+of its sets sit at the admission limit with the worst phasing we know. Fast
+ports at PERIOD 1024 fill consecutive TDM slots and share one start, so the
+last symbols of every third block land in consecutive cycles. A slow port one
+slot earlier has its last symbol one cycle before that burst, so an idle
+engine starts its long slot BLOCK_LEAD cycles after that symbol, just before
+the burst becomes visible, and every fast block waits behind it.
+
+=========================== ============================================== =========
+Set                         Ports                                          Sum
+=========================== ============================================== =========
+burst of short slots        slow L = 84 at PERIOD 43008, 40 fast L = 10,   65536
+                            2 fast L = 8
+long fast slots             slow L = 84 at PERIOD 43008, 4 fast L = 84,    65536
+                            8 fast L = 10
+32 kbaud port               slow L = 86 at PERIOD 48000, 39 fast L = 10,   65515
+                            3 fast L = 8
+=========================== ============================================== =========
+
+The sum is utilization plus blocking plus gap reserve, and two more cycles on
+the slow slot must be refused. A slow block period of 21,504 cycles is 14
+times the fast burst pattern, so in the first two sets every slow block meets
+a burst (five in 110,000 cycles), and the test counts these meetings. The 32
+kbaud port meets the burst once in its 40,000 cycles. Forced pool gaps are
+taken as often as the scheduler allows.
+
 Cover points
 ------------
 

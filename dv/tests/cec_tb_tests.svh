@@ -297,7 +297,7 @@ class cec_tb_tests extends cec_tb_env;
           "LOAD %0d at the reference load, want 57360", word[16:0]));
     apb_read(REG_BLOCKING, word);
     check(int'(word[16:0]) == blocking_term(14, 1536), "admission", $sformatf(
-          "BLOCKING %0d, want %0d", word[16:0], blocking_term(14, 1536)));
+          "BLOCKING %0d, rules give %0d", word[16:0], blocking_term(14, 1536)));
     run_cycles(5000);
 
     // Measured window
@@ -531,7 +531,7 @@ class cec_tb_tests extends cec_tb_env;
     check(word[16:0] == 17'd57360, "admission", $sformatf("LOAD %0d, want 57360", word[16:0]));
     apb_read(REG_BLOCKING, word);
     check(int'(word[16:0]) == blocking_term(14, 1536), "admission", $sformatf(
-          "BLOCKING %0d, want %0d", word[16:0], blocking_term(14, 1536)));
+          "BLOCKING %0d, rules give %0d", word[16:0], blocking_term(14, 1536)));
     disable_all();
 
     // Blocking (DR-8): a slow long port, two short fast ports and four long fast ports pass, the fifth fails

@@ -55,9 +55,9 @@ make lint elab test mutants
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the shipped build (`rtl/cec.f`) |
+| `make lint` | Verilator `-Wall` and slang on the shipped build (`rtl/cec.f`) and on the build with the synthesis RAM wrappers |
 | `make elab` | Yosys elaboration of `cec_top`, failing on a latch, loop, undriven or multiply driven net |
-| `make test` | model self-test, echo target run, register header check, unit testbenches of the coefficient store, scheduler, adaptation and monitors, and the top-level tests of `dv/tests/top_tests.txt` |
+| `make test` | model self-test, echo target runs, register header check, unit testbenches of the coefficient store, scheduler, adaptation, loops and monitors, the coefficient store testbench and the smoke test on the synthesis RAM wrappers, and the top-level tests of `dv/tests/top_tests.txt` |
 | `make top-NAME` | one top-level test (`SEED=N` selects the seed) |
 | `make echo` | the C-level echo-training run of both models |
 | `make mutants` | the one-line RTL mutants of the units listed for CI |
@@ -127,11 +127,18 @@ run, against an aim of ten.
   the planned fix.
 * The gain multiply of the feedback unit (g times z) has 39 logic cells in one
   stage, above the house limit of about 25 levels, although it meets timing
-  before layout. `pool_resp_rdata` and `bb_rd_data` leave their units straight
-  from a macro.
-* The scheduler sees a ready event two cycles after the AFE interface raises
-  it, on top of the six-cycle pick lead, while the admission blocking term
-  counts only Lmax + 6. No deadline was missed in any run, but it is not proven.
+  before layout. `bb_rd_data` and `cfg_rd_data` leave their units straight
+  from a macro, and the scheduler drives `slot_desc` from `cfg_rd_data`
+  without a register. The history store registers `bb_rd_data` before its
+  logic, but its appends write it straight into the line macros.
+* The admission blocking term counts Lmax + 8 cycles, the whole lead from a
+  block's last strobe to the first slot that can take it. The scheduler
+  testbench runs sets at the limit with the worst phasing we know and misses
+  no deadline, which is a simulation, not a proof. Its tightest set keeps 24
+  cycles of slack, and a probe on a copy with 26 more cycles of fast slots per
+  block period (beyond the limit) still missed nothing, so these sets do not
+  show that the whole lead is needed, only that admitted sets meet their
+  deadlines.
 * A per-port PENDING bit tells software when a frozen port's region may be
   written, but no test yet freezes a running port, waits for it and writes.
 * The C-level match to the double-precision model has about 0.5 dB of margin on
@@ -148,5 +155,6 @@ run, against an aim of ten.
   equivalent but not yet proved with eqy, and one is a scheduler queue case no
   test reaches. `make mutants` reports them without failing.
 * Coverage and formal proofs have not been run. Synthesis uses its own RAM
-  wrappers built from the PDK's SRAM macros (`syn/`), while simulation uses the
-  behavioral wrappers in `rtl/`.
+  wrappers built from the PDK's SRAM macros (`syn/`). Only the coefficient
+  store testbench and the top-level smoke test also run on them, with our own
+  cycle models of the macros (`make syn-unit-coef_store`, `make syn-top-smoke`).
