@@ -35,6 +35,7 @@ module cec_loops_chk (
     input logic                       post_done_valid,
     input logic [    `CEC_PORT_W-1:0] post_done_port,
     input logic                       stat_rd_valid,
+    input logic [`CEC_STAT_WORD_W-1:0] stat_rd_word,
     input logic                       stat_rd_ack,
     input logic [`CEC_APB_DATA_W-1:0] stat_rd_data
 );
@@ -74,7 +75,7 @@ module cec_loops_chk (
         if (marks_here[phase]) marks_seen[phase] <= 1'b1;
         if (end_valid && end_phase == phase[0]) marks_seen[phase] <= 1'b0;
       end
-      if (stat_rd_valid) stat_open <= 1'b1;
+      if (stat_rd_valid && stat_rd_word <= `CEC_LOOP_STAT_ACC) stat_open <= 1'b1;
       if (stat_rd_ack) stat_open <= 1'b0;
     end
   end
@@ -115,11 +116,13 @@ module cec_loops_chk (
   a_one_command :
   assert property (@(posedge clk) disable iff (rst) cmd_req_valid |-> !requested[cmd_req_port]);
 
-  // Status answers are pulses within four cycles, with zero data otherwise
+  // Status answers are pulses within four cycles, with zero data otherwise.
+  // Only the words of the loops open a request here.
   a_stat_quiet :
   assert property (@(posedge clk) disable iff (rst) !stat_rd_ack |-> stat_rd_data == '0);
   a_stat_one_open :
-  assert property (@(posedge clk) disable iff (rst) stat_rd_valid |-> !stat_open);
+  assert property (@(posedge clk) disable iff (rst)
+      stat_rd_valid && stat_rd_word <= `CEC_LOOP_STAT_ACC |-> !stat_open);
   a_stat_bound :
   assert property (@(posedge clk) disable iff (rst) stat_rd_ack |-> $past(
       stat_rd_valid, 2
@@ -160,6 +163,7 @@ bind cec_loops cec_loops_chk u_loops_chk (
     .post_done_valid(post_done_valid),
     .post_done_port (post_done_port),
     .stat_rd_valid  (stat_rd_valid),
+    .stat_rd_word   (stat_rd_word),
     .stat_rd_ack    (stat_rd_ack),
     .stat_rd_data   (stat_rd_data)
 );
