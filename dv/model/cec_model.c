@@ -370,7 +370,7 @@ void cec_model_block(int port, const int rx[8], const int tx[8], int dec[8], int
   int no_grad, clip, comp_sat, s, i, j;
   int eg[SYMS];
   int rx_comp[SYMS];
-  int gain = cec_loops_gain(port, p->block, p->gain);
+  int gain = cec_loops_gain(port, p->mode, p->gain);
 
   if (!p->enabled) fail("block for a port that is off", port);
   n0 = 8 * p->block;
@@ -422,7 +422,7 @@ void cec_model_block(int port, const int rx[8], const int tx[8], int dec[8], int
   p->mark_clipped = clip;
   p->mark_farend = 0;
   if (clip) p->flags |= CEC_MODEL_FLAG_CLIP;
-  cec_loops_block(port, p->block, p->mode, p->mark_clipped, p->mark_farend, gain, soft, dec);
+  cec_loops_block(port, p->block, p->mode, p->pam_code, p->mark_clipped, p->mark_farend, gain, p->gain, soft, dec);
   end_block(p);
 }
 

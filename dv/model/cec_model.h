@@ -54,9 +54,9 @@ int cec_model_gear(int port);
 void cec_loops_init(void);
 void cec_loops_enable(int port);
 int cec_loops_receive(int port, long long block, const int raw[8], int comp[8], int *sat);
-int cec_loops_gain(int port, long long block, int config_gain);
-void cec_loops_block(int port, long long block, int mode, int clipped, int farend, int gain, const int soft[8],
-                     const int dec[8]);
+int cec_loops_gain(int port, int mode, int config_gain);
+void cec_loops_block(int port, long long block, int mode, int pam_code, int clipped, int farend, int gain,
+                     int config_gain, const int soft[8], const int dec[8]);
 int cec_loops_comp_coef(int n);
 
 #ifdef __cplusplus

@@ -44,6 +44,7 @@ void cec_double_configure(struct cec_double_port *port, const struct cec_double_
     memset(port->rx_delta, 0, sizeof(port->rx_delta));
     port->phase_pos = 0;
     port->have_last = 0;
+    port->gain_valid = 0;
     port->command = 0;
     port->block = 0;
     port->cfg_first = 0;
@@ -85,29 +86,36 @@ static int append_block(struct cec_double_port *p, const int rx[8], const int tx
   p->rx_n += p->rx_delta[p->block & 3];
   p->rx_delta[p->block & 3] = 0;
 
+  /* A compensated sample past full scale clips the block as a full-scale bus sample does. It is not
+     clamped here. */
   for (s = 0; s < SYMS; s++) {
     int sample = ((rx[s] & 0xffff) ^ 0x8000) - 0x8000;
     int level = ((tx[s] & 63) ^ 32) - 32;
+    double scaled = sample * pow(2.0, -p->rx_n / 4.0);
     if (abs(sample) > peak) peak = abs(sample);
-    p->rx_hist[(n0 + s) & HIST_MASK] = sample / RX_FULL * pow(2.0, -p->rx_n / 4.0);
+    p->rx_hist[(n0 + s) & HIST_MASK] = scaled / RX_FULL;
     p->tx_hist[(n0 + s) & HIST_MASK] = level;
     p->dec_hist[(n0 + s) & HIST_MASK] = 0;
-    if (sample == 32767 || sample == -32768) clip = 1;
+    if (sample == 32767 || sample == -32768 || scaled >= 32767.5 || scaled < -32768.5) clip = 1;
   }
   p->peak = (peak > 32767 ? 32767 : peak) >> 11;
   return clip;
 }
 
-/* Same rules as the bit-exact loops: MM error and PI filter, AGC, AFE step from the raw peak */
+/* Same rules as the bit-exact loops: MM error and PI filter, AGC against the mean level, AFE step from the
+   raw peak with the hold-off of two blocks */
 static void loops(struct cec_double_port *p, int clip, double gain, const int dec[8], const double soft[8]) {
   int w = p->cfg.loop;
+  int seq = (int)(p->block & 15);
   double prev_soft = p->have_last ? p->last_soft : 0.0;
   int prev_dec = p->have_last ? p->last_dec : 0;
+  int held_off = p->gain_valid && ((seq - p->gain_seq) & 15) >= 1 && ((seq - p->gain_seq) & 15) <= 2;
+  int gain_cmd = 0;
   int s;
 
   p->command = 0;
-  p->gain = gain;
   if (p->cfg.mode == MODE_DATA) {
+    p->gain = gain;
     if (!clip && ((w >> 28) & 1)) {
       double mm = 0.0;
       double threshold = ldexp(1.0, (w >> 15) & 31);
@@ -130,20 +138,27 @@ static void loops(struct cec_double_port *p, int clip, double gain, const int de
     }
     if (!clip && ((w >> 29) & 1)) {
       double level = 0.0;
-      for (s = 0; s < SYMS; s++) level += 256.0 * (abs(dec[s]) - fabs(soft[s]));
+      for (s = 0; s < SYMS; s++) level += 256.0 * (ldexp(1.0, p->cfg.pam_code + 1) - fabs(soft[s]));
       p->gain = fmin(fmax(gain + ldexp(level, -((w >> 10) & 31)), 1.0), 262143.0);
     }
-    if ((w >> 30) & 1) {
+    if (!held_off && ((w >> 30) & 1)) {
       if (p->peak >= ((w >> 24) & 15) && p->n > -8) {
-        p->command |= 3 << 2;
+        gain_cmd = 3;
         p->n--;
         p->rx_delta[(p->block + 3) & 3]--;
       } else if (!clip && p->peak < ((w >> 20) & 15) && p->n < 7) {
-        p->command |= 1 << 2;
+        gain_cmd = 1;
         p->n++;
         p->rx_delta[(p->block + 3) & 3]++;
       }
     }
+  }
+  p->command |= gain_cmd << 2;
+  if (gain_cmd) {
+    p->gain_seq = seq;
+    p->gain_valid = 1;
+  } else if (!held_off) {
+    p->gain_valid = 0;
   }
   p->have_last = 1;
   p->last_soft = soft[SYMS - 1];
@@ -204,7 +219,7 @@ void cec_double_block(struct cec_double_port *p, const int rx[8], const int tx[8
   const struct cec_double_config *c = &p->cfg;
   long long n0 = 8 * p->block;
   int no_grad = p->block == 0 || p->cfg_first || p->mark_dropped || p->mark_clipped;
-  double gain = p->block == 0 || !((c->loop >> 29) & 1) ? c->gain : p->gain;
+  double gain = c->mode == MODE_DATA && ((c->loop >> 29) & 1) ? p->gain : c->gain;
   int clip = append_block(p, rx, tx);
   double err[SYMS];
   int s, i, j;

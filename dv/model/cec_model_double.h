@@ -69,6 +69,8 @@ struct cec_double_port {
   double last_soft;
   int last_dec;
   int peak;
+  int gain_seq;
+  int gain_valid;
   int command;
 };
 

@@ -19,7 +19,8 @@
 #define N_MIN (-8)
 #define N_MAX 7
 #define COUNT_MASK 0xffff
-#define LEVEL_ONE 256
+#define SEQ_MASK 15
+#define MEAN_LEVEL_SHIFT 9
 
 /* LOOP register fields */
 #define LOOP_KP(w) ((w) & 31)
@@ -46,7 +47,8 @@ static const int comp_table[16] = {65536, 55109, 46341, 38968, 32768, 27554, 231
 struct loop_state {
   int loop_word;
 
-  /* loop state as stored per port, kept across an enable until block 0 runs */
+  /* loop state as stored per port, kept across an enable until the first block of the run */
+  int restart;
   int gain;
   long long integ;
   long long acc;
@@ -58,6 +60,8 @@ struct loop_state {
   int last_soft;
   int last_dec;
   int last_seq;
+  int gain_seq;
+  int gain_valid;
 
   /* receive path: gain position of the interface and steps still on their way, cleared at enable */
   int rx_n;
@@ -94,6 +98,7 @@ void cec_loops_init(void) { memset(loops, 0, sizeof(loops)); }
 
 void cec_loops_enable(int port) {
   struct loop_state *l = loop_get(port);
+  l->restart = 1;
   l->rx_n = 0;
   memset(l->rx_delta, 0, sizeof(l->rx_delta));
   l->rx_block = 0;
@@ -102,10 +107,11 @@ void cec_loops_enable(int port) {
 
 void cec_model_loop_config(int port, int loop_word) { loop_get(port)->loop_word = loop_word & 0x7fffffff; }
 
-/* g(k): the configuration's GAIN in block 0 and while AGC_ON is clear, else g' of the previous block */
-int cec_loops_gain(int port, long long block, int config_gain) {
+/* g(k): the loop state's g in data mode with AGC_ON, else the configuration's GAIN. The first block of a
+   run starts afresh, so it takes GAIN as well. */
+int cec_loops_gain(int port, int mode, int config_gain) {
   struct loop_state *l = loop_get(port);
-  return block == 0 || !LOOP_AGC_ON(l->loop_word) ? config_gain : l->gain;
+  return mode == MODE_DATA && LOOP_AGC_ON(l->loop_word) && !l->restart ? l->gain : config_gain;
 }
 
 int cec_model_loop_command(int port) { return loop_get(port)->command; }
@@ -115,7 +121,8 @@ int cec_model_rx_gain(int port) { return loop_get(port)->rx_n; }
 int cec_loops_comp_coef(int n) { return comp_table[n - N_MIN]; }
 
 /* Scales the raw samples of a block back to the gain at enable. Steps sent for earlier blocks take
-   effect here, and the block's raw peak and clip are taken before the scaling. */
+   effect here. The block clips on a full-scale bus sample or on a clamp of the scaling, and its raw peak
+   is taken before the scaling. */
 int cec_loops_receive(int port, long long block, const int raw[8], int comp[8], int *sat) {
   struct loop_state *l = loop_get(port);
   int clip = 0;
@@ -139,9 +146,11 @@ int cec_loops_receive(int port, long long block, const int raw[8], int comp[8], 
     if (scaled > RX_MAX) {
       scaled = RX_MAX;
       *sat = 1;
+      clip = 1;
     } else if (scaled < RX_MIN) {
       scaled = RX_MIN;
       *sat = 1;
+      clip = 1;
     }
     comp[s] = (int)scaled;
     if (sample == RX_MAX || sample == RX_MIN) clip = 1;
@@ -152,20 +161,23 @@ int cec_loops_receive(int port, long long block, const int raw[8], int comp[8], 
 }
 
 /* Loops of one processed block, after its decisions and marks are known */
-void cec_loops_block(int port, long long block, int mode, int clipped, int farend, int gain, const int soft[8],
-                     const int dec[8]) {
+void cec_loops_block(int port, long long block, int mode, int pam_code, int clipped, int farend, int gain,
+                     int config_gain, const int soft[8], const int dec[8]) {
   struct loop_state *l = loop_get(port);
-  int seq = (int)(block & 15);
+  int seq = (int)(block & SEQ_MASK);
   int prev_soft = 0;
   int prev_dec = 0;
   int phase_cmd = 0;
   int gain_cmd = 0;
   int update = mode == MODE_DATA && !clipped && !farend;
+  int held_off;
   int w = l->loop_word;
   int s;
 
-  /* Block 0 after an enable starts the loops afresh. */
-  if (block == 0) {
+  /* The first block of a run starts from the initial state, also when block 0 was dropped. */
+  if (l->restart) {
+    l->restart = 0;
+    l->gain = config_gain;
     l->integ = 0;
     l->acc = 0;
     l->n = 0;
@@ -173,13 +185,15 @@ void cec_loops_block(int port, long long block, int mode, int clipped, int faren
     l->phase_steps = 0;
     l->gain_steps = 0;
     l->have_last = 0;
+    l->gain_valid = 0;
   }
 
   l->command = 0;
-  if (block != 0 && l->have_last && l->last_seq == ((seq - 1) & 15)) {
+  if (l->have_last && l->last_seq == ((seq - 1) & SEQ_MASK)) {
     prev_soft = l->last_soft;
     prev_dec = l->last_dec;
   }
+  held_off = l->gain_valid && (((seq - l->gain_seq) & SEQ_MASK) == 1 || ((seq - l->gain_seq) & SEQ_MASK) == 2);
 
   /* Mueller-Muller timing error and PI filter */
   if (update && LOOP_PLL_ON(w)) {
@@ -203,18 +217,19 @@ void cec_loops_block(int port, long long block, int mode, int clipped, int faren
     }
   }
 
-  /* Decision-directed AGC of the gain in front of the slicer */
-  l->gain = gain;
+  /* AGC against the mean level of the constellation. A training block ran at GAIN, so the AGC's g stays
+     in the state for the next data-mode block. */
+  if (mode == MODE_DATA) l->gain = gain;
   if (update && LOOP_AGC_ON(w)) {
     long long level = 0;
     long long next;
-    for (s = 0; s < SYMS; s++) level += (long long)magnitude(dec[s]) * LEVEL_ONE - magnitude(soft[s]);
+    for (s = 0; s < SYMS; s++) level += (1LL << (pam_code + MEAN_LEVEL_SHIFT)) - magnitude(soft[s]);
     next = gain + rnd(level, LOOP_AGC_STEP(w));
     l->gain = (int)(next < GAIN_MIN ? GAIN_MIN : next > GAIN_MAX ? GAIN_MAX : next);
   }
 
   /* AFE gain step from the raw peak. A clipped block may only step down. */
-  if (mode == MODE_DATA && !farend && LOOP_AFE_GAIN_ON(w)) {
+  if (mode == MODE_DATA && !farend && !held_off && LOOP_AFE_GAIN_ON(w)) {
     if (l->peak >= LOOP_RAW_HIGH(w) && l->n > N_MIN) {
       gain_cmd = STEP_DOWN;
       l->n--;
@@ -222,6 +237,14 @@ void cec_loops_block(int port, long long block, int mode, int clipped, int faren
       gain_cmd = STEP_UP;
       l->n++;
     }
+  }
+
+  /* Hold-off of the next two blocks after a gain command */
+  if (gain_cmd) {
+    l->gain_seq = seq;
+    l->gain_valid = 1;
+  } else if (!held_off) {
+    l->gain_valid = 0;
   }
 
   if (phase_cmd) l->phase_steps = (l->phase_steps + 1) & COUNT_MASK;
