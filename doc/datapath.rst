@@ -91,7 +91,10 @@ Arithmetic
 ----------
 
 All shifts of signed values are arithmetic. ``rnd(v, n)`` is round half up,
-(v + 2^(n-1)) >> n, and rnd(v, 0) = v. ``sat(v, w)`` clamps v to the signed
+(v + 2^(n-1)) >> n, and rnd(v, 0) = v. The coefficient update alone uses
+``rnde(v, n)``, round half to even, which is
+(v + 2^(n-1) - 1 + ((v >> n) & 1)) >> n with rnde(v, 0) = v. For example
+rnde(24, 4) = 2, rnde(40, 4) = 2 and rnde(-8, 4) = 0. ``sat(v, w)`` clamps v to the signed
 w-bit range and, when it clamps, sets the port's saturation flag. Every sum
 below is formed exactly, so the order of additions never matters.
 
@@ -149,7 +152,7 @@ The slot of block k updates each word with the errors of block k-1:
 .. code-block:: text
 
    G        = sum over kept s of eg(s) * v(8(k-1) + s - i)
-   delta    = rnd(G, shift)
+   delta    = rnde(G, shift)
    leak     = (leakage == 0) ? 0 : (c >> leakage)
    c'       = sat(c - leak + sign * delta, 24)
 
@@ -159,6 +162,12 @@ and -1 for equalizer taps. The delta is zero, and leakage still applies, in the
 first slot after enable, in the first slot under a new configuration, and when
 block k-1 was dropped, clipped or marked far-end. A frozen filter's words and
 padding words are not written.
+
+The update rounds ties to even because, once the gear has reached a fine
+step, most updates of a converged filter are a fraction of one word LSB and a
+tie is one of the few that move the word at all. Rounding every tie up then
+moves every small tap the same way, and the idle taps of a long canceller
+drift away from zero.
 
 The shift is the filter's step for equalizer and feedback taps, and the step
 plus P + 1 for echo taps, so it reaches 35 at most. Each filter's step is
@@ -180,7 +189,10 @@ per level, and 80 taps carrying PAM-32 levels (rms 18.5) would leave a
 quantization residual of 18.5 x sqrt(80) x 2^-19 / sqrt(12) = 9e-5 of full
 scale, only 61 dB below that echo. With levels scaled by 2^-(P+1) the
 multiplicand resolves 2^-(20+P) per level, which moves the residual to about 80
-dB below the echo for every PAM order. The four bits of each stored word below
+dB below the echo for every PAM order. With 256 taps the residual is 5 dB
+higher, about 75 dB below the echo, and the double-precision model has no such
+floor, so a 256-tap canceller ends further from that model than an 80-tap one
+on the same path. The four bits of each stored word below
 the multiplicand hold the small LMS increments. The gradient error resolves
 2^-16 of a level, so at g = 1 an error 60 dB below a 0.1 rms echo is still about
 6 LSBs. The receive sample limits the floor at 2^-15 / sqrt(12), about 75 dB
@@ -211,6 +223,61 @@ A history-only job (HIST_ONLY set) lasts two cycles. It reads the block buffer
 at cycle 0, appends the block to both history lines at cycle 1, and writes the
 port's feedback state for block k as dropped (zero decisions, zero errors). It
 takes no feedback phase and produces no output.
+
+Array pipeline
+--------------
+
+A row spends seven register stages in the array. Its multiplies take the first
+three of them, and the multiply itself is split in two. The coefficient
+operand is cut into an unsigned low part and a signed high part, each lane
+forms the two partial products in stage 2, and stage 3 adds the high one,
+shifted, to the low one, so each stage compresses half as many partial
+products as a whole 16 x 18 multiply would.
+
+===== ======================= ===========================================================
+Stage Registers               Work
+===== ======================= ===========================================================
+1     operands, windows       echo operand word >> 4, equalizer operand word >> 6, zero
+                              for words of another kind
+2     partial products        echo: x times operand bits 9:0 and times bits 19:10;
+                              equalizer: r times operand bits 8:0 and times bits 17:9
+3     products                high partial product shifted left by 10 (echo) or 9
+                              (equalizer), plus the low one
+4     row sums                per symbol, six echo products and two equalizer products
+5     accumulators            the slot's first row loads, later rows add
+6     final sums              after the last row: rnd(ff_acc, 11), ec_acc kept
+7     z bundle                rnd(ec_acc, P), subtract, saturate, ``z_valid``
+===== ======================= ===========================================================
+
+Stage numbers count cycles from the row at the lanes (read cycle + ROW_LAT),
+so ``z_valid`` rises 7 cycles after the slot's last row reaches the lanes.
+
+The load enables of stages 2 and 3 are kept as one register per row word
+(eight lanes each), and those of stages 4 to 7 and the accumulator's load or
+add select as one register per symbol. Every copy is loaded from the same
+control pipeline, and the array's bound checker asserts that all copies equal
+the valid bit they stand for.
+
+Feedback symbol pipeline
+------------------------
+
+A feedback phase issues one symbol every two cycles into a ten-stage
+pipeline. The gain multiply takes three stages, split as in the array: g times
+the unsigned low 12 bits of z and g times the signed high 12 bits in the
+first, their sum in the second, and the rounding and saturation of gz in the
+third. The DFE terms of b3 to b16, two half sums, the subtraction from gz and
+the term of b2 follow, and the last two stages form the two-cycle decision
+loop (the term of b1, then the slicer). The beat, the stored decision and the
+error of a symbol leave one cycle after the slicer.
+
+The DFE terms select their decisions by symbol through two copies of the
+symbol register, one per half sum. The load of the taps, older decisions and
+block fields at bank release uses three registered enables (taps b1 to b8,
+taps b9 to b16, decisions and fields), which fire in the same cycle as the
+release. In the adaptation unit the held-row select has four copies (words 0
+to 3, words 4 to 7, the transmit window with the row fields, the receive
+window), and the gradient sums take one accumulate select per word. The bound
+checkers of both units assert that the copies agree.
 
 Descriptor
 ----------
