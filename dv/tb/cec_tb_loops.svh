@@ -9,13 +9,18 @@ class cec_tb_loops;
     int user[8];
     bit [31:0] seen_data[8];
     bit [7:0] seen_user[8];
+    int z[8];
     int status[5];
     int code;
     bit training;
     bit dropped;
+    bit clipped;
+    bit bus_clip;
+    bit clamped;
     real error_power;
     real echo_power;
     real residual_power;
+    real sample_residual_power;
     longint cycle;
   } block_trace_t;
 
@@ -34,6 +39,7 @@ class cec_tb_loops;
   int commands_matched = 0;
   int phase_commands = 0;
   int gain_commands = 0;
+  int clamped_blocks = 0;
 
   function new(cec_tb_env owner);
     env = owner;
@@ -42,6 +48,17 @@ class cec_tb_loops;
   // C[n] of the gain compensation, from its definition
   function int comp_coef(int n);
     return int'(16384.0 * $pow(2.0, -real'(n) / 4.0));
+  endfunction
+
+  // Compensated sample before the clamp, rnd(r_raw * C[n], 14)
+  function longint comp_unclamped(int raw, int n);
+    return (longint'(raw) * longint'(comp_coef(n)) + 8192) >>> 14;
+  endfunction
+
+  function int comp_sample(int raw, int n);
+    longint value;
+    value = comp_unclamped(raw, n);
+    return (value > 32767) ? 32767 : (value < -32768) ? -32768 : int'(value);
   endfunction
 
   // Called by the scoreboard after the model has run or dropped a block
@@ -67,25 +84,53 @@ class cec_tb_loops;
     item.error_power = 0.0;
     item.echo_power = 0.0;
     item.residual_power = 0.0;
+    item.clipped = 0;
+    item.bus_clip = 0;
+    item.clamped = 0;
+    item.sample_residual_power = 0.0;
     if (!dropped) begin
       cec_model_last_z(port, z, est);
+      item.z = z;
       for (int s = 0; s < 8; s++) begin
         int  sym;
+        int  n;
+        int  raw;
         real error;
         real echo;
+        real coef;
+        real residual;
         error = real'(soft_value[s]) - 256.0 * real'(dec[s]);
         item.error_power += error * error;
 
         // Echo as the filters see it after the engine's compensation, which is the model's because every
-        // beat matched, against the model's echo estimate. Rounding of the samples is left out.
+        // beat matched, against the model's echo estimate. The AFE's gain position since the enable stands
+        // for the interface's n, and the clip of the block is worked out from it and the bus samples.
         sym  = start + 8 * index + s;
-        echo = plant.echo_log[port][sym] * real'(comp_coef(cec_model_rx_gain(port))) / 16384.0;
+        n    = plant.afe_gain_log[port][sym] - plant.afe_gain_log[port][start];
+        raw  = plant.rx_log[port][sym];
+        coef = real'(comp_coef(n)) / 16384.0;
+        echo = plant.echo_log[port][sym] * coef;
         item.echo_power += echo * echo;
         item.residual_power += (echo - real'(est[s]) / 32.0) * (echo - real'(est[s]) / 32.0);
+        residual = real'(comp_sample(raw, n)) - plant.other_log[port][sym] * coef - real'(est[s]) / 32.0;
+        item.sample_residual_power += residual * residual;
+        if (raw == 32767 || raw == -32768) begin
+          item.clipped = 1;
+          item.bus_clip = 1;
+        end
+        if (comp_unclamped(raw, n) > 32767 || comp_unclamped(raw, n) < -32768) begin
+          item.clipped = 1;
+          item.clamped = 1;
+        end
       end
+      env.check(seen_user[0][4] == item.clipped, "clip-mark", $sformatf(
+                "port %0d block %0d: TUSER clip %0d, bus samples and compensation give %0d", port, index,
+                seen_user[0][4], item.clipped));
+      if (item.clamped) clamped_blocks++;
     end
     trace[port].push_back(item);
 
+    plant.follow_model = $test$plusargs("afe_from_model");
     if (item.code != 0) begin
       int symbol;
       symbol = start + 8 * (index + 2) + 7;
@@ -93,6 +138,7 @@ class cec_tb_loops;
       expect_block[port][symbol] = index;
       expect_start[port][symbol] = start;
       commands_expected++;
+      if (plant.follow_model) plant.model_code[port][symbol] = item.code;
       if (item.code[1:0] != 0) phase_commands++;
       if (item.code[3:2] != 0) gain_commands++;
     end
@@ -202,6 +248,19 @@ class cec_tb_loops;
     end
     env.check(plant.range_errors == 0, "commands", $sformatf(
               "%0d commands took the AFE past its phase table or gain range", plant.range_errors));
+
+    // The two blocks after a gain step send no gain step, so steps are at least three blocks apart
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      int last;
+      last = -1;
+      foreach (plant.cmd_taken[p][i]) begin
+        if (plant.cmd_taken[p][i].code[3:2] == 0) continue;
+        if (last >= 0)
+          env.check(plant.cmd_taken[p][i].symbol - last >= 24, "gain-hold-off", $sformatf(
+                    "port %0d: gain steps with symbols %0d and %0d", p, last, plant.cmd_taken[p][i].symbol));
+        last = plant.cmd_taken[p][i].symbol;
+      end
+    end
   endfunction
 
   // Engine reset: what was sent so far is settled, and later commands start afresh
@@ -219,6 +278,7 @@ class cec_tb_loops;
 
   function void finish();
     reconcile();
+    env.check(!plant.follow_model, "stimulus", "the AFE took the model's commands, not the engine's");
     $display("loops: %0d commands made by the model (%0d phase, %0d gain), %0d taken and matched",
              commands_expected, phase_commands, gain_commands, commands_matched);
   endfunction
@@ -259,23 +319,26 @@ class cec_tb_loops;
     return (echo <= 0.0 || residual <= 0.0) ? 0.0 : 10.0 * $log10(echo / residual);
   endfunction
 
-  function real residual_db(int port, int first, int last);
+  // Residual echo power in LSB^2, of the echo alone or with the rounding of the bus and compensated samples
+  function real residual_db(int port, int first, int last, bit with_rounding = 0);
     real residual;
     int  count;
     residual = 0.0;
     count = 0;
     for (int b = first; b <= last && b < trace[port].size(); b++) begin
-      residual += trace[port][b].residual_power;
+      if (trace[port][b].dropped) continue;
+      residual += with_rounding ? trace[port][b].sample_residual_power : trace[port][b].residual_power;
       count += 8;
     end
     return (count == 0 || residual <= 0.0) ? -999.0 : 10.0 * $log10(residual / real'(count));
   endfunction
 
-  function int commands_taken(int port, int code_mask);
+  function int commands_taken(int port, int code_mask, int from_symbol = 0);
     int count;
     count = 0;
     foreach (plant.cmd_taken[port][i])
-    if ((plant.cmd_taken[port][i].code & code_mask) != 0) count++;
+    if ((plant.cmd_taken[port][i].code & code_mask) != 0 && plant.cmd_taken[port][i].symbol >= from_symbol)
+      count++;
     return count;
   endfunction
 

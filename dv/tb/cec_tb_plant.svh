@@ -47,9 +47,11 @@ class cec_tb_plant;
   int tx_log[NUM_PORTS][$];
   longint cycle_log[NUM_PORTS][$];
 
-  // Echo part of each receive sample in LSBs, before noise and rounding
+  // Echo part and the rest (far end and noise) of each receive sample in LSBs, before rounding
   real echo_now[NUM_PORTS];
+  real other_now[NUM_PORTS];
   real echo_log[NUM_PORTS][$];
+  real other_log[NUM_PORTS][$];
   int afe_gain_log[NUM_PORTS][$];
   int phase_log[NUM_PORTS][$];
 
@@ -62,6 +64,11 @@ class cec_tb_plant;
   } cmd_event_t;
   cmd_event_t cmd_driven[NUM_PORTS][$];
   cmd_event_t cmd_taken [NUM_PORTS][$];
+
+  // With follow_model set (+afe_from_model) the AFE ignores the command lines and takes the model's
+  // commands with their symbols instead. It runs a loop test's stimulus against the model alone.
+  bit follow_model = 0;
+  int model_code[NUM_PORTS][int];
 
   function new(int unsigned seed_value);
     seed = seed_value;
@@ -245,6 +252,7 @@ class cec_tb_plant;
     end
     acc   = acc / real'(levels - 1);
     value = afe * (gain[port] * acc + noise_sample(port)) * 32768.0;
+    other_now[port] = value - echo_now[port];
 
     if (value > 32767.0) rx = 32767;
     else if (value < -32768.0) rx = -32768;
@@ -266,14 +274,19 @@ class cec_tb_plant;
     item.code = phase_code | (gain_code << 2);
     item.symbol = -1;
     cmd_driven[port].push_back(item);
-    if (!valid || cycle_log[port].size() == 0 || cycle_log[port][cycle_log[port].size()-1] != now)
+    if (follow_model || !valid || cycle_log[port].size() == 0 ||
+        cycle_log[port][cycle_log[port].size()-1] != now)
       return;
     item.symbol = sent[port] - 1;
+    take(port, item);
+  endfunction
+
+  function void take(int port, cmd_event_t item);
     cmd_taken[port].push_back(item);
-    if (phase_code == 1) phase[port]++;
-    if (phase_code == 3) phase[port]--;
-    if (gain_code == 1) afe_gain[port]++;
-    if (gain_code == 3) afe_gain[port]--;
+    if (item.code[1:0] == 1) phase[port]++;
+    if (item.code[1:0] == 3) phase[port]--;
+    if (item.code[3:2] == 1) afe_gain[port]++;
+    if (item.code[3:2] == 3) afe_gain[port]--;
     if (phase[port] < -PHASES || phase[port] > PHASES || afe_gain[port] < GAIN_MIN || afe_gain[port] > GAIN_MAX)
     begin
       range_errors++;
@@ -287,6 +300,7 @@ class cec_tb_plant;
     for (int p = 0; p < NUM_PORTS; p++) begin
       cmd_driven[p].delete();
       cmd_taken[p].delete();
+      model_code[p].delete();
     end
   endfunction
 
@@ -306,6 +320,7 @@ class cec_tb_plant;
       tx_log[port].push_back(tx);
       cycle_log[port].push_back(now + 1);
       echo_log[port].push_back(echo_now[port]);
+      other_log[port].push_back(other_now[port]);
       afe_gain_log[port].push_back(afe_gain[port]);
       phase_log[port].push_back(phase[port]);
       if (period_at[port] == sent[port] + 1) begin
@@ -315,6 +330,14 @@ class cec_tb_plant;
         period_at[port] = -1;
       end
       sent[port]++;
+      if (follow_model && model_code[port].exists(sent[port] - 1)) begin
+        cmd_event_t item;
+        item.cycle = now + 1;
+        item.valid = 1;
+        item.code = model_code[port][sent[port]-1];
+        item.symbol = sent[port] - 1;
+        take(port, item);
+      end
     end
   endfunction
 

@@ -1238,6 +1238,8 @@ class cec_tb_tests extends cec_tb_env;
       "loopload": test_loopload();
       "loopcool": test_loopcool();
       "loopstat": test_loopstat();
+      "loopdrop": test_loopdrop();
+      "loopclamp": test_loopclamp();
       default: begin
         $display("FAIL %s seed %0d: no such test", name, seed);
         $fatal(1, "unknown test");

@@ -160,68 +160,89 @@
     end
   endtask
 
-  // loopagc: echo training, then data mode with the slicer gain 6 dB high and a raw level that makes the
-  // AFE step its gain down. The AGC must correct g, and the residual echo must stay where training left it.
+  // loopagc: echo training, then data mode with the slicer gain 6 dB high on port 0 and 6 dB low on port 1.
+  // Port 0's raw level makes the AFE step its gain down and port 1's makes it step up. The AGC must correct
+  // g, and the residual echo must stay where training left it.
   task test_loopagc();
     localparam int WINDOW = 96;
-    cec_cfg_t cfg;
+    cec_cfg_t cfg[2];
+    real level[2];
+    int ideal[2];
+    int data_start[2];
     int blocks;
     int lock;
-    int ideal;
-    int data_start;
-    real noise;
-    real before_db;
-    real after_db;
-    real reduction_db;
-    real gain_error_db;
-    int last;
     blocks = loop_blocks_arg(2 * WINDOW);
     watchdog_limit = longint'(blocks + 2 * WINDOW) * 600 + 400_000;
     wait_ready();
     sink_ready_percent = 90;
     lock = mm_lock(LOOP_SHORT);
-    ideal = ideal_gain(LOOP_SHORT, lock, 0, 1.0);
+    level = '{1.0, 0.25};
 
     // Training from the plant's echo taps with noise 60 dB below the echo, far end silent
-    cfg = make_cfg(1024, 80, 8, 0, 0, 1, 0, 1, (1 << `CEC_FREEZE_FF) | (1 << `CEC_FREEZE_FB));
-    cfg.ec_start = 7;
-    cfg.ec_final = 7;
-    cfg.gain = 2 * ideal;
-    cfg.loop = loop_word(0, 31, 5, 20, 0, 12, 0, 1, 1);
-    noise = echo_rms(LOOP_SHORT, 0) * 1.0e-3;
-    start_loop_port(0, cfg, LOOP_SHORT, lock, 1.0, 0, noise);
+    for (int p = 0; p < 2; p++) begin
+      ideal[p] = ideal_gain(LOOP_SHORT, lock, 0, level[p]);
+      cfg[p] = make_cfg(1024, 80, 8, 0, p * 112, 1, 0, 1, (1 << `CEC_FREEZE_FF) | (1 << `CEC_FREEZE_FB));
+      cfg[p].ec_start = 7;
+      cfg[p].ec_final = 7;
+      cfg[p].gain = (p == 0) ? 2 * ideal[p] : ideal[p] / 2;
+      cfg[p].loop = (p == 0) ? loop_word(0, 31, 5, 20, 0, 12, 0, 1, 1) : loop_word(0, 31, 5, 20, 4, 15, 0, 1, 1);
+      start_loop_port(p, cfg[p], LOOP_SHORT, lock, level[p], 0, echo_rms(LOOP_SHORT, 0) * level[p] * 3.0e-3);
+    end
     run_blocks(0, 64);
 
     // Echo taps frozen and the far end on, still in training
-    cfg.freeze = 7;
-    commit_loops(0, cfg);
-    plant.farend_on[0] = 1;
+    for (int p = 0; p < 2; p++) begin
+      cfg[p].freeze = 7;
+      commit_loops(p, cfg[p]);
+      plant.farend_on[p] = 1;
+    end
     run_blocks(0, WINDOW + 2);
 
     // Data mode: AGC and AFE gain loop run
-    cfg.mode = 2;
-    commit_loops(0, cfg);
-    data_start = sb_events_block(0);
-    run_blocks(0, blocks + data_start - sb_blocks[0]);
+    for (int p = 0; p < 2; p++) begin
+      cfg[p].mode = 2;
+      commit_loops(p, cfg[p]);
+      data_start[p] = sb_events_block(p);
+    end
+    run_blocks(0, blocks + data_start[0] - sb_blocks[0]);
+    run_blocks(1, blocks + data_start[1] - sb_blocks[1]);
     finish_traffic();
 
-    last = loops.trace[0].size() - 1;
-    before_db = loops.residual_db(0, data_start - WINDOW, data_start - 1);
-    reduction_db = loops.echo_reduction_db(0, data_start - WINDOW, data_start - 1);
-    after_db = loops.residual_db(0, last - WINDOW + 1, last);
-    gain_error_db = 20.0 * $log10(real'(loops.live_gain(0, last)) / real'(ideal));
-    $display("loopagc: echo reduction %.2f dB in training, residual echo %.2f dB then %.2f dB (LSB^2)",
-             reduction_db, before_db, after_db);
-    $display("loopagc: g %0d at the end, ideal %0d (%.2f dB), AFE gain position %0d, %0d gain steps",
-             loops.live_gain(0, last), ideal, gain_error_db, plant.afe_gain[0], loops.commands_taken(0, 12));
-    check(reduction_db >= 60.0, "stimulus", $sformatf("training reached only %.2f dB", reduction_db));
-    check(plant.afe_gain_log[0][sb_start[0]+8*(last-WINDOW+1)] != 0, "stimulus",
-          "no AFE gain step before the measurement window");
-    check(after_db <= before_db + 1.0 && after_db >= before_db - 1.0, "loop-agc", $sformatf(
-          "residual echo %.2f dB before the AFE gain steps, %.2f dB after", before_db, after_db));
-    check(magnitude(gain_error_db) <= 1.0, "loop-agc", $sformatf(
-          "g %0d ends %.2f dB from the ideal %0d", loops.live_gain(0, last), gain_error_db, ideal));
-    check(sb_drops[0] == 0, "loop-agc", $sformatf("port 0 dropped %0d blocks", sb_drops[0]));
+    for (int p = 0; p < 2; p++) begin
+      int last;
+      int steps;
+      int moved;
+      real before_db;
+      real after_db;
+      real echo_before_db;
+      real echo_after_db;
+      real reduction_db;
+      real gain_error_db;
+      last = loops.trace[p].size() - 1;
+      before_db = loops.residual_db(p, data_start[p] - WINDOW, data_start[p] - 1, 1);
+      after_db = loops.residual_db(p, last - WINDOW + 1, last, 1);
+      echo_before_db = loops.residual_db(p, data_start[p] - WINDOW, data_start[p] - 1);
+      echo_after_db = loops.residual_db(p, last - WINDOW + 1, last);
+      reduction_db = loops.echo_reduction_db(p, data_start[p] - WINDOW, data_start[p] - 1);
+      gain_error_db = 20.0 * $log10(real'(loops.live_gain(p, last)) / real'(ideal[p]));
+      steps = loops.commands_taken(p, 12);
+      moved = plant.afe_gain_log[p][sb_start[p]+8*(last-WINDOW+1)];
+      $display("loopagc: port %0d echo reduction %.2f dB in training, residual echo %.2f dB then %.2f dB with the sample rounding, %.2f dB then %.2f dB without (LSB^2)",
+               p, reduction_db, before_db, after_db, echo_before_db, echo_after_db);
+      $display("loopagc: port %0d g %0d at the end, ideal %0d (%.2f dB), AFE gain position %0d at the window and %0d at the end, %0d gain steps",
+               p, loops.live_gain(p, last), ideal[p], gain_error_db, moved, plant.afe_gain[p], steps);
+      check(reduction_db >= 60.0, "stimulus", $sformatf("port %0d training reached only %.2f dB", p,
+            reduction_db));
+      check((p == 0) ? moved < 0 : moved > 0, "stimulus", $sformatf(
+            "port %0d: AFE gain position %0d before the measurement window", p, moved));
+      check(after_db <= before_db + 1.0 && after_db >= before_db - 1.0, "loop-agc", $sformatf(
+            "port %0d: residual echo %.2f dB before the AFE gain steps, %.2f dB after", p, before_db,
+            after_db));
+      check(magnitude(gain_error_db) <= 1.0, "loop-agc", $sformatf(
+            "port %0d: g %0d ends %.2f dB from the ideal %0d", p, loops.live_gain(p, last), gain_error_db,
+            ideal[p]));
+      check(sb_drops[p] == 0, "loop-agc", $sformatf("port %0d dropped %0d blocks", p, sb_drops[p]));
+    end
   endtask
 
   // Commit of a running port, applied from its next block, and settled
@@ -248,13 +269,38 @@
     return 1;
   endfunction
 
-  // loopmode: all three loops on across training, data, training and data
+  // Soft value of a block without feedback taps, from the gain and z (Datapath, Arithmetic)
+  function int soft_of(int g, int z);
+    longint y;
+    longint value;
+    y = (longint'(g) * longint'(z) + 2048) >>> 12;
+    y = (y > 64'sd8388607) ? 64'sd8388607 : (y < -64'sd8388608) ? -64'sd8388608 : y;
+    value = (y + 128) >>> 8;
+    return (value > 32767) ? 32767 : (value < -32768) ? -32768 : int'(value);
+  endfunction
+
+  // Blocks [first, last] of a port against the soft values that gain g gives, or the count that differ
+  function int soft_mismatches(int port, int first, int last, int g);
+    int count;
+    count = 0;
+    for (int b = first; b <= last && b < loops.trace[port].size(); b++) begin
+      if (loops.trace[port][b].dropped) continue;
+      for (int s = 0; s < 8; s++)
+      if (int'(16'(loops.trace[port][b].seen_data[s][15:0])) != soft_of(g, loops.trace[port][b].z[s])) count++;
+    end
+    return count;
+  endfunction
+
+  // loopmode: all three loops on across training, data, training and data. Training runs at GAIN, and
+  // the AGC's g waits in the loop state for the next data-mode block.
   task test_loopmode();
     cec_cfg_t cfg;
     int lock;
     int change[3];
     int phase_count;
     int gain_count;
+    bit [31:0] kept;
+    int differ;
     watchdog_limit = 800_000;
     wait_ready();
     sink_ready_percent = 85;
@@ -271,7 +317,9 @@
     cfg.mode = 1;
     commit_loops(0, cfg);
     change[1] = sb_events_block(0);
-    run_blocks(0, 32);
+    run_blocks(0, 4);
+    apb_read(STAT_BASE, kept);
+    run_blocks(0, 28);
     cfg.mode = 2;
     commit_loops(0, cfg);
     change[2] = sb_events_block(0);
@@ -290,10 +338,20 @@
     end
     $display("loopmode: training to block %0d, data to %0d, training to %0d, then data; %0d phase and %0d gain commands in the first data stretch",
              change[0], change[1], change[2], phase_count, gain_count);
+    $display("loopmode: GAIN %0d, LIVE_GAIN %0d read in the second training stretch", cfg.gain, kept[17:0]);
     check(phase_count > 0 && gain_count > 0, "stimulus", "no phase or no gain command in data mode");
+    check(int'(kept[17:0]) != cfg.gain, "stimulus", "the AGC left g at GAIN in the first data stretch");
     check(loops.commands_taken(0, 15) == loops.commands_expected, "loop-mode", $sformatf(
           "the AFE took %0d commands, the model made %0d", loops.commands_taken(0, 15),
           loops.commands_expected));
+
+    // Soft values of the training blocks from GAIN, and of the first data block after them from the kept g
+    differ = soft_mismatches(0, 0, change[0] - 1, cfg.gain) + soft_mismatches(0, change[1], change[2] - 1, cfg.gain);
+    check(differ == 0, "loop-train-gain", $sformatf(
+          "%0d soft values of training blocks differ from those of GAIN %0d", differ, cfg.gain));
+    differ = soft_mismatches(0, change[2], change[2], int'(kept[17:0]));
+    check(differ == 0, "loop-train-gain", $sformatf(
+          "%0d soft values of block %0d differ from those of the kept g %0d", differ, change[2], kept[17:0]));
   endtask
 
   // looptrain: the raw level asks for a gain step in every block, which echo training must never send
@@ -327,6 +385,115 @@
           loops.commands_taken(0, 12), plant.afe_gain[0]));
     check(cec_model_rx_gain(0) == 7, "loop-train", $sformatf(
           "compensation at position %0d after the clamp", cec_model_rx_gain(0)));
+  endtask
+
+  // Loop status words of a port over APB
+  task read_loop_status(input int port, output int words[5]);
+    bit [31:0] word;
+    for (int w = 0; w < 5; w++) begin
+      apb_read(STAT_BASE + 16'(port) * `CEC_PORT_REG_STRIDE + 16'(4 * w), word);
+      words[w] = int'(word);
+    end
+  endtask
+
+  // loopdrop: port 0 runs all loops and steps its AFE gain down, is stopped, and is enabled again while
+  // the sink stalls, so that block 0 of the new run is dropped. The next block must start afresh: the
+  // new run steps the gain up from n = 0 to the clamp at +7 and nothing of the old loop state survives.
+  task test_loopdrop();
+    cec_cfg_t cfg;
+    cec_cfg_t filler;
+    int lock;
+    int start_sym;
+    int old_status[5];
+    int new_status[5];
+    int afe_at_enable;
+    longint release_cycle;
+    watchdog_limit = 600_000;
+    wait_ready();
+    sink_ready_percent = 100;
+    lock = mm_lock(LOOP_SHORT);
+
+    // Port 1 keeps the output busy, so that a stalled sink fills the output FIFO
+    filler = make_cfg(1024, 80, 8, 0, 112, 2, 0, 1, 7);
+    filler.gain = ideal_gain(LOOP_SHORT, lock, 0, 0.5);
+    start_loop_port(1, filler, LOOP_SHORT, lock, 0.5, 1, 2.0);
+
+    // First run: every loop moves its state away from the initial one
+    cfg = make_cfg(1024, 80, 8, 0, 0, 2, 0, 1, 7);
+    cfg.gain = ideal_gain(LOOP_SHORT, lock, 0, 1.0) * 6 / 5;
+    cfg.loop = loop_word(3, 10, 6, 8, 0, 8, 1, 1, 1);
+    start_loop_port(0, cfg, LOOP_SHORT, lock + 4, 1.0, 1, 2.0);
+    run_blocks(0, 40);
+    plant.port_stop(0);
+    disable_port(0);
+    settle(0);
+    read_loop_status(0, old_status);
+    $display("loopdrop: first run ends with LIVE_GAIN %0d, AFE_GAIN %08x, PHASE_POS %08x, LOOP_INTEG %0d",
+             old_status[0], old_status[1], old_status[2], old_status[3]);
+    check(old_status[1][3:0] != 0 && old_status[2] != 0 && old_status[3] != 0, "stimulus",
+          "the first run left n, the phase position or the integrator at zero");
+
+    // Second run: only the AFE gain loop, with a raw level far below RAW_LOW. The AFE keeps the gain and
+    // phase that the first run gave it.
+    sink_stall = 1;
+    run_cycles(6000);
+    cfg.loop = loop_word(0, 31, 0, 20, 15, 15, 0, 0, 1);
+    plant.port_setup(0, LOOP_SHORT, 1, 2.0, 0.1);
+    start_sym = plant.sent[0];
+    afe_at_enable = plant.afe_gain[0];
+    enable_port(0, cfg);
+    while (plant.sent[0] < start_sym + 8) run_cycles(64);
+    release_cycle = plant.cycle_log[0][start_sym+7] + 512 + 100;
+    while (vif.cycle < release_cycle) run_cycles(16);
+    sink_stall = 0;
+    run_blocks(0, 40);
+    finish_traffic();
+    read_loop_status(0, new_status);
+
+    $display("loopdrop: %0d blocks of the second run dropped at its start, %0d gain steps taken, AFE from %0d to %0d",
+             sb_drops[0], loops.commands_taken(0, 12, start_sym), afe_at_enable, plant.afe_gain[0]);
+    check(loops.trace[0].size() > 1 && loops.trace[0][0].dropped, "stimulus",
+          "block 0 of the second run was not dropped");
+    check(loops.commands_taken(0, 12, start_sym) == 7 && plant.afe_gain[0] - afe_at_enable == 7, "loop-restart",
+          $sformatf("second run: %0d gain steps taken, AFE moved %0d, want 7 and 7",
+          loops.commands_taken(0, 12, start_sym), plant.afe_gain[0] - afe_at_enable));
+    check(new_status[0] == cfg.gain, "loop-restart", $sformatf("LIVE_GAIN %0d, GAIN %0d", new_status[0],
+          cfg.gain));
+    check(new_status[1] == (7 | (7 << 16)), "loop-restart", $sformatf("AFE_GAIN %08x, want 00070007",
+          new_status[1]));
+    check(new_status[2] == 0 && new_status[3] == 0 && new_status[4] == 0, "loop-restart", $sformatf(
+          "PHASE_POS %08x, LOOP_INTEG %08x, LOOP_ACC %08x with the timing loop off, want zero", new_status[2],
+          new_status[3], new_status[4]));
+  endtask
+
+  // loopclamp: a signal at 1.5 of full scale clips the bus, the AFE gain loop steps down until the bus is
+  // clean, and the compensation then clamps. Clamped blocks must be marked clipped like bus clips.
+  task test_loopclamp();
+    cec_cfg_t cfg;
+    int lock;
+    int clamp_only;
+    bit [31:0] word;
+    watchdog_limit = 500_000;
+    wait_ready();
+    sink_ready_percent = 90;
+    lock = mm_lock(LOOP_SHORT);
+    cfg = make_cfg(1024, 80, 8, 0, 0, 2, 0, 1, (1 << `CEC_FREEZE_FF) | (1 << `CEC_FREEZE_FB));
+    cfg.ec_start = 12;
+    cfg.ec_final = 12;
+    cfg.gain = ideal_gain(LOOP_SHORT, lock, 0, 1.5);
+    cfg.loop = loop_word(0, 31, 6, 20, 0, 12, 0, 1, 1);
+    start_loop_port(0, cfg, LOOP_SHORT, lock, 1.5, 1, 2.0);
+    run_blocks(0, 64);
+    finish_traffic();
+    apb_read(port_reg(0, PREG_STATUS), word);
+
+    clamp_only = 0;
+    foreach (loops.trace[0][b]) if (loops.trace[0][b].clamped && !loops.trace[0][b].bus_clip) clamp_only++;
+    $display("loopclamp: %0d clipped blocks, %0d clamped with a clean bus, AFE gain position %0d",
+             sb_clipped_blocks, clamp_only, plant.afe_gain[0]);
+    check(plant.afe_gain[0] < 0 && clamp_only > 0, "stimulus", $sformatf(
+          "AFE gain position %0d and %0d blocks clamped with a clean bus", plant.afe_gain[0], clamp_only));
+    check(word[1] && word[2], "loop-clamp", $sformatf("PORT_STATUS flags %03b, want SAT and CLIP", word[2:0]));
   endtask
 
   // Loop settings for the reference-load and contention runs, drawn from the seed
