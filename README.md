@@ -57,7 +57,7 @@ make lint elab test mutants
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the shipped build (`rtl/cec.f`) |
 | `make elab` | Yosys elaboration of `cec_top`, failing on a latch, loop, undriven or multiply driven net |
-| `make test` | model self-test, echo target run, register header check, unit testbenches of the coefficient store, scheduler and adaptation, and the top-level tests of `dv/tests/top_tests.txt` |
+| `make test` | model self-test, echo target run, register header check, unit testbenches of the coefficient store, scheduler, adaptation and monitors, and the top-level tests of `dv/tests/top_tests.txt` |
 | `make top-NAME` | one top-level test (`SEED=N` selects the seed) |
 | `make echo` | the C-level echo-training run of both models |
 | `make mutants` | the one-line RTL mutants of the units listed for CI |
@@ -67,9 +67,9 @@ make lint elab test mutants
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Reference load, busy fraction | 87.5% | 87.50% (168,006 of 192,003 cycles) | `make top-refload` |
+| Reference load, busy fraction | 87.5% | 87.50% (168,007 of 192,003 cycles) | `make top-refload` |
 | Reference load, productive lane-cycles | at least 78% | 81.25% | `make top-refload` |
-| Reference load, overruns and late blocks over 2 ms | none | none (12,000 slots of 14 cycles) | `make top-refload` |
+| Reference load, overruns and late blocks over 2 ms | none | none (12,001 slots of 14 cycles) | `make top-refload` |
 | Echo reduction by 60,000 symbols, bit-exact model | at least 60 dB | 68.96 to 69.67 dB over 14 cases | `make echo` |
 | Bit-exact model against the double-precision model | within 1 dB | 0.15 to 0.51 dB | `make echo` |
 | Echo reduction on the RTL, 4 ports PAM-4 to PAM-32, 60,000 symbols | at least 60 dB | 68.49 to 70.12 dB, every beat bit-exact | `make echo-rtl` |
@@ -91,7 +91,7 @@ and have not been synthesized.
 | cec_ff_array | 206,200 | 2.01 | +2.46 |
 | cec_adapt | 152,121 | 1.64 | +2.95 |
 | cec_fb_slicer | 122,225 | 1.47 | +1.76 |
-| cec_ctrl | 141,000 | 1.74 | +1.01 |
+| cec_ctrl | 121,066 | 1.63 | +3.61 |
 | cec_sched | 43,804 | 0.61 | +3.29 |
 | cec_out_mon | 16,278 | 0.33 | +5.34 |
 | cec_hist_store | 16,825 | 0.31 | +2.61 |
@@ -119,9 +119,6 @@ run, against an aim of ten.
 * The timing and gain loops are not built. No AFE command is sent
   (`m_cmd_valid` is held low), and the gain is the GAIN register of the port's
   configuration.
-* The monitors other than overrun counting are not built: MSE, residual echo
-  power, convergence and the far-end detector. The FAREND flag is never set, and
-  their registers are not mapped (an access gets PSLVERR).
 * `cec_top` has not been synthesized as a whole (the run was stopped after 40
   minutes of technology mapping), and no layout has been made. The unit figures
   above are pre-layout and rely on the flow's buffering of a few nets that
@@ -130,12 +127,11 @@ run, against an aim of ten.
   the planned fix.
 * The gain multiply of the feedback unit (g times z) has 39 logic cells in one
   stage, above the house limit of about 25 levels, although it meets timing
-  before layout. `pool_resp_rdata`, `bb_rd_data` and `cfg_rd_data` leave their
-  units straight from a macro, and the scheduler drives `slot_desc` from
-  `cfg_rd_data` without a register.
+  before layout. `pool_resp_rdata` and `bb_rd_data` leave their units straight
+  from a macro.
 * The scheduler sees a ready event two cycles after the AFE interface raises
-  it, on top of the four-cycle pick lead, while the admission blocking term
-  counts only Lmax + 4. No deadline was missed in any run, but it is not proven.
+  it, on top of the six-cycle pick lead, while the admission blocking term
+  counts only Lmax + 6. No deadline was missed in any run, but it is not proven.
 * A per-port PENDING bit tells software when a frozen port's region may be
   written, but no test yet freezes a running port, waits for it and writes.
 * The C-level match to the double-precision model has about 0.5 dB of margin on
