@@ -487,10 +487,23 @@ C[n]         16384   13777   11585   9742    8192    6889    5793    4871
 
 C is a 17-bit unsigned constant, and r_raw * C is formed exactly. At n = 0 the
 result equals r_raw, so a port that never steps its AFE gain sees exactly the
-samples of the bus. A clamp by the sat sets the port's SAT flag (a saturation
-event from the AFE interface to the output unit) and sets no TUSER bit. The
-history, the filters and the slicer all see r_comp. Only the CLIP detection
-and the block's raw peak use r_raw.
+samples of the bus. The history, the filters and the slicer all see r_comp.
+
+A block is clipped when one of its samples is at full scale on the bus
+(r_raw = 32767 or -32768) or when the sat clamps one of its samples, that is
+when rnd(r_raw * C[n], 14) lies outside -32768 to 32767. A value that lands on
+full scale without a clamp does not count. Both cases have exactly the same
+effect: the ready event and the descriptor carry CLIP, the port's CLIP flag is
+set, TUSER bit 4 is set on every beat of the block, the block's feedback-state
+marks carry CLIP, and the block gives no gradient and no loop update. A clamp
+also raises a saturation event from the AFE interface to the output unit,
+which sets the port's SAT flag, but it sets no TUSER bit 5.
+
+We count a clamp as a clip because the compensation hides an overload that
+the AFE gain loop has stepped away from. A signal at 1.1 of full scale clips
+the bus at n = 0. After two steps down the bus is clean, but r_comp is clamped
+in every block, and without the rule those blocks would adapt the filters on
+a clamped signal that at n = 0 would have been skipped.
 
 n starts at zero when the port is enabled and changes only when the interface
 drives a gain command for the port (see the interface document, TDM bus). A
@@ -507,7 +520,7 @@ the block's raw peak, and bits 191 to 180 are zero:
 
 .. code-block:: text
 
-   P = min(max over s = 0..7 of |r_raw(s)|, 32767) >> 11          (0 to 15)
+   peak = min(max over s = 0..7 of |r_raw(s)|, 32767) >> 11       (0 to 15)
 
 The peak is written together with the eighth symbol.
 
@@ -516,18 +529,29 @@ Loop arithmetic
 
 The loops use the soft value soft(s) (Q7.8) and the slicer decision q(s) of
 each symbol, as they appear on the output beats. q is the slicer output in both
-modes. ``rnd`` and ``sat`` are those of the arithmetic section, and every sum
-is exact. For block k of a port:
+modes. ``rnd`` and ``sat`` are those of the arithmetic section, P is the PAM
+code of the block's configuration, and every sum is exact. For block k of a
+port:
 
 .. code-block:: text
 
    m  = sum over s = 0..7 of soft(s) * q(s-1) - soft(s-1) * q(s)      (25 bits)
-   a  = sum over s = 0..7 of |q(s)| * 256 - |soft(s)|                 (20 bits)
+   a  = sum over s = 0..7 of 2^(P+9) - |soft(s)|                      (20 bits)
 
 Symbol -1 is the last symbol of the port's previous block, taken from the loop
-state, when the stored SEQ of that symbol equals SEQ - 1 (mod 16) and FILL is
-not zero. Otherwise soft(-1) = q(-1) = 0, which is the case after a dropped
-block and in block 0. A negative m means that the AFE samples late.
+state, when the stored SEQ of that symbol equals SEQ - 1 (mod 16) and the block
+does not start afresh (see below). Otherwise soft(-1) = q(-1) = 0, which is the
+case after a dropped block and in the first block of a run. A negative m means
+that the AFE samples late.
+
+The AGC compares every soft value with 2^(P+1) = M/2 slicer levels, which is
+the mean of |level| over the M levels of PAM-M when they are equally likely.
+In Q7.8 that is 2^(P+9), so 512 for PAM-4 and 4096 for PAM-32. We use this
+fixed reference rather than the decision, because a decision-directed AGC has
+a false lock at PAM-4. At half the gain the levels sit at +-0.5 and +-1.5, all
+four are decided as +-1, and the sum of |q(s)| - |soft(s)| averages zero. The
+fixed reference needs the levels to be equally likely over the blocks that the
+AGC averages.
 
 The block updates the loops when it is a data-mode block whose marks, as the
 feedback unit writes them at block exit (``fbw_marks``), show neither CLIP nor
@@ -544,17 +568,16 @@ FAREND. Such a block is called an update block below.
    otherwise I' = I, A' = A and no phase command.
 
    AGC (update block and AGC_ON):
-     g' = min(max(g + rnd(a, AGC_STEP), 1), 2^18 - 1)
-   otherwise g' = g.
+     g' = min(max(g(k) + rnd(a, AGC_STEP), 1), 2^18 - 1)
 
-   AFE gain step (data-mode block without FAREND, and AFE_GAIN_ON):
-     if P >= RAW_HIGH and n > -8:                 gain command 11 (down), n' = n - 1
-     elif no CLIP and P < RAW_LOW and n < 7:      gain command 01 (up),   n' = n + 1
-     else:                                        no gain command
+   AFE gain step (data-mode block without FAREND, AFE_GAIN_ON, not held off):
+     if peak >= RAW_HIGH and n > -8:                 gain command 11 (down), n' = n - 1
+     elif no CLIP and peak < RAW_LOW and n < 7:      gain command 01 (up),   n' = n + 1
+     else:                                           no gain command
    otherwise no gain command.
 
-Here g is the gain g(k) that the block used (see below) and n is the loop
-state's own n. KP, KI, AGC_STEP and THRESH are shift counts from 0 to 31.
+Here n is the loop state's own n and peak is the block's raw peak from the
+block buffer word. KP, KI, AGC_STEP and THRESH are shift counts from 0 to 31.
 KI = 31 holds I at its value, because rnd(m, 31) is zero for every 25-bit m.
 A1 never reaches 2^31, so THRESH = 31 gives no later command. It still gives
 an earlier command once A1 has saturated at -2^31, so only PLL_ON turns the
@@ -566,40 +589,88 @@ The gain step is chosen from the raw peak only, and g is not changed by it.
 The compensation keeps the signal at the filters and the slicer where it was,
 so a correction of g by the step ratio would move the slicer levels instead.
 
-The gain g that block k uses is
+Gain step hold-off
+~~~~~~~~~~~~~~~~~~
+
+A gain command of block k reaches the AFE from block k+3, so blocks k+1 and
+k+2 were sampled at the old gain and would ask for the same step again. Such a
+block is held off, and it makes no gain command. Its phase command is not
+affected. The loop state keeps gain SEQ, the SEQ of the last block that made a
+gain command, and a gain valid bit:
 
 .. code-block:: text
 
-   g(k) = GAIN of the block's configuration   when FILL = 0 or AGC_ON = 0
-   g(k) = g' of the port's previous block      otherwise
+   held off = gain valid and (SEQ - gain SEQ) mod 16 is 1 or 2
 
-so with AGC_ON clear the GAIN register sets the gain block by block, as
-before. A new configuration does not restart the loops. Only block 0 after an
-enable starts from the initial state: I = A = 0, n = 0, phase position and
-counts zero, and no last symbol.
+   block makes a gain command:   gain SEQ' = SEQ, gain valid' = 1
+   block is held off:            gain SEQ' = gain SEQ, gain valid' = 1
+   any other block:              gain SEQ' = gain SEQ, gain valid' = 0
+
+These rules apply to every block that reaches the loops, in either mode.
+Dropped blocks count by their SEQ, so when block k+1 is dropped, block k+2 is
+still held off and block k+3 is not. As an example, take RAW_LOW = 8, RAW_HIGH
+= 12 and a raw peak of 25000 (peak 12). Block k steps down, blocks k+1 and k+2
+still read 12 and are held off, and block k+3 reads about 21000 (peak 10), so
+the gain settles after one step.
+
+Gain of a block and start of a run
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The gain that block k hands to the feedback unit is
+
+.. code-block:: text
+
+   g(k) = g of the loop state                 data mode, AGC_ON, not afresh
+   g(k) = GAIN of the block's configuration   otherwise
+
+and the g that the block writes back to the loop state is
+
+.. code-block:: text
+
+   g' from the AGC                            update block with AGC_ON
+   g' = g(k)                                  any other data-mode block
+   g' = g of the loop state                   echo-training block
+
+With AGC_ON clear the GAIN register therefore sets the gain block by block, as
+before, and echo training always runs at GAIN. The gain that the AGC reached
+waits in the loop state during training and is used again from the next
+data-mode block with AGC_ON. For example, a port whose AGC has raised g to 1024
+is committed to echo training with AGC_ON still set. Its training blocks use
+GAIN (say 256), so the echo gradients keep the scale the steps were set for,
+and its first data-mode block after training uses 1024 again.
+
+A new configuration does not restart the loops. A block starts afresh when it
+is the first block of a run to reach the loops: block 0 after an enable
+(FILL = 0), or, when block 0 was dropped, the port's next normal slot. The
+history-only job of block 0 (FILL = 0) sets a restart bit of the port in the
+loops unit, and the port's next normal slot starts afresh and clears it. Any
+normal slot with FILL = 0 clears it as well. A block that starts afresh uses
+the initial state in place of the port's loop state word: g = GAIN of its
+configuration, I = A = 0, n = 0, phase position and counts zero, no last
+symbol and gain valid clear. So block 1 after a dropped block 0 starts exactly
+as block 0 would have.
 
 Blocks that do not update
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* An echo-training block keeps g, I, A and n, sends no command and still
-  stores its last symbol. It uses g(k) like any other block, and with d = 0
-  its error is g times z, so the echo gradients scale with g. A port committed
-  to echo training with AGC_ON set therefore trains at the gain the AGC
-  reached. Software clears AGC_ON in the configuration it trains under, which
-  makes training run at GAIN.
+* An echo-training block uses GAIN as g(k), keeps the loop state's g, I, A and
+  n, sends no command and still stores its last symbol. With d = 0 its error
+  is g(k) times z, so training always runs at the gain of its configuration.
 * A data-mode block marked CLIP or FAREND keeps g, I and A, sends no phase
   command and still stores its last symbol. A FAREND mark also blocks the gain
   step, and a CLIP mark allows only a step down.
 * A dropped block never reaches the loops. Its successor finds a last symbol
   whose SEQ does not match and uses zero for symbol -1. After 16 or more
   consecutive drops the SEQ of the stored symbol can match again, and that
-  stale symbol is used.
+  stale symbol is used. In the same way a gain SEQ from before such a run of
+  drops can hold off the gain step of one or two blocks after it.
 
 Loop state
 ~~~~~~~~~~
 
-Each port's loop state is one RAM word, read at slot issue (normal slots only)
-and written once, after the block's last output beat.
+Each port's loop state is one RAM word of 165 bits, read at slot issue (normal
+slots only) and written once, after the block's last output beat. The 48
+restart bits are registers beside the RAM.
 
 ==================== ====== ======================================================
 Field                Bits   Meaning
@@ -614,6 +685,8 @@ gain steps           16     gain commands sent, wraps
 last soft            16     soft(7) of the block
 last decision        6      q(7) of the block
 last SEQ             4      SEQ of the block
+gain SEQ             4      SEQ of the last block that made a gain command
+gain valid           1      gain SEQ can still hold off a block
 ==================== ====== ======================================================
 
 "Sent" means requested from the AFE interface. Every request reaches the AFE
@@ -695,6 +768,7 @@ Relative to the slot's first cycle t0, and to the feedback unit's
 Event                               Cycle
 =================================== =============================================
 loop state read                     t0 (normal slots)
+restart bit set                     t0 (history-only job with FILL = 0)
 raw peak leaves the block buffer    t0 + 1
 loop_gain_valid to the feedback     t0 + 2, with fbs_valid
 unit
@@ -706,3 +780,5 @@ post_done_valid                     fbs_done_valid + CEC_POST_LAT (14)
 A status read is answered two or three cycles after ``stat_rd_valid``, three
 when it meets a slot's state read. It returns the state written by the port's
 last block, and zero for a port that has not finished a block since reset.
+After an enable the words keep the previous run's values until the first block
+of the new run has written its state, even when that block starts afresh.

@@ -4,7 +4,7 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through it and reported only faults they could show.
 A second reading of the plan added cases R-1 to R-6, and a review of the
-timing and gain loops specification added cases L-1 to L-11. A fix marked open
+timing and gain loops specification added cases L-1 to L-12. A fix marked open
 is named but not yet made in the RTL. Each row gives the failing
 case, its severity, the fix now in the design or the reason for none, and the
 test or run that covers it. A test marked "not built" is in the test plan of
@@ -172,10 +172,9 @@ the verification document but cannot run until its unit exists.
        and the compensation is one step off from then on (residual echo at
        16% of the echo).
      - high
-     - Open (RTL): a history-only job with FILL = 0 sets a per-port restart
-       bit in the loops unit, and the port's next normal slot starts from the
-       initial state and clears it. The text then names the first normal slot
-       since the enable in place of block 0.
+     - The history-only job of block 0 sets a per-port restart bit in the
+       loops unit, and the port's next normal slot starts afresh from the
+       initial state and clears it (datapath text changed). Open: the RTL.
      - ``make top-loops-mode`` planned (enable under a stalled sink with a
        stale loop state); ``a_gain_clamp`` of the AFE interface checker sees
        only the clamp case
@@ -186,9 +185,10 @@ the verification document but cannot run until its unit exists.
        n = -3 the peak reads 7, three steps up follow, and the gain swings
        by three steps with a period of ten blocks (worked block by block).
      - medium
-     - Open (RTL): a block makes no gain command when block SEQ - 1 or
-       SEQ - 2 made one, from the SEQ of the last gain command kept in the
-       loop state with a valid bit. The same case then settles after one step.
+     - A block makes no gain command when block SEQ - 1 or SEQ - 2 made one,
+       from the SEQ of the last gain command kept in the loop state with a
+       valid bit (datapath text changed). The same case then settles after one
+       step. Open: the RTL.
      - ``make top-loops-agc`` planned (plant level stepped past RAW_HIGH, one
        gain command expected)
    * - L-4
@@ -199,10 +199,10 @@ the verification document but cannot run until its unit exists.
        not marked. Their gradients are applied and the loops update from them,
        while the same signal at n = 0 would have been marked and skipped.
      - medium
-     - Open (decision and RTL): count a compensation clamp as a clip of the
-       block (ready event, TUSER bit 4, CLIP flag, no gradient, no loop
-       update), or give it a mark of its own with the same effect on the
-       gradients.
+     - A compensation clamp marks the block clipped exactly as a full-scale
+       bus sample does (ready event, CLIP flag, TUSER bit 4, no gradient, no
+       loop update) and still raises the saturation event (datapath and
+       interface text changed). Open: the RTL.
      - ``make top-loops-agc`` planned
    * - L-5
      - The data-mode AGC has raised g to 1024, and the port is committed to
@@ -211,9 +211,8 @@ the verification document but cannot run until its unit exists.
        four times that at GAIN = 256, for which the steps and the 60 dB target
        were set.
      - medium
-     - Text now tells software to clear AGC_ON for training. Open (RTL):
-       training blocks use GAIN and the loop state keeps the AGC's g for the
-       return to data mode.
+     - Training blocks use GAIN, and the loop state keeps the AGC's g for the
+       next data-mode block (datapath text changed). Open: the RTL.
      - ``make top-loops-train`` planned
    * - L-6
      - The AFE gain loop has stepped down twice on a trained port. The port is
@@ -279,3 +278,12 @@ the verification document but cannot run until its unit exists.
      - g is not changed by an AFE gain step. The compensation alone keeps the
        level at the filters and the slicer.
      - ``make top-loops-agc`` planned (g unchanged across an AFE step)
+   * - L-12
+     - PAM-4 with AGC_ON and g at half the gain that the signal needs. The
+       levels reach the slicer at +-0.5 and +-1.5, all are decided as +-1, and
+       the decision-directed sum of 256 |q(s)| - |soft(s)| averages zero, so
+       the AGC stays at half the gain and half the symbols are decided wrongly.
+     - high
+     - The AGC compares |soft(s)| with the constellation's mean level 2^(P+9)
+       in Q7.8 in place of 256 |q(s)| (datapath text changed). Open: the RTL.
+     - ``make top-loops-agc`` planned (AGC started at half the gain)

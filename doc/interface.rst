@@ -77,7 +77,8 @@ at most one symbol per frame.
 Symbols of a port are numbered from 0 at enable, and block k holds symbols 8k to
 8k+7. A block is ready in the cycle its eighth symbol arrives, and its deadline
 is the ready cycle plus PERIOD / 2 cycles (eight symbol periods, rounded down).
-A block clips when any of its samples is 32767 or -32768. A clipped block sets
+A block clips when any of its samples is 32767 or -32768 on the bus, or when
+the gain compensation below clamps any of its samples. A clipped block sets
 the port's CLIP flag whether it is processed or dropped.
 
 Commands for the AFE leave in the port's own slot. A command has a phase part
@@ -100,7 +101,9 @@ from symbol 8(k+3), the first symbol of block k+3. In every other cycle
 
 The timing and gain loops make at most one command per block, only in data
 mode, and none for a clipped or far-end block (a clipped block may still lower
-the gain). The datapath document gives the rules. Blocks in echo training send
+the gain). The two blocks after a block whose command has a gain part send no
+gain part, so the AFE sees at most one gain step in any three consecutive
+blocks. The datapath document gives the rules. Blocks in echo training send
 no command, but a command from an earlier data-mode block is still delivered.
 After a commit from data mode to echo training, the commands of the last two
 data-mode blocks can therefore take effect in the first three training blocks.
@@ -112,22 +115,26 @@ enable. n is zero at enable and changes by one with every gain part that the
 AFE takes, so it counts from the symbol after that command. Every receive
 sample is multiplied by 2^(-n/4) in fixed point before it is used (datapath
 document, AFE gain compensation), so the filters keep seeing the signal at the
-gain the port was enabled with. CLIP is still detected on the bus sample.
+gain the port was enabled with. CLIP is detected on the bus sample, and a
+sample that the compensation clamps marks its block clipped in the same way
+(CLIP flag, TUSER bit 4, no adaptation) and also sets the SAT flag.
 
 Pending commands of a port are discarded when it stops, and none is driven for
 a port that is off. A command already on the lines in the cycle of the stop can
 still reach the AFE. At the next enable n and the loop state start from zero,
-so the gain and phase that the AFE has then become the new reference. The
-coefficients are kept across a stop, but they match the samples only while the
-AFE is at the gain and phase of the enable they were trained under. The
-AFE_GAIN and PHASE_POS words count requests, so after a stop they can be ahead
-of the AFE by the commands that were still pending, two at most. A port whose
-AFE gain or phase has moved is therefore trained again after it is enabled,
-rather than run in data mode on its old coefficients. The command
-lines are registered and follow the engine's own slot count, one cycle ahead.
-A marker that restarts the count out of turn makes the command lines of its own
-cycle and of the next one follow the old count, so the marker must only move
-while every port is off.
+also when block 0 of the new run is dropped, so the gain and phase that the AFE
+has then become the new reference. The coefficients are kept across a stop, but
+they match the samples only while the AFE is at the gain and phase of the
+enable they were trained under. The AFE_GAIN and PHASE_POS words count
+requests, so after a stop they can be ahead of the AFE by the commands that
+were still pending, two at most. A port whose AFE gain or phase has moved is
+therefore trained again after it is enabled, rather than run in data mode on
+its old coefficients.
+
+The command lines are registered and follow the engine's own slot count, one
+cycle ahead. A marker that restarts the count out of turn makes the command
+lines of its own cycle and of the next one follow the old count, so the marker
+must only move while every port is off.
 
 APB4
 ----
