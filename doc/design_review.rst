@@ -155,14 +155,15 @@ the verification document but cannot run until its unit exists.
        average, depending on load. No run failed only because the present
        scheduler issues at least three cycles after ``post_done_valid``.
      - high
-     - CEC_POST_LAT = 14, one cycle after the last write, so that a read in the
-       ``post_done_valid`` cycle sees it (datapath text changed). Open: the
-       value in ``cec_defs.vh``, the monitors' text (which asks for 13 or more)
-       and their assertion in the strict form, and the cool-down of the
-       scheduler's boundary simulation, which ends 35 cycles after the slot
-       and leaves out this delay.
-     - ``a_write_before_post`` of the loops checker in every top-level test;
-       the monitors' assertion and ``make top-loops-contention`` planned
+     - Fixed in the loops unit: CEC_POST_LAT = 14, one cycle after the last
+       write, so that a read in the ``post_done_valid`` cycle sees it. Open:
+       the monitors' text (which asks for 13 or more) and their assertion in
+       the strict form, and the cool-down of the scheduler's boundary
+       simulation, which ends 35 cycles after the slot and leaves out this
+       delay.
+     - ``a_write_before_post`` and ``a_post_delay`` of the loops checker in
+       every top-level test; the post-done delay in ``make unit-loops``; the
+       monitors' assertion and ``make top-loopcool`` planned
    * - L-2
      - A port is enabled while the sink stalls, so block 0 is dropped and
        block 1 issues with FILL = 1. The loops start afresh only at FILL = 0,
@@ -172,12 +173,13 @@ the verification document but cannot run until its unit exists.
        and the compensation is one step off from then on (residual echo at
        16% of the echo).
      - high
-     - The history-only job of block 0 sets a per-port restart bit in the
-       loops unit, and the port's next normal slot starts afresh from the
-       initial state and clears it (datapath text changed). Open: the RTL.
-     - ``make top-loops-mode`` planned (enable under a stalled sink with a
-       stale loop state); ``a_gain_clamp`` of the AFE interface checker sees
-       only the clamp case
+     - Fixed: the history-only job of block 0 sets a per-port restart bit in
+       the loops unit, and the port's next normal slot starts afresh from the
+       initial state and clears it.
+     - ``make unit-loops`` (re-enables with block 0 dropped, state and
+       commands against the reference); ``make top-loopmode`` planned
+       (enable under a stalled sink with a stale loop state);
+       ``a_gain_clamp`` of the AFE interface checker sees only the clamp case
    * - L-3
      - AFE_GAIN_ON, RAW_LOW = 8, RAW_HIGH = 12 and a raw peak of 25000
        (P = 12). Block k steps down, and blocks k+1 and k+2, sampled at the old
@@ -185,12 +187,13 @@ the verification document but cannot run until its unit exists.
        n = -3 the peak reads 7, three steps up follow, and the gain swings
        by three steps with a period of ten blocks (worked block by block).
      - medium
-     - A block makes no gain command when block SEQ - 1 or SEQ - 2 made one,
-       from the SEQ of the last gain command kept in the loop state with a
-       valid bit (datapath text changed). The same case then settles after one
-       step. Open: the RTL.
-     - ``make top-loops-agc`` planned (plant level stepped past RAW_HIGH, one
-       gain command expected)
+     - Fixed: a block makes no gain command when block SEQ - 1 or SEQ - 2
+       made one, from the SEQ of the last gain command kept in the loop state
+       with a valid bit. The same case then settles after one step.
+     - ``make unit-loops`` (held-off steps against the reference);
+       ``a_gain_spacing`` of the AFE interface checker in every top-level
+       test; ``make top-loopagc`` planned (plant level stepped past RAW_HIGH,
+       one gain command expected)
    * - L-4
      - A signal that peaks at 1.1 of full scale at the enable gain clips the
        raw samples, and the AFE gain loop steps down until the raw peak is
@@ -199,11 +202,12 @@ the verification document but cannot run until its unit exists.
        not marked. Their gradients are applied and the loops update from them,
        while the same signal at n = 0 would have been marked and skipped.
      - medium
-     - A compensation clamp marks the block clipped exactly as a full-scale
-       bus sample does (ready event, CLIP flag, TUSER bit 4, no gradient, no
-       loop update) and still raises the saturation event (datapath and
-       interface text changed). Open: the RTL.
-     - ``make top-loops-agc`` planned
+     - Fixed: a compensation clamp marks the block clipped exactly as a
+       full-scale bus sample does (ready event, CLIP flag, TUSER bit 4, no
+       gradient, no loop update) and still raises the saturation event.
+     - ``a_clamp_clips`` of the AFE interface checker, bound in every
+       top-level test, although no test that passes yet steps the AFE gain,
+       so no clamp has been seen; ``make top-loopagc`` planned
    * - L-5
      - The data-mode AGC has raised g to 1024, and the port is committed to
        echo training for a retrain with AGC_ON still set. Training blocks use
@@ -211,9 +215,11 @@ the verification document but cannot run until its unit exists.
        four times that at GAIN = 256, for which the steps and the 60 dB target
        were set.
      - medium
-     - Training blocks use GAIN, and the loop state keeps the AGC's g for the
-       next data-mode block (datapath text changed). Open: the RTL.
-     - ``make top-loops-train`` planned
+     - Fixed: training blocks use GAIN, and the loop state keeps the AGC's g
+       for the next data-mode block.
+     - ``make unit-loops`` (training blocks against the reference);
+       ``a_train_gain`` of the loops checker in every top-level test;
+       ``make top-looptrain`` planned
    * - L-6
      - The AFE gain loop has stepped down twice on a trained port. The port is
        stopped and enabled again in data mode on its kept coefficients. n
@@ -237,7 +243,7 @@ the verification document but cannot run until its unit exists.
      - Interface text now says that the commands of the last two data-mode
        blocks can land in the first three training blocks. DR-6 covers
        commands made by training blocks.
-     - ``make top-loops-train`` planned
+     - ``make top-looptrain`` planned
    * - L-8
      - A port trained to 60 dB enters data mode eight phase steps late, as in
        the acquisition test. The timing loop moves the sampling instant by
@@ -257,7 +263,8 @@ the verification document but cannot run until its unit exists.
        A' = 0, although the text implied that THRESH = 31 stops the commands.
      - low
      - Text now says that only PLL_ON turns the phase commands off.
-     - directed case in ``make unit-loops`` planned
+     - directed case in ``make unit-loops`` (A driven to -2^31 at
+       THRESH = 31, no later command and then an earlier one)
    * - L-10
      - A 1.5 Mbaud block issued one cycle before its deadline in an 86-cycle
        slot makes its request 131 cycles after the slot starts, not within
@@ -277,13 +284,15 @@ the verification document but cannot run until its unit exists.
      - decision
      - g is not changed by an AFE gain step. The compensation alone keeps the
        level at the filters and the slicer.
-     - ``make top-loops-agc`` planned (g unchanged across an AFE step)
+     - ``make top-loopagc`` planned (g unchanged across an AFE step)
    * - L-12
      - PAM-4 with AGC_ON and g at half the gain that the signal needs. The
        levels reach the slicer at +-0.5 and +-1.5, all are decided as +-1, and
        the decision-directed sum of 256 |q(s)| - |soft(s)| averages zero, so
        the AGC stays at half the gain and half the symbols are decided wrongly.
      - high
-     - The AGC compares |soft(s)| with the constellation's mean level 2^(P+9)
-       in Q7.8 in place of 256 |q(s)| (datapath text changed). Open: the RTL.
-     - ``make top-loops-agc`` planned (AGC started at half the gain)
+     - Fixed: the AGC compares |soft(s)| with the constellation's mean level
+       2^(P+9) in Q7.8 in place of 256 |q(s)|.
+     - ``make unit-loops`` (AGC sums for PAM-4 to PAM-32 against the
+       reference); ``make top-loopagc`` planned (AGC started at half the
+       gain)

@@ -3,6 +3,7 @@
 // AFE interface: takes the TDM bus, scales every receive sample back to the
 // AFE gain the port was enabled with, assembles each running port's symbols
 // into its three-block buffer and announces each full block to the scheduler.
+// A block clips on a full-scale bus sample or on a clamp of the scaling.
 // It also holds the loops' pending AFE commands, two per port by block
 // parity, and drives each one in the slot that carries the last symbol of its
 // target block. The bus is registered first, the compensation multiply takes
@@ -105,6 +106,11 @@ module cec_afe_if (
   wire [PORT_W-1:0] slot_next_guess = slot_now_guess == LAST_SLOT[PORT_W-1:0] ?
       {PORT_W{1'b0}} : slot_now_guess + 1'b1;
 
+  // Write stage of the compensation, declared here for the clip of a clamp
+  reg wr_valid_reg;
+  reg [PORT_W-1:0] wr_port_reg;
+  reg wr_sat_reg;
+
   // Per-port state
   reg [`CEC_SYM_W-1:0] sym_count_reg[0:PORTS-1];
   reg [`CEC_BUF_W-1:0] buf_index_reg[0:PORTS-1];
@@ -192,6 +198,7 @@ module cec_afe_if (
       wire clear = !run_reg[port] || (stop_valid && stop_port == PORT_ID);
       wire take = accept && slot_reg == PORT_ID;
       wire request = cmd_req_valid && cmd_req_port == PORT_ID;
+      wire clamped = wr_valid_reg && wr_sat_reg && wr_port_reg == PORT_ID;
 
       always @(posedge clk) begin
         if (rst || clear) begin
@@ -217,6 +224,10 @@ module cec_afe_if (
           end else if (gain_down) begin
             gain_pos_reg[port] <= gain_pos - 1'b1;
           end
+        end else if (clamped) begin
+          // A clamp is known two cycles after its symbol was taken and long
+          // before the port's next symbol, so it joins the block's clip here.
+          clip_reg[port] <= 1'b1;
         end
       end
 
@@ -336,8 +347,6 @@ module cec_afe_if (
   wire scaled_high = !scaled[SCALED_W-1] && |scaled[SCALED_W-2:RX_W-1];
   wire scaled_low = scaled[SCALED_W-1] && !(&scaled[SCALED_W-2:RX_W-1]);
 
-  reg wr_valid_reg;
-  reg [PORT_W-1:0] wr_port_reg;
   reg [`CEC_BB_ADDR_W-1:0] wr_addr_reg;
   reg [`CEC_SYM_W-1:0] wr_sym_reg;
   reg wr_last_reg;
@@ -347,7 +356,6 @@ module cec_afe_if (
   reg wr_clip_reg;
   reg [`CEC_TX_W-1:0] wr_tx_reg;
   reg [RX_W-1:0] wr_rx_reg;
-  reg wr_sat_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -419,7 +427,7 @@ module cec_afe_if (
     rdy_port     <= wr_port_reg;
     rdy_buf      <= wr_buf_reg;
     rdy_gen      <= wr_gen_reg;
-    rdy_clip     <= wr_clip_reg;
+    rdy_clip     <= wr_clip_reg || wr_sat_reg;
     afe_sat_port <= wr_port_reg;
     if (rst) begin
       rdy_valid     <= 1'b0;

@@ -235,7 +235,7 @@
 `define CEC_BEAT_W 37
 
 // Timing and gain loops
-`define CEC_POST_LAT 12
+`define CEC_POST_LAT 14
 `define CEC_LOOP_CMD_NONE 2'b00
 `define CEC_LOOP_CMD_UP 2'b01
 `define CEC_LOOP_CMD_DOWN 2'b11
@@ -248,6 +248,7 @@
 `define CEC_LOOP_AGC_W 20
 `define CEC_LOOP_ACC_W 32
 `define CEC_LOOP_COUNT_W 16
+`define CEC_LOOP_HOLD_BLOCKS 2
 // Loop state word
 `define CEC_LOOP_ST_G 17:0
 `define CEC_LOOP_ST_I 49:18
@@ -259,7 +260,9 @@
 `define CEC_LOOP_ST_SOFT 149:134
 `define CEC_LOOP_ST_DEC 155:150
 `define CEC_LOOP_ST_SEQ 159:156
-`define CEC_LOOP_ST_W 160
+`define CEC_LOOP_ST_GAIN_SEQ 163:160
+`define CEC_LOOP_ST_GAIN_VALID 164
+`define CEC_LOOP_ST_W 165
 // Status words served by the loops
 `define CEC_STAT_WORD_W 4
 `define CEC_LOOP_STAT_LIVE_GAIN 4'd0

@@ -1,8 +1,9 @@
 `include "cec_defs.vh"
 
-// Timing and gain loops. Each normal slot reads its port's loop state, hands
-// the block's gain to the feedback unit two cycles later and queues the state
-// under the slot's feedback phase. The block's output beats, which carry the
+// Timing and gain loops. Each normal slot reads its port's loop state, or
+// starts afresh at the first block of a run, hands the block's gain to the
+// feedback unit two cycles later and queues the state under the slot's
+// feedback phase. The block's output beats, which carry the
 // port, are matched to the oldest block of either phase and run through the
 // Mueller-Muller detector and the AGC sum at one symbol per cycle. After the
 // last beat the update stages produce the new state, which is written back
@@ -62,6 +63,7 @@ module cec_loops (
   localparam SYMBOL_W = SOFT_W + DEC_W;
   localparam TERM_W = SOFT_W + DEC_W;
   localparam AGC_TERM_W = SOFT_W + 2;
+  localparam PAM_W = `CEC_PAM_W;
   localparam POST_LAT = `CEC_POST_LAT;
 
   // Queued blocks per feedback phase. A phase holds at most three blocks
@@ -86,7 +88,13 @@ module cec_loops (
   localparam CTX_PREV_OK = CTX_GAIN_STEPS + COUNT_W;
   localparam CTX_PREV = CTX_PREV_OK + 1;
   localparam CTX_PEAK = CTX_PREV + SYMBOL_W;
-  localparam CTX_W = CTX_PEAK + PEAK_W;
+  localparam CTX_PAM = CTX_PEAK + PEAK_W;
+  localparam CTX_GAIN_SEQ = CTX_PAM + PAM_W;
+  localparam CTX_GAIN_VALID = CTX_GAIN_SEQ + SEQ_W;
+  localparam CTX_W = CTX_GAIN_VALID + 1;
+
+  // Mean |level| of PAM-4 in Q7.8, doubled per PAM code
+  localparam [AGC_TERM_W-1:0] MEAN_LEVEL_PAM4 = 2 << `CEC_SOFT_ROUND;
 
   // Beat fields
   localparam BEAT_SOFT = 0;
@@ -118,6 +126,26 @@ module cec_loops (
       .rd_data(state_rd_data)
   );
 
+  // Restart bits. A dropped block 0 leaves the loop state of the previous
+  // run in the RAM, so the port's next normal slot must not read it.
+  wire restart_set = slot_valid && slot_desc[`CEC_DESC_HIST_ONLY] &&
+      slot_desc[`CEC_DESC_FILL] == {6{1'b0}};
+  reg [PORTS-1:0] restart_reg;
+  reg issue_restart_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      restart_reg <= {PORTS{1'b0}};
+    end else if (restart_set) begin
+      restart_reg[slot_desc[`CEC_DESC_PORT]] <= 1'b1;
+    end else if (slot_read) begin
+      restart_reg[slot_desc[`CEC_DESC_PORT]] <= 1'b0;
+    end
+    if (slot_read) begin
+      issue_restart_reg <= restart_reg[slot_desc[`CEC_DESC_PORT]];
+    end
+  end
+
   // Slot issue, one cycle after the read. The descriptor is held until the
   // next slot, which comes two cycles after this one at the earliest.
   reg issue_valid_reg;
@@ -132,14 +160,18 @@ module cec_loops (
 
   wire issue_phase = slot_desc[`CEC_DESC_PHASE];
   wire [SEQ_W-1:0] issue_seq = slot_desc[`CEC_DESC_SEQ];
-  wire issue_first = slot_desc[`CEC_DESC_FILL] == {6{1'b0}};
+  wire issue_afresh = slot_desc[`CEC_DESC_FILL] == {6{1'b0}} || issue_restart_reg;
   wire [LOOP_W-1:0] issue_loop = slot_desc[`CEC_CFG_LOOP];
   wire issue_data = slot_desc[`CEC_CFG_MODE] == `CEC_MODE_DATA;
-  wire [   G_W-1:0] issue_gain = (issue_first || !issue_loop[`CEC_LOOPREG_AGC_ON]) ?
-      slot_desc[`CEC_CFG_GAIN] : state_rd_data[`CEC_LOOP_ST_G];
-  wire issue_prev_ok = !issue_first && state_rd_data[`CEC_LOOP_ST_SEQ] == issue_seq - 1'b1;
+  wire [G_W-1:0] config_gain = slot_desc[`CEC_CFG_GAIN];
+  wire [G_W-1:0] state_gain = issue_afresh ? config_gain : state_rd_data[`CEC_LOOP_ST_G];
+  wire [G_W-1:0] issue_gain = (issue_data && issue_loop[`CEC_LOOPREG_AGC_ON]) ?
+      state_gain : config_gain;
+  wire issue_prev_ok = !issue_afresh && state_rd_data[`CEC_LOOP_ST_SEQ] == issue_seq - 1'b1;
 
-  // Block 0 starts every loop from zero
+  // A fresh start takes the initial state. The queued g is the one the block
+  // writes back unless the AGC moves it, so a training block carries the
+  // loop state's g rather than the GAIN it runs at.
   reg [CTX_W-1:0] issue_ctx;
 
   always @(*) begin
@@ -148,20 +180,23 @@ module cec_loops (
     issue_ctx[CTX_SEQ+:SEQ_W] = issue_seq;
     issue_ctx[CTX_DATA] = issue_data;
     issue_ctx[CTX_LOOP+:LOOP_W] = issue_loop;
-    issue_ctx[CTX_G+:G_W] = issue_gain;
-    if (!issue_first) begin
+    issue_ctx[CTX_G+:G_W] = issue_data ? issue_gain : state_gain;
+    if (!issue_afresh) begin
       issue_ctx[CTX_I+:ACC_W] = state_rd_data[`CEC_LOOP_ST_I];
       issue_ctx[CTX_A+:ACC_W] = state_rd_data[`CEC_LOOP_ST_A];
       issue_ctx[CTX_N+:N_W] = state_rd_data[`CEC_LOOP_ST_N];
       issue_ctx[CTX_POS+:COUNT_W] = state_rd_data[`CEC_LOOP_ST_POS];
       issue_ctx[CTX_PHASE_STEPS+:COUNT_W] = state_rd_data[`CEC_LOOP_ST_PHASE_STEPS];
       issue_ctx[CTX_GAIN_STEPS+:COUNT_W] = state_rd_data[`CEC_LOOP_ST_GAIN_STEPS];
+      issue_ctx[CTX_GAIN_SEQ+:SEQ_W] = state_rd_data[`CEC_LOOP_ST_GAIN_SEQ];
+      issue_ctx[CTX_GAIN_VALID] = state_rd_data[`CEC_LOOP_ST_GAIN_VALID];
     end
     issue_ctx[CTX_PREV_OK] = issue_prev_ok;
     issue_ctx[CTX_PREV+:SYMBOL_W] = {
       state_rd_data[`CEC_LOOP_ST_SOFT], state_rd_data[`CEC_LOOP_ST_DEC]
     };
     issue_ctx[CTX_PEAK+:PEAK_W] = bb_rd_peak;
+    issue_ctx[CTX_PAM+:PAM_W] = slot_desc[`CEC_CFG_PAM];
   end
 
   // Gain to the feedback unit
@@ -242,6 +277,7 @@ module cec_loops (
 
   reg              b2_valid_reg;
   reg              b2_phase_reg;
+  reg [ PAM_W-1:0] b2_pam_reg;
   reg              b2_first_reg;
   reg              b2_last_reg;
   reg [SOFT_W-1:0] b2_soft_reg;
@@ -256,6 +292,7 @@ module cec_loops (
       b2_valid_reg <= b1_valid_reg;
     end
     b2_phase_reg     <= b1_phase;
+    b2_pam_reg       <= b1_ctx[CTX_PAM+:PAM_W];
     b2_first_reg     <= b1_first;
     b2_last_reg      <= b1_last;
     b2_soft_reg      <= b1_soft;
@@ -265,7 +302,7 @@ module cec_loops (
   end
 
   // Beat stage 2: detector products and the AGC term
-  wire [DEC_W-1:0] dec_magnitude = b2_dec_reg[DEC_W-1] ? -b2_dec_reg : b2_dec_reg;
+  wire [AGC_TERM_W-1:0] mean_level = MEAN_LEVEL_PAM4 << b2_pam_reg;
   wire [  SOFT_W:0] soft_magnitude = b2_soft_reg[SOFT_W-1] ?
       -{b2_soft_reg[SOFT_W-1], b2_soft_reg} : {1'b0, b2_soft_reg};
 
@@ -285,11 +322,10 @@ module cec_loops (
     end
     b3_phase_reg <= b2_phase_reg;
     b3_first_reg <= b2_first_reg;
-    b3_last_reg <= b2_last_reg;
-    b3_late_reg <= $signed(b2_soft_reg) * $signed(b2_prev_dec_reg);
+    b3_last_reg  <= b2_last_reg;
+    b3_late_reg  <= $signed(b2_soft_reg) * $signed(b2_prev_dec_reg);
     b3_early_reg <= $signed(b2_prev_soft_reg) * $signed(b2_dec_reg);
-    b3_agc_reg <= {{(AGC_TERM_W - DEC_W - 8) {1'b0}}, dec_magnitude, 8'h00} -
-        {{(AGC_TERM_W - SOFT_W - 1) {1'b0}}, soft_magnitude};
+    b3_agc_reg   <= mean_level - {{(AGC_TERM_W - SOFT_W - 1) {1'b0}}, soft_magnitude};
   end
 
   // Beat stage 3: block sums per phase
@@ -388,6 +424,8 @@ module cec_loops (
   wire [        COUNT_W-1:0] update_pos;
   wire [        COUNT_W-1:0] update_phase_steps;
   wire [        COUNT_W-1:0] update_gain_steps;
+  wire [          SEQ_W-1:0] update_gain_seq;
+  wire                       update_gain_valid;
   wire [`CEC_LOOP_CMD_W-1:0] update_phase_cmd;
   wire [`CEC_LOOP_CMD_W-1:0] update_gain_cmd;
 
@@ -409,6 +447,9 @@ module cec_loops (
       .in_phase_steps (end_ctx[CTX_PHASE_STEPS+:COUNT_W]),
       .in_gain_steps  (end_ctx[CTX_GAIN_STEPS+:COUNT_W]),
       .in_peak        (end_ctx[CTX_PEAK+:PEAK_W]),
+      .in_seq         (end_ctx[CTX_SEQ+:SEQ_W]),
+      .in_gain_seq    (end_ctx[CTX_GAIN_SEQ+:SEQ_W]),
+      .in_gain_valid  (end_ctx[CTX_GAIN_VALID]),
       .out_valid      (update_valid),
       .out_g          (update_g),
       .out_integ      (update_integ),
@@ -417,6 +458,8 @@ module cec_loops (
       .out_pos        (update_pos),
       .out_phase_steps(update_phase_steps),
       .out_gain_steps (update_gain_steps),
+      .out_gain_seq   (update_gain_seq),
+      .out_gain_valid (update_gain_valid),
       .out_phase_cmd  (update_phase_cmd),
       .out_gain_cmd   (update_gain_cmd)
   );
@@ -456,6 +499,8 @@ module cec_loops (
     state_wr_data[`CEC_LOOP_ST_SOFT] = update_symbol[DEC_W+:SOFT_W];
     state_wr_data[`CEC_LOOP_ST_DEC] = update_symbol[0+:DEC_W];
     state_wr_data[`CEC_LOOP_ST_SEQ] = update_seq;
+    state_wr_data[`CEC_LOOP_ST_GAIN_SEQ] = update_gain_seq;
+    state_wr_data[`CEC_LOOP_ST_GAIN_VALID] = update_gain_valid;
   end
 
   // Command request

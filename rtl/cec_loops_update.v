@@ -2,9 +2,9 @@
 
 // Block-end arithmetic of the timing and gain loops. It takes a block's
 // detector sums and loop state, and four stages later presents the new loop
-// state and the block's AFE command. The stages are the rounding shifts, the
-// integrator and the AGC, the phase accumulator, and the threshold with the
-// gain-step choice.
+// state and the block's AFE command. The stages are the rounding shifts and
+// the gain-step hold-off, the integrator and the AGC, the phase accumulator,
+// and the threshold with the gain-step choice.
 module cec_loops_update (
     input  wire                         clk,
     input  wire                         rst,
@@ -23,6 +23,9 @@ module cec_loops_update (
     input  wire [`CEC_LOOP_COUNT_W-1:0] in_phase_steps,
     input  wire [`CEC_LOOP_COUNT_W-1:0] in_gain_steps,
     input  wire [   `CEC_BB_PEAK_W-1:0] in_peak,
+    input  wire [                  3:0] in_seq,
+    input  wire [                  3:0] in_gain_seq,
+    input  wire                         in_gain_valid,
     output reg                          out_valid,
     output reg  [      `CEC_GAIN_W-1:0] out_g,
     output reg  [  `CEC_LOOP_ACC_W-1:0] out_integ,
@@ -31,6 +34,8 @@ module cec_loops_update (
     output reg  [`CEC_LOOP_COUNT_W-1:0] out_pos,
     output reg  [`CEC_LOOP_COUNT_W-1:0] out_phase_steps,
     output reg  [`CEC_LOOP_COUNT_W-1:0] out_gain_steps,
+    output reg  [                  3:0] out_gain_seq,
+    output reg                          out_gain_valid,
     output reg  [  `CEC_LOOP_CMD_W-1:0] out_phase_cmd,
     output reg  [  `CEC_LOOP_CMD_W-1:0] out_gain_cmd
 );
@@ -44,6 +49,8 @@ module cec_loops_update (
   localparam SHIFT_W = `CEC_LOOP_SHIFT_W;
   localparam PEAK_W = `CEC_BB_PEAK_W;
   localparam CMD_W = `CEC_LOOP_CMD_W;
+  localparam SEQ_W = 4;
+  localparam [SEQ_W-1:0] HOLD_BLOCKS = `CEC_LOOP_HOLD_BLOCKS;
   localparam [ACC_W-1:0] ACC_MAX = {1'b0, {(ACC_W - 1) {1'b1}}};
   localparam [ACC_W-1:0] ACC_MIN = {1'b1, {(ACC_W - 1) {1'b0}}};
   localparam [N_W-1:0] N_MAX = {1'b0, {(N_W - 1) {1'b1}}};
@@ -96,28 +103,35 @@ module cec_loops_update (
   wire [SHIFT_W-1:0] kp = in_loop[`CEC_LOOPREG_KP];
   wire [SHIFT_W-1:0] ki = in_loop[`CEC_LOOPREG_KI];
   wire [SHIFT_W-1:0] agc_step = in_loop[`CEC_LOOPREG_AGC_STEP];
-  wire               update_block = in_data && !in_clip && !in_farend;
+  wire update_block = in_data && !in_clip && !in_farend;
+
+  // The two blocks after a gain command were sampled at the old AFE gain
+  wire [SEQ_W-1:0] gain_distance = in_seq - in_gain_seq;
+  wire gain_hold = in_gain_valid && gain_distance != {SEQ_W{1'b0}} && gain_distance <= HOLD_BLOCKS;
 
   // Stage 1: rounding shifts and loop enables
-  reg                s1_valid_reg;
-  reg  [    M_W-1:0] s1_m_i_reg;
-  reg  [    M_W-1:0] s1_m_p_reg;
-  reg  [  AGC_W-1:0] s1_a_reg;
-  reg                s1_pll_reg;
-  reg                s1_agc_reg;
-  reg                s1_afe_reg;
-  reg                s1_clip_reg;
-  reg  [SHIFT_W-1:0] s1_thresh_reg;
-  reg  [ PEAK_W-1:0] s1_low_reg;
-  reg  [ PEAK_W-1:0] s1_high_reg;
-  reg  [    G_W-1:0] s1_g_reg;
-  reg  [  ACC_W-1:0] s1_integ_reg;
-  reg  [  ACC_W-1:0] s1_acc_reg;
-  reg  [    N_W-1:0] s1_n_reg;
-  reg  [COUNT_W-1:0] s1_pos_reg;
-  reg  [COUNT_W-1:0] s1_phase_steps_reg;
-  reg  [COUNT_W-1:0] s1_gain_steps_reg;
-  reg  [ PEAK_W-1:0] s1_peak_reg;
+  reg s1_valid_reg;
+  reg [M_W-1:0] s1_m_i_reg;
+  reg [M_W-1:0] s1_m_p_reg;
+  reg [AGC_W-1:0] s1_a_reg;
+  reg s1_pll_reg;
+  reg s1_agc_reg;
+  reg s1_afe_reg;
+  reg s1_clip_reg;
+  reg [SHIFT_W-1:0] s1_thresh_reg;
+  reg [PEAK_W-1:0] s1_low_reg;
+  reg [PEAK_W-1:0] s1_high_reg;
+  reg [G_W-1:0] s1_g_reg;
+  reg [ACC_W-1:0] s1_integ_reg;
+  reg [ACC_W-1:0] s1_acc_reg;
+  reg [N_W-1:0] s1_n_reg;
+  reg [COUNT_W-1:0] s1_pos_reg;
+  reg [COUNT_W-1:0] s1_phase_steps_reg;
+  reg [COUNT_W-1:0] s1_gain_steps_reg;
+  reg [PEAK_W-1:0] s1_peak_reg;
+  reg s1_hold_reg;
+  reg [SEQ_W-1:0] s1_seq_reg;
+  reg [SEQ_W-1:0] s1_gain_seq_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -133,7 +147,7 @@ module cec_loops_update (
     s1_a_reg           <= round_a(in_a, agc_step);
     s1_pll_reg         <= update_block && in_loop[`CEC_LOOPREG_PLL_ON];
     s1_agc_reg         <= update_block && in_loop[`CEC_LOOPREG_AGC_ON];
-    s1_afe_reg         <= in_data && !in_farend && in_loop[`CEC_LOOPREG_AFE_GAIN_ON];
+    s1_afe_reg         <= in_data && !in_farend && !gain_hold && in_loop[`CEC_LOOPREG_AFE_GAIN_ON];
     s1_clip_reg        <= in_clip;
     s1_thresh_reg      <= in_loop[`CEC_LOOPREG_THRESH];
     s1_low_reg         <= in_loop[`CEC_LOOPREG_RAW_LOW];
@@ -146,6 +160,9 @@ module cec_loops_update (
     s1_phase_steps_reg <= in_phase_steps;
     s1_gain_steps_reg  <= in_gain_steps;
     s1_peak_reg        <= in_peak;
+    s1_hold_reg        <= gain_hold;
+    s1_seq_reg         <= in_seq;
+    s1_gain_seq_reg    <= in_gain_seq;
   end
 
   // Stage 2: integrator and AGC
@@ -182,6 +199,9 @@ module cec_loops_update (
   reg [COUNT_W-1:0] s2_phase_steps_reg;
   reg [COUNT_W-1:0] s2_gain_steps_reg;
   reg [ PEAK_W-1:0] s2_peak_reg;
+  reg               s2_hold_reg;
+  reg [  SEQ_W-1:0] s2_seq_reg;
+  reg [  SEQ_W-1:0] s2_gain_seq_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -207,6 +227,9 @@ module cec_loops_update (
     s2_phase_steps_reg <= s1_phase_steps_reg;
     s2_gain_steps_reg  <= s1_gain_steps_reg;
     s2_peak_reg        <= s1_peak_reg;
+    s2_hold_reg        <= s1_hold_reg;
+    s2_seq_reg         <= s1_seq_reg;
+    s2_gain_seq_reg    <= s1_gain_seq_reg;
   end
 
   // Stage 3: phase accumulator
@@ -229,6 +252,9 @@ module cec_loops_update (
   reg [COUNT_W-1:0] s3_phase_steps_reg;
   reg [COUNT_W-1:0] s3_gain_steps_reg;
   reg [PEAK_W-1:0] s3_peak_reg;
+  reg s3_hold_reg;
+  reg [SEQ_W-1:0] s3_seq_reg;
+  reg [SEQ_W-1:0] s3_gain_seq_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -253,6 +279,9 @@ module cec_loops_update (
     s3_phase_steps_reg <= s2_phase_steps_reg;
     s3_gain_steps_reg  <= s2_gain_steps_reg;
     s3_peak_reg        <= s2_peak_reg;
+    s3_hold_reg        <= s2_hold_reg;
+    s3_seq_reg         <= s2_seq_reg;
+    s3_gain_seq_reg    <= s2_gain_seq_reg;
   end
 
   // Stage 4: threshold and gain step. The threshold 2^THRESH needs one bit
@@ -317,6 +346,8 @@ module cec_loops_update (
     out_gain_steps <= s3_gain_steps_reg + {{(COUNT_W - 1) {1'b0}}, gain_cmd != `CEC_LOOP_CMD_NONE};
     out_phase_cmd <= phase_cmd;
     out_gain_cmd <= gain_cmd;
+    out_gain_seq <= gain_cmd != `CEC_LOOP_CMD_NONE ? s3_seq_reg : s3_gain_seq_reg;
+    out_gain_valid <= gain_cmd != `CEC_LOOP_CMD_NONE || s3_hold_reg;
   end
 
 endmodule

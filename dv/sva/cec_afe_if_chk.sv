@@ -20,7 +20,10 @@ module cec_afe_if_chk (
     input wire [`CEC_LOOP_CMD_W-1:0] m_cmd_gain,
     input wire                       rdy_valid,
     input wire [    `CEC_PORT_W-1:0] rdy_port,
-    input wire [     `CEC_BUF_W-1:0] rdy_buf
+    input wire [     `CEC_BUF_W-1:0] rdy_buf,
+    input wire                       rdy_clip,
+    input wire                       afe_sat_valid,
+    input wire [    `CEC_PORT_W-1:0] afe_sat_port
 );
 
   localparam LAST_SLOT = `CEC_NUM_PORTS - 1;
@@ -38,6 +41,8 @@ module cec_afe_if_chk (
   reg [1:0] pend_valid[0:`CEC_NUM_PORTS-1];
   reg [ENTRY_W-1:0] pend_entry[0:`CEC_NUM_PORTS-1][0:1];
   integer position[0:`CEC_NUM_PORTS-1];
+  reg [1:0] since_gain[0:`CEC_NUM_PORTS-1];
+  reg [`CEC_NUM_PORTS-1:0] clamp_seen;
   reg [`CEC_NUM_PORTS-1:0] run_before;
   reg [`CEC_NUM_PORTS-1:0] run_at_strobe[1:LAT];
   reg expect_rdy[2:LAT];
@@ -73,7 +78,9 @@ module cec_afe_if_chk (
         next_buf[port]   <= {`CEC_BUF_W{1'b0}};
         pend_valid[port] <= 2'b00;
         position[port]   <= 0;
+        since_gain[port] <= 2'd3;
       end
+      clamp_seen <= {`CEC_NUM_PORTS{1'b0}};
     end else begin
       after_reset      <= 1'b0;
       slot             <= slot_now;
@@ -110,6 +117,12 @@ module cec_afe_if_chk (
         block[strobe_slot] <= strobe_block + 4'd1;
         pend_valid[strobe_slot][strobe_block[0]] <= 1'b0;
       end
+      if (eighth) begin
+        since_gain[strobe_slot] <= due && due_entry[1:0] != `CEC_LOOP_CMD_NONE ? 2'd0 :
+            since_gain[strobe_slot] == 2'd3 ? 2'd3 : since_gain[strobe_slot] + 2'd1;
+      end
+      if (afe_sat_valid) clamp_seen[afe_sat_port] <= 1'b1;
+      if (rdy_valid) clamp_seen[rdy_port] <= 1'b0;
       if (due && due_entry[1:0] == `CEC_LOOP_CMD_UP) begin
         position[strobe_slot] <= position[strobe_slot] + 1;
       end else if (due && due_entry[1:0] == `CEC_LOOP_CMD_DOWN) begin
@@ -122,6 +135,8 @@ module cec_afe_if_chk (
           next_buf[port]   <= {`CEC_BUF_W{1'b0}};
           pend_valid[port] <= 2'b00;
           position[port]   <= 0;
+          since_gain[port] <= 2'd3;
+          clamp_seen[port] <= 1'b0;
         end
       end
     end
@@ -174,6 +189,18 @@ module cec_afe_if_chk (
       due |-> !(due_entry[1:0] == `CEC_LOOP_CMD_UP && position[strobe_slot] >= 7) &&
       !(due_entry[1:0] == `CEC_LOOP_CMD_DOWN && position[strobe_slot] <= -8));
 
+  // Gain parts reach the AFE at least three blocks apart, because the two
+  // blocks after a gain command make none
+  a_gain_spacing :
+  assert property (@(posedge clk) disable iff (rst || after_reset)
+      due && due_entry[1:0] != `CEC_LOOP_CMD_NONE |-> since_gain[strobe_slot] >= 2'd2);
+
+  // A clamp of the gain compensation marks its block clipped
+  a_clamp_clips :
+  assert property (@(posedge clk) disable iff (rst || after_reset)
+      rdy_valid && (clamp_seen[rdy_port] || (afe_sat_valid && afe_sat_port == rdy_port)) |->
+      rdy_clip);
+
 endmodule
 
 bind cec_afe_if cec_afe_if_chk u_afe_if_chk (
@@ -194,5 +221,8 @@ bind cec_afe_if cec_afe_if_chk u_afe_if_chk (
     .m_cmd_gain   (m_cmd_gain),
     .rdy_valid    (rdy_valid),
     .rdy_port     (rdy_port),
-    .rdy_buf      (rdy_buf)
+    .rdy_buf      (rdy_buf),
+    .rdy_clip     (rdy_clip),
+    .afe_sat_valid(afe_sat_valid),
+    .afe_sat_port (afe_sat_port)
 );

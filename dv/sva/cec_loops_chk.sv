@@ -9,6 +9,10 @@ module cec_loops_chk (
     input logic                       rst,
     input logic                       slot_read,
     input logic [    `CEC_PORT_W-1:0] slot_port,
+    input logic                       slot_train,
+    input logic [    `CEC_GAIN_W-1:0] slot_gain,
+    input logic                       loop_gain_valid,
+    input logic [    `CEC_GAIN_W-1:0] loop_gain,
     input logic                       issue_valid,
     input logic                       issue_phase,
     input logic [                2:0] tail_ptr_0,
@@ -56,13 +60,18 @@ module cec_loops_chk (
   logic [NPORTS-1:0] requested;
   logic [1:0] marks_seen;
   logic stat_open;
+  logic [1:0] train_slot;
+  logic [`CEC_GAIN_W-1:0] train_gain[0:1];
 
   always_ff @(posedge clk) begin
+    train_gain[0] <= slot_gain;
+    train_gain[1] <= train_gain[0];
     if (rst) begin
       in_flight  <= '0;
       requested  <= '0;
       marks_seen <= 2'b00;
       stat_open  <= 1'b0;
+      train_slot <= 2'b00;
     end else begin
       if (slot_read) begin
         in_flight[slot_port] <= 1'b1;
@@ -74,6 +83,7 @@ module cec_loops_chk (
         if (marks_here[phase]) marks_seen[phase] <= 1'b1;
         if (end_valid && end_phase == phase[0]) marks_seen[phase] <= 1'b0;
       end
+      train_slot <= {train_slot[0], slot_read && slot_train};
       if (stat_rd_valid) stat_open <= 1'b1;
       if (stat_rd_ack) stat_open <= 1'b0;
     end
@@ -111,6 +121,11 @@ module cec_loops_chk (
   a_write_before_read :
   assert property (@(posedge clk) disable iff (rst) slot_read |-> !in_flight[slot_port]);
 
+  // Echo training runs at the GAIN of its configuration
+  a_train_gain :
+  assert property (@(posedge clk) disable iff (rst)
+      train_slot[1] |-> loop_gain_valid && loop_gain == train_gain[1]);
+
   // At most one command per block
   a_one_command :
   assert property (@(posedge clk) disable iff (rst) cmd_req_valid |-> !requested[cmd_req_port]);
@@ -134,6 +149,10 @@ bind cec_loops cec_loops_chk u_loops_chk (
     .rst            (rst),
     .slot_read      (slot_read),
     .slot_port      (slot_desc[`CEC_DESC_PORT]),
+    .slot_train     (slot_desc[`CEC_CFG_MODE] == `CEC_MODE_TRAIN),
+    .slot_gain      (slot_desc[`CEC_CFG_GAIN]),
+    .loop_gain_valid(loop_gain_valid),
+    .loop_gain      (loop_gain),
     .issue_valid    (issue_valid_reg),
     .issue_phase    (issue_phase),
     .tail_ptr_0     (tail_ptr_reg[0]),

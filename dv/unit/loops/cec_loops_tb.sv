@@ -7,7 +7,8 @@ module cec_loops_tb;
 
   localparam int PORTS = 6;
   localparam int BLOCKS = 3000;
-  localparam int WATCHDOG = BLOCKS * 80 + 1000;
+  localparam int SATURATION_BLOCKS = 140;
+  localparam int WATCHDOG = (BLOCKS + 2 * SATURATION_BLOCKS) * 80 + 1000;
 
   // DUT
   logic clk = 1'b0;
@@ -82,6 +83,8 @@ module cec_loops_tb;
     int last_soft;
     int last_dec;
     int last_seq;
+    int gain_seq;
+    bit gain_valid;
     bit seen;
   } state_t;
 
@@ -91,6 +94,8 @@ module cec_loops_tb;
     int phase;
     int seq;
     int fill;
+    int dropped_fill;
+    int pam;
     bit data;
     bit [30:0] loop;
     int gain;
@@ -113,6 +118,9 @@ module cec_loops_tb;
   int steps_up = 0;
   int steps_down = 0;
   int agc_changes = 0;
+  int holds = 0;
+  int restarts = 0;
+  bit restart_pending[PORTS];
   int expected_gain_queue[$];
   int expected_cmd_queue[$];
 
@@ -139,10 +147,16 @@ module cec_loops_tb;
     return value < 0 ? -value : value;
   endfunction
 
-  // Gain used by the block, and the start of its state
+  // A run starts afresh at block 0, or at the first normal slot after a
+  // dropped block 0
+  function automatic bit afresh(input block_t b);
+    return b.fill == 0 || restart_pending[b.port];
+  endfunction
+
+  // Gain used by the block
   function automatic int block_gain(input block_t b);
-    if (b.fill == 0 || !b.loop[`CEC_LOOPREG_AGC_ON]) return b.gain;
-    return int'(ref_state[b.port].g);
+    if (b.data && b.loop[`CEC_LOOPREG_AGC_ON] && !afresh(b)) return int'(ref_state[b.port].g);
+    return b.gain;
   endfunction
 
   // Block end, as the datapath document gives it; returns {phase, gain}
@@ -164,16 +178,22 @@ module cec_loops_tb;
     longint threshold = 64'sd1 <<< thresh;
     longint acc1;
 
+    bit fresh = afresh(b);
+    bit hold;
+
     s = ref_state[b.port];
-    if (b.fill == 0) begin
+    if (fresh) begin
+      s.g = b.gain;
       s.integ = 0;
       s.acc = 0;
       s.n = 0;
       s.pos = 0;
       s.phase_steps = 0;
       s.gain_steps = 0;
+      s.gain_valid = 0;
     end
-    if (b.fill != 0 && s.last_seq == ((b.seq + 15) % 16)) begin
+    restart_pending[b.port] = 1'b0;
+    if (!fresh && s.last_seq == ((b.seq + 15) % 16)) begin
       prev_soft = s.last_soft;
       prev_dec  = s.last_dec;
     end else begin
@@ -182,12 +202,13 @@ module cec_loops_tb;
     end
     for (int i = 0; i < 8; i++) begin
       m += longint'(b.soft_values[i]) * prev_dec - longint'(prev_soft) * b.decisions[i];
-      a += abs_int(b.decisions[i]) * 256 - abs_int(b.soft_values[i]);
+      a += (1 << (b.pam + 9)) - abs_int(b.soft_values[i]);
       prev_soft = b.soft_values[i];
       prev_dec  = b.decisions[i];
     end
 
-    s.g = gain_used;
+    // A training block keeps the loop state's g
+    if (b.data) s.g = gain_used;
     update = b.data && !b.clip && !b.farend;
     if (update && b.loop[`CEC_LOOPREG_PLL_ON]) begin
       s.integ = sat32(s.integ + rnd(m, ki));
@@ -211,16 +232,30 @@ module cec_loops_tb;
       if (s.g > 262143) s.g = 262143;
       if (s.g != gain_used) agc_changes++;
     end
+    hold = s.gain_valid && ((b.seq - s.gain_seq + 16) % 16 inside {1, 2});
     if (b.data && !b.farend && b.loop[`CEC_LOOPREG_AFE_GAIN_ON]) begin
       if (b.peak >= raw_high && s.n > -8) begin
         gain_cmd = 3;
-        s.n--;
-        steps_down++;
       end else if (!b.clip && b.peak < raw_low && s.n < 7) begin
         gain_cmd = 1;
+      end
+      if (hold && gain_cmd != 0) begin
+        gain_cmd = 0;
+        holds++;
+      end
+      if (gain_cmd == 3) begin
+        s.n--;
+        steps_down++;
+      end else if (gain_cmd == 1) begin
         s.n++;
         steps_up++;
       end
+    end
+    if (gain_cmd != 0) begin
+      s.gain_seq   = b.seq;
+      s.gain_valid = 1'b1;
+    end else if (!hold) begin
+      s.gain_valid = 1'b0;
     end
     if (phase_cmd != 0) s.phase_steps = (s.phase_steps + 1) % 65536;
     if (gain_cmd != 0) s.gain_steps = (s.gain_steps + 1) % 65536;
@@ -267,13 +302,25 @@ module cec_loops_tb;
 
   function automatic block_t next_block(input int port, input int phase);
     block_t b;
-    b.port  = port;
+    b.port = port;
     b.phase = phase;
-    // Now and then a block is dropped or the port is enabled again
-    if ($urandom_range(0, 19) == 0) next_seq[port] = (next_seq[port] + 1) % 16;
+    // Now and then a block is dropped or the port is enabled again, and
+    // block 0 of a new run can be dropped as well
+    b.dropped_fill = -1;
+    if ($urandom_range(0, 19) == 0) begin
+      b.dropped_fill = fill_count[port];
+      next_seq[port] = (next_seq[port] + 1) % 16;
+      if (fill_count[port] < 33) fill_count[port]++;
+    end
     if ($urandom_range(0, 49) == 0) begin
       next_seq[port]   = 0;
       fill_count[port] = 0;
+      b.dropped_fill   = -1;
+      if ($urandom_range(0, 1) == 0) begin
+        b.dropped_fill   = 0;
+        next_seq[port]   = 1;
+        fill_count[port] = 1;
+      end
     end
     if ($urandom_range(0, 29) == 0) port_loop[port] = random_loop();
     b.seq = next_seq[port];
@@ -283,6 +330,7 @@ module cec_loops_tb;
     b.data   = $urandom_range(0, 5) != 0;
     b.loop   = port_loop[port];
     b.gain   = $urandom_range(1, 262143);
+    b.pam    = $urandom_range(0, 3);
     b.peak   = $urandom_range(0, 15);
     b.clip   = $urandom_range(0, 9) == 0;
     b.farend = $urandom_range(0, 9) == 0;
@@ -301,6 +349,7 @@ module cec_loops_tb;
     d[`CEC_DESC_FILL]  = 6'(b.fill);
     d[`CEC_CFG_MODE]   = b.data ? `CEC_MODE_DATA : `CEC_MODE_TRAIN;
     d[`CEC_CFG_GAIN]   = 18'(b.gain);
+    d[`CEC_CFG_PAM]    = 2'(b.pam);
     d[`CEC_CFG_LOOP]   = b.loop;
     return d;
   endfunction
@@ -378,6 +427,21 @@ module cec_loops_tb;
     b[0] = first;
     b[1] = second;
     for (int i = 0; i < 2; i++) begin
+      // History-only job of the port's dropped block
+      if (b[i].dropped_fill >= 0) begin
+        @(negedge clk);
+        slot_valid = 1'b1;
+        slot_desc = '0;
+        slot_desc[`CEC_DESC_HIST_ONLY] = 1'b1;
+        slot_desc[`CEC_DESC_PORT] = 6'(b[i].port);
+        slot_desc[`CEC_DESC_FILL] = 6'(b[i].dropped_fill);
+        if (b[i].dropped_fill == 0) begin
+          restart_pending[b[i].port] = 1'b1;
+          restarts++;
+        end
+        @(negedge clk);
+        slot_valid = 1'b0;
+      end
       @(negedge clk);
       slot_valid = 1'b1;
       slot_desc = descriptor(b[i]);
@@ -431,6 +495,51 @@ module cec_loops_tb;
     repeat (14) @(negedge clk);
   endtask
 
+  // Block of a directed case. The soft values lead the decisions by one
+  // symbol on a pattern of period four, so every symbol adds -62 x 32767 to m.
+  function automatic block_t directed_block(input int port, input int phase, input int number,
+                                            input bit [30:0] loop);
+    block_t b;
+    int pattern[4] = '{1, 1, -1, -1};
+    b.port = port;
+    b.phase = phase;
+    b.seq = number % 16;
+    b.fill = number < 33 ? number : 33;
+    b.dropped_fill = -1;
+    b.pam = 0;
+    b.data = 1'b1;
+    b.loop = loop;
+    b.gain = 256;
+    b.peak = 0;
+    b.clip = 1'b0;
+    b.farend = 1'b0;
+    for (int i = 0; i < 8; i++) begin
+      b.soft_values[i] = 32767 * pattern[(i+1)%4];
+      b.decisions[i]   = 31 * pattern[i%4];
+    end
+    return b;
+  endfunction
+
+  // THRESH = 31 makes no command until A has saturated at -2^31, and then an
+  // earlier one
+  task automatic run_saturation();
+    bit [30:0] loop = '0;
+    int earlier_before = steps_earlier;
+    int later_before = steps_later;
+    loop[`CEC_LOOPREG_KI] = 5'd31;
+    loop[`CEC_LOOPREG_THRESH] = 5'd31;
+    loop[`CEC_LOOPREG_PLL_ON] = 1'b1;
+    for (int k = 0; k < SATURATION_BLOCKS; k++) begin
+      run_pair(directed_block(0, 0, k, loop), directed_block(1, 1, k, '0));
+    end
+    for (int p = 0; p < 2; p++) begin
+      next_seq[p]   = SATURATION_BLOCKS % 16;
+      fill_count[p] = 33;
+    end
+    check(steps_later == later_before, "THRESH 31 gave a later command");
+    check(steps_earlier > earlier_before, "no earlier command after saturation at THRESH 31");
+  endtask
+
   // Post-done delay
   int done_times[$];
   int cycle = 0;
@@ -479,6 +588,8 @@ module cec_loops_tb;
     // A port never run reads zero
     read_status(0, 0);
 
+    run_saturation();
+
     for (int pair = 0; pair < BLOCKS / 2; pair++) begin
       port_a = $urandom_range(0, PORTS - 1);
       port_b = (port_a + $urandom_range(1, PORTS - 1)) % PORTS;
@@ -492,10 +603,13 @@ module cec_loops_tb;
     check(expected_gain_queue.size() == 0, "gains not delivered");
     check(expected_cmd_queue.size() == 0, "commands not requested");
     $display(
-        "loops: %0d checks, %0d commands (%0d later, %0d earlier, %0d up, %0d down), %0d AGC changes",
-        checks, commands_seen, steps_later, steps_earlier, steps_up, steps_down, agc_changes);
+        "loops: %0d checks, %0d commands (%0d later, %0d earlier, %0d up, %0d down), %0d AGC changes, %0d gain steps held off, %0d restarts",
+        checks, commands_seen, steps_later, steps_earlier, steps_up, steps_down, agc_changes,
+        holds, restarts);
     check(steps_later > 0 && steps_earlier > 0 && steps_up > 0 && steps_down > 0 && agc_changes > 0,
           "every kind of step happened");
+    check(holds > 0 && restarts > 0,
+          "gain steps held off and runs restarted after a dropped block 0");
     if (errors == 0) $display("PASS loops seed %0d: %0d checks", seed, checks);
     else $display("FAIL loops seed %0d: %0d of %0d checks failed", seed, errors, checks);
     $finish;
