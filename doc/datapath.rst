@@ -91,7 +91,10 @@ Arithmetic
 ----------
 
 All shifts of signed values are arithmetic. ``rnd(v, n)`` is round half up,
-(v + 2^(n-1)) >> n, and rnd(v, 0) = v. ``sat(v, w)`` clamps v to the signed
+(v + 2^(n-1)) >> n, and rnd(v, 0) = v. The coefficient update alone uses
+``rnde(v, n)``, round half to even, which is
+(v + 2^(n-1) - 1 + ((v >> n) & 1)) >> n with rnde(v, 0) = v. For example
+rnde(24, 4) = 2, rnde(40, 4) = 2 and rnde(-8, 4) = 0. ``sat(v, w)`` clamps v to the signed
 w-bit range and, when it clamps, sets the port's saturation flag. Every sum
 below is formed exactly, so the order of additions never matters.
 
@@ -149,7 +152,7 @@ The slot of block k updates each word with the errors of block k-1:
 .. code-block:: text
 
    G        = sum over kept s of eg(s) * v(8(k-1) + s - i)
-   delta    = rnd(G, shift)
+   delta    = rnde(G, shift)
    leak     = (leakage == 0) ? 0 : (c >> leakage)
    c'       = sat(c - leak + sign * delta, 24)
 
@@ -159,6 +162,12 @@ and -1 for equalizer taps. The delta is zero, and leakage still applies, in the
 first slot after enable, in the first slot under a new configuration, and when
 block k-1 was dropped, clipped or marked far-end. A frozen filter's words and
 padding words are not written.
+
+The update rounds ties to even because, once the gear has reached a fine
+step, most updates of a converged filter are a fraction of one word LSB and a
+tie is one of the few that move the word at all. Rounding every tie up then
+moves every small tap the same way, and the idle taps of a long canceller
+drift away from zero.
 
 The shift is the filter's step for equalizer and feedback taps, and the step
 plus P + 1 for echo taps, so it reaches 35 at most. Each filter's step is
@@ -180,7 +189,10 @@ per level, and 80 taps carrying PAM-32 levels (rms 18.5) would leave a
 quantization residual of 18.5 x sqrt(80) x 2^-19 / sqrt(12) = 9e-5 of full
 scale, only 61 dB below that echo. With levels scaled by 2^-(P+1) the
 multiplicand resolves 2^-(20+P) per level, which moves the residual to about 80
-dB below the echo for every PAM order. The four bits of each stored word below
+dB below the echo for every PAM order. With 256 taps the residual is 5 dB
+higher, about 75 dB below the echo, and the double-precision model has no such
+floor, so a 256-tap canceller ends further from that model than an 80-tap one
+on the same path. The four bits of each stored word below
 the multiplicand hold the small LMS increments. The gradient error resolves
 2^-16 of a level, so at g = 1 an error 60 dB below a 0.1 rms echo is still about
 6 LSBs. The receive sample limits the floor at 2^-15 / sqrt(12), about 75 dB
@@ -211,6 +223,61 @@ A history-only job (HIST_ONLY set) lasts two cycles. It reads the block buffer
 at cycle 0, appends the block to both history lines at cycle 1, and writes the
 port's feedback state for block k as dropped (zero decisions, zero errors). It
 takes no feedback phase and produces no output.
+
+Array pipeline
+--------------
+
+A row spends seven register stages in the array. Its multiplies take the first
+three of them, and the multiply itself is split in two. The coefficient
+operand is cut into an unsigned low part and a signed high part, each lane
+forms the two partial products in stage 2, and stage 3 adds the high one,
+shifted, to the low one, so each stage compresses half as many partial
+products as a whole 16 x 18 multiply would.
+
+===== ======================= ===========================================================
+Stage Registers               Work
+===== ======================= ===========================================================
+1     operands, windows       echo operand word >> 4, equalizer operand word >> 6, zero
+                              for words of another kind
+2     partial products        echo: x times operand bits 9:0 and times bits 19:10;
+                              equalizer: r times operand bits 8:0 and times bits 17:9
+3     products                high partial product shifted left by 10 (echo) or 9
+                              (equalizer), plus the low one
+4     row sums                per symbol, six echo products and two equalizer products
+5     accumulators            the slot's first row loads, later rows add
+6     final sums              after the last row: rnd(ff_acc, 11), ec_acc kept
+7     z bundle                rnd(ec_acc, P), subtract, saturate, ``z_valid``
+===== ======================= ===========================================================
+
+Stage numbers count cycles from the row at the lanes (read cycle + ROW_LAT),
+so ``z_valid`` rises 7 cycles after the slot's last row reaches the lanes.
+
+The load enables of stages 2 and 3 are kept as one register per row word
+(eight lanes each), and those of stages 4 to 7 and the accumulator's load or
+add select as one register per symbol. Every copy is loaded from the same
+control pipeline, and the array's bound checker asserts that all copies equal
+the valid bit they stand for.
+
+Feedback symbol pipeline
+------------------------
+
+A feedback phase issues one symbol every two cycles into a ten-stage
+pipeline. The gain multiply takes three stages, split as in the array: g times
+the unsigned low 12 bits of z and g times the signed high 12 bits in the
+first, their sum in the second, and the rounding and saturation of gz in the
+third. The DFE terms of b3 to b16, two half sums, the subtraction from gz and
+the term of b2 follow, and the last two stages form the two-cycle decision
+loop (the term of b1, then the slicer). The beat, the stored decision and the
+error of a symbol leave one cycle after the slicer.
+
+The DFE terms select their decisions by symbol through two copies of the
+symbol register, one per half sum. The load of the taps, older decisions and
+block fields at bank release uses three registered enables (taps b1 to b8,
+taps b9 to b16, decisions and fields), which fire in the same cycle as the
+release. In the adaptation unit the held-row select has four copies (words 0
+to 3, words 4 to 7, the transmit window with the row fields, the receive
+window), and the gradient sums take one accumulate select per word. The bound
+checkers of both units assert that the copies agree.
 
 Descriptor
 ----------
@@ -244,6 +311,205 @@ bits 144+20s+19 to 144+20s, and the three marks describe the last block. At
 block exit the feedback unit writes one group, the errors and the marks, with a
 bit mask. A history-only job writes the same fields with zeros and the dropped
 mark. Groups of blocks older than the port's enable are masked to zero by FILL.
+
+Monitors
+--------
+
+The monitors keep four running figures per port: the mean square error at the
+slicer (MSE), the residual echo power and the echo estimate power during echo
+training, and a convergence count. They also watch each training block for
+far-end speech. All of it is computed from values the datapath already
+produces, so the monitors never change a decision, an error or a coefficient.
+The one exception is the far-end mark, which the feedback unit ORs into the
+FAREND mark of the block's feedback state, so the adaptation then skips that
+block's gradient as it does for a clipped block.
+
+Per-port state
+~~~~~~~~~~~~~~
+
+Each port has one state word in a two-port RAM. It is read when the port's
+slot issues and written once when the block has left the feedback unit.
+
+============ ==== =============================================================
+Field        Bits Meaning
+============ ==== =============================================================
+mse_avg      48   MSE average, UQ32.16 in units of 2^-26 level²
+res_avg      48   residual power average, UQ32.16 in units of 2^-34 of full scale²
+est_avg      48   echo estimate power average, same units as res_avg
+avg_count    5    training blocks averaged, 0 to 16, saturating
+mse_seeded   1    the MSE average has taken at least one block
+conv_below   1    the MSE average was below the threshold after the last update
+conv_count   12   consecutive blocks with the MSE average below the threshold,
+                  saturating at 4095
+============ ==== =============================================================
+
+The status words show the integer part of each average, bits 47:16.
+
+Every job whose descriptor has FILL = 0 or CFG_FIRST set, history-only jobs
+included, restarts its port's state: the block works from an all-zero state,
+and the port's status words read zero from the cycle after the job's issue
+until the next block-end write of the port. An enable and every accepted commit therefore
+start the averages, the far-end reference and the convergence count afresh.
+After reset every port reads zero.
+
+Block values
+~~~~~~~~~~~~
+
+For every block that the array filters, the monitors square its eight z values
+and eight echo estimates exactly, and at block exit they square the eight
+gradient errors eg(s) of the feedback-state write (``fbw_err``). Each block
+value is the sum of eight exact squares, shifted and saturated once:
+
+.. code-block:: text
+
+   R = min((sum over s of z(s)^2)   >> 9, 2^32 - 1)    residual power, 2^-34 full scale²
+   E = min((sum over s of est(s)^2) >> 9, 2^32 - 1)    echo estimate power, same units
+   M = min((sum over s of eg(s)^2)  >> 9, 2^32 - 1)    MSE, 2^-26 level²
+
+The shift by 9 divides by eight for the mean and drops six fraction bits. With z
+and est in Q3.20, R and E are in units of 2^-34 of full scale squared, so a
+value of 2^32 would be a quarter of full scale squared (an rms of half full
+scale). With eg in Q3.16, M is in units of 2^-26 level squared. The clamps
+set no flag.
+
+Averages
+~~~~~~~~
+
+Each average is a power-of-two exponential average held with 16 fraction
+bits. With block value B, state A and shift k (0 to 15):
+
+.. code-block:: text
+
+   first block after a restart:  A' = B << 16
+   later blocks:                 A' = A + (((B << 16) - A) >>> k)
+
+The difference is formed in 49 signed bits and shifted arithmetically, so it
+rounds toward minus infinity. A' always lies between A and B << 16, so it
+needs no clamp, and for a constant B the integer part settles at B or B - 1.
+With k = 0 the average is the last block value.
+
+===================== ============ =========== ==============================================
+Average               Value        Shift k     Updated by
+===================== ============ =========== ==============================================
+mse_avg               M            MSE_AVG     data-mode blocks that are not clipped
+res_avg, est_avg      R, E         RES_AVG     echo-training blocks that are neither clipped
+                                               nor marked far-end
+===================== ============ =========== ==============================================
+
+"First block after a restart" means mse_seeded = 0 for mse_avg and
+avg_count = 0 for res_avg and est_avg. An update sets mse_seeded, or raises
+avg_count by one up to 16. The shifts and the other MON fields are those of the
+block's own descriptor. A clipped block is one whose descriptor has CLIP set.
+A dropped block (history-only job) updates nothing, and neither does a block in
+the other mode, so the training averages keep their last values through data
+mode and the MSE keeps its value through training.
+
+Far-end detection
+~~~~~~~~~~~~~~~~~
+
+In echo training a block is marked far-end when all of these hold:
+
+* FE_RATIO is not zero,
+* the block is not clipped,
+* avg_count is 16 (at least 16 training blocks averaged since the restart),
+* R > (res_avg >> 16) << FE_RATIO, with the left side and the right side
+  compared exactly in 48 bits.
+
+FE_RATIO = r therefore marks a block whose residual power exceeds the average
+by more than 3r dB. A marked block does not update res_avg, est_avg or
+avg_count, so the reference stays at the level before the far end started and
+every block stays marked until the far end stops. A lasting rise of the
+residual for another reason, such as a changed echo path, keeps the blocks
+marked as well, until a commit of the port restarts the state. The 16 blocks give the echo
+path time to fill after an enable. Without them the first blocks of training,
+whose residual still grows, would be marked and would never be averaged. A
+data-mode block is never marked, and FE_RATIO = 0 (the reset value of MON)
+turns the detector off.
+
+Convergence
+~~~~~~~~~~~
+
+After each update of mse_avg, conv_below is set when mse_avg >> 16 is below
+2^CONV_EXP. If it is, conv_count rises by one (saturating at 4095), and
+otherwise it returns to zero. The block whose update raises conv_count from
+CONV_BLOCKS - 1 to CONV_BLOCKS sets the port's sticky CONV flag. CONV_BLOCKS =
+0 (the reset value) never sets the flag, although the count still runs. Blocks
+that do not update mse_avg leave conv_below and conv_count as they are, so a
+dropped block neither breaks nor extends a run.
+
+For example, a PAM-16 port has a mean symbol power of 85 level². With CONV_EXP
+= 23 the threshold is 2^23 x 2^-26 = 0.125 level², which is an SNR at the
+slicer of 28.3 dB, and CONV_BLOCKS = 1000 sets the flag once the average has
+stayed below it for 1000 data blocks in a row.
+
+Timing
+~~~~~~
+
+The monitors keep the contexts of the two feedback phases apart and square
+one symbol per cycle in each phase. Times are counted from the cycle in which
+``z_valid`` is high (Z) and from the cycle of the block's ``fbw_valid`` (X).
+
+=================================================== ===================================
+Event                                               Cycle
+=================================================== ===================================
+state read                                          slot issue (``slot_valid``)
+far-end mark ``fe_valid``, for every filtered block Z + CEC_FE_LAT (12)
+FAREND flag set                                     Z + 13
+block-end write and CONV event                      X + CEC_MON_WR_LAT (14)
+CONV flag set, new values seen by a slot read or    X + 15
+a status read
+=================================================== ===================================
+
+``fe_valid`` is raised for every block that has a z bundle, with ``fe_mark``
+low unless the block is marked, and ``fe_phase`` repeats ``z_phase``. Block exit
+is never earlier than Z + 16, so the mark has always reached the feedback
+unit's capture bank by then, and the monitors have finished the block's
+training averages. Because ``fbs_done_valid`` follows ``fbw_valid`` by
+one cycle, the write is made 13 cycles after ``fbs_done_valid``. The end of
+cool-down (``post_done_valid``, CEC_POST_LAT cycles after ``fbs_done_valid``)
+must not come before the write, which needs CEC_POST_LAT >= 13, and only then
+does the port's next slot read the new state.
+
+Status words
+~~~~~~~~~~~~
+
+The monitors answer status reads of words 0x14 to 0x20 of a port's status
+block. A request (``stat_rd_valid``) is served from the state RAM's read port
+in its own cycle, or in the next cycle if a slot's state read takes the port
+in it, and
+``stat_rd_ack`` with ``stat_rd_data`` follows two cycles after the RAM read,
+so at most three cycles after the request.
+
+====== ========== ==================================================================
+Word   Name       Contents
+====== ========== ==================================================================
+0x14   MSE        mse_avg >> 16
+0x18   RES_POWER  res_avg >> 16
+0x1C   EST_POWER  est_avg >> 16
+0x20   CONV       [0] conv_below, [27:16] conv_count
+====== ========== ==================================================================
+
+A status read in the cycle of the port's block-end write returns the values
+from before that block.
+
+Echo reduction
+~~~~~~~~~~~~~~
+
+RES_POWER and EST_POWER are averaged over the same blocks with the same shift
+and in the same units, so software takes the echo reduction as
+
+.. code-block:: text
+
+   reduction (dB) = 10 log10(EST_POWER / RES_POWER)
+
+It compares the power of the echo the canceller subtracts with the power of
+what is left at the summing point. With the far end silent and the canceller
+converged, the estimate is close to the echo and the figure approaches the
+echo return loss enhancement, limited by the noise at the receiver. For
+example, an echo of 0.1 of full scale rms gives EST_POWER near 0.01 x 2^34 =
+1.7e8, and a residual of 1e-4 of full scale rms gives RES_POWER near 172, so
+the reduction reads 60 dB. The figure means little while the far end speaks,
+which is why marked blocks are left out of both averages.
 
 Signals between units
 ---------------------
@@ -342,19 +608,23 @@ gap request               coef_store   sched       gap_req (level until the gap 
 clear done                coef_store   ctrl        clear_done (level)
 feedback-state read data  fb_state     fb, adapt   fbs_valid, fbs_phase, fbs_data (t0 + 2)
 feedback-state write      fb_slicer    fb_state,   fbw_valid, fbw_port, fbw_mod3, fbw_dec, fbw_err,
-                                       loops       fbw_marks
+                                       loops, mon  fbw_marks
 feedback-state done       fb_state     loops       fbs_done_valid, fbs_done_port
 post done                 loops        sched       post_done_valid, post_done_port (cool-down end)
-z bundle                  ff_array     fb_slicer   z_valid, z_phase, z_values, z_est, z_sat
+z bundle                  ff_array     fb_slicer,  z_valid, z_phase, z_values, z_est, z_sat
+                                       mon
+far-end mark              mon          fb_slicer   fe_valid, fe_phase, fe_mark (Z + CEC_FE_LAT)
+monitor flags             mon          out_mon     farend_valid, farend_port, conv_valid, conv_port
+status read               ctrl         loops, mon  stat_rd_valid, stat_rd_port, stat_rd_word[3:0];
+                                                   stat_rd_ack, stat_rd_data[31:0]
 output beats              fb_slicer    out_mon,    beat_valid, beat_data (CEC_BEAT_W)
                                        loops
 credit                    out_mon      sched       credit_ok (room for one more block)
-saturation events         ff_array,    out_mon     *_sat_valid, *_sat_port
-                          fb_slicer,
+saturation events         fb_slicer,   out_mon     *_sat_valid, *_sat_port
                           adapt,
                           afe_if
 lane count                ff_array     ctrl        lane_count (productive lanes this cycle)
-flags and counters        out_mon      ctrl        port_flags[191:0], overrun counts by port select
+flags and counters        out_mon      ctrl        port_flags[239:0], overrun counts by port select
 ========================= ============ =========== ================================================
 
 A beat is {user[7:0], last, port[5:0], decision[5:0], soft[15:0]} from bit 36

@@ -136,10 +136,7 @@ module cec_top (
   wire z_valid;
   wire z_phase;
   wire [Z_BITS-1:0] z_values;
-  // Echo estimate for the residual-echo monitor, which is not built yet
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [Z_BITS-1:0] z_est;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [`CEC_SYMS-1:0] z_sat;
   wire [6:0] lane_count;
 
@@ -183,26 +180,28 @@ module cec_top (
   wire [3:0] cmd_req_seq;
   wire [`CEC_LOOP_CMD_W-1:0] cmd_req_phase;
   wire [`CEC_LOOP_CMD_W-1:0] cmd_req_gain;
-
-  // The output unit does not take the compensation's saturation events yet.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire afe_sat_valid;
   wire [PORT_W-1:0] afe_sat_port;
-  /* verilator lint_on UNUSEDSIGNAL */
 
-  // Far-end marks stay low until the monitors drive them.
-  wire fe_valid = 1'b0;
-  wire fe_phase = 1'b0;
-  wire fe_mark = 1'b0;
+  // Monitors
+  wire fe_valid;
+  wire fe_phase;
+  wire fe_mark;
+  wire farend_valid;
+  wire [PORT_W-1:0] farend_port;
+  wire conv_valid;
+  wire [PORT_W-1:0] conv_port;
 
-  // Status reads stay off until control forwards them, and the answer is
+  // Status reads stay off until control forwards them, and the answers are
   // not read yet.
   wire stat_rd_valid = 1'b0;
   wire [PORT_W-1:0] stat_rd_port = {PORT_W{1'b0}};
   wire [`CEC_STAT_WORD_W-1:0] stat_rd_word = {`CEC_STAT_WORD_W{1'b0}};
   /* verilator lint_off UNUSEDSIGNAL */
-  wire stat_rd_ack;
-  wire [`CEC_APB_DATA_W-1:0] stat_rd_data;
+  wire loop_stat_rd_ack;
+  wire [`CEC_APB_DATA_W-1:0] loop_stat_rd_data;
+  wire mon_stat_rd_ack;
+  wire [`CEC_APB_DATA_W-1:0] mon_stat_rd_data;
   /* verilator lint_on UNUSEDSIGNAL */
 
   cec_ctrl u_ctrl (
@@ -488,8 +487,8 @@ module cec_top (
       .cmd_req_gain   (cmd_req_gain),
       .post_done_valid(post_done_valid),
       .post_done_port (post_done_port),
-      .stat_rd_ack    (stat_rd_ack),
-      .stat_rd_data   (stat_rd_data)
+      .stat_rd_ack    (loop_stat_rd_ack),
+      .stat_rd_data   (loop_stat_rd_data)
   );
 
   cec_adapt u_adapt (
@@ -532,6 +531,12 @@ module cec_top (
       .fb_sat_port    (fb_sat_port),
       .adapt_sat_valid(adapt_sat_valid),
       .adapt_sat_port (adapt_sat_port),
+      .afe_sat_valid  (afe_sat_valid),
+      .afe_sat_port   (afe_sat_port),
+      .farend_valid   (farend_valid),
+      .farend_port    (farend_port),
+      .conv_valid     (conv_valid),
+      .conv_port      (conv_port),
       .slot_valid     (slot_valid),
       .slot_desc      (slot_desc),
       .flag_clr_valid (flag_clr_valid),
@@ -548,6 +553,32 @@ module cec_top (
       .m_axis_tuser   (m_axis_tuser),
       .port_flags     (port_flags),
       .mon_overruns   (mon_overruns)
+  );
+
+  cec_mon u_mon (
+      .clk          (clk),
+      .rst          (rst),
+      .slot_valid   (slot_valid),
+      .slot_desc    (slot_desc),
+      .z_valid      (z_valid),
+      .z_phase      (z_phase),
+      .z_values     (z_values),
+      .z_est        (z_est),
+      .fbw_valid    (fbw_valid),
+      .fbw_port     (fbw_port),
+      .fbw_err      (fbw_err),
+      .stat_rd_valid(stat_rd_valid),
+      .stat_rd_port (stat_rd_port),
+      .stat_rd_word (stat_rd_word),
+      .fe_valid     (fe_valid),
+      .fe_phase     (fe_phase),
+      .fe_mark      (fe_mark),
+      .farend_valid (farend_valid),
+      .farend_port  (farend_port),
+      .conv_valid   (conv_valid),
+      .conv_port    (conv_port),
+      .stat_rd_ack  (mon_stat_rd_ack),
+      .stat_rd_data (mon_stat_rd_data)
   );
 
 endmodule
