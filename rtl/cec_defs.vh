@@ -249,6 +249,7 @@
 `define CEC_LOOP_AGC_W 20
 `define CEC_LOOP_ACC_W 32
 `define CEC_LOOP_COUNT_W 16
+`define CEC_LOOP_HOLD_BLOCKS 2
 // Loop state word
 `define CEC_LOOP_ST_G 17:0
 `define CEC_LOOP_ST_I 49:18
@@ -260,7 +261,9 @@
 `define CEC_LOOP_ST_SOFT 149:134
 `define CEC_LOOP_ST_DEC 155:150
 `define CEC_LOOP_ST_SEQ 159:156
-`define CEC_LOOP_ST_W 160
+`define CEC_LOOP_ST_GAIN_SEQ 163:160
+`define CEC_LOOP_ST_GAIN_VALID 164
+`define CEC_LOOP_ST_W 165
 // Status words served by the loops
 `define CEC_LOOP_STAT_LIVE_GAIN 4'd0
 `define CEC_LOOP_STAT_AFE_GAIN 4'd1
