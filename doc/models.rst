@@ -75,6 +75,37 @@ The model also fixes a few points that the specification leaves open:
   interval therefore steps at the next block boundary if the count already
   exceeds it. An interval of zero holds the offset where it is.
 
+Timing and gain loops
+~~~~~~~~~~~~~~~~~~~~~
+
+``cec_model_loops.c`` holds every port's loop state as the datapath
+specification defines it, beside the block model. ``cec_model_block`` calls it
+twice. Before filtering it scales the bus samples back to the gain at enable
+with the AFE gain position that the port's earlier commands have reached, and
+takes the block's raw peak and clip. A block clips on a full-scale bus sample or
+on a clamp of the compensation, and a clamp also sets the saturation flag.
+After the slicer it runs the Mueller-Muller detector and PI filter, the AGC
+against the mean level 2^(P+9) and the AFE gain step with its hold-off of two
+blocks, and it stores the block's command.
+
+================================ ======================================================
+Function                         Use
+================================ ======================================================
+``cec_model_loop_config``        LOOP register word of the port's configuration
+``cec_model_loop_command``       command of the last block, bits 1:0 phase and 3:2 gain
+``cec_model_rx_gain``            AFE gain position n that compensated the last block
+``cec_model_loop_status``        status words LIVE_GAIN to LOOP_ACC
+================================ ======================================================
+
+An enable marks the port's loop state for a fresh start and clears the
+interface's n and the commands on their way. The state itself, and so the status
+words, stay as the last run left them until the first block of the new run
+reaches the loops, which is block 0 or, when block 0 was dropped, the next
+processed block. A training block runs at GAIN and keeps the AGC's g for the
+next data-mode block. The hold-off and the previous symbol go by the block's
+SEQ, so a run of 16 or more drops can bring a stale value back, as in the
+hardware.
+
 Double-precision model
 ----------------------
 
@@ -86,6 +117,11 @@ receive codes and transmit levels as the bit-exact model, and it has the same
 rules for enable, new configuration, drops and clipped blocks. Each update adds
 2^-step times the gradient, scaled by the same power of two that the stored word
 formats imply, so both models run with the same steps.
+
+Its loops follow the same rules in real numbers: the receive path divides by
+the AFE gain exactly, a block clips when a scaled sample would pass full scale
+(nothing is clamped), and the detector, the AGC and the gain steps with their
+hold-off use the same shifts and thresholds.
 
 ================================ ======================================================
 Function                         Use

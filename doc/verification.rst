@@ -217,6 +217,38 @@ review        design review R-3: a change committed after a port's symbols stopp
               two other ports. R-6: a port with L = 86 among 35 silent reference ports,
               its change to L = 44 held pending, a reference port refused as BLOCKING until
               the change lands and then accepted, with LOAD and BLOCKING read back
+loopphase     2 ports in data mode at PAM-4 with a unit cursor, PLL_ON, KP 4, KI 31 and
+              THRESH 8, the AFE 8 phase steps late on port 0 and early on port 1. The
+              plant's pulse must give Kd of 160 to 640, PHASE_POS must reach the lock
+              within one step by block 64 and stay there, and the slicer error must fall
+              by at least 1 dB
+loopagc       2 ports trained to at least 60 dB, then data mode with g 6 dB high on port
+              0 (raw level near full scale, AFE steps down) and 6 dB low on port 1 (raw
+              level low, AFE steps up). At the end g must be within 1 dB of the ideal,
+              and the residual echo, with the rounding of the bus and compensated samples,
+              within 1 dB of its level before the steps
+loopmode      1 port with all loops on through training, data, training and data.
+              Training blocks leave the loop state alone, their soft values are those of
+              GAIN (computed from z), LIVE_GAIN read in training is the AGC's g, and the
+              first data block after training uses it
+looptrain     a raw level that asks for a gain step in every block and a clip burst in
+              training: no command in training, then exactly 7 steps up to the clamp in
+              data mode
+loopload      the reference load with all three loops on every port: no overruns, no
+              late block, commands on every port
+loopcool      one 1.5 Mbaud port alone and then among 31 more with sink stalls that hold
+              its blocks to just before the deadline: its beats and commands must not
+              change
+loopstat      the five loop status words of 2 ports over APB against the model, and
+              words 9 to 15 and an unused port reading zero
+loopdrop      a port whose loops moved n, the phase and the integrator is stopped and
+              enabled again under a stalled sink, so that block 0 is dropped. The next
+              block starts afresh: exactly 7 gain steps up to the clamp, and the status
+              words read GAIN, n 7 with 7 steps, and zero phase, integrator and
+              accumulator (design review L-2)
+loopclamp     a signal at 1.5 of full scale makes the AFE step down until the bus is
+              clean, after which the compensation clamps. Clamped blocks must carry
+              TUSER bit 4, and CLIP and SAT must be set (L-4)
 ============= ==========================================================================
 
 Monitor unit testbench
@@ -267,8 +299,17 @@ The region check of the checker sees only slots, so it finds an overlap only
 when both ports run. A change of region whose first block is dropped rather
 than issued could be reported wrongly, and no test makes that case.
 
-While the timing and gain loops are not built, every AFE command is counted as
-an error, and the plant applies none.
+The plant applies the AFE commands that it takes from the command lines. The
+loop checks compare every command taken with the model's command for that
+symbol, check that gain steps of a port are at least 24 symbols apart (the
+hold-off of two blocks), and work out each block's clip from the bus samples
+and the AFE's gain position since the enable, against TUSER bit 4. The residual
+echo of the loop tests is the plant's echo, scaled by the compensation, minus
+the model's echo estimate. The figure with sample rounding uses the
+compensated bus sample minus the plant's far-end and noise part instead. With
+``+afe_from_model`` the plant ignores the command lines and takes the model's
+commands, which runs a loop test's stimulus against the model alone. Such a
+run always fails.
 
 The engine's z is not visible at the ports, so the echo test measures the
 residual on z of the bit-exact model (``cec_model_last_z``) after each block.
@@ -285,12 +326,6 @@ written.
 ======================== ==================================================================
 Test                     What it will check
 ======================== ==================================================================
-AFE gain step            After training to 60 dB, a data-mode AGC step of the AFE gain must
-                         leave the residual echo within the target, because the receive
-                         path scales samples back to the training gain (loops unit)
-gain race                Block k+1 of a 1.5 Mbaud port issued right after block k's slot
-                         must use the gain and loop state that block k produced, under
-                         heavy contention and in a quiet engine alike (loops unit)
 freeze and write         A running adapting port is committed frozen, the test waits for
                          PENDING to clear, writes its region over APB and checks that no
                          later write-back changed any written word

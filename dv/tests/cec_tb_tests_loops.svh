@@ -286,7 +286,13 @@
     for (int b = first; b <= last && b < loops.trace[port].size(); b++) begin
       if (loops.trace[port][b].dropped) continue;
       for (int s = 0; s < 8; s++)
-      if (int'(16'(loops.trace[port][b].seen_data[s][15:0])) != soft_of(g, loops.trace[port][b].z[s])) count++;
+      if (int'($signed(loops.trace[port][b].seen_data[s][15:0])) != soft_of(g, loops.trace[port][b].z[s])) begin
+        if (count < 4)
+          $display("    block %0d symbol %0d: soft %0d, z %0d gives %0d with g %0d", b, s,
+                   int'($signed(loops.trace[port][b].seen_data[s][15:0])), loops.trace[port][b].z[s],
+                   soft_of(g, loops.trace[port][b].z[s]), g);
+        count++;
+      end
     end
     return count;
   endfunction
@@ -301,13 +307,14 @@
     int gain_count;
     bit [31:0] kept;
     int differ;
+    int due;
     watchdog_limit = 800_000;
     wait_ready();
     sink_ready_percent = 85;
     lock = mm_lock(LOOP_SHORT);
     cfg = make_cfg(1024, 80, 8, 0, 0, 1, 0, 1, 7);
     cfg.gain = ideal_gain(LOOP_SHORT, lock, 0, 0.7) * 5 / 4;
-    cfg.loop = loop_word(3, 31, 6, 8, 4, 15, 1, 1, 1);
+    cfg.loop = loop_word(3, 31, 6, 8, 8, 15, 1, 1, 1);
     start_loop_port(0, cfg, LOOP_SHORT, lock + 6, 0.7, 1, 2.0);
     run_blocks(0, 24);
     cfg.mode = 2;
@@ -341,9 +348,11 @@
     $display("loopmode: GAIN %0d, LIVE_GAIN %0d read in the second training stretch", cfg.gain, kept[17:0]);
     check(phase_count > 0 && gain_count > 0, "stimulus", "no phase or no gain command in data mode");
     check(int'(kept[17:0]) != cfg.gain, "stimulus", "the AGC left g at GAIN in the first data stretch");
-    check(loops.commands_taken(0, 15) == loops.commands_expected, "loop-mode", $sformatf(
-          "the AFE took %0d commands, the model made %0d", loops.commands_taken(0, 15),
-          loops.commands_expected));
+    // Commands made in the last two blocks have no slot left to go out in
+    due = 0;
+    foreach (loops.expect_code[0][symbol]) if (symbol < plant.sent[0]) due++;
+    check(loops.commands_taken(0, 15) == due, "loop-mode", $sformatf(
+          "the AFE took %0d commands, the model made %0d that were due", loops.commands_taken(0, 15), due));
 
     // Soft values of the training blocks from GAIN, and of the first data block after them from the kept g
     differ = soft_mismatches(0, 0, change[0] - 1, cfg.gain) + soft_mismatches(0, change[1], change[2] - 1, cfg.gain);
