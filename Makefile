@@ -14,7 +14,7 @@ CFLAGS_MODEL := -O2 -std=c99 -Wall -Wextra -Werror -Idv/model
 VTB := verilator --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
 	+incdir+rtl +incdir+dv/model -CFLAGS "-O1 -I$(CURDIR)/dv/model -I$(CURDIR)/sw"
 
-MODEL_SRC := dv/model/cec_model.c dv/model/cec_model_double.c
+MODEL_SRC := dv/model/cec_model.c dv/model/cec_model_mon.c dv/model/cec_model_double.c
 
 .PHONY: all lint elab test model-test echo regs-test tb-build echo-rtl synth loops mutants mutants-draw clean
 
@@ -63,7 +63,8 @@ unit-%: unit-%-build
 
 # Top-level testbench, every bound checker included, random initial state
 TB_SRC := dv/model/cec_model_pkg.sv dv/tb/cec_tb_if.sv dv/tb/cec_tb_pkg.sv dv/tb/cec_tb_afe.sv \
-	dv/tb/cec_tb_axis_sink.sv $(wildcard dv/sva/*.sv) dv/tb/cec_tb_top.sv dv/model/cec_model.c
+	dv/tb/cec_tb_axis_sink.sv $(wildcard dv/sva/*.sv) dv/tb/cec_tb_top.sv dv/model/cec_model.c \
+	dv/model/cec_model_mon.c
 TB_DEPS := $(wildcard rtl/*.v rtl/*.vh dv/tb/* dv/tests/*.svh dv/sva/*.sv dv/model/*)
 
 $(BUILD)/top/cec_tb: $(TB_DEPS)

@@ -40,10 +40,14 @@ Function                         Use
 ``cec_model_block``              one processed block: decisions, soft values and TUSER
                                  bytes of its eight beats
 ``cec_model_drop``               one dropped block (history-only job)
-``cec_model_flags``              sticky flags: bit 0 overrun, bit 1 saturation, bit 2 clip
+``cec_model_flags``              sticky flags: bit 0 overrun, bit 1 saturation, bit 2 clip,
+                                 bit 3 far-end, bit 4 convergence
 ``cec_model_clear_flags``        clears the flags given in ``mask``
 ``cec_model_last_z``             z and echo estimate of the last block, Q3.20
 ``cec_model_lms_word``           one coefficient update, for lane tests
+``cec_model_mon_configure``      the MON word of a configuration, applied with it
+``cec_model_mon_status``         a monitor status word by its byte offset (0x14 to 0x3C)
+``cec_model_mon_marks``          far-end marked blocks of the port so far, for tests
 ================================ ======================================================
 
 The SystemVerilog imports are in package ``cec_model_pkg``. The output array of
@@ -74,6 +78,22 @@ The model also fixes a few points that the specification leaves open:
   when the count reaches the interval. A new configuration with a shorter
   interval therefore steps at the next block boundary if the count already
   exceeds it. An interval of zero holds the offset where it is.
+
+Monitors
+~~~~~~~~
+
+The monitor part of the model (``cec_model_mon.c``) follows the Monitors section
+of the datapath document. ``cec_model_block`` hands it the block's z, echo
+estimate and gradient errors after the eight symbols are decided, and it
+returns the far-end mark and the flags to set. The mark goes into the block's
+marks, so the next slot applies no gradient, exactly as for a clipped block. A
+block restarts the state when it is block 0 after an enable or the first block
+under a new configuration. A dropped block restarts the state under the same
+rule and changes nothing else, so the status words then read zero until the
+next processed block. The MON word is kept through an enable, and the state is
+kept while the port is off. With MON at its reset value of zero no block is
+marked and no convergence flag is set, so the other tests see the model as
+before.
 
 Double-precision model
 ----------------------

@@ -225,6 +225,7 @@ static void build_layout(struct port_state *p) {
 void cec_model_init(void) {
   memset(pool, 0, sizeof(pool));
   memset(ports, 0, sizeof(ports));
+  cec_model_mon_init();
 }
 
 void cec_model_pool_write(int addr, int data) {
@@ -365,12 +366,13 @@ static void adapt(struct port_state *p, int no_grad) {
 void cec_model_block(int port, const int rx[8], const int tx[8], int dec[8], int soft[8], int user[8]) {
   struct port_state *p = port_get(port);
   long long n0;
-  int no_grad, clip, s, i, j;
+  int no_grad, clip, restart, farend, s, i, j;
   int eg[SYMS];
 
   if (!p->enabled) fail("block for a port that is off", port);
   n0 = 8 * p->block;
   no_grad = p->block == 0 || p->cfg_first || p->mark_dropped || p->mark_clipped || p->mark_farend;
+  restart = p->block == 0 || p->cfg_first;
   clip = append_block(p, rx, tx);
 
   for (s = 0; s < SYMS; s++) {
@@ -407,6 +409,8 @@ void cec_model_block(int port, const int rx[8], const int tx[8], int dec[8], int
     user[s] = (int)(p->block & 15) | (clip << 4) | (sat << 5) | ((p->mode == MODE_TRAIN) << 6);
   }
 
+  p->flags |= cec_model_mon_block(port, restart, p->mode, clip, p->last_z, p->last_est, eg, &farend);
+
   /* Update only after all eight symbols are filtered, so block k sees the words as slot k-1 left them. */
   adapt(p, no_grad);
 
@@ -414,7 +418,7 @@ void cec_model_block(int port, const int rx[8], const int tx[8], int dec[8], int
   memcpy(p->err, eg, sizeof(eg));
   p->mark_dropped = 0;
   p->mark_clipped = clip;
-  p->mark_farend = 0;
+  p->mark_farend = farend;
   if (clip) p->flags |= CEC_MODEL_FLAG_CLIP;
   end_block(p);
 }
@@ -423,6 +427,7 @@ void cec_model_drop(int port, const int rx[8], const int tx[8]) {
   struct port_state *p = port_get(port);
 
   if (!p->enabled) fail("drop for a port that is off", port);
+  cec_model_mon_drop(port, p->block == 0 || p->cfg_first);
   if (append_block(p, rx, tx)) p->flags |= CEC_MODEL_FLAG_CLIP;
   memset(p->err, 0, sizeof(p->err));
   p->mark_dropped = 1;

@@ -14,6 +14,8 @@ extern "C" {
 #define CEC_MODEL_FLAG_OVERRUN 1
 #define CEC_MODEL_FLAG_SAT 2
 #define CEC_MODEL_FLAG_CLIP 4
+#define CEC_MODEL_FLAG_FAREND 8
+#define CEC_MODEL_FLAG_CONV 16
 
 /* Word kinds, as CEC_KIND_* */
 #define CEC_MODEL_KIND_PAD 0
@@ -34,6 +36,15 @@ int cec_model_flags(int port);
 void cec_model_clear_flags(int port, int mask);
 void cec_model_last_z(int port, int z[8], int est[8]);
 int cec_model_lms_word(int word, long long grad, int step, int leak, int sign, int no_grad, int *sat);
+
+/* Monitors (cec_model_mon.c): MON register word, status words by byte offset, far-end marks so far */
+void cec_model_mon_init(void);
+void cec_model_mon_configure(int port, int mon_word);
+int cec_model_mon_block(int port, int restart_state, int mode, int clip, const int z[8], const int est[8],
+                        const int eg[8], int *farend);
+void cec_model_mon_drop(int port, int restart_state);
+int cec_model_mon_status(int port, int offset);
+long long cec_model_mon_marks(int port);
 
 /* Helpers for unit tests and the echo run (not imported over DPI) */
 long long cec_model_rnd(long long value, int shift);

@@ -57,6 +57,17 @@ package cec_model_pkg;
     output int est[8]
   );
 
+  // Monitors: MON word of the configuration, status words by byte offset, far-end marks so far
+  import "DPI-C" function void cec_model_mon_configure(
+    input int port,
+    input int mon_word
+  );
+  import "DPI-C" function int cec_model_mon_status(
+    input int port,
+    input int offset
+  );
+  import "DPI-C" function longint cec_model_mon_marks(input int port);
+
   // Lane arithmetic
   import "DPI-C" function int cec_model_lms_word(
     input int word,

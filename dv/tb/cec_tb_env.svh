@@ -252,6 +252,7 @@ class cec_tb_env;
     cec_model_configure(port, cfg.period, cfg.nec, cfg.nff, cfg.nfb, cfg.base, cfg.mode, cfg.pam,
                         cfg.decim, cfg.freeze, cfg.ec_start, cfg.ec_final, cfg.ff_start,
                         cfg.ff_final, cfg.fb_start, cfg.fb_final, cfg.gear, cfg.leak, cfg.gain);
+    cec_model_mon_configure(port, cfg.mon);
   endfunction
 
   function void sb_reset();
@@ -268,6 +269,7 @@ class cec_tb_env;
       tb_pending[p] = 0;
       tb_active[p] = cfg_default();
       tb_next[p] = cfg_default();
+      shadow_mon[p] = 0;
     end
     tb_clear_done = 0;
     cec_model_init();
@@ -450,6 +452,7 @@ class cec_tb_env;
 
   // Configuration commits
   longint commit_write_cycle;
+
   longint commit_done_cycle;
 
   task write_shadow(input int port, input cec_cfg_t cfg);
@@ -460,6 +463,10 @@ class cec_tb_env;
     apb_write(port_reg(port, PREG_STEP), step_word(cfg));
     apb_write(port_reg(port, PREG_GEAR), gear_word(cfg));
     apb_write(port_reg(port, PREG_GAIN), 32'(cfg.gain));
+    if (cfg.mon != shadow_mon[port]) begin
+      apb_write(port_reg(port, PREG_MON), 32'(cfg.mon));
+      shadow_mon[port] = cfg.mon;
+    end
   endtask
 
   task wait_block_start(input int port);
@@ -650,15 +657,13 @@ class cec_tb_env;
 
     // Overrun counts and sticky flags against the model
     for (int p = 0; p < NUM_PORTS; p++) begin
-      int flags;
       apb_read(port_reg(p, PREG_OVERRUNS), word);
       check(int'(word[15:0]) == min2(sb_drops[p], 65535), "overruns", $sformatf(
             "port %0d OVERRUNS %0d, drops seen %0d", p, word[15:0], sb_drops[p]));
-      apb_read(port_reg(p, PREG_STATUS), word);
-      flags = cec_model_flags(p);
-      check(word[2:0] == 3'(flags), "flags", $sformatf(
-            "port %0d flags %03b, model %03b", p, word[2:0], 3'(flags)));
+      flags_compare(p, "at the end");
+      if (mon_check) mon_compare(p, "at the end");
     end
+    irq_compare("at the end");
     if (read_pool) pool_compare();
     check(plant.commands_seen == 0, "commands", $sformatf(
           "%0d AFE commands while the loops are not built", plant.commands_seen));
@@ -678,6 +683,8 @@ class cec_tb_env;
     end
     check(bad == 0, "pool", $sformatf("%0d pool words differ from the model", bad));
   endtask
+
+  `include "cec_tb_mon.svh"
 
   // Report
   task report();

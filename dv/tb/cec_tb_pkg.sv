@@ -24,6 +24,7 @@ package cec_tb_pkg;
     int gear;
     int leak;
     int gain;
+    int mon;
   } cec_cfg_t;
 
   localparam int NUM_PORTS = `CEC_NUM_PORTS;
@@ -57,6 +58,7 @@ package cec_tb_pkg;
   localparam bit [15:0] PREG_GAIN = 16'(`CEC_PREG_GAIN);
   localparam bit [15:0] PREG_STATUS = 16'(`CEC_PREG_STATUS);
   localparam bit [15:0] PREG_OVERRUNS = 16'(`CEC_PREG_OVERRUNS);
+  localparam bit [15:0] PREG_MON = 16'(`CEC_PREG_MON);
   localparam bit [15:0] POOL_WINDOW = `CEC_POOL_WIN_BASE;
   localparam bit [31:0] ID_VALUE = `CEC_ID_VALUE;
 
@@ -182,6 +184,7 @@ package cec_tb_pkg;
     cfg.gear = 1024;
     cfg.leak = 0;
     cfg.gain = 256;
+    cfg.mon = 0;
     return cfg;
   endfunction
 
