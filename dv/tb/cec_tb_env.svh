@@ -453,6 +453,10 @@ class cec_tb_env;
   // Configuration commits
   longint commit_write_cycle;
 
+  // Called right after the COMMIT write, for tests that access the bus inside the evaluation
+  virtual task during_evaluation(input int port);
+  endtask
+
   longint commit_done_cycle;
 
   task write_shadow(input int port, input cec_cfg_t cfg);
@@ -511,6 +515,7 @@ class cec_tb_env;
     apb_access(1'b1, REG_COMMIT, 32'(port), word, error);
     check(!error, "commit", $sformatf("PSLVERR on COMMIT of port %0d", port));
     commit_write_cycle = apb_done_cycle;
+    during_evaluation(port);
     do
       apb_read(REG_COMMIT_STATUS, status);
     while (status[9:8] != 2'(RESULT_ACCEPT) && status[9:8] != 2'(RESULT_REFUSE) &&

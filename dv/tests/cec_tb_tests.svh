@@ -1203,6 +1203,8 @@ class cec_tb_tests extends cec_tb_env;
           "blocks of ports 0, 41, 42: %0d %0d %0d", sb_blocks[0], sb_blocks[41], sb_blocks[42]));
   endtask
 
+  `include "cec_tb_tests_sweep.svh"
+
   task run_test(input string name);
     case (name)
       "smoke": test_smoke();
@@ -1219,6 +1221,9 @@ class cec_tb_tests extends cec_tb_env;
       "echo": test_echo();
       "gear": test_gear();
       "review": test_review();
+      "sweep": test_sweep();
+      "freeze": test_freeze();
+      "evalcommit": test_evalcommit();
       default: begin
         $display("FAIL %s seed %0d: no such test", name, seed);
         $fatal(1, "unknown test");

@@ -136,15 +136,11 @@ run, against an aim of ten.
 * The scheduler sees a ready event two cycles after the AFE interface raises
   it, on top of the four-cycle pick lead, while the admission blocking term
   counts only Lmax + 4. No deadline was missed in any run, but it is not proven.
-* A per-port PENDING bit tells software when a frozen port's region may be
-  written, but no test yet freezes a running port, waits for it and writes.
 * The C-level match to the double-precision model has about 0.5 dB of margin on
   the 80-tap cases. With 256 echo taps it reaches 1.1 to 2.1 dB, and up to 3.3
   dB with noise 75 dB down, because small updates round to zero.
 * TUSER carries the block number modulo 16, so a sink cannot count 16 or more
   consecutive drops of one port from the stream alone (OVERRUNS counts them).
-* The top-level tests do not make a COMMIT write during an evaluation (the
-  PSLVERR case), because the evaluation length is not fixed.
 * Of the 30 one-line mutants (`dv/mutants/mutants.tsv`, deliberate test bugs
   applied to copies), 15 are killed, 1 does not build and 14 survive their
   test. `dv/mutants/survivors.txt` gives each survivor's reason: seven are reset
