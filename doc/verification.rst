@@ -14,20 +14,23 @@ and from the admission rules recomputed in the testbench.
 Testbench
 ---------
 
-============================ ===============================================================
-File                         Contents
-============================ ===============================================================
-dv/tb/cec_tb_top.sv          clock, engine, AFE and sink, scoreboard feed, cycle watchdog
-dv/tb/cec_tb_if.sv           engine pins and the slot nets used for measurements
-dv/tb/cec_tb_afe.sv          drives the TDM bus from the plant, one slot per cycle
-dv/tb/cec_tb_plant.svh       per-port plant: symbol timing, PAM levels, echo, far end, noise
-dv/tb/cec_tb_axis_sink.sv    ``m_axis_tready`` with a seeded ready percentage and stalls
-dv/tb/cec_tb_env.svh         APB4 tasks, commits, admission prediction, scoreboard, end checks
-dv/tb/cec_tb_pkg.sv          configuration type, region and load arithmetic, register map
-dv/tests/cec_tb_tests.svh    the tests, one task per ``+test`` name
-dv/sva/cec_invariants_chk.sv invariants of the engine, bound to ``cec_top``
-dv/gen/loops.py              loop responses for the plant
-============================ ===============================================================
+=============================== =================================================================
+File                            Contents
+=============================== =================================================================
+dv/tb/cec_tb_top.sv             clock, engine, AFE and sink, scoreboard feed, cycle watchdog
+dv/tb/cec_tb_if.sv              engine pins and the slot nets used for measurements
+dv/tb/cec_tb_afe.sv             drives the TDM bus from the plant, one slot per cycle
+dv/tb/cec_tb_plant.svh          per-port plant: symbol timing, PAM levels, echo, far end, noise
+dv/tb/cec_tb_axis_sink.sv       ``m_axis_tready`` with a seeded ready percentage and stalls
+dv/tb/cec_tb_env.svh            APB4 tasks, commits, admission prediction, scoreboard, end checks
+dv/tb/cec_tb_mon.svh            monitor status words, port flags and interrupt against the model
+dv/tb/cec_tb_pkg.sv             configuration type, region and load arithmetic, register map
+dv/tests/cec_tb_tests.svh       the tests, one task per ``+test`` name
+dv/tests/cec_tb_tests_sweep.svh parameter sweep, freeze and write, COMMIT during evaluation
+dv/tests/cec_tb_tests_mon.svh   far-end start-up and interrupt tests
+dv/sva/cec_invariants_chk.sv    invariants of the engine, bound to ``cec_top``
+dv/gen/loops.py                 loop responses for the plant
+=============================== =================================================================
 
 Every test is one run of the testbench with ``+test=NAME +seed=N``. It prints
 a count of checks by group and ends with a ``PASS`` line and ``$finish``, or
@@ -106,8 +109,28 @@ count must equal the port's OVERRUNS register at the end. The model is then run
 on the block with ``cec_model_block``, and decision, soft value, TUSER and
 TLAST must match for all eight beats. At the end of a test the plant stops and
 the output drains. Every block that was complete but never delivered then
-counts as a drop, and OVERRUNS, the sticky flags of every port and all 6144
-pool words (read over the APB window) are compared with the model.
+counts as a drop, and OVERRUNS, the five sticky flags of every port and all
+6144 pool words (read over the APB window) are compared with the model.
+IRQ_STATUS, IRQ_PORTS_LO and IRQ_PORTS_HI and the ``irq`` pin are then
+compared with what the model's flags and the IRQ_ENABLE read back give.
+
+Monitors
+~~~~~~~~
+
+The model keeps each port's monitor state as the datapath document specifies
+it and marks far-end blocks itself, so a marked block's missing gradient is
+part of every bit-exact comparison. The MON register is written with the rest
+of the shadow configuration and reaches the model with the configuration at
+its block boundary. The testbench writes MON only when a test sets it, so
+tests that leave the monitors at their reset value never access it.
+
+Status words are compared only while the port has no block in flight, because
+the model runs a block when its beats arrive and so lags the engine. Tests that
+configure the monitors compare words 0x14 to 0x3C of every port's status block
+at the end, and the far-end and interrupt tests also compare them at their
+pauses. A sticky flag is cleared in the model at the same point as its write
+of one to PORT_STATUS, so the far-end and interrupt tests clear flags only
+while the port is paused.
 
 Invariants
 ~~~~~~~~~~
@@ -147,7 +170,9 @@ Tests
 Every test is run by ``make test``. The smoke test takes ``+freeze=N`` to
 choose which filters adapt (7, all frozen, by default), the random test
 takes ``+rounds=N`` and ``+round_cycles=N`` (3 rounds of 120,000 cycles by
-default), and the echo test takes ``+symbols=N`` (10,000 by default).
+default), the sweep test takes ``+rounds=N`` random rounds after its corner
+rounds and ``+round_cycles=N`` for every round (1 and 100,000 by default), and
+the echo test takes ``+symbols=N`` (10,000 by default).
 
 ============= ==========================================================================
 Test          Stimulus and checks
@@ -200,7 +225,10 @@ echo          4 ports at PERIOD 1024, one per PAM order, each on its own loop wi
               frozen, decimation code 1, the reset STEP and GEAR values (read back after
               reset) and g = 256. Each port sends exactly ``+symbols=N`` symbols (10,000 by
               default) and prints its echo reduction over the last 2,000. With N of 60,000
-              or more every port must reach 60 dB
+              or more every port must reach 60 dB. MON averages the training powers with
+              shift 4 and sets CONV_BLOCKS and CONV_EXP. At the end the status words,
+              the CONV flag and 10 log10(EST_POWER / RES_POWER) are read over APB, the
+              words and the flag compared with the model and the figure printed
 gear          1 port in echo training with echo steps 2 to 31 and gear interval 2, then
               interval 0 for 30 blocks, then 1, then 6 and 2 once the count has passed 2.
               The descriptor's GEAR_OFS of every slot and the model's offset after every
@@ -212,7 +240,68 @@ review        design review R-3: a change committed after a port's symbols stopp
               two other ports. R-6: a port with L = 86 among 35 silent reference ports,
               its change to L = 44 held pending, a reference port refused as BLOCKING until
               the change lands and then accepted, with LOAD and BLOCKING read back
+sweep         the 64 corners of the parameter range in rounds that admission accepts,
+              then random rounds strictly between the corners (see below). Adaptation
+              on, random steps, gear, leakage and gain, far end on in data mode, 85% sink
+              ready. Every refused candidate is committed and must give the reason the
+              rules give. After each round the round's pool words are compared with the
+              model, and every corner must have delivered 50 blocks (PERIOD 1024) or 3
+              (PERIOD 48000)
+freeze        a 32 kbaud port in data mode with adaptation on among 24 fast ports. The
+              sink stalls just before one of its blocks is ready, so that block's slot
+              waits, and all filters are frozen before it issues. PENDING must stay set
+              past the old slot's write-back and clear only with the first frozen block.
+              The region is then rewritten over APB under traffic, read back, read again
+              after three frozen blocks, and the port is unfrozen. Later blocks are
+              bit-exact on the new words, and the model takes them after the first frozen
+              block
+evalcommit    a COMMIT write back to back with the COMMIT of an accepted enable, and one
+              with the COMMIT of a refused change of the same running port, each followed
+              by a COMMIT_STATUS read that still shows the first evaluation. Both second
+              writes must get PSLVERR, the first results must be as predicted, and the
+              second port must stay off until its own later commit
+farend        2 ports in echo training from zero echo taps with FE_RATIO 4 and RES_AVG 3.
+              After 150 blocks the far end starts on one port in the middle of a block.
+              Its blocks are marked, the region read at a pause and again after 20
+              marked blocks must not change, FAREND and ``irq`` rise with the FAREND
+              cause enabled and fall after a write of one. After the far end stops at
+              most 3 more blocks are marked and the echo taps adapt again. The other
+              port is never marked
+irq           OVERRUN, SAT, CLIP, FAREND and CONV each raised on its own port while the
+              others are paused, then COMMIT. For each cause: ``irq`` low with no cause
+              enabled and with every other cause enabled, high with its own cause,
+              IRQ_ENABLE read back, IRQ_PORTS_LO naming the port, a write of one to the
+              other flags leaving it set and a write of one to its own bit clearing it.
+              COMMIT is not cleared by a zero and is cleared by a one
 ============= ==========================================================================
+
+Parameter sweep
+~~~~~~~~~~~~~~~
+
+The corners are every combination of PERIOD 1024 and 48000, 16 and 256 echo
+taps, 8 and 48 equalizer taps, 0 and 16 feedback taps and the four PAM orders.
+The decimation code of a corner is the number of its upper values plus its PAM
+code, modulo 4, so every tap set at each rate runs all four codes over the PAM
+orders. Half of the corners run in echo training and half in data mode.
+
+Corners are tried heaviest first. Each one is placed after the last region of
+the round and kept if the testbench's admission rules accept it, and a corner
+that does not fit in the pool waits for the next round without a commit. No
+corner is refused on its own, so every round places at least one. Admission
+refuses combinations for two reasons:
+
+* BLOCKING. A PERIOD 1024 corner with 256 echo taps at decimation code 0 has
+  L = 86 and a blocking term of 11520, so its round can charge at most 53760.
+  The four such corners charge 44032 together. Once a round holding them is
+  near that figure, every further corner is refused, slow ones included.
+* LOAD. Without that slot, a round is full at 58982, which about ten fast
+  corners with 256 echo taps (5632 each at L = 44) reach.
+
+The 352-word regions of the 256-tap corners also limit a round to 17 of them.
+With seed 1 the 64 corners took four rounds of 9, 15, 30 and 10 corners, and
+95 refused candidates were committed and checked (80 BLOCKING, 15 LOAD). The
+run prints every refusal with its configuration. The random round then placed
+29 ports.
 
 Cover points
 ------------
@@ -227,9 +316,9 @@ Cover point                                      Aimed at by
 history-only job                                 backpressure
 first slot under a new configuration             commit, retap
 slot of a clipped block                          clip
-slot length 86, slot length 8                    random
-PERIOD 1024 and PERIOD 48000 in a slot           random
-decimation codes 0 and 3, PAM-4 and PAM-32       random
+slot length 86, slot length 8                    random, sweep
+PERIOD 1024 and PERIOD 48000 in a slot           random, sweep
+decimation codes 0 and 3, PAM-4 and PAM-32       random, sweep
 echo training slot                               random, odd, clip
 row read and write-back in one cycle             every test with traffic
 overrun                                          backpressure
@@ -273,10 +362,4 @@ AFE gain step            After training to 60 dB, a data-mode AGC step of the AF
 gain race                Block k+1 of a 1.5 Mbaud port issued right after block k's slot
                          must use the gain and loop state that block k produced, under
                          heavy contention and in a quiet engine alike (loops unit)
-freeze and write         A running adapting port is committed frozen, the test waits for
-                         PENDING to clear, writes its region over APB and checks that no
-                         later write-back changed any written word
-COMMIT during evaluation A second COMMIT write inside an evaluation gets PSLVERR
-far-end start-up         Far-end activity during echo training marks the blocks and stops
-                         their gradients (monitors)
 ======================== ==================================================================

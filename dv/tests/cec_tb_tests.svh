@@ -879,6 +879,8 @@ class cec_tb_tests extends cec_tb_env;
     cec_cfg_t cfg;
     cec_cfg_t reset_cfg;
     bit [31:0] word;
+    bit [31:0] residual_word;
+    bit [31:0] estimate_word;
     bit stopped;
     if (!$value$plusargs("symbols=%d", echo_symbols)) echo_symbols = 10_000;
     if (echo_symbols < WINDOW || echo_symbols % 8 != 0) begin
@@ -888,6 +890,7 @@ class cec_tb_tests extends cec_tb_env;
     end
     watchdog_limit = longint'(echo_symbols) * 64 + 500_000;
     wait_ready();
+    mon_check = 1;
     sink_ready_percent = 90;
 
     // Steps and gear keep their reset values
@@ -912,6 +915,7 @@ class cec_tb_tests extends cec_tb_env;
       cfg.pam = p;
       cfg.decim = 1;
       cfg.freeze = (1 << `CEC_FREEZE_FF) | (1 << `CEC_FREEZE_FB);
+      cfg.mon = mon_word(0, 4, 0, 1000, 23);
       load_unit_cursor(cfg);
       plant.port_setup(p, p, 0, echo_rms(p, p) * $pow(10.0, -3.5), 1.0);
       echo_on[p] = 1;
@@ -946,6 +950,13 @@ class cec_tb_tests extends cec_tb_env;
           10.0 * $log10(echo_power[p] / residual_power[p]) : 0.0;
       $display("echo: port %0d PAM-%0d symbols %0d reduction %.2f dB", p, 4 << p, echo_symbols,
                reduction);
+      apb_read(stat_reg(p, 'h18), residual_word);
+      apb_read(stat_reg(p, 'h1c), estimate_word);
+      apb_read(port_reg(p, PREG_STATUS), word);
+      $display("echo: port %0d RES_POWER %0d EST_POWER %0d, %.2f dB read over APB, CONV flag %0d", p,
+               residual_word, estimate_word, (residual_word > 0 && estimate_word > 0) ?
+               10.0 * $log10(real'(estimate_word) / real'(residual_word)) : 0.0,
+               word[`CEC_FLAG_CONV]);
       if (echo_symbols >= 60_000)
         check(reduction >= 60.0, "echo-target", $sformatf(
               "port %0d PAM-%0d reduction %.2f dB below 60 dB", p, 4 << p, reduction));
@@ -1204,6 +1215,7 @@ class cec_tb_tests extends cec_tb_env;
   endtask
 
   `include "cec_tb_tests_sweep.svh"
+  `include "cec_tb_tests_mon.svh"
 
   task run_test(input string name);
     case (name)
@@ -1224,6 +1236,8 @@ class cec_tb_tests extends cec_tb_env;
       "sweep": test_sweep();
       "freeze": test_freeze();
       "evalcommit": test_evalcommit();
+      "farend": test_farend();
+      "irq": test_irq();
       default: begin
         $display("FAIL %s seed %0d: no such test", name, seed);
         $fatal(1, "unknown test");
