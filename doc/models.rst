@@ -123,17 +123,19 @@ Self-test
 ``make model-test`` builds ``test_model`` and prints one line per failed check
 and a closing count. The directed checks use values worked out by hand from the
 specification's formulas, which are written next to each expected value. They
-cover rounding and saturation at their corners, the slicer of every PAM order at
-ties and clamps, the placement of the four worked examples of the row format,
-single coefficient updates with leakage and step, a two-tap echo over three
-blocks (the filter sees the words before the slot's update, the update uses the
-previous block's errors), the slots that apply no gradient, re-enable, a
-feedback tap in data mode, saturation flags and the gear offset. Six small
-random cases then run both models side by side for 400 blocks, and the z
-difference over the second half must stay 30 dB below the receive power. In
-data mode the decisions must agree on 99% of the symbols.
+cover rounding and saturation at their corners, the slicer of every PAM order
+at ties and clamps, the placement of the four worked examples of the row
+format, single coefficient updates with leakage and step, a two-tap echo over
+three blocks (the filter sees the words before the slot's update, the update
+uses the previous block's errors), the slots that apply no gradient, re-enable,
+a feedback tap in data mode, saturation flags, the gear offset and the monitors
+(block powers, rounding and clamping of the averages, the far-end mark on both
+sides of its threshold, clipped and restarting blocks, and the convergence
+count and flag). Six small random cases then run both models side by side for
+400 blocks, and the z difference over the second half must stay 30 dB below the
+receive power. In data mode the decisions must agree on 99% of the symbols.
 
-The last run gave 577 passed and 0 failed.
+The last run gave 606 passed and 0 failed.
 
 Echo training run
 -----------------

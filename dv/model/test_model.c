@@ -478,6 +478,87 @@ static void test_gear(void) {
   check_int(cec_model_gear(10), 0, "interval 0 keeps the gear offset at zero");
 }
 
+/* Monitors, with the block values worked out from Datapath, Monitors */
+static int mon_config(int mse_avg, int res_avg, int fe_ratio, int conv_blocks, int conv_exp) {
+  return mse_avg | res_avg << 4 | fe_ratio << 8 | conv_blocks << 12 | conv_exp << 24;
+}
+
+static int mon_train(int port, int restart, int clip, int z_value, int est_value, int *farend) {
+  int z[8], est[8], eg[8] = {0}, s;
+  for (s = 0; s < 8; s++) {
+    z[s] = z_value;
+    est[s] = est_value;
+  }
+  return cec_model_mon_block(port, restart, MODE_TRAIN, clip, z, est, eg, farend);
+}
+
+static int mon_data(int port, int eg_value) {
+  int zero[8] = {0}, eg[8], s, farend;
+  for (s = 0; s < 8; s++) eg[s] = eg_value;
+  return cec_model_mon_block(port, 0, MODE_DATA, 0, zero, zero, eg, &farend);
+}
+
+static void test_monitors(void) {
+  int farend, flags, k;
+  int conv_flags[6], conv_words[6];
+  const int want_conv_flags[6] = {0, 0, 0, 0, 16, 0};
+  const int want_conv_words[6] = {0, 1 | 1 << 16, 1 | 2 << 16, 1 | 3 << 16, 1 | 4 << 16, 0};
+
+  cec_model_init();
+
+  /* 8 x 1000^2 >> 9 = 15625 and 8 x 2000^2 >> 9 = 62500; then z = 0 halves them with shift 1 */
+  cec_model_mon_configure(0, mon_config(0, 1, 1, 0, 0));
+  flags = mon_train(0, 1, 0, 1000, 2000, &farend);
+  check_int(cec_model_mon_status(0, 0x18), 15625, "residual power of the first block");
+  check_int(cec_model_mon_status(0, 0x1c), 62500, "estimate power of the first block");
+  mon_train(0, 0, 0, 0, 0, &farend);
+  check_int(cec_model_mon_status(0, 0x18), 7812, "residual power halved, 7812.5 rounded down");
+  check_int(cec_model_mon_status(0, 0x1c), 31250, "estimate power halved");
+
+  /* 8 x 8388607^2 >> 9 clamps at 2^32 - 1 */
+  mon_train(0, 1, 0, 8388607, -8388608, &farend);
+  check_int((unsigned)cec_model_mon_status(0, 0x18), 0xffffffffu, "residual power clamps");
+  check_int((unsigned)cec_model_mon_status(0, 0x1c), 0xffffffffu, "estimate power clamps");
+
+  /* Far end with FE_RATIO 1: 8 x 1415^2 >> 9 = 31284 > 2 x 15625, 8 x 1414^2 >> 9 = 31240 is not */
+  mon_train(0, 1, 0, 1000, 0, &farend);
+  for (k = 1; k < 15; k++) mon_train(0, 0, 0, 1000, 0, &farend);
+  mon_train(1, 1, 0, 1000, 0, &farend);
+  for (k = 1; k < 15; k++) mon_train(1, 0, 0, 1000, 0, &farend);
+  flags = mon_train(1, 0, 0, 1415, 0, &farend);
+  check(!farend && flags == 0, "no far-end mark before 16 blocks are averaged");
+  mon_train(0, 0, 0, 1000, 0, &farend);
+  flags = mon_train(0, 0, 0, 1415, 0, &farend);
+  check(farend && flags == CEC_MODEL_FLAG_FAREND, "far-end mark above twice the average");
+  check_int(cec_model_mon_status(0, 0x18), 15625, "a marked block leaves the average");
+  check_int(cec_model_mon_marks(0), 1, "one marked block");
+  flags = mon_train(0, 0, 0, 1414, 0, &farend);
+  check(!farend && flags == 0, "no far-end mark at 31240");
+  check_int(cec_model_mon_status(0, 0x18), 23432, "average moves halfway to 31240");
+  flags = mon_train(0, 0, 1, 5000, 0, &farend);
+  check(!farend && cec_model_mon_status(0, 0x18) == 23432, "a clipped block is neither marked nor averaged");
+  cec_model_mon_drop(0, 1);
+  check_int(cec_model_mon_status(0, 0x18), 0, "a restarting dropped block clears the state");
+
+  /* MSE with shift 0 and a threshold of 2^10: 8 x 200^2 >> 9 = 625 is below, 8 x 500^2 >> 9 = 3906 is not */
+  cec_model_mon_configure(2, mon_config(0, 0, 0, 4, 10));
+  mon_train(2, 1, 0, 0, 0, &farend);
+  mon_data(2, 500);
+  check_int(cec_model_mon_status(2, 0x14), 3906, "MSE of the first data block");
+  conv_words[0] = cec_model_mon_status(2, 0x20);
+  conv_flags[0] = 0;
+  for (k = 1; k < 5; k++) {
+    conv_flags[k] = mon_data(2, 200);
+    conv_words[k] = cec_model_mon_status(2, 0x20);
+  }
+  conv_flags[5] = mon_data(2, 500);
+  conv_words[5] = cec_model_mon_status(2, 0x20);
+  check_array(conv_flags, want_conv_flags, 6, "CONV flag by block");
+  check_array(conv_words, want_conv_words, 6, "CONV word by block");
+  check_int(cec_model_mon_status(2, 0x18), 0, "data blocks leave the residual power");
+  check_int(cec_model_mon_status(2, 0x24), 0, "word 0x24 reads zero");
+}
+
 /* Bit-exact against double on small random cases */
 
 static unsigned long long rng_state;
@@ -630,6 +711,7 @@ int main(void) {
   test_feedback();
   test_saturation();
   test_gear();
+  test_monitors();
   test_random_consistency();
 
   printf("%d passed, %d failed\n", passed, failed);

@@ -129,7 +129,7 @@
     sweep_order(order);
     for (int c = 0; c < SWEEP_CORNERS; c++) sweep_corner_round[c] = -1;
 
-    // Corner rounds: each candidate is placed after the last region and kept if admission accepts it
+    // Each corner is placed after the last region of the round and kept if admission accepts it
     round = 0;
     while (order.size() > 0 && round < 16) begin
       int base;
@@ -236,7 +236,6 @@
   longint watch_cycle[$];
   int watch_seq[$];
   int watch_freeze[$];
-  bit watch_hist[$];
 
   task watch_slots();
     forever begin
@@ -245,7 +244,6 @@
         watch_cycle.push_back(vif.cycle);
         watch_seq.push_back(int'(vif.slot_desc[`CEC_DESC_SEQ]));
         watch_freeze.push_back(int'(vif.slot_desc[`CEC_CFG_FREEZE]));
-        watch_hist.push_back(vif.slot_desc[`CEC_DESC_HIST_ONLY]);
       end
     end
   endtask
@@ -291,7 +289,7 @@
     check(sb_blocks[SLOW] >= 2, "progress", $sformatf(
           "port %0d delivered %0d blocks", SLOW, sb_blocks[SLOW]));
 
-    // Stall the stream one symbol before a block of the slow port is ready
+    // Stall the stream shortly before a block of the slow port is ready
     start = sb_epoch_start(SLOW);
     do begin
       @(posedge vif.clk);
