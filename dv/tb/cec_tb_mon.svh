@@ -10,7 +10,7 @@
   // MON value last written to each port, so tests that leave it at its reset value never touch it
   int shadow_mon[NUM_PORTS];
 
-  function bit [15:0] stat_reg(int port, int offset);
+  function bit [15:0] status_addr(int port, int offset);
     return `CEC_STAT_BASE + 16'(port) * `CEC_PORT_REG_STRIDE + 16'(offset);
   endfunction
 
@@ -18,7 +18,7 @@
   task mon_compare(input int port, input string when);
     bit [31:0] word;
     for (int offset = STAT_FIRST; offset < STAT_END; offset += 4) begin
-      apb_read(stat_reg(port, offset), word);
+      apb_read(status_addr(port, offset), word);
       check(word == 32'(cec_model_mon_status(port, offset)), "monitor", $sformatf(
             "port %0d status word 0x%02x %s: read %08x, model %08x",
             port,

@@ -950,8 +950,8 @@ class cec_tb_tests extends cec_tb_env;
           10.0 * $log10(echo_power[p] / residual_power[p]) : 0.0;
       $display("echo: port %0d PAM-%0d symbols %0d reduction %.2f dB", p, 4 << p, echo_symbols,
                reduction);
-      apb_read(stat_reg(p, 'h18), residual_word);
-      apb_read(stat_reg(p, 'h1c), estimate_word);
+      apb_read(status_addr(p, 'h18), residual_word);
+      apb_read(status_addr(p, 'h1c), estimate_word);
       apb_read(port_reg(p, PREG_STATUS), word);
       $display("echo: port %0d RES_POWER %0d EST_POWER %0d, %.2f dB read over APB, CONV flag %0d", p,
                residual_word, estimate_word, (residual_word > 0 && estimate_word > 0) ?
