@@ -291,17 +291,19 @@ corner is refused on its own, so every round places at least one. Admission
 refuses combinations for two reasons:
 
 * BLOCKING. A PERIOD 1024 corner with 256 echo taps at decimation code 0 has
-  L = 86 and a blocking term of 11520, so its round can charge at most 53760.
-  The four such corners charge 44032 together. Once a round holding them is
-  near that figure, every further corner is refused, slow ones included.
+  L = 86, the longest slot. Its blocking term is ceil((86 + CEC_BLOCK_LEAD) x
+  2^17 / 1024), which is 11520 at a lead of 4 cycles and leaves 53760 for the
+  utilization. The four such corners charge 44032 together. Once a round
+  holding them is near that limit, every further corner is refused, slow ones
+  included.
 * LOAD. Without that slot, a round is full at 58982, which about ten fast
   corners with 256 echo taps (5632 each at L = 44) reach.
 
 The 352-word regions of the 256-tap corners also limit a round to 17 of them.
-With seed 1 the 64 corners took four rounds of 9, 15, 30 and 10 corners, and
-95 refused candidates were committed and checked (80 BLOCKING, 15 LOAD). The
-run prints every refusal with its configuration. The random round then placed
-29 ports.
+With seed 1 and a lead of 4 cycles, ``make top-sweep`` placed the 64
+corners in four rounds of 9, 15, 30 and 10 corners and committed 95 refused
+candidates (80 BLOCKING, 15 LOAD), and its random round placed 29 ports. The
+run prints every refusal with its configuration.
 
 Cover points
 ------------
