@@ -452,12 +452,11 @@ class cec_tb_env;
 
   // Configuration commits
   longint commit_write_cycle;
+  longint commit_done_cycle;
 
   // Called right after the COMMIT write, for tests that access the bus inside the evaluation
   virtual task during_evaluation(input int port);
   endtask
-
-  longint commit_done_cycle;
 
   task write_shadow(input int port, input cec_cfg_t cfg);
     apb_write(port_reg(port, PREG_PERIOD), 32'(cfg.period));
