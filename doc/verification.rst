@@ -267,12 +267,13 @@ farend        2 ports in echo training from zero echo taps with FE_RATIO 4 and R
               cause enabled and fall after a write of one. After the far end stops at
               most 3 more blocks are marked and the echo taps adapt again. The other
               port is never marked
-irq           OVERRUN, SAT, CLIP, FAREND and CONV each raised on its own port while the
-              others are paused, then COMMIT. For each cause: ``irq`` low with no cause
-              enabled and with every other cause enabled, high with its own cause,
-              IRQ_ENABLE read back, IRQ_PORTS_LO naming the port, a write of one to the
-              other flags leaving it set and a write of one to its own bit clearing it.
-              COMMIT is not cleared by a zero and is cleared by a one
+irq           OVERRUN, SAT, CLIP, FAREND and CONV each raised on its own port (10, 35,
+              12, 40 and 47) while the others are paused, then COMMIT. For each cause:
+              ``irq`` low with no cause enabled and with every other cause enabled, high
+              with its own cause, IRQ_ENABLE read back, IRQ_PORTS_LO and IRQ_PORTS_HI
+              naming the port, a write of one to the other flags leaving it set and a
+              write of one to its own bit clearing it. COMMIT is not cleared by a zero
+              and is cleared by a one
 ============= ==========================================================================
 
 Parameter sweep

@@ -25,9 +25,12 @@
     enable_port(port, cfg);
   endtask
 
-  task wait_blocks(input int port, input int count, input longint limit);
+  // Waits for count more blocks of the port, which must come within about count block periods
+  task wait_blocks(input int port, input int count);
     int target;
+    longint limit;
     target = sb_next[port] + count;
+    limit  = vif.cycle + longint'(count + 4) * tb_active[port].period / 2;
     while (sb_next[port] < target && vif.cycle < limit) run_cycles(200);
     check(sb_next[port] >= target, "progress", $sformatf(
           "port %0d at block %0d, want %0d", port, sb_next[port], target));
@@ -81,7 +84,7 @@
       cfg[p] = training_cfg(p * 112, 2, mon_word(2, 3, 4, 0, 0));
       start_training(p, cfg[p], p);
     end
-    wait_blocks(TALKER, 150, 200_000);
+    wait_blocks(TALKER, 150);
     check(cec_model_mon_marks(TALKER) == 0 && cec_model_mon_marks(QUIET) == 0, "stimulus",
           "blocks marked before the far end started");
     check(!vif.irq, "irq", "interrupt before the far end started");
@@ -89,7 +92,7 @@
     // The far end starts in the middle of a block of one port
     run_cycles(200);
     plant.farend_on[TALKER] = 1;
-    while (cec_model_mon_marks(TALKER) < 4 && vif.cycle < 300_000) run_cycles(200);
+    for (int i = 0; i < 100 && cec_model_mon_marks(TALKER) < 4; i++) run_cycles(200);
     check(cec_model_mon_marks(TALKER) >= 4, "farend", $sformatf(
           "the far end marked %0d blocks", cec_model_mon_marks(TALKER)));
     pause_port(TALKER);
@@ -104,7 +107,7 @@
     marks_before  = cec_model_mon_marks(TALKER);
     blocks_before = sb_next[TALKER];
     resume_port(TALKER);
-    wait_blocks(TALKER, 20, 400_000);
+    wait_blocks(TALKER, 20);
     pause_port(TALKER);
     marks  = cec_model_mon_marks(TALKER) - marks_before;
     blocks = sb_next[TALKER] - blocks_before;
@@ -126,7 +129,7 @@
     plant.farend_on[TALKER] = 0;
     marks_before = cec_model_mon_marks(TALKER);
     resume_port(TALKER);
-    wait_blocks(TALKER, 40, 550_000);
+    wait_blocks(TALKER, 40);
     pause_port(TALKER);
     marks = cec_model_mon_marks(TALKER) - marks_before;
     check(marks <= 3, "stimulus", $sformatf("%0d blocks marked after the far end stopped", marks));
@@ -142,6 +145,7 @@
   // irq: every interrupt cause on its own port, masked, enabled and cleared by writing one
   task irq_case(input int port, input int flag, input int cause, input string name);
     bit [31:0] word;
+    bit [47:0] ports;
     int flags;
     int others;
     others = 0;
@@ -167,8 +171,11 @@
     irq_compare($sformatf("with %s enabled", name));
     check(vif.irq, "irq", $sformatf("%s: irq low with its cause enabled", name));
     apb_read(REG_IRQ_PORTS_LO, word);
-    check(word == 32'(1 << port), "irq", $sformatf(
-          "%s: IRQ_PORTS_LO %08x, want port %0d", name, word, port));
+    ports[31:0] = word;
+    apb_read(REG_IRQ_PORTS_HI, word);
+    ports[47:32] = word[15:0];
+    check(ports == 48'(1) << port, "irq", $sformatf(
+          "%s: IRQ_PORTS %012x, want port %0d", name, ports, port));
     apb_write(REG_IRQ_ENABLE,
               32'(((1 << `CEC_IRQ_W) - 1) & ~(1 << cause) & ~(1 << `CEC_IRQ_COMMIT)));
     irq_compare($sformatf("with every cause but %s enabled", name));
@@ -191,7 +198,7 @@
     bit [31:0] word;
     int reason;
     int base;
-    watchdog_limit = 600_000;
+    watchdog_limit = 800_000;
     wait_ready();
     mon_check = 1;
     sink_ready_percent = 100;
@@ -204,11 +211,11 @@
     load_unit_cursor(cfg);
     plant.port_setup(10, 0, 0, 4.0, 1.0);
     enable_port(10, cfg);
-    wait_blocks(10, 10, 100_000);
+    wait_blocks(10, 10);
     sink_stall = 1;
     run_cycles(8000);
     sink_stall = 0;
-    wait_blocks(10, 10, 150_000);
+    wait_blocks(10, 10);
     pause_port(10);
     irq_case(10, `CEC_FLAG_OVERRUN, `CEC_IRQ_OVERRUN, "OVERRUN");
 
@@ -217,43 +224,43 @@
     cfg.gain = 200_000;
     base += cfg_reserve(cfg);
     load_unit_cursor(cfg);
-    plant.port_setup(11, 1, 0, 4.0, 1.0);
-    enable_port(11, cfg);
-    wait_blocks(11, 10, 250_000);
-    pause_port(11);
-    irq_case(11, `CEC_FLAG_SAT, `CEC_IRQ_SAT, "SAT");
+    plant.port_setup(35, 1, 0, 4.0, 1.0);
+    enable_port(35, cfg);
+    wait_blocks(35, 10);
+    pause_port(35);
+    irq_case(35, `CEC_FLAG_SAT, `CEC_IRQ_SAT, "SAT");
 
     // CLIP: a burst of full-scale samples in echo training
     cfg = training_cfg(base, 2, 0);
     base += cfg_reserve(cfg);
     start_training(12, cfg, 2);
-    wait_blocks(12, 10, 300_000);
+    wait_blocks(12, 10);
     plant.port_clip(12, 12);
-    wait_blocks(12, 10, 350_000);
+    wait_blocks(12, 10);
     pause_port(12);
     irq_case(12, `CEC_FLAG_CLIP, `CEC_IRQ_CLIP, "CLIP");
 
-    // FAREND: the far end starts after 40 training blocks
-    cfg = training_cfg(base, 1, mon_word(2, 3, 4, 0, 0));
+    // FAREND: the far end starts after 150 training blocks
+    cfg = training_cfg(base, 1, mon_word(2, 3, 3, 0, 0));
     base += cfg_reserve(cfg);
-    start_training(13, cfg, 0);
-    wait_blocks(13, 40, 400_000);
-    plant.farend_on[13] = 1;
-    while (cec_model_mon_marks(13) < 2 && vif.cycle < 420_000) run_cycles(200);
-    pause_port(13);
-    irq_case(13, `CEC_FLAG_FAREND, `CEC_IRQ_FAREND, "FAREND");
+    start_training(40, cfg, 0);
+    wait_blocks(40, 150);
+    plant.farend_on[40] = 1;
+    for (int i = 0; i < 100 && cec_model_mon_marks(40) < 2; i++) run_cycles(200);
+    pause_port(40);
+    irq_case(40, `CEC_FLAG_FAREND, `CEC_IRQ_FAREND, "FAREND");
 
-    // CONV: data mode with a threshold of 16 level² over five blocks
+    // CONV: data mode with a threshold of 16 level squared over five blocks
     cfg = make_cfg(1024, 80, 24, 8, base, 2, 0, 1, 7);
     cfg.mon = mon_word(1, 0, 0, 5, 30);
     base += cfg_reserve(cfg);
     load_unit_cursor(cfg);
-    plant.port_setup(14, 3, 0, 4.0, 1.0);
-    enable_port(14, cfg);
-    wait_blocks(14, 12, 480_000);
-    pause_port(14);
-    mon_compare(14, "after the CONV event");
-    irq_case(14, `CEC_FLAG_CONV, `CEC_IRQ_CONV, "CONV");
+    plant.port_setup(47, 3, 0, 4.0, 1.0);
+    enable_port(47, cfg);
+    wait_blocks(47, 12);
+    pause_port(47);
+    mon_compare(47, "after the CONV event");
+    irq_case(47, `CEC_FLAG_CONV, `CEC_IRQ_CONV, "CONV");
 
     // COMMIT: set by a result, cleared by writing one to IRQ_STATUS
     cfg = make_cfg(1024, 80, 24, 8, base, 0, 0, 1, 7);
