@@ -852,11 +852,11 @@ case after a dropped block and in the first block of a run. A negative m means
 that the AFE samples late.
 
 The AGC compares every soft value with 2^(P+1) = M/2 slicer levels, which is
-the mean of |level| over the M levels of PAM-M when they are equally likely.
+the mean absolute level over the M levels of PAM-M when they are equally likely.
 In Q7.8 that is 2^(P+9), so 512 for PAM-4 and 4096 for PAM-32. We use this
 fixed reference rather than the decision, because a decision-directed AGC has
 a false lock at PAM-4. At half the gain the levels sit at +-0.5 and +-1.5, all
-four are decided as +-1, and the sum of |q(s)| - |soft(s)| averages zero. The
+four are decided as +-1, and the sum of ``|q(s)| - |soft(s)|`` averages zero. The
 fixed reference needs the levels to be equally likely over the blocks that the
 AGC averages.
 

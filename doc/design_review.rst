@@ -291,11 +291,11 @@ the verification document but cannot run until its unit exists.
    * - L-12
      - PAM-4 with AGC_ON and g at half the gain that the signal needs. The
        levels reach the slicer at +-0.5 and +-1.5, all are decided as +-1, and
-       the decision-directed sum of 256 |q(s)| - |soft(s)| averages zero, so
+       the decision-directed sum of ``256 |q(s)| - |soft(s)|`` averages zero, so
        the AGC stays at half the gain and half the symbols are decided wrongly.
      - high
-     - Fixed: the AGC compares |soft(s)| with the constellation's mean level
-       2^(P+9) in Q7.8 in place of 256 |q(s)|.
+     - Fixed: the AGC compares ``|soft(s)|`` with the constellation's mean level
+       2^(P+9) in Q7.8 in place of ``256 |q(s)|``.
      - ``make unit-loops`` (AGC sums for PAM-4 to PAM-32 against the
        reference); ``make top-loopagc`` planned (AGC started at half the
        gain)

@@ -40,10 +40,14 @@ Function                         Use
 ``cec_model_block``              one processed block: decisions, soft values and TUSER
                                  bytes of its eight beats
 ``cec_model_drop``               one dropped block (history-only job)
-``cec_model_flags``              sticky flags: bit 0 overrun, bit 1 saturation, bit 2 clip
+``cec_model_flags``              sticky flags: bit 0 overrun, bit 1 saturation, bit 2 clip,
+                                 bit 3 far-end, bit 4 convergence
 ``cec_model_clear_flags``        clears the flags given in ``mask``
 ``cec_model_last_z``             z and echo estimate of the last block, Q3.20
 ``cec_model_lms_word``           one coefficient update, for lane tests
+``cec_model_mon_configure``      the MON word of a configuration, applied with it
+``cec_model_mon_status``         a monitor status word by its byte offset (0x14 to 0x3C)
+``cec_model_mon_marks``          far-end marked blocks of the port so far, for tests
 ================================ ======================================================
 
 The SystemVerilog imports are in package ``cec_model_pkg``. The output array of
@@ -106,6 +110,22 @@ next data-mode block. The hold-off and the previous symbol go by the block's
 SEQ, so a run of 16 or more drops can bring a stale value back, as in the
 hardware.
 
+Monitors
+~~~~~~~~
+
+The monitor part of the model (``cec_model_mon.c``) follows the Monitors section
+of the datapath document. ``cec_model_block`` hands it the block's z, echo
+estimate and gradient errors after the eight symbols are decided, and it
+returns the far-end mark and the flags to set. The mark goes into the block's
+marks, so the next slot applies no gradient, exactly as for a clipped block. A
+block restarts the state when it is block 0 after an enable or the first block
+under a new configuration. A dropped block restarts the state under the same
+rule and changes nothing else, so the status words then read zero until the
+next processed block. The MON word is kept through an enable, and the state is
+kept while the port is off. With MON at its reset value of zero no block is
+marked and no convergence flag is set, so the other tests see the model as
+before.
+
 Double-precision model
 ----------------------
 
@@ -139,17 +159,19 @@ Self-test
 ``make model-test`` builds ``test_model`` and prints one line per failed check
 and a closing count. The directed checks use values worked out by hand from the
 specification's formulas, which are written next to each expected value. They
-cover both roundings and saturation at their corners, the slicer of every PAM order at
-ties and clamps, the placement of the four worked examples of the row format,
-single coefficient updates with leakage, step and ties, a two-tap echo over three
-blocks (the filter sees the words before the slot's update, the update uses the
-previous block's errors), the slots that apply no gradient, re-enable, a
-feedback tap in data mode, saturation flags and the gear offset. Six small
-random cases then run both models side by side for 400 blocks, and the z
-difference over the second half must stay 30 dB below the receive power. In
-data mode the decisions must agree on 99% of the symbols.
+cover rounding and saturation at their corners, the slicer of every PAM order
+at ties and clamps, the placement of the four worked examples of the row
+format, single coefficient updates with leakage and step, a two-tap echo over
+three blocks (the filter sees the words before the slot's update, the update
+uses the previous block's errors), the slots that apply no gradient, re-enable,
+a feedback tap in data mode, saturation flags, the gear offset and the monitors
+(block powers, rounding and clamping of the averages, the far-end mark on both
+sides of its threshold, clipped and restarting blocks, and the convergence
+count and flag). Six small random cases then run both models side by side for
+400 blocks, and the z difference over the second half must stay 30 dB below the
+receive power. In data mode the decisions must agree on 99% of the symbols.
 
-The last run gave 598 passed and 0 failed.
+The last run gave 606 passed and 0 failed.
 
 Echo training run
 -----------------

@@ -233,6 +233,7 @@ void cec_model_init(void) {
   memset(pool, 0, sizeof(pool));
   memset(ports, 0, sizeof(ports));
   cec_loops_init();
+  cec_model_mon_init();
 }
 
 void cec_model_pool_write(int addr, int data) {
@@ -374,7 +375,7 @@ static void adapt(struct port_state *p, int no_grad) {
 void cec_model_block(int port, const int rx[8], const int tx[8], int dec[8], int soft[8], int user[8]) {
   struct port_state *p = port_get(port);
   long long n0;
-  int no_grad, clip, comp_sat, s, i, j;
+  int no_grad, clip, comp_sat, restart, farend, s, i, j;
   int eg[SYMS];
   int rx_comp[SYMS];
   int gain = cec_loops_gain(port, p->mode, p->gain);
@@ -385,6 +386,7 @@ void cec_model_block(int port, const int rx[8], const int tx[8], int dec[8], int
   clip = cec_loops_receive(port, p->block, rx, rx_comp, &comp_sat);
   (void)append_block(p, rx_comp, tx);
   if (comp_sat) p->flags |= CEC_MODEL_FLAG_SAT;
+  restart = p->block == 0 || p->cfg_first;
 
   for (s = 0; s < SYMS; s++) {
     long long n = n0 + s;
@@ -420,6 +422,8 @@ void cec_model_block(int port, const int rx[8], const int tx[8], int dec[8], int
     user[s] = (int)(p->block & 15) | (clip << 4) | (sat << 5) | ((p->mode == MODE_TRAIN) << 6);
   }
 
+  p->flags |= cec_model_mon_block(port, restart, p->mode, clip, p->last_z, p->last_est, eg, &farend);
+
   /* Update only after all eight symbols are filtered, so block k sees the words as slot k-1 left them. */
   adapt(p, no_grad);
 
@@ -427,7 +431,7 @@ void cec_model_block(int port, const int rx[8], const int tx[8], int dec[8], int
   memcpy(p->err, eg, sizeof(eg));
   p->mark_dropped = 0;
   p->mark_clipped = clip;
-  p->mark_farend = 0;
+  p->mark_farend = farend;
   if (clip) p->flags |= CEC_MODEL_FLAG_CLIP;
   cec_loops_block(port, p->block, p->mode, p->pam_code, p->mark_clipped, p->mark_farend, gain, p->gain, soft, dec);
   end_block(p);
@@ -440,6 +444,7 @@ void cec_model_drop(int port, const int rx[8], const int tx[8]) {
   int comp_sat;
 
   if (!p->enabled) fail("drop for a port that is off", port);
+  cec_model_mon_drop(port, p->block == 0 || p->cfg_first);
   if (cec_loops_receive(port, p->block, rx, rx_comp, &comp_sat)) p->flags |= CEC_MODEL_FLAG_CLIP;
   (void)append_block(p, rx_comp, tx);
   if (comp_sat) p->flags |= CEC_MODEL_FLAG_SAT;

@@ -14,6 +14,8 @@ extern "C" {
 #define CEC_MODEL_FLAG_OVERRUN 1
 #define CEC_MODEL_FLAG_SAT 2
 #define CEC_MODEL_FLAG_CLIP 4
+#define CEC_MODEL_FLAG_FAREND 8
+#define CEC_MODEL_FLAG_CONV 16
 
 /* Word kinds, as CEC_KIND_* */
 #define CEC_MODEL_KIND_PAD 0
@@ -41,6 +43,15 @@ void cec_model_loop_config(int port, int loop_word);
 int cec_model_loop_command(int port);
 int cec_model_rx_gain(int port);
 void cec_model_loop_status(int port, int status[5]);
+
+/* Monitors (cec_model_mon.c): MON register word, status words by byte offset, far-end marks so far */
+void cec_model_mon_init(void);
+void cec_model_mon_configure(int port, int mon_word);
+int cec_model_mon_block(int port, int restart_state, int mode, int clip, const int z[8], const int est[8],
+                        const int eg[8], int *farend);
+void cec_model_mon_drop(int port, int restart_state);
+int cec_model_mon_status(int port, int offset);
+long long cec_model_mon_marks(int port);
 
 /* Helpers for unit tests and the echo run (not imported over DPI) */
 long long cec_model_rnd(long long value, int shift);

@@ -258,6 +258,7 @@ class cec_tb_env;
                         cfg.decim, cfg.freeze, cfg.ec_start, cfg.ec_final, cfg.ff_start,
                         cfg.ff_final, cfg.fb_start, cfg.fb_final, cfg.gear, cfg.leak, cfg.gain);
     cec_model_loop_config(port, cfg.loop);
+    cec_model_mon_configure(port, cfg.mon);
   endfunction
 
   function void sb_reset();
@@ -275,6 +276,7 @@ class cec_tb_env;
       tb_active[p] = cfg_default();
       tb_next[p] = cfg_default();
       loop_shadow[p] = 0;
+      shadow_mon[p] = 0;
     end
     tb_clear_done = 0;
     cec_model_init();
@@ -467,6 +469,10 @@ class cec_tb_env;
   int loop_shadow[NUM_PORTS];
   longint commit_done_cycle;
 
+  // Called right after the COMMIT write, for tests that access the bus inside the evaluation
+  virtual task during_evaluation(input int port);
+  endtask
+
   task write_shadow(input int port, input cec_cfg_t cfg);
     apb_write(port_reg(port, PREG_PERIOD), 32'(cfg.period));
     apb_write(port_reg(port, PREG_TAPS), taps_word(cfg));
@@ -478,6 +484,10 @@ class cec_tb_env;
     if (cfg.loop != loop_shadow[port]) begin
       apb_write(port_reg(port, PREG_LOOP), 32'(cfg.loop));
       loop_shadow[port] = cfg.loop;
+    end
+    if (cfg.mon != shadow_mon[port]) begin
+      apb_write(port_reg(port, PREG_MON), 32'(cfg.mon));
+      shadow_mon[port] = cfg.mon;
     end
   endtask
 
@@ -523,6 +533,7 @@ class cec_tb_env;
     apb_access(1'b1, REG_COMMIT, 32'(port), word, error);
     check(!error, "commit", $sformatf("PSLVERR on COMMIT of port %0d", port));
     commit_write_cycle = apb_done_cycle;
+    during_evaluation(port);
     do
       apb_read(REG_COMMIT_STATUS, status);
     while (status[9:8] != 2'(RESULT_ACCEPT) && status[9:8] != 2'(RESULT_REFUSE) &&
@@ -669,15 +680,13 @@ class cec_tb_env;
 
     // Overrun counts and sticky flags against the model
     for (int p = 0; p < NUM_PORTS; p++) begin
-      int flags;
       apb_read(port_reg(p, PREG_OVERRUNS), word);
       check(int'(word[15:0]) == min2(sb_drops[p], 65535), "overruns", $sformatf(
             "port %0d OVERRUNS %0d, drops seen %0d", p, word[15:0], sb_drops[p]));
-      apb_read(port_reg(p, PREG_STATUS), word);
-      flags = cec_model_flags(p);
-      check(word[2:0] == 3'(flags), "flags", $sformatf(
-            "port %0d flags %03b, model %03b", p, word[2:0], 3'(flags)));
+      flags_compare(p, "at the end");
+      if (mon_check) mon_compare(p, "at the end");
     end
+    irq_compare("at the end");
     if (read_pool) pool_compare();
     loops.finish();
   endtask
@@ -696,6 +705,8 @@ class cec_tb_env;
     end
     check(bad == 0, "pool", $sformatf("%0d pool words differ from the model", bad));
   endtask
+
+  `include "cec_tb_mon.svh"
 
   // Report
   task report();

@@ -25,6 +25,7 @@ package cec_tb_pkg;
     int leak;
     int gain;
     int loop;
+    int mon;
   } cec_cfg_t;
 
   localparam int NUM_PORTS = `CEC_NUM_PORTS;
@@ -202,6 +203,7 @@ package cec_tb_pkg;
     cfg.leak = 0;
     cfg.gain = 256;
     cfg.loop = 0;
+    cfg.mon = 0;
     return cfg;
   endfunction
 

@@ -951,6 +951,8 @@ class cec_tb_tests extends cec_tb_env;
     cec_cfg_t cfg;
     cec_cfg_t reset_cfg;
     bit [31:0] word;
+    bit [31:0] residual_word;
+    bit [31:0] estimate_word;
     bit stopped;
     if (!$value$plusargs("symbols=%d", echo_symbols)) echo_symbols = 10_000;
     if (echo_symbols < WINDOW || echo_symbols % 8 != 0) begin
@@ -960,6 +962,7 @@ class cec_tb_tests extends cec_tb_env;
     end
     watchdog_limit = longint'(echo_symbols) * 64 + 500_000;
     wait_ready();
+    mon_check = 1;
     sink_ready_percent = 90;
 
     // Steps and gear keep their reset values
@@ -987,6 +990,7 @@ class cec_tb_tests extends cec_tb_env;
       cfg.decim = 1;
       cfg.freeze = (1 << `CEC_FREEZE_FF) | (1 << `CEC_FREEZE_FB);
       base += cfg_reserve(cfg);
+      cfg.mon = mon_word(0, 4, 0, 1000, 23);
       load_unit_cursor(cfg);
       plant.port_setup(p, ECHO_LOOP[p], 0, echo_rms(ECHO_LOOP[p], ECHO_PAM[p]) * $pow(10.0, -3.5), 1.0);
       echo_on[p] = 1;
@@ -1021,6 +1025,13 @@ class cec_tb_tests extends cec_tb_env;
           10.0 * $log10(echo_power[p] / residual_power[p]) : 0.0;
       $display("echo: port %0d PAM-%0d Nec %0d symbols %0d reduction %.2f dB", p, 4 << ECHO_PAM[p],
                ECHO_NEC[p], echo_symbols, reduction);
+      apb_read(status_addr(p, 'h18), residual_word);
+      apb_read(status_addr(p, 'h1c), estimate_word);
+      apb_read(port_reg(p, PREG_STATUS), word);
+      $display("echo: port %0d RES_POWER %0d EST_POWER %0d, %.2f dB read over APB, CONV flag %0d", p,
+               residual_word, estimate_word, (residual_word > 0 && estimate_word > 0) ?
+               10.0 * $log10(real'(estimate_word) / real'(residual_word)) : 0.0,
+               word[`CEC_FLAG_CONV]);
       if (echo_symbols >= 60_000)
         check(reduction >= 60.0, "echo-target", $sformatf(
               "port %0d PAM-%0d Nec %0d reduction %.2f dB below 60 dB", p, 4 << ECHO_PAM[p],
@@ -1280,6 +1291,8 @@ class cec_tb_tests extends cec_tb_env;
   endtask
 
   `include "cec_tb_tests_loops.svh"
+  `include "cec_tb_tests_sweep.svh"
+  `include "cec_tb_tests_mon.svh"
 
   task run_test(input string name);
     case (name)
@@ -1306,6 +1319,11 @@ class cec_tb_tests extends cec_tb_env;
       "loopstat": test_loopstat();
       "loopdrop": test_loopdrop();
       "loopclamp": test_loopclamp();
+      "sweep": test_sweep();
+      "freeze": test_freeze();
+      "evalcommit": test_evalcommit();
+      "farend": test_farend();
+      "irq": test_irq();
       default: begin
         $display("FAIL %s seed %0d: no such test", name, seed);
         $fatal(1, "unknown test");

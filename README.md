@@ -127,27 +127,11 @@ run, against an aim of ten.
   the planned fix.
 * The gain multiply of the feedback unit (g times z) has 39 logic cells in one
   stage, above the house limit of about 25 levels, although it meets timing
-  before layout. `bb_rd_data` and `cfg_rd_data` leave their units straight
-  from a macro, and the scheduler drives `slot_desc` from `cfg_rd_data`
-  without a register. The history store registers `bb_rd_data` before its
-  logic, but its appends write it straight into the line macros.
-* The admission blocking term counts Lmax + 8 cycles, the whole lead from a
-  block's last strobe to the first slot that can take it. The scheduler
-  testbench runs sets at the limit with the worst phasing we know and misses
-  no deadline, which is a simulation, not a proof. Its tightest set keeps 24
-  cycles of slack, and a probe on a copy with 26 more cycles of fast slots per
-  block period (beyond the limit) still missed nothing, so these sets do not
-  show that the whole lead is needed, only that admitted sets meet their
-  deadlines.
-* A per-port PENDING bit tells software when a frozen port's region may be
-  written, but no test yet freezes a running port, waits for it and writes.
 * The C-level match to the double-precision model has about 0.5 dB of margin on
   the 80-tap cases. With 256 echo taps it reaches 1.1 to 2.1 dB, and up to 3.3
   dB with noise 75 dB down, because small updates round to zero.
 * TUSER carries the block number modulo 16, so a sink cannot count 16 or more
   consecutive drops of one port from the stream alone (OVERRUNS counts them).
-* The top-level tests do not make a COMMIT write during an evaluation (the
-  PSLVERR case), because the evaluation length is not fixed.
 * Of the 30 one-line mutants (`dv/mutants/mutants.tsv`, deliberate test bugs
   applied to copies), 15 are killed, 1 does not build and 14 survive their
   test. `dv/mutants/survivors.txt` gives each survivor's reason: seven are reset
