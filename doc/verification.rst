@@ -242,7 +242,7 @@ gear          1 port in echo training with echo steps 2 to 31 and gear interval 
 review        design review R-3: a change committed after a port's symbols stopped stays
               pending, keeps both regions reserved (OVERLAP) and makes a second change BUSY,
               then mode off is accepted, clears PENDING at once and frees both regions for
-              two other ports. R-6: a port with L = 86 among 35 silent reference ports,
+              two other ports. R-6: a port with L = 86 among 34 silent reference ports,
               its change to L = 44 held pending, a reference port refused as BLOCKING until
               the change lands and then accepted, with LOAD and BLOCKING read back
 loopphase     2 ports in data mode at PAM-4 with a unit cursor, PLL_ON, KP 4, KI 31 and
@@ -342,12 +342,12 @@ the burst becomes visible, and every fast block waits behind it.
 =========================== ============================================== =========
 Set                         Ports                                          Sum
 =========================== ============================================== =========
-burst of short slots        slow L = 84 at PERIOD 43008, 40 fast L = 10,   65536
-                            2 fast L = 8
+burst of short slots        slow L = 84 at PERIOD 43008, 38 fast L = 10,   65536
+                            4 fast L = 8
 long fast slots             slow L = 84 at PERIOD 43008, 4 fast L = 84,    65536
-                            8 fast L = 10
-32 kbaud port               slow L = 86 at PERIOD 48000, 39 fast L = 10,   65515
-                            3 fast L = 8
+                            6 fast L = 10, 2 fast L = 8
+32 kbaud port               slow L = 86 at PERIOD 48000, 37 fast L = 10,   65515
+                            5 fast L = 8
 =========================== ============================================== =========
 
 The sum is utilization plus blocking plus gap reserve, and two more cycles on

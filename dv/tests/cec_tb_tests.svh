@@ -1254,7 +1254,7 @@ class cec_tb_tests extends cec_tb_env;
     settle(0);
 
     // Silent ports stay pending until their first block, which never comes
-    for (int p = 1; p <= 35; p++) enable_port(p, reference_cfg(p - 1 + 4), 0);
+    for (int p = 1; p <= 34; p++) enable_port(p, reference_cfg(p - 1 + 4), 0);
     other = reference_cfg(39);
     expect_commit(36, other, REASON_BLOCKING);
     run_cycles(5000);

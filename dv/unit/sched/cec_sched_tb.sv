@@ -968,7 +968,7 @@ module cec_sched_tb;
     bit     ok;
     begin_test("slow port at the load limit");
     lens = new[46];
-    for (int i = 0; i < 46; i++) lens[i] = (i >= 44) ? 8 : 10;
+    for (int i = 0; i < 46; i++) lens[i] = (i >= 42) ? 8 : 10;
     build_burst(46, lens, 44, 1, 40);
     ok = admitted(load, blocking);
     $display("     U %0d, blocking %0d, sum %0d, admitted %0d", load, blocking,
@@ -1052,13 +1052,13 @@ module cec_sched_tb;
   task automatic test_boundary();
     int lens[];
     lens = new[42];
-    foreach (lens[i]) lens[i] = (i < 40) ? 10 : 8;
+    foreach (lens[i]) lens[i] = (i < 38) ? 10 : 8;
     test_boundary_burst("boundary, burst of short slots", lens, 84, 43008, 1, 1'b1, 110000);
     lens = new[12];
-    foreach (lens[i]) lens[i] = (i < 4) ? 84 : 10;
+    foreach (lens[i]) lens[i] = (i < 4) ? 84 : (i < 10) ? 10 : 8;
     test_boundary_burst("boundary, long fast slots", lens, 84, 43008, 1, 1'b1, 110000);
     lens = new[42];
-    foreach (lens[i]) lens[i] = (i < 39) ? 10 : 8;
+    foreach (lens[i]) lens[i] = (i < 37) ? 10 : 8;
     test_boundary_burst("boundary, 32 kbaud port", lens, 86, 48000, 1, 1'b0, 40000);
   endtask
 
