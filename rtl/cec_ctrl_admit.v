@@ -298,7 +298,6 @@ module cec_ctrl_admit (
     if (rst) begin
       eval_state      <= EVAL_IDLE;
       eval_port       <= {`CEC_PORT_W{1'b0}};
-      cand_reg        <= {SHADOW_W{1'b0}};
       clearing_reg    <= 1'b0;
       snap_run        <= 1'b0;
       snap_stopping   <= 1'b0;
@@ -308,7 +307,6 @@ module cec_ctrl_admit (
       snap_u          <= {LOAD_W{1'b0}};
       snap_base       <= {BASE_W{1'b0}};
       snap_end        <= {END_W{1'b0}};
-      ec_rows_reg     <= {ROWS_W{1'b0}};
       ff_rows_reg     <= {ROWS_W{1'b0}};
       all_rows_reg    <= {ROWS_W{1'b0}};
       rows_reg        <= {ROWS_W{1'b0}};
@@ -322,7 +320,6 @@ module cec_ctrl_admit (
       inplace_bad_reg <= 1'b0;
       u_new_reg       <= {LOAD_W{1'b0}};
       excess_reg      <= {LOAD_W{1'b0}};
-      surplus_reg     <= {LOAD_W{1'b0}};
       block_term_reg  <= {LOAD_W{1'b0}};
       load_new_reg    <= {(LOAD_W + 1) {1'b0}};
       blocking_reg    <= {LOAD_W{1'b0}};
@@ -463,7 +460,6 @@ module cec_ctrl_admit (
   always @(posedge clk) begin
     if (rst) begin
       issue_valid_reg <= 1'b0;
-      issue_port_reg  <= {`CEC_PORT_W{1'b0}};
       issue_gen_reg   <= 1'b0;
       pend_valid_reg  <= 1'b0;
       pend_port_reg   <= {`CEC_PORT_W{1'b0}};
@@ -530,7 +526,6 @@ module cec_ctrl_admit (
     if (rst) begin
       release_state  <= RELEASE_IDLE;
       release_port   <= {`CEC_PORT_W{1'b0}};
-      release_cur    <= {LOAD_W{1'b0}};
       release_excess <= {LOAD_W{1'b0}};
       release_charge <= {LOAD_W{1'b0}};
     end else begin
@@ -615,7 +610,6 @@ module cec_ctrl_admit (
       len_reg       <= {(ENTRIES * `CEC_LEN_W) {1'b0}};
       period_reg    <= {(ENTRIES * PERIOD_W) {1'b0}};
       stop_valid    <= 1'b0;
-      stop_port     <= {`CEC_PORT_W{1'b0}};
       commit_done   <= 1'b0;
       status_port   <= {`CEC_PORT_W{1'b0}};
       status_result <= `CEC_COMMIT_IDLE;

@@ -303,7 +303,6 @@ module cec_sched (
     if (rst) begin
       slot_valid_reg  <= 1'b0;
       issue_hist_reg  <= 1'b0;
-      issue_port_reg  <= {`CEC_PORT_W{1'b0}};
       issue_gen_reg   <= 1'b0;
       credit_take_reg <= 1'b0;
       gap_ack_reg     <= 1'b0;
