@@ -19,6 +19,7 @@ module cec_sched_tb;
   // must have started it: two cycles into the queue, the pick lead, and one
   // cycle of even alignment.
   localparam int START_BOUND = 2 + PICK_LEAD + 2;
+  localparam int PUSH_POP_PORT = 6;
 
   // DUT
   logic                        clk = 1'b0;
@@ -220,6 +221,7 @@ module cec_sched_tb;
   longint                   total_cycles;
   longint                   trace_from;
   longint                   trace_to;
+  longint                   push_pop_one;
 
   task automatic fail(input string message);
     errors++;
@@ -811,6 +813,7 @@ module cec_sched_tb;
     stat_beats = 0;
     issued_after_stall = 0;
     min_slack = 1 << 30;
+    push_pop_one = 0;
     clear_ports();
     reset_dut();
   endtask
@@ -1068,6 +1071,41 @@ module cec_sched_tb;
     end_test("stop and re-enable", stat_discarded > 0);
   endtask
 
+  // Push and pop in one cycle on a queue holding one block
+  // At PERIOD 2056 the eighth symbol of a block lands 20 cycles before the
+  // waiting block's deadline on most blocks. The credit is held low until a
+  // cycle swept around the push, so on some trials the waiting block issues
+  // in the very cycle that the next one is pushed.
+  task automatic test_push_pop_one();
+    begin_test("push and pop on a one-block queue");
+    set_port(PUSH_POP_PORT, 2056, 14, 14, 2, 0, 16 * 6);
+    allow_miss = 1'b1;
+    credit_mode = 1'b0;
+    enable_all();
+    for (int trial = 0; trial < 26; trial++) begin
+      longint push_cycle = -1;
+      int     offset = trial % 13 - 6;
+
+      while (push_cycle < 0) begin
+        step();
+        foreach (ready_at[c]) begin
+          if (ready_at[c] == PUSH_POP_PORT && waiting[PUSH_POP_PORT].size() == 1) push_cycle = c + 1;
+        end
+      end
+
+      if (waiting[PUSH_POP_PORT][0].deadline > push_cycle + 8) begin
+        while (cycle < push_cycle + offset) step();
+      end
+      credit_mode = 1'b1;
+      repeat (120) step();
+      credit_mode = 1'b0;
+    end
+    credit_mode = 1'b1;
+    drain();
+    $display("     %0d cycles with a push and a pop on a one-block queue", push_pop_one);
+    end_test("push and pop on a one-block queue", push_pop_one > 0);
+  endtask
+
   // Reference load with credits from the output unit and a slow sink
   task automatic test_reference_sink();
     begin_test("reference load through the output unit");
@@ -1104,6 +1142,14 @@ module cec_sched_tb;
     end_test("sink stall through the output unit", stat_dropped > 40 && issued_after_stall > 20);
   endtask
 
+  // Queue case of the push and pop test, seen inside the port
+  always @(posedge clk) begin
+    if (!rst && u_dut.g_port[PUSH_POP_PORT].u_port.push && u_dut.g_port[PUSH_POP_PORT].u_port.pop &&
+        u_dut.g_port[PUSH_POP_PORT].u_port.count_reg == 2'd1) begin
+      push_pop_one++;
+    end
+  end
+
   // Watchdog
   always @(posedge clk) begin
     if (total_cycles > WATCHDOG_CYCLES) begin
@@ -1129,6 +1175,7 @@ module cec_sched_tb;
     test_slow_port_at_limit();
     test_overrun();
     test_stop();
+    test_push_pop_one();
     test_reference_sink();
     test_sink_stall();
     test_random_sets(16, 150000);
