@@ -10,13 +10,16 @@ RTL_F := rtl/cec.f
 TOP := cec_top
 CFLAGS_MODEL := -O2 -std=c99 -Wall -Wextra -Werror -Idv/model
 
-# Testbench builds: warnings stay visible, assertions and timing on
-VTB := verilator --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
-	+incdir+rtl +incdir+dv/model -CFLAGS "-O1 -I$(CURDIR)/dv/model -I$(CURDIR)/sw"
+# Testbench builds: warnings stay visible, assertions and timing on.
+# The mutant run passes a lighter VTB_OPT and VTB_SPLIT.
+VTB_OPT ?= -O1
+VTB_SPLIT ?=
+VTB := verilator --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style $(VTB_SPLIT) \
+	+incdir+rtl +incdir+dv/model -CFLAGS "$(VTB_OPT) -I$(CURDIR)/dv/model -I$(CURDIR)/sw"
 
 MODEL_SRC := dv/model/cec_model.c dv/model/cec_model_double.c
 
-.PHONY: all lint elab test model-test echo regs-test tb-build echo-rtl synth loops mutants mutants-draw clean
+.PHONY: all lint elab test model-test model-test-build echo echo-build regs-test regs-test-build tb-build echo-rtl synth loops mutants mutants-draw equiv clean
 
 all: lint elab test
 
@@ -39,10 +42,14 @@ $(BUILD)/model/echo_run: dv/model/echo_run.c $(MODEL_SRC) dv/model/*.h
 	@mkdir -p $(@D)
 	gcc $(CFLAGS_MODEL) dv/model/echo_run.c $(MODEL_SRC) -lm -o $@
 
-model-test: $(BUILD)/model/test_model
+model-test-build: $(BUILD)/model/test_model
+
+model-test: model-test-build
 	$(BUILD)/model/test_model
 
-echo: $(BUILD)/model/echo_run
+echo-build: $(BUILD)/model/echo_run
+
+echo: echo-build
 	$(BUILD)/model/echo_run
 
 # Register header against the RTL register map
@@ -50,13 +57,23 @@ $(BUILD)/regs/Vcec_regs_tb: sw/cec_regs.h dv/tests/regs/cec_regs_tb.sv dv/tests/
 	@mkdir -p $(BUILD)/regs
 	$(VTB) -Mdir $(BUILD)/regs --top-module cec_regs_tb dv/tests/regs/cec_regs_tb.sv dv/tests/regs/cec_regs_dpi.c
 
-regs-test: $(BUILD)/regs/Vcec_regs_tb
-	$<
+regs-test-build: $(BUILD)/regs/Vcec_regs_tb
+
+regs-test: regs-test-build
+	$(BUILD)/regs/Vcec_regs_tb
 
 # Unit testbenches: dv/unit/<name>/files.f, top module cec_<name>_tb
-unit-%-build:
-	@mkdir -p $(BUILD)/unit-$*
-	$(VTB) -Mdir $(BUILD)/unit-$* --top-module cec_$*_tb -f dv/unit/$*/files.f
+UNIT_DEPS := $(wildcard rtl/*.v rtl/*.vh dv/sva/*.sv dv/unit/*/*)
+
+$(BUILD)/unit-%/built: $(UNIT_DEPS)
+	@mkdir -p $(@D)
+	$(VTB) -Mdir $(@D) --top-module cec_$*_tb -f dv/unit/$*/files.f
+	@touch $@
+
+unit-%-build: $(BUILD)/unit-%/built
+	@true
+
+.PRECIOUS: $(BUILD)/unit-%/built
 
 unit-%: unit-%-build
 	$(BUILD)/unit-$*/Vcec_$*_tb +seed=$(SEED)
@@ -98,6 +115,26 @@ mutants-draw:
 
 mutants:
 	python3 scripts/mutants.py run --ci
+
+# Equivalence proofs of surviving mutants, one eqy file per row in dv/formal.
+# The gate is the row's mutated file, written fresh from the table.
+EQY_TIMEOUT ?= 1200
+equiv:
+	@failed=0; \
+	for config in dv/formal/M*.eqy; do \
+	  id=$$(basename $$config .eqy); \
+	  rm -rf $(BUILD)/formal/$$id; \
+	  if python3 scripts/mutants.py apply $$id $(BUILD)/formal/$$id && \
+	     timeout $(EQY_TIMEOUT) eqy -f -j $(JOBS) -d $(BUILD)/formal/$$id/work $$config \
+	       >$(BUILD)/formal/$$id.log 2>&1 && \
+	     grep -q "DONE (PASS, rc=0)" $(BUILD)/formal/$$id.log; then \
+	    echo "equiv: $$id proved equivalent"; \
+	  else \
+	    echo "equiv: $$id not proved, see $(BUILD)/formal/$$id.log"; \
+	    failed=1; \
+	  fi; \
+	done; \
+	exit $$failed
 
 clean:
 	rm -rf $(BUILD)
