@@ -13,9 +13,9 @@ known=dv/known_failures.txt
 workers=${TEST_WORKERS:-$(nproc)}
 test_timeout=${TEST_TIMEOUT:-1800}
 mkdir -p "$logs"
-rm -f "$logs"/*.result
+rm -f "$logs"/*.result "$logs"/*.result.part
 
-# Longest first, so the slowest tests do not start last
+# The sched build and the long tests go first, so they do not start last
 tests=(unit-sched unit-adapt unit-coef_store model-test echo regs-test)
 if [ -f dv/tests/top_tests.txt ]; then
   while read -r name _; do
@@ -31,31 +31,71 @@ build_of() {
   esac
 }
 
-# Start a job once fewer than $workers are running
-throttle() {
-  while [ "$(jobs -rp | wc -l)" -ge "$workers" ]; do
-    wait -n
-  done
+running() {
+  jobs -rp | wc -l
 }
 
-# Builds
+build_one() {
+  local start
+  start=$(date +%s)
+  if make --no-print-directory JOBS="$build_jobs" "$1" >"$logs/$1.log" 2>&1; then
+    echo "ok $(($(date +%s) - start))" >"$logs/$1.result.part"
+  else
+    echo "fail $(($(date +%s) - start))" >"$logs/$1.result.part"
+  fi
+  mv "$logs/$1.result.part" "$logs/$1.result"
+}
+
+test_one() {
+  local start code note result
+  start=$(date +%s)
+  timeout "$test_timeout" make --no-print-directory "$1" >"$logs/$1.log" 2>&1
+  code=$?
+  note=""
+  [ "$code" -eq 124 ] && note="timed out after ${test_timeout}s"
+  result=pass
+  [ "$code" -eq 0 ] || result=fail
+  echo "$result $(($(date +%s) - start)) $note" >"$logs/$1.result"
+}
+
+# Builds, in the order of their first test
 builds=()
 for t in "${tests[@]}"; do
   b=$(build_of "$t")
   case " ${builds[*]} " in *" $b "*) ;; *) builds+=("$b") ;; esac
 done
+build_jobs=$((workers > 1 ? 2 : 1))
 
-build_jobs=$(( workers > 1 ? 2 : 1 ))
-for b in "${builds[@]}"; do
-  throttle
-  (
-    start=$(date +%s)
-    if make --no-print-directory JOBS=$build_jobs "$b" >"$logs/$b.log" 2>&1; then
-      echo "ok $(( $(date +%s) - start ))" >"$logs/$b.result"
-    else
-      echo "fail $(( $(date +%s) - start ))" >"$logs/$b.result"
+# One pool for builds and tests. A test starts once its build has finished,
+# so short builds let their tests run while a long build goes on.
+pending=("${builds[@]/#/build:}" "${tests[@]/#/test:}")
+while [ ${#pending[@]} -gt 0 ]; do
+  rest=()
+  for job in "${pending[@]}"; do
+    name=${job#*:}
+    if [ "$(running)" -ge "$workers" ]; then
+      rest+=("$job")
+      continue
     fi
-  ) &
+    if [ "${job%%:*}" = build ]; then
+      build_one "$name" &
+      continue
+    fi
+    b=$(build_of "$name")
+    if [ ! -f "$logs/$b.result" ]; then
+      rest+=("$job")
+      continue
+    fi
+    status=fail
+    read -r status _ <"$logs/$b.result"
+    if [ "$status" = ok ]; then
+      test_one "$name" &
+    else
+      echo "fail 0 build failed" >"$logs/$name.result"
+    fi
+  done
+  pending=("${rest[@]+"${rest[@]}"}")
+  [ ${#pending[@]} -gt 0 ] && wait -n
 done
 wait
 
@@ -65,29 +105,6 @@ for b in "${builds[@]}"; do
   printf '%-36s %-5s %4ss\n' "build $b" "$status" "$seconds"
   [ "$status" = ok ] || tail -n 30 "$logs/$b.log"
 done
-
-# Tests
-for t in "${tests[@]}"; do
-  b=$(build_of "$t")
-  status=fail
-  read -r status _ <"$logs/$b.result"
-  if [ "$status" != ok ]; then
-    echo "fail 0 build failed" >"$logs/$t.result"
-    continue
-  fi
-  throttle
-  (
-    start=$(date +%s)
-    timeout "$test_timeout" make --no-print-directory "$t" >"$logs/$t.log" 2>&1
-    code=$?
-    note=""
-    [ "$code" -eq 124 ] && note="timed out after ${test_timeout}s"
-    result=pass
-    [ "$code" -eq 0 ] || result=fail
-    echo "$result $(( $(date +%s) - start )) $note" >"$logs/$t.result"
-  ) &
-done
-wait
 
 passed=0
 failed=0
