@@ -1,44 +1,39 @@
 #!/usr/bin/env python3
-"""One-line RTL mutants: draw the table once, then run each row against its test."""
+"""One-line RTL mutants: draw the table, keep its lines located, run each row against its test."""
 
 import argparse
 import concurrent.futures
 import os
+import queue
 import re
 import shutil
 import subprocess
 import sys
+import time
 import zlib
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
-TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
-CI_UNITS = os.path.join(ROOT, "dv", "mutants", "ci_units.txt")
-WAIVERS = os.path.join(ROOT, "dv", "mutants", "waivers.txt")
-SURVIVORS = os.path.join(ROOT, "dv", "mutants", "survivors.txt")
+MUTANTS = os.path.join(ROOT, "dv", "mutants")
+TABLE = os.path.join(MUTANTS, "mutants.tsv")
+UNITS = os.path.join(MUTANTS, "units.txt")
+CI_UNITS = os.path.join(MUTANTS, "ci_units.txt")
+WAIVERS = os.path.join(MUTANTS, "waivers.txt")
+SURVIVORS = os.path.join(MUTANTS, "survivors.txt")
+FORMAL = os.path.join(ROOT, "dv", "formal")
+NO_BUILD = os.path.join(MUTANTS, "no_build.txt")
 WORK = os.path.join(ROOT, "build", "mutants")
+TEST_LOGS = os.path.join(ROOT, "build", "logs")
 
 COUNT = 30
-WORKERS = max(1, (os.cpu_count() or 2) // 2)
-JOBS_PER_RUN = 2
 SEED = "crocus-ec mutants"
+KEYS = ["id", "unit", "class", "file", "line", "operator", "old", "new", "test"]
+BUILD_TIMEOUT = 1800
 
-# Units and the test that stands behind each one's mutants
-UNITS = {
-    "ctrl": ("control", "top-commit"),
-    "sched": ("control", "unit-sched"),
-    "afe_if": ("control", "top-random"),
-    "out_mon": ("control", "top-backpressure"),
-    "row_seq": ("control", "unit-coef_store"),
-    "coef_store": ("data", "unit-coef_store"),
-    "hist_store": ("data", "top-random"),
-    "ff_array": ("data", "top-random"),
-    "fb_state": ("data", "top-random"),
-    "fb_slicer": ("data", "top-random"),
-    "adapt": ("data", "unit-adapt"),
-}
-
-# Sub-module files that belong to a unit
-ALIASES = {"fb_phase": "fb_slicer", "fb_capture": "fb_slicer"}
+# Mutant builds differ from the clean build in one module, so the C++ is split
+# per function and cached, and only the changed pieces are compiled again.
+LIGHT_BUILD = [
+    "VTB_SPLIT=--output-split 3000 --output-split-cfuncs 3000 --output-groups 0",
+]
 
 # Fixed operator list: name, pattern, replacement
 OPERATORS = [
@@ -66,14 +61,59 @@ SKIP = re.compile(
 )
 
 
-def unit_of(path):
+# Tables and lists
+
+def read_units():
+    units = {}
+    with open(UNITS) as handle:
+        for line in handle:
+            fields = line.split("#", 1)[0].split()
+            if fields:
+                units[fields[0]] = {"class": fields[1], "test": fields[2], "stems": fields[3:]}
+    return units
+
+
+def read_table():
+    rows = []
+    with open(TABLE) as handle:
+        for line in handle:
+            if line.startswith("#") or not line.strip():
+                continue
+            rows.append(dict(zip(KEYS, line.rstrip("\n").split("\t"))))
+    return rows
+
+
+def write_table(rows):
+    with open(TABLE) as handle:
+        header = [line for line in handle if line.startswith("#")]
+    with open(TABLE, "w") as handle:
+        handle.writelines(header)
+        for row in rows:
+            handle.write("\t".join(str(row[key]) for key in KEYS) + "\n")
+
+
+def read_list(path):
+    entries = {}
+    if os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                if line.strip() and not line.startswith("#"):
+                    key, _, reason = line.strip().partition(" ")
+                    entries[key] = reason
+    return entries
+
+
+# Line selection
+
+def unit_of(path, units):
     name = os.path.basename(path)
     if not name.startswith("cec_") or not name.endswith(".v"):
         return None
     stem = name[4:-2]
-    if stem in ALIASES:
-        return ALIASES[stem]
-    for unit in sorted(UNITS, key=len, reverse=True):
+    for unit, info in units.items():
+        if stem in info["stems"]:
+            return unit
+    for unit in sorted(units, key=len, reverse=True):
         if stem == unit or stem.startswith(unit + "_"):
             return unit
     return None
@@ -84,17 +124,13 @@ def code_part(line):
 
 
 def operators_for(text):
-    found = []
-    for name, pattern, replacement in OPERATORS:
-        if re.search(pattern, text):
-            found.append((name, pattern, replacement))
-    return found
+    return [op for op in OPERATORS if re.search(op[1], text)]
 
 
-def eligible_lines():
+def eligible_lines(units, taken=()):
     lines = {"control": [], "data": []}
     for name in sorted(os.listdir(os.path.join(ROOT, "rtl"))):
-        unit = unit_of(name)
+        unit = unit_of(name, units)
         if unit is None:
             continue
         path = os.path.join("rtl", name)
@@ -103,8 +139,9 @@ def eligible_lines():
                 text = code_part(line.rstrip("\n"))
                 if not text.strip() or SKIP.match(text):
                     continue
-                if operators_for(text):
-                    lines[UNITS[unit][0]].append(f"{path}:{number}")
+                place = f"{path}:{number}"
+                if operators_for(text) and place not in taken:
+                    lines[units[unit]["class"]].append(place)
     return lines
 
 
@@ -123,148 +160,361 @@ def shuf(items, count):
     return result.stdout.split()
 
 
-def draw(_args):
-    if os.path.exists(TABLE):
-        sys.exit(f"{TABLE} exists; the table is drawn once and later draws only add rows")
-    lines = eligible_lines()
-    rows = []
+def new_row(place, kind, units):
+    path, number = place.rsplit(":", 1)
+    with open(os.path.join(ROOT, path)) as handle:
+        text = handle.readlines()[int(number) - 1].rstrip("\n")
+    options = operators_for(code_part(text))
+    name, pattern, replacement = options[zlib.crc32(place.encode()) % len(options)]
+    new = re.sub(pattern, replacement, code_part(text), count=1) + text[len(code_part(text)):]
+    unit = unit_of(path, units)
+    values = [unit, kind, path, number, name, text.strip(), new.strip(), units[unit]["test"]]
+    return dict(zip(KEYS[1:], values))
+
+
+def locate(row, lines):
+    """Index of the row's line: its exact old text, nearest the recorded line if repeated."""
+    hits = [index for index, line in enumerate(lines) if line.strip() == row["old"]]
+    if not hits:
+        return None
+    recorded = int(row["line"]) - 1
+    return min(hits, key=lambda index: (abs(index - recorded), index))
+
+
+def file_lines(tree, path):
+    full = os.path.join(tree, path)
+    if not os.path.exists(full):
+        return []
+    with open(full) as handle:
+        return handle.readlines()
+
+
+def live_places(rows):
+    places = {}
+    for row in rows:
+        index = locate(row, file_lines(ROOT, row["file"]))
+        if index is not None:
+            places[row["id"]] = f"{row['file']}:{index + 1}"
+    return places
+
+
+# Commands that change the table
+
+def draw(args):
+    units = read_units()
+    if args.add is None:
+        if os.path.exists(TABLE):
+            sys.exit("the table exists; it is drawn once and later draws only add rows (draw --add N)")
+        with open(TABLE, "w") as handle:
+            handle.write("# Deliberate test bugs: one-line RTL faults, each applied to a copy of the tree\n")
+            handle.write("# " + "\t".join(KEYS) + "\n")
+        rows = []
+        wanted = {"control": COUNT // 2, "data": COUNT // 2}
+        lines = eligible_lines(units)
+    else:
+        rows = read_table()
+        places = live_places(rows)
+        gone = read_list(NO_BUILD)
+        live = [row for row in rows if row["id"] in places and row["id"] not in gone]
+        half = (len(live) + args.add) // 2
+        wanted = {}
+        for kind in ("control", "data"):
+            have = sum(1 for row in live if row["class"] == kind)
+            wanted[kind] = max(0, min(args.add, half - have))
+        # An odd total gives the spare row to control
+        wanted["control"] += args.add - sum(wanted.values())
+        lines = eligible_lines(units, set(places.values()))
+    added = []
     for kind in ("control", "data"):
-        for place in shuf(lines[kind], COUNT // 2):
-            path, number = place.rsplit(":", 1)
-            with open(os.path.join(ROOT, path)) as handle:
-                text = handle.readlines()[int(number) - 1].rstrip("\n")
-            options = operators_for(code_part(text))
-            name, pattern, replacement = options[zlib.crc32(place.encode()) % len(options)]
-            new = re.sub(pattern, replacement, code_part(text), count=1) + text[len(code_part(text)):]
-            unit = unit_of(path)
-            rows.append((unit, kind, path, number, name, text.strip(), new.strip(), UNITS[unit][1]))
-    os.makedirs(os.path.dirname(TABLE), exist_ok=True)
-    with open(TABLE, "w") as handle:
-        handle.write("# Deliberate test bugs: one-line RTL faults, each applied to a copy of the tree\n")
-        handle.write("# id\tunit\tclass\tfile\tline\toperator\told\tnew\ttest\n")
-        for index, row in enumerate(rows, 1):
-            handle.write(f"M{index:02d}\t" + "\t".join(str(field) for field in row) + "\n")
-    print(f"drew {len(rows)} mutants into {os.path.relpath(TABLE, ROOT)}")
+        added += [new_row(place, kind, units) for place in shuf(lines[kind], wanted[kind])]
+    for index, row in enumerate(added, len(rows) + 1):
+        row["id"] = f"M{index:02d}"
+    write_table(rows + added)
+    print(f"drew {len(added)} mutants into {os.path.relpath(TABLE, ROOT)}")
+    return 0
 
 
-def read_table():
-    rows = []
-    with open(TABLE) as handle:
-        for line in handle:
-            if line.startswith("#") or not line.strip():
-                continue
-            fields = line.rstrip("\n").split("\t")
-            keys = ["id", "unit", "class", "file", "line", "operator", "old", "new", "test"]
-            rows.append(dict(zip(keys, fields)))
-    return rows
+def relocate(_args):
+    rows = read_table()
+    moved = 0
+    for row in rows:
+        index = locate(row, file_lines(ROOT, row["file"]))
+        if index is None:
+            print(f"{row['id']} {row['file']}:{row['line']} line gone")
+        elif index + 1 != int(row["line"]):
+            print(f"{row['id']} {row['file']}:{row['line']} -> {index + 1}")
+            row["line"] = str(index + 1)
+            moved += 1
+    write_table(rows)
+    print(f"relocate: {moved} rows moved")
+    return 0
 
 
-def read_list(path):
-    entries = {}
-    if os.path.exists(path):
-        with open(path) as handle:
-            for line in handle:
-                if line.strip() and not line.startswith("#"):
-                    key, _, reason = line.strip().partition(" ")
-                    entries[key] = reason
-    return entries
+def apply(args):
+    """Write the mutated file of one row into a directory, for the equivalence runs."""
+    row = next((row for row in read_table() if row["id"] == args.id), None)
+    if row is None:
+        sys.exit(f"no row {args.id}")
+    lines = file_lines(ROOT, row["file"])
+    index = locate(row, lines)
+    if index is None:
+        sys.exit(f"{args.id}: line gone")
+    mutate(lines, index, row)
+    os.makedirs(args.dir, exist_ok=True)
+    with open(os.path.join(args.dir, os.path.basename(row["file"])), "w") as handle:
+        handle.writelines(lines)
+    return 0
 
 
-def make(tree, target, timeout):
-    try:
-        done = subprocess.run(
-            ["make", "--no-print-directory", f"JOBS={JOBS_PER_RUN}", target],
-            cwd=tree,
-            capture_output=True,
-            text=True,
-            timeout=timeout,
-        )
-    except subprocess.TimeoutExpired:
-        return "timeout"
-    return "ok" if done.returncode == 0 else "fail"
+def mutate(lines, index, row):
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
 
 
-def run_one(row, timeout):
-    tree = os.path.join(WORK, row["id"])
-    if os.path.exists(tree):
-        shutil.rmtree(tree)
-    files = subprocess.run(
+# Running
+
+def project_files():
+    return subprocess.run(
         ["git", "ls-files", "--cached", "--others", "--exclude-standard"],
         cwd=ROOT,
         capture_output=True,
         text=True,
         check=True,
     ).stdout.split()
-    for name in files:
+
+
+def make_tree(tree):
+    if os.path.exists(tree):
+        shutil.rmtree(tree)
+    for name in project_files():
         source = os.path.join(ROOT, name)
         if os.path.isfile(source):
             target = os.path.join(tree, name)
             os.makedirs(os.path.dirname(target), exist_ok=True)
             shutil.copy2(source, target)
 
-    path = os.path.join(tree, row["file"])
-    with open(path) as handle:
-        text = handle.readlines()
-    index = int(row["line"]) - 1
-    if index >= len(text) or text[index].strip() != row["old"]:
-        return "line gone"
-    indent = text[index][: len(text[index]) - len(text[index].lstrip())]
-    text[index] = indent + row["new"] + "\n"
-    with open(path, "w") as handle:
-        handle.writelines(text)
 
-    build = make(tree, row["test"] + "-build", timeout)
-    if build != "ok":
-        return "no build"
-    result = make(tree, row["test"], timeout)
-    if result == "fail":
-        return "killed"
-    if result == "timeout":
-        return "timeout"
-    return "survived"
+def make(tree, targets, timeout, extra=()):
+    env = dict(os.environ)
+    env.update(OBJCACHE="ccache", CCACHE_DIR=os.path.join(ROOT, "build", "ccache"), CCACHE_BASEDIR=WORK)
+    env.setdefault("TMPDIR", "/tmp")
+    command = ["make", "--no-print-directory", "JOBS=1", *LIGHT_BUILD, *extra, *targets]
+    start = time.time()
+    try:
+        done = subprocess.run(command, cwd=tree, env=env, capture_output=True, text=True, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return "timeout", time.time() - start, ""
+    return ("ok" if done.returncode == 0 else "fail"), time.time() - start, done.stdout + done.stderr
+
+
+def build_of(test):
+    return "tb-build" if test.startswith("top-") else test + "-build"
+
+
+def reusable_result(test):
+    """A pass of the same test from make test, newer than every source file."""
+    result = os.path.join(TEST_LOGS, f"{test}.result")
+    if not os.path.exists(result):
+        return None
+    with open(result) as handle:
+        fields = handle.read().split()
+    if len(fields) < 2 or fields[0] != "pass":
+        return None
+    stamp = os.path.getmtime(result)
+    for name in project_files():
+        if name.startswith(("dv/mutants/", "dv/formal/", "doc/", "scripts/mutants")):
+            continue
+        if os.path.getmtime(os.path.join(ROOT, name)) > stamp:
+            return None
+    return float(fields[1])
+
+
+def baseline(tests, tree, workers):
+    """Build every test once in the clean tree and time it; a test that fails there kills nothing."""
+    builds = sorted({build_of(test) for test in tests})
+    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+        built = dict(zip(builds, pool.map(lambda b: make(tree, [b], BUILD_TIMEOUT)[0], builds)))
+
+    def one(test):
+        if built[build_of(test)] != "ok":
+            return test, None
+        seconds = reusable_result(test)
+        if seconds is not None:
+            return test, seconds
+        status, seconds, _ = make(tree, [test], None)
+        return test, (seconds if status == "ok" else None)
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+        return dict(pool.map(one, tests))
+
+
+def candidates(row, units):
+    """Tests that contain the row's file, shortest first is decided by the caller."""
+    tests = []
+    for name in sorted(os.listdir(os.path.join(ROOT, "dv", "unit"))):
+        listing = os.path.join(ROOT, "dv", "unit", name, "files.f")
+        if os.path.exists(listing) and row["file"] in open(listing).read().split():
+            tests.append(f"unit-{name}")
+    with open(os.path.join(ROOT, "dv", "tests", "top_tests.txt")) as handle:
+        for line in handle:
+            fields = line.split()
+            if fields and not fields[0].startswith("#"):
+                tests.append(f"top-{fields[0]}")
+    return tests
+
+
+def run_mutant(row, tests, trees, times):
+    tree = trees.get()
+    try:
+        path = os.path.join(tree, row["file"])
+        lines = file_lines(tree, row["file"])
+        original = list(lines)
+        index = locate(row, lines)
+        if index is None:
+            return "line gone", None, 0.0
+        mutate(lines, index, row)
+        with open(path, "w") as handle:
+            handle.writelines(lines)
+        start = time.time()
+        try:
+            result, killer = "survived", None
+            built = set()
+            for test in tests:
+                # -W marks the mutated file as changed, once for each build
+                if build_of(test) not in built:
+                    status, _, _ = make(tree, [build_of(test)], BUILD_TIMEOUT, ["-W", row["file"]])
+                    if status != "ok":
+                        result = "no build" if status == "fail" else "timeout"
+                        break
+                    built.add(build_of(test))
+                limit = max(600.0, 10.0 * times[test])
+                status, _, _ = make(tree, [test], limit)
+                if status == "fail":
+                    result, killer = "killed", test
+                    break
+                if status == "timeout":
+                    result = "timeout"
+                    break
+            return result, killer, time.time() - start
+        finally:
+            with open(path, "w") as handle:
+                handle.writelines(original)
+    finally:
+        trees.put(tree)
 
 
 def run(args):
+    units = read_units()
     rows = read_table()
     ci_units = read_list(CI_UNITS)
     waivers = read_list(WAIVERS)
-    known = read_list(SURVIVORS)
+    listed = read_list(SURVIVORS)
+    equivalent = {name[:-4] for name in os.listdir(FORMAL) if name.endswith(".eqy")}
+    no_build = read_list(NO_BUILD)
     if args.ci:
         rows = [row for row in rows if row["unit"] in ci_units]
     if args.only:
         rows = [row for row in rows if row["id"] in args.only.split(",")]
     if not rows:
         print("mutants: no rows selected")
-        return 0 if args.ci and not ci_units else 1
+        return 1
+    for tool in ("ccache", "verilator", "make"):
+        if shutil.which(tool) is None:
+            print(f"mutants: {tool} is not available")
+            return 1
+    if len(waivers) > 2:
+        print(f"mutants: {len(waivers)} waivers, at most two are allowed")
+        return 1
+
+    workers = args.workers or len(os.sched_getaffinity(0))
+    trees = queue.Queue()
+    for number in range(workers):
+        tree = os.path.join(WORK, f"w{number}")
+        make_tree(tree)
+        trees.put(tree)
+
+    # Rows proved equivalent are not simulated; make equiv holds their proofs
+    simulated = [row for row in rows if row["id"] not in equivalent]
+    plans = {}
+    for row in simulated:
+        plans[row["id"]] = candidates(row, units) if args.search else [row["test"]]
+    needed = sorted({test for plan in plans.values() for test in plan})
+    started = time.time()
+    times = baseline(needed, os.path.join(WORK, "w0"), workers)
+    broken = sorted(test for test, seconds in times.items() if seconds is None)
+    for test in broken:
+        print(f"mutants: {test} does not build or fails on the clean tree")
+    for row_id, plan in plans.items():
+        plan = [test for test in plan if times.get(test) is not None]
+        plans[row_id] = sorted(plan, key=lambda test: times[test])
+    print(f"mutants: baseline of {len(needed)} tests took {time.time() - started:.0f}s on {workers} workers")
+
+    def job(row):
+        if not plans[row["id"]]:
+            return "baseline fails", None, 0.0
+        result, killer, seconds = run_mutant(row, plans[row["id"]], trees, times)
+        print(f"  {row['id']} {result}{' by ' + killer if killer else ''} after {seconds:.0f}s")
+        return result, killer, seconds
+
+    # Longest expected runs first
+    order = sorted(simulated, key=lambda row: -max([times.get(t) or 0 for t in plans[row["id"]]] or [0]))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+        outcome = dict(zip([row["id"] for row in order], pool.map(job, order)))
+
     counts = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=WORKERS) as pool:
-        results = list(pool.map(lambda row: run_one(row, args.timeout), rows))
-    for row, result in zip(rows, results):
-        if result == "survived" and row["id"] in waivers:
+    for row in rows:
+        if row["id"] in equivalent:
+            result, killer, seconds = "equivalent (make equiv)", None, 0.0
+        else:
+            result, killer, seconds = outcome[row["id"]]
+        if row["id"] in no_build and result != "no build":
+            result = f"{result} (listed as no build)"
+        elif row["id"] not in no_build and result == "no build":
+            result = "no build (not listed)"
+        elif result == "survived" and row["id"] in waivers:
             result = "waived"
-        elif result == "survived" and row["id"] in known:
+        elif result == "survived" and row["id"] in listed:
             result = "survived (listed)"
+        test = killer or row["test"]
+        note = ""
+        if args.search and killer and killer != row["test"]:
+            note = f" (table: {row['test']})"
+            if args.update:
+                row["test"] = killer
         counts[result] = counts.get(result, 0) + 1
-        print(f"{row['id']} {row['unit']:<10} {row['test']:<18} {result}")
+        print(f"{row['id']} {row['unit']:<10} {test:<18} {result:<24} {seconds:5.0f}s{note}")
+    if args.search and args.update:
+        full = {row["id"]: row for row in read_table()}
+        for row in rows:
+            full[row["id"]]["test"] = row["test"]
+        write_table(list(full.values()))
     summary = ", ".join(f"{count} {name}" for name, count in sorted(counts.items()))
-    print(f"mutants: {summary}")
-    bad = sum(counts.get(name, 0) for name in ("survived", "timeout"))
+    print(f"mutants: {summary} in {time.time() - started:.0f}s")
+    bad = sum(count for name, count in counts.items()
+              if name in ("survived", "timeout", "baseline fails", "no build (not listed)")
+              or "listed as no build" in name)
     return 1 if bad else 0
 
 
 def main():
+    sys.stdout.reconfigure(line_buffering=True)
     parser = argparse.ArgumentParser(description=__doc__)
     sub = parser.add_subparsers(dest="command", required=True)
-    sub.add_parser("draw")
+    drawer = sub.add_parser("draw", help="draw the table, or add rows to it")
+    drawer.add_argument("--add", type=int, help="append N rows, keeping the classes at half each")
+    sub.add_parser("relocate", help="rewrite the line numbers of the table from the rows' old text")
+    applier = sub.add_parser("apply", help="write one row's mutated file into a directory")
+    applier.add_argument("id")
+    applier.add_argument("dir")
     runner = sub.add_parser("run")
     runner.add_argument("--ci", action="store_true", help="only units listed in ci_units.txt")
-    runner.add_argument("--timeout", type=int, default=900)
     runner.add_argument("--only", help="comma-separated mutant ids")
+    runner.add_argument("--workers", type=int, help="parallel mutants (default: usable cores)")
+    runner.add_argument("--search", action="store_true", help="try every test of the row's file, shortest first")
+    runner.add_argument("--update", action="store_true", help="with --search, write the killing test into the table")
     args = parser.parse_args()
-    if args.command == "draw":
-        draw(args)
-        return 0
-    return run(args)
+    commands = {"draw": draw, "relocate": relocate, "apply": apply, "run": run}
+    return commands[args.command](args)
 
 
 if __name__ == "__main__":
