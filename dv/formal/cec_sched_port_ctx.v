@@ -1,0 +1,97 @@
+// One scheduler port as cec_sched drives and reads it, for the M05 proof
+//
+// The scheduler pops only a port that has a block, and it reads the due flag
+// only together with has_block, so both rules are applied here. The port is
+// held in reset for the first cycle, and the outputs are masked in that
+// cycle, so the proof starts from the reset state as the engine does.
+`include "cec_defs.vh"
+
+module cec_sched_port_ctx (
+    input  wire                   clk,
+    input  wire                   rst,
+    input  wire [  `CEC_TS_W-1:0] now_plus2,
+    input  wire                   push,
+    input  wire [  `CEC_TS_W-1:0] push_deadline,
+    input  wire [ `CEC_BUF_W-1:0] push_buf,
+    input  wire                   push_gen,
+    input  wire                   push_clip,
+    input  wire                   pop_request,
+    input  wire                   discard,
+    input  wire                   done,
+    input  wire                   gear_step,
+    input  wire [`CEC_GEAR_W-1:0] gear_interval,
+    output wire                   has_block,
+    output wire                   cooling,
+    output wire [  `CEC_TS_W-1:0] head_deadline,
+    output wire                   head_due,
+    output wire [ `CEC_BUF_W-1:0] head_buf,
+    output wire                   head_gen,
+    output wire                   head_clip,
+    output wire [            5:0] fill,
+    output wire [            3:0] seq,
+    output wire [            1:0] mod3,
+    output wire [            4:0] gear_offset,
+    output wire                   last_gen
+);
+
+  reg started = 1'b0;
+
+  always @(posedge clk) begin
+    started <= 1'b1;
+  end
+
+  wire                   port_has_block;
+  wire                   port_cooling;
+  wire [  `CEC_TS_W-1:0] port_head_deadline;
+  wire                   port_head_due;
+  wire [ `CEC_BUF_W-1:0] port_head_buf;
+  wire                   port_head_gen;
+  wire                   port_head_clip;
+  wire [            5:0] port_fill;
+  wire [            3:0] port_seq;
+  wire [            1:0] port_mod3;
+  wire [            4:0] port_gear_offset;
+  wire                   port_last_gen;
+
+  cec_sched_port u_port (
+      .clk          (clk),
+      .rst          (rst || !started),
+      .now_plus2    (now_plus2),
+      .push         (push),
+      .push_deadline(push_deadline),
+      .push_buf     (push_buf),
+      .push_gen     (push_gen),
+      .push_clip    (push_clip),
+      .pop          (pop_request && port_has_block),
+      .discard      (discard),
+      .done         (done),
+      .gear_step    (gear_step),
+      .gear_interval(gear_interval),
+      .has_block    (port_has_block),
+      .cooling      (port_cooling),
+      .head_deadline(port_head_deadline),
+      .head_due     (port_head_due),
+      .head_buf     (port_head_buf),
+      .head_gen     (port_head_gen),
+      .head_clip    (port_head_clip),
+      .fill         (port_fill),
+      .seq          (port_seq),
+      .mod3         (port_mod3),
+      .gear_offset  (port_gear_offset),
+      .last_gen     (port_last_gen)
+  );
+
+  assign has_block     = started && port_has_block;
+  assign cooling       = started && port_cooling;
+  assign head_deadline = started ? port_head_deadline : {`CEC_TS_W{1'b0}};
+  assign head_due      = port_head_due && port_has_block && started;
+  assign head_buf      = started ? port_head_buf : {`CEC_BUF_W{1'b0}};
+  assign head_gen      = started && port_head_gen;
+  assign head_clip     = started && port_head_clip;
+  assign fill          = started ? port_fill : 6'd0;
+  assign seq           = started ? port_seq : 4'd0;
+  assign mod3          = started ? port_mod3 : 2'd0;
+  assign gear_offset   = started ? port_gear_offset : 5'd0;
+  assign last_gen      = started && port_last_gen;
+
+endmodule
