@@ -322,7 +322,9 @@ def reusable_result(test):
         return None
     stamp = os.path.getmtime(result)
     for name in project_files():
-        if name.startswith(("dv/mutants/", "dv/formal/", "doc/", "scripts/mutants")):
+        if not name.startswith(("rtl/", "dv/", "sw/", "Makefile")):
+            continue
+        if name.startswith(("dv/mutants/", "dv/formal/")):
             continue
         if os.path.getmtime(os.path.join(ROOT, name)) > stamp:
             return None
