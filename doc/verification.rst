@@ -214,6 +214,100 @@ review        design review R-3: a change committed after a port's symbols stopp
               the change lands and then accepted, with LOAD and BLOCKING read back
 ============= ==========================================================================
 
+Running the tests
+-----------------
+
+``make test`` builds every testbench once and then runs the tests side by side,
+with as many jobs as ``nproc`` reports (``TEST_WORKERS=N`` sets another count).
+All top-level tests share one build. A test starts as soon as its own build
+has finished, so the short builds and their tests run while the scheduler
+testbench, the longest build, is still compiling. The run prints one line per
+build and per test with its time, then a summary, and it exits non-zero if any
+test fails. A test whose build fails, that crashes or that runs past 30 minutes
+counts as failed. A test listed in ``dv/known_failures.txt`` (make target and
+reason) still runs, and its failure is reported without failing the run.
+
+Mutants
+-------
+
+The mutant table ``dv/mutants/mutants.tsv`` holds one-line RTL faults, which
+are deliberate test bugs applied only to copies of the tree. The lines were
+drawn with shuf over the units listed in ``dv/mutants/units.txt``, half of them
+in control logic, and each line's fault comes from a fixed list of operators.
+A row gives the file, the line, the old and new text and the test that catches
+the fault.
+
+The runner finds a row's line by its old text, which must match a whole line
+exactly. If the text occurs more than once in the file, the occurrence nearest
+the recorded line is taken, and if it no longer occurs the row is reported as
+"line gone". ``python3 scripts/mutants.py relocate`` writes the current line
+numbers back into the table. Rows are never removed. A row whose line is gone
+or that does not build (``dv/mutants/no_build.txt``) no longer counts, and
+``python3 scripts/mutants.py draw --add N`` appends N new rows drawn the same
+way, from lines not yet in the table, so that control and data rows stay at
+half each. A new unit is opened to mutants by one line in ``units.txt`` (name,
+class, test for new rows, and any sub-module file stems), and its rows join
+``make mutants`` once the unit is listed in ``dv/mutants/ci_units.txt``.
+
+``make mutants`` copies the tree once per worker, one worker per usable core.
+For each row it applies the fault, rebuilds the row's testbench and runs the
+row's test. Mutant builds split the C++ per function and compile through
+ccache, so only the pieces of the changed module are compiled again (a
+top-level mutant build took 16 s against 56 s for a clean build). The C++ stays
+at ``-O1``. A top-level build at ``-O0`` saves little once the cache is warm,
+and its random test with M21 applied had not finished after ten minutes on a
+loaded machine, against 53 s for the clean test at ``-O1``. Before
+the rows, every test in use is built and run on the clean tree (a pass from
+``make test`` on unchanged sources is reused), and a test that fails there
+kills nothing. A row counts as killed only when its test fails. A build error
+and a wall-clock time-out are reported as such and never count as kills, and
+the cycle watchdog of a testbench is an ordinary test failure. A survivor must
+be listed in ``dv/mutants/survivors.txt`` or waived in
+``dv/mutants/waivers.txt`` (at most two, each with its reason), otherwise the
+run fails. ``run --search`` tries every test that contains the row's file,
+shortest first, and ``--update`` writes the first test that kills the row into
+its test column.
+
+The scheduler testbench has a directed case for M04. A port at PERIOD 2056
+sees its next block about 20 cycles before the waiting block's deadline, and
+the credit is held low until a cycle swept around that push, so on some trials
+the waiting block issues in the cycle the next one is pushed. The case fails
+unless this happens at least once, and with M04 applied it fails on the block
+order (checked with the testbench cut down to this case).
+
+Equivalence proofs
+~~~~~~~~~~~~~~~~~~
+
+A surviving row that cannot change behavior is proved equivalent with eqy.
+``dv/formal/<row>.eqy`` reads the unit as gold and the same unit with the
+row's fault as gate, with the RAM wrappers as black boxes, and ``make equiv``
+writes the gate file from the table and runs every proof. Rows with a proof
+are not simulated by ``make mutants``, which reports them as equivalent. A
+proof that does not finish within ``EQY_TIMEOUT`` (1200 s) fails.
+
+===== ============== =========================================================
+Row   Top            How it is proved
+===== ============== =========================================================
+M01   cec_afe_if     one partition, SAT k-induction (k up to 5)
+M07   cec_out_mon    one partition, SAT k-induction (k up to 5)
+M11   cec_sched_edf  one partition, SAT k-induction (k up to 5)
+M15   cec_afe_if     one partition, SAT k-induction (k up to 5)
+M17   cec_hist_store one partition, SAT k-induction (k up to 5)
+M05   cec_sched_port in the scheduler's context, abc pdr (unbounded)
+===== ============== =========================================================
+
+M05 sets the due flag of the empty second queue entry after a pop. At the
+port's own outputs that is visible, because ``head_due`` can differ while the
+queue is empty. ``cec_sched`` pops only a port whose ``has_block`` is set and
+reads ``head_due`` only together with ``has_block``, so the proof wraps the
+port in ``dv/formal/cec_sched_port_ctx.v``, which applies both rules, resets
+the port in the first cycle and masks the outputs in that cycle. The due
+flags, the count, the pop and the reset are left unmatched, so their gold and
+gate copies stay inside one partition and the property is proved over every
+cycle. As a check of the setups, a copy with a fault that does change behavior
+(the due flag of a push and pop on a one-block queue set instead of cleared) and
+the row M35 both fail their proofs.
+
 Cover points
 ------------
 

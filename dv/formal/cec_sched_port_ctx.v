@@ -40,18 +40,18 @@ module cec_sched_port_ctx (
     started <= 1'b1;
   end
 
-  wire                   port_has_block;
-  wire                   port_cooling;
-  wire [  `CEC_TS_W-1:0] port_head_deadline;
-  wire                   port_head_due;
-  wire [ `CEC_BUF_W-1:0] port_head_buf;
-  wire                   port_head_gen;
-  wire                   port_head_clip;
-  wire [            5:0] port_fill;
-  wire [            3:0] port_seq;
-  wire [            1:0] port_mod3;
-  wire [            4:0] port_gear_offset;
-  wire                   port_last_gen;
+  wire                  port_has_block;
+  wire                  port_cooling;
+  wire [ `CEC_TS_W-1:0] port_head_deadline;
+  wire                  port_head_due;
+  wire [`CEC_BUF_W-1:0] port_head_buf;
+  wire                  port_head_gen;
+  wire                  port_head_clip;
+  wire [           5:0] port_fill;
+  wire [           3:0] port_seq;
+  wire [           1:0] port_mod3;
+  wire [           4:0] port_gear_offset;
+  wire                  port_last_gen;
 
   cec_sched_port u_port (
       .clk          (clk),

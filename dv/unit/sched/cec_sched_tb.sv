@@ -1079,7 +1079,7 @@ module cec_sched_tb;
   task automatic test_push_pop_one();
     begin_test("push and pop on a one-block queue");
     set_port(PUSH_POP_PORT, 2056, 14, 14, 2, 0, 16 * 6);
-    allow_miss = 1'b1;
+    allow_miss  = 1'b1;
     credit_mode = 1'b0;
     enable_all();
     for (int trial = 0; trial < 26; trial++) begin
@@ -1089,7 +1089,8 @@ module cec_sched_tb;
       while (push_cycle < 0) begin
         step();
         foreach (ready_at[c]) begin
-          if (ready_at[c] == PUSH_POP_PORT && waiting[PUSH_POP_PORT].size() == 1) push_cycle = c + 1;
+          if (ready_at[c] == PUSH_POP_PORT && waiting[PUSH_POP_PORT].size() == 1)
+            push_cycle = c + 1;
         end
       end
 

@@ -46,21 +46,22 @@ bubble. The RTL is Verilog-2005 for one 96 MHz clock on IHP SG13G2.
 
 ## Build and test
 
-The tools are Verilator 5, slang, Yosys with `read_slang`, gcc and Python 3.
-`.ci/run` installs what it can and runs the test command:
+The tools are Verilator 5, slang, Yosys with `read_slang`, eqy, ccache, gcc and
+Python 3. `.ci/run` installs what it can and runs the test command:
 
 ```
-make lint elab test mutants
+make lint elab test equiv mutants
 ```
 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the shipped build (`rtl/cec.f`) |
 | `make elab` | Yosys elaboration of `cec_top`, failing on a latch, loop, undriven or multiply driven net |
-| `make test` | model self-test, echo target run, register header check, unit testbenches of the coefficient store, scheduler and adaptation, and the top-level tests of `dv/tests/top_tests.txt` |
+| `make test` | model self-test, echo target run, register header check, unit testbenches of the coefficient store, scheduler and adaptation, and the top-level tests of `dv/tests/top_tests.txt`, each testbench built once and the tests run in parallel |
 | `make top-NAME` | one top-level test (`SEED=N` selects the seed) |
 | `make echo` | the C-level echo-training run of both models |
-| `make mutants` | the one-line RTL mutants of the units listed for CI |
+| `make equiv` | eqy proofs that the surviving mutants in `dv/formal` are equivalent to the RTL |
+| `make mutants` | the one-line RTL mutants of the units listed for CI, each against its test |
 | `make synth` | synthesis and pre-layout timing of one unit, see the physical design document |
 
 ## Measured results
@@ -111,8 +112,12 @@ The documents are in `doc/`, in reStructuredText:
 
 `sw/cec_regs.h` is the register header for software.
 
-CI (`.ci/run`) takes about 30 minutes on eight cores, most of it in the mutant
-run, against an aim of ten.
+CI (`.ci/run`) takes about 35 minutes on two cores, against an aim of ten. Each
+step was timed pinned to two cores of a shared, loaded machine: `make test`
+took 15 min 48 s, `make equiv` 3 min 16 s and `make mutants` 15 min 7 s, and
+lint with elaboration took under a minute. The scheduler testbench build is the
+longest single step (12 min in `make test`), and `make mutants` spends 10.5 min
+building the clean testbenches again before it runs the rows.
 
 ## Known issues
 
@@ -145,12 +150,14 @@ run, against an aim of ten.
   consecutive drops of one port from the stream alone (OVERRUNS counts them).
 * The top-level tests do not make a COMMIT write during an evaluation (the
   PSLVERR case), because the evaluation length is not fixed.
-* Of the 30 one-line mutants (`dv/mutants/mutants.tsv`, deliberate test bugs
-  applied to copies), 15 are killed, 1 does not build and 14 survive their
-  test. `dv/mutants/survivors.txt` gives each survivor's reason: seven are reset
-  values of data registers that are loaded before use, six are believed
-  equivalent but not yet proved with eqy, and one is a scheduler queue case no
-  test reaches. `make mutants` reports them without failing.
-* Coverage and formal proofs have not been run. Synthesis uses its own RAM
+* The mutant table (`dv/mutants/mutants.tsv`, deliberate test bugs applied to
+  copies) has 38 rows, of which 30 are live. Seven rows lost their lines when
+  the resets of data registers that are always loaded before use were dropped,
+  M28 does not build, and eight rows were drawn to replace them. Of the 30, 23
+  are killed by their test (`make mutants`), six are proved equivalent
+  (`make equiv`), and M32 survives and is waived. M32 is the reset value of
+  `excess_reg`, another data register that is loaded before it is read, and
+  dropping that reset in `cec_ctrl_admit` would remove it like the seven.
+* Coverage and the SymbiYosys property proofs have not been run. Synthesis uses its own RAM
   wrappers built from the PDK's SRAM macros (`syn/`), while simulation uses the
   behavioral wrappers in `rtl/`.
