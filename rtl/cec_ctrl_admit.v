@@ -639,7 +639,6 @@ module cec_ctrl_admit (
   always @(posedge clk) begin
     if (rst) begin
       stop_valid    <= 1'b0;
-      stop_port     <= {`CEC_PORT_W{1'b0}};
       commit_done   <= 1'b0;
       status_port   <= {`CEC_PORT_W{1'b0}};
       status_result <= `CEC_COMMIT_IDLE;

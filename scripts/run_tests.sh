@@ -1,40 +1,132 @@
 #!/usr/bin/env bash
-# Run every self-checking test and print one summary line
+# Build every testbench once, then run the self-checking tests in parallel
 #
-# Each entry is a make target. A test listed in dv/known_failures.txt still
-# runs and is reported, but its failure does not fail the suite.
+# Each entry is a make target whose build is the target NAME-build (all
+# top-level tests share tb-build). A test whose build fails is not run and
+# counts as failed. A test listed in dv/known_failures.txt still runs and is
+# reported, but its failure does not fail the suite.
 set -u
 cd "$(dirname "$0")/.."
-mkdir -p build/logs
+export TMPDIR=${TMPDIR:-/tmp}
+logs=build/logs
 known=dv/known_failures.txt
+workers=${TEST_WORKERS:-$(nproc)}
+test_timeout=${TEST_TIMEOUT:-1800}
+mkdir -p "$logs"
+rm -f "$logs"/*.result "$logs"/*.result.part
 
-tests=(model-test echo-default echo-256 regs-test unit-coef_store unit-sched unit-adapt unit-loops unit-mon
-  syn-unit-coef_store syn-top-smoke)
+# The sched build and the long tests go first, so they do not start last
+tests=(unit-sched unit-adapt unit-coef_store unit-loops unit-mon syn-unit-coef_store model-test echo-default
+  echo-256 regs-test syn-top-smoke)
 if [ -f dv/tests/top_tests.txt ]; then
   while read -r name _; do
-    case "$name" in ''|\#*) continue ;; esac
+    case "$name" in '' | \#*) continue ;; esac
     tests+=("top-$name")
   done < dv/tests/top_tests.txt
 fi
+
+build_of() {
+  case "$1" in
+    top-*) echo tb-build ;;
+    syn-top-*) echo syn-tb-build ;;
+    echo-*) echo echo-build ;;
+    *) echo "$1-build" ;;
+  esac
+}
+
+running() {
+  jobs -rp | wc -l
+}
+
+build_one() {
+  local start
+  start=$(date +%s)
+  if make --no-print-directory JOBS="$build_jobs" "$1" >"$logs/$1.log" 2>&1; then
+    echo "ok $(($(date +%s) - start))" >"$logs/$1.result.part"
+  else
+    echo "fail $(($(date +%s) - start))" >"$logs/$1.result.part"
+  fi
+  mv "$logs/$1.result.part" "$logs/$1.result"
+}
+
+test_one() {
+  local start code note result
+  start=$(date +%s)
+  timeout "$test_timeout" make --no-print-directory "$1" >"$logs/$1.log" 2>&1
+  code=$?
+  note=""
+  [ "$code" -eq 124 ] && note="timed out after ${test_timeout}s"
+  result=pass
+  [ "$code" -eq 0 ] || result=fail
+  echo "$result $(($(date +%s) - start)) $note" >"$logs/$1.result"
+}
+
+# Builds, in the order of their first test
+builds=()
+for t in "${tests[@]}"; do
+  b=$(build_of "$t")
+  case " ${builds[*]} " in *" $b "*) ;; *) builds+=("$b") ;; esac
+done
+build_jobs=$((workers > 1 ? 2 : 1))
+
+# One pool for builds and tests. A test starts once its build has finished,
+# so short builds let their tests run while a long build goes on.
+pending=("${builds[@]/#/build:}" "${tests[@]/#/test:}")
+while [ ${#pending[@]} -gt 0 ]; do
+  rest=()
+  for job in "${pending[@]}"; do
+    name=${job#*:}
+    if [ "$(running)" -ge "$workers" ]; then
+      rest+=("$job")
+      continue
+    fi
+    if [ "${job%%:*}" = build ]; then
+      build_one "$name" &
+      continue
+    fi
+    b=$(build_of "$name")
+    if [ ! -f "$logs/$b.result" ]; then
+      rest+=("$job")
+      continue
+    fi
+    status=fail
+    read -r status _ <"$logs/$b.result"
+    if [ "$status" = ok ]; then
+      test_one "$name" &
+    else
+      echo "fail 0 build failed" >"$logs/$name.result"
+    fi
+  done
+  pending=("${rest[@]+"${rest[@]}"}")
+  [ ${#pending[@]} -gt 0 ] && wait -n
+done
+wait
+
+for b in "${builds[@]}"; do
+  status=fail seconds=0
+  read -r status seconds <"$logs/$b.result"
+  printf '%-36s %-5s %4ss\n' "build $b" "$status" "$seconds"
+  [ "$status" = ok ] || tail -n 30 "$logs/$b.log"
+done
 
 passed=0
 failed=0
 known_failed=0
 for t in "${tests[@]}"; do
-  log=build/logs/$t.log
-  start=$(date +%s)
-  if make --no-print-directory "$t" >"$log" 2>&1; then
+  status=fail seconds=0 note="no result"
+  read -r status seconds note <"$logs/$t.result"
+  if [ "$status" = pass ]; then
     result=pass
     passed=$((passed + 1))
   elif [ -f "$known" ] && grep -q "^$t " "$known"; then
     result="known failure ($(grep "^$t " "$known" | cut -d' ' -f2-))"
     known_failed=$((known_failed + 1))
   else
-    result=FAIL
+    result="FAIL${note:+ ($note)}"
     failed=$((failed + 1))
-    tail -n 30 "$log"
+    [ -f "$logs/$t.log" ] && tail -n 30 "$logs/$t.log"
   fi
-  printf '%-36s %-5s %4ss\n' "$t" "$result" "$(( $(date +%s) - start ))"
+  printf '%-36s %-5s %4ss\n' "$t" "$result" "$seconds"
 done
 
 echo "known failures: $known_failed"
