@@ -481,8 +481,9 @@ unit's capture bank by then, and the monitors have finished the block's
 training averages. Because ``fbs_done_valid`` follows ``fbw_valid`` by
 one cycle, the write is made 13 cycles after ``fbs_done_valid``. The end of
 cool-down (``post_done_valid``, CEC_POST_LAT cycles after ``fbs_done_valid``)
-must not come before the write, which needs CEC_POST_LAT >= 13, and only then
-does the port's next slot read the new state.
+must come after the write, because a slot read in the cycle of the write
+returns the old word. That needs CEC_POST_LAT >= 14, and only then does the
+port's next slot read the new state.
 
 Status words
 ~~~~~~~~~~~~
@@ -637,7 +638,7 @@ status read               ctrl         loops, mon  stat_rd_valid, stat_rd_port, 
 output beats              fb_slicer    out_mon,    beat_valid, beat_data (CEC_BEAT_W)
                                        loops
 credit                    out_mon      sched       credit_ok (room for one more block)
-saturation events         fb_slicer,   out_mon     *_sat_valid, *_sat_port
+saturation events         fb_slicer,   out_mon     ``*_sat_valid``, ``*_sat_port``
                           adapt,
                           afe_if
 lane count                ff_array     ctrl        lane_count (productive lanes this cycle)

@@ -5,10 +5,9 @@ The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through it and reported only faults they could show.
 A second reading of the plan added cases R-1 to R-6, and a review of the
 timing and gain loops specification added cases L-1 to L-12. A fix marked open
-is named but not yet made in the RTL. Each row gives the failing
-case, its severity, the fix now in the design or the reason for none, and the
-test or run that covers it. A test marked "not built" is in the test plan of
-the verification document but cannot run until its unit exists.
+is named but not yet made. Each row gives the failing case, its severity, the
+fix now in the design or the reason for none, and the test or run that covers
+it.
 
 .. list-table::
    :header-rows: 1
@@ -72,8 +71,10 @@ the verification document but cannot run until its unit exists.
      - high
      - Both loops and the digital gain are held in echo training and no AFE
        command is sent. Clipped and far-end blocks give no gradient.
-     - The loops are not built, so no command is ever sent (``m_cmd_valid`` is
-       held low). Clip marking: ``make top-clip``. Far-end marking: not built.
+     - ``make top-looptrain`` (a raw level that asks for a gain step in every
+       training block and a clip burst, no command in training);
+       ``make top-loopmode`` (training blocks leave the loop state alone);
+       clip marking: ``make top-clip``; far-end marking: ``make top-farend``
    * - DR-7
      - Mode off at cycle 2 and mode on with the same base at cycle 6 let the
        old slot append history and free the region while the port ran again.
@@ -109,14 +110,20 @@ the verification document but cannot run until its unit exists.
      - Rule for the loops unit: from the first symbol at a new AFE gain the
        receive path scales samples back to the training gain, and AFE steps
        are chosen from the raw sample level.
-     - not built (the loops unit sends no command yet)
+     - ``make top-loopagc`` (AFE steps down on one port and up on the other
+       after training, every beat bit-exact; the residual echo after the steps
+       is within 1 dB of before them on the first port and 1.36 dB above it on
+       the second, a known issue)
    * - R-2
      - Block k+1 could read the gain before the loops unit had written block
        k's update, so a port's output depended on the other ports' load.
      - high
      - Cool-down lasts until every write of block k has landed, including the
        loops' and monitors' writes once they exist.
-     - not built (no unit writes gain or marks after the feedback unit yet)
+     - ``make top-loopcool`` (the same port input in a quiet engine and among
+       31 busy ports with sink stalls gives the same beats and commands);
+       ``a_write_before_post`` of the loops checker and the monitors' latency
+       check in every top-level test
    * - R-3
      - A port whose symbols stop while a change is pending could never be
        switched off, because the second commit was always BUSY.
@@ -158,15 +165,13 @@ the verification document but cannot run until its unit exists.
        average, depending on load. No run failed only because the present
        scheduler issues at least three cycles after ``post_done_valid``.
      - high
-     - Fixed in the loops unit: CEC_POST_LAT = 14, one cycle after the last
-       write, so that a read in the ``post_done_valid`` cycle sees it. Open:
-       the monitors' text (which asks for 13 or more) and their assertion in
-       the strict form, and the cool-down of the scheduler's boundary
-       simulation, which ends 35 cycles after the slot and leaves out this
-       delay.
+     - Fixed: CEC_POST_LAT = 14, one cycle after the last write, so that a
+       read in the ``post_done_valid`` cycle sees it, and the monitors' text
+       and check ask for 14. Open: the cool-down of the scheduler's boundary
+       simulation ends 35 cycles after the slot and leaves out this delay.
      - ``a_write_before_post`` and ``a_post_delay`` of the loops checker in
        every top-level test; the post-done delay in ``make unit-loops``; the
-       monitors' assertion and ``make top-loopcool`` planned
+       monitors' latency check (strict form) and ``make top-loopcool``
    * - L-2
      - A port is enabled while the sink stalls, so block 0 is dropped and
        block 1 issues with FILL = 1. The loops start afresh only at FILL = 0,
@@ -180,7 +185,7 @@ the verification document but cannot run until its unit exists.
        the loops unit, and the port's next normal slot starts afresh from the
        initial state and clears it.
      - ``make unit-loops`` (re-enables with block 0 dropped, state and
-       commands against the reference); ``make top-loopmode`` planned
+       commands against the reference); ``make top-loopdrop``
        (enable under a stalled sink with a stale loop state);
        ``a_gain_clamp`` of the AFE interface checker sees only the clamp case
    * - L-3
@@ -195,8 +200,8 @@ the verification document but cannot run until its unit exists.
        with a valid bit. The same case then settles after one step.
      - ``make unit-loops`` (held-off steps against the reference);
        ``a_gain_spacing`` of the AFE interface checker in every top-level
-       test; ``make top-loopagc`` planned (plant level stepped past RAW_HIGH,
-       one gain command expected)
+       test; ``make top-loopagc`` (gain steps of a port at least three blocks
+       apart)
    * - L-4
      - A signal that peaks at 1.1 of full scale at the enable gain clips the
        raw samples, and the AFE gain loop steps down until the raw peak is
@@ -209,8 +214,8 @@ the verification document but cannot run until its unit exists.
        full-scale bus sample does (ready event, CLIP flag, TUSER bit 4, no
        gradient, no loop update) and still raises the saturation event.
      - ``a_clamp_clips`` of the AFE interface checker, bound in every
-       top-level test, although no test that passes yet steps the AFE gain,
-       so no clamp has been seen; ``make top-loopagc`` planned
+       top-level test; ``make top-loopclamp`` (a signal at 1.5 of full scale,
+       clamped blocks carry TUSER bit 4 and set CLIP and SAT)
    * - L-5
      - The data-mode AGC has raised g to 1024, and the port is committed to
        echo training for a retrain with AGC_ON still set. Training blocks use
@@ -222,7 +227,7 @@ the verification document but cannot run until its unit exists.
        for the next data-mode block.
      - ``make unit-loops`` (training blocks against the reference);
        ``a_train_gain`` of the loops checker in every top-level test;
-       ``make top-looptrain`` planned
+       ``make top-loopmode`` (training soft values computed with GAIN)
    * - L-6
      - The AFE gain loop has stepped down twice on a trained port. The port is
        stopped and enabled again in data mode on its kept coefficients. n
@@ -235,8 +240,8 @@ the verification document but cannot run until its unit exists.
        the new reference, that the status words count requests, and that a
        port whose AFE gain or phase has moved is trained again. Open (optional
        RTL): a status field with the interface's own n.
-     - ``make top-loops-mode`` planned (stop with a gain command pending, then
-       re-enable)
+     - ``make top-loopdrop`` (stop after the loops moved n and the phase, then
+       re-enable); the residual echo after such a restart is not measured
    * - L-7
      - Block k in data mode asks for a later phase, and a commit to echo
        training takes effect from block k+1. The command rides with symbol
@@ -246,7 +251,8 @@ the verification document but cannot run until its unit exists.
      - Interface text now says that the commands of the last two data-mode
        blocks can land in the first three training blocks. DR-6 covers
        commands made by training blocks.
-     - ``make top-looptrain`` planned
+     - ``make top-loopmode`` (data to training and back with the loops on,
+       every command checked against the model)
    * - L-8
      - A port trained to 60 dB enters data mode eight phase steps late, as in
        the acquisition test. The timing loop moves the sampling instant by
@@ -258,8 +264,8 @@ the verification document but cannot run until its unit exists.
      - Datapath text now gives the effect and the bring-up order: acquire in
        data mode with the port's own transmitter silent, then train, then
        track. The order is a proposal that needs a decision.
-     - ``make top-loops-acquire`` planned, with an echo path and the residual
-       echo measured after acquisition
+     - not covered: ``make top-loopphase`` acquires with no echo path, and no
+       test measures the residual echo after acquisition (a known issue)
    * - L-9
      - PLL_ON, THRESH = 31 and a port that samples late long enough for A to
        saturate at -2^31. Then A1 <= -2^31 gives an earlier command and
@@ -287,7 +293,8 @@ the verification document but cannot run until its unit exists.
      - decision
      - g is not changed by an AFE gain step. The compensation alone keeps the
        level at the filters and the slicer.
-     - ``make top-loopagc`` planned (g unchanged across an AFE step)
+     - ``make top-loopagc`` (every beat bit-exact across the AFE steps with
+       the model, which keeps g)
    * - L-12
      - PAM-4 with AGC_ON and g at half the gain that the signal needs. The
        levels reach the slicer at +-0.5 and +-1.5, all are decided as +-1, and
@@ -297,5 +304,4 @@ the verification document but cannot run until its unit exists.
      - Fixed: the AGC compares ``|soft(s)|`` with the constellation's mean level
        2^(P+9) in Q7.8 in place of ``256 |q(s)|``.
      - ``make unit-loops`` (AGC sums for PAM-4 to PAM-32 against the
-       reference); ``make top-loopagc`` planned (AGC started at half the
-       gain)
+       reference); ``make top-loopagc`` (AGC from 6 dB low and 6 dB high)

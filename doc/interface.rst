@@ -350,8 +350,8 @@ Offset  Name         Fields                                            Kept by
 Control forwards a read of words 0x00 to 0x20 to the unit that keeps the word,
 and that unit answers within ``CEC_STAT_ANSWER_MAX`` = 4 cycles. The read
 therefore ends two to six cycles after the first access cycle, and a word that
-is not answered in time reads as zero. The timing and gain loops and the monitors are not built
-yet, so every status word reads as zero today, after the full wait.
+is not answered in time reads as zero. Words 0x24 to 0x3C have no unit behind
+them and read as zero after the full wait.
 
 The pool window at 0x8000 + 4A, for A from 0 to 6143, reads and writes pool
 word A in bits [23:0].

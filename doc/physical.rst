@@ -223,6 +223,14 @@ number of logic cells on it (buffers not counted).
      - 5.34
      - ``rd_ptr_reg`` to the output FIFO, 6 cells, 7.79 ns
 
+The feedback unit's cell count comes mostly from its two phases. Each phase
+forms the non-recursive feedback products of up to sixteen 18-bit taps with
+6-bit decisions and the gain product g times z once every two cycles, and keeps
+two capture banks of taps, older decisions and z values. In the whole-engine run
+below each phase is about 30,000 cells, of which about 8,000 are buffers that
+the mapper inserted, and each capture bank set about 6,800. The 122,000 cells of
+the unit run above count those buffers as well.
+
 Control used to keep its per-port tables (taps, loads, excess, regions, slot
 lengths, periods, modes and settle counters) as flat vectors written and read at
 a port index computed at run time, which synthesis turns into shifters across
@@ -280,3 +288,41 @@ Known limits
 * The macro models are cycle models without access or setup times, and only
   the coefficient store testbench and the top-level smoke test run on the
   synthesis wrappers.
+
+Whole engine
+------------
+
+The whole engine was synthesized twice with ``make synth UNIT=cec_top``. A flat
+run on the RTL at the start of this release mapped it to 772,990 cells, of which
+365,533 are the mapper's own buffers, in 13.2 mm² including 47 SRAM macros
+(4.6 mm²). As synthesized its worst setup slack at the slow corner is -63.7 ns
+(data pins only), on single flops that drive whole lane arrays before any
+buffering, as in the unit runs. Its rebuffering step (``remove_buffers`` and
+``repair_design``) had not finished after more than ninety minutes, so no
+rebuffered slack is available for the whole engine.
+
+A second run kept the hierarchy (``SYNTH_HIERARCHICAL=1 make synth
+UNIT=cec_top``) on a later RTL that had the timing and gain loops but not yet
+the monitors, the registered configuration read, the control tables in RAMs or
+the split multiplies. It gives the area of every unit inside the engine:
+
+============== ======== ====================== ===================
+Unit           Cells    Area with macros (mm²) Of which macros (mm²)
+============== ======== ====================== ===================
+cec_ctrl       125,464  2.87                   1.25
+cec_ff_array   218,484  2.15                   0
+cec_coef_store 3,933    1.34                   1.28
+cec_adapt      94,482   1.27                   0
+cec_hist_store 17,521   1.21                   0.90
+cec_fb_slicer  74,620   1.05                   0
+cec_fb_state   1,086    0.99                   0.96
+cec_afe_if     12,413   0.80                   0.58
+cec_loops      14,482   0.76                   0.48
+cec_sched      41,131   0.60                   0
+cec_out_mon    20,295   0.36                   0
+cec_row_seq    790      0.01                   0
+cec_top        624,702  13.41                  5.45
+============== ======== ====================== ===================
+
+Its rebuffered timing was still running when this document was written, so it
+gives no slack either. Neither run covers the final RTL of this release.

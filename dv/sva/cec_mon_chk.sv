@@ -27,11 +27,12 @@ module cec_mon_chk (
   localparam int FE_LAT = `CEC_FE_LAT;
   localparam int WR_LAT = `CEC_MON_WR_LAT;
 
-  // The end of cool-down must not come before the block-end write, which is
-  // made WR_LAT - 1 cycles after fbs_done_valid.
+  // The end of cool-down must come after the block-end write, which is made
+  // WR_LAT - 1 cycles after fbs_done_valid, because a slot read in the same
+  // cycle as the write returns the old word.
 `ifdef CEC_POST_LAT
   initial begin
-    if (`CEC_POST_LAT < WR_LAT - 1) begin
+    if (`CEC_POST_LAT < WR_LAT) begin
       $fatal(1, "CEC_POST_LAT %0d ends cool-down before the monitors' write", `CEC_POST_LAT);
     end
   end

@@ -5,4 +5,6 @@ rtl/cec_adapt.v
 dv/sva/cec_adapt_chk.sv
 dv/model/cec_model_pkg.sv
 dv/model/cec_model.c
+dv/model/cec_model_loops.c
+dv/model/cec_model_mon.c
 dv/unit/adapt/cec_adapt_tb.sv

@@ -5,23 +5,27 @@ twisted-pair line card. One engine time-slices a 64-lane multiply array over the
 ports. Each slot loads one port's coefficient rows and history from banked RAM,
 filters that port's block of eight symbols, adapts the same rows by delayed
 block LMS and writes them back, while the next slot's rows follow without a
-bubble. The RTL is Verilog-2005 for one 96 MHz clock on IHP SG13G2.
+bubble. Per-port timing and gain loops steer the AFE's sampling phase and gain,
+and monitors report each port's error, echo reduction and convergence. The RTL
+is Verilog-2005 for one 96 MHz clock on IHP SG13G2.
 
 ```
  TDM bus ──> cec_afe_if ──(ready blocks)──> cec_sched ──(slot descriptor)──┐
- (rx, tx)    block buffers                  EDF, cool-down, phases,        │
-                                            credits, overrun drops         v
-                  cec_coef_store (16 banks) <── cec_row_seq <──────── slot start
-                     │ rows              ^ write-back
-                     v                   │
- cec_hist_store ─> cec_ff_array ──────> cec_adapt (32 lanes, delayed LMS)
-    windows          │ 8 z values          ^ errors, decisions
-                     v                     │
-                  cec_fb_slicer ──> cec_fb_state (per-port decisions, errors, marks)
-                     │ beats
-                     v
+ (rx, tx) <─ gain compensation,             EDF, cool-down, phases,        │
+ commands    block buffers, commands        credits, overrun drops         v
+    ^             cec_coef_store (16 banks) <── cec_row_seq <──────── slot start
+    │                │ rows              ^ write-back
+    │                v                   │
+    │ cec_hist_store ─> cec_ff_array ──> cec_adapt (32 lanes, delayed LMS)
+    │    windows        │ z, echo estimate ^ errors, decisions
+    │                   v                  │
+    │             cec_fb_slicer ──> cec_fb_state (decisions, errors, marks)
+    │   gain, far-end ^  │ beats
+    │                 │  v
+    └─ cec_loops <────┴──┼──────── cec_mon (MSE, echo powers, far-end, convergence)
+       (phase, AGC)      v
  APB4 ──> cec_ctrl   cec_out_mon ──> AXI4-Stream (decision, soft value, TDEST = port)
-          registers, commit, admission, interrupt
+          registers, commit, admission, status reads, interrupt
 ```
 
 ## Features
@@ -33,16 +37,29 @@ bubble. The RTL is Verilog-2005 for one 96 MHz clock on IHP SG13G2.
   with history-only jobs, output credits and forced pool-access gaps.
 * Sixteen coefficient banks steered by row parity, so row reads and
   write-backs never collide, with APB access in idle bank cycles.
-* Feed-forward array with 48 narrow and 16 wide lanes, three-stage multiplies and
-  40-bit accumulators. Two interleaved feedback phases with a two-cycle decision
-  recursion, DFE and PAM-4 to PAM-32 slicer.
+* Feed-forward array with 48 narrow and 16 wide lanes, three real multiply
+  stages (partial products, then their sum) and 40-bit accumulators. Two
+  interleaved feedback phases with a two-cycle decision recursion, DFE and
+  PAM-4 to PAM-32 slicer.
 * Delayed block LMS on all three filters, with power-of-two steps, gear shift,
-  leakage, gradient decimation, per-filter freeze and no-gradient marks.
+  leakage, gradient decimation, per-filter freeze, no-gradient marks and
+  round-half-to-even updates.
+* Timing loop (Mueller-Muller detector, PI filter of shifts, AFE phase steps of
+  1/64 symbol) and gain loops (AGC of the digital gain against the mean level,
+  AFE gain steps of 1.5 dB chosen from the raw peak), commands in the port's
+  own TDM slot, and compensation of every receive sample back to the gain at
+  enable. Loops are held in echo training.
+* Monitors per port: MSE, residual echo and echo estimate power, a far-end
+  detector that stops the echo gradient of marked blocks, and a convergence
+  flag. Sticky flags with maskable interrupts for overrun, saturation, clip,
+  far-end, convergence and commit.
 * APB4 register map with shadow configuration, commit at the block boundary,
   admission (ranges, pool fit, overlap, in-place length change, utilization and
-  blocking), stop and re-enable, per-port flags and overrun counters, interrupt.
+  blocking), stop and re-enable, per-port status block, performance counters.
 * Bit-exact C model and a double-precision model, a behavioral AFE driven by
-  generated RLC loop responses, and bound assertion checkers on every unit.
+  generated RLC loop responses at 64 phases per symbol, bound assertion checkers
+  on every unit, and our own cycle models of the SRAM macros for the synthesis
+  RAM wrappers.
 
 ## Build and test
 
@@ -57,12 +74,13 @@ make lint elab test equiv mutants
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the shipped build (`rtl/cec.f`) and on the build with the synthesis RAM wrappers |
 | `make elab` | Yosys elaboration of `cec_top`, failing on a latch, loop, undriven or multiply driven net |
-| `make test` | model self-test, echo target runs, register header check, unit testbenches of the coefficient store, scheduler, adaptation, loops and monitors, the coefficient store testbench and the smoke test on the synthesis RAM wrappers, and the top-level tests of `dv/tests/top_tests.txt` |
+| `make test` | model self-test, both echo runs, register header check, unit testbenches of the coefficient store, scheduler, adaptation, loops and monitors, the coefficient store testbench and the smoke test on the synthesis RAM wrappers, and the top-level tests of `dv/tests/top_tests.txt`, each testbench built once and the tests run in parallel |
 | `make top-NAME` | one top-level test (`SEED=N` selects the seed) |
-| `make echo` | the C-level echo-training run of both models |
+| `make echo` | the C-level echo-training run of both models (`echo-default` and `echo-256` split its cases) |
+| `make echo-rtl` | the RTL echo test for the full 60,000 symbols |
 | `make equiv` | eqy proofs that the surviving mutants in `dv/formal` are equivalent to the RTL |
 | `make mutants` | the one-line RTL mutants of the units listed for CI, each against its test |
-| `make synth` | synthesis and pre-layout timing of one unit, see the physical design document |
+| `make synth` | synthesis and pre-layout timing of one unit or the whole engine, see the physical design document |
 
 ## Measured results
 
@@ -70,83 +88,120 @@ make lint elab test equiv mutants
 |---|---|---|---|
 | Reference load, busy fraction | 87.5% | 87.50% (168,007 of 192,003 cycles) | `make top-refload` |
 | Reference load, productive lane-cycles | at least 78% | 81.25% | `make top-refload` |
-| Reference load, overruns and late blocks over 2 ms | none | none (12,001 slots of 14 cycles) | `make top-refload` |
-| Echo reduction by 60,000 symbols, bit-exact model | at least 60 dB | 68.96 to 69.67 dB over 14 cases | `make echo` |
-| Bit-exact model against the double-precision model | within 1 dB | 0.15 to 0.51 dB | `make echo` |
-| Echo reduction on the RTL, 4 ports PAM-4 to PAM-32, 60,000 symbols | at least 60 dB | 68.49 to 70.12 dB, every beat bit-exact | `make echo-rtl` |
+| Reference load, overruns and late blocks over 2 ms | none | none (12,001 blocks, slots of 14 cycles) | `make top-refload` |
+| Echo reduction by 60,000 symbols, bit-exact model, 80 taps | at least 60 dB | 68.89 to 69.68 dB over 14 cases | `make echo-default` |
+| Bit-exact model against the double-precision model, 80 taps | within 1 dB | 0.13 to 0.46 dB | `make echo-default` |
+| Echo reduction, bit-exact model, 256 taps on paths up to 80 symbols | at least 60 dB | 68.39 to 69.22 dB over 7 cases | `make echo-256` |
+| Bit-exact model against the double-precision model, 256 taps | within 1 dB | 0.46 to 1.05 dB (one case misses) | `make echo-256` |
+| Echo reduction on the RTL, 6 ports PAM-4 to PAM-32, 80 and 256 taps, 60,000 symbols | at least 60 dB | ECHO_RTL_FIGURE | `make echo-rtl` |
+| Parameter sweep, 64 corners and random values between them | every beat bit-exact | all corners in four admitted rounds plus a random round, every beat bit-exact | `make top-sweep` |
+| Timing loop, 8 phase steps early or late | settled within one step by block 64 | within one step from block 31 (late) and 28 (early) | `make top-loopphase` |
+| AGC from a 6 dB level error, AFE step compensated | residual echo within 1 dB of before the step | -0.78 dB (step down), +1.36 dB (steps up, misses) | `make top-loopagc` |
 
 The residual echo z is not visible at the engine's ports, so the RTL echo figure
 is computed from the model's z for each block. It stands because every output
 beat of the run matched the model. `make test` runs the same test for 10,000
-symbols.
+symbols, where the echo reduction read over APB (10 log of EST_POWER over
+RES_POWER) agrees with the testbench's figure to within 2.7 dB, the residual
+power words being only 12 to 856 counts.
 
-Pre-layout synthesis at the slow corner (`make synth UNIT=<unit>`, ideal clock,
-no wire load) meets 96 MHz on eight units once the flow has buffered their
-high-fanout nets. The runs used copies of the RTL taken while the units were
-being finished. The array's PAM rounding of the echo estimate, the wider echo
-shift of the adaptation and the scheduler's gear and queue changes came later
-and have not been synthesized.
+Synthesis before placement is described in the physical design document, with
+the make target of every figure. The whole engine was synthesized twice
+(`make synth UNIT=cec_top`). The flat run on the RTL at the start of this
+release gave 772,990 cells and 13.2 mm² including the SRAM macros, with a worst
+setup slack of -63.7 ns as synthesized, which comes from single flops driving
+whole lane arrays before any buffering. A hierarchical run
+(`SYNTH_HIERARCHICAL=1 make synth UNIT=cec_top`) on a later RTL with the loops
+gave the area per unit below. Neither run finished its rebuffered timing in the
+time available, so no whole-engine slack after buffering is claimed.
 
-| Unit | Cells | Standard-cell area (mm²) | Slack after buffering (ns) |
+| Unit | Cells | Area with macros (mm²) | Of which macros (mm²) |
 |---|---|---|---|
-| cec_ff_array | 206,200 | 2.01 | +2.46 |
-| cec_adapt | 152,121 | 1.64 | +2.95 |
-| cec_fb_slicer | 122,225 | 1.47 | +1.76 |
-| cec_ctrl | 121,066 | 1.63 | +3.61 |
-| cec_sched | 43,804 | 0.61 | +3.29 |
-| cec_out_mon | 16,278 | 0.33 | +5.34 |
-| cec_hist_store | 16,825 | 0.31 | +2.61 |
-| cec_coef_store | 3,907 | 0.06 | +0.40 |
-| cec_afe_if | 2,291 | 0.04 | +2.05 |
+| cec_ctrl | 125,464 | 2.87 | 1.25 |
+| cec_ff_array | 218,484 | 2.15 | 0 |
+| cec_coef_store | 3,933 | 1.34 | 1.28 |
+| cec_adapt | 94,482 | 1.27 | 0 |
+| cec_hist_store | 17,521 | 1.21 | 0.90 |
+| cec_fb_slicer | 74,620 | 1.05 | 0 |
+| cec_fb_state | 1,086 | 0.99 | 0.96 |
+| cec_afe_if | 12,413 | 0.80 | 0.58 |
+| cec_loops | 14,482 | 0.76 | 0.48 |
+| cec_sched | 41,131 | 0.60 | 0 |
+| cec_out_mon | 20,295 | 0.36 | 0 |
+| cec_row_seq | 790 | 0.01 | 0 |
+| cec_top | 624,702 | 13.41 | 5.45 |
 
 ## Documents
 
 The documents are in `doc/`, in reStructuredText:
 
-* Interface: ports, reset, TDM bus, APB4, AXI4-Stream, registers, commit and admission
-* Datapath and unit interfaces: row format, arithmetic, slot timing and the signals between units
+* Interface: ports, reset, TDM bus and commands, APB4, AXI4-Stream, registers, commit and admission
+* Datapath and unit interfaces: row format, arithmetic, slot timing, loops, monitors and the signals between units
 * Design review: the review findings, their fixes and the tests that cover them
-* Verification: testbench, tests, checkers and planned tests
+* Verification: testbench, tests, checkers, mutants and equivalence runs
 * Models: the C models and the echo run
-* Physical design: synthesis and timing setup
+* Physical design: synthesis and timing setup and results
 
 `sw/cec_regs.h` is the register header for software.
 
-CI (`.ci/run`) takes about 35 minutes on two cores, against an aim of ten. Each
-step was timed pinned to two cores of a shared, loaded machine: `make test`
-took 15 min 48 s, `make equiv` 3 min 16 s and `make mutants` 15 min 7 s, and
-lint with elaboration took under a minute. The scheduler testbench build is the
-longest single step (12 min in `make test`), and `make mutants` spends 10.5 min
-building the clean testbenches again before it runs the rows.
+CI_TIME_SENTENCE
 
 ## Known issues
 
-* The timing and gain loops are not built. No AFE command is sent
-  (`m_cmd_valid` is held low), and the gain is the GAIN register of the port's
-  configuration.
-* `cec_top` has not been synthesized as a whole (the run was stopped after 40
-  minutes of technology mapping), and no layout has been made. The unit figures
-  above are pre-layout and rely on the flow's buffering of a few nets that
-  drive a whole lane array (for example the array's valid pipeline and the
-  feedback unit's bank select). Duplicating those registers per lane group is
-  the planned fix.
-* The gain multiply of the feedback unit (g times z) has 39 logic cells in one
-  stage, above the house limit of about 25 levels, although it meets timing
-* The C-level match to the double-precision model has about 0.5 dB of margin on
-  the 80-tap cases. With 256 echo taps it reaches 1.1 to 2.1 dB, and up to 3.3
-  dB with noise 75 dB down, because small updates round to zero.
+* `make top-loopagc` fails and is listed in `dv/known_failures.txt`. After
+  the AGC has pulled a 6 dB low level in and the AFE has stepped its gain up to
+  the +7 clamp, the residual echo of that port is 1.36 dB above its level
+  before the steps, against a target of 1 dB (the port that steps down ends
+  0.78 dB below). The residual is about 0.25 LSB² there, where the measure moves
+  by about 1 dB between windows, and every beat matched the model.
+* `make echo-256` fails and is listed: the 256-tap case decay80 at PAM-16 ends
+  1.05 dB from the double-precision model, against 1 dB. Two roundings of the
+  update were tried (a dither was worse, round half to even is kept). With the
+  noise 75 dB down the 256-tap gap is 0.73 to 1.69 dB.
+* The timing loop is tested only with a unit-cursor equalizer and no feedback
+  filter adapting, because the Mueller-Muller detector works on the soft value
+  after the feedback filter, which an adapting first feedback tap biases. A
+  phase step also moves the echo path, so a trained port that acquires its
+  phase in data mode loses part of its echo reduction until it adapts again.
+  The bring-up order (acquire, then train, then track) is proposed in the
+  datapath document and not tested.
+* Whole-engine synthesis finished only up to its unbuffered timing (worst setup
+  slack -63.7 ns before buffering), on RTL older than this release, and no
+  layout (`make pnr`) has been made. The unit figures in the physical design
+  document predate the pipelining changes of this release, which have not been
+  synthesized. The feedback phase's stage for the second feedback tap still
+  has about 36 logic cells, above the house limit of about 25, and a few
+  combinational enables (`row_valid` at the array operands, the feedback
+  phase's start, `hold1_valid_next` in the adaptation unit) and the feedback
+  capture bank select `run_bank_reg` (about 600 loads) are not duplicated.
+* The history store's appends take `bb_rd_data` straight from the block buffer
+  macro into the data pins of the line macros, with no logic between but also
+  no register.
+* The admission blocking term counts Lmax + 12 cycles, the whole lead from a
+  block's last strobe to the first slot that can take it (the compensation
+  multiply, the ready path and the pick lead). The scheduler testbench runs
+  sets at the limit with the worst phasing we know and misses no deadline,
+  which is a simulation, not a proof, and it does not show that the whole lead
+  is needed. Its boundary simulation also leaves out the 14-cycle delay that
+  the loops and monitors add to cool-down.
+* The far-end detector keeps marking blocks after any lasting rise of the
+  residual (a changed echo path as well as far-end speech) until a commit of
+  the port restarts it. At 60 dB of echo reduction RES_POWER holds only tens of
+  counts, so the reduction read over APB moves by about 0.3 dB per count.
+* The loop status words keep the previous run's values after an enable until
+  the first block of the new run has finished. After 16 or more consecutive
+  drops the block number modulo 16 can make the loops reuse a stale last
+  symbol or hold off a gain step.
 * TUSER carries the block number modulo 16, so a sink cannot count 16 or more
   consecutive drops of one port from the stream alone (OVERRUNS counts them).
-* The top-level tests do not make a COMMIT write during an evaluation (the
-  PSLVERR case), because the evaluation length is not fixed.
-* The mutant table (`dv/mutants/mutants.tsv`, deliberate test bugs applied to
-  copies) has 38 rows, of which 30 are live. Seven rows lost their lines when
-  the resets of data registers that are always loaded before use were dropped,
-  M28 does not build, and eight rows were drawn to replace them. Of the 30, 23
-  are killed by their test (`make mutants`), six are proved equivalent
-  (`make equiv`), and M32 survives and is waived. M32 is the reset value of
-  `excess_reg`, another data register that is loaded before it is read, and
-  dropping that reset in `cec_ctrl_admit` would remove it like the seven.
-* Coverage and the SymbiYosys property proofs have not been run. Synthesis uses its own RAM
-  wrappers built from the PDK's SRAM macros (`syn/`), while simulation uses the
-  behavioral wrappers in `rtl/`.
+* The unit testbenches of the loops and the monitors check against references
+  written by the designers of those units. The top-level tests, which use the
+  C model written from the specification alone, are the independent check.
+* The AFE interface keeps its per-port assembly and command state (1,008 bits)
+  in flops, because two writers can update a port in one cycle and a stop
+  clears a port at once.
+* MUTANT_PLACEHOLDER
+* Coverage and the SymbiYosys property proofs have not been run. Only the
+  coefficient store testbench and the top-level smoke test run on the synthesis
+  RAM wrappers, with our own cycle models of the macros, which have no access
+  or setup times.
