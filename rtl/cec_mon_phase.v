@@ -220,23 +220,12 @@ module cec_mon_phase #(
   end
 
   // Exit context
-  reg exit_pending_reg;
   reg [PORT_W-1:0] exit_port_reg;
   reg exit_apply_reg;
   reg [3:0] exit_shift_reg;
   reg [4:0] exit_conv_exp_reg;
   reg [CONV_W-1:0] exit_conv_blocks_reg;
   reg [ST_W-1:0] exit_state_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      exit_pending_reg <= 1'b0;
-    end else if (exit_match) begin
-      exit_pending_reg <= 1'b1;
-    end else if (wr_valid) begin
-      exit_pending_reg <= 1'b0;
-    end
-  end
 
   always @(posedge clk) begin
     if (exit_match) begin
@@ -371,10 +360,10 @@ module cec_mon_phase #(
   endfunction
 
   // The estimate runs in step with the residual, and only the bound checker
-  // reads the busy flags and the pending exit.
+  // reads the busy flags.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [AW+4:0] power_status_unused = {
-    estimate_tag, estimate_valid, residual_busy, estimate_busy, error_busy, exit_pending_reg
+  wire [AW+3:0] power_status_unused = {
+    estimate_tag, estimate_valid, residual_busy, estimate_busy, error_busy
   };
   /* verilator lint_on UNUSEDSIGNAL */
 

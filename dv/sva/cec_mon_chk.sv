@@ -132,7 +132,6 @@ module cec_mon_phase_chk (
     input logic                     push_valid,
     input logic                     z_here,
     input logic                     exit_match,
-    input logic                     exit_pending,
     input logic                     wr_valid,
     input logic [`CEC_MON_CTX_AW:0] push_ptr,
     input logic [`CEC_MON_CTX_AW:0] z_ptr,
@@ -145,6 +144,14 @@ module cec_mon_phase_chk (
 
   logic [`CEC_MON_CTX_AW:0] held;
   logic [`CEC_MON_CTX_AW:0] waiting_z;
+  logic exit_pending;
+
+  // A block exit is pending from its match until its state write
+  always_ff @(posedge clk) begin
+    if (rst) exit_pending <= 1'b0;
+    else if (exit_match) exit_pending <= 1'b1;
+    else if (wr_valid) exit_pending <= 1'b0;
+  end
 
   assign held = push_ptr - exit_ptr;
   assign waiting_z = push_ptr - z_ptr;
@@ -200,7 +207,6 @@ bind cec_mon_phase cec_mon_phase_chk u_chk (
     .push_valid   (push_valid),
     .z_here       (z_here),
     .exit_match   (exit_match),
-    .exit_pending (exit_pending_reg),
     .wr_valid     (wr_valid),
     .push_ptr     (push_ptr_reg),
     .z_ptr        (z_ptr_reg),
