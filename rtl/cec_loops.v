@@ -488,7 +488,6 @@ module cec_loops (
   always @(*) begin
     state_wr_en = update_valid;
     state_wr_port = update_port;
-    state_wr_data = {STATE_W{1'b0}};
     state_wr_data[`CEC_LOOP_ST_G] = update_g;
     state_wr_data[`CEC_LOOP_ST_I] = update_integ;
     state_wr_data[`CEC_LOOP_ST_A] = update_acc;
