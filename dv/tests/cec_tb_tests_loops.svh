@@ -158,6 +158,18 @@
             "port %0d: slicer error %.2f dB in blocks 0-7, %.2f dB in the last 128", p, first_db, last_db));
       check(sb_drops[p] == 0, "loop-phase", $sformatf("port %0d dropped %0d blocks", p, sb_drops[p]));
     end
+
+    // Status words of both ports against the model
+    for (int p = 0; p < 2; p++) begin
+      int status[5];
+      bit [31:0] word;
+      cec_model_loop_status(p, status);
+      for (int w = 0; w < 5; w++) begin
+        apb_read(STAT_BASE + 16'(p) * `CEC_PORT_REG_STRIDE + 16'(4 * w), word);
+        check(word == 32'(status[w]), "loop-status", $sformatf(
+              "port %0d status word %0d reads %08x, model %08x", p, w, word, status[w]));
+      end
+    end
   endtask
 
   // loopagc: echo training, then data mode with the slicer gain 6 dB high on port 0 and 6 dB low on port 1.
