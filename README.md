@@ -93,7 +93,7 @@ make lint elab test equiv mutants
 | Bit-exact model against the double-precision model, 80 taps | within 1 dB | 0.13 to 0.46 dB | `make echo-default` |
 | Echo reduction, bit-exact model, 256 taps on paths up to 80 symbols | at least 60 dB | 68.39 to 69.22 dB over 7 cases | `make echo-256` |
 | Bit-exact model against the double-precision model, 256 taps | within 1 dB | 0.46 to 1.05 dB (one case misses) | `make echo-256` |
-| Echo reduction on the RTL, 6 ports PAM-4 to PAM-32, 80 and 256 taps, 60,000 symbols | at least 60 dB | ECHO_RTL_FIGURE | `make echo-rtl` |
+| Echo reduction on the RTL, 6 ports PAM-4 to PAM-32, 80 and 256 taps, 60,000 symbols | at least 60 dB | 68.42 to 70.15 dB (69.88 and 69.16 dB on the two 256-tap ports), every beat bit-exact | `make echo-rtl` |
 | Parameter sweep, 64 corners and random values between them | every beat bit-exact | all corners in four admitted rounds plus a random round, every beat bit-exact | `make top-sweep` |
 | Timing loop, 8 phase steps early or late | settled within one step by block 64 | within one step from block 31 (late) and 28 (early) | `make top-loopphase` |
 | AGC from a 6 dB level error, AFE step compensated | residual echo within 1 dB of before the step | -0.78 dB (step down), +1.36 dB (steps up, misses) | `make top-loopagc` |
@@ -144,7 +144,10 @@ The documents are in `doc/`, in reStructuredText:
 
 `sw/cec_regs.h` is the register header for software.
 
-CI_TIME_SENTENCE
+CI (`.ci/run`) is kept within 60 minutes on two cores. Measured one part at a
+time on two cores of a shared machine, `make test` took 16 minutes and `make
+mutants` 15 before the loop, monitor and sweep tests were added, and `make
+equiv` 3 minutes.
 
 ## Known issues
 
@@ -200,7 +203,16 @@ CI_TIME_SENTENCE
 * The AFE interface keeps its per-port assembly and command state (1,008 bits)
   in flops, because two writers can update a port in one cycle and a stop
   clears a port at once.
-* MUTANT_PLACEHOLDER
+* The mutant table (`dv/mutants/mutants.tsv`, deliberate test bugs applied to
+  copies) has 50 rows. Thirteen lost their lines (seven resets of data
+  registers that are loaded before use were dropped, and later rewrites of the
+  control, adaptation, loops and monitor code removed six more), and M28 does
+  not build. Of the 36 live rows, 27 are killed by their test (`make
+  mutants`), seven are proved equivalent (`make equiv`), and two survive and
+  are waived with their reasons (`dv/mutants/waivers.txt`): M41, a reset value
+  that no access can see, and M42, a sign extension replicated wider than its
+  sum, whose eqy run over the whole feedback phase did not finish. The loops
+  and monitors joined the table with four rows each.
 * Coverage and the SymbiYosys property proofs have not been run. Only the
   coefficient store testbench and the top-level smoke test run on the synthesis
   RAM wrappers, with our own cycle models of the macros, which have no access
