@@ -324,5 +324,8 @@ cec_row_seq    790      0.01                   0
 cec_top        624,702  13.41                  5.45
 ============== ======== ====================== ===================
 
-Its rebuffered timing was still running when this document was written, so it
-gives no slack either. Neither run covers the final RTL of this release.
+Its timing at the slow corner, data pins only, is -53.8 ns as synthesized and
++1.10 ns after rebuffering (``sta_buffered.rpt``), with the worst path from the
+echo product registers to the echo sums of the array
+(``ec_product_hold_reg`` to ``ec_sum_reg``). Rebuffering added 54,436 buffers in
+39,207 nets. Neither run covers the final RTL of this release.

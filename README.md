@@ -107,13 +107,15 @@ power words being only 12 to 856 counts.
 
 Synthesis before placement is described in the physical design document, with
 the make target of every figure. The whole engine was synthesized twice
-(`make synth UNIT=cec_top`). The flat run on the RTL at the start of this
-release gave 772,990 cells and 13.2 mm² including the SRAM macros, with a worst
-setup slack of -63.7 ns as synthesized, which comes from single flops driving
-whole lane arrays before any buffering. A hierarchical run
-(`SYNTH_HIERARCHICAL=1 make synth UNIT=cec_top`) on a later RTL with the loops
-gave the area per unit below. Neither run finished its rebuffered timing in the
-time available, so no whole-engine slack after buffering is claimed.
+(`make synth UNIT=cec_top`). A hierarchical run
+(`SYNTH_HIERARCHICAL=1 make synth UNIT=cec_top`), on an RTL of this release that
+had the loops but not yet the monitors and the later pipelining changes, gave
+624,702 cells in 13.41 mm² including the SRAM macros, and a worst setup slack at
+the slow corner before placement (data pins only) of -53.8 ns as synthesized
+and +1.10 ns once the netlist was rebuffered, on a path from the echo products
+to the echo sums of the array. A flat run on the RTL at the start of this
+release gave 772,990 cells and 13.2 mm², with -63.7 ns as synthesized, and its
+rebuffering did not finish. The area per unit of the hierarchical run:
 
 | Unit | Cells | Area with macros (mm²) | Of which macros (mm²) |
 |---|---|---|---|
@@ -168,11 +170,12 @@ equiv` 3 minutes.
   phase in data mode loses part of its echo reduction until it adapts again.
   The bring-up order (acquire, then train, then track) is proposed in the
   datapath document and not tested.
-* Whole-engine synthesis finished only up to its unbuffered timing (worst setup
-  slack -63.7 ns before buffering), on RTL older than this release, and no
-  layout (`make pnr`) has been made. The unit figures in the physical design
-  document predate the pipelining changes of this release, which have not been
-  synthesized. The feedback phase's stage for the second feedback tap still
+* The whole engine has been synthesized and timed before placement only on an
+  earlier RTL of this release (+1.10 ns after rebuffering, without the
+  monitors and the later pipelining changes), and no layout (`make pnr`) has
+  been made. The unit figures in the physical design document predate the
+  pipelining changes of this release, and no synthesis run covers the final
+  RTL. The feedback phase's stage for the second feedback tap still
   has about 36 logic cells, above the house limit of about 25, and a few
   combinational enables (`row_valid` at the array operands, the feedback
   phase's start, `hold1_valid_next` in the adaptation unit) and the feedback
