@@ -292,40 +292,42 @@ Known limits
 Whole engine
 ------------
 
-The whole engine was synthesized twice with ``make synth UNIT=cec_top``. A flat
-run on the RTL at the start of this release mapped it to 772,990 cells, of which
-365,533 are the mapper's own buffers, in 13.2 mm² including 47 SRAM macros
-(4.6 mm²). As synthesized its worst setup slack at the slow corner is -63.7 ns
-(data pins only), on single flops that drive whole lane arrays before any
-buffering, as in the unit runs. Its rebuffering step (``remove_buffers`` and
-``repair_design``) had not finished after more than ninety minutes, so no
-rebuffered slack is available for the whole engine.
-
-A second run kept the hierarchy (``SYNTH_HIERARCHICAL=1 make synth
-UNIT=cec_top``) on a later RTL that had the timing and gain loops but not yet
-the monitors, the registered configuration read, the control tables in RAMs or
-the split multiplies. It gives the area of every unit inside the engine:
+The whole engine is synthesized with its hierarchy kept, so that the report
+gives every unit's share, by ``SYNTH_HIERARCHICAL=1 make synth UNIT=cec_top``.
+The run below used the RTL of this release before two removals of dead logic
+(a default state word in the loops unit and a pending flag in the monitors).
+It maps the engine to 642,137 cells in 14.64 mm², of which 6.12 mm² are SRAM
+macros. At the slow corner, on data pins only, the worst setup slack is
+-83.3 ns as synthesized, on single flops that drive whole lane arrays before
+any buffering, and +2.28 ns after rebuffering (``sta_buffered.rpt``), which
+added 63,393 buffers in 47,193 nets. The worst path after rebuffering runs from
+the echo products to the echo sums of the array (``ec_product_reg`` to
+``ec_sum_reg``), 7.93 ns. The hold figure of this step (-0.94 ns at the fast
+corner) is taken with an ideal clock before placement and means little.
 
 ============== ======== ====================== ===================
 Unit           Cells    Area with macros (mm²) Of which macros (mm²)
 ============== ======== ====================== ===================
-cec_ctrl       125,464  2.87                   1.25
-cec_ff_array   218,484  2.15                   0
-cec_coef_store 3,933    1.34                   1.28
-cec_adapt      94,482   1.27                   0
-cec_hist_store 17,521   1.21                   0.90
-cec_fb_slicer  74,620   1.05                   0
+cec_ctrl       72,139   2.44                   1.25
+cec_ff_array   231,633  2.28                   0
+cec_mon        54,812   1.39                   0.58
+cec_coef_store 4,006    1.34                   1.28
+cec_adapt      96,568   1.29                   0
+cec_hist_store 16,645   1.21                   0.90
+cec_fb_slicer  75,078   1.05                   0
 cec_fb_state   1,086    0.99                   0.96
-cec_afe_if     12,413   0.80                   0.58
-cec_loops      14,482   0.76                   0.48
-cec_sched      41,131   0.60                   0
-cec_out_mon    20,295   0.36                   0
+cec_loops      15,061   0.87                   0.58
+cec_afe_if     12,212   0.80                   0.58
+cec_sched      41,228   0.61                   0
+cec_out_mon    20,879   0.37                   0
 cec_row_seq    790      0.01                   0
-cec_top        624,702  13.41                  5.45
+cec_top        642,137  14.64                  6.12
 ============== ======== ====================== ===================
 
-Its timing at the slow corner, data pins only, is -53.8 ns as synthesized and
-+1.10 ns after rebuffering (``sta_buffered.rpt``), with the worst path from the
-echo product registers to the echo sums of the array
-(``ec_product_hold_reg`` to ``ec_sum_reg``). Rebuffering added 54,436 buffers in
-39,207 nets. Neither run covers the final RTL of this release.
+Two earlier runs covered older RTL. A flat run on the RTL at the start of this
+release gave 772,990 cells and 13.2 mm² with -63.7 ns as synthesized, and its
+rebuffering had not finished after ninety minutes. A hierarchical run on an RTL
+with the loops but without the monitors and the pipelining changes gave 624,702
+cells, 13.41 mm² and +1.10 ns after rebuffering. Control shrank from 125,464 to
+72,139 cells between the two hierarchical runs, when its per-port tables moved
+into RAMs.

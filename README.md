@@ -106,32 +106,31 @@ RES_POWER) agrees with the testbench's figure to within 2.7 dB, the residual
 power words being only 12 to 856 counts.
 
 Synthesis before placement is described in the physical design document, with
-the make target of every figure. The whole engine was synthesized twice
-(`make synth UNIT=cec_top`). A hierarchical run
-(`SYNTH_HIERARCHICAL=1 make synth UNIT=cec_top`), on an RTL of this release that
-had the loops but not yet the monitors and the later pipelining changes, gave
-624,702 cells in 13.41 mm² including the SRAM macros, and a worst setup slack at
-the slow corner before placement (data pins only) of -53.8 ns as synthesized
-and +1.10 ns once the netlist was rebuffered, on a path from the echo products
-to the echo sums of the array. A flat run on the RTL at the start of this
-release gave 772,990 cells and 13.2 mm², with -63.7 ns as synthesized, and its
-rebuffering did not finish. The area per unit of the hierarchical run:
+the make target of every figure. The whole engine of this release, synthesized
+with its hierarchy kept (`SYNTH_HIERARCHICAL=1 make synth UNIT=cec_top`), maps
+to 642,137 cells in 14.64 mm² including 6.12 mm² of SRAM macros. Its worst
+setup slack at the slow corner before placement (data pins only, ideal clock)
+is -83.3 ns as synthesized, on single flops that drive whole lane arrays, and
++2.28 ns once the netlist is rebuffered, on a path from the echo products to
+the echo sums of the array. The run used the RTL of this release before two
+removals of dead logic in the loops unit and the monitors. The area per unit:
 
 | Unit | Cells | Area with macros (mm²) | Of which macros (mm²) |
 |---|---|---|---|
-| cec_ctrl | 125,464 | 2.87 | 1.25 |
-| cec_ff_array | 218,484 | 2.15 | 0 |
-| cec_coef_store | 3,933 | 1.34 | 1.28 |
-| cec_adapt | 94,482 | 1.27 | 0 |
-| cec_hist_store | 17,521 | 1.21 | 0.90 |
-| cec_fb_slicer | 74,620 | 1.05 | 0 |
+| cec_ctrl | 72,139 | 2.44 | 1.25 |
+| cec_ff_array | 231,633 | 2.28 | 0 |
+| cec_mon | 54,812 | 1.39 | 0.58 |
+| cec_coef_store | 4,006 | 1.34 | 1.28 |
+| cec_adapt | 96,568 | 1.29 | 0 |
+| cec_hist_store | 16,645 | 1.21 | 0.90 |
+| cec_fb_slicer | 75,078 | 1.05 | 0 |
 | cec_fb_state | 1,086 | 0.99 | 0.96 |
-| cec_afe_if | 12,413 | 0.80 | 0.58 |
-| cec_loops | 14,482 | 0.76 | 0.48 |
-| cec_sched | 41,131 | 0.60 | 0 |
-| cec_out_mon | 20,295 | 0.36 | 0 |
+| cec_loops | 15,061 | 0.87 | 0.58 |
+| cec_afe_if | 12,212 | 0.80 | 0.58 |
+| cec_sched | 41,228 | 0.61 | 0 |
+| cec_out_mon | 20,879 | 0.37 | 0 |
 | cec_row_seq | 790 | 0.01 | 0 |
-| cec_top | 624,702 | 13.41 | 5.45 |
+| cec_top | 642,137 | 14.64 | 6.12 |
 
 ## Documents
 
@@ -146,10 +145,11 @@ The documents are in `doc/`, in reStructuredText:
 
 `sw/cec_regs.h` is the register header for software.
 
-CI (`.ci/run`) is kept within 60 minutes on two cores. Measured one part at a
-time on two cores of a shared machine, `make test` took 16 minutes and `make
-mutants` 15 before the loop, monitor and sweep tests were added, and `make
-equiv` 3 minutes.
+CI (`.ci/run`) aims at 60 minutes on two cores. Pinned to two cores of a shared
+machine, lint, elaboration and `make test` took 24.5 minutes together. The
+equivalence proofs took about 3 minutes and the mutant run 15 minutes on two
+cores when they were last measured, before the loop and monitor rows were
+added, so the whole run on two cores has not been measured in its final form.
 
 ## Known issues
 
@@ -170,12 +170,10 @@ equiv` 3 minutes.
   phase in data mode loses part of its echo reduction until it adapts again.
   The bring-up order (acquire, then train, then track) is proposed in the
   datapath document and not tested.
-* The whole engine has been synthesized and timed before placement only on an
-  earlier RTL of this release (+1.10 ns after rebuffering, without the
-  monitors and the later pipelining changes), and no layout (`make pnr`) has
-  been made. The unit figures in the physical design document predate the
-  pipelining changes of this release, and no synthesis run covers the final
-  RTL. The feedback phase's stage for the second feedback tap still
+* No layout (`make pnr`) has been made, and the whole-engine timing above is
+  before placement with an ideal clock. The unit table in the physical design
+  document comes from unit runs that predate the pipelining changes of this
+  release. The feedback phase's stage for the second feedback tap still
   has about 36 logic cells, above the house limit of about 25, and a few
   combinational enables (`row_valid` at the array operands, the feedback
   phase's start, `hold1_valid_next` in the adaptation unit) and the feedback
@@ -211,11 +209,14 @@ equiv` 3 minutes.
   registers that are loaded before use were dropped, and later rewrites of the
   control, adaptation, loops and monitor code removed six more), and M28 does
   not build. Of the 36 live rows, 27 are killed by their test (`make
-  mutants`), seven are proved equivalent (`make equiv`), and two survive and
-  are waived with their reasons (`dv/mutants/waivers.txt`): M41, a reset value
-  that no access can see, and M42, a sign extension replicated wider than its
-  sum, whose eqy run over the whole feedback phase did not finish. The loops
-  and monitors joined the table with four rows each.
+  mutants`), five are proved equivalent (`make equiv`), two are waived with
+  their reasons (`dv/mutants/waivers.txt`: M41, a reset value that no access
+  can see, and M42, a sign extension replicated wider than its sum, whose eqy
+  run over the whole feedback phase did not finish), and two survive and are
+  listed in `dv/mutants/survivors.txt`: M01, equivalent by reading, whose eqy
+  proof on the rewritten AFE interface did not finish, and M15, a second
+  driver on the raw-peak mask bits that `make elab` reports but no simulation
+  test sees. The loops and monitors joined the table with four rows each.
 * Coverage and the SymbiYosys property proofs have not been run. Only the
   coefficient store testbench and the top-level smoke test run on the synthesis
   RAM wrappers, with our own cycle models of the macros, which have no access
