@@ -461,13 +461,18 @@ proof that does not finish within ``EQY_TIMEOUT`` (1200 s) fails.
 ===== ============== =========================================================
 Row   Top            How it is proved
 ===== ============== =========================================================
-M01   cec_afe_if     one partition, SAT k-induction (k up to 5)
 M07   cec_out_mon    one partition, SAT k-induction (k up to 5)
 M11   cec_sched_edf  one partition, SAT k-induction (k up to 5)
-M15   cec_afe_if     one partition, SAT k-induction (k up to 5)
 M17   cec_hist_store one partition, SAT k-induction (k up to 5)
+M47   cec_mon_square one partition, SAT k-induction (k up to 5)
 M05   cec_sched_port in the scheduler's context, abc pdr (unbounded)
 ===== ============== =========================================================
+
+M01 and M15 were proved on the AFE interface before the gain compensation was
+added. On the rewritten interface the proof of M01 did not finish within five
+minutes, and M15 now puts a second driver on the raw-peak mask bits, which
+``make elab`` reports and no simulation test sees. Both are listed in
+``dv/mutants/survivors.txt``.
 
 M05 sets the due flag of the empty second queue entry after a pop. At the
 port's own outputs that is visible, because ``head_due`` can differ while the

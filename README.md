@@ -146,10 +146,10 @@ The documents are in `doc/`, in reStructuredText:
 `sw/cec_regs.h` is the register header for software.
 
 CI (`.ci/run`) aims at 60 minutes on two cores. Pinned to two cores of a shared
-machine, lint, elaboration and `make test` took 24.5 minutes together. The
-equivalence proofs took about 3 minutes and the mutant run 15 minutes on two
-cores when they were last measured, before the loop and monitor rows were
-added, so the whole run on two cores has not been measured in its final form.
+machine, lint, elaboration, `make test` and `make equiv` took 24.5 minutes
+together. The mutant run took 15 minutes on two cores when it was last
+measured, before the loop and monitor rows were added, so the whole run on two
+cores has not been measured in its final form.
 
 ## Known issues
 
