@@ -465,14 +465,17 @@ M07   cec_out_mon    one partition, SAT k-induction (k up to 5)
 M11   cec_sched_edf  one partition, SAT k-induction (k up to 5)
 M17   cec_hist_store one partition, SAT k-induction (k up to 5)
 M47   cec_mon_square one partition, SAT k-induction (k up to 5)
+M01   cec_afe_if     memories mapped to flops, one partition per output, SAT
+                     k-induction (k up to 5)
 M05   cec_sched_port in the scheduler's context, abc pdr (unbounded)
 ===== ============== =========================================================
 
-M01 and M15 were proved on the AFE interface before the gain compensation was
-added. On the rewritten interface the proof of M01 did not finish within five
-minutes, and M15 now puts a second driver on the raw-peak mask bits, which
-``make elab`` reports and no simulation test sees. Both are listed in
-``dv/mutants/survivors.txt``.
+M01 widens the zero padding of the block-buffer read address, and the sum is
+truncated back to the same address. Its proof maps the interface's per-port
+arrays to flops and leaves eqy to split the design by output, because one
+partition of the whole unit had not finished after ten minutes. It takes about
+three minutes. As a check of the setup, a copy that adds one to the same
+address fails the proof.
 
 M05 sets the due flag of the empty second queue entry after a pop. At the
 port's own outputs that is visible, because ``head_due`` can differ while the
