@@ -94,6 +94,21 @@ unit-%-build: $(BUILD)/unit-%/built
 unit-%: unit-%-build
 	$(BUILD)/unit-$*/Vcec_$*_tb +seed=$(SEED)
 
+# AFE interface block assembly in Icarus, whose four-state nets show a second
+# driver on a bit as X where Verilator keeps one of the values
+AFE_IF_TB := dv/unit/afe_if/cec_afe_if_tb.sv rtl/cec_afe_if.v rtl/cec_ram_2p.v
+
+$(BUILD)/unit-afe_if/tb.vvp: $(AFE_IF_TB) rtl/cec_defs.vh
+	@mkdir -p $(@D)
+	iverilog -g2012 -Wall -Irtl -o $@ $(AFE_IF_TB)
+
+unit-afe_if-build: $(BUILD)/unit-afe_if/tb.vvp
+	@true
+
+unit-afe_if: unit-afe_if-build
+	vvp -n $(BUILD)/unit-afe_if/tb.vvp | tee $(BUILD)/unit-afe_if/run.log
+	grep -q '^PASS' $(BUILD)/unit-afe_if/run.log
+
 # Coefficient store testbench on the synthesis RAM wrappers
 SYN_COEF_SRC := $(filter-out rtl/cec_ram_%,$(shell cat dv/unit/coef_store/files.f)) $(SYN_RAMS)
 

@@ -326,6 +326,18 @@ answer. A quarter of the blocks that can be marked put the residual power
 exactly at the threshold or one above it. The run fails if it saw no mark, no
 CONV event or no status answer.
 
+AFE interface block assembly
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make unit-afe_if`` (``dv/unit/afe_if``) runs ``cec_afe_if`` alone in Icarus,
+because a four-state simulator shows two drivers of one net as X. Two ports
+(0 and 29) each send six blocks of random samples and levels, and block 3 of
+port 0 holds a sample of -32768. Every ready event is checked for its port and
+clip bit, the block is read back from the block buffer, and the whole
+192-bit word (eight symbols, raw peak and the zero upper bits) must equal the
+word built from the stimulus. The run also fails on an unknown control output,
+on any command, and unless exactly six blocks of each port were read.
+
 Scheduler at the admission limit
 --------------------------------
 
@@ -476,6 +488,14 @@ arrays to flops and leaves eqy to split the design by output, because one
 partition of the whole unit had not finished after ten minutes. It takes about
 three minutes. As a check of the setup, a copy that adds one to the same
 address fails the proof.
+
+M15 runs the block-buffer mask loop one lane too far, so the ninth lane drives
+the mask bits of the raw-peak field beside their real driver. Verilator keeps
+one of the two values, so no Verilator test sees it. ``make unit-afe_if`` runs
+the AFE interface alone in Icarus, whose four-state nets turn the conflict
+into X. It assembles six blocks on each of two ports, one of them clipped, and
+compares every block-buffer word with the word built from the stimulus, which
+fails on the X in the peak field.
 
 M05 sets the due flag of the empty second queue entry after a pop. At the
 port's own outputs that is visible, because ``head_due`` can differ while the

@@ -16,7 +16,7 @@ mkdir -p "$logs"
 rm -f "$logs"/*.result "$logs"/*.result.part
 
 # The sched build and the long tests go first, so they do not start last
-tests=(unit-sched unit-adapt unit-coef_store unit-loops unit-mon syn-unit-coef_store model-test echo-default
+tests=(unit-sched unit-adapt unit-coef_store unit-loops unit-mon unit-afe_if syn-unit-coef_store model-test echo-default
   echo-256 regs-test syn-top-smoke)
 if [ -f dv/tests/top_tests.txt ]; then
   while read -r name _; do
