@@ -169,7 +169,8 @@ loops:
 mutants-draw:
 	python3 scripts/mutants.py draw
 
-mutants:
+# The equivalence proofs run first, since the run skips the rows they hold
+mutants: equiv
 	python3 scripts/mutants.py run --ci
 
 # Equivalence proofs of surviving mutants, one eqy file per row in dv/formal.
