@@ -22,7 +22,7 @@ MODEL_SRC := dv/model/cec_model.c dv/model/cec_model_loops.c dv/model/cec_model_
 
 .PHONY: all lint elab test model-test model-test-build echo echo-build echo-default echo-256 regs-test \
 	regs-test-build tb-build echo-rtl synth loops mutants mutants-draw equiv clean syn-unit-coef_store \
-	syn-unit-coef_store-build syn-tb-build
+	syn-unit-coef_store-build syn-tb-build formal
 
 all: lint elab test
 
@@ -156,6 +156,12 @@ mutants-draw:
 
 mutants:
 	python3 scripts/mutants.py run --ci
+
+# SymbiYosys proofs at small sizes, every dv/formal/*.sby, each task under
+# FORMAL_TIMEOUT seconds (1800 by default)
+FORMAL_TIMEOUT ?= 1800
+formal:
+	BUILD=$(BUILD) FORMAL_TIMEOUT=$(FORMAL_TIMEOUT) scripts/formal.sh
 
 # Equivalence proofs of surviving mutants, one eqy file per row in dv/formal.
 # The gate is the row's mutated file, written fresh from the table.

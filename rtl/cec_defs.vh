@@ -2,14 +2,21 @@
 `ifndef CEC_DEFS_VH
 `define CEC_DEFS_VH
 
-// Ports and blocks
+// Ports and blocks. The port count, port index width and timestamp width can
+// be set from the command line for the formal proofs at small sizes.
+`ifndef CEC_NUM_PORTS
 `define CEC_NUM_PORTS 48
+`endif
+`ifndef CEC_PORT_W
 `define CEC_PORT_W 6
+`endif
 `define CEC_SYMS 8
 `define CEC_SYM_W 3
 `define CEC_BUF_BLOCKS 3
 `define CEC_BUF_W 2
+`ifndef CEC_TS_W
 `define CEC_TS_W 16
+`endif
 
 // Symbol period, UQ12.4 core cycles
 `define CEC_PERIOD_W 16

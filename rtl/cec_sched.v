@@ -48,6 +48,7 @@ module cec_sched (
   localparam [TS_W-1:0] RDY_LAT = `CEC_AFE_RDY_LAT;
   localparam [`CEC_LEN_W-1:0] HIST_LEN = `CEC_HIST_JOB_LEN;
   localparam [`CEC_LEN_W-1:0] GAP_LEN = `CEC_GAP_LEN;
+  localparam HIST_GROUPS = 6;
   localparam GAP_TIMER_W = 10;
   localparam [GAP_TIMER_W-1:0] GAP_SPACING = `CEC_GAP_TIMEOUT - 1;
 
@@ -231,19 +232,24 @@ module cec_sched (
   wire gap_ends_next = !take_gap && (gap_left_reg <= 2);
   wire dec_next = !now_reg[0] && job_ends_next && gap_ends_next;
   wire hist_skip = dec_next && pick1_valid_reg && pick1_hist_reg && !pick1_stale_reg;
-  wire [NPORTS-1:0] hist_open;
-  wire [5:0] hist_group_any;
-  wire [2:0] hist_group_first[0:5];
+  wire [8*HIST_GROUPS-1:0] hist_open;
+  wire [HIST_GROUPS-1:0] hist_group_any;
+  wire [2:0] hist_group_first[0:HIST_GROUPS-1];
 
+  // Fewer ports (formal builds only) leave the upper groups empty.
   generate
-    for (p = 0; p < NPORTS; p = p + 1) begin : g_hist_open
-      assign hist_open[p] = hist_cand[p] && !(hist_skip && (pick1_port_reg == p));
+    for (p = 0; p < 8 * HIST_GROUPS; p = p + 1) begin : g_hist_open
+      if (p < NPORTS) begin : g_port
+        assign hist_open[p] = hist_cand[p] && !(hist_skip && (pick1_port_reg == p));
+      end else begin : g_empty
+        assign hist_open[p] = 1'b0;
+      end
     end
   endgenerate
 
   genvar g;
   generate
-    for (g = 0; g < 6; g = g + 1) begin : g_hist_group
+    for (g = 0; g < HIST_GROUPS; g = g + 1) begin : g_hist_group
       assign hist_group_any[g]   = |hist_open[8*g+:8];
       assign hist_group_first[g] = first_of8(hist_open[8*g+:8]);
     end
@@ -262,7 +268,8 @@ module cec_sched (
     endcase
   end
 
-  wire [`CEC_PORT_W-1:0] hist_next_port = {hist_group, hist_group_first[hist_group]};
+  wire [5:0] hist_group_port = {hist_group, hist_group_first[hist_group]};
+  wire [`CEC_PORT_W-1:0] hist_next_port = hist_group_port[`CEC_PORT_W-1:0];
 
   reg                    hist_valid_reg;
   reg                    hist_skip_reg;

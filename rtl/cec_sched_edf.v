@@ -14,8 +14,11 @@ module cec_sched_edf (
 
   // Node: {valid, deadline, gen, port}
   localparam NODE_W = 1 + `CEC_TS_W + 1 + `CEC_PORT_W;
-  localparam STAGE1_NODES = `CEC_NUM_PORTS / 4;
-  localparam STAGE2_NODES = STAGE1_NODES / 4;
+  localparam STAGE1_NODES = (`CEC_NUM_PORTS + 3) / 4;
+  localparam STAGE2_NODES = (STAGE1_NODES + 3) / 4;
+  localparam LEAVES = 4 * STAGE1_NODES;
+  localparam STAGE1_INPUTS = 4 * STAGE2_NODES;
+  localparam STAGE3_INPUTS = 3;
 
   // Each node compares all pairs of its inputs at once and keeps the input
   // that wins every pair, so a stage costs one compare instead of two in a
@@ -69,14 +72,20 @@ module cec_sched_edf (
   endfunction
 
   // Leaves
-  wire [NODE_W-1:0] leaf[0:`CEC_NUM_PORTS-1];
+  // A port count that does not fill the tree (formal builds only) pads each
+  // stage with empty nodes, so the tree keeps its three stages.
+  wire [NODE_W-1:0] leaf[0:LEAVES-1];
 
   genvar p;
   generate
-    for (p = 0; p < `CEC_NUM_PORTS; p = p + 1) begin : g_leaf
-      assign leaf[p] = {
-        cand_valid[p], cand_deadline[p*`CEC_TS_W+:`CEC_TS_W], cand_gen[p], p[`CEC_PORT_W-1:0]
-      };
+    for (p = 0; p < LEAVES; p = p + 1) begin : g_leaf
+      if (p < `CEC_NUM_PORTS) begin : g_port
+        assign leaf[p] = {
+          cand_valid[p], cand_deadline[p*`CEC_TS_W+:`CEC_TS_W], cand_gen[p], p[`CEC_PORT_W-1:0]
+        };
+      end else begin : g_empty
+        assign leaf[p] = {NODE_W{1'b0}};
+      end
     end
   endgenerate
 
@@ -94,13 +103,24 @@ module cec_sched_edf (
   end
 
   // Stage 2, 12 to 3
-  reg [NODE_W-1:0] stage2_reg[0:STAGE2_NODES-1];
+  wire [NODE_W-1:0] stage1_node[0:STAGE1_INPUTS-1];
+  reg  [NODE_W-1:0] stage2_reg [0:STAGE2_NODES-1];
+
+  generate
+    for (p = 0; p < STAGE1_INPUTS; p = p + 1) begin : g_stage1_node
+      if (p < STAGE1_NODES) begin : g_node
+        assign stage1_node[p] = stage1_reg[p];
+      end else begin : g_empty
+        assign stage1_node[p] = {NODE_W{1'b0}};
+      end
+    end
+  endgenerate
 
   integer j;
   always @(posedge clk) begin
     for (j = 0; j < STAGE2_NODES; j = j + 1) begin
       stage2_reg[j] <= pick4(
-          stage1_reg[4*j], stage1_reg[4*j+1], stage1_reg[4*j+2], stage1_reg[4*j+3]
+          stage1_node[4*j], stage1_node[4*j+1], stage1_node[4*j+2], stage1_node[4*j+3]
       );
       if (rst) begin
         stage2_reg[j][NODE_W-1] <= 1'b0;
@@ -109,10 +129,21 @@ module cec_sched_edf (
   end
 
   // Stage 3, 3 to 1
-  reg [NODE_W-1:0] win_reg;
+  wire [NODE_W-1:0] stage2_node[0:STAGE3_INPUTS-1];
+  reg  [NODE_W-1:0] win_reg;
+
+  generate
+    for (p = 0; p < STAGE3_INPUTS; p = p + 1) begin : g_stage2_node
+      if (p < STAGE2_NODES) begin : g_node
+        assign stage2_node[p] = stage2_reg[p];
+      end else begin : g_empty
+        assign stage2_node[p] = {NODE_W{1'b0}};
+      end
+    end
+  endgenerate
 
   always @(posedge clk) begin
-    win_reg <= pick3(stage2_reg[0], stage2_reg[1], stage2_reg[2]);
+    win_reg <= pick3(stage2_node[0], stage2_node[1], stage2_node[2]);
     if (rst) begin
       win_reg[NODE_W-1] <= 1'b0;
     end

@@ -24,8 +24,38 @@ module cec_fb_slicer_chk (
     input wire [            5:0] release_copy,
     input wire [            5:0] symbol_dfe,
     input wire [            5:0] symbol_dfe_low,
-    input wire [            5:0] symbol_dfe_high
+    input wire [            5:0] symbol_dfe_high,
+    input wire [`CEC_PORT_W-1:0] fbw_port
 );
+
+  // Property of the formal proof (dv/formal/cec_fb_formal.sv): a port has at
+  // most one block in the unit, from its slot to its block exit
+  logic [1:0] formal_in_unit[`CEC_NUM_PORTS];
+  logic       formal_one_ok;
+
+  always_comb begin
+    formal_one_ok = 1'b1;
+    for (int p = 0; p < `CEC_NUM_PORTS; p++) begin
+      if (formal_in_unit[p] > 1) formal_one_ok = 1'b0;
+      if (|fbw_valid && fbw_port == p && formal_in_unit[p] != 1) formal_one_ok = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < `CEC_NUM_PORTS; p++) begin
+      if (rst) begin
+        formal_in_unit[p] <= 2'd0;
+      end else begin
+        formal_in_unit[p] <= formal_in_unit[p] +
+            2'(slot_valid && !slot_desc[`CEC_DESC_HIST_ONLY] && slot_desc[`CEC_DESC_PORT] == p) -
+            2'(|fbw_valid && fbw_port == p);
+      end
+    end
+  end
+
+  a_formal_one_block :
+  assert property (@(posedge clk) disable iff (rst) formal_one_ok)
+  else $error("two blocks of one port in the feedback unit");
 
   // Longest wait of a ready block for its phase, from the feedback budget
   localparam WAIT_MAX = 8;
@@ -145,5 +175,6 @@ bind cec_fb_slicer cec_fb_slicer_chk u_cec_fb_slicer_chk (
     .release_copy({g_phase[1].u_phase.release_copy_reg, g_phase[0].u_phase.release_copy_reg}),
     .symbol_dfe({g_phase[1].u_phase.s3_reg, g_phase[0].u_phase.s3_reg}),
     .symbol_dfe_low({g_phase[1].u_phase.s3_low_reg, g_phase[0].u_phase.s3_low_reg}),
-    .symbol_dfe_high({g_phase[1].u_phase.s3_high_reg, g_phase[0].u_phase.s3_high_reg})
+    .symbol_dfe_high({g_phase[1].u_phase.s3_high_reg, g_phase[0].u_phase.s3_high_reg}),
+    .fbw_port(fbw_port)
 );

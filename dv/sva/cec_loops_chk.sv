@@ -41,8 +41,37 @@ module cec_loops_chk (
     input logic                       stat_rd_valid,
     input logic [`CEC_STAT_WORD_W-1:0] stat_rd_word,
     input logic                       stat_rd_ack,
-    input logic [`CEC_APB_DATA_W-1:0] stat_rd_data
+    input logic [`CEC_APB_DATA_W-1:0] stat_rd_data,
+    input logic [ 8*`CEC_PORT_W-1:0] queue_ports
 );
+
+  // Property of the formal proof (dv/formal/cec_fb_formal.sv): the live
+  // entries of both phase queues belong to different ports
+  logic [7:0] formal_live;
+  logic       formal_distinct_ok;
+
+  always_comb begin
+    for (int e = 0; e < 8; e++) begin
+      automatic logic [2:0] tail = (e < 4) ? tail_ptr_0 : tail_ptr_1;
+      automatic logic [2:0] free = (e < 4) ? free_ptr_0 : free_ptr_1;
+      automatic logic [2:0] held = tail - free;
+      automatic logic [2:0] offset = 3'(e % 4) - free;
+      formal_live[e] = offset[1:0] < held;
+    end
+    formal_distinct_ok = 1'b1;
+    for (int e = 0; e < 8; e++) begin
+      for (int f = e + 1; f < 8; f++) begin
+        if (formal_live[e] && formal_live[f] &&
+            queue_ports[e*`CEC_PORT_W+:`CEC_PORT_W] == queue_ports[f*`CEC_PORT_W+:`CEC_PORT_W]) begin
+          formal_distinct_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_formal_one_block :
+  assert property (@(posedge clk) disable iff (rst) formal_distinct_ok)
+  else $error("two blocks of one port in the loops queue");
 
   localparam DEPTH = 4;
   localparam NPORTS = `CEC_NUM_PORTS;
@@ -184,7 +213,17 @@ bind cec_loops cec_loops_chk u_loops_chk (
     .stat_rd_valid  (stat_rd_valid),
     .stat_rd_word   (stat_rd_word),
     .stat_rd_ack    (stat_rd_ack),
-    .stat_rd_data   (stat_rd_data)
+    .stat_rd_data   (stat_rd_data),
+    .queue_ports    ({
+      ctx_reg[7][`CEC_PORT_W-1:0],
+      ctx_reg[6][`CEC_PORT_W-1:0],
+      ctx_reg[5][`CEC_PORT_W-1:0],
+      ctx_reg[4][`CEC_PORT_W-1:0],
+      ctx_reg[3][`CEC_PORT_W-1:0],
+      ctx_reg[2][`CEC_PORT_W-1:0],
+      ctx_reg[1][`CEC_PORT_W-1:0],
+      ctx_reg[0][`CEC_PORT_W-1:0]
+    })
 );
 
 // Links of the loops unit at the top level

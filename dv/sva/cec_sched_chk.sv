@@ -29,8 +29,145 @@ module cec_sched_chk #(
     input logic [`CEC_NUM_PORTS-1:0] port_active,
     input logic                      credit_take,
     input logic                      gap_ack,
-    input logic [`CEC_NUM_PORTS-1:0] has_block
+    input logic [`CEC_NUM_PORTS-1:0] has_block,
+    input logic [ `CEC_PERIOD_W-1:0] per_rd_data
 );
+
+  // Properties of the formal proofs (dv/formal/cec_sched_formal.sv)
+  localparam int FORMAL_PORTS = `CEC_NUM_PORTS;
+  localparam int FORMAL_RDY_LAT = `CEC_AFE_RDY_LAT;
+  localparam int FORMAL_PICK_LEAD = `CEC_PICK_LEAD;
+  // Drop slack at full size: the longest slot, a forced gap, the history-only
+  // jobs of every other port and the pick pipeline, rounded up
+  localparam int FORMAL_DROP_SLACK = 256;
+
+  longint                               formal_cycle;
+  logic                                 formal_rdy1_valid;
+  logic        [       `CEC_PORT_W-1:0] formal_rdy1_port;
+  logic        [        `CEC_BUF_W-1:0] formal_rdy1_buf;
+  logic                                 formal_rdy1_gen;
+  logic        [        `CEC_BUF_W-1:0] formal_buf          [FORMAL_PORTS] [3];
+  logic                                 formal_gen          [FORMAL_PORTS] [3];
+  longint                               formal_deadline     [FORMAL_PORTS] [3];
+  int unsigned                          formal_count        [FORMAL_PORTS];
+  logic        [      FORMAL_PORTS-1:0] formal_cool;
+  logic        [      FORMAL_PORTS-1:0] formal_push;
+  logic        [      FORMAL_PORTS-1:0] formal_issue;
+  logic        [      FORMAL_PORTS-1:0] formal_done;
+  logic        [      FORMAL_PORTS-1:0] formal_eligible;
+  logic        [      FORMAL_PORTS-1:0] formal_earliest;
+  logic        [      FORMAL_PORTS-1:0] formal_earliest_pipe[FORMAL_PICK_LEAD];
+  logic                                 formal_head_ok;
+  logic                                 formal_room_ok;
+  logic                                 formal_wait_ok;
+  logic                                 formal_deadline_ok;
+  logic                                 formal_cool_ok;
+  logic                                 formal_edf_ok;
+
+  always_comb begin
+    for (int p = 0; p < FORMAL_PORTS; p++) begin
+      formal_push[p] = formal_rdy1_valid && formal_rdy1_port == p && port_run[p] &&
+          !(stop_valid && stop_port == p);
+      formal_issue[p] = slot_valid && slot_desc[`CEC_DESC_PORT] == p;
+      formal_done[p] = fbs_done_valid && fbs_done_port == p;
+      formal_eligible[p] = formal_count[p] != 0 && !formal_cool[p] && !formal_issue[p] &&
+          formal_deadline[p][0] >= formal_cycle + 2;
+    end
+    for (int p = 0; p < FORMAL_PORTS; p++) begin
+      formal_earliest[p] = formal_eligible[p];
+      for (int q = 0; q < FORMAL_PORTS; q++) begin
+        if (q != p && formal_eligible[q] && (formal_deadline[q][0] < formal_deadline[p][0] ||
+            (formal_deadline[q][0] == formal_deadline[p][0] && q < p))) begin
+          formal_earliest[p] = 1'b0;
+        end
+      end
+    end
+    formal_head_ok = 1'b1;
+    formal_deadline_ok = 1'b1;
+    formal_cool_ok = 1'b1;
+    formal_edf_ok = 1'b1;
+    if (slot_valid) begin
+      automatic int p = int'(slot_desc[`CEC_DESC_PORT]);
+      formal_head_ok = formal_count[p] != 0 && slot_desc[`CEC_DESC_BUF] == formal_buf[p][0] &&
+          slot_desc[`CEC_DESC_GEN] == formal_gen[p][0];
+      formal_deadline_ok = slot_desc[`CEC_DESC_HIST_ONLY] ?
+          formal_cycle >= formal_deadline[p][0] : formal_cycle < formal_deadline[p][0];
+      formal_cool_ok = !formal_cool[p] || formal_done[p];
+      formal_edf_ok = slot_desc[`CEC_DESC_HIST_ONLY] ||
+          formal_earliest_pipe[FORMAL_PICK_LEAD-1][p];
+    end
+    formal_room_ok = 1'b1;
+    formal_wait_ok = 1'b1;
+    for (int p = 0; p < FORMAL_PORTS; p++) begin
+      if (formal_count[p] - (formal_issue[p] ? 1 : 0) + (formal_push[p] ? 1 : 0) > 2) begin
+        formal_room_ok = 1'b0;
+      end
+      for (int e = 0; e < 3; e++) begin
+        if (e < formal_count[p] && formal_cycle > formal_deadline[p][e] + FORMAL_DROP_SLACK) begin
+          formal_wait_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    formal_rdy1_valid <= !rst && rdy_valid && port_run[rdy_port] &&
+        !(stop_valid && stop_port == rdy_port);
+    formal_rdy1_port <= rdy_port;
+    formal_rdy1_buf <= rdy_buf;
+    formal_rdy1_gen <= rdy_gen;
+    formal_earliest_pipe[0] <= formal_earliest;
+    for (int i = 1; i < FORMAL_PICK_LEAD; i++) begin
+      formal_earliest_pipe[i] <= formal_earliest_pipe[i-1];
+    end
+    if (rst) begin
+      formal_cycle <= 0;
+      formal_cool  <= '0;
+      for (int p = 0; p < FORMAL_PORTS; p++) formal_count[p] <= 0;
+    end else begin
+      formal_cycle <= formal_cycle + 1;
+      for (int p = 0; p < FORMAL_PORTS; p++) begin
+        automatic int unsigned count = formal_count[p];
+        if (formal_issue[p] && count != 0) begin
+          for (int e = 0; e < 2; e++) begin
+            formal_buf[p][e]      <= formal_buf[p][e+1];
+            formal_gen[p][e]      <= formal_gen[p][e+1];
+            formal_deadline[p][e] <= formal_deadline[p][e+1];
+          end
+          count = count - 1;
+        end
+        if (formal_push[p] && count < 3) begin
+          formal_buf[p][count]      <= formal_rdy1_buf;
+          formal_gen[p][count]      <= formal_rdy1_gen;
+          formal_deadline[p][count] <= formal_cycle - 1 - FORMAL_RDY_LAT + per_rd_data[`CEC_PERIOD_W-1:1];
+          count = count + 1;
+        end
+        if (stop_valid && stop_port == p) count = 0;
+        formal_count[p] <= count;
+        if (formal_issue[p]) formal_cool[p] <= 1'b1;
+        else if (formal_done[p]) formal_cool[p] <= 1'b0;
+      end
+    end
+  end
+
+  a_formal_head :
+  assert property (@(posedge clk) disable iff (rst) formal_head_ok)
+  else $error("port %0d issued a block other than its oldest waiting block", issue_port);
+  a_formal_room :
+  assert property (@(posedge clk) disable iff (rst) formal_room_ok)
+  else $error("three blocks of one port wait at once");
+  a_formal_wait :
+  assert property (@(posedge clk) disable iff (rst) formal_wait_ok)
+  else $error("a block waited past its deadline plus %0d cycles", FORMAL_DROP_SLACK);
+  a_formal_deadline :
+  assert property (@(posedge clk) disable iff (rst) formal_deadline_ok)
+  else $error("port %0d issued after its deadline or dropped before it", issue_port);
+  a_formal_cool :
+  assert property (@(posedge clk) disable iff (rst) formal_cool_ok)
+  else $error("port %0d issued while cooling down", issue_port);
+  a_formal_edf :
+  assert property (@(posedge clk) disable iff (rst) formal_edf_ok)
+  else $error("port %0d issued without the earliest deadline at its pick", issue_port);
 
   localparam int NPORTS = `CEC_NUM_PORTS;
   localparam int QUEUE_MAX = 2;
@@ -296,5 +433,6 @@ bind cec_sched cec_sched_chk u_chk (
     .port_active   (port_active),
     .credit_take   (credit_take),
     .gap_ack       (gap_ack),
-    .has_block     (has_block)
+    .has_block     (has_block),
+    .per_rd_data   (per_rd_data)
 );

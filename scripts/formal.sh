@@ -1,0 +1,51 @@
+#!/usr/bin/env bash
+# Run every SymbiYosys proof in dv/formal and fail unless every task ends in PASS
+set -uo pipefail
+build=${BUILD:-build}/formal
+limit=${FORMAL_TIMEOUT:-1800}
+mkdir -p "$build"
+
+for tool in sby yosys yosys-abc yosys-smtbmc; do
+  command -v "$tool" >/dev/null || { echo "formal: $tool not found" >&2; exit 1; }
+done
+
+shopt -s nullglob
+configs=(dv/formal/*.sby)
+if [ ${#configs[@]} -eq 0 ]; then
+  echo "formal: no proofs in dv/formal" >&2
+  exit 1
+fi
+
+# One run per task, each in its own work folder and under its own time limit.
+# Only a status line of PASS counts; an error, a time-out or UNKNOWN fails.
+failed=0
+for config in "${configs[@]}"; do
+  name=$(basename "$config" .sby)
+  tasks=$(sby --dumptasks "$config" 2>/dev/null) || tasks=""
+  [ -n "$tasks" ] || tasks="-"
+  for task in $tasks; do
+    if [ "$task" = "-" ]; then
+      work="$build/$name"
+      args=()
+    else
+      work="$build/${name}_$task"
+      args=("$task")
+    fi
+    rm -rf "$work"
+    start=$(date +%s)
+    timeout "$limit" sby -f -d "$work" "$config" "${args[@]}" >"$work.log" 2>&1
+    code=$?
+    seconds=$(($(date +%s) - start))
+    status=$(cut -d' ' -f1 "$work/status" 2>/dev/null)
+    if [ $code -eq 124 ]; then
+      echo "formal: ${work##*/} TIMEOUT after ${limit} s"
+      failed=1
+    elif [ $code -eq 0 ] && [ "$status" = "PASS" ]; then
+      echo "formal: ${work##*/} PASS in ${seconds} s"
+    else
+      echo "formal: ${work##*/} ${status:-ERROR} (rc $code) in ${seconds} s, see $work.log"
+      failed=1
+    fi
+  done
+done
+exit $failed
