@@ -2,14 +2,21 @@
 `ifndef CEC_DEFS_VH
 `define CEC_DEFS_VH
 
-// Ports and blocks
+// Ports and blocks. The port count, port index width and timestamp width can
+// be set from the command line for the formal proofs at small sizes.
+`ifndef CEC_NUM_PORTS
 `define CEC_NUM_PORTS 48
+`endif
+`ifndef CEC_PORT_W
 `define CEC_PORT_W 6
+`endif
 `define CEC_SYMS 8
 `define CEC_SYM_W 3
 `define CEC_BUF_BLOCKS 3
 `define CEC_BUF_W 2
+`ifndef CEC_TS_W
 `define CEC_TS_W 16
+`endif
 
 // Symbol period, UQ12.4 core cycles
 `define CEC_PERIOD_W 16
@@ -28,15 +35,24 @@
 `define CEC_EC_PER_ROW 6
 `define CEC_FF_PER_ROW 2
 
-// Coefficient pool and banks
+// Coefficient pool and banks. The pool and bank sizes can be set from the
+// command line for the formal proofs.
 `define CEC_COEF_W 24
 `define CEC_ROW_WORDS 8
+`ifndef CEC_POOL_WORDS
 `define CEC_POOL_WORDS 6144
+`endif
+`ifndef CEC_POOL_ADDR_W
 `define CEC_POOL_ADDR_W 13
+`endif
 `define CEC_NUM_BANKS 16
 `define CEC_BANK_SEL_W 4
+`ifndef CEC_BANK_DEPTH
 `define CEC_BANK_DEPTH 384
+`endif
+`ifndef CEC_BANK_ADDR_W
 `define CEC_BANK_ADDR_W 9
+`endif
 `define CEC_REGION_ALIGN 16
 `define CEC_ROWS_MAX 43
 `define CEC_ROW_W 6
@@ -53,7 +69,9 @@
 // Strobe of a block's last symbol to the earliest slot that can take it
 `define CEC_BLOCK_LEAD (`CEC_AFE_RDY_LAT + `CEC_SCHED_RDY_LAT + `CEC_PICK_LEAD)
 `define CEC_HIST_JOB_LEN 2
+`ifndef CEC_GAP_TIMEOUT
 `define CEC_GAP_TIMEOUT 512
+`endif
 `define CEC_GAP_LEN 2
 `define CEC_AFE_RDY_LAT 4
 `define CEC_STOP_SETTLE 4
@@ -232,8 +250,12 @@
 `define CEC_TUSER_CLIP 4
 `define CEC_TUSER_SAT 5
 `define CEC_TUSER_TRAIN 6
+`ifndef CEC_OUT_FIFO_DEPTH
 `define CEC_OUT_FIFO_DEPTH 64
+`endif
+`ifndef CEC_OUT_FIFO_AW
 `define CEC_OUT_FIFO_AW 6
+`endif
 `define CEC_BEAT_W 37
 
 // Timing and gain loops

@@ -14,6 +14,7 @@ module cec_coef_store_chk (
     input logic [          `CEC_ROW_WORDS*4-1:0] seq_fb_idx,
     input logic                                  wb_valid,
     input logic [          `CEC_POOL_ADDR_W-1:0] wb_addr,
+    input logic [            `CEC_ROW_WORDS-1:0] wb_mask,
     input logic                                  pool_req_valid,
     input logic                                  pool_req_write,
     input logic [          `CEC_POOL_ADDR_W-1:0] pool_req_addr,
@@ -35,6 +36,43 @@ module cec_coef_store_chk (
     input logic [            `CEC_NUM_BANKS-1:0] bank_pool,
     input logic [            `CEC_NUM_BANKS-1:0] bank_clear
 );
+
+  // Properties of the formal proof, run in simulation. That padding and frozen words
+  // get no mask bit is asserted by the adaptation checker, and here that the banks
+  // write exactly the masked words.
+  localparam int F_HALF = `CEC_NUM_BANKS / 2;
+  localparam int F_HALF_BIT = `CEC_BANK_SEL_W - 1;
+  localparam int F_POOL_BOUND = `CEC_GAP_TIMEOUT + `CEC_SLOT_LEN_MAX + 4;
+
+  int unsigned f_pool_wait;
+
+  always_ff @(posedge clk) begin
+    if (rst || !pool_req_valid || pool_resp_valid || !clear_done) f_pool_wait <= 0;
+    else f_pool_wait <= f_pool_wait + 1;
+  end
+
+  function automatic logic [`CEC_NUM_BANKS-1:0] f_place(input logic [`CEC_POOL_ADDR_W-1:0] addr,
+                                                        input logic [`CEC_ROW_WORDS-1:0] words);
+    f_place = addr[F_HALF_BIT] ? {words, {F_HALF{1'b0}}} : {{F_HALF{1'b0}}, words};
+  endfunction
+
+  f_meet :
+  assert property (@(posedge clk) disable iff (rst) (bank_read & bank_write) == '0)
+  else $error("row read and write-back on one bank");
+
+  f_read_served :
+  assert property (@(posedge clk) disable iff (rst)
+      seq_valid |=> bank_read == f_place($past(seq_addr), '1))
+  else $error("row read did not reach its bank half");
+
+  f_write_served :
+  assert property (@(posedge clk) disable iff (rst)
+      wb_valid |=> bank_write == f_place($past(wb_addr), $past(wb_mask)))
+  else $error("write-back did not reach exactly its masked banks");
+
+  f_pool_bound :
+  assert property (@(posedge clk) disable iff (rst) pool_req_valid |-> f_pool_wait <= F_POOL_BOUND)
+  else $error("pool access waited %0d cycles", f_pool_wait);
 
   localparam int CLEAR_CYCLES = `CEC_BANK_DEPTH;
   localparam int WAIT_MAX = 1023;
@@ -238,6 +276,7 @@ bind cec_coef_store cec_coef_store_chk u_chk (
     .seq_fb_idx     (seq_fb_idx),
     .wb_valid       (wb_valid),
     .wb_addr        (wb_addr),
+    .wb_mask        (wb_mask),
     .pool_req_valid (pool_req_valid),
     .pool_req_write (pool_req_write),
     .pool_req_addr  (pool_req_addr),

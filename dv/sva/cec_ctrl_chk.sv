@@ -35,8 +35,91 @@ module cec_ctrl_chk #(
     input wire                       issue_valid,
     input wire [        2*PORTS-1:0] live,
     input wire [ 2*PORTS*BASE_W-1:0] base,
-    input wire [  2*PORTS*END_W-1:0] region_end
+    input wire [  2*PORTS*END_W-1:0] region_end,
+    input wire [`CEC_CFG_W-`CEC_ROW_W-`CEC_LEN_W-1:0] candidate,
+    input wire [        `CEC_PORT_W:0] new_entry,
+    input wire                       snap_run
 );
+
+  // Properties of the formal proof, run in simulation. Regions are recomputed here
+  // from the tap lengths and base of every accepted configuration.
+  logic [BASE_W-1:0] f_unit[2*PORTS];
+  logic [ END_W-1:0] f_end [2*PORTS];
+  logic [`CEC_LOAD_W-1:0] f_term_new[PORTS];
+  logic [`CEC_LOAD_W-1:0] f_term_old[PORTS];
+  logic [BASE_W-1:0] f_cand_unit;
+  logic [ END_W-1:0] f_cand_end;
+  logic [31:0] f_charge_sum;
+
+  always_comb begin
+    int nec;
+    int nff;
+    int nfb;
+    int rows;
+    nec = int'(candidate[`CEC_CFG_NEC]);
+    nff = int'(candidate[`CEC_CFG_NFF]);
+    nfb = int'(candidate[`CEC_CFG_NFB]);
+    rows = (nec + 5) / 6;
+    if ((nff + 1) / 2 > rows) rows = (nff + 1) / 2;
+    if ((nec + nff + nfb + 7) / 8 > rows) rows = (nec + nff + nfb + 7) / 8;
+    f_cand_unit = candidate[`CEC_CFG_BASE] >> 4;
+    f_cand_end  = END_W'(f_cand_unit) + END_W'((rows + 1) / 2);
+  end
+
+  always_ff @(posedge clk) begin
+    if (finish_config) begin
+      f_unit[new_entry]      <= f_cand_unit;
+      f_end[new_entry]       <= f_cand_end;
+      f_term_new[eval_port]  <= u_new;
+      f_term_old[eval_port]  <= snap_run ? f_term_new[eval_port] : '0;
+    end
+  end
+
+  always_comb begin
+    f_charge_sum = '0;
+    for (int p = 0; p < PORTS; p++) begin
+      if (run[p] || stopping[p]) begin
+        if (excess_live[p] && f_term_old[p] > f_term_new[p]) f_charge_sum += 32'(f_term_old[p]);
+        else f_charge_sum += 32'(f_term_new[p]);
+      end
+    end
+  end
+
+  logic f_region_wrong;
+  logic f_regions_meet;
+  always_comb begin
+    f_region_wrong = 1'b0;
+    f_regions_meet = 1'b0;
+    for (int i = 0; i < 2 * PORTS; i++) begin
+      if (live[i] && (base[i*BASE_W+:BASE_W] != f_unit[i] || region_end[i*END_W+:END_W] != f_end[i] ||
+                      f_end[i] > END_W'(`CEC_POOL_WORDS / `CEC_REGION_ALIGN))) begin
+        f_region_wrong = 1'b1;
+      end
+      for (int j = i + 1; j < 2 * PORTS; j++) begin
+        if (live[i] && live[j] && (i / 2 != j / 2) && ({1'b0, f_unit[i]} < f_end[j]) &&
+            ({1'b0, f_unit[j]} < f_end[i])) begin
+          f_regions_meet = 1'b1;
+        end
+      end
+    end
+  end
+
+  f_region_kept :
+  assert property (@(posedge clk) disable iff (rst) !f_region_wrong)
+  else $error("reserved region differs from its configuration or leaves the pool");
+
+  f_apart :
+  assert property (@(posedge clk) disable iff (rst) !f_regions_meet)
+  else $error("regions of two ports overlap");
+
+  f_sum_now :
+  assert property (@(posedge clk) disable iff (rst)
+      32'(`CEC_LOAD_W'(load_up - load_pend - load_release)) == f_charge_sum)
+  else $error("running load sum differs from the charged terms %0d", f_charge_sum);
+
+  f_load_reg :
+  assert property (@(posedge clk) disable iff (rst) ##2 32'(load_value) == $past(f_charge_sum, 2))
+  else $error("LOAD differs from the charged terms");
 
   // APB slave side
   ap_ready_in_access :
@@ -171,5 +254,8 @@ bind cec_ctrl cec_ctrl_chk u_ctrl_chk (
     .issue_valid  (issue_valid),
     .live         (u_admit.live),
     .base         (u_admit.base_flat),
-    .region_end   (u_admit.end_flat)
+    .region_end   (u_admit.end_flat),
+    .candidate    (u_admit.cand_reg),
+    .new_entry    (u_admit.new_entry),
+    .snap_run     (u_admit.snap_run)
 );

@@ -21,8 +21,72 @@ module cec_out_mon_chk (
     input logic                                  flag_clr_valid,
     input logic [               `CEC_PORT_W-1:0] flag_clr_port,
     input logic [               `CEC_FLAG_W-1:0] flag_clr_mask,
-    input logic [`CEC_NUM_PORTS*`CEC_FLAG_W-1:0] port_flags
+    input logic [`CEC_NUM_PORTS*`CEC_FLAG_W-1:0] port_flags,
+    input logic [                           7:0] used,
+    input logic                                  ram_full
 );
+
+  // Properties of the formal proof, run in simulation. The tracked beat is every
+  // beat after a random number of skipped ones.
+  localparam int F_SOFT_DEC_W = `CEC_SOFT_W + `CEC_DEC_W;
+
+  int f_held;
+  int f_reserved;
+  int f_track_ahead;
+  int f_skip;
+  logic f_track_live;
+  logic [`CEC_BEAT_W-1:0] f_track_beat;
+
+  wire f_pop = m_axis_tvalid && m_axis_tready;
+  wire [`CEC_BEAT_W-1:0] f_out_beat = {
+    m_axis_tuser, m_axis_tlast, m_axis_tdest, m_axis_tdata[F_SOFT_DEC_W-1:0]
+  };
+  wire f_track_start = beat_valid && !f_track_live && f_skip == 0;
+  wire f_track_leaves = f_track_live && f_pop && f_track_ahead == 0;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      f_held       <= 0;
+      f_reserved   <= 0;
+      f_track_live <= 1'b0;
+      f_skip       <= 0;
+    end else begin
+      f_held     <= f_held + int'(beat_valid) - int'(f_pop);
+      f_reserved <= f_reserved + (credit_take ? `CEC_SYMS : 0) - int'(beat_valid);
+      if (beat_valid && !f_track_live && f_skip != 0) f_skip <= f_skip - 1;
+      if (f_track_start) begin
+        f_track_live  <= 1'b1;
+        f_track_beat  <= beat_data;
+        f_track_ahead <= f_held - int'(f_pop);
+      end else if (f_track_leaves) begin
+        f_track_live <= 1'b0;
+        f_skip       <= int'($urandom_range(0, 24));
+      end else if (f_track_live && f_pop) begin
+        f_track_ahead <= f_track_ahead - 1;
+      end
+    end
+  end
+
+  f_track_data :
+  assert property (@(posedge clk) disable iff (rst) f_track_leaves |-> f_out_beat == f_track_beat)
+  else $error("tracked beat left out of place or changed");
+
+  f_track_held :
+  assert property (@(posedge clk) disable iff (rst) f_track_live |-> f_track_ahead < f_held)
+  else $error("tracked beat lost from the FIFO");
+
+  f_no_drop :
+  assert property (@(posedge clk) disable iff (rst) beat_valid |-> !ram_full)
+  else $error("beat refused by a full FIFO");
+
+  f_credit_count :
+  assert property (@(posedge clk) disable iff (rst) int'(used) == f_held + f_reserved)
+  else $error("credit count %0d differs from %0d held and %0d reserved", used, f_held, f_reserved);
+
+  f_credit_room :
+  assert property (@(posedge clk) disable iff (rst)
+      f_reserved >= 0 && f_held + f_reserved <= `CEC_OUT_FIFO_DEPTH)
+  else $error("credits negative or beyond the FIFO");
 
   localparam int DEPTH = `CEC_OUT_FIFO_DEPTH;
   localparam int SOFT_DEC_W = `CEC_SOFT_W + `CEC_DEC_W;
@@ -152,5 +216,7 @@ bind cec_out_mon cec_out_mon_chk u_chk (
     .flag_clr_valid(flag_clr_valid),
     .flag_clr_port (flag_clr_port),
     .flag_clr_mask (flag_clr_mask),
-    .port_flags    (port_flags)
+    .port_flags    (port_flags),
+    .used          (used_reg),
+    .ram_full      (ram_full)
 );
