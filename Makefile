@@ -20,7 +20,7 @@ VTB := verilator --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno
 MODEL_SRC := dv/model/cec_model.c dv/model/cec_model_loops.c dv/model/cec_model_mon.c \
 	dv/model/cec_model_double.c
 
-.PHONY: all lint elab test model-test model-test-build echo echo-build echo-default echo-256 regs-test \
+.PHONY: all lint elab test model-test model-test-build echo echo-build echo-default echo-256 loop-run regs-test \
 	regs-test-build tb-build echo-rtl synth loops mutants mutants-draw equiv clean syn-unit-coef_store \
 	syn-unit-coef_store-build syn-tb-build
 
@@ -55,6 +55,14 @@ model-test-build: $(BUILD)/model/test_model
 
 model-test: model-test-build
 	$(BUILD)/model/test_model
+
+$(BUILD)/model/loop_run: dv/model/loop_run.c dv/model/cec_model_double.c dv/model/cec_model_double.h
+	@mkdir -p $(@D)
+	gcc $(CFLAGS_MODEL) dv/model/loop_run.c dv/model/cec_model_double.c -lm -o $@
+
+# Closed timing and gain loops of the double model through the bring-up order (outside CI)
+loop-run: $(BUILD)/model/loop_run
+	scripts/loop_run.sh $(BUILD)/model/loop_run
 
 echo-build: $(BUILD)/model/echo_run
 

@@ -761,9 +761,10 @@ cycle in which ``post_done_valid`` arrives.
 Timing and gain loops
 ---------------------
 
-Every port has a timing loop and two gain loops. The timing loop is a
-Mueller-Muller detector with a PI filter that moves the AFE's sampling phase
-in steps of 1/64 of the symbol period. The AGC trims the gain g in front of the
+Every port has a timing loop and two gain loops. The timing loop correlates
+each slicer error with the next decision, which measures the first precursor at
+the slicer, and a PI filter moves the AFE's sampling phase in steps of 1/64 of
+the symbol period until that precursor is zero. The AGC trims the gain g in front of the
 slicer. The AFE gain loop steps the analog gain by 2^(1/4) (about 1.5 dB) when
 the raw samples get too large or too small for the converter. All three run
 once per block in data mode only, the first two from the block's output beats
@@ -843,14 +844,16 @@ port:
 
 .. code-block:: text
 
-   m  = sum over s = 0..7 of soft(s) * q(s-1) - soft(s-1) * q(s)      (25 bits)
-   a  = sum over s = 0..7 of 2^(P+9) - |soft(s)|                      (20 bits)
+   m  = sum over s = 0..7 of q(s) * (2^8 q(s-1) - soft(s-1))            (25 bits)
+   a  = sum over s = 0..7 of 2^(P+9) - |soft(s)|                       (20 bits)
 
-Symbol -1 is the last symbol of the port's previous block, taken from the loop
-state, when the stored SEQ of that symbol equals SEQ - 1 (mod 16) and the block
-does not start afresh (see below). Otherwise soft(-1) = q(-1) = 0, which is the
-case after a dropped block and in the first block of a run. A negative m means
-that the AFE samples late.
+The bracket is minus the slicer error of symbol s-1 in Q7.8, so m correlates
+that error with the next decision. Symbol -1 is the last symbol of the port's
+previous block, taken from the loop state, when the block does not start
+afresh and no block of the port was dropped since that one (see below).
+Otherwise soft(-1) = q(-1) = 0. A negative m means that the AFE samples late.
+The detector, its lock point and the taps that the equalizer must hold for it
+are described under Timing detector and lock point.
 
 The AGC compares every soft value with 2^(P+1) = M/2 slicer levels, which is
 the mean absolute level over the M levels of PAM-M when they are equally likely.
@@ -908,15 +911,18 @@ gain command, and a gain valid bit:
 
 .. code-block:: text
 
-   held off = gain valid and (SEQ - gain SEQ) mod 16 is 1 or 2
+   held off = gain valid and drops < 2 and (SEQ - gain SEQ) mod 16 is 1 or 2
 
    block makes a gain command:   gain SEQ' = SEQ, gain valid' = 1
    block is held off:            gain SEQ' = gain SEQ, gain valid' = 1
    any other block:              gain SEQ' = gain SEQ, gain valid' = 0
 
 These rules apply to every block that reaches the loops, in either mode.
-Dropped blocks count by their SEQ, so when block k+1 is dropped, block k+2 is
-still held off and block k+3 is not. As an example, take RAW_LOW = 8, RAW_HIGH
+Here drops is the port's drop count described under Blocks that do not
+update. After one dropped block the SEQ difference is still exact, so when
+block k+1 is dropped, block k+2 is held off and block k+3 is not. After two or
+more, the last gain command is already in effect, and a SEQ difference that has
+wrapped round to 1 or 2 never holds a block off. As an example, take RAW_LOW = 8, RAW_HIGH
 = 12 and a raw peak of 25000 (peak 12). Block k steps down, blocks k+1 and k+2
 still read 12 and are held off, and block k+3 reads about 21000 (peak 10), so
 the gain settles after one step.
@@ -967,18 +973,20 @@ Blocks that do not update
 * A data-mode block marked CLIP or FAREND keeps g, I and A, sends no phase
   command and still stores its last symbol. A FAREND mark also blocks the gain
   step, and a CLIP mark allows only a step down.
-* A dropped block never reaches the loops. Its successor finds a last symbol
-  whose SEQ does not match and uses zero for symbol -1. After 16 or more
-  consecutive drops the SEQ of the stored symbol can match again, and that
-  stale symbol is used. In the same way a gain SEQ from before such a run of
-  drops can hold off the gain step of one or two blocks after it.
+* A dropped block never reaches the loops, but its history-only job raises the
+  port's drop count by one, saturating at 3. The port's next normal slot takes
+  the count at issue and clears it. A block with a count of 1 or more uses zero
+  for symbol -1, and a block with a count of 2 or more is never held off. So
+  any run of drops, 16 or more included, leaves neither a stale symbol -1 nor a
+  stale hold-off. The 48 counts are registers beside the restart bits and are
+  cleared by reset.
 
 Loop state
 ~~~~~~~~~~
 
-Each port's loop state is one RAM word of 165 bits, read at slot issue (normal
+Each port's loop state is one RAM word of 161 bits, read at slot issue (normal
 slots only) and written once, after the block's last output beat. The 48
-restart bits are registers beside the RAM.
+restart bits and the 48 drop counts of two bits are registers beside the RAM.
 
 ==================== ====== ======================================================
 Field                Bits   Meaning
@@ -992,7 +1000,6 @@ phase steps          16     phase commands sent, wraps
 gain steps           16     gain commands sent, wraps
 last soft            16     soft(7) of the block
 last decision        6      q(7) of the block
-last SEQ             4      SEQ of the block
 gain SEQ             4      SEQ of the last block that made a gain command
 gain valid           1      gain SEQ can still hold off a block
 ==================== ====== ======================================================
@@ -1023,6 +1030,161 @@ A loop step therefore shows in block k+3 at the earliest. The loop state has
 already counted it at the end of block k, so n in the loop state runs up to two
 blocks ahead of the interface's n.
 
+Timing detector and lock point
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Let c be the response from a far-end symbol to the slicer input, formed by the
+line, the AFE phase, the equalizer and g, with c(0) = 1 at the cursor, c(-1) the
+first precursor and c(1) the first post-cursor. The slicer error of symbol n-1
+holds c(-1) a(n), and the feedback filter never touches it, because it only
+subtracts terms of decisions older than the symbol it corrects. For independent
+equally likely symbols and correct decisions the mean of m is therefore
+
+.. code-block:: text
+
+   E[m] = -8 * 256 * E[q^2] * c(-1)
+
+whatever the feedback taps are doing. A Mueller-Muller detector on the soft
+value sees c(1) - b1 - c(-1) instead, so an adapting first feedback tap moves
+its zero. We tried two unbiased Mueller-Muller forms in the double-precision
+model (``make loop-run``): on g z before the feedback filter, and on the slicer
+input with only the term of b1 added back. With the equalizer at a unit cursor
+on the RLC loops of the test cases, both ran to the end of the plant's phase
+range as soon as the feedback filter adapted, because the precursor that a
+unit-cursor equalizer leaves (c(-1) up to 0.38 on the 2 km loop) makes the
+decisions too poor. With adapting precursor taps they have no lock at all: the
+taps null c(-1), and the detector then chases c(1) = 0, which these pulses do
+not reach.
+
+The timing loop locks where c(-1) = 0, the sampling phase at which the first
+precursor at the slicer input vanishes. The equalizer taps before the cursor
+shape c(-1) as much as the phase does, so while the timing loop runs they are
+held at the values that the equalizer learned before (see below), and the lock
+is then unique. The taps after the cursor change c(-1) only through the second
+precursor of the line, which is below 2% of the cursor on every test loop, and
+the feedback taps not at all.
+
+Equalizer reference tap
+~~~~~~~~~~~~~~~~~~~~~~~
+
+MODE.REF names one equalizer tap f(REF) as the cursor, and MODE.HOLD keeps it.
+In a data-mode block of a port with HOLD set, the adaptation unit writes back
+neither the gradient nor the leakage of f(REF), and with PLL_ON also set it
+holds f(0) to f(REF-1) in the same way. The words are read and used as usual,
+and their write enables are cleared as for a frozen filter, so the held words
+stay exactly as software wrote them or as the last adapting block left them.
+Echo-training blocks and ports with HOLD clear are not affected, and a REF at or
+past Nff holds nothing but the taps below it.
+
+The held cursor gives the gain to the AGC alone. When the cursor adapts, the
+equalizer and g trade gain freely, and in the double model g ran down to its
+floor of 1 while the equalizer taps grew. The held precursor taps remove the
+family of equilibria between the equalizer and the phase described above.
+With REF = 0 nothing but the cursor is held, and the lock is the line's own
+zero of the precursor, which lies 50 to 64 or more phase steps early on the test
+loops, so REF must leave room for the precursor taps. We use REF = 3.
+
+Bring-up
+~~~~~~~~
+
+Software brings a port up in three steps. The equalizer learns first, at
+whatever phase the AFE has, with the timing loop off. The canceller is then
+trained through that equalizer with the far end silent, and the port goes to
+data mode with every filter adapting and both loops on. No phase step comes
+between training and data mode, because the lock is the phase at which the
+equalizer was learned.
+
+============ ============================== ================================ ================================
+Setting      1. Equalizer acquisition       2. Echo training                 3. Data mode
+============ ============================== ================================ ================================
+line         far end on, own transmitter    far end silent, own transmitter  both on
+             silent                         on
+mode         data                           echo training                    data
+TAPS         Nec at least the echo span     same                             same
+             plus Nff - 1
+pool         f(REF) = 2^22, other           equalizer and feedback taps as   as left by step 2
+             equalizer and feedback taps 0  step 1 left them
+MODE         REF = 3, HOLD, freeze ec       REF = 3, HOLD, freeze ff and fb  REF = 3, HOLD, no freeze
+STEP         ff start = final = Sf, fb      ec 2 to 7 (reset values)         ff Sf + 4, fb Sb + 4, ec 7 + G
+             start = final = Sb
+GEAR         interval 0, leakage 0          interval 1024                    interval 1024
+GAIN         estimate of 256 (M-1) / p(0)   256                              g read from LIVE_GAIN
+LOOP         AGC_ON, AGC_STEP Sa            AGC_ON, PLL_ON, KP = 4 + 2P,     same as step 2
+                                            KI = 31, THRESH = 11
+length       8,192 blocks                   60,000 symbols, until the echo   from then on
+                                            reduction reads 60 dB
+============ ============================== ================================ ================================
+
+Here P is the PAM code, G = round(log2(g / 256)) and Sa = round(log2(2^(P+18) / GAIN)).
+Sf = round(9 + log2(16 Pf g Nff / 256)), where Pf is the far-end power at the
+AFE in full scale squared, and Sb = 4 + 2P. Step 1 holds the gear at zero so that
+step 2 starts its own gear shift. In step 2 the loops are held by the mode, so
+PLL_ON takes effect from step 3. The echo step of step 3 is raised by G because
+the slicer error is g times larger than in training, where g is 256. Without it
+the canceller diverged in every PAM-16 and PAM-32 run of the double model.
+
+Data-mode figures
+~~~~~~~~~~~~~~~~~
+
+These figures come from ``make loop-run``, which runs the double-precision
+model with its loops closed through a plant built like the testbench's, on the
+five RLC loops of the test cases (300 m, 1,200 m, 2 km, 3.5 km and 6 km) with 8
+feedback taps, the noise 70 dB below the echo, and the settings above. A step is
+applied after 20,480 blocks of data mode and followed for 20,480 more. The
+phase figures count PHASE_POS in 256-block means, and the MSE figures compare
+the mean over the next 4,096 blocks with the mean over the 4,096 blocks before
+the step.
+
+================================== ===================================================
+Figure                             Value
+================================== ===================================================
+steady data mode                   PHASE_POS stays within one step of the phase at the
+                                   end of step 1 (two adjacent values) for 20,480
+                                   blocks, with at most one command per 500 blocks
+                                   on average
+phase step of 4 late or early,     back within one step by block 768, and the MSE
+PAM-4                              within 1 dB from block 1,280, on all five loops
+phase step of 4, PAM-16            back within one step by block 768 on the 300 m and
+                                   1,200 m loops and by block 9,728 on the others; the
+                                   MSE within 1 dB from block 9,472 on the 300 m and
+                                   1,200 m loops
+far-end level step of 3 dB         MSE within 1 dB from block 1,280 at PAM-4 on all
+                                   five loops, up or down, and after a rise at PAM-16
+                                   from block 15,360 on the 300 m and 1,200 m loops
+residual echo in data mode         40 to 50 dB below the echo at PAM-4 and PAM-16, set
+                                   by the canceller's adaptation against the far-end
+                                   signal at the echo step 7 + G
+================================== ===================================================
+
+The slow PAM-16 recovery is the canceller's. A phase step changes the echo path
+seen through the equalizer, and at PAM-16 the residual echo that the step
+leaves weighs more against the smaller slicer error, so the MSE returns only as
+fast as the canceller adapts at its data-mode step.
+
+The MSE register (in 2^-26 level²) settles near
+
+.. code-block:: text
+
+   MSE = 2^26 * E[q^2] * (2.5 * 10^(-SNR/10) + F)
+
+where SNR is the far-end power over the noise power at the AFE in dB and F is
+the equalizer's residual, 3e-4 on the 1,200 m loop with Nff = 24 and Nfb = 8.
+On that loop the model gave:
+
+========= ============ ============ ============ ============ ============
+PAM       SNR 20 dB    25 dB        30 dB        35 dB        40 dB
+========= ============ ============ ============ ============ ============
+PAM-4     7.2e6        2.4e6        8.2e5        3.2e5        1.6e5
+PAM-16    (no lock)    (no lock)    1.4e7        5.6e6        2.8e6
+========= ============ ============ ============ ============ ============
+
+The lock needs decisions that are mostly right. With 0, 8 and 16 feedback
+taps it was shown for PAM-4 on all five loops, for PAM-16 on all but the 2 km
+loop, and for PAM-32 on the 300 m, 1,200 m and 6 km loops. On the 2 km loop at
+PAM-16 and PAM-32 and the 3.5 km loop at PAM-32, the equalizer of step 1 ends
+with an MSE of 0.2 to 0.6 level², the decisions are poor, and the phase wanders
+by up to four steps from the acquisition phase.
+
 Phase steps and the echo path
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1031,40 +1193,38 @@ far-end signal, and unlike a gain step it is not compensated. Every echo tap
 changes by about the step times the slope of the echo response at that tap.
 For an echo whose energy lies below half the symbol rate the change is at most
 pi/64 of the path, so one step can raise the residual echo of a canceller at
-60 dB to about 26 dB below the echo, and the eight steps of the acquisition
-test to about 8 dB below, until the data-mode adaptation has followed. We
-therefore acquire the phase before echo training, in data mode with the far
-end transmitting and the port's own transmitter silent, then train, and then
-leave the timing loop to track, where steps are rare because the port has no
-frequency offset. A port whose echo filter is frozen in data mode keeps PLL_ON
-clear.
+60 dB to about 26 dB below the echo until the data-mode adaptation has
+followed. The bring-up above therefore makes no phase step between training
+and data mode, and in data mode the steps are rare (one per several hundred
+blocks at THRESH = 11) and the canceller adapts through them. A port whose echo
+filter is frozen in data mode keeps PLL_ON clear.
 
 Timing loop acquisition
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 The detector gain Kd is the mean of -m per block for a sampling instant one
-phase step late. With the pulse p seen at the slicer (p(0) = 1 slicer level
-per level) and E[q^2] the mean square level (5 for PAM-4),
+phase step late. With E[q^2] the mean square level (5 for PAM-4),
 
 .. code-block:: text
 
-   Kd = 8 * 256 * E[q^2] * (p(-T + T/64) - p(T + T/64))
+   Kd = 8 * 256 * E[q^2] * (c(-1) at one step late - c(-1) at the lock)
 
-A Nyquist (sinc) pulse at PAM-4 gives Kd = 320. The acquisition test uses
-PAM-4 in data mode, equalizer and feedback filter frozen (a unit cursor and
-no feedback taps) so that the detector sees the plant's own pulse, AGC and
-AFE gain loops off, and LOOP with PLL_ON, KP = 4, KI = 31 and THRESH = 8. The
-AFE starts eight phase steps late. We worked this loop block by block with a
-linear detector (m = -Kd times the offset in steps) and the three-block delay of
-every command. Near lock one step of offset adds Kd / 16 to A per block, so a
-command takes at least 256 / 40 = 6.4 blocks to build up there, more than the
-delay, and the loop does not overshoot. Far from lock the loop sends about one
-command per block. For Kd from 160 to 640 the offset is within one step by block
-43 (Kd = 160 is the slowest, Kd = 320 takes 21 blocks), and it never passes zero.
+A Nyquist (sinc) pulse at PAM-4 gives Kd = 160. The acquisition test uses
+PAM-4 in data mode with no feedback taps, AGC and AFE gain loops off, and LOOP
+with PLL_ON, KP = 3, KI = 31 and THRESH = 8. The equalizer is frozen with
+f(1) = 2^22 and f(0) = -2^22 p(-1) / p(0), where p is the plant's far-end pulse
+at the reference phase, so that c(-1) is zero there and the cursor is f(1). On
+the 300 m loop this gives Kd = 95. The AFE starts eight phase steps late or
+early. We worked this loop block by block with a linear detector (m = -Kd times
+the offset in steps) and the three-block delay of every command. Near lock one
+step of offset adds Kd / 8 to A per block, so a command takes at least 256 / 40
+= 6.4 blocks to build up there, more than the delay, and the loop does not
+overshoot. For Kd from 60 to 320 the offset is within one step by block 58
+(Kd = 60 is the slowest, Kd = 95 takes 35 blocks), and it never passes zero.
 
-The test passes when PHASE_POS reads -8 plus or minus 1 by block 64 after the
-enable and stays within that range to the end of the run, and the plant's
-pulse gives a Kd between 160 and 640.
+The test passes when PHASE_POS reads -8 plus or minus 1 (or +8 plus or minus
+1) by block 64 after the enable and stays within that range to the end of the
+run, and the plant's pulse gives a Kd between 60 and 320.
 
 Unit timing
 ~~~~~~~~~~~

@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through it and reported only faults they could show.
 A second reading of the plan added cases R-1 to R-6, and a review of the
-timing and gain loops specification added cases L-1 to L-12. A fix marked open
+timing and gain loops specification added cases L-1 to L-12, and the change of
+the timing detector and the drop count added L-13 to L-16. A fix marked open
 is named but not yet made. Each row gives the failing case, its severity, the
 fix now in the design or the reason for none, and the test or run that covers
 it.
@@ -261,11 +262,13 @@ it.
        data-mode adaptation follows. With the echo filter frozen it stays
        there. R-1 covered the gain step only.
      - high
-     - Datapath text now gives the effect and the bring-up order: acquire in
-       data mode with the port's own transmitter silent, then train, then
-       track. The order is a proposal that needs a decision.
-     - not covered: ``make top-loopphase`` acquires with no echo path, and no
-       test measures the residual echo after acquisition (a known issue)
+     - Fixed by the bring-up of the datapath document: the equalizer learns
+       at the AFE's phase with the timing loop off, the canceller trains
+       through it, and the lock of data mode is that phase, so no phase step
+       comes between training and data mode. Predicted residual echo in data
+       mode 40 to 50 dB below the echo at PAM-4 and PAM-16, set by the
+       canceller's data-mode step.
+     - ``make loop-run`` (double model, five loops); no RTL test measures it
    * - L-9
      - PLL_ON, THRESH = 31 and a port that samples late long enough for A to
        saturate at -2^31. Then A1 <= -2^31 gives an earlier command and
@@ -305,3 +308,55 @@ it.
        2^(P+9) in Q7.8 in place of ``256 |q(s)|``.
      - ``make unit-loops`` (AGC sums for PAM-4 to PAM-32 against the
        reference); ``make top-loopagc`` (AGC from 6 dB low and 6 dB high)
+   * - L-13
+     - A port drops 16 blocks in a row after block k. Block k+17 has SEQ
+       k+1 mod 16, the loop state's last SEQ (k) matches SEQ - 1, and the
+       detector uses soft(7) and q(7) of block k, 17 blocks old, as symbol -1.
+       A gain command of block k likewise holds off blocks k+17 and k+18.
+     - medium
+     - Fixed: every history-only job raises a per-port drop count (two bits,
+       saturating at 3) beside the restart bits, and the next normal slot takes
+       and clears it. Symbol -1 is used only with a count of 0 and the
+       hold-off only with a count below 2. The last SEQ field left the loop
+       state.
+     - ``make model-test`` (runs of 1 to 33 drops); ``make unit-loops``
+       (random runs of 16 to 20 drops against the reference); ``make
+       top-loopdrop``
+   * - L-14
+     - Data mode with the feedback filter adapting. The Mueller-Muller
+       detector on the soft value has its zero at c(1) - b1 = c(-1), and b1
+       follows c(1), so the detector loses its slope. On g z, or on the slicer
+       input with b1 added back, the double model with a unit-cursor equalizer
+       ran to the end of the phase range on four of five test loops, and with
+       adapting precursor taps those detectors have no lock (the taps null
+       c(-1) and the detector chases c(1) = 0).
+     - high
+     - Fixed: the detector correlates the slicer error of symbol s-1 with
+       q(s), so its zero is c(-1) = 0 and no feedback tap enters. MODE.REF and
+       MODE.HOLD hold the cursor and, with PLL_ON, the precursor taps in data
+       mode, which leaves one lock. The bring-up learns those taps with the
+       timing loop off.
+     - ``make loop-run`` (lock over 20,480 blocks and return after steps of
+       four phase steps, 45 cases per step); ``make model-test``;
+       ``make top-loopphase`` (acquisition with a precursor equalizer); the
+       bring-up tests at the top level are written separately from the
+       datapath text
+   * - L-15
+     - Equalizer acquisition in data mode with the AGC on and every equalizer
+       tap adapting. The equalizer and g trade gain along a line of equal
+       MSE, and in the double model g ran down to its floor of 1 while the
+       taps grew past 4.
+     - high
+     - Fixed: HOLD keeps the cursor f(REF) in every data-mode block, so g
+       alone sets the gain.
+     - ``make model-test`` (held taps); ``make loop-run``
+   * - L-16
+     - Data mode at PAM-16 on the 2 km loop, where g is near 77,000 (300 in
+       real terms): the slicer error is g/256 times the error at z, so the
+       canceller's loop gain is 300 times that of training at the same step, and the canceller diverged in
+       every PAM-16 and PAM-32 run of the double model.
+     - high
+     - Bring-up rule: the data-mode echo step is 7 + round(log2(g / 256)).
+       The hardware is unchanged.
+     - ``make loop-run``; no RTL test uses data mode at these gains with the
+       canceller adapting

@@ -280,8 +280,9 @@ Offset  Name         Type Fields                                       Reset
 0x00    PERIOD       RW   [15:0] symbol period, UQ12.4 core cycles      1536 (1 Mbaud)
 0x04    TAPS         RW   [8:0] Nec; [21:16] Nff; [28:24] Nfb           80, 24, 8
 0x08    POOL_BASE    RW   [12:0] first pool word of the region          0
-0x0C    MODE         RW   [1:0] mode; [5:4] PAM; [9:8] decimation;      off, PAM-16, D = 2
-                          [14:12] freeze (ec, ff, fb)
+0x0C    MODE         RW   [1:0] mode; [5:4] PAM; [9:8] decimation;      off, PAM-16, D = 2,
+                          [14:12] freeze (ec, ff, fb); [21:16] REF;     REF = 0, HOLD = 0
+                          [22] HOLD
 0x10    STEP         RW   [4:0] ec start; [9:5] ec final; [14:10] ff    2, 7, 14, 18,
                           start; [19:15] ff final; [24:20] fb start;    10, 14
                           [29:25] fb final
@@ -308,9 +309,15 @@ PAM-4, 8, 16 and 32. Decimation codes 0 to 3 keep every first, second, fourth
 or eighth error. PORT_STATUS.mode is the mode of the newest accepted
 configuration, and reads off while the port is stopping.
 
+REF names the equalizer's cursor tap f(REF). With HOLD set, a data-mode block
+leaves f(REF) exactly as it is (no gradient and no leakage), and with PLL_ON
+also set it leaves f(0) to f(REF-1) as well. The datapath document gives the
+reason and the bring-up that uses it (Timing and gain loops).
+
 LOOP configures the port's timing and gain loops, which the datapath document
 specifies. The phase loop runs when PLL_ON is set. It is a PI filter of the
-Mueller-Muller error with the shifts KP and KI, and it sends one phase step
+precursor error (the slicer error of one symbol times the next decision) with
+the shifts KP and KI, and it sends one phase step
 each time its accumulator reaches 2^THRESH. The gain g follows the slicer levels
 with the shift AGC_STEP when AGC_ON is set. With AFE_GAIN_ON the AFE gain steps
 down when the block's raw peak P (the top four bits of the largest receive

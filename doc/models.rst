@@ -88,14 +88,17 @@ twice. Before filtering it scales the bus samples back to the gain at enable
 with the AFE gain position that the port's earlier commands have reached, and
 takes the block's raw peak and clip. A block clips on a full-scale bus sample or
 on a clamp of the compensation, and a clamp also sets the saturation flag.
-After the slicer it runs the Mueller-Muller detector and PI filter, the AGC
+After the slicer it runs the precursor detector and PI filter, the AGC
 against the mean level 2^(P+9) and the AFE gain step with its hold-off of two
-blocks, and it stores the block's command.
+blocks, and it stores the block's command. The adaptation asks it which
+equalizer taps MODE.REF and MODE.HOLD keep in the block, and a dropped block
+raises the port's drop count there.
 
 ================================ ======================================================
 Function                         Use
 ================================ ======================================================
 ``cec_model_loop_config``        LOOP register word of the port's configuration
+``cec_model_ref_config``         REF and HOLD of the port's MODE register, applied with it
 ``cec_model_loop_command``       command of the last block, bits 1:0 phase and 3:2 gain
 ``cec_model_rx_gain``            AFE gain position n that compensated the last block
 ``cec_model_loop_status``        status words LIVE_GAIN to LOOP_ACC
@@ -106,9 +109,10 @@ interface's n and the commands on their way. The state itself, and so the status
 words, stay as the last run left them until the first block of the new run
 reaches the loops, which is block 0 or, when block 0 was dropped, the next
 processed block. A training block runs at GAIN and keeps the AGC's g for the
-next data-mode block. The hold-off and the previous symbol go by the block's
-SEQ, so a run of 16 or more drops can bring a stale value back, as in the
-hardware.
+next data-mode block. A dropped block raises the port's drop count
+(saturating at 3), and the next processed block takes and clears it, so
+symbol -1 is used only after no drop and the gain hold-off only after at most
+one, however long the run of drops.
 
 Monitors
 ~~~~~~~~
@@ -141,7 +145,8 @@ formats imply, so both models run with the same steps.
 Its loops follow the same rules in real numbers: the receive path divides by
 the AFE gain exactly, a block clips when a scaled sample would pass full scale
 (nothing is clamped), and the detector, the AGC and the gain steps with their
-hold-off use the same shifts and thresholds.
+hold-off and drop count use the same shifts and thresholds. Its configuration
+carries REF and HOLD and holds the same equalizer taps.
 
 ================================ ======================================================
 Function                         Use
@@ -167,11 +172,13 @@ uses the previous block's errors), the slots that apply no gradient, re-enable,
 a feedback tap in data mode, saturation flags, the gear offset and the monitors
 (block powers, rounding and clamping of the averages, the far-end mark on both
 sides of its threshold, clipped and restarting blocks, and the convergence
-count and flag). Six small random cases then run both models side by side for
+count and flag), symbol -1 and the gain hold-off after runs of 1 to 33
+dropped blocks, and the equalizer taps that REF and HOLD keep in each mode.
+Six small random cases then run both models side by side for
 400 blocks, and the z difference over the second half must stay 30 dB below the
 receive power. In data mode the decisions must agree on 99% of the symbols.
 
-The last run gave 606 passed and 0 failed.
+The last run gave 656 passed and 0 failed.
 
 Echo training run
 -----------------
@@ -259,6 +266,28 @@ the whole 24-bit word, which the array cannot do, ends 0.26 to 0.60 dB from
 the double model). The rest comes from updates that still round to zero once the
 step is fine. With the noise 75 dB down the 256-tap cases end 0.73 to 1.69
 dB from the double model (``echo_run --noise-db=75``).
+
+Closed-loop run
+---------------
+
+``make loop-run`` (outside CI) runs ``loop_run``, the double model with its
+timing and gain loops closed through a plant built like the testbench's. The
+plant reads the RLC loop responses of the test cases at 64 phases per symbol,
+takes each command from the first symbol of the block three blocks on, and
+adds Gaussian noise. Each case goes through the bring-up of the datapath
+document: equalizer acquisition with the timing loop off for 8,192 blocks,
+echo training for 7,680 blocks, and data mode for 20,480 blocks, after which
+a phase or level step is applied and followed for 20,480 more. It prints the
+phase, the MSE, the mean detector output, the echo reduction through the
+equalizer and the number of phase commands of each stage, and how many blocks
+after the step the phase and the MSE came back. The run covers the five loops,
+PAM-4, 16 and 32, 0, 8 and 16 feedback taps and four steps. The data-mode
+figures of the datapath document come from it. The Mueller-Muller forms that
+the datapath document compares were run with the same harness on earlier
+versions of the double model, which are not kept.
+The run sets the steps from the constellation and the loop's level as the
+bring-up table does, and exits nonzero when the phase leaves the plant's range
+of one symbol either way.
 
 Options
 ~~~~~~~

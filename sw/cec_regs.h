@@ -71,6 +71,9 @@
   (((uint32_t)(mode) & 3u) | (((uint32_t)(pam_code) & 3u) << 4) |                      \
    (((uint32_t)(decim_code) & 3u) << 8) | (((uint32_t)(freeze) & 7u) << 12))
 
+/* Equalizer reference tap: f(ref) is the cursor, held in data mode with hold set */
+#define CEC_MODE_REF(ref, hold) ((((uint32_t)(ref) & 63u) << 16) | (((uint32_t)(hold) & 1u) << 22))
+
 #define CEC_STEP_VALUE(ec_start, ec_final, ff_start, ff_final, fb_start, fb_final)     \
   (((uint32_t)(ec_start) & 31u) | (((uint32_t)(ec_final) & 31u) << 5) |                \
    (((uint32_t)(ff_start) & 31u) << 10) | (((uint32_t)(ff_final) & 31u) << 15) |       \

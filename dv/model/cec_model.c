@@ -354,6 +354,7 @@ static void adapt(struct port_state *p, int no_grad) {
   if (!(p->freeze & FREEZE_FF)) {
     for (i = 0; i < p->nff; i++) {
       long long grad = 0;
+      if (cec_loops_held_tap((int)(p - ports), p->mode, i)) continue;
       for (s = 0; s < SYMS; s += decim) grad += (long long)p->err[s] * hist_at(p->rx_hist, n_prev + s - i);
       pool[p->ff_addr[i]] =
           cec_model_lms_word(pool[p->ff_addr[i]], grad, ff_step, p->leak, -1, no_grad, &sat) & 0xffffff;
@@ -448,6 +449,7 @@ void cec_model_drop(int port, const int rx[8], const int tx[8]) {
   if (cec_loops_receive(port, p->block, rx, rx_comp, &comp_sat)) p->flags |= CEC_MODEL_FLAG_CLIP;
   (void)append_block(p, rx_comp, tx);
   if (comp_sat) p->flags |= CEC_MODEL_FLAG_SAT;
+  cec_loops_drop(port);
   memset(p->err, 0, sizeof(p->err));
   p->mark_dropped = 1;
   p->mark_clipped = 0;

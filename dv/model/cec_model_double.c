@@ -44,6 +44,7 @@ void cec_double_configure(struct cec_double_port *port, const struct cec_double_
     memset(port->rx_delta, 0, sizeof(port->rx_delta));
     port->phase_pos = 0;
     port->have_last = 0;
+    port->drops = 0;
     port->gain_valid = 0;
     port->command = 0;
     port->block = 0;
@@ -102,14 +103,14 @@ static int append_block(struct cec_double_port *p, const int rx[8], const int tx
   return clip;
 }
 
-/* Same rules as the bit-exact loops: MM error and PI filter, AGC against the mean level, AFE step from the
+/* Same rules as the bit-exact loops: precursor error and PI filter, AGC against the mean level, AFE step from the
    raw peak with the hold-off of two blocks */
 static void loops(struct cec_double_port *p, int clip, double gain, const int dec[8], const double soft[8]) {
   int w = p->cfg.loop;
   int seq = (int)(p->block & 15);
-  double prev_soft = p->have_last ? p->last_soft : 0.0;
-  int prev_dec = p->have_last ? p->last_dec : 0;
-  int held_off = p->gain_valid && ((seq - p->gain_seq) & 15) >= 1 && ((seq - p->gain_seq) & 15) <= 2;
+  double prev_soft = p->have_last && p->drops == 0 ? p->last_soft : 0.0;
+  int prev_dec = p->have_last && p->drops == 0 ? p->last_dec : 0;
+  int held_off = p->gain_valid && p->drops < 2 && ((seq - p->gain_seq) & 15) >= 1 && ((seq - p->gain_seq) & 15) <= 2;
   int gain_cmd = 0;
   int s;
 
@@ -120,9 +121,8 @@ static void loops(struct cec_double_port *p, int clip, double gain, const int de
       double mm = 0.0;
       double threshold = ldexp(1.0, (w >> 15) & 31);
       for (s = 0; s < SYMS; s++) {
-        double soft_before = s == 0 ? prev_soft : soft[s - 1];
-        int dec_before = s == 0 ? prev_dec : dec[s - 1];
-        mm += 256.0 * (soft[s] * dec_before - soft_before * dec[s]);
+        double error_before = s == 0 ? prev_soft - prev_dec : soft[s - 1] - dec[s - 1];
+        mm -= 256.0 * error_before * dec[s];
       }
       p->integ += ldexp(mm, -((w >> 5) & 31));
       p->acc += ldexp(mm, -(w & 31)) + p->integ;
@@ -161,6 +161,7 @@ static void loops(struct cec_double_port *p, int clip, double gain, const int de
     p->gain_valid = 0;
   }
   p->have_last = 1;
+  p->drops = 0;
   p->last_soft = soft[SYMS - 1];
   p->last_dec = dec[SYMS - 1];
 }
@@ -175,6 +176,12 @@ static void end_block(struct cec_double_port *p) {
       if (p->gear < GEAR_MAX) p->gear++;
     }
   }
+}
+
+/* The reference tap REF keeps its word in data mode with HOLD, and with PLL_ON so do the taps before it */
+static int held_tap(const struct cec_double_config *c, int i) {
+  if (!c->hold || c->mode != MODE_DATA) return 0;
+  return i == c->ref || (i < c->ref && ((c->loop >> 28) & 1));
 }
 
 static double leaked(double coef, int leak) { return leak == 0 ? coef : coef - ldexp(coef, -leak); }
@@ -201,6 +208,7 @@ static void adapt(struct cec_double_port *p, int no_grad) {
   if (!(c->freeze & FREEZE_FF)) {
     for (i = 0; i < c->nff; i++) {
       double grad = 0.0;
+      if (held_tap(c, i)) continue;
       for (s = 0; s < SYMS; s += decim) grad += p->err[s] * rx_at(p, n_prev + s - i);
       p->ff[i] = leaked(p->ff[i], c->leak) - ff_mu * grad;
     }
@@ -255,7 +263,7 @@ void cec_double_block(struct cec_double_port *p, const int rx[8], const int tx[8
 
 void cec_double_drop(struct cec_double_port *p, const int rx[8], const int tx[8]) {
   append_block(p, rx, tx);
-  p->have_last = 0;
+  if (p->drops < 3) p->drops++;
   memset(p->err, 0, sizeof(p->err));
   p->mark_dropped = 1;
   p->mark_clipped = 0;

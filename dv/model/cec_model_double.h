@@ -30,6 +30,8 @@ struct cec_double_config {
   int leak;
   int gain;
   int loop;
+  int ref;
+  int hold;
 };
 
 /* Coefficients in real units: echo taps in full scale per level, equalizer
@@ -66,6 +68,7 @@ struct cec_double_port {
   int rx_delta[4];
   int phase_pos;
   int have_last;
+  int drops;
   double last_soft;
   int last_dec;
   int peak;

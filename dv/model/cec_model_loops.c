@@ -21,6 +21,8 @@
 #define COUNT_MASK 0xffff
 #define SEQ_MASK 15
 #define MEAN_LEVEL_SHIFT 9
+#define DROPS_MAX 3
+#define SOFT_FRAC 8
 
 /* LOOP register fields */
 #define LOOP_KP(w) ((w) & 31)
@@ -59,9 +61,15 @@ struct loop_state {
   int have_last;
   int last_soft;
   int last_dec;
-  int last_seq;
   int gain_seq;
   int gain_valid;
+
+  /* history-only jobs since the last block that reached the loops, saturating */
+  int drops;
+
+  /* equalizer reference tap REF and its HOLD bit, from MODE */
+  int ref;
+  int hold;
 
   /* receive path: gain position of the interface and steps still on their way, cleared at enable */
   int rx_n;
@@ -106,6 +114,24 @@ void cec_loops_enable(int port) {
 }
 
 void cec_model_loop_config(int port, int loop_word) { loop_get(port)->loop_word = loop_word & 0x7fffffff; }
+
+void cec_model_ref_config(int port, int ref, int hold) {
+  struct loop_state *l = loop_get(port);
+  l->ref = ref & 63;
+  l->hold = hold & 1;
+}
+
+/* The reference tap keeps its word in data mode with HOLD, and with PLL_ON as well so do the taps before it */
+int cec_loops_held_tap(int port, int mode, int index) {
+  struct loop_state *l = loop_get(port);
+  if (!l->hold || mode != MODE_DATA) return 0;
+  return index == l->ref || (index < l->ref && LOOP_PLL_ON(l->loop_word));
+}
+
+void cec_loops_drop(int port) {
+  struct loop_state *l = loop_get(port);
+  if (l->drops < DROPS_MAX) l->drops++;
+}
 
 /* g(k): the loop state's g in data mode with AGC_ON, else the configuration's GAIN. The first block of a
    run starts afresh, so it takes GAIN as well. */
@@ -170,6 +196,7 @@ void cec_loops_block(int port, long long block, int mode, int pam_code, int clip
   int phase_cmd = 0;
   int gain_cmd = 0;
   int update = mode == MODE_DATA && !clipped && !farend;
+  int drops = l->drops;
   int held_off;
   int w = l->loop_word;
   int s;
@@ -188,21 +215,25 @@ void cec_loops_block(int port, long long block, int mode, int pam_code, int clip
     l->gain_valid = 0;
   }
 
+  /* Symbol -1 is used only when no block was dropped since the last one here. After one drop the hold-off
+     still counts by SEQ, and after two or more the last gain command is already in effect. */
   l->command = 0;
-  if (l->have_last && l->last_seq == ((seq - 1) & SEQ_MASK)) {
+  l->drops = 0;
+  if (l->have_last && drops == 0) {
     prev_soft = l->last_soft;
     prev_dec = l->last_dec;
   }
-  held_off = l->gain_valid && (((seq - l->gain_seq) & SEQ_MASK) == 1 || ((seq - l->gain_seq) & SEQ_MASK) == 2);
+  held_off = l->gain_valid && drops < 2 &&
+             (((seq - l->gain_seq) & SEQ_MASK) == 1 || ((seq - l->gain_seq) & SEQ_MASK) == 2);
 
-  /* Mueller-Muller timing error and PI filter */
+  /* Precursor timing error (the slicer error of symbol s-1 times the decision of symbol s) and PI filter */
   if (update && LOOP_PLL_ON(w)) {
     long long mm = 0;
     long long threshold = 1LL << LOOP_THRESH(w);
     for (s = 0; s < SYMS; s++) {
       int soft_before = s == 0 ? prev_soft : soft[s - 1];
       int dec_before = s == 0 ? prev_dec : dec[s - 1];
-      mm += (long long)soft[s] * dec_before - (long long)soft_before * dec[s];
+      mm += (long long)dec[s] * ((long long)dec_before * (1 << SOFT_FRAC) - soft_before);
     }
     l->integ = sat_loop(l->integ + rnd(mm, LOOP_KI(w)));
     l->acc = sat_loop(l->acc + rnd(mm, LOOP_KP(w)) + l->integ);
@@ -257,7 +288,6 @@ void cec_loops_block(int port, long long block, int mode, int pam_code, int clip
   l->have_last = 1;
   l->last_soft = soft[SYMS - 1];
   l->last_dec = dec[SYMS - 1];
-  l->last_seq = seq;
 }
 
 /* Status words 0x00 to 0x10 of the port's status block */

@@ -62,6 +62,11 @@ package cec_model_pkg;
     input int port,
     input int loop_word
   );
+  import "DPI-C" function void cec_model_ref_config(
+    input int port,
+    input int ref_tap,
+    input int hold
+  );
   import "DPI-C" function int cec_model_loop_command(input int port);
   import "DPI-C" function int cec_model_rx_gain(input int port);
   import "DPI-C" function void cec_model_loop_status(

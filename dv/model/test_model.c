@@ -582,6 +582,103 @@ static void test_monitors(void) {
   check_int(cec_model_mon_status(2, 0x24), 0, "word 0x24 reads zero");
 }
 
+/* Loops after runs of dropped blocks. Unit cursor, gain 1.0, PAM-4: a sample of 16384 gives y = 0.5 level
+   (soft 128, q 1) and 24576 gives y = 0.75 (soft 192, q 1). With m = sum of q(s) (256 q(s-1) - soft(s-1)),
+   the first block (symbol -1 zero, symbols 0 to 6 at 128, symbol 7 at 192) gives 7 x 128 = 896. A block of
+   16384 after it gives 896 + (256 - 192) = 960 with symbol -1 and 896 without, so A ends at 1856 or 1792. */
+
+#define LOOP_PLL_ON (1 << 28)
+#define LOOP_AFE_GAIN_ON (1 << 30)
+
+static void loop_drop_setup(int port, int loop_word) {
+  int offset;
+  for (offset = 0; offset < 32; offset++) cec_model_pool_write(1024 + offset, 0);
+  cec_model_pool_write(1024 + 6, UNIT_CURSOR);
+  cec_model_configure(port, 1536, 16, 8, 0, 1024, 0, 0, 1, 7, 2, 7, 14, 18, 10, 14, 1024, 0, 256);
+  cec_model_loop_config(port, loop_word);
+  cec_model_configure(port, 1536, 16, 8, 0, 1024, 2, 0, 1, 7, 2, 7, 14, 18, 10, 14, 1024, 0, 256);
+}
+
+static int loop_acc_after_drops(int drops) {
+  const int zero[8] = {0};
+  int first[8] = {16384, 16384, 16384, 16384, 16384, 16384, 16384, 24576};
+  int plain[8] = {16384, 16384, 16384, 16384, 16384, 16384, 16384, 16384};
+  int dec[8], soft[8], user[8], status[5];
+  int k;
+
+  /* KP = 0, KI = 31, THRESH = 31: A adds m of every block */
+  loop_drop_setup(11, LOOP_PLL_ON | (31 << 5) | (31 << 15));
+  cec_model_block(11, first, zero, dec, soft, user);
+  for (k = 0; k < drops; k++) cec_model_drop(11, plain, zero);
+  cec_model_block(11, plain, zero, dec, soft, user);
+  cec_model_loop_status(11, status);
+  return status[4];
+}
+
+static int gain_command_after_drops(int drops) {
+  const int zero[8] = {0};
+  int quiet[8] = {100, -100, 100, -100, 100, -100, 100, -100};
+  int dec[8], soft[8], user[8];
+  int k;
+
+  /* AFE_GAIN_ON, RAW_LOW = 8, RAW_HIGH = 15: a peak of 0 asks for a step up in every block not held off */
+  loop_drop_setup(12, LOOP_AFE_GAIN_ON | (8 << 20) | (15 << 24));
+  cec_model_block(12, quiet, zero, dec, soft, user);
+  check_int(cec_model_loop_command(12), 4, "block 0 steps the AFE gain up");
+  for (k = 0; k < drops; k++) cec_model_drop(12, quiet, zero);
+  cec_model_block(12, quiet, zero, dec, soft, user);
+  return cec_model_loop_command(12) >> 2;
+}
+
+static void test_loop_drops(void) {
+  cec_model_init();
+  check_int(loop_acc_after_drops(0), 1856, "symbol -1 from the previous block");
+  check_int(loop_acc_after_drops(1), 1792, "no symbol -1 after one drop");
+  check_int(loop_acc_after_drops(15), 1792, "no symbol -1 after 15 drops");
+  check_int(loop_acc_after_drops(16), 1792, "no stale symbol -1 after 16 drops (SEQ matches again)");
+  check_int(loop_acc_after_drops(33), 1792, "no stale symbol -1 after 33 drops");
+  check_int(gain_command_after_drops(0), 0, "block 1 is held off");
+  check_int(gain_command_after_drops(1), 0, "block 2 after one drop is held off");
+  check_int(gain_command_after_drops(2), 1, "block 3 after two drops steps again");
+  check_int(gain_command_after_drops(15), 1, "no hold-off after 15 drops (SEQ distance 0)");
+  check_int(gain_command_after_drops(16), 1, "no stale hold-off after 16 drops (SEQ distance 1)");
+  check_int(gain_command_after_drops(17), 1, "no stale hold-off after 17 drops (SEQ distance 2)");
+}
+
+/* Held equalizer taps. REF = 1 with HOLD keeps f1 in data mode, and with PLL_ON f0 as well, while f2 and
+   the taps after it adapt. Nothing is held in training or without HOLD. */
+
+static void hold_case(int mode, int hold, int pll, int want[3], const char *what) {
+  const int zero[8] = {0};
+  int rx[8] = {3000, -2000, 1000, 4000, -3000, 2000, -1000, 500};
+  int dec[8], soft[8], user[8];
+  int offset, k, held[3];
+
+  cec_model_init();
+  for (offset = 0; offset < 32; offset++) cec_model_pool_write(1024 + offset, 0);
+  cec_model_pool_write(1024 + 6, 0x100000);
+  cec_model_pool_write(1024 + 7, UNIT_CURSOR);
+  cec_model_pool_write(1024 + 14, 0x100000);
+  cec_model_loop_config(13, pll ? LOOP_PLL_ON | (31 << 5) | (31 << 15) : 0);
+  cec_model_ref_config(13, 1, hold);
+  cec_model_configure(13, 1536, 16, 8, 0, 1024, mode, 0, 0, 1, 2, 7, 4, 4, 10, 14, 1024, 0, 256);
+  for (k = 0; k < 3; k++) cec_model_block(13, rx, zero, dec, soft, user);
+  held[0] = cec_model_pool_read(1024 + 6) == 0x100000;
+  held[1] = cec_model_pool_read(1024 + 7) == UNIT_CURSOR;
+  held[2] = cec_model_pool_read(1024 + 14) == 0x100000;
+  check_array(held, want, 3, what);
+}
+
+static void test_held_taps(void) {
+  int none[3] = {0, 0, 0};
+  int ref_only[3] = {0, 1, 0};
+  int ref_and_before[3] = {1, 1, 0};
+  hold_case(2, 0, 1, none, "no tap held without HOLD");
+  hold_case(1, 1, 1, none, "no tap held in echo training");
+  hold_case(2, 1, 0, ref_only, "HOLD keeps the reference tap");
+  hold_case(2, 1, 1, ref_and_before, "HOLD and PLL_ON keep the taps up to the reference");
+}
+
 /* Bit-exact against double on small random cases */
 
 static unsigned long long rng_state;
@@ -735,6 +832,8 @@ int main(void) {
   test_saturation();
   test_gear();
   test_monitors();
+  test_loop_drops();
+  test_held_taps();
   test_random_consistency();
 
   printf("%d passed, %d failed\n", passed, failed);

@@ -1,0 +1,442 @@
+/* Closed timing and gain loops of the double model on an RLC loop response, through the bring-up order */
+#include <math.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "cec_model_double.h"
+
+#define PHASES 64
+#define ECHO_TAPS 80
+#define FAREND_TAPS 16
+#define ECHO_FINE (PHASES * (ECHO_TAPS + 2) + 1)
+#define FAREND_FINE (PHASES * (FAREND_TAPS + 2) + 1)
+#define HIST 256
+#define ADC_FULL 32768.0
+#define CMD_DELAY 3
+#define MODE_TRAIN 1
+#define MODE_DATA 2
+#define FREEZE_EC 1
+#define FREEZE_FF 2
+#define FREEZE_FB 4
+#define MSE_UNIT 67108864.0
+#define WINDOW 256
+#define MAX_WINDOWS 1024
+
+/* Loop responses at PHASES phases per symbol, from one symbol before tap 0 */
+static double echo_fine[ECHO_FINE];
+static double farend_fine[FAREND_FINE];
+
+struct plant {
+  int pam_code;
+  int phase;
+  int afe_gain;
+  double level;
+  double echo_level;
+  double noise_rms;
+  int farend_on;
+  int tx_on;
+  long long sent;
+  int tx_hist[HIST];
+  int farend_hist[FAREND_TAPS];
+  double echo_hist[HIST];
+  int pending[CMD_DELAY + 1];
+  int range_errors;
+};
+
+struct options {
+  const char *loop_path;
+  int pam_code;
+  int nec;
+  int nff;
+  int nfb;
+  int ref;
+  int hold;
+  int open;
+  double snr_db;
+  double noise_db;
+  int start_phase;
+  int acquire_blocks;
+  int train_blocks;
+  int data_blocks;
+  int step_phase;
+  double step_db;
+  int kp;
+  int thresh;
+  int agc_step;
+  int ff_step;
+  int fb_step;
+  int ff_track;
+  int fb_track;
+  int leak;
+  int trace;
+  unsigned long long seed;
+};
+
+/* Per-window figures of a stage */
+struct stage {
+  int windows;
+  double mse[MAX_WINDOWS];
+  double phase[MAX_WINDOWS];
+  int phase_min[MAX_WINDOWS];
+  int phase_max[MAX_WINDOWS];
+  double echo[MAX_WINDOWS];
+  double residual[MAX_WINDOWS];
+  double detector[MAX_WINDOWS];
+  int phase_commands;
+};
+
+static unsigned long long rng_state;
+
+static unsigned long long next_random(void) {
+  unsigned long long z = (rng_state += 0x9e3779b97f4a7c15ULL);
+  z = (z ^ (z >> 30)) * 0xbf58476d1ce4e5b9ULL;
+  z = (z ^ (z >> 27)) * 0x94d049bb133111ebULL;
+  return z ^ (z >> 31);
+}
+
+static double gaussian(void) {
+  double u = ((double)(next_random() >> 11) + 0.5) / 9007199254740992.0;
+  double v = ((double)(next_random() >> 11) + 0.5) / 9007199254740992.0;
+  return sqrt(-2.0 * log(u)) * cos(2.0 * 3.14159265358979323846 * v);
+}
+
+static int load_loop(const char *path) {
+  FILE *file = fopen(path, "r");
+  char line[256];
+  int found = 0;
+  if (!file) return 0;
+  while (fgets(line, sizeof(line), file)) {
+    char key[32];
+    int count, i;
+    double *target = NULL;
+    if (line[0] == '#' || sscanf(line, "%31s %d", key, &count) != 2) continue;
+    if (!strcmp(key, "echo_fine") && count == ECHO_FINE) target = echo_fine;
+    if (!strcmp(key, "farend_fine") && count == FAREND_FINE) target = farend_fine;
+    if (!target) continue;
+    for (i = 0; i < count; i++) {
+      if (!fgets(line, sizeof(line), file) || sscanf(line, "%lf", &target[i]) != 1) {
+        fclose(file);
+        return 0;
+      }
+    }
+    found++;
+  }
+  fclose(file);
+  return found == 2;
+}
+
+static double fine(const double *table, int tap, int phase) {
+  int index = PHASES * (tap + 1) + phase;
+  return index < 0 || index >= (table == echo_fine ? ECHO_FINE : FAREND_FINE) ? 0.0 : table[index];
+}
+
+/* One symbol as the testbench plant makes it. The echo part is kept in full scale at the AFE output. */
+static int make_symbol(struct plant *pl, int *tx) {
+  int levels = 4 << pl->pam_code;
+  long long n = pl->sent;
+  double afe = pow(2.0, pl->afe_gain / 4.0);
+  double echo = 0.0, farend = 0.0, value;
+  int i;
+
+  *tx = pl->tx_on ? 2 * (int)(next_random() % levels) - (levels - 1) : 0;
+  pl->tx_hist[n % HIST] = *tx;
+  for (i = 0; i < ECHO_TAPS && i <= n; i++) echo += fine(echo_fine, i, pl->phase) * pl->tx_hist[(n - i) % HIST];
+  if (pl->farend_on) {
+    for (i = FAREND_TAPS - 1; i > 0; i--) pl->farend_hist[i] = pl->farend_hist[i - 1];
+    pl->farend_hist[0] = 2 * (int)(next_random() % levels) - (levels - 1);
+    for (i = 0; i < FAREND_TAPS; i++) farend += fine(farend_fine, i, pl->phase) * pl->farend_hist[i];
+  }
+  echo *= afe * pl->echo_level / (levels - 1);
+  value = afe * (pl->level * farend / (levels - 1) + pl->noise_rms * gaussian()) + echo;
+  pl->echo_hist[n % HIST] = echo;
+  pl->sent++;
+  value *= ADC_FULL;
+  if (value > 32767.0) return 32767;
+  if (value < -32768.0) return -32768;
+  return (int)lround(value);
+}
+
+static void take_command(struct plant *pl, int code) {
+  if ((code & 3) == 1) pl->phase++;
+  if ((code & 3) == 3) pl->phase--;
+  if (((code >> 2) & 3) == 1) pl->afe_gain++;
+  if (((code >> 2) & 3) == 3) pl->afe_gain--;
+  if (pl->phase < -PHASES || pl->phase > PHASES) {
+    pl->range_errors++;
+    pl->phase = pl->phase < 0 ? -PHASES : PHASES;
+  }
+}
+
+static int loop_word(const struct options *o, int pll) {
+  return o->kp | (31 << 5) | (o->agc_step << 10) | (o->thresh << 15) | (pll << 28) | (1 << 29);
+}
+
+/* Runs blocks and keeps the figures of every window of WINDOW blocks */
+static void run_stage(struct cec_double_port *port, struct plant *pl, const struct options *o, int blocks,
+                      const char *name, struct stage *st) {
+  double last_soft = 0.0;
+  int last_dec = 0;
+  long long b;
+
+  memset(st, 0, sizeof(*st));
+  for (b = 0; b < blocks; b++) {
+    int rx[8], tx[8], dec[8];
+    double soft[8];
+    int w = (int)(b / WINDOW);
+    int s, i;
+
+    take_command(pl, pl->pending[port->block % (CMD_DELAY + 1)]);
+    pl->pending[port->block % (CMD_DELAY + 1)] = 0;
+    for (s = 0; s < 8; s++) rx[s] = make_symbol(pl, &tx[s]);
+    cec_double_block(port, rx, tx, dec, soft);
+    pl->pending[(port->block - 1 + CMD_DELAY) % (CMD_DELAY + 1)] = port->command;
+    if (port->command & 3) st->phase_commands++;
+    if (w >= MAX_WINDOWS) continue;
+
+    /* Error, precursor detector and residual echo, the echo seen through the equalizer at the gain at enable */
+    for (s = 0; s < 8; s++) {
+      long long n = pl->sent - 8 + s;
+      double through = 0.0;
+      double comp = pow(2.0, -port->rx_n / 4.0);
+      for (i = 0; i < port->cfg.nff && i <= n && i < HIST; i++) through += port->ff[i] * pl->echo_hist[(n - i) % HIST];
+      st->echo[w] += pow(pl->echo_hist[n % HIST] * comp, 2);
+      st->residual[w] += pow(through * comp - port->last_est[s], 2);
+      if (port->cfg.mode == MODE_DATA) st->mse[w] += pow(soft[s] - dec[s], 2) / (8.0 * WINDOW);
+      st->detector[w] -= ((s == 0 ? last_soft : soft[s - 1]) - (s == 0 ? last_dec : dec[s - 1])) * dec[s] / WINDOW;
+    }
+    last_soft = soft[7];
+    last_dec = dec[7];
+    st->phase[w] += (double)pl->phase / WINDOW;
+    if (b % WINDOW == 0 || pl->phase < st->phase_min[w]) st->phase_min[w] = pl->phase;
+    if (b % WINDOW == 0 || pl->phase > st->phase_max[w]) st->phase_max[w] = pl->phase;
+    st->windows = w + 1;
+    if (o->trace && b % o->trace == 0)
+      printf("  %-7s block %6lld phase %+4d pos %+5d g %8.1f f[ref-1] %+.4f f[ref+1] %+.4f b1 %+.4f\n", name, b,
+             pl->phase, port->phase_pos, port->gain, o->ref > 0 ? port->ff[o->ref - 1] : 0.0, port->ff[o->ref + 1],
+             port->cfg.nfb > 0 ? port->fb[0] : 0.0);
+  }
+}
+
+/* Mean of windows first to last - 1 */
+static double mean_of(const double *v, int first, int last) {
+  double sum = 0.0;
+  int w;
+  for (w = first; w < last; w++) sum += v[w];
+  return last > first ? sum / (last - first) : 0.0;
+}
+
+static void report(const char *name, const struct stage *st, int first) {
+  int w, low = 1 << 20, high = -(1 << 20);
+  double echo = 0.0, residual = 0.0;
+  for (w = first; w < st->windows; w++) {
+    if (st->phase_min[w] < low) low = st->phase_min[w];
+    if (st->phase_max[w] > high) high = st->phase_max[w];
+    echo += st->echo[w];
+    residual += st->residual[w];
+  }
+  printf("%-8s blocks %6d to %6d: phase %+7.2f (%+d to %+d), MSE %.3e level^2 (%.0f units), detector %+8.3f, "
+         "echo reduction %6.2f dB, %d phase commands\n",
+         name, first * WINDOW, st->windows * WINDOW, mean_of(st->phase, first, st->windows), low, high,
+         mean_of(st->mse, first, st->windows), mean_of(st->mse, first, st->windows) * MSE_UNIT,
+         mean_of(st->detector, first, st->windows), residual > 0.0 ? 10.0 * log10(echo / residual) : 999.0,
+         st->phase_commands);
+}
+
+/* First block from which every window of 256 blocks has its phase within one step of the reference, and the
+   first block from which the mean MSE over the next 4,096 blocks is within 1 dB of the reference */
+static void settle_blocks(const struct stage *st, double phase_ref, double mse_ref, int *phase_block, int *mse_block) {
+  int w;
+  *phase_block = -1;
+  *mse_block = -1;
+  for (w = 0; w < st->windows; w++) {
+    int phase_ok = fabs(st->phase[w] - phase_ref) <= 1.0;
+    if (!phase_ok) *phase_block = -1;
+    else if (*phase_block < 0) *phase_block = w * WINDOW;
+  }
+  for (w = 0; w + 16 <= st->windows; w++) {
+    if (mean_of(st->mse, w, w + 16) <= mse_ref * 1.2589) {
+      *mse_block = w * WINDOW;
+      break;
+    }
+  }
+}
+
+int main(int argc, char **argv) {
+  struct options o;
+  struct cec_double_port *port = calloc(1, sizeof(*port));
+  struct stage *st = calloc(1, sizeof(*st));
+  struct cec_double_config cfg;
+  struct plant pl;
+  double cursor, farend_power = 0.0, phase_ref, mse_ref;
+  int i, levels, phase_block, mse_block;
+
+  memset(&o, 0, sizeof(o));
+  o.pam_code = 0;
+  o.nec = 128;
+  o.nff = 24;
+  o.nfb = 8;
+  o.ref = 3;
+  o.hold = 1;
+  o.snr_db = 40.0;
+  o.acquire_blocks = 8192;
+  o.train_blocks = 7680;
+  o.data_blocks = 20480;
+  o.kp = -1;
+  o.thresh = 8;
+  o.agc_step = -1;
+  o.ff_step = -1;
+  o.fb_step = -1;
+  o.ff_track = -1;
+  o.fb_track = -1;
+  o.leak = 0;
+  o.seed = 1;
+  for (i = 1; i < argc; i++) {
+    const char *a = argv[i];
+    if (!strncmp(a, "--pam=", 6)) o.pam_code = atoi(a + 6);
+    else if (!strncmp(a, "--nec=", 6)) o.nec = atoi(a + 6);
+    else if (!strncmp(a, "--nff=", 6)) o.nff = atoi(a + 6);
+    else if (!strncmp(a, "--nfb=", 6)) o.nfb = atoi(a + 6);
+    else if (!strncmp(a, "--ref=", 6)) o.ref = atoi(a + 6);
+    else if (!strcmp(a, "--no-hold")) o.hold = 0;
+    else if (!strcmp(a, "--open")) o.open = 1;
+    else if (!strncmp(a, "--snr=", 6)) o.snr_db = atof(a + 6);
+    else if (!strncmp(a, "--noise-db=", 11)) o.noise_db = atof(a + 11);
+    else if (!strncmp(a, "--start-phase=", 14)) o.start_phase = atoi(a + 14);
+    else if (!strncmp(a, "--acquire=", 10)) o.acquire_blocks = atoi(a + 10);
+    else if (!strncmp(a, "--train=", 8)) o.train_blocks = atoi(a + 8);
+    else if (!strncmp(a, "--data=", 7)) o.data_blocks = atoi(a + 7);
+    else if (!strncmp(a, "--step-phase=", 13)) o.step_phase = atoi(a + 13);
+    else if (!strncmp(a, "--step-db=", 10)) o.step_db = atof(a + 10);
+    else if (!strncmp(a, "--kp=", 5)) o.kp = atoi(a + 5);
+    else if (!strncmp(a, "--thresh=", 9)) o.thresh = atoi(a + 9);
+    else if (!strncmp(a, "--agc-step=", 11)) o.agc_step = atoi(a + 11);
+    else if (!strncmp(a, "--ff-step=", 10)) o.ff_step = atoi(a + 10);
+    else if (!strncmp(a, "--fb-step=", 10)) o.fb_step = atoi(a + 10);
+    else if (!strncmp(a, "--ff-track=", 11)) o.ff_track = atoi(a + 11);
+    else if (!strncmp(a, "--fb-track=", 11)) o.fb_track = atoi(a + 11);
+    else if (!strncmp(a, "--leak=", 7)) o.leak = atoi(a + 7);
+    else if (!strncmp(a, "--trace=", 8)) o.trace = atoi(a + 8);
+    else if (!strncmp(a, "--seed=", 7)) o.seed = strtoull(a + 7, NULL, 0);
+    else if (a[0] != '-') o.loop_path = a;
+    else {
+      fprintf(stderr, "loop_run: unknown option %s\n", a);
+      return 2;
+    }
+  }
+  if (!o.loop_path || !load_loop(o.loop_path)) {
+    fprintf(stderr, "loop_run: cannot read a loop response\n");
+    return 2;
+  }
+  rng_state = o.seed;
+  levels = 4 << o.pam_code;
+
+  /* Far end and echo at the loop's own level, noise from the SNR of the far-end signal at the AFE */
+  memset(&pl, 0, sizeof(pl));
+  pl.pam_code = o.pam_code;
+  pl.phase = o.start_phase;
+  pl.level = 1.0;
+  pl.echo_level = 1.0;
+  for (i = 0; i < FAREND_TAPS; i++) farend_power += pow(fine(farend_fine, i, 0), 2);
+  farend_power *= (levels * levels - 1.0) / 3.0 / pow(levels - 1, 2);
+  pl.noise_rms = sqrt(farend_power * pow(10.0, -o.snr_db / 10.0));
+  if (o.noise_db > 0.0) {
+    double echo_power = 0.0;
+    for (i = 0; i < ECHO_TAPS; i++) echo_power += pow(fine(echo_fine, i, 0), 2);
+    echo_power *= (levels * levels - 1.0) / 3.0 / pow(levels - 1, 2);
+    pl.noise_rms = sqrt(echo_power * pow(10.0, -o.noise_db / 10.0));
+    o.snr_db = 10.0 * log10(farend_power / (pl.noise_rms * pl.noise_rms));
+  }
+  cursor = fine(farend_fine, 2, 0);
+
+  /* Settings that scale with the constellation and the loop's level */
+  memset(&cfg, 0, sizeof(cfg));
+  cfg.gain = (int)lround(256.0 * (levels - 1) / cursor);
+  if (cfg.gain > 262143) cfg.gain = 262143;
+  if (o.kp < 0) o.kp = 4 + 2 * o.pam_code;
+  if (o.agc_step < 0) o.agc_step = (int)lround(log2(8.0 * (512 << o.pam_code) * 64.0 / cfg.gain));
+  if (o.ff_step < 0) o.ff_step = (int)lround(9.0 + log2(16.0 * farend_power * 0.7 * cfg.gain / 256.0 * o.nff));
+  if (o.fb_step < 0) o.fb_step = 4 + 2 * o.pam_code;
+  if (o.ff_track < 0) o.ff_track = o.ff_step + 4;
+  if (o.fb_track < 0) o.fb_track = o.fb_step + 4;
+
+  /* 1. Equalizer acquisition: data mode, far end on, own transmitter silent, phase loop off */
+  cfg.nec = o.nec;
+  cfg.nff = o.nff;
+  cfg.nfb = o.nfb;
+  cfg.mode = MODE_DATA;
+  cfg.pam_code = o.pam_code;
+  cfg.decim_code = 1;
+  cfg.freeze = FREEZE_EC;
+  cfg.ec_start = 2;
+  cfg.ec_final = 7;
+  cfg.ff_start = o.ff_step;
+  cfg.ff_final = o.ff_step;
+  cfg.fb_start = o.fb_step;
+  cfg.fb_final = o.fb_step;
+  cfg.gear_interval = 0;
+  cfg.loop = loop_word(&o, 0);
+  cfg.ref = o.ref;
+  cfg.hold = o.hold;
+  cec_double_reset(port);
+  port->ff[o.ref] = 1.0;
+  cfg.gain = cfg.gain * 7 / 10;
+  cec_double_configure(port, &cfg);
+  pl.farend_on = 1;
+  pl.tx_on = 0;
+  printf("loop %s PAM-%d Nec %d Nff %d Nfb %d REF %d hold %d SNR %.1f dB start phase %+d\n", o.loop_path, levels,
+         o.nec, o.nff, o.nfb, o.ref, o.hold, o.snr_db, o.start_phase);
+  printf("GAIN %d KP %d THRESH %d AGC_STEP %d ff step %d then %d, fb step %d then %d, leakage %d\n", cfg.gain, o.kp,
+         o.thresh, o.agc_step, o.ff_step, o.ff_track, o.fb_step, o.fb_track, o.leak);
+  run_stage(port, &pl, &o, o.acquire_blocks, "acquire", st);
+  report("acquire", st, st->windows / 2);
+
+  /* 2. Echo training with the far end silent, equalizer and feedback filter frozen, loops held */
+  cfg.mode = MODE_TRAIN;
+  cfg.freeze = FREEZE_FF | FREEZE_FB;
+  cfg.gain = 256;
+  cfg.gear_interval = 1024;
+  cfg.loop = loop_word(&o, !o.open);
+  cec_double_configure(port, &cfg);
+  pl.farend_on = 0;
+  pl.tx_on = 1;
+  run_stage(port, &pl, &o, o.train_blocks, "train", st);
+  report("train", st, st->windows - 8);
+
+  /* 3. Data mode: every filter adapts (the held taps aside) and both loops run */
+  cfg.mode = MODE_DATA;
+  cfg.freeze = 0;
+  cfg.leak = o.leak;
+  cfg.ff_start = o.ff_track;
+  cfg.ff_final = o.ff_track;
+  cfg.fb_start = o.fb_track;
+  cfg.fb_final = o.fb_track;
+  cfg.ec_start = cfg.ec_final = 7 + (int)lround(log2(port->gain / 256.0));
+  cec_double_configure(port, &cfg);
+  pl.farend_on = 1;
+  printf("data mode: GAIN %d, echo step %d\n", cfg.gain, cfg.ec_final);
+  run_stage(port, &pl, &o, 8 * WINDOW, "enter", st);
+  report("enter", st, 0);
+  run_stage(port, &pl, &o, o.data_blocks, "data", st);
+  report("data", st, 0);
+  report("data", st, st->windows / 2);
+  phase_ref = mean_of(st->phase, st->windows - 8, st->windows);
+  mse_ref = mean_of(st->mse, st->windows - 16, st->windows);
+
+  if (o.step_phase != 0 || o.step_db != 0.0) {
+    pl.phase += o.step_phase;
+    pl.level *= pow(10.0, o.step_db / 20.0);
+    run_stage(port, &pl, &o, o.data_blocks, "step", st);
+    report("step", st, 0);
+    report("step", st, st->windows / 2);
+    settle_blocks(st, phase_ref, mse_ref, &phase_block, &mse_block);
+    printf("step of %+d phase steps and %+.1f dB: phase within one step from block %d, MSE of the next 4096 blocks within 1 dB from block %d\n",
+           o.step_phase, o.step_db, phase_block, mse_block);
+    for (i = 0; i < 8; i++) printf("  window %d: phase %+6.2f MSE %.3e\n", i, st->phase[i], st->mse[i]);
+  }
+  printf("final phase %+d PHASE_POS %+d g %.1f range errors %d\n", pl.phase, port->phase_pos, port->gain,
+         pl.range_errors);
+  free(port);
+  free(st);
+  return pl.range_errors != 0;
+}

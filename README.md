@@ -44,8 +44,9 @@ is Verilog-2005 for one 96 MHz clock on IHP SG13G2.
 * Delayed block LMS on all three filters, with power-of-two steps, gear shift,
   leakage, gradient decimation, per-filter freeze, no-gradient marks and
   round-half-to-even updates.
-* Timing loop (Mueller-Muller detector, PI filter of shifts, AFE phase steps of
-  1/64 symbol) and gain loops (AGC of the digital gain against the mean level,
+* Timing loop (precursor detector on the slicer error, PI filter of shifts,
+  held equalizer cursor and precursor taps, AFE phase steps of 1/64 symbol)
+  and gain loops (AGC of the digital gain against the mean level,
   AFE gain steps of 1.5 dB chosen from the raw peak), commands in the port's
   own TDM slot, and compensation of every receive sample back to the gain at
   enable. Loops are held in echo training.
@@ -163,13 +164,17 @@ cores has not been measured in its final form.
   1.05 dB from the double-precision model, against 1 dB. Two roundings of the
   update were tried (a dither was worse, round half to even is kept). With the
   noise 75 dB down the 256-tap gap is 0.73 to 1.69 dB.
-* The timing loop is tested only with a unit-cursor equalizer and no feedback
-  filter adapting, because the Mueller-Muller detector works on the soft value
-  after the feedback filter, which an adapting first feedback tap biases. A
-  phase step also moves the echo path, so a trained port that acquires its
-  phase in data mode loses part of its echo reduction until it adapts again.
-  The bring-up order (acquire, then train, then track) is proposed in the
-  datapath document and not tested.
+* The timing loop locks where the first precursor at the slicer is zero, and
+  its lock is unique only with the equalizer's cursor and precursor taps held
+  (MODE.REF and HOLD). The bring-up that provides them (equalizer first with
+  the timing loop off, then echo training, then data mode) and its figures come
+  from the double-precision model (`make loop-run`), not from the RTL. There
+  the lock held on every case with decisions that are mostly right, but on the
+  2 km loop at PAM-16 and 32 and the 3.5 km loop at PAM-32 the equalizer of the
+  first step leaves an MSE of 0.2 to 0.6 level² and the phase wanders by up to
+  four steps. At PAM-16 the MSE takes up to 15,000 blocks to come back within
+  1 dB after a phase or level step, because the canceller re-adapts slowly at
+  its data-mode step.
 * No layout (`make pnr`) has been made, and the whole-engine timing above is
   before placement with an ideal clock. The unit table in the physical design
   document comes from unit runs that predate the pipelining changes of this
@@ -193,9 +198,7 @@ cores has not been measured in its final form.
   the port restarts it. At 60 dB of echo reduction RES_POWER holds only tens of
   counts, so the reduction read over APB moves by about 0.3 dB per count.
 * The loop status words keep the previous run's values after an enable until
-  the first block of the new run has finished. After 16 or more consecutive
-  drops the block number modulo 16 can make the loops reuse a stale last
-  symbol or hold off a gain step.
+  the first block of the new run has finished.
 * TUSER carries the block number modulo 16, so a sink cannot count 16 or more
   consecutive drops of one port from the stream alone (OVERRUNS counts them).
 * The unit testbenches of the loops and the monitors check against references
