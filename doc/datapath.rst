@@ -1128,8 +1128,9 @@ Data-mode figures
 
 These figures come from ``make loop-run``, which runs the double-precision
 model with its loops closed through a plant built like the testbench's, on the
-five RLC loops of the test cases (300 m, 1,200 m, 2 km, 3.5 km and 6 km) with 8
-feedback taps, the noise 70 dB below the echo, and the settings above. A step is
+five RLC loops of the test cases (300 m, 1,200 m, 2 km, 3.5 km and 6 km) at
+PAM-4, 16 and 32 with 0, 8 and 16 feedback taps, the noise 70 dB below the
+echo, and the settings above. Each figure holds for all three feedback lengths. A step is
 applied after 20,480 blocks of data mode and followed for 20,480 more. The
 phase figures count PHASE_POS in 256-block means, and the MSE figures compare
 the mean over the next 4,096 blocks with the mean over the 4,096 blocks before
@@ -1142,24 +1143,25 @@ steady data mode                   PHASE_POS stays within one step of the phase 
                                    end of step 1 (two adjacent values) for 20,480
                                    blocks, with at most one command per 500 blocks
                                    on average
-phase step of 4 late or early,     back within one step by block 768, and the MSE
-PAM-4                              within 1 dB from block 1,280, on all five loops
+phase step of 4 late or early,     back within one step by block 1,024, and the MSE
+PAM-4                              within 1 dB from block 2,816, on all five loops
 phase step of 4, PAM-16            back within one step by block 768 on the 300 m and
-                                   1,200 m loops and by block 9,728 on the others; the
-                                   MSE within 1 dB from block 9,472 on the 300 m and
-                                   1,200 m loops
-far-end level step of 3 dB         MSE within 1 dB from block 1,280 at PAM-4 on all
+                                   1,200 m loops and by block 14,592 on the 3.5 km and
+                                   6 km loops; the MSE within 1 dB from block 9,472 on
+                                   the 300 m and 1,200 m loops
+far-end level step of 3 dB         MSE within 1 dB from block 1,536 at PAM-4 on all
                                    five loops, up or down, and after a rise at PAM-16
-                                   from block 15,360 on the 300 m and 1,200 m loops
+                                   from block 16,128 on the 300 m and 1,200 m loops
 residual echo in data mode         40 to 50 dB below the echo at PAM-4 and PAM-16, set
                                    by the canceller's adaptation against the far-end
                                    signal at the echo step 7 + G
 ================================== ===================================================
 
-The slow PAM-16 recovery is the canceller's. A phase step changes the echo path
-seen through the equalizer, and at PAM-16 the residual echo that the step
-leaves weighs more against the smaller slicer error, so the MSE returns only as
-fast as the canceller adapts at its data-mode step.
+We take the slow PAM-16 recovery to be the canceller's. A phase step changes
+the echo path seen through the equalizer, and at PAM-16 the residual echo that
+the step leaves weighs more against the smaller slicer error, so the MSE would
+return only as fast as the canceller adapts at its data-mode step. The runs do
+not separate this from the slow equalizer steps of data mode.
 
 The MSE register (in 2^-26 level²) settles near
 

@@ -172,7 +172,7 @@ cores has not been measured in its final form.
   the lock held on every case with decisions that are mostly right, but on the
   2 km loop at PAM-16 and 32 and the 3.5 km loop at PAM-32 the equalizer of the
   first step leaves an MSE of 0.2 to 0.6 level² and the phase wanders by up to
-  four steps. At PAM-16 the MSE takes up to 15,000 blocks to come back within
+  four steps. At PAM-16 the MSE takes up to 16,000 blocks to come back within
   1 dB after a phase or level step, because the canceller re-adapts slowly at
   its data-mode step.
 * No layout (`make pnr`) has been made, and the whole-engine timing above is
