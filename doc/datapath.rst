@@ -540,7 +540,7 @@ Scheduler outputs (cec_sched)
 Signal             Width  Meaning
 ================== ====== ========================================================
 slot_valid         1      first cycle of a slot or history-only job
-slot_desc          230    descriptor, from registers, held until the next slot_valid
+slot_desc          237    descriptor, from registers, held until the next slot_valid
 slot_busy          1      a slot or job occupies this cycle (for the busy counter)
 now                16     free-running timestamp
 issue_valid        1      a block was issued or dropped (to control)

@@ -100,13 +100,17 @@ coefficient bank (each of 16)  384 x 24      RM_IHPSG13_1P_512x32_c2_bm_bist  1
 transmit history line          1,584 x 48    RM_IHPSG13_1P_512x64_c2_bm_bist  4
 receive history line           336 x 128     RM_IHPSG13_1P_512x64_c2_bm_bist  2
 block buffer                   144 x 176     RM_IHPSG13_2P_256x32_c2_bm_bist  6
-active configuration           96 x 200      RM_IHPSG13_2P_256x32_c2_bm_bist  7
-shadow configuration           48 x 187      RM_IHPSG13_2P_256x32_c2_bm_bist  6
+active configuration           96 x 207      RM_IHPSG13_2P_256x32_c2_bm_bist  7
+shadow configuration           48 x 194      RM_IHPSG13_2P_256x32_c2_bm_bist  7
 feedback state                 48 x 307      RM_IHPSG13_2P_256x32_c2_bm_bist  10
 control port table             48 x 56       flip-flops                       
 control excess table           48 x 17       flip-flops                       
 output FIFO                    64 x 37       flip-flops                       
 ============================== ============= ================================ ======
+
+MODE.REF and HOLD widened both configuration arrays by seven bits, which adds
+one macro to the shadow configuration. The synthesis results below were taken
+before that change.
 
 The macros' LEF, GDS and slow, typical and fast Liberty files are taken from
 the PDK by ``syn/config.mk``. The power grid for the macros (``VDD!``,

@@ -105,6 +105,9 @@ module cec_adapt (
   reg [PORT_W-1:0] port_reg[0:1];
   reg [DECIM_W-1:0] decim_reg[0:1];
   reg [FREEZE_W-1:0] freeze_reg[0:1];
+  reg [`CEC_NFF_W-1:0] ref_reg[0:1];
+  reg keep_ref_reg[0:1];
+  reg keep_pre_reg[0:1];
   reg [LEAK_W-1:0] leak_reg[0:1];
   reg [SHIFT_W-1:0] step_ec_reg[0:1];
   reg [SHIFT_W-1:0] step_ff_reg[0:1];
@@ -119,12 +122,17 @@ module cec_adapt (
   wire desc_phase = slot_desc[`CEC_DESC_PHASE];
   wire [FILL_W-1:0] desc_fill = slot_desc[`CEC_DESC_FILL];
   wire [STEP_W-1:0] desc_gear = slot_desc[`CEC_DESC_GEAR_OFS];
+  wire desc_pll_on = slot_desc[`CEC_CFG_PLL_ON];
+  wire desc_keep = slot_desc[`CEC_CFG_HOLD] && slot_desc[`CEC_CFG_MODE] == `CEC_MODE_DATA;
 
   always @(posedge clk) begin
     if (desc_take) begin
       port_reg[desc_phase] <= slot_desc[`CEC_DESC_PORT];
       decim_reg[desc_phase] <= slot_desc[`CEC_CFG_DECIM];
       freeze_reg[desc_phase] <= slot_desc[`CEC_CFG_FREEZE];
+      ref_reg[desc_phase] <= slot_desc[`CEC_CFG_REF];
+      keep_ref_reg[desc_phase] <= desc_keep;
+      keep_pre_reg[desc_phase] <= desc_keep && desc_pll_on;
       leak_reg[desc_phase] <= slot_desc[`CEC_CFG_LEAK];
       // Echo taps adapt on levels scaled by 2^-(P+1), which adds P + 1 to their shift
       step_ec_reg[desc_phase] <= {1'b0, gear_step(
@@ -223,7 +231,23 @@ module cec_adapt (
     hold1_odd_reg <= row_index[0];
   end
 
+  // Held equalizer taps. Words 6 and 7 of row c hold taps 2c and 2c+1, and
+  // their write enables drop for the reference tap and, with PLL_ON, the taps
+  // before it.
+  wire [1:0] row_keep;
+
+  genvar j;
+  generate
+    for (j = 0; j < 2; j = j + 1) begin : g_keep
+      wire [`CEC_NFF_W:0] tap = {row_index, j[0]};
+      wire [`CEC_NFF_W:0] ref_tap = {1'b0, ref_reg[row_phase]};
+      assign row_keep[j] = (keep_ref_reg[row_phase] && tap == ref_tap) ||
+          (keep_pre_reg[row_phase] && tap < ref_tap);
+    end
+  endgenerate
+
   reg held_phase_reg;
+  reg [1:0] held_keep_reg;
   reg [ADDR_W-1:0] held_addr_reg;
   reg [WORDS*KIND_W-1:0] held_kind_reg;
   reg [WORDS*FB_IDX_W-1:0] held_fb_idx_reg;
@@ -234,6 +258,7 @@ module cec_adapt (
   always @(posedge clk) begin
     if (hold1_valid_next) begin
       held_phase_reg <= row_phase;
+      held_keep_reg <= row_keep;
       held_addr_reg <= row_addr;
       held_kind_reg <= row_kind;
       held_fb_idx_reg <= row_fb_idx;
@@ -277,6 +302,7 @@ module cec_adapt (
   wire [ADDR_W-1:0] src_addr = held_reg[2] ? held_addr_reg : row_addr;
   wire [`CEC_TX_WIN*TX_W-1:0] src_tx = held_reg[2] ? held_tx_reg : win_tx_grad;
   wire [`CEC_RX_WIN*RX_W-1:0] src_rx = held_reg[3] ? held_rx_reg : win_rx_grad;
+  wire [1:0] src_keep = held_reg[1] ? held_keep_reg : row_keep;
   wire [WORDS*KIND_W-1:0] src_kind;
   wire [WORDS*FB_IDX_W-1:0] src_fb_idx;
   wire [WORDS*COEF_W-1:0] src_words;
@@ -377,8 +403,9 @@ module cec_adapt (
         wire [4:0] dec_pos = NEWEST - {1'b0, fb_idx};
         assign fb_window[m*DEC_W+:DEC_W] = src_dec[dec_pos*DEC_W+:DEC_W];
       end
+      wire kept = (w >= WORDS - 2) && src_keep[w%2];
       assign word_write[w] = (is_ec && !src_freeze[`CEC_FREEZE_EC]) ||
-          (is_ff && !src_freeze[`CEC_FREEZE_FF]) || (is_fb && !src_freeze[`CEC_FREEZE_FB]);
+          (is_ff && !src_freeze[`CEC_FREEZE_FF] && !kept) || (is_fb && !src_freeze[`CEC_FREEZE_FB]);
 
       if (w < EC_WORDS) begin : g_narrow
         localparam [3:0] TX_BASE = 5 - w;

@@ -93,6 +93,8 @@ module cec_ctrl_apb (
           field_mask[`CEC_CFG_PAM] = {`CEC_PAM_W{1'b1}};
           field_mask[`CEC_CFG_DECIM] = {`CEC_DECIM_W{1'b1}};
           field_mask[`CEC_CFG_FREEZE] = {`CEC_FREEZE_W{1'b1}};
+          field_mask[`CEC_CFG_REF] = {`CEC_NFF_W{1'b1}};
+          field_mask[`CEC_CFG_HOLD] = 1'b1;
         end
         4'd4: begin
           field_mask[`CEC_CFG_EC_START] = {`CEC_STEP_W{1'b1}};
@@ -200,9 +202,13 @@ module cec_ctrl_apb (
     write_word[`CEC_CFG_GAIN] = s_apb_pwdata[`CEC_GAIN_W-1:0];
     write_word[`CEC_CFG_LOOP] = s_apb_pwdata[`CEC_LOOPREG_W-1:0];
     write_word[`CEC_CFG_MON] = s_apb_pwdata[`CEC_MONREG_W-1:0];
+    write_word[`CEC_CFG_REF] = s_apb_pwdata[`CEC_MODEREG_REF];
+    write_word[`CEC_CFG_HOLD] = s_apb_pwdata[`CEC_MODEREG_HOLD];
   end
 
   localparam [SHADOW_W-1:0] RESET_WORD = {
+    1'b0,
+    {`CEC_NFF_W{1'b0}},
     {`CEC_MONREG_W{1'b0}},
     {`CEC_LOOPREG_W{1'b0}},
     `CEC_GAIN_ONE,
@@ -318,6 +324,8 @@ module cec_ctrl_apb (
         shadow_rdata[`CEC_MODEREG_PAM] = shadow_word[`CEC_CFG_PAM];
         shadow_rdata[`CEC_MODEREG_DECIM] = shadow_word[`CEC_CFG_DECIM];
         shadow_rdata[`CEC_MODEREG_FREEZE] = shadow_word[`CEC_CFG_FREEZE];
+        shadow_rdata[`CEC_MODEREG_REF] = shadow_word[`CEC_CFG_REF];
+        shadow_rdata[`CEC_MODEREG_HOLD] = shadow_word[`CEC_CFG_HOLD];
       end
       4'd4: begin
         shadow_rdata[`CEC_STEP_EC_START] = shadow_word[`CEC_CFG_EC_START];

@@ -6,12 +6,13 @@ module cec_adapt_chk (
     input wire                                  clk,
     input wire                                  rst,
     input wire                                  slot_valid,
-    // Only the phase, history-only and freeze fields are checked here.
+    // Only the phase, history-only, freeze and held-tap fields are checked here.
     // verilator lint_off UNUSEDSIGNAL
     input wire [               `CEC_DESC_W-1:0] slot_desc,
     // verilator lint_on UNUSEDSIGNAL
     input wire                                  row_valid,
     input wire                                  row_phase,
+    input wire [                `CEC_ROW_W-1:0] row_index,
     input wire [          `CEC_POOL_ADDR_W-1:0] row_addr,
     input wire [`CEC_ROW_WORDS*`CEC_KIND_W-1:0] row_kind,
     input wire                                  fbs_valid,
@@ -40,9 +41,18 @@ module cec_adapt_chk (
   // Freeze bits of each phase's slot
   wire normal_slot = slot_valid && !slot_desc[`CEC_DESC_HIST_ONLY];
   logic [`CEC_FREEZE_W-1:0] freeze_q[2];
+  logic hold_q[2];
+  logic pll_q[2];
+  logic [`CEC_NFF_W-1:0] ref_q[2];
 
   always_ff @(posedge clk) begin
-    if (normal_slot) freeze_q[slot_desc[`CEC_DESC_PHASE]] <= slot_desc[`CEC_CFG_FREEZE];
+    if (normal_slot) begin
+      freeze_q[slot_desc[`CEC_DESC_PHASE]] <= slot_desc[`CEC_CFG_FREEZE];
+      hold_q[slot_desc[`CEC_DESC_PHASE]] <= slot_desc[`CEC_CFG_HOLD] &&
+          slot_desc[`CEC_CFG_MODE] == `CEC_MODE_DATA;
+      pll_q[slot_desc[`CEC_DESC_PHASE]] <= slot_desc[`CEC_CFG_PLL_ON];
+      ref_q[slot_desc[`CEC_DESC_PHASE]] <= slot_desc[`CEC_CFG_REF];
+    end
   end
 
   // Words of the bus row that must not be written
@@ -53,9 +63,15 @@ module cec_adapt_chk (
     for (int w = 0; w < WORDS; w++) begin
       logic [KIND_W-1:0] kind;
       logic [`CEC_FREEZE_W-1:0] freeze;
+      int tap;
+      logic held_tap;
       kind = row_kind[w*KIND_W+:KIND_W];
       freeze = freeze_q[row_phase];
+      tap = 2 * int'(row_index) + w - `CEC_EC_PER_ROW;
+      held_tap = hold_q[row_phase] && (tap == int'(ref_q[row_phase]) ||
+          (pll_q[row_phase] && tap < int'(ref_q[row_phase])));
       keep_out[w] = (kind == `CEC_KIND_PAD) ||
+          (kind == `CEC_KIND_FF && held_tap) ||
           (kind == `CEC_KIND_EC && freeze[`CEC_FREEZE_EC]) ||
           (kind == `CEC_KIND_FF && freeze[`CEC_FREEZE_FF]) ||
           (kind == `CEC_KIND_FB && freeze[`CEC_FREEZE_FB]);
@@ -122,6 +138,7 @@ bind cec_adapt cec_adapt_chk u_adapt_chk (
     .slot_desc       (slot_desc),
     .row_valid       (row_valid),
     .row_phase       (row_phase),
+    .row_index       (row_index),
     .row_addr        (row_addr),
     .row_kind        (row_kind),
     .fbs_valid       (fbs_valid),

@@ -63,6 +63,8 @@ unsigned cec_regs_field(int index) {
     case 10: return CEC_MON_VALUE(15, 0, 15, 0xfff, 0);
     case 11: return CEC_PSTAT_CONV | CEC_PSTAT_FAREND | CEC_PSTAT_OVERRUN;
     case 12: return CEC_IRQ_CONV | CEC_IRQ_COMMIT | CEC_IRQ_FAREND;
+    case 13: return CEC_MODE_VALUE(CEC_MODE_TRAIN, 0, 0, 0) | CEC_MODE_REF(47, 1);
+    case 14: return CEC_MODE_REF(63, 0);
     default: return 0xffffffffu;
   }
 }

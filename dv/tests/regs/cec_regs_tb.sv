@@ -119,6 +119,15 @@ module cec_regs_tb;
     mode[`CEC_MODEREG_FREEZE] = 3'b101;
     check("MODE fields", cec_regs_field(1), mode);
 
+    mode = '0;
+    mode[`CEC_MODEREG_MODE] = `CEC_MODE_TRAIN;
+    mode[`CEC_MODEREG_REF] = 6'd47;
+    mode[`CEC_MODEREG_HOLD] = 1'b1;
+    check("MODE reference tap", cec_regs_field(13), mode);
+    mode = '0;
+    mode[`CEC_MODEREG_REF] = 6'd63;
+    check("MODE reference tap, edge", cec_regs_field(14), mode);
+
     step = '0;
     step[`CEC_STEP_EC_START] = 5'd1;
     step[`CEC_STEP_EC_FINAL] = 5'd2;

@@ -118,6 +118,8 @@ module cec_adapt_tb;
   int no_grad_first;
   int no_grad_marks;
   int frozen_words;
+  int held_words;
+  int held_pre_words;
   int pad_words;
   int sat_rows;
   int leak_rows;
@@ -147,6 +149,15 @@ module cec_adapt_tb;
     if (pick == 0) return (1 << (width - 1)) - 1 - $urandom_range(0, 3);
     if (pick == 1) return -(1 << (width - 1)) + $urandom_range(0, 3);
     return rand_signed(width);
+  endfunction
+
+
+  // Equalizer words that HOLD keeps in a data-mode block (Datapath, Equalizer reference tap)
+  function automatic bit held_tap(input logic [`CEC_DESC_W-1:0] desc, input int index);
+    int ref_tap;
+    if (!desc[`CEC_CFG_HOLD] || desc[`CEC_CFG_MODE] != `CEC_MODE_DATA) return 1'b0;
+    ref_tap = int'(desc[`CEC_CFG_REF]);
+    return index == ref_tap || (desc[`CEC_CFG_PLL_ON] && index < ref_tap);
   endfunction
 
   function automatic int rand_step();
@@ -252,6 +263,11 @@ module cec_adapt_tb;
     desc[`CEC_DESC_SEQ] = k[3:0];
     desc[`CEC_DESC_MOD3] = 2'(k % 3);
     desc[`CEC_DESC_GEAR_OFS] = gear[4:0];
+
+    // Reference tap, often inside the region so that held words come up
+    if ($urandom_range(0, 1) == 0) desc[`CEC_CFG_REF] = 6'($urandom_range(0, 2 * rows - 1));
+    if ($urandom_range(0, 1) == 0) desc[`CEC_CFG_MODE] = `CEC_MODE_DATA;
+    desc[`CEC_CFG_HOLD] = $urandom_range(0, 1);
 
     // Symbol sequences: levels and samples from before the enable are zero
     n_prev = 8 * (k - 1);
@@ -374,6 +390,9 @@ module cec_adapt_tb;
           pad_words++;
         end else if (freeze[filter]) begin
           frozen_words++;
+        end else if (filter == 1 && held_tap(desc, 2 * c + w - `CEC_EC_PER_ROW)) begin
+          held_words++;
+          if (2 * c + w - `CEC_EC_PER_ROW < int'(desc[`CEC_CFG_REF])) held_pre_words++;
         end else begin
           next_word = cec_model_lms_word(word, grad, step_used[filter], leak,
                                          (filter == 1) ? -1 : 1, no_grad, sat);
@@ -623,6 +642,8 @@ module cec_adapt_tb;
              no_grad_fill, no_grad_first, no_grad_marks);
     $display("frozen words %0d, padding words %0d, saturated rows %0d, leaky rows %0d",
              frozen_words, pad_words, sat_rows, leak_rows);
+    $display("held equalizer words %0d, of them before the reference %0d", held_words,
+             held_pre_words);
     $display("tight slot joins: after paired %0d, after a lone row %0d, into paired %0d",
              tight_after_paired, tight_after_lone, tight_into_paired);
     $display("feedback words with fewer than three blocks of history %0d", fb_words_history);
@@ -637,6 +658,8 @@ module cec_adapt_tb;
     require_cover("first slot under a configuration", no_grad_first);
     require_cover("marked previous block", no_grad_marks);
     require_cover("frozen word", frozen_words);
+    require_cover("held reference word", held_words - held_pre_words);
+    require_cover("held word before the reference", held_pre_words);
     require_cover("padding word", pad_words);
     require_cover("saturated row", sat_rows);
     require_cover("leaky row", leak_rows);
