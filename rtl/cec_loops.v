@@ -5,7 +5,7 @@
 // feedback unit two cycles later and queues the state under the slot's
 // feedback phase. The block's output beats, which carry the
 // port, are matched to the oldest block of either phase and run through the
-// Mueller-Muller detector and the AGC sum at one symbol per cycle. After the
+// precursor detector and the AGC sum at one symbol per cycle. After the
 // last beat the update stages produce the new state, which is written back
 // together with the AFE command request.
 module cec_loops (
@@ -61,7 +61,8 @@ module cec_loops (
   localparam WORD_W = `CEC_STAT_WORD_W;
   localparam DATA_W = `CEC_APB_DATA_W;
   localparam SYMBOL_W = SOFT_W + DEC_W;
-  localparam TERM_W = SOFT_W + DEC_W;
+  localparam ERROR_W = SOFT_W + 1;
+  localparam TERM_W = ERROR_W + DEC_W;
   localparam AGC_TERM_W = SOFT_W + 2;
   localparam PAM_W = `CEC_PAM_W;
   localparam POST_LAT = `CEC_POST_LAT;
@@ -126,23 +127,46 @@ module cec_loops (
       .rd_data(state_rd_data)
   );
 
-  // Restart bits. A dropped block 0 leaves the loop state of the previous
-  // run in the RAM, so the port's next normal slot must not read it.
-  wire restart_set = slot_valid && slot_desc[`CEC_DESC_HIST_ONLY] &&
-      slot_desc[`CEC_DESC_FILL] == {6{1'b0}};
+  // Restart bits and drop counts. A dropped block 0 leaves the loop state of
+  // the previous run in the RAM, so the port's next normal slot must not read
+  // it. Every history-only job raises its port's drop count, which saturates
+  // at 3, and the next normal slot takes the count and clears it.
+  localparam DROP_W = 2;
+
+  wire hist_job = slot_valid && slot_desc[`CEC_DESC_HIST_ONLY];
+  wire restart_set = hist_job && slot_desc[`CEC_DESC_FILL] == {6{1'b0}};
+  wire [PORT_W-1:0] job_port = slot_desc[`CEC_DESC_PORT];
   reg [PORTS-1:0] restart_reg;
+  reg [DROP_W-1:0] drops_reg[0:PORTS-1];
   reg issue_restart_reg;
+  reg [DROP_W-1:0] issue_drops_reg;
 
   always @(posedge clk) begin
     if (rst) begin
       restart_reg <= {PORTS{1'b0}};
     end else if (restart_set) begin
-      restart_reg[slot_desc[`CEC_DESC_PORT]] <= 1'b1;
+      restart_reg[job_port] <= 1'b1;
     end else if (slot_read) begin
-      restart_reg[slot_desc[`CEC_DESC_PORT]] <= 1'b0;
+      restart_reg[job_port] <= 1'b0;
     end
     if (slot_read) begin
-      issue_restart_reg <= restart_reg[slot_desc[`CEC_DESC_PORT]];
+      issue_restart_reg <= restart_reg[job_port];
+      issue_drops_reg   <= drops_reg[job_port];
+    end
+  end
+
+  always @(posedge clk) begin : drop_counts
+    integer port;
+    for (port = 0; port < PORTS; port = port + 1) begin
+      if (rst) begin
+        drops_reg[port] <= {DROP_W{1'b0}};
+      end else if (job_port == port[PORT_W-1:0]) begin
+        if (hist_job && drops_reg[port] != {DROP_W{1'b1}}) begin
+          drops_reg[port] <= drops_reg[port] + 1'b1;
+        end else if (slot_read) begin
+          drops_reg[port] <= {DROP_W{1'b0}};
+        end
+      end
     end
   end
 
@@ -167,7 +191,11 @@ module cec_loops (
   wire [G_W-1:0] state_gain = issue_afresh ? config_gain : state_rd_data[`CEC_LOOP_ST_G];
   wire [G_W-1:0] issue_gain = (issue_data && issue_loop[`CEC_LOOPREG_AGC_ON]) ?
       state_gain : config_gain;
-  wire issue_prev_ok = !issue_afresh && state_rd_data[`CEC_LOOP_ST_SEQ] == issue_seq - 1'b1;
+  wire issue_prev_ok = !issue_afresh && issue_drops_reg == {DROP_W{1'b0}};
+
+  // After two or more drops the last gain command is already at the AFE, and
+  // SEQ alone could match a stale gain SEQ.
+  wire issue_gain_valid = state_rd_data[`CEC_LOOP_ST_GAIN_VALID] && !issue_drops_reg[1];
 
   // A fresh start takes the initial state. The queued g is the one the block
   // writes back unless the AGC moves it, so a training block carries the
@@ -189,7 +217,7 @@ module cec_loops (
       issue_ctx[CTX_PHASE_STEPS+:COUNT_W] = state_rd_data[`CEC_LOOP_ST_PHASE_STEPS];
       issue_ctx[CTX_GAIN_STEPS+:COUNT_W] = state_rd_data[`CEC_LOOP_ST_GAIN_STEPS];
       issue_ctx[CTX_GAIN_SEQ+:SEQ_W] = state_rd_data[`CEC_LOOP_ST_GAIN_SEQ];
-      issue_ctx[CTX_GAIN_VALID] = state_rd_data[`CEC_LOOP_ST_GAIN_VALID];
+      issue_ctx[CTX_GAIN_VALID] = issue_gain_valid;
     end
     issue_ctx[CTX_PREV_OK] = issue_prev_ok;
     issue_ctx[CTX_PREV+:SYMBOL_W] = {
@@ -266,6 +294,13 @@ module cec_loops (
     end
   end
 
+  // Minus the slicer error of symbol s-1, 2^8 q(s-1) - soft(s-1)
+  wire [ERROR_W-1:0] prev_level = {
+    {(ERROR_W - DEC_W - `CEC_SOFT_ROUND) {b1_prev[DEC_W-1]}},
+    b1_prev[0+:DEC_W],
+    {`CEC_SOFT_ROUND{1'b0}}
+  };
+
   always @(posedge clk) begin
     if (b1_valid_reg) begin
       prev_symbol_reg[b1_phase] <= {b1_soft, b1_dec};
@@ -275,15 +310,14 @@ module cec_loops (
     end
   end
 
-  reg              b2_valid_reg;
-  reg              b2_phase_reg;
-  reg [ PAM_W-1:0] b2_pam_reg;
-  reg              b2_first_reg;
-  reg              b2_last_reg;
-  reg [SOFT_W-1:0] b2_soft_reg;
-  reg [ DEC_W-1:0] b2_dec_reg;
-  reg [SOFT_W-1:0] b2_prev_soft_reg;
-  reg [ DEC_W-1:0] b2_prev_dec_reg;
+  reg               b2_valid_reg;
+  reg               b2_phase_reg;
+  reg [  PAM_W-1:0] b2_pam_reg;
+  reg               b2_first_reg;
+  reg               b2_last_reg;
+  reg [ SOFT_W-1:0] b2_soft_reg;
+  reg [  DEC_W-1:0] b2_dec_reg;
+  reg [ERROR_W-1:0] b2_prev_error_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -291,17 +325,16 @@ module cec_loops (
     end else begin
       b2_valid_reg <= b1_valid_reg;
     end
-    b2_phase_reg     <= b1_phase;
-    b2_pam_reg       <= b1_ctx[CTX_PAM+:PAM_W];
-    b2_first_reg     <= b1_first;
-    b2_last_reg      <= b1_last;
-    b2_soft_reg      <= b1_soft;
-    b2_dec_reg       <= b1_dec;
-    b2_prev_soft_reg <= b1_prev[DEC_W+:SOFT_W];
-    b2_prev_dec_reg  <= b1_prev[0+:DEC_W];
+    b2_phase_reg      <= b1_phase;
+    b2_pam_reg        <= b1_ctx[CTX_PAM+:PAM_W];
+    b2_first_reg      <= b1_first;
+    b2_last_reg       <= b1_last;
+    b2_soft_reg       <= b1_soft;
+    b2_dec_reg        <= b1_dec;
+    b2_prev_error_reg <= prev_level - {b1_prev[DEC_W+SOFT_W-1], b1_prev[DEC_W+:SOFT_W]};
   end
 
-  // Beat stage 2: detector products and the AGC term
+  // Beat stage 2: detector product and the AGC term
   wire [AGC_TERM_W-1:0] mean_level = MEAN_LEVEL_PAM4 << b2_pam_reg;
   wire [  SOFT_W:0] soft_magnitude = b2_soft_reg[SOFT_W-1] ?
       -{b2_soft_reg[SOFT_W-1], b2_soft_reg} : {1'b0, b2_soft_reg};
@@ -310,8 +343,7 @@ module cec_loops (
   reg b3_phase_reg;
   reg b3_first_reg;
   reg b3_last_reg;
-  reg [TERM_W-1:0] b3_late_reg;
-  reg [TERM_W-1:0] b3_early_reg;
+  reg [TERM_W-1:0] b3_term_reg;
   reg [AGC_TERM_W-1:0] b3_agc_reg;
 
   always @(posedge clk) begin
@@ -323,8 +355,7 @@ module cec_loops (
     b3_phase_reg <= b2_phase_reg;
     b3_first_reg <= b2_first_reg;
     b3_last_reg  <= b2_last_reg;
-    b3_late_reg  <= $signed(b2_soft_reg) * $signed(b2_prev_dec_reg);
-    b3_early_reg <= $signed(b2_prev_soft_reg) * $signed(b2_dec_reg);
+    b3_term_reg  <= $signed(b2_prev_error_reg) * $signed(b2_dec_reg);
     b3_agc_reg   <= mean_level - {{(AGC_TERM_W - SOFT_W - 1) {1'b0}}, soft_magnitude};
   end
 
@@ -337,8 +368,7 @@ module cec_loops (
 
   always @(posedge clk) begin
     if (b3_valid_reg) begin
-      m_sum_reg[b3_phase_reg] <= m_base + {{(M_W - TERM_W) {b3_late_reg[TERM_W-1]}}, b3_late_reg} -
-          {{(M_W - TERM_W) {b3_early_reg[TERM_W-1]}}, b3_early_reg};
+      m_sum_reg[b3_phase_reg] <= m_base + {{(M_W - TERM_W) {b3_term_reg[TERM_W-1]}}, b3_term_reg};
       a_sum_reg[b3_phase_reg] <= a_base + {{(AGC_W - AGC_TERM_W) {b3_agc_reg[AGC_TERM_W-1]}}, b3_agc_reg};
     end
   end
@@ -497,7 +527,6 @@ module cec_loops (
     state_wr_data[`CEC_LOOP_ST_GAIN_STEPS] = update_gain_steps;
     state_wr_data[`CEC_LOOP_ST_SOFT] = update_symbol[DEC_W+:SOFT_W];
     state_wr_data[`CEC_LOOP_ST_DEC] = update_symbol[0+:DEC_W];
-    state_wr_data[`CEC_LOOP_ST_SEQ] = update_seq;
     state_wr_data[`CEC_LOOP_ST_GAIN_SEQ] = update_gain_seq;
     state_wr_data[`CEC_LOOP_ST_GAIN_VALID] = update_gain_valid;
   end

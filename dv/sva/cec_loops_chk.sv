@@ -8,6 +8,7 @@ module cec_loops_chk (
     input logic                       clk,
     input logic                       rst,
     input logic                       slot_read,
+    input logic                       hist_job,
     input logic [    `CEC_PORT_W-1:0] slot_port,
     input logic                       slot_train,
     input logic [    `CEC_GAIN_W-1:0] slot_gain,
@@ -15,6 +16,8 @@ module cec_loops_chk (
     input logic [    `CEC_GAIN_W-1:0] loop_gain,
     input logic                       issue_valid,
     input logic                       issue_phase,
+    input logic                       issue_prev_ok,
+    input logic                       issue_gain_valid,
     input logic [                2:0] tail_ptr_0,
     input logic [                2:0] tail_ptr_1,
     input logic [                2:0] beat_ptr_0,
@@ -63,11 +66,14 @@ module cec_loops_chk (
   logic stat_open;
   logic [1:0] train_slot;
   logic [`CEC_GAIN_W-1:0] train_gain[0:1];
+  logic [1:0] drops_seen[NPORTS];
+  logic [1:0] issue_drops;
 
   always_ff @(posedge clk) begin
     train_gain[0] <= slot_gain;
     train_gain[1] <= train_gain[0];
     if (rst) begin
+      for (int port = 0; port < NPORTS; port++) drops_seen[port] <= 2'd0;
       in_flight  <= '0;
       requested  <= '0;
       marks_seen <= 2'b00;
@@ -77,7 +83,10 @@ module cec_loops_chk (
       if (slot_read) begin
         in_flight[slot_port] <= 1'b1;
         requested[slot_port] <= 1'b0;
+        drops_seen[slot_port] <= 2'd0;
+        issue_drops <= drops_seen[slot_port];
       end
+      if (hist_job && drops_seen[slot_port] != 2'd3) drops_seen[slot_port] <= drops_seen[slot_port] + 2'd1;
       if (state_wr_en) in_flight[state_wr_port] <= 1'b0;
       if (cmd_req_valid) requested[cmd_req_port] <= 1'b1;
       for (int phase = 0; phase < 2; phase++) begin
@@ -122,6 +131,15 @@ module cec_loops_chk (
   a_write_before_read :
   assert property (@(posedge clk) disable iff (rst) slot_read |-> !in_flight[slot_port]);
 
+  // After a dropped block the next block takes no symbol -1, and after two or
+  // more no gain hold-off either, however long the run of drops
+  a_drop_no_symbol :
+  assert property (@(posedge clk) disable iff (rst)
+      issue_valid && issue_drops != 2'd0 |-> !issue_prev_ok);
+  a_drops_no_holdoff :
+  assert property (@(posedge clk) disable iff (rst)
+      issue_valid && issue_drops >= 2'd2 |-> !issue_gain_valid);
+
   // Echo training runs at the GAIN of its configuration
   a_train_gain :
   assert property (@(posedge clk) disable iff (rst)
@@ -151,6 +169,7 @@ bind cec_loops cec_loops_chk u_loops_chk (
     .clk            (clk),
     .rst            (rst),
     .slot_read      (slot_read),
+    .hist_job       (hist_job),
     .slot_port      (slot_desc[`CEC_DESC_PORT]),
     .slot_train     (slot_desc[`CEC_CFG_MODE] == `CEC_MODE_TRAIN),
     .slot_gain      (slot_desc[`CEC_CFG_GAIN]),
@@ -158,6 +177,8 @@ bind cec_loops cec_loops_chk u_loops_chk (
     .loop_gain      (loop_gain),
     .issue_valid    (issue_valid_reg),
     .issue_phase    (issue_phase),
+    .issue_prev_ok  (issue_prev_ok),
+    .issue_gain_valid(issue_gain_valid),
     .tail_ptr_0     (tail_ptr_reg[0]),
     .tail_ptr_1     (tail_ptr_reg[1]),
     .beat_ptr_0     (beat_ptr_reg[0]),

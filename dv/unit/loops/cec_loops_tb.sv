@@ -7,7 +7,7 @@ module cec_loops_tb;
 
   localparam int PORTS = 6;
   localparam int BLOCKS = 3000;
-  localparam int SATURATION_BLOCKS = 140;
+  localparam int SATURATION_BLOCKS = 240;
   localparam int WATCHDOG = (BLOCKS + 2 * SATURATION_BLOCKS) * 80 + 1000;
 
   // DUT
@@ -82,7 +82,6 @@ module cec_loops_tb;
     int gain_steps;
     int last_soft;
     int last_dec;
-    int last_seq;
     int gain_seq;
     bit gain_valid;
     bit seen;
@@ -95,6 +94,8 @@ module cec_loops_tb;
     int seq;
     int fill;
     int dropped_fill;
+    int dropped_count;
+    int drops_before;
     int pam;
     bit data;
     bit [30:0] loop;
@@ -120,7 +121,9 @@ module cec_loops_tb;
   int agc_changes = 0;
   int holds = 0;
   int restarts = 0;
+  int long_drop_runs = 0;
   bit restart_pending[PORTS];
+  int drop_count[PORTS];
   int expected_gain_queue[$];
   int expected_cmd_queue[$];
 
@@ -193,7 +196,7 @@ module cec_loops_tb;
       s.gain_valid = 0;
     end
     restart_pending[b.port] = 1'b0;
-    if (!fresh && s.last_seq == ((b.seq + 15) % 16)) begin
+    if (!fresh && b.drops_before == 0) begin
       prev_soft = s.last_soft;
       prev_dec  = s.last_dec;
     end else begin
@@ -201,7 +204,7 @@ module cec_loops_tb;
       prev_dec  = 0;
     end
     for (int i = 0; i < 8; i++) begin
-      m += longint'(b.soft_values[i]) * prev_dec - longint'(prev_soft) * b.decisions[i];
+      m += longint'(b.decisions[i]) * (256 * prev_dec - prev_soft);
       a += (1 << (b.pam + 9)) - abs_int(b.soft_values[i]);
       prev_soft = b.soft_values[i];
       prev_dec  = b.decisions[i];
@@ -232,7 +235,7 @@ module cec_loops_tb;
       if (s.g > 262143) s.g = 262143;
       if (s.g != gain_used) agc_changes++;
     end
-    hold = s.gain_valid && ((b.seq - s.gain_seq + 16) % 16 inside {1, 2});
+    hold = s.gain_valid && b.drops_before < 2 && ((b.seq - s.gain_seq + 16) % 16 inside {1, 2});
     if (b.data && !b.farend && b.loop[`CEC_LOOPREG_AFE_GAIN_ON]) begin
       if (b.peak >= raw_high && s.n > -8) begin
         gain_cmd = 3;
@@ -262,7 +265,6 @@ module cec_loops_tb;
     s.pos = s.pos & 16'hffff;
     s.last_soft = b.soft_values[7];
     s.last_dec = b.decisions[7];
-    s.last_seq = b.seq;
     s.seen = 1'b1;
     ref_state[b.port] = s;
     return phase_cmd * 4 + gain_cmd;
@@ -304,20 +306,28 @@ module cec_loops_tb;
     block_t b;
     b.port = port;
     b.phase = phase;
-    // Now and then a block is dropped or the port is enabled again, and
-    // block 0 of a new run can be dropped as well
+    // Now and then one block is dropped, or a run of 16 to 20 so that SEQ
+    // comes round again, or the port is enabled again, and block 0 of a new
+    // run can be dropped as well
     b.dropped_fill = -1;
+    b.dropped_count = 0;
     if ($urandom_range(0, 19) == 0) begin
-      b.dropped_fill = fill_count[port];
-      next_seq[port] = (next_seq[port] + 1) % 16;
-      if (fill_count[port] < 33) fill_count[port]++;
+      b.dropped_fill  = fill_count[port];
+      b.dropped_count = ($urandom_range(0, 3) == 0) ? $urandom_range(16, 20) : 1;
+      if (b.dropped_count > 1) long_drop_runs++;
+      for (int k = 0; k < b.dropped_count; k++) begin
+        next_seq[port] = (next_seq[port] + 1) % 16;
+        if (fill_count[port] < 33) fill_count[port]++;
+      end
     end
     if ($urandom_range(0, 49) == 0) begin
       next_seq[port]   = 0;
       fill_count[port] = 0;
       b.dropped_fill   = -1;
+      b.dropped_count  = 0;
       if ($urandom_range(0, 1) == 0) begin
         b.dropped_fill   = 0;
+        b.dropped_count  = 1;
         next_seq[port]   = 1;
         fill_count[port] = 1;
       end
@@ -427,24 +437,28 @@ module cec_loops_tb;
     b[0] = first;
     b[1] = second;
     for (int i = 0; i < 2; i++) begin
-      // History-only job of the port's dropped block
-      if (b[i].dropped_fill >= 0) begin
+      // History-only jobs of the port's dropped blocks
+      for (int k = 0; k < b[i].dropped_count; k++) begin
+        int fill = b[i].dropped_fill + k < 33 ? b[i].dropped_fill + k : 33;
         @(negedge clk);
         slot_valid = 1'b1;
         slot_desc = '0;
         slot_desc[`CEC_DESC_HIST_ONLY] = 1'b1;
         slot_desc[`CEC_DESC_PORT] = 6'(b[i].port);
-        slot_desc[`CEC_DESC_FILL] = 6'(b[i].dropped_fill);
-        if (b[i].dropped_fill == 0) begin
+        slot_desc[`CEC_DESC_FILL] = 6'(fill);
+        if (fill == 0) begin
           restart_pending[b[i].port] = 1'b1;
           restarts++;
         end
+        if (drop_count[b[i].port] < 3) drop_count[b[i].port]++;
         @(negedge clk);
         slot_valid = 1'b0;
       end
       @(negedge clk);
       slot_valid = 1'b1;
       slot_desc = descriptor(b[i]);
+      b[i].drops_before = drop_count[b[i].port];
+      drop_count[b[i].port] = 0;
       gain_used[i] = block_gain(b[i]);
       expected_gain_queue.push_back(gain_used[i]);
       @(negedge clk);
@@ -495,17 +509,18 @@ module cec_loops_tb;
     repeat (14) @(negedge clk);
   endtask
 
-  // Block of a directed case. The soft values lead the decisions by one
-  // symbol on a pattern of period four, so every symbol adds -62 x 32767 to m.
+  // Block of a directed case. The decisions alternate between 31 and -31 and
+  // each soft value has the sign of the next decision, so every symbol adds
+  // 31 x (-256 x 31 - 32767) = -1261793 to m.
   function automatic block_t directed_block(input int port, input int phase, input int number,
                                             input bit [30:0] loop);
     block_t b;
-    int pattern[4] = '{1, 1, -1, -1};
     b.port = port;
     b.phase = phase;
     b.seq = number % 16;
     b.fill = number < 33 ? number : 33;
     b.dropped_fill = -1;
+    b.dropped_count = 0;
     b.pam = 0;
     b.data = 1'b1;
     b.loop = loop;
@@ -514,8 +529,8 @@ module cec_loops_tb;
     b.clip = 1'b0;
     b.farend = 1'b0;
     for (int i = 0; i < 8; i++) begin
-      b.soft_values[i] = 32767 * pattern[(i+1)%4];
-      b.decisions[i]   = 31 * pattern[i%4];
+      b.soft_values[i] = (i % 2 == 0) ? -32767 : 32767;
+      b.decisions[i]   = (i % 2 == 0) ? 31 : -31;
     end
     return b;
   endfunction
@@ -579,6 +594,7 @@ module cec_loops_tb;
     for (int p = 0; p < PORTS; p++) begin
       next_seq[p]   = 0;
       fill_count[p] = 0;
+      drop_count[p] = 0;
       port_loop[p]  = random_loop();
       ref_state[p]  = '{default: 0};
     end
@@ -603,13 +619,14 @@ module cec_loops_tb;
     check(expected_gain_queue.size() == 0, "gains not delivered");
     check(expected_cmd_queue.size() == 0, "commands not requested");
     $display(
-        "loops: %0d checks, %0d commands (%0d later, %0d earlier, %0d up, %0d down), %0d AGC changes, %0d gain steps held off, %0d restarts",
+        "loops: %0d checks, %0d commands (%0d later, %0d earlier, %0d up, %0d down), %0d AGC changes, %0d gain steps held off, %0d restarts, %0d runs of 16 or more drops",
         checks, commands_seen, steps_later, steps_earlier, steps_up, steps_down, agc_changes,
-        holds, restarts);
+        holds, restarts, long_drop_runs);
     check(steps_later > 0 && steps_earlier > 0 && steps_up > 0 && steps_down > 0 && agc_changes > 0,
           "every kind of step happened");
     check(holds > 0 && restarts > 0,
           "gain steps held off and runs restarted after a dropped block 0");
+    check(long_drop_runs > 0, "no run of 16 or more drops");
     if (errors == 0) $display("PASS loops seed %0d: %0d checks", seed, checks);
     else $display("FAIL loops seed %0d: %0d of %0d checks failed", seed, errors, checks);
     $finish;
