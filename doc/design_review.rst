@@ -113,7 +113,7 @@ it.
        are chosen from the raw sample level.
      - ``make top-loopagc`` (AFE steps down on one port and up on the other
        after training, every beat bit-exact; the residual echo after the steps
-       is within 1 dB of before them on the first port and 1.36 dB above it on
+       is within 1 dB of before them on the first port and 1.29 dB above it on
        the second, a known issue)
    * - R-2
      - Block k+1 could read the gain before the loops unit had written block

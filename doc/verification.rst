@@ -245,11 +245,12 @@ review        design review R-3: a change committed after a port's symbols stopp
               two other ports. R-6: a port with L = 86 among 34 silent reference ports,
               its change to L = 44 held pending, a reference port refused as BLOCKING until
               the change lands and then accepted, with LOAD and BLOCKING read back
-loopphase     2 ports in data mode at PAM-4 with a unit cursor, PLL_ON, KP 4, KI 31 and
-              THRESH 8, the AFE 8 phase steps late on port 0 and early on port 1. The
-              plant's pulse must give Kd of 160 to 640, PHASE_POS must reach the lock
-              within one step by block 64 and stay there, and the slicer error must fall
-              by at least 1 dB
+loopphase     2 ports in data mode at PAM-4 with the equalizer frozen at two taps that null
+              the first precursor at the reference phase (cursor f(1)), PLL_ON, KP 3,
+              KI 31 and THRESH 8, the AFE 8 phase steps late on port 0 and early on port
+              1. The plant's pulse must give Kd of 60 to 320, PHASE_POS must reach the
+              lock within one step by block 64 and stay there, and the slicer error must
+              fall by at least 1 dB. The other loop tests use the same equalizer
 loopagc       2 ports trained to at least 60 dB, then data mode with g 6 dB high on port
               0 (raw level near full scale, AFE steps down) and 6 dB low on port 1 (raw
               level low, AFE steps up). At the end g must be within 1 dB of the ideal,

@@ -41,8 +41,32 @@ class cec_tb_loops;
   int gain_commands = 0;
   int clamped_blocks = 0;
 
+  // Equalizer operands of each port's first two taps, which carry the echo to z
+  real eq_tap[NUM_PORTS][2];
+
   function new(cec_tb_env owner);
     env = owner;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      eq_tap[p][0] = 1.0;
+      eq_tap[p][1] = 0.0;
+    end
+  endfunction
+
+  function void set_equalizer(int port, int word0, int word1);
+    eq_tap[port][0] = real'(word0 >>> 6) / 65536.0;
+    eq_tap[port][1] = real'(word1 >>> 6) / 65536.0;
+  endfunction
+
+  // Echo part of a receive sample after the compensation, of the echo alone or with the rounding of the bus
+  // and compensated samples; zero before the enable
+  function real echo_part(int port, int start, int sym, bit with_rounding);
+    int  n;
+    real coef;
+    if (sym < start) return 0.0;
+    n = plant.afe_gain_log[port][sym] - plant.afe_gain_log[port][start];
+    coef = real'(comp_coef(n)) / 16384.0;
+    if (!with_rounding) return plant.echo_log[port][sym] * coef;
+    return real'(comp_sample(plant.rx_log[port][sym], n)) - plant.other_log[port][sym] * coef;
   endfunction
 
   // C[n] of the gain compensation, from its definition
@@ -97,22 +121,23 @@ class cec_tb_loops;
         int  raw;
         real error;
         real echo;
-        real coef;
         real residual;
         error = real'(soft_value[s]) - 256.0 * real'(dec[s]);
         item.error_power += error * error;
 
-        // Echo as the filters see it after the engine's compensation, which is the model's because every
-        // beat matched, against the model's echo estimate. The AFE's gain position since the enable stands
-        // for the interface's n, and the clip of the block is worked out from it and the bus samples.
+        // Echo as the filters see it after the engine's compensation and the equalizer's first two taps,
+        // which is the model's because every beat matched, against the model's echo estimate. The AFE's
+        // gain position since the enable stands for the interface's n, and the clip of the block is worked
+        // out from it and the bus samples.
         sym  = start + 8 * index + s;
         n    = plant.afe_gain_log[port][sym] - plant.afe_gain_log[port][start];
         raw  = plant.rx_log[port][sym];
-        coef = real'(comp_coef(n)) / 16384.0;
-        echo = plant.echo_log[port][sym] * coef;
+        echo = eq_tap[port][0] * echo_part(port, start, sym, 0) +
+            eq_tap[port][1] * echo_part(port, start, sym - 1, 0);
         item.echo_power += echo * echo;
         item.residual_power += (echo - real'(est[s]) / 32.0) * (echo - real'(est[s]) / 32.0);
-        residual = real'(comp_sample(raw, n)) - plant.other_log[port][sym] * coef - real'(est[s]) / 32.0;
+        residual = eq_tap[port][0] * echo_part(port, start, sym, 1) +
+            eq_tap[port][1] * echo_part(port, start, sym - 1, 1) - real'(est[s]) / 32.0;
         item.sample_residual_power += residual * residual;
         if (raw == 32767 || raw == -32768) begin
           item.clipped = 1;

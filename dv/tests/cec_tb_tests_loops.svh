@@ -1,6 +1,6 @@
   // Timing and gain loop tests, included in the body of cec_tb_tests
 
-  localparam int LOOP_SHORT = 0;  // loop_g04_short.txt, the only loop whose PAM-4 eye is open at a unit cursor
+  localparam int LOOP_SHORT = 0;  // loop_g04_short.txt
 
   function int loop_word(int kp, int ki, int agc_step, int thresh, int raw_low, int raw_high, bit pll_on,
                          bit agc_on, bit afe_gain_on);
@@ -21,11 +21,27 @@
     return cursor;
   endfunction
 
-  // Mueller-Muller error of the far-end pulse at a unit cursor, in full scale: post-cursor minus precursor
-  function real mm_error(int loop_id, int at_phase);
+  // The loop tests run the equalizer frozen with its cursor on f(1) and f(0) set so that the far-end pulse
+  // has no first precursor at phase 0 (Datapath, Timing loop acquisition).
+  function real precursor_tap(int loop_id);
     int cursor;
     cursor = farend_cursor(loop_id);
-    return plant.farend_at(loop_id, cursor + 1, at_phase) - plant.farend_at(loop_id, cursor - 1, at_phase);
+    return -plant.farend_at(loop_id, cursor - 1, 0) / plant.farend_at(loop_id, cursor, 0);
+  endfunction
+
+  // First precursor and cursor of the far-end pulse through that equalizer, in full scale
+  function real precursor_error(int loop_id, int at_phase);
+    int cursor;
+    cursor = farend_cursor(loop_id);
+    return precursor_tap(loop_id) * plant.farend_at(loop_id, cursor, at_phase) +
+        plant.farend_at(loop_id, cursor - 1, at_phase);
+  endfunction
+
+  function real cursor_value(int loop_id, int at_phase);
+    int cursor;
+    cursor = farend_cursor(loop_id);
+    return plant.farend_at(loop_id, cursor, at_phase) +
+        precursor_tap(loop_id) * plant.farend_at(loop_id, cursor + 1, at_phase);
   endfunction
 
   // Phase step nearest to the zero of the detector
@@ -33,55 +49,64 @@
     int best;
     best = 0;
     for (int at_phase = -32; at_phase <= 32; at_phase++)
-    if (magnitude(mm_error(loop_id, at_phase)) < magnitude(mm_error(loop_id, best))) best = at_phase;
+    if (magnitude(precursor_error(loop_id, at_phase)) < magnitude(precursor_error(loop_id, best)))
+      best = at_phase;
     return best;
   endfunction
 
-  // Detector gain per block for one step of late sampling (Datapath, Timing loop acquisition). The zero of
-  // the detector falls between two steps, so the slope over the steps either side of the lock is used.
+  // Detector gain per block for one step of late sampling (Datapath, Timing loop acquisition), from the
+  // slope over the steps either side of the lock
   function real detector_gain(int loop_id, int lock, int pam_code);
     int levels;
     real mean_square;
     levels = 4 << pam_code;
     mean_square = real'(levels * levels - 1) / 3.0;
-    return 8.0 * 256.0 * mean_square * (mm_error(loop_id, lock - 1) - mm_error(loop_id, lock + 1)) / 2.0 /
-        plant.farend_at(loop_id, farend_cursor(loop_id), lock);
+    return 8.0 * 256.0 * mean_square *
+        (precursor_error(loop_id, lock + 1) - precursor_error(loop_id, lock - 1)) / 2.0 /
+        cursor_value(loop_id, lock);
   endfunction
 
   // g that puts the slicer levels on the far-end levels, for a transmit peak scaled by level
   function int ideal_gain(int loop_id, int at_phase, int pam_code, real level);
-    return int'(256.0 * real'((4 << pam_code) - 1) /
-                (level * plant.farend_at(loop_id, farend_cursor(loop_id), at_phase)));
+    return int'(256.0 * real'((4 << pam_code) - 1) / (level * cursor_value(loop_id, at_phase)));
   endfunction
 
-  // Echo taps of the plant at the start phase, equalizer at a unit cursor on f(0), feedback and padding zero
-  task load_plant_echo(input cec_cfg_t cfg, input int loop_id, input int at_phase, input real level);
+  // Echo taps of the plant at the start phase as the equalizer passes them, the equalizer's two taps,
+  // feedback taps and padding zero
+  task load_plant_echo(input int port, input cec_cfg_t cfg, input int loop_id, input int at_phase,
+                       input real level);
     int kind[8 * 43];
-    int echo_index;
     int levels;
+    real f0;
     region_kinds(cfg, kind);
     levels = 4 << cfg.pam;
-    echo_index = 0;
+    f0 = precursor_tap(loop_id);
     for (int i = 0; i < 8 * cfg_rows(cfg); i++) begin
       int value;
+      int c;
+      int w;
+      c = i / 8;
+      w = i % 8;
       value = 0;
       if (kind[i] == 1) begin
-        int c;
-        int w;
-        c = i / 8;
-        w = i % 8;
+        int echo_index;
+        real through;
         echo_index = 6 * c + w;
-        if (echo_index < cec_tb_plant::ECHO_TAPS)
-          value = int'(plant.echo_at(loop_id, echo_index, at_phase) * level *
-                       $pow(2.0, real'(24 + cfg.pam)) / real'(levels - 1));
-      end else if (kind[i] == 4) value = 1 << 22;
+        through = 0.0;
+        if (echo_index < cec_tb_plant::ECHO_TAPS) through = f0 * plant.echo_at(loop_id, echo_index, at_phase);
+        if (echo_index >= 1 && echo_index - 1 < cec_tb_plant::ECHO_TAPS)
+          through += plant.echo_at(loop_id, echo_index - 1, at_phase);
+        value = int'(through * level * $pow(2.0, real'(24 + cfg.pam)) / real'(levels - 1));
+      end else if (kind[i] == 4) value = int'(f0 * real'(1 << 22));
+      else if (kind[i] == 2 && 2 * c + w - 6 == 1) value = 1 << 22;
       pool_write(cfg.base + i, value);
     end
+    loops.set_equalizer(port, int'(f0 * real'(1 << 22)), 1 << 22);
   endtask
 
   task start_loop_port(input int port, input cec_cfg_t cfg, input int loop_id, input int at_phase,
                        input real level, input bit farend, input real noise);
-    load_plant_echo(cfg, loop_id, at_phase, level);
+    load_plant_echo(port, cfg, loop_id, at_phase, level);
     plant.port_setup(port, loop_id, farend, noise, level);
     plant.port_phase(port, at_phase);
     enable_port(port, cfg);
@@ -126,13 +151,13 @@
     lock = mm_lock(LOOP_SHORT);
     kd = detector_gain(LOOP_SHORT, lock, 0);
     $display("loopphase: detector zero at phase %0d, Kd %.1f", lock, kd);
-    check(kd >= 160.0 && kd <= 640.0, "loop-phase", $sformatf("plant pulse gives Kd %.1f", kd));
+    check(kd >= 60.0 && kd <= 320.0, "loop-phase", $sformatf("plant pulse gives Kd %.1f", kd));
 
     want = '{-8, 8};
     for (int p = 0; p < 2; p++) begin
       cfg = make_cfg(1024, 80, 8, 0, p * 112, 2, 0, 1, (1 << `CEC_FREEZE_FF) | (1 << `CEC_FREEZE_FB));
       cfg.gain = ideal_gain(LOOP_SHORT, lock, 0, 1.0);
-      cfg.loop = loop_word(4, 31, 0, 8, 0, 15, 1, 0, 0);
+      cfg.loop = loop_word(3, 31, 0, 8, 0, 15, 1, 0, 0);
       start_loop_port(p, cfg, LOOP_SHORT, lock - want[p], 1.0, 1, 2.0);
     end
     run_blocks(0, blocks);
@@ -607,7 +632,7 @@
       offset = random_range(-8, 8);
       port_cfg[p].gain = ideal_gain(LOOP_SHORT, lock, 0, level) * random_range(80, 125) / 100;
       port_cfg[p].loop = random_loop_word();
-      load_plant_echo(port_cfg[p], LOOP_SHORT, lock + offset, level);
+      load_plant_echo(p, port_cfg[p], LOOP_SHORT, lock + offset, level);
       plant.port_setup(p, LOOP_SHORT, 1, 2.0, level);
       plant.port_phase(p, lock + offset);
       if (p == 0) rng = draw;

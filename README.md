@@ -96,8 +96,8 @@ make lint elab test equiv mutants
 | Bit-exact model against the double-precision model, 256 taps | within 1 dB | 0.46 to 1.05 dB (one case misses) | `make echo-256` |
 | Echo reduction on the RTL, 6 ports PAM-4 to PAM-32, 80 and 256 taps, 60,000 symbols | at least 60 dB | 68.42 to 70.15 dB (69.88 and 69.16 dB on the two 256-tap ports), every beat bit-exact | `make echo-rtl` |
 | Parameter sweep, 64 corners and random values between them | every beat bit-exact | all corners in four admitted rounds plus a random round, every beat bit-exact | `make top-sweep` |
-| Timing loop, 8 phase steps early or late | settled within one step by block 64 | within one step from block 31 (late) and 28 (early) | `make top-loopphase` |
-| AGC from a 6 dB level error, AFE step compensated | residual echo within 1 dB of before the step | -0.78 dB (step down), +1.36 dB (steps up, misses) | `make top-loopagc` |
+| Timing loop, 8 phase steps early or late | settled within one step by block 64 | within one step from block 28 (late) and 37 (early) | `make top-loopphase` |
+| AGC from a 6 dB level error, AFE step compensated | residual echo within 1 dB of before the step | +0.07 dB (step down), +1.29 dB (steps up, misses) | `make top-loopagc` |
 
 The residual echo z is not visible at the engine's ports, so the RTL echo figure
 is computed from the model's z for each block. It stands because every output
@@ -155,11 +155,12 @@ cores has not been measured in its final form.
 ## Known issues
 
 * `make top-loopagc` fails and is listed in `dv/known_failures.txt`. After
-  the AGC has pulled a 6 dB low level in and the AFE has stepped its gain up to
-  the +7 clamp, the residual echo of that port is 1.36 dB above its level
-  before the steps, against a target of 1 dB (the port that steps down ends
-  0.78 dB below). The residual is about 0.25 LSB² there, where the measure moves
-  by about 1 dB between windows, and every beat matched the model.
+  the AGC has pulled a 6 dB low level in and the AFE has stepped its gain up
+  six times, the residual echo of that port is 1.29 dB above its level before
+  the steps, against a target of 1 dB (the port that steps down ends 0.07 dB
+  above). The residual is about 0.25 LSB² there, where the measure moves by
+  about 1 dB between windows, and every beat matched the model. Seed 2 passes
+  (+0.20 dB).
 * `make echo-256` fails and is listed: the 256-tap case decay80 at PAM-16 ends
   1.05 dB from the double-precision model, against 1 dB. Two roundings of the
   update were tried (a dither was worse, round half to even is kept). With the
