@@ -1170,8 +1170,21 @@ The MSE register (in 2^-26 level²) settles near
    MSE = 2^26 * E[q^2] * (2.5 * 10^(-SNR/10) + F)
 
 where SNR is the far-end power over the noise power at the AFE in dB and F is
-the equalizer's residual, 3e-4 on the 1,200 m loop with Nff = 24 and Nfb = 8.
-On that loop the model gave:
+the residual of the equalizer, the feedback filter and the canceller in steady
+data mode. A port is within 2 dB of the formula. With the settings above and
+0, 8 or 16 feedback taps the runs gave these values of F:
+
+=========== ================= =================
+Loop        PAM-4             PAM-16
+=========== ================= =================
+300 m       3.4e-4            3.4e-4
+1,200 m     2.3e-4 to 2.7e-4  2.4e-4 to 2.7e-4
+2 km        2.5e-3 to 3.6e-3  (no lock)
+3.5 km      8.5e-4 to 9.5e-4  2.0e-3 to 2.3e-3
+6 km        8.9e-4 to 9.4e-4  1.4e-3 to 1.7e-3
+=========== ================= =================
+
+On the 1,200 m loop with 8 feedback taps and the noise raised, the model gave:
 
 ========= ============ ============ ============ ============ ============
 PAM       SNR 20 dB    25 dB        30 dB        35 dB        40 dB
@@ -1180,9 +1193,27 @@ PAM-4     7.2e6        2.4e6        8.2e5        3.2e5        1.6e5
 PAM-16    (no lock)    (no lock)    1.4e7        5.6e6        2.8e6
 ========= ============ ============ ============ ============ ============
 
+Over 20,480 blocks of steady data mode the MSE averaged over 4,096 blocks stays
+within 1.7 dB (PAM-4) and 2.1 dB (PAM-16) of its lowest value.
+
+Every phase command moves the echo path seen through the equalizer, and the
+residual echo comes back only as fast as the canceller adapts. At THRESH = 11
+steady data mode makes 2 to 38 commands per 20,480 blocks, as the loop dithers
+between the two steps either side of the lock. On the 3.5 km and 6 km loops
+the data-mode MSE is three to six times that of step 1, and on the 6 km loop at
+PAM-16 most of the difference comes from the commands: the MSE is 0.12 level²
+with the loop running, 0.024 with it open and 0.063 at THRESH = 14
+(``loop_run --thresh=14``). THRESH = 14 sends only a few commands per 20,480
+blocks, but it takes 1,280 to 3,584 blocks to pull in a step of four at PAM-4,
+and at PAM-16 on the 6 km loop it does not pull one in within 20,480 blocks.
+We keep THRESH = 11.
+
 The lock needs decisions that are mostly right. With 0, 8 and 16 feedback
 taps it was shown for PAM-4 on all five loops, for PAM-16 on all but the 2 km
-loop, and for PAM-32 on the 300 m, 1,200 m and 6 km loops. On the 2 km loop at
+loop, and for PAM-32 on the 300 m, 1,200 m and 6 km loops. At PAM-16 on the
+3.5 km and 6 km loops the data-mode MSE is 0.12 to 0.19 level², near where
+PAM-16 decisions start to fail, and the lock there was shown in the
+double-precision model only. On the 2 km loop at
 PAM-16 and PAM-32 and the 3.5 km loop at PAM-32, the equalizer of step 1 ends
 with an MSE of 0.2 to 0.6 level², the decisions are poor, and the phase wanders
 by up to four steps from the acquisition phase.

@@ -69,6 +69,7 @@ struct options {
   int ff_track;
   int fb_track;
   int leak;
+  int ec_extra;
   int trace;
   unsigned long long seed;
 };
@@ -316,6 +317,7 @@ int main(int argc, char **argv) {
     else if (!strncmp(a, "--ff-track=", 11)) o.ff_track = atoi(a + 11);
     else if (!strncmp(a, "--fb-track=", 11)) o.fb_track = atoi(a + 11);
     else if (!strncmp(a, "--leak=", 7)) o.leak = atoi(a + 7);
+    else if (!strncmp(a, "--ec-extra=", 11)) o.ec_extra = atoi(a + 11);
     else if (!strncmp(a, "--trace=", 8)) o.trace = atoi(a + 8);
     else if (!strncmp(a, "--seed=", 7)) o.seed = strtoull(a + 7, NULL, 0);
     else if (a[0] != '-') o.loop_path = a;
@@ -411,7 +413,7 @@ int main(int argc, char **argv) {
   cfg.ff_final = o.ff_track;
   cfg.fb_start = o.fb_track;
   cfg.fb_final = o.fb_track;
-  cfg.ec_start = cfg.ec_final = 7 + (int)lround(log2(port->gain / 256.0));
+  cfg.ec_start = cfg.ec_final = 7 + (int)lround(log2(port->gain / 256.0)) + o.ec_extra;
   cec_double_configure(port, &cfg);
   pl.farend_on = 1;
   printf("data mode: GAIN %d, echo step %d\n", cfg.gain, cfg.ec_final);
@@ -420,6 +422,16 @@ int main(int argc, char **argv) {
   run_stage(port, &pl, &o, o.data_blocks, "data", st);
   report("data", st, 0);
   report("data", st, st->windows / 2);
+  {
+    double low = 1e300, high = 0.0;
+    int w;
+    for (w = 0; w + 16 <= st->windows; w += 16) {
+      double mean = mean_of(st->mse, w, w + 16);
+      if (mean < low) low = mean;
+      if (mean > high) high = mean;
+    }
+    printf("data MSE of 4096-block means from %.3e to %.3e level^2 (%.2f dB)\n", low, high, 10.0 * log10(high / low));
+  }
   phase_ref = mean_of(st->phase, st->windows - 8, st->windows);
   mse_ref = mean_of(st->mse, st->windows - 16, st->windows);
 
