@@ -287,7 +287,9 @@ the datapath document compares were run with the same harness on earlier
 versions of the double model, which are not kept.
 The run sets the steps from the constellation and the loop's level as the
 bring-up table does, and exits nonzero when the phase leaves the plant's range
-of one symbol either way.
+of one symbol either way. ``loop_run`` also takes one loop file and options such
+as ``--pam``, ``--nfb``, ``--snr``, ``--thresh``, ``--step-phase``,
+``--step-db``, ``--open`` (timing loop off in data mode) and ``--trace``.
 
 Options
 ~~~~~~~
