@@ -175,7 +175,10 @@ cores has not been measured in its final form.
   first step leaves an MSE of 0.2 to 0.6 level² and the phase wanders by up to
   four steps. At PAM-16 the MSE takes up to 16,000 blocks to come back within
   1 dB after a phase or level step, because the canceller re-adapts slowly at
-  its data-mode step.
+  its data-mode step. The loop dithers between the two steps either side of its
+  lock, and each command moves the echo path, so on the 6 km loop at PAM-16 the
+  data-mode MSE is 0.12 level² against 0.024 with the loop open. The lock at
+  PAM-16 on the 3.5 km and 6 km loops is shown in the double model only.
 * No layout (`make pnr`) has been made, and the whole-engine timing above is
   before placement with an ideal clock. The unit table in the physical design
   document comes from unit runs that predate the pipelining changes of this
