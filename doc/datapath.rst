@@ -1047,8 +1047,9 @@ equally likely symbols and correct decisions the mean of m is therefore
 whatever the feedback taps are doing. A Mueller-Muller detector on the soft
 value sees c(1) - b1 - c(-1) instead, so an adapting first feedback tap moves
 its zero. We tried two unbiased Mueller-Muller forms in the double-precision
-model (``make loop-run``): on g z before the feedback filter, and on the slicer
-input with only the term of b1 added back. With the equalizer at a unit cursor
+model, with the closed-loop harness of ``make loop-run`` on earlier versions of
+the model: on g z before the feedback filter, and on the slicer input with only
+the term of b1 added back. With the equalizer at a unit cursor
 on the RLC loops of the test cases, both ran to the end of the plant's phase
 range as soon as the feedback filter adapted, because the precursor that a
 unit-cursor equalizer leaves (c(-1) up to 0.38 on the 2 km loop) makes the
