@@ -55,6 +55,23 @@ class cec_tb_plant;
   int afe_gain_log[NUM_PORTS][$];
   int phase_log[NUM_PORTS][$];
 
+  // Own transmitter, hybrid and far-end levels, and the far-end symbol sent with each receive sample
+  bit tx_silent[NUM_PORTS];
+  real echo_level[NUM_PORTS];
+  real farend_level[NUM_PORTS];
+  int farend_now[NUM_PORTS];
+  int farend_log[NUM_PORTS][$];
+
+  // One step of the sampling phase and the far-end level, taken with symbol step_at
+  int step_at[NUM_PORTS];
+  int step_phase[NUM_PORTS];
+  real step_level[NUM_PORTS];
+
+  // Own transmitter and far end switched with symbol switch_at
+  int switch_at[NUM_PORTS];
+  bit switch_tx_silent[NUM_PORTS];
+  bit switch_farend[NUM_PORTS];
+
   // Command lines in every cycle they are not idle, and the commands the AFE took
   typedef struct {
     longint cycle;
@@ -85,6 +102,12 @@ class cec_tb_plant;
       clip_left[p] = 0;
       phase[p] = 0;
       afe_gain[p] = 0;
+      tx_silent[p] = 0;
+      echo_level[p] = 1.0;
+      farend_level[p] = 1.0;
+      farend_now[p] = 0;
+      step_at[p] = -1;
+      switch_at[p] = -1;
       rng[p] = seed_mix(seed, 100 + p);
       for (int i = 0; i < HIST; i++) tx_hist[p][i] = 0;
       for (int i = 0; i < FAREND_TAPS; i++) farend_hist[p][i] = 0;
@@ -202,6 +225,32 @@ class cec_tb_plant;
     period_at[port]   = at_symbol;
   endfunction
 
+  // Steps the sampling phase by phase_steps and scales the far-end signal by level from symbol at_symbol on
+  function void port_step(int port, int at_symbol, int phase_steps, real level);
+    step_at[port] = at_symbol;
+    step_phase[port] = phase_steps;
+    step_level[port] = level;
+  endfunction
+
+  // From symbol at_symbol on, the own transmitter is silent or not and the far end is on or off
+  function void port_switch(int port, int at_symbol, bit silent, bit farend);
+    switch_at[port] = at_symbol;
+    switch_tx_silent[port] = silent;
+    switch_farend[port] = farend;
+  endfunction
+
+  // Far-end signal rms in receive LSBs at the AFE's reset gain and phase 0
+  function real farend_rms(int port);
+    real sum;
+    int levels;
+    levels = 4 << pam[port];
+    sum = 0.0;
+    for (int i = 0; i < FAREND_TAPS; i++)
+      sum += farend_path[loop_of[port]][i] * farend_path[loop_of[port]][i];
+    return gain[port] * farend_level[port] * $sqrt(sum * real'(levels * levels - 1) / 3.0) /
+        real'(levels - 1) * 32768.0;
+  endfunction
+
   function void port_clip(int port, int count);
     clip_left[port] = count;
   endfunction
@@ -234,22 +283,34 @@ class cec_tb_plant;
     levels = 4 << pam[port];
     n = sent[port];
     loop_id = loop_of[port];
+    if (n == step_at[port]) begin
+      phase[port] += step_phase[port];
+      farend_level[port] *= step_level[port];
+      step_at[port] = -1;
+    end
+    if (n == switch_at[port]) begin
+      tx_silent[port] = switch_tx_silent[port];
+      farend_on[port] = switch_farend[port];
+      switch_at[port] = -1;
+    end
     tx = 2 * int'(next_random(port) % levels) - (levels - 1);
+    if (tx_silent[port]) tx = 0;
     tx_hist[port][n%HIST] = tx;
     at_phase = phase[port];
     afe = $pow(2.0, real'(afe_gain[port]) / 4.0);
 
     acc = 0.0;
     for (int i = 0; i < ECHO_TAPS; i++) begin
-      if (n - i >= 0) acc += echo_at(loop_id, i, at_phase) * real'(tx_hist[port][(n-i)%HIST]);
+      if (n - i >= 0) acc += echo_level[port] * echo_at(loop_id, i, at_phase) * real'(tx_hist[port][(n-i)%HIST]);
     end
     echo_now[port] = afe * gain[port] * acc / real'(levels - 1) * 32768.0;
     if (farend_on[port]) begin
       for (int i = FAREND_TAPS - 1; i > 0; i--) farend_hist[port][i] = farend_hist[port][i-1];
       farend_hist[port][0] = 2 * int'(next_random(port) % levels) - (levels - 1);
       for (int i = 0; i < FAREND_TAPS; i++)
-      acc += farend_at(loop_id, i, at_phase) * real'(farend_hist[port][i]);
+      acc += farend_level[port] * farend_at(loop_id, i, at_phase) * real'(farend_hist[port][i]);
     end
+    farend_now[port] = farend_on[port] ? farend_hist[port][0] : 0;
     acc   = acc / real'(levels - 1);
     value = afe * (gain[port] * acc + noise_sample(port)) * 32768.0;
     other_now[port] = value - echo_now[port];
@@ -323,6 +384,7 @@ class cec_tb_plant;
       other_log[port].push_back(other_now[port]);
       afe_gain_log[port].push_back(afe_gain[port]);
       phase_log[port].push_back(phase[port]);
+      farend_log[port].push_back(farend_now[port]);
       if (period_at[port] == sent[port] + 1) begin
         base16[port] = due16(port) + longint'(period_next[port]);
         base_sym[port] = sent[port] + 1;

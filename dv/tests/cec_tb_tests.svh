@@ -899,6 +899,7 @@ class cec_tb_tests extends cec_tb_env;
   virtual function void block_done(int port, int block, bit dropped);
     if (echo_on[port] && !dropped) echo_measure(port, block);
     if (port == gear_port) gear_follow(port, block);
+    if (bring_measure[port]) bring_block(port, block, dropped);
   endfunction
 
   // echo: echo training from zero echo taps on the plant's loops
@@ -1293,6 +1294,7 @@ class cec_tb_tests extends cec_tb_env;
   `include "cec_tb_tests_loops.svh"
   `include "cec_tb_tests_sweep.svh"
   `include "cec_tb_tests_mon.svh"
+  `include "cec_tb_tests_bringup.svh"
 
   task run_test(input string name);
     case (name)
@@ -1324,6 +1326,9 @@ class cec_tb_tests extends cec_tb_env;
       "evalcommit": test_evalcommit();
       "farend": test_farend();
       "irq": test_irq();
+      "bringup": test_bringup();
+      "longrun": test_longrun();
+      "loopstep": test_loopstep();
       default: begin
         $display("FAIL %s seed %0d: no such test", name, seed);
         $fatal(1, "unknown test");
