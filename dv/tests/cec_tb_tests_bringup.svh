@@ -1,123 +1,135 @@
 // Bring-up, long data-mode and step tests on the plant's loops, included in the body of cec_tb_tests
 
   localparam int BRINGUP_MAX = 4;
-  localparam int STAGE_ACQUIRE = 0;
+  localparam int STAGE_EQUALIZER = 0;
   localparam int STAGE_TRAIN = 1;
   localparam int STAGE_DATA = 2;
 
-  // Figures the tests hold the engine to
-  localparam int ACQUIRE_SETTLE_BLOCKS = 64;
+  // Figures of Datapath, "Bring-up" and "Data-mode figures"
+  localparam int REFERENCE_TAP = 3;
   localparam real ECHO_TARGET_DB = 60.0;
   localparam real NOISE_BELOW_ECHO_DB = 70.0;
-  localparam real MSE_TARGET_DB = -20.0;
-  localparam int PHASE_BOUND = 2;
-  localparam real MSE_DRIFT_DB = 1.0;
-  localparam int DRIFT_WINDOW = 1000;
-  localparam int STEP_PULL_IN_BLOCKS = 400;
+  localparam int TRAIN_SYMBOLS_MAX = 60_000;
+  localparam int PHASE_SPREAD = 1;
+  localparam int STEP_SETTLE_BLOCKS = 1024;
+  localparam int STEP_WINDOW = 1024;
   localparam real STEP_RETURN_DB = 1.0;
-  localparam int MSE_WINDOW = 64;
+  localparam real RESIDUAL_ECHO_MIN_DB = 40.0;
+  localparam real EQUALIZER_RESIDUAL_G05 = 3.0e-4;
+
+  // Figures the specification does not give yet, derived from the plant
+  localparam real MSE_MARGIN_DB = 3.0;
+  localparam real MSE_DRIFT_DB = 1.0;
+  localparam int DRIFT_WINDOW = 1024;
+  localparam int MSE_WINDOW = 256;
 
   // Ports under bring-up, numbered from 0
-  int bring_ports = 0;
   int bring_loop[BRINGUP_MAX];
-  int bring_lock[BRINGUP_MAX];
-  int bring_offset[BRINGUP_MAX];
   int bring_delay[BRINGUP_MAX];
+  int bring_phase_end[BRINGUP_MAX];
   cec_cfg_t bring_cfg[BRINGUP_MAX];
   int bring_stage_block[BRINGUP_MAX][3];
-  int bring_reference_tap = 2;
+  int bring_live_gain[BRINGUP_MAX];
 
   // Block counts of the stages, overridden by plusargs
-  int acquire_blocks = 128;
-  int train_blocks = 700;
-  int data_blocks = 1000;
-  int converge_blocks = 500;
+  int equalizer_blocks = 8192;
+  int data_blocks = 1024;
+  int converge_blocks = 256;
 
   function void bring_counts();
-    void'($value$plusargs("acquire_blocks=%d", acquire_blocks));
-    void'($value$plusargs("train_blocks=%d", train_blocks));
+    void'($value$plusargs("equalizer_blocks=%d", equalizer_blocks));
     void'($value$plusargs("data_blocks=%d", data_blocks));
     void'($value$plusargs("converge_blocks=%d", converge_blocks));
   endfunction
 
-  function real to_db(real value);
-    return (value <= 0.0) ? -999.0 : 10.0 * $log10(value);
+  function int round_log2(real value);
+    return int'($floor($ln(value) / $ln(2.0) + 0.5));
   endfunction
 
-  // Register settings of each step
-  function cec_cfg_t acquire_cfg(int port, int period, int pam, int nfb, int base, int gain);
+  function int clamp_shift(int value);
+    return (value < 0) ? 0 : (value > 31) ? 31 : value;
+  endfunction
+
+  // Register settings of the three steps
+  function int agc_shift(int pam, int gain);
+    return clamp_shift(round_log2($pow(2.0, real'(pam + 18)) / real'(gain)));
+  endfunction
+
+  function int equalizer_shift(int port, int gain, int nff);
+    real power;
+    power = (plant.farend_rms(port) / 32768.0) * (plant.farend_rms(port) / 32768.0);
+    return clamp_shift(round_log2($pow(2.0, 9.0) * 16.0 * power * real'(gain) * real'(nff) / 256.0));
+  endfunction
+
+  function int feedback_shift(int pam);
+    return 4 + 2 * pam;
+  endfunction
+
+  function cec_cfg_t equalizer_cfg(int port, int period, int pam, int nfb, int base, int gain);
     cec_cfg_t cfg;
-    cfg = make_cfg(period, 80, 24, nfb, base, 2, pam, 1, 7);
+    int ff_step;
+    cfg = make_cfg(period, 80, 24, nfb, base, 2, pam, 1, 1 << `CEC_FREEZE_EC);
+    cfg.ref = REFERENCE_TAP;
+    cfg.hold = 1;
+    ff_step = equalizer_shift(port, gain, cfg.nff);
+    cfg.ff_start = ff_step;
+    cfg.ff_final = ff_step;
+    cfg.fb_start = feedback_shift(pam);
+    cfg.fb_final = feedback_shift(pam);
+    cfg.gear = 0;
+    cfg.leak = 0;
     cfg.gain = gain;
-    cfg.loop = loop_word(4, 31, 0, 8, 0, 15, 1, 0, 0);
+    cfg.loop = loop_word(0, 31, agc_shift(pam, gain), 0, 0, 15, 0, 1, 0);
     cfg.mon = mon_word(4, 4, 0, 0, 0);
     return cfg;
   endfunction
 
   function cec_cfg_t train_cfg(cec_cfg_t from);
     cec_cfg_t cfg;
+    cec_cfg_t reset_cfg;
+    reset_cfg = cfg_reset_values();
     cfg = from;
     cfg.mode = 1;
     cfg.freeze = (1 << `CEC_FREEZE_FF) | (1 << `CEC_FREEZE_FB);
-    cfg.ec_start = 0;
-    cfg.ec_final = 0;
-    cfg.gear = 0;
+    cfg.ec_start = reset_cfg.ec_start;
+    cfg.ec_final = reset_cfg.ec_final;
+    cfg.gear = 1024;
     cfg.gain = 256;
+    cfg.loop = loop_word(4 + 2 * from.pam, 31, agc_shift(from.pam, from.gain), 11, 0, 15, 1, 1, 0);
     return cfg;
   endfunction
 
-  // The gear offset runs on from the enable, so data mode holds every step at one value
-  function cec_cfg_t data_cfg(cec_cfg_t from, int gain);
+  function cec_cfg_t data_cfg(cec_cfg_t from, int equalizer_step, int gain);
     cec_cfg_t cfg;
+    int echo_step;
     cfg = from;
+    echo_step = 7 + round_log2(real'(gain) / 256.0);
     cfg.mode = 2;
     cfg.freeze = 0;
-    cfg.ec_start = 9;
-    cfg.ec_final = 9;
-    cfg.ff_start = 16;
-    cfg.ff_final = 16;
-    cfg.fb_start = 12;
-    cfg.fb_final = 12;
-    cfg.gear = 0;
+    cfg.ec_start = echo_step;
+    cfg.ec_final = echo_step;
+    cfg.ff_start = equalizer_step + 4;
+    cfg.ff_final = equalizer_step + 4;
+    cfg.fb_start = feedback_shift(from.pam) + 4;
+    cfg.fb_final = feedback_shift(from.pam) + 4;
+    cfg.gear = 1024;
     cfg.gain = gain;
-    cfg.loop = loop_word(4, 31, 8, 8, 0, 15, 1, 0, 0);
-    cfg.mon = mon_word(4, 4, 0, 256, 19);
+    cfg.mon = mon_word(4, 4, 0, 0, 0);
     return cfg;
   endfunction
 
-  // Zero echo taps and the equalizer's unit cursor on its reference tap. With preset set, the tap before
-  // the reference cancels the far-end precursor and the feedback taps hold the postcursors, both from the
-  // plant's far-end response at the lock, because decision-directed adaptation needs an open eye to start.
-  bit bring_preset = 0;
-
-  task load_reference_cursor(input cec_cfg_t cfg, input int tap, input int loop_id, input int at_phase);
+  // Zero echo and feedback taps and the equalizer's unit cursor on the reference tap
+  task load_reference_cursor(input cec_cfg_t cfg);
     int kind[8 * 43];
-    int cursor;
-    int feedback;
-    real main;
     region_kinds(cfg, kind);
-    cursor = farend_cursor(loop_id);
-    main = plant.farend_at(loop_id, cursor, at_phase);
-    feedback = 0;
     for (int i = 0; i < 8 * cfg_rows(cfg); i++) begin
       int value;
-      int slot;
       value = 0;
-      if (kind[i] == 2 || kind[i] == 4) begin
-        slot = 2 * (i / 8) + (i % 8) - 6;
-        if (slot == tap) value = 1 << 22;
-        if (bring_preset && slot == tap - 1 && cursor > 0)
-          value = int'(-plant.farend_at(loop_id, cursor - 1, at_phase) / main * 4194304.0);
-      end else if (kind[i] == 3) begin
-        feedback++;
-        if (bring_preset && cursor + feedback < cec_tb_plant::FAREND_TAPS)
-          value = int'(plant.farend_at(loop_id, cursor + feedback, at_phase) / main * 4194304.0);
-      end
+      if ((kind[i] == 2 || kind[i] == 4) && 2 * (i / 8) + (i % 8) - 6 == cfg.ref) value = 1 << 22;
       pool_write(cfg.base + i, value);
     end
   endtask
 
-  // Noise 70 dB below the echo, so that training can read 60 dB with margin; the far-end SNR follows
   function real bring_noise(int loop_id, int pam);
     return echo_rms(loop_id, pam) * $pow(10.0, -NOISE_BELOW_ECHO_DB / 20.0);
   endfunction
@@ -125,51 +137,6 @@
   function real farend_snr_db(int port);
     return 20.0 * $log10(plant.farend_rms(port) / plant.noise_lsb[port]);
   endfunction
-
-  // Acquisition: data mode, own transmitter silent, far end on, the AFE off its lock by offset steps
-  task bring_enable(input int index, input int loop_id, input int period, input int pam, input int nfb,
-                    input int base, input int offset);
-    cec_cfg_t cfg;
-    int lock;
-    lock = mm_lock(loop_id);
-    bring_loop[index] = loop_id;
-    bring_lock[index] = lock;
-    bring_offset[index] = offset;
-    bring_delay[index] = farend_cursor(loop_id) + bring_reference_tap;
-    cfg = acquire_cfg(index, period, pam, nfb, base, ideal_gain(loop_id, lock, pam, 1.0));
-    bring_cfg[index] = cfg;
-    load_reference_cursor(cfg, bring_reference_tap, loop_id, lock);
-    ff_locate(index, cfg);
-    plant.port_setup(index, loop_id, 1, bring_noise(loop_id, pam), 1.0);
-    plant.port_phase(index, lock + offset);
-    plant.tx_silent[index] = 1;
-    enable_port(index, cfg);
-    bring_stage_block[index][STAGE_ACQUIRE] = 0;
-    $display("[%0d] bringup: port %0d loop %0d PAM-%0d Nfb %0d, lock at phase %0d, AFE starts at %0d, far-end SNR %.1f dB, noise %.2f LSB",
-             vif.cycle, index, loop_id, 4 << pam, nfb, lock, lock + offset, farend_snr_db(index),
-             plant.noise_lsb[index]);
-  endtask
-
-  // Commits a step of the sequence and switches the plant with the first block it applies to
-  task bring_stage(input int index, input int stage, input cec_cfg_t cfg, input bit silent, input bit farend);
-    int reason;
-    int block;
-    commit(index, cfg, reason);
-    check(reason == REASON_NONE, "bringup", $sformatf("port %0d step %0d refused with %0d", index, stage,
-          reason));
-    block = sb_events_block(index);
-    plant.port_switch(index, sb_epoch_start(index) + 8 * block, silent, farend);
-    bring_stage_block[index][stage] = block;
-    bring_cfg[index] = cfg;
-    settle(index);
-  endtask
-
-  // Every port below count delivers blocks more blocks
-  task run_stage(input int count, input int blocks);
-    int base[BRINGUP_MAX];
-    for (int p = 0; p < count; p++) base[p] = sb_blocks[p];
-    for (int p = 0; p < count; p++) run_blocks(p, blocks - (sb_blocks[p] - base[p]), watchdog_limit);
-  endtask
 
   // Echo as the canceller sees it through the equalizer, against the model's echo estimate. The taps are
   // read from the model after each block, which holds the words that filter the next one.
@@ -262,22 +229,36 @@
     end
   endfunction
 
-  function real mse_db(int port, int first, int last);
-    return loops.error_db(port, first, last);
+  // MSE in units of 2^-26 level^2 from the soft values and decisions of the beats
+  function real mse_value(int port, int first, int last);
+    real sum;
+    int  count;
+    sum   = 0.0;
+    count = 0;
+    for (int b = first; b <= last && b < loops.trace[port].size(); b++) begin
+      if (loops.trace[port][b].dropped) continue;
+      sum += loops.trace[port][b].error_power;
+      count += 8;
+    end
+    return (count == 0) ? 0.0 : sum / real'(count) / 65536.0 * 67108864.0;
   endfunction
 
-  // Largest distance of the model's phase position from want over a block range
-  function int phase_excursion(int port, int first, int last, int want);
-    int worst;
-    worst = 0;
+  function real mse_db(int port, int first, int last);
+    return to_db(mse_value(port, first, last) / 67108864.0);
+  endfunction
+
+  function real to_db(real value);
+    return (value <= 0.0) ? -999.0 : 10.0 * $log10(value);
+  endfunction
+
+  function void phase_range(int port, int first, int last, output int low, output int high);
+    low  = 1 << 30;
+    high = -(1 << 30);
     for (int b = first; b <= last && b < loops.trace[port].size(); b++) begin
-      int distance;
       if (loops.trace[port][b].dropped) continue;
-      distance = loops.phase_position(port, b) - want;
-      if (distance < 0) distance = -distance;
-      if (distance > worst) worst = distance;
+      if (loops.phase_position(port, b) < low) low = loops.phase_position(port, b);
+      if (loops.phase_position(port, b) > high) high = loops.phase_position(port, b);
     end
-    return worst;
   endfunction
 
   task read_status_word(input int port, input int offset, output bit [31:0] word);
@@ -297,12 +278,6 @@
     reduction = (residual == 0 || estimate == 0) ? 0.0 : 10.0 * $log10(real'(estimate) / real'(residual));
   endtask
 
-  task apb_mse_db(input int port, output real value);
-    bit [31:0] word;
-    read_status_word(port, 'h14, word);
-    value = (word == 0) ? -999.0 : 10.0 * $log10(real'(word) * $pow(2.0, -26.0));
-  endtask
-
   // Loop status words over APB against the model, once the port has stopped
   task loop_status_compare(input int port);
     int status[5];
@@ -314,73 +289,171 @@
             port, w, words[w], status[w]));
   endtask
 
-  // Acquisition checks: within one step of the lock by ACQUIRE_SETTLE_BLOCKS and there to the end
-  function void acquire_check(int port);
-    int last;
-    int settled;
-    int want;
-    last = bring_stage_block[port][STAGE_TRAIN] - 1;
-    want = -bring_offset[port];
-    settled = -1;
-    for (int b = last; b >= 0; b--) begin
-      if (loops.phase_position(port, b) < want - 1 || loops.phase_position(port, b) > want + 1) break;
-      settled = b;
+  // Commits a step of the sequence and switches the plant with the first block it applies to
+  task bring_stage(input int index, input int stage, input cec_cfg_t cfg, input bit silent, input bit farend);
+    int reason;
+    int block;
+    commit(index, cfg, reason);
+    check(reason == REASON_NONE, "bringup", $sformatf("port %0d step %0d refused with %0d", index, stage + 1,
+          reason));
+    block = sb_events_block(index);
+    plant.port_switch(index, sb_epoch_start(index) + 8 * block, silent, farend);
+    bring_stage_block[index][stage] = block;
+    bring_cfg[index] = cfg;
+    settle(index);
+  endtask
+
+  // Every port below count delivers blocks more blocks
+  task run_stage(input int count, input int blocks);
+    int base[BRINGUP_MAX];
+    for (int p = 0; p < count; p++) base[p] = sb_blocks[p];
+    for (int p = 0; p < count; p++) run_blocks(p, blocks - (sb_blocks[p] - base[p]), watchdog_limit);
+  endtask
+
+  // Step 1: data mode, own transmitter silent, far end on, the equalizer learning with the loops off
+  task bring_enable(input int index, input int loop_id, input int period, input int pam, input int nfb,
+                    input int base, input int at_phase);
+    cec_cfg_t cfg;
+    int gain;
+    bring_loop[index] = loop_id;
+    bring_delay[index] = farend_cursor(loop_id) + REFERENCE_TAP;
+    plant.port_setup(index, loop_id, 1, bring_noise(loop_id, pam), 1.0);
+    plant.port_phase(index, at_phase);
+    plant.pam[index] = pam;
+    plant.tx_silent[index] = 1;
+    gain = ideal_gain(loop_id, at_phase, pam, 1.0);
+    cfg = equalizer_cfg(index, period, pam, nfb, base, gain);
+    bring_cfg[index] = cfg;
+    load_reference_cursor(cfg);
+    ff_locate(index, cfg);
+    enable_port(index, cfg);
+    bring_stage_block[index][STAGE_EQUALIZER] = 0;
+    $display("[%0d] bringup: port %0d loop %0d PAM-%0d Nfb %0d at phase %0d, far-end SNR %.1f dB, GAIN %0d, ff step %0d, fb step %0d, AGC step %0d",
+             vif.cycle, index, loop_id, 4 << pam, nfb, at_phase, farend_snr_db(index), gain, cfg.ff_start,
+             cfg.fb_start, agc_shift(pam, gain));
+  endtask
+
+  // Step 2 runs until EST_POWER over RES_POWER reads 60 dB, checked every 64 blocks, or 60,000 symbols
+  task train_until(input int count, output int blocks_run);
+    bit done[BRINGUP_MAX];
+    int remaining;
+    blocks_run = 0;
+    for (int p = 0; p < count; p++) done[p] = 0;
+    remaining = count;
+    while (remaining > 0 && 8 * blocks_run < TRAIN_SYMBOLS_MAX) begin
+      run_stage(count, 64);
+      blocks_run += 64;
+      for (int p = 0; p < count; p++) begin
+        real reduction;
+        bit [31:0] residual;
+        bit [31:0] estimate;
+        if (done[p]) continue;
+        apb_echo_db(p, reduction, residual, estimate);
+        if (reduction >= ECHO_TARGET_DB) begin
+          done[p] = 1;
+          remaining--;
+        end
+      end
     end
-    $display("bringup: port %0d acquisition, PHASE_POS %0d at block %0d, within %0d +- 1 from block %0d",
-             port, loops.phase_position(port, last), last, want, settled);
-    check(settled >= 0 && settled <= ACQUIRE_SETTLE_BLOCKS, "acquire", $sformatf(
-          "port %0d: phase within %0d +- 1 from block %0d, want block %0d or earlier", port, want, settled,
-          ACQUIRE_SETTLE_BLOCKS));
-  endfunction
+  endtask
 
   // Training checks, read before the commit to data mode restarts the monitors
-  task train_check(input int port, output real tb_db, output real apb_db);
+  task train_check(input int port);
     int last;
+    real tb_db;
+    real apb_db;
     bit [31:0] residual;
     bit [31:0] estimate;
     last = loops.trace[port].size() - 1;
-    tb_db = bring_echo_db(port, last - MSE_WINDOW + 1, last);
+    tb_db = bring_echo_db(port, last - 63, last);
     apb_echo_db(port, apb_db, residual, estimate);
-    $display("bringup: port %0d echo reduction %.2f dB (testbench, blocks %0d-%0d), %.2f dB over APB (EST_POWER %0d, RES_POWER %0d)",
-             port, tb_db, last - MSE_WINDOW + 1, last, apb_db, estimate, residual);
+    $display("bringup: port %0d trained for %0d blocks, echo reduction %.2f dB (testbench, last 64 blocks), %.2f dB over APB (EST_POWER %0d, RES_POWER %0d)",
+             port, last + 1 - bring_stage_block[port][STAGE_TRAIN], tb_db, apb_db, estimate, residual);
     check(tb_db >= ECHO_TARGET_DB, "train", $sformatf("port %0d: echo reduction %.2f dB from the model's z",
           port, tb_db));
     check(apb_db >= ECHO_TARGET_DB, "train", $sformatf("port %0d: EST_POWER over RES_POWER %.2f dB", port,
           apb_db));
   endtask
 
-  // Data-mode checks from the convergence point to the end
-  function void data_check(int port, string name, output real final_db);
+  // Runs the three steps on ports 0 to count - 1
+  task bring_up(input int count, input int period, input int loop_id[BRINGUP_MAX], input int pam[BRINGUP_MAX],
+                input int nfb[BRINGUP_MAX], input int at_phase[BRINGUP_MAX], input int base);
+    int region;
+    int trained;
+    bit [31:0] word;
+    region = base;
+    for (int p = 0; p < count; p++) begin
+      bring_enable(p, loop_id[p], period, pam[p], nfb[p], region, at_phase[p]);
+      region += cfg_reserve(bring_cfg[p]);
+    end
+    run_stage(count, equalizer_blocks);
+
+    // Echo training with the far end silent
+    for (int p = 0; p < count; p++) begin
+      bring_phase_end[p] = loops.phase_position(p, loops.trace[p].size() - 1);
+      $display("bringup: port %0d equalizer learned, MSE %.2f dB over the last %0d blocks, PHASE_POS %0d", p,
+               mse_db(p, loops.trace[p].size() - MSE_WINDOW, loops.trace[p].size() - 1), MSE_WINDOW,
+               bring_phase_end[p]);
+      bring_stage(p, STAGE_TRAIN, train_cfg(bring_cfg[p]), 0, 0);
+    end
+    train_until(count, trained);
+    for (int p = 0; p < count; p++) train_check(p);
+
+    // Data mode with every filter adapting and both loops on, from the gain that the AGC reached
+    for (int p = 0; p < count; p++) begin
+      int equalizer_step;
+      read_status_word(p, 'h00, word);
+      bring_live_gain[p] = int'(word[17:0]);
+      equalizer_step = bring_cfg[p].ff_start;
+      bring_stage(p, STAGE_DATA, data_cfg(bring_cfg[p], equalizer_step, bring_live_gain[p]), 0, 1);
+      $display("bringup: port %0d data mode from block %0d with g %0d", p, bring_stage_block[p][STAGE_DATA],
+               bring_live_gain[p]);
+    end
+  endtask
+
+  // Data-mode checks of one port from its convergence point to the last block
+  function void data_check(int port, string name, bit formula_applies);
     int first;
     int last;
     int errors_seen;
     int symbols;
-    int excursion;
-    int want;
+    int low;
+    int high;
     real echo_db;
+    real mse;
+    real expected;
+    real mean_square;
+    int levels;
     first = bring_stage_block[port][STAGE_DATA] + converge_blocks;
     last = loops.trace[port].size() - 1;
-    want = -bring_offset[port];
     decision_errors(port, first, last, errors_seen, symbols);
-    final_db = mse_db(port, last - MSE_WINDOW + 1, last);
-    excursion = phase_excursion(port, first, last, want);
-    echo_db = bring_echo_db(port, bring_stage_block[port][STAGE_DATA], last);
-    $display("%s: port %0d data mode from block %0d, MSE %.2f dB (level^2) over the last %0d blocks, %0d decision errors in %0d symbols from block %0d",
-             name, port, bring_stage_block[port][STAGE_DATA], final_db, MSE_WINDOW, errors_seen, symbols,
-             first);
-    $display("%s: port %0d phase position %0d to %0d steps from the lock, residual echo %.2f dB below the echo in data mode (%.2f dB in the last %0d blocks)",
-             name, port, -excursion, excursion, echo_db,
-             bring_echo_db(port, last - MSE_WINDOW + 1, last), MSE_WINDOW);
+    mse = mse_value(port, last - MSE_WINDOW + 1, last);
+    phase_range(port, bring_stage_block[port][STAGE_DATA], last, low, high);
+    echo_db = bring_echo_db(port, first, last);
+    levels = 4 << bring_cfg[port].pam;
+    mean_square = real'(levels * levels - 1) / 3.0;
+    expected = 67108864.0 * mean_square * (2.5 * $pow(10.0, -farend_snr_db(port) / 10.0) + EQUALIZER_RESIDUAL_G05);
+    $display("%s: port %0d data mode from block %0d, MSE %.0f (%.2f dB level^2) over the last %0d blocks, %0d decision errors in %0d symbols from block %0d",
+             name, port, bring_stage_block[port][STAGE_DATA], mse, to_db(mse / 67108864.0), MSE_WINDOW,
+             errors_seen, symbols, first);
+    $display("%s: port %0d PHASE_POS %0d to %0d in data mode (%0d at the end of step 1), residual echo %.2f dB below the echo from block %0d",
+             name, port, low, high, bring_phase_end[port], echo_db, first);
     check(symbols > 0 && errors_seen == 0, "decisions", $sformatf(
           "port %0d: %0d decisions differ from the far-end symbols in %0d", port, errors_seen, symbols));
-    check(final_db <= MSE_TARGET_DB, "mse", $sformatf("port %0d: MSE %.2f dB, target %.2f dB", port, final_db,
-          MSE_TARGET_DB));
-    check(excursion <= PHASE_BOUND, "phase", $sformatf(
-          "port %0d: phase position %0d steps from the lock after convergence, bound %0d", port, excursion,
-          PHASE_BOUND));
+    check(high - low <= PHASE_SPREAD && low >= bring_phase_end[port] - 1 && high <= bring_phase_end[port] + 1,
+          "phase", $sformatf("port %0d: PHASE_POS %0d to %0d, %0d at the end of step 1", port, low, high,
+          bring_phase_end[port]));
+    check(echo_db >= RESIDUAL_ECHO_MIN_DB, "residual-echo", $sformatf(
+          "port %0d: residual echo %.2f dB below the echo in data mode", port, echo_db));
+    if (formula_applies) begin
+      $display("%s: port %0d MSE %.0f against %.0f from the far-end SNR of %.1f dB and F = %g", name, port,
+               mse, expected, farend_snr_db(port), EQUALIZER_RESIDUAL_G05);
+      check(to_db(mse / expected) <= MSE_MARGIN_DB, "mse", $sformatf(
+            "port %0d: MSE %.0f, %.2f dB above %.0f", port, mse, to_db(mse / expected), expected));
+    end
   endfunction
 
-  // Reference traffic on the ports above the bring-up ports, the pool above their regions
+  // Reference traffic on the ports above the bring-up ports
   task start_reference(input int first, input int base);
     for (int p = first; p < NUM_PORTS; p++) begin
       cec_cfg_t cfg;
@@ -390,96 +463,64 @@
     end
   endtask
 
-  // Runs the bring-up sequence on ports 0 to count - 1, each with its own loop, PAM order and feedback taps
-  task bring_up(input int count, input int period, input int loop_id[BRINGUP_MAX], input int pam[BRINGUP_MAX],
-                input int nfb[BRINGUP_MAX], input int offset[BRINGUP_MAX], input int base);
-    real tb_db[BRINGUP_MAX];
-    real apb_db[BRINGUP_MAX];
-    int region;
-    bring_ports = count;
-    region = base;
-    for (int p = 0; p < count; p++) begin
-      bring_enable(p, loop_id[p], period, pam[p], nfb[p], region, offset[p]);
-      region += cfg_reserve(bring_cfg[p]);
-    end
-    run_stage(count, acquire_blocks);
-
-    // Echo training with the far end silent
-    for (int p = 0; p < count; p++) bring_stage(p, STAGE_TRAIN, train_cfg(bring_cfg[p]), 0, 0);
-    for (int p = 0; p < count; p++) acquire_check(p);
-    run_stage(count, train_blocks);
-    for (int p = 0; p < count; p++) train_check(p, tb_db[p], apb_db[p]);
-
-    // Data mode with every filter adapting and the loops on
-    for (int p = 0; p < count; p++)
-      bring_stage(p, STAGE_DATA, data_cfg(bring_cfg[p], ideal_gain(bring_loop[p], bring_lock[p], bring_cfg[p].pam,
-                  1.0)), 0, 1);
-  endtask
-
-  // bringup: four ports brought up from reset under the reference load on 44 more ports
+  // bringup: four ports brought up from reset among 44 reference ports
   task test_bringup();
     int loop_id[BRINGUP_MAX];
     int pam[BRINGUP_MAX];
     int nfb[BRINGUP_MAX];
-    int offset[BRINGUP_MAX];
-    real final_db;
-    real apb_db;
+    int at_phase[BRINGUP_MAX];
     int position;
     bring_counts();
-    watchdog_limit = longint'(acquire_blocks + train_blocks + data_blocks) * 800 + 1_000_000;
+    watchdog_limit = longint'(equalizer_blocks + TRAIN_SYMBOLS_MAX / 8 + data_blocks) * 800 + 2_000_000;
     wait_ready();
     mon_check = 1;
     sink_ready_percent = 90;
-    bring_preset = 1;
-    loop_id = '{0, 0, 0, 2};
-    pam = '{0, 2, 2, 0};
-    nfb = '{8, 16, 8, 16};
-    offset = '{6, -6, 4, -4};
+    loop_id = '{2, 2, 0, 4};
+    pam = '{0, 2, 0, 2};
+    nfb = '{8, 8, 16, 16};
+    at_phase = '{0, 3, -2, 5};
     start_reference(BRINGUP_MAX, 0);
-    bring_up(BRINGUP_MAX, 1536, loop_id, pam, nfb, offset, 44 * 112);
+    bring_up(BRINGUP_MAX, 1536, loop_id, pam, nfb, at_phase, 44 * 112);
     run_stage(BRINGUP_MAX, data_blocks);
     for (int p = 0; p < BRINGUP_MAX; p++) begin
       apb_phase(p, position);
-      apb_mse_db(p, apb_db);
-      $display("bringup: port %0d PHASE_POS %0d and MSE %.2f dB read over APB", p, position, apb_db);
-      check(position >= -bring_offset[p] - PHASE_BOUND && position <= -bring_offset[p] + PHASE_BOUND, "phase",
-            $sformatf("port %0d: PHASE_POS %0d, lock at %0d", p, position, -bring_offset[p]));
-      check(apb_db <= MSE_TARGET_DB, "mse", $sformatf("port %0d: MSE word gives %.2f dB", p, apb_db));
+      $display("bringup: port %0d PHASE_POS %0d read over APB", p, position);
+      check(position >= bring_phase_end[p] - 1 && position <= bring_phase_end[p] + 1, "phase", $sformatf(
+            "port %0d: PHASE_POS %0d over APB, %0d at the end of step 1", p, position, bring_phase_end[p]));
     end
     finish_traffic();
     for (int p = 0; p < BRINGUP_MAX; p++) begin
-      data_check(p, "bringup", final_db);
+      data_check(p, "bringup", loop_id[p] == 2 && nfb[p] == 8);
       loop_status_compare(p);
     end
     check(sb_total_drops == 0, "bringup", $sformatf("%0d overruns", sb_total_drops));
   endtask
 
-  // longrun: one port through bring-up and then data_blocks blocks in data mode
+  // longrun: one port through bring-up and then data_blocks blocks of data mode
   task test_longrun();
     int loop_id[BRINGUP_MAX];
     int pam[BRINGUP_MAX];
     int nfb[BRINGUP_MAX];
-    int offset[BRINGUP_MAX];
+    int at_phase[BRINGUP_MAX];
     int first;
     int last;
     real reference_db;
     real worst_db;
-    real final_db;
     int windows;
     bring_counts();
-    if (!$test$plusargs("data_blocks=")) data_blocks = 2000;
-    watchdog_limit = longint'(acquire_blocks + train_blocks + data_blocks) * 600 + 1_000_000;
+    if (!$test$plusargs("data_blocks=")) data_blocks = 2048;
+    watchdog_limit = longint'(equalizer_blocks + TRAIN_SYMBOLS_MAX / 8 + data_blocks) * 600 + 2_000_000;
     wait_ready();
     mon_check = 1;
     sink_ready_percent = 90;
     loop_id = '{2, 0, 0, 0};
     pam = '{2, 0, 0, 0};
-    nfb = '{16, 0, 0, 0};
-    offset = '{5, 0, 0, 0};
-    bring_up(1, 1024, loop_id, pam, nfb, offset, 0);
+    nfb = '{8, 0, 0, 0};
+    at_phase = '{2, 0, 0, 0};
+    bring_up(1, 1024, loop_id, pam, nfb, at_phase, 0);
     run_stage(1, data_blocks);
     finish_traffic();
-    data_check(0, "longrun", final_db);
+    data_check(0, "longrun", 1);
     loop_status_compare(0);
 
     // MSE windows after convergence against the first one
@@ -502,69 +543,79 @@
     check(sb_drops[0] == 0, "longrun", $sformatf("%0d overruns", sb_drops[0]));
   endtask
 
-  // loopstep: a step of the sampling phase and then of the far-end level in data mode on two ports
+  // loopstep: a step of the sampling phase, then one of the far-end level, in data mode on two ports
   task test_loopstep();
     int loop_id[BRINGUP_MAX];
     int pam[BRINGUP_MAX];
     int nfb[BRINGUP_MAX];
-    int offset[BRINGUP_MAX];
+    int at_phase[BRINGUP_MAX];
     int phase_step[2];
     real level_step[2];
     int step_block[2][2];
-    real before_db[2][2];
-    real final_db;
     bring_counts();
-    watchdog_limit = longint'(acquire_blocks + train_blocks + data_blocks + 2 * STEP_PULL_IN_BLOCKS + 200) * 600 +
-        1_000_000;
+    watchdog_limit = longint'(equalizer_blocks + TRAIN_SYMBOLS_MAX / 8 + data_blocks + 4 * STEP_WINDOW + 400) * 600 +
+        2_000_000;
     wait_ready();
     mon_check = 1;
     sink_ready_percent = 90;
-    loop_id = '{0, 2, 0, 0};
+    loop_id = '{2, 0, 0, 0};
     pam = '{0, 2, 0, 0};
     nfb = '{8, 16, 0, 0};
-    offset = '{4, -4, 0, 0};
-    phase_step = '{5, -5};
+    at_phase = '{1, -3, 0, 0};
+    phase_step = '{4, -4};
     level_step = '{$pow(10.0, -3.0 / 20.0), $pow(10.0, 3.0 / 20.0)};
-    bring_up(2, 1024, loop_id, pam, nfb, offset, 0);
+    bring_up(2, 1024, loop_id, pam, nfb, at_phase, 0);
     run_stage(2, data_blocks);
 
-    // Phase step, then the level step once the phase has been pulled in
+    // The phase step, then the level step, each followed for two windows
     for (int kind = 0; kind < 2; kind++) begin
       for (int p = 0; p < 2; p++) begin
         int block;
         block = sb_next[p] + 4;
-        before_db[p][kind] = mse_db(p, loops.trace[p].size() - MSE_WINDOW, loops.trace[p].size() - 1);
         plant.port_step(p, sb_epoch_start(p) + 8 * block + 3, (kind == 0) ? phase_step[p] : 0,
                         (kind == 1) ? level_step[p] : 1.0);
         step_block[p][kind] = block;
       end
-      run_stage(2, STEP_PULL_IN_BLOCKS + 100);
+      run_stage(2, STEP_SETTLE_BLOCKS + STEP_WINDOW + 8);
     end
     finish_traffic();
 
     for (int p = 0; p < 2; p++) begin
       for (int kind = 0; kind < 2; kind++) begin
-        int back;
-        int end_block;
-        end_block = (kind == 0) ? step_block[p][1] - 1 : loops.trace[p].size() - 1;
-        back = -1;
-        for (int b = step_block[p][kind]; b + MSE_WINDOW - 1 <= end_block; b++) begin
-          if (mse_db(p, b, b + MSE_WINDOW - 1) <= before_db[p][kind] + STEP_RETURN_DB) begin
-            back = b + MSE_WINDOW - 1 - step_block[p][kind];
-            break;
-          end
+        int at;
+        int low;
+        int high;
+        int settled;
+        int want;
+        real before_db;
+        real after_db;
+        at = step_block[p][kind];
+        before_db = mse_db(p, at - STEP_WINDOW, at - 1);
+        after_db = mse_db(p, at + STEP_SETTLE_BLOCKS, at + STEP_SETTLE_BLOCKS + STEP_WINDOW - 1);
+
+        // The loop moves PHASE_POS against the plant's step, back to the lock
+        want = bring_phase_end[p] - ((kind == 0) ? phase_step[p] : 0);
+        if (kind == 1) want = loops.phase_position(p, at - 1);
+        settled = -1;
+        for (int b = at + 2 * STEP_WINDOW - 1; b >= at; b--) begin
+          if (loops.phase_position(p, b) < want - 1 || loops.phase_position(p, b) > want + 1) break;
+          settled = b - at;
         end
-        $display("loopstep: port %0d %s step at block %0d, MSE %.2f dB before, back within %.1f dB after %0d blocks, %.2f dB at the end of the stretch",
-                 p, (kind == 0) ? "phase" : "level", step_block[p][kind], before_db[p][kind], STEP_RETURN_DB,
-                 back, mse_db(p, end_block - MSE_WINDOW + 1, end_block));
-        check(back >= 0 && back <= STEP_PULL_IN_BLOCKS, "step-return", $sformatf(
-              "port %0d %s step: MSE back within %.1f dB after %0d blocks, want %0d or fewer", p,
-              (kind == 0) ? "phase" : "level", STEP_RETURN_DB, back, STEP_PULL_IN_BLOCKS));
+        phase_range(p, at + STEP_SETTLE_BLOCKS, at + STEP_SETTLE_BLOCKS + STEP_WINDOW - 1, low, high);
+        $display("loopstep: port %0d %s step at block %0d: MSE %.2f dB before, %.2f dB in blocks %0d to %0d after, PHASE_POS within %0d +- 1 from block %0d after, residual echo %.2f dB then %.2f dB below the echo",
+                 p, (kind == 0) ? "phase" : "level", at, before_db, after_db, STEP_SETTLE_BLOCKS,
+                 STEP_SETTLE_BLOCKS + STEP_WINDOW - 1, want, settled, bring_echo_db(p, at - STEP_WINDOW, at - 1),
+                 bring_echo_db(p, at + STEP_SETTLE_BLOCKS, at + STEP_SETTLE_BLOCKS + STEP_WINDOW - 1));
+        check(after_db <= before_db + STEP_RETURN_DB && after_db >= before_db - STEP_RETURN_DB, "step-mse",
+              $sformatf("port %0d %s step: MSE %.2f dB before, %.2f dB after", p,
+              (kind == 0) ? "phase" : "level", before_db, after_db));
+        check(settled >= 0 && settled <= STEP_SETTLE_BLOCKS, "step-phase", $sformatf(
+              "port %0d %s step: PHASE_POS within %0d +- 1 from block %0d after the step", p,
+              (kind == 0) ? "phase" : "level", want, settled));
+        check(high - low <= PHASE_SPREAD, "step-phase", $sformatf(
+              "port %0d %s step: PHASE_POS %0d to %0d after settling", p, (kind == 0) ? "phase" : "level", low,
+              high));
       end
-      check(loops.phase_position(p, loops.trace[p].size() - 1) + bring_offset[p] + phase_step[p] >= -PHASE_BOUND &&
-            loops.phase_position(p, loops.trace[p].size() - 1) + bring_offset[p] + phase_step[p] <= PHASE_BOUND,
-            "step-phase", $sformatf("port %0d: PHASE_POS %0d after a step of %0d from lock %0d", p,
-            loops.phase_position(p, loops.trace[p].size() - 1), phase_step[p], -bring_offset[p]));
       loop_status_compare(p);
     end
   endtask
