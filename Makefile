@@ -21,7 +21,7 @@ MODEL_SRC := dv/model/cec_model.c dv/model/cec_model_loops.c dv/model/cec_model_
 	dv/model/cec_model_double.c
 
 .PHONY: all lint elab test model-test model-test-build echo echo-build echo-default echo-256 loop-run regs-test \
-	regs-test-build tb-build echo-rtl synth loops mutants mutants-draw equiv clean syn-unit-coef_store \
+	regs-test-build tb-build echo-rtl bringup-full longrun-full loopstep-full synth loops mutants mutants-draw equiv clean syn-unit-coef_store \
 	syn-unit-coef_store-build syn-tb-build
 
 all: lint elab test
@@ -148,6 +148,12 @@ syn-top-%: syn-tb-build
 # Echo training on the RTL for the full 60,000 symbols (about ten minutes)
 echo-rtl: tb-build
 	$(BUILD)/top/cec_tb +test=echo +symbols=60000 +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED)
+
+# Bring-up, long run and step tests at the specification's lengths (about 25 to 50 minutes each)
+BRINGUP_FULL := bringup longrun loopstep
+
+$(addsuffix -full,$(BRINGUP_FULL)): %-full: tb-build
+	$(BUILD)/top/cec_tb +test=$* +full +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 # Synthesis and pre-layout timing of one unit
 UNIT ?= cec_top

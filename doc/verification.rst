@@ -167,7 +167,11 @@ while reset is taken.
 Tests
 -----
 
-Every test is run by ``make test``. The smoke test takes ``+freeze=N`` to
+Every test is run by ``make test``. The three bring-up tests use 2,048 blocks
+for step 1 of the bring-up, where the specification asks for 8,192, so that they
+stay near ten minutes each, and ``make bringup-full``, ``make longrun-full`` and
+``make loopstep-full`` run them at the specification's lengths outside CI (25 to
+50 minutes each). The smoke test takes ``+freeze=N`` to
 choose which filters adapt (7, all frozen, by default), the random test
 takes ``+rounds=N`` and ``+round_cycles=N`` (3 rounds of 120,000 cycles by
 default), the sweep test takes ``+rounds=N`` random rounds after its corner
@@ -311,6 +315,29 @@ irq           OVERRUN, SAT, CLIP, FAREND and CONV each raised on its own port (1
               naming the port, a write of one to the other flags leaving it set and a
               write of one to its own bit clearing it. COMMIT is not cleared by a zero
               and is cleared by a one
+bringup       4 ports brought up from reset among 44 reference ports at PERIOD 1536, in the
+              three steps of Datapath, "Bring-up", with the settings of its table worked
+              out from the plant: PAM-4 on the 1,200 m loop with 8 feedback taps, PAM-16
+              on the 300 m loop with 16, PAM-4 on the 6 km loop with 16 and PAM-16 on the
+              300 m loop with 8 (on the 1,200 m loop in the full run). Step 2 runs until
+              EST_POWER over RES_POWER reads 60 dB, which the testbench's own measure
+              must confirm. In data mode, from block 256 on, every decision must equal
+              the far-end symbol sent five symbols earlier (line cursor plus REF), the
+              256-block means of PHASE_POS must stay within one step of the value at the
+              end of step 1, the residual echo must be at least 40 dB below the echo,
+              and on the 1,200 m port with 8 feedback taps the MSE must lie within 3 dB
+              of the specification's formula
+longrun       1 port at PAM-4 on the 1,200 m loop at PERIOD 1024 through the same steps
+              and then 2,048 data-mode blocks with the data-mode checks of bringup. The
+              full run adds 20,480 data-mode blocks and requires the MSE of every
+              4,096-block window after convergence to stay within 1 dB of the first
+loopstep      2 ports at PAM-4 (1,200 m with 8 feedback taps, 300 m with 16) through the
+              same steps. In data mode the plant's sampling phase moves by 4 steps (late
+              on one port, early on the other) and then the far-end level by 3 dB (down,
+              up). For each step the 256-block means of PHASE_POS must be back within one
+              step of the lock from block 768, and the MSE over a window from block 1,280
+              within 1 dB of the same window before the step (512 blocks, 4,096 in the
+              full run)
 ============= ==========================================================================
 
 Monitor unit testbench

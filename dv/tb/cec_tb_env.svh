@@ -258,6 +258,7 @@ class cec_tb_env;
                         cfg.decim, cfg.freeze, cfg.ec_start, cfg.ec_final, cfg.ff_start,
                         cfg.ff_final, cfg.fb_start, cfg.fb_final, cfg.gear, cfg.leak, cfg.gain);
     cec_model_loop_config(port, cfg.loop);
+    cec_model_ref_config(port, cfg.ref_tap, cfg.hold);
     cec_model_mon_configure(port, cfg.mon);
   endfunction
 

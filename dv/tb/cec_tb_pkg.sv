@@ -26,6 +26,8 @@ package cec_tb_pkg;
     int gain;
     int loop;
     int mon;
+    int ref_tap;
+    int hold;
   } cec_cfg_t;
 
   localparam int NUM_PORTS = `CEC_NUM_PORTS;
@@ -162,7 +164,8 @@ package cec_tb_pkg;
   endfunction
 
   function automatic bit [31:0] mode_word(cec_cfg_t cfg);
-    return {17'd0, 3'(cfg.freeze), 2'd0, 2'(cfg.decim), 2'd0, 2'(cfg.pam), 2'd0, 2'(cfg.mode)};
+    return {9'd0, 1'(cfg.hold), 6'(cfg.ref_tap), 1'd0, 3'(cfg.freeze), 2'd0, 2'(cfg.decim), 2'd0, 2'(cfg.pam), 2'd0,
+            2'(cfg.mode)};
   endfunction
 
   function automatic bit [31:0] step_word(cec_cfg_t cfg);
@@ -204,6 +207,8 @@ package cec_tb_pkg;
     cfg.gain = 256;
     cfg.loop = 0;
     cfg.mon = 0;
+    cfg.ref_tap = 0;
+    cfg.hold = 0;
     return cfg;
   endfunction
 
