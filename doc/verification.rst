@@ -331,13 +331,13 @@ longrun       1 port at PAM-4 on the 1,200 m loop at PERIOD 1024 through the sam
               and then 2,048 data-mode blocks with the data-mode checks of bringup. The
               full run adds 20,480 data-mode blocks and requires the MSE of every
               4,096-block window after convergence to stay within 1 dB of the first
-loopstep      2 ports at PAM-4 (1,200 m with 8 feedback taps, 300 m with 16) through the
-              same steps. In data mode the plant's sampling phase moves by 4 steps (late
-              on one port, early on the other) and then the far-end level by 3 dB (down,
-              up). For each step the 256-block means of PHASE_POS must be back within one
-              step of the lock from block 768, and the MSE over a window from block 1,280
-              within 1 dB of the same window before the step (512 blocks, 4,096 in the
-              full run)
+loopstep      4 ports at PAM-4 (1,200 m and 300 m, 8 and 16 feedback taps) through the same
+              steps. In data mode the plant's sampling phase moves by 4 steps on two
+              ports (late, early) and the far-end level by 3 dB on the other two (down,
+              up). The 256-block means of PHASE_POS must be back within one step of the
+              lock from block 1,024 after the step, and the MSE over a window from block
+              2,816 (phase) or 1,536 (level) after the step within 1 dB of the same window
+              before it (512 blocks, 4,096 in the full run)
 ============= ==========================================================================
 
 Monitor unit testbench

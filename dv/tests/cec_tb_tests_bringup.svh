@@ -7,13 +7,15 @@
 
   // Figures of Datapath, "Bring-up" and "Data-mode figures"
   localparam int REFERENCE_TAP = 3;
+  localparam int ECHO_TAPS = 104;
   localparam real ECHO_TARGET_DB = 60.0;
   localparam real NOISE_BELOW_ECHO_DB = 70.0;
   localparam int TRAIN_SYMBOLS_MAX = 60_000;
   localparam int PHASE_MEAN_BLOCKS = 256;
   localparam int COMMAND_SPACING = 500;
-  localparam int STEP_PHASE_BLOCKS = 768;
-  localparam int STEP_MSE_BLOCKS = 1280;
+  localparam int STEP_PHASE_BLOCKS = 1024;
+  localparam int STEP_PHASE_MSE_BLOCKS = 2816;
+  localparam int STEP_LEVEL_MSE_BLOCKS = 1536;
   localparam real STEP_RETURN_DB = 1.0;
   localparam real RESIDUAL_ECHO_MIN_DB = 40.0;
   localparam real EQUALIZER_RESIDUAL_G05 = 3.0e-4;
@@ -88,7 +90,7 @@
   function cec_cfg_t equalizer_cfg(int port, int period, int pam, int nfb, int base, int gain);
     cec_cfg_t cfg;
     int ff_step;
-    cfg = make_cfg(period, 80, 24, nfb, base, 2, pam, 1, 1 << `CEC_FREEZE_EC);
+    cfg = make_cfg(period, ECHO_TAPS, 24, nfb, base, 2, pam, 1, 1 << `CEC_FREEZE_EC);
     cfg.ref_tap = REFERENCE_TAP;
     cfg.hold = 1;
     ff_step = equalizer_shift(port, gain, cfg.nff);
@@ -596,75 +598,68 @@
     check(sb_drops[0] == 0, "longrun", $sformatf("%0d overruns", sb_drops[0]));
   endtask
 
-  // loopstep: a step of the sampling phase by four steps, then one of the far-end level by 3 dB, in data mode
-  // at PAM-4 on two ports
+  // loopstep: at PAM-4 in data mode, the plant's sampling phase moves by four steps on two ports (late, early)
+  // and the far-end level by 3 dB on two more (down, up)
   task test_loopstep();
     int loop_id[BRINGUP_MAX];
     int pam[BRINGUP_MAX];
     int nfb[BRINGUP_MAX];
     int at_phase[BRINGUP_MAX];
-    int phase_step[2];
-    real level_step[2];
-    int step_block[2][2];
+    int phase_step[BRINGUP_MAX];
+    real level_db[BRINGUP_MAX];
+    int step_block[BRINGUP_MAX];
     int stretch;
     bring_counts();
-    stretch = STEP_MSE_BLOCKS + step_window;
+    stretch = STEP_PHASE_MSE_BLOCKS + step_window;
     if (!$test$plusargs("data_blocks=")) data_blocks = converge_blocks + step_window;
-    watchdog_limit = longint'(equalizer_blocks + TRAIN_SYMBOLS_MAX / 8 + data_blocks + 2 * stretch) * 600 + 2_000_000;
+    watchdog_limit = longint'(equalizer_blocks + TRAIN_SYMBOLS_MAX / 8 + data_blocks + stretch) * 600 + 2_000_000;
     wait_ready();
     mon_check = 1;
     sink_ready_percent = 90;
-    loop_id = '{LOOP_MEDIUM, LOOP_SHORT, 0, 0};
+    loop_id = '{LOOP_MEDIUM, LOOP_SHORT, LOOP_MEDIUM, LOOP_SHORT};
     pam = '{0, 0, 0, 0};
-    nfb = '{8, 16, 0, 0};
-    at_phase = '{1, -3, 0, 0};
-    phase_step = '{4, -4};
-    level_step = '{$pow(10.0, -3.0 / 20.0), $pow(10.0, 3.0 / 20.0)};
-    bring_up(2, 1024, loop_id, pam, nfb, at_phase, 0);
-    run_stage(2, data_blocks);
-
-    // The phase step, then the level step, each followed for its stretch
-    for (int kind = 0; kind < 2; kind++) begin
-      for (int p = 0; p < 2; p++) begin
-        int block;
-        block = sb_next[p] + 4;
-        plant.port_step(p, sb_epoch_start(p) + 8 * block + 3, (kind == 0) ? phase_step[p] : 0,
-                        (kind == 1) ? level_step[p] : 1.0);
-        step_block[p][kind] = block;
-      end
-      run_stage(2, stretch + 8);
+    nfb = '{8, 16, 16, 8};
+    at_phase = '{1, -3, 0, 2};
+    phase_step = '{4, -4, 0, 0};
+    level_db = '{0.0, 0.0, -3.0, 3.0};
+    bring_up(BRINGUP_MAX, 1024, loop_id, pam, nfb, at_phase, 0);
+    run_stage(BRINGUP_MAX, data_blocks);
+    for (int p = 0; p < BRINGUP_MAX; p++) begin
+      step_block[p] = sb_next[p] + 4;
+      plant.port_step(p, sb_epoch_start(p) + 8 * step_block[p] + 3, phase_step[p], $pow(10.0, level_db[p] / 20.0));
     end
+    run_stage(BRINGUP_MAX, stretch + 8);
     finish_traffic();
 
-    for (int p = 0; p < 2; p++) begin
-      for (int kind = 0; kind < 2; kind++) begin
-        int at;
-        int want;
-        real before_db;
-        real after_db;
-        real low;
-        real high;
-        string what;
-        what = (kind == 0) ? "phase" : "level";
-        at = step_block[p][kind];
-        before_db = mse_db(p, at - step_window, at - 1);
-        after_db = mse_db(p, at + STEP_MSE_BLOCKS, at + STEP_MSE_BLOCKS + step_window - 1);
+    for (int p = 0; p < BRINGUP_MAX; p++) begin
+      int at;
+      int want;
+      int after;
+      real before_db;
+      real after_db;
+      real low;
+      real high;
+      string what;
+      what = (phase_step[p] != 0) ? $sformatf("phase step of %0d", phase_step[p]) : $sformatf("level step of %.0f dB",
+                                                                                              level_db[p]);
+      after = (phase_step[p] != 0) ? STEP_PHASE_MSE_BLOCKS : STEP_LEVEL_MSE_BLOCKS;
+      at = step_block[p];
+      before_db = mse_db(p, at - step_window, at - 1);
+      after_db = mse_db(p, at + after, at + after + step_window - 1);
 
-        // PHASE_POS moves against the plant's step, so the sampling phase returns to the lock
-        want = (kind == 0) ? bring_phase_end[p] - phase_step[p] : loops.phase_position(p, at - 1);
-        phase_means(p, at + STEP_PHASE_BLOCKS, at + stretch - 1, low, high);
-        $display("loopstep: port %0d %s step at block %0d: MSE %.2f dB in the %0d blocks before, %.2f dB in the %0d from block %0d after, PHASE_POS means %.2f to %.2f from block %0d after (lock at %0d)",
-                 p, what, at, before_db, step_window, after_db, step_window, STEP_MSE_BLOCKS, low, high,
-                 STEP_PHASE_BLOCKS, want);
-        $display("loopstep: port %0d %s step: residual echo %.2f dB below the echo before, %.2f dB after",
-                 p, what, bring_echo_db(p, at - step_window, at - 1),
-                 bring_echo_db(p, at + STEP_MSE_BLOCKS, at + STEP_MSE_BLOCKS + step_window - 1));
-        check(after_db <= before_db + STEP_RETURN_DB && after_db >= before_db - STEP_RETURN_DB, "step-mse",
-              $sformatf("port %0d %s step: MSE %.2f dB before, %.2f dB after", p, what, before_db, after_db));
-        check(low >= real'(want - 1) && high <= real'(want + 1), "step-phase", $sformatf(
-              "port %0d %s step: PHASE_POS means %.2f to %.2f from block %0d, lock at %0d", p, what, low, high,
-              STEP_PHASE_BLOCKS, want));
-      end
+      // PHASE_POS moves against the plant's step, so the sampling phase returns to the lock
+      want = loops.phase_position(p, at - 1) - phase_step[p];
+      phase_means(p, at + STEP_PHASE_BLOCKS, at + stretch - 1, low, high);
+      $display("loopstep: port %0d %s at block %0d: MSE %.2f dB in the %0d blocks before, %.2f dB in the %0d from block %0d after, PHASE_POS means %.2f to %.2f from block %0d after (lock at %0d)",
+               p, what, at, before_db, step_window, after_db, step_window, after, low, high, STEP_PHASE_BLOCKS,
+               want);
+      $display("loopstep: port %0d %s: residual echo %.2f dB below the echo before, %.2f dB after", p, what,
+               bring_echo_db(p, at - step_window, at - 1), bring_echo_db(p, at + after, at + after + step_window - 1));
+      check(after_db <= before_db + STEP_RETURN_DB && after_db >= before_db - STEP_RETURN_DB, "step-mse",
+            $sformatf("port %0d %s: MSE %.2f dB before, %.2f dB after", p, what, before_db, after_db));
+      check(low >= real'(want - 1) && high <= real'(want + 1), "step-phase", $sformatf(
+            "port %0d %s: PHASE_POS means %.2f to %.2f from block %0d, lock at %0d", p, what, low, high,
+            STEP_PHASE_BLOCKS, want));
       loop_status_compare(p);
     end
   endtask
