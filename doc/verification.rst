@@ -318,8 +318,8 @@ irq           OVERRUN, SAT, CLIP, FAREND and CONV each raised on its own port (1
 bringup       4 ports brought up from reset among 44 reference ports at PERIOD 1536, in the
               three steps of Datapath, "Bring-up", with the settings of its table worked
               out from the plant: PAM-4 on the 1,200 m loop with 8 feedback taps, PAM-16
-              on the 300 m loop with 16, PAM-4 on the 6 km loop with 16 and PAM-16 on the
-              300 m loop with 8 (on the 1,200 m loop in the full run). Step 2 runs until
+              on the 300 m loop with 16, PAM-4 on the 6 km loop with 16 and PAM-4 on the
+              300 m loop with 8 (PAM-16 on the 1,200 m loop in the full run). Step 2 runs until
               EST_POWER over RES_POWER reads 60 dB, which the testbench's own measure
               must confirm. In data mode, from block 256 on, every decision must equal
               the far-end symbol sent five symbols earlier (line cursor plus REF), the

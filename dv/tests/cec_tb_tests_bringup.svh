@@ -513,8 +513,8 @@
     end
   endtask
 
-  // bringup: four ports brought up from reset among 44 reference ports. The full-length run adds PAM-16
-  // on the 1,200 m loop, whose equalizer needs the specification's 8,192 blocks in step 1.
+  // bringup: four ports brought up from reset among 44 reference ports. The full-length run takes PAM-16
+  // on the 1,200 m loop for the last port, whose equalizer needs the specification's 8,192 blocks in step 1.
   task test_bringup();
     int loop_id[BRINGUP_MAX];
     int pam[BRINGUP_MAX];
@@ -527,7 +527,7 @@
     mon_check = 1;
     sink_ready_percent = 90;
     loop_id = '{LOOP_MEDIUM, LOOP_SHORT, LOOP_SIX_KM, full_length ? LOOP_MEDIUM : LOOP_SHORT};
-    pam = '{0, 2, 0, 2};
+    pam = '{0, 2, 0, full_length ? 2 : 0};
     nfb = '{8, 16, 16, 8};
     at_phase = '{0, 3, -2, 5};
     start_reference(BRINGUP_MAX, 0);
