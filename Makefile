@@ -149,7 +149,7 @@ syn-top-%: syn-tb-build
 echo-rtl: tb-build
 	$(BUILD)/top/cec_tb +test=echo +symbols=60000 +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
-# Bring-up, long run and step tests at the specification's lengths (about 25 to 50 minutes each)
+# Bring-up, long run and step tests at the specification's lengths (25 minutes to an hour each)
 BRINGUP_FULL := bringup longrun loopstep
 
 $(addsuffix -full,$(BRINGUP_FULL)): %-full: tb-build

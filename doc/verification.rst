@@ -170,8 +170,8 @@ Tests
 Every test is run by ``make test``. The three bring-up tests use 2,048 blocks
 for step 1 of the bring-up, where the specification asks for 8,192, so that they
 stay near ten minutes each, and ``make bringup-full``, ``make longrun-full`` and
-``make loopstep-full`` run them at the specification's lengths outside CI (25 to
-50 minutes each). The smoke test takes ``+freeze=N`` to
+``make loopstep-full`` run them at the specification's lengths outside CI (about
+25 minutes to an hour each). The smoke test takes ``+freeze=N`` to
 choose which filters adapt (7, all frozen, by default), the random test
 takes ``+rounds=N`` and ``+round_cycles=N`` (3 rounds of 120,000 cycles by
 default), the sweep test takes ``+rounds=N`` random rounds after its corner
@@ -335,9 +335,11 @@ loopstep      4 ports at PAM-4 (1,200 m and 300 m, 8 and 16 feedback taps) throu
               steps. In data mode the plant's sampling phase moves by 4 steps on two
               ports (late, early) and the far-end level by 3 dB on the other two (down,
               up). The 256-block means of PHASE_POS must be back within one step of the
-              lock from block 1,024 after the step, and the MSE over a window from block
-              2,816 (phase) or 1,536 (level) after the step within 1 dB of the same window
-              before it (512 blocks, 4,096 in the full run)
+              lock from block 1,024 after the step. The full run steps after 20,480
+              data-mode blocks and also requires the MSE over the 4,096 blocks from block
+              2,816 (phase) or 1,536 (level) after the step to lie within 1 dB of the
+              4,096 blocks before it. The short run steps after 768 data-mode blocks,
+              before the MSE has settled, and only prints that comparison over 512 blocks
 ============= ==========================================================================
 
 Monitor unit testbench

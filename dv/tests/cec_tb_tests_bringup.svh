@@ -611,7 +611,7 @@
     int stretch;
     bring_counts();
     stretch = STEP_PHASE_MSE_BLOCKS + step_window;
-    if (!$test$plusargs("data_blocks=")) data_blocks = converge_blocks + step_window;
+    if (!$test$plusargs("data_blocks=")) data_blocks = full_length ? 20480 : converge_blocks + step_window;
     watchdog_limit = longint'(equalizer_blocks + TRAIN_SYMBOLS_MAX / 8 + data_blocks + stretch) * 600 + 2_000_000;
     wait_ready();
     mon_check = 1;
@@ -630,6 +630,7 @@
     end
     run_stage(BRINGUP_MAX, stretch + 8);
     finish_traffic();
+    if (!full_length) $display("loopstep: MSE around the steps not checked in the short run (make loopstep-full checks it)");
 
     for (int p = 0; p < BRINGUP_MAX; p++) begin
       int at;
@@ -655,8 +656,11 @@
                want);
       $display("loopstep: port %0d %s: residual echo %.2f dB below the echo before, %.2f dB after", p, what,
                bring_echo_db(p, at - step_window, at - 1), bring_echo_db(p, at + after, at + after + step_window - 1));
-      check(after_db <= before_db + STEP_RETURN_DB && after_db >= before_db - STEP_RETURN_DB, "step-mse",
-            $sformatf("port %0d %s: MSE %.2f dB before, %.2f dB after", p, what, before_db, after_db));
+      // The short run steps after 768 data-mode blocks, before the MSE has settled, so only the full run
+      // compares the MSE around the step
+      if (full_length)
+        check(after_db <= before_db + STEP_RETURN_DB && after_db >= before_db - STEP_RETURN_DB, "step-mse",
+              $sformatf("port %0d %s: MSE %.2f dB before, %.2f dB after", p, what, before_db, after_db));
       check(low >= real'(want - 1) && high <= real'(want + 1), "step-phase", $sformatf(
             "port %0d %s: PHASE_POS means %.2f to %.2f from block %0d, lock at %0d", p, what, low, high,
             STEP_PHASE_BLOCKS, want));
