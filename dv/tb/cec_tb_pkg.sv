@@ -164,8 +164,19 @@ package cec_tb_pkg;
   endfunction
 
   function automatic bit [31:0] mode_word(cec_cfg_t cfg);
-    return {9'd0, 1'(cfg.hold), 6'(cfg.ref_tap), 1'd0, 3'(cfg.freeze), 2'd0, 2'(cfg.decim), 2'd0, 2'(cfg.pam), 2'd0,
-            2'(cfg.mode)};
+    return {
+      9'd0,
+      1'(cfg.hold),
+      6'(cfg.ref_tap),
+      1'd0,
+      3'(cfg.freeze),
+      2'd0,
+      2'(cfg.decim),
+      2'd0,
+      2'(cfg.pam),
+      2'd0,
+      2'(cfg.mode)
+    };
   endfunction
 
   function automatic bit [31:0] step_word(cec_cfg_t cfg);
