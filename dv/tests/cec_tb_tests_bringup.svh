@@ -1,0 +1,669 @@
+// Bring-up, long data-mode and step tests on the plant's loops, included in the body of cec_tb_tests
+
+  localparam int BRINGUP_MAX = 4;
+  localparam int STAGE_EQUALIZER = 0;
+  localparam int STAGE_TRAIN = 1;
+  localparam int STAGE_DATA = 2;
+
+  // Figures of Datapath, "Bring-up" and "Data-mode figures"
+  localparam int REFERENCE_TAP = 3;
+  localparam int ECHO_TAPS = 104;
+  localparam real ECHO_TARGET_DB = 60.0;
+  localparam real NOISE_BELOW_ECHO_DB = 70.0;
+  localparam int TRAIN_SYMBOLS_MAX = 60_000;
+  localparam int PHASE_MEAN_BLOCKS = 256;
+  localparam int COMMAND_SPACING = 500;
+  localparam int STEP_PHASE_BLOCKS = 1024;
+  localparam int STEP_PHASE_MSE_BLOCKS = 2816;
+  localparam int STEP_LEVEL_MSE_BLOCKS = 1536;
+  localparam real STEP_RETURN_DB = 1.0;
+  localparam real RESIDUAL_ECHO_MIN_DB = 40.0;
+  localparam real EQUALIZER_RESIDUAL_G05 = 3.0e-4;
+
+  // Figures the specification does not give, derived from the plant
+  localparam real MSE_MARGIN_DB = 3.0;
+  localparam real MSE_DRIFT_DB = 1.0;
+  localparam int DRIFT_WINDOW = 4096;
+  localparam int MSE_WINDOW = 256;
+
+  // Ports under bring-up, numbered from 0
+  int bring_loop[BRINGUP_MAX];
+  int bring_delay[BRINGUP_MAX];
+  int bring_phase_end[BRINGUP_MAX];
+  cec_cfg_t bring_cfg[BRINGUP_MAX];
+  int bring_stage_block[BRINGUP_MAX][3];
+  int bring_live_gain[BRINGUP_MAX];
+
+  localparam int LOOP_MEDIUM = 2;
+  localparam int LOOP_SIX_KM = 4;
+
+  // Block counts, shorter than the specification's by default to keep the tests of make test short
+  int equalizer_blocks = 2048;
+  int data_blocks = 1024;
+  int converge_blocks = 256;
+  int step_window = 512;
+  bit full_length = 0;
+
+  function void bring_counts();
+    full_length = $test$plusargs("full");
+    if (full_length) begin
+      equalizer_blocks = 8192;
+      step_window = 4096;
+    end
+    void'($value$plusargs("equalizer_blocks=%d", equalizer_blocks));
+    void'($value$plusargs("data_blocks=%d", data_blocks));
+    void'($value$plusargs("converge_blocks=%d", converge_blocks));
+    void'($value$plusargs("step_window=%d", step_window));
+  endfunction
+
+  // With +afe_from_model the engine's status words do not follow the model, so the steps take the model's
+  function bit [31:0] model_status(int port, int offset);
+    int status[5];
+    if (offset >= 'h14) return 32'(cec_model_mon_status(port, offset));
+    cec_model_loop_status(port, status);
+    return 32'(status[offset/4]);
+  endfunction
+
+  function int round_log2(real value);
+    return int'($floor($ln(value) / $ln(2.0) + 0.5));
+  endfunction
+
+  function int clamp_shift(int value);
+    return (value < 0) ? 0 : (value > 31) ? 31 : value;
+  endfunction
+
+  // Register settings of the three steps
+  function int agc_shift(int pam, int gain);
+    return clamp_shift(round_log2($pow(2.0, real'(pam + 18)) / real'(gain)));
+  endfunction
+
+  function int equalizer_shift(int port, int gain, int nff);
+    real power;
+    power = (plant.farend_rms(port) / 32768.0) * (plant.farend_rms(port) / 32768.0);
+    return clamp_shift(round_log2($pow(2.0, 9.0) * 16.0 * power * real'(gain) * real'(nff) / 256.0));
+  endfunction
+
+  function int feedback_shift(int pam);
+    return 4 + 2 * pam;
+  endfunction
+
+  function cec_cfg_t equalizer_cfg(int port, int period, int pam, int nfb, int base, int gain);
+    cec_cfg_t cfg;
+    int ff_step;
+    cfg = make_cfg(period, ECHO_TAPS, 24, nfb, base, 2, pam, 1, 1 << `CEC_FREEZE_EC);
+    cfg.ref_tap = REFERENCE_TAP;
+    cfg.hold = 1;
+    ff_step = equalizer_shift(port, gain, cfg.nff);
+    cfg.ff_start = ff_step;
+    cfg.ff_final = ff_step;
+    cfg.fb_start = feedback_shift(pam);
+    cfg.fb_final = feedback_shift(pam);
+    cfg.gear = 0;
+    cfg.leak = 0;
+    cfg.gain = gain;
+    cfg.loop = loop_word(0, 31, agc_shift(pam, gain), 0, 0, 15, 0, 1, 0);
+    cfg.mon = mon_word(4, 4, 0, 0, 0);
+    return cfg;
+  endfunction
+
+  function cec_cfg_t train_cfg(cec_cfg_t from);
+    cec_cfg_t cfg;
+    cec_cfg_t reset_cfg;
+    reset_cfg = cfg_reset_values();
+    cfg = from;
+    cfg.mode = 1;
+    cfg.freeze = (1 << `CEC_FREEZE_FF) | (1 << `CEC_FREEZE_FB);
+    cfg.ec_start = reset_cfg.ec_start;
+    cfg.ec_final = reset_cfg.ec_final;
+    cfg.gear = 1024;
+    cfg.gain = 256;
+    cfg.loop = loop_word(4 + 2 * from.pam, 31, agc_shift(from.pam, from.gain), 11, 0, 15, 1, 1, 0);
+    return cfg;
+  endfunction
+
+  function cec_cfg_t data_cfg(cec_cfg_t from, int equalizer_step, int gain);
+    cec_cfg_t cfg;
+    int echo_step;
+    cfg = from;
+    echo_step = 7 + round_log2(real'(gain) / 256.0);
+    cfg.mode = 2;
+    cfg.freeze = 0;
+    cfg.ec_start = echo_step;
+    cfg.ec_final = echo_step;
+    cfg.ff_start = equalizer_step + 4;
+    cfg.ff_final = equalizer_step + 4;
+    cfg.fb_start = feedback_shift(from.pam) + 4;
+    cfg.fb_final = feedback_shift(from.pam) + 4;
+    cfg.gear = 1024;
+    cfg.gain = gain;
+    cfg.mon = mon_word(4, 4, 0, 0, 0);
+    return cfg;
+  endfunction
+
+  // Zero echo and feedback taps and the equalizer's unit cursor on the reference tap
+  task load_reference_cursor(input cec_cfg_t cfg);
+    int kind[8 * 43];
+    region_kinds(cfg, kind);
+    for (int i = 0; i < 8 * cfg_rows(cfg); i++) begin
+      int value;
+      value = 0;
+      if ((kind[i] == 2 || kind[i] == 4) && 2 * (i / 8) + (i % 8) - 6 == cfg.ref_tap) value = 1 << 22;
+      pool_write(cfg.base + i, value);
+    end
+  endtask
+
+  function real bring_noise(int loop_id, int pam);
+    return echo_rms(loop_id, pam) * $pow(10.0, -NOISE_BELOW_ECHO_DB / 20.0);
+  endfunction
+
+  function real farend_snr_db(int port);
+    return 20.0 * $log10(plant.farend_rms(port) / plant.noise_lsb[port]);
+  endfunction
+
+  // Echo as the canceller sees it through the equalizer, against the model's echo estimate. The taps are
+  // read from the model after each block, which holds the words that filter the next one.
+  bit bring_measure[NUM_PORTS];
+  int ff_address[BRINGUP_MAX][48];
+  real ff_taps[BRINGUP_MAX][48];
+  real seen_echo[BRINGUP_MAX][$];
+  real seen_residual[BRINGUP_MAX][$];
+
+  function void ff_snapshot(int port);
+    for (int i = 0; i < bring_cfg[port].nff; i++)
+      ff_taps[port][i] = real'(int'($signed(24'(cec_model_pool_read(ff_address[port][i]))))) / 4194304.0;
+  endfunction
+
+  function void ff_locate(int port, cec_cfg_t cfg);
+    int kind[8 * 43];
+    region_kinds(cfg, kind);
+    for (int i = 0; i < 8 * cfg_rows(cfg); i++)
+      if (kind[i] == 2 || kind[i] == 4) ff_address[port][2*(i/8)+(i%8)-6] = cfg.base + i;
+    seen_echo[port].delete();
+    seen_residual[port].delete();
+    ff_snapshot(port);
+    bring_measure[port] = 1;
+  endfunction
+
+  function real echo_comp(int port, int symbol);
+    int n;
+    n = plant.afe_gain_log[port][symbol] - plant.afe_gain_log[port][sb_start[port]];
+    return plant.echo_log[port][symbol] * real'(loops.comp_coef(n)) / 16384.0;
+  endfunction
+
+  function void bring_block(int port, int block, bit dropped);
+    int z[8];
+    int est[8];
+    real echo;
+    real residual;
+    check(seen_echo[port].size() == block, "testbench", $sformatf("port %0d block %0d measured out of order",
+          port, block));
+    echo = 0.0;
+    residual = 0.0;
+    if (!dropped) begin
+      cec_model_last_z(port, z, est);
+      for (int s = 0; s < 8; s++) begin
+        int  n;
+        real seen;
+        n = sb_start[port] + 8 * block + s;
+        seen = 0.0;
+        for (int i = 0; i < bring_cfg[port].nff; i++)
+          if (n - i >= sb_start[port]) seen += ff_taps[port][i] * echo_comp(port, n - i);
+        echo += seen * seen;
+        residual += (seen - real'(est[s]) / 32.0) * (seen - real'(est[s]) / 32.0);
+      end
+    end
+    seen_echo[port].push_back(echo);
+    seen_residual[port].push_back(residual);
+    ff_snapshot(port);
+  endfunction
+
+  function real bring_echo_db(int port, int first, int last);
+    real echo;
+    real residual;
+    echo = 0.0;
+    residual = 0.0;
+    for (int b = first; b <= last && b < seen_echo[port].size(); b++) begin
+      echo += seen_echo[port][b];
+      residual += seen_residual[port][b];
+    end
+    return (echo <= 0.0 || residual <= 0.0) ? 0.0 : 10.0 * $log10(echo / residual);
+  endfunction
+
+  // Measurements over a block range of a port's trace
+
+  function void decision_errors(int port, int first, int last, output int errors_seen, output int symbols);
+    errors_seen = 0;
+    symbols = 0;
+    for (int b = first; b <= last && b < loops.trace[port].size(); b++) begin
+      if (loops.trace[port][b].dropped) continue;
+      for (int s = 0; s < 8; s++) begin
+        int sym;
+        sym = sb_start[port] + 8 * b + s - bring_delay[port];
+        if (sym < 0) continue;
+        symbols++;
+        if (loops.trace[port][b].dec[s] != plant.farend_log[port][sym]) begin
+          if (errors_seen < 3)
+            $display("    port %0d block %0d symbol %0d: decision %0d, far-end symbol %0d", port, b, s,
+                     loops.trace[port][b].dec[s], plant.farend_log[port][sym]);
+          errors_seen++;
+        end
+      end
+    end
+  endfunction
+
+  // MSE in units of 2^-26 level^2 from the soft values and decisions of the beats
+  function real mse_value(int port, int first, int last);
+    real sum;
+    int  count;
+    sum   = 0.0;
+    count = 0;
+    for (int b = first; b <= last && b < loops.trace[port].size(); b++) begin
+      if (loops.trace[port][b].dropped) continue;
+      sum += loops.trace[port][b].error_power;
+      count += 8;
+    end
+    return (count == 0) ? 0.0 : sum / real'(count) / 65536.0 * 67108864.0;
+  endfunction
+
+  function real mse_db(int port, int first, int last);
+    return to_db(mse_value(port, first, last) / 67108864.0);
+  endfunction
+
+  function real to_db(real value);
+    return (value <= 0.0) ? -999.0 : 10.0 * $log10(value);
+  endfunction
+
+  function void phase_range(int port, int first, int last, output int low, output int high);
+    low  = 1 << 30;
+    high = -(1 << 30);
+    for (int b = first; b <= last && b < loops.trace[port].size(); b++) begin
+      if (loops.trace[port][b].dropped) continue;
+      if (loops.phase_position(port, b) < low) low = loops.phase_position(port, b);
+      if (loops.phase_position(port, b) > high) high = loops.phase_position(port, b);
+    end
+  endfunction
+
+  task read_status_word(input int port, input int offset, output bit [31:0] word);
+    apb_read(status_addr(port, offset), word);
+    if (plant.follow_model) word = model_status(port, offset);
+  endtask
+
+  task apb_phase(input int port, output int position);
+    bit [31:0] word;
+    read_status_word(port, 'h08, word);
+    position = int'($signed(word[15:0]));
+  endtask
+
+  task apb_echo_db(input int port, output real reduction, output bit [31:0] residual,
+                   output bit [31:0] estimate);
+    read_status_word(port, 'h18, residual);
+    read_status_word(port, 'h1c, estimate);
+    reduction = (residual == 0 || estimate == 0) ? 0.0 : 10.0 * $log10(real'(estimate) / real'(residual));
+  endtask
+
+  // Loop status words over APB against the model, once the port has stopped
+  task loop_status_compare(input int port);
+    int status[5];
+    int words[5];
+    cec_model_loop_status(port, status);
+    read_loop_status(port, words);
+    for (int w = 0; w < 5; w++)
+      check(words[w] == status[w], "loop-status", $sformatf("port %0d status word %0d reads %08x, model %08x",
+            port, w, words[w], status[w]));
+  endtask
+
+  // Commits a step of the sequence and switches the plant with the first block it applies to
+  task bring_stage(input int index, input int stage, input cec_cfg_t cfg, input bit silent, input bit farend);
+    int reason;
+    int block;
+    commit(index, cfg, reason);
+    check(reason == REASON_NONE, "bringup", $sformatf("port %0d step %0d refused with %0d", index, stage + 1,
+          reason));
+    block = sb_events_block(index);
+    plant.port_switch(index, sb_epoch_start(index) + 8 * block, silent, farend);
+    bring_stage_block[index][stage] = block;
+    bring_cfg[index] = cfg;
+    settle(index);
+  endtask
+
+  // Every port below count delivers blocks more blocks
+  task run_stage(input int count, input int blocks);
+    int base[BRINGUP_MAX];
+    for (int p = 0; p < count; p++) base[p] = sb_blocks[p];
+    for (int p = 0; p < count; p++) run_blocks(p, blocks - (sb_blocks[p] - base[p]), watchdog_limit);
+  endtask
+
+  // Step 1: data mode, own transmitter silent, far end on, the equalizer learning with the loops off
+  task bring_enable(input int index, input int loop_id, input int period, input int pam, input int nfb,
+                    input int base, input int at_phase);
+    cec_cfg_t cfg;
+    int gain;
+    bring_loop[index] = loop_id;
+    bring_delay[index] = farend_cursor(loop_id) + REFERENCE_TAP;
+    plant.port_setup(index, loop_id, 1, bring_noise(loop_id, pam), 1.0);
+    plant.port_phase(index, at_phase);
+    plant.pam[index] = pam;
+    plant.tx_silent[index] = 1;
+    gain = ideal_gain(loop_id, at_phase, pam, 1.0);
+    cfg = equalizer_cfg(index, period, pam, nfb, base, gain);
+    bring_cfg[index] = cfg;
+    load_reference_cursor(cfg);
+    ff_locate(index, cfg);
+    enable_port(index, cfg);
+    bring_stage_block[index][STAGE_EQUALIZER] = 0;
+    $display("[%0d] bringup: port %0d loop %0d PAM-%0d Nfb %0d at phase %0d, far-end SNR %.1f dB, GAIN %0d, ff step %0d, fb step %0d, AGC step %0d",
+             vif.cycle, index, loop_id, 4 << pam, nfb, at_phase, farend_snr_db(index), gain, cfg.ff_start,
+             cfg.fb_start, agc_shift(pam, gain));
+  endtask
+
+  // Step 2 runs until EST_POWER over RES_POWER reads 60 dB, checked every 64 blocks, or 60,000 symbols
+  task train_until(input int count, output int blocks_run);
+    bit done[BRINGUP_MAX];
+    int remaining;
+    blocks_run = 0;
+    for (int p = 0; p < count; p++) done[p] = 0;
+    remaining = count;
+    while (remaining > 0 && 8 * blocks_run < TRAIN_SYMBOLS_MAX) begin
+      run_stage(count, 64);
+      blocks_run += 64;
+      for (int p = 0; p < count; p++) begin
+        real reduction;
+        bit [31:0] residual;
+        bit [31:0] estimate;
+        if (done[p]) continue;
+        apb_echo_db(p, reduction, residual, estimate);
+        if (reduction >= ECHO_TARGET_DB) begin
+          done[p] = 1;
+          remaining--;
+        end
+      end
+    end
+  endtask
+
+  // Training checks, read before the commit to data mode restarts the monitors
+  task train_check(input int port);
+    int last;
+    real tb_db;
+    real apb_db;
+    bit [31:0] residual;
+    bit [31:0] estimate;
+    last = loops.trace[port].size() - 1;
+    tb_db = bring_echo_db(port, last - 63, last);
+    apb_echo_db(port, apb_db, residual, estimate);
+    $display("bringup: port %0d trained for %0d blocks, echo reduction %.2f dB (testbench, last 64 blocks), %.2f dB over APB (EST_POWER %0d, RES_POWER %0d)",
+             port, last + 1 - bring_stage_block[port][STAGE_TRAIN], tb_db, apb_db, estimate, residual);
+    check(tb_db >= ECHO_TARGET_DB, "train", $sformatf("port %0d: echo reduction %.2f dB from the model's z",
+          port, tb_db));
+    check(apb_db >= ECHO_TARGET_DB, "train", $sformatf("port %0d: EST_POWER over RES_POWER %.2f dB", port,
+          apb_db));
+  endtask
+
+  // Runs the three steps on ports 0 to count - 1
+  task bring_up(input int count, input int period, input int loop_id[BRINGUP_MAX], input int pam[BRINGUP_MAX],
+                input int nfb[BRINGUP_MAX], input int at_phase[BRINGUP_MAX], input int base);
+    int region;
+    int trained;
+    bit [31:0] word;
+    region = base;
+    for (int p = 0; p < count; p++) begin
+      bring_enable(p, loop_id[p], period, pam[p], nfb[p], region, at_phase[p]);
+      region += cfg_reserve(bring_cfg[p]);
+    end
+    run_stage(count, equalizer_blocks);
+
+    // Echo training with the far end silent
+    for (int p = 0; p < count; p++) begin
+      bring_phase_end[p] = loops.phase_position(p, loops.trace[p].size() - 1);
+      $display("bringup: port %0d equalizer learned, MSE %.2f dB over the last %0d blocks, PHASE_POS %0d", p,
+               mse_db(p, loops.trace[p].size() - MSE_WINDOW, loops.trace[p].size() - 1), MSE_WINDOW,
+               bring_phase_end[p]);
+      bring_stage(p, STAGE_TRAIN, train_cfg(bring_cfg[p]), 0, 0);
+    end
+    train_until(count, trained);
+    for (int p = 0; p < count; p++) train_check(p);
+
+    // Data mode with every filter adapting and both loops on, from the gain that the AGC reached
+    for (int p = 0; p < count; p++) begin
+      int equalizer_step;
+      read_status_word(p, 'h00, word);
+      bring_live_gain[p] = int'(word[17:0]);
+      equalizer_step = bring_cfg[p].ff_start;
+      bring_stage(p, STAGE_DATA, data_cfg(bring_cfg[p], equalizer_step, bring_live_gain[p]), 0, 1);
+      $display("bringup: port %0d data mode from block %0d with g %0d", p, bring_stage_block[p][STAGE_DATA],
+               bring_live_gain[p]);
+    end
+  endtask
+
+  // PHASE_POS in 256-block means over a block range, as the figures count it
+  function void phase_means(int port, int first, int last, output real low, output real high);
+    low  = 1.0e9;
+    high = -1.0e9;
+    for (int b = first; b + PHASE_MEAN_BLOCKS - 1 <= last; b += PHASE_MEAN_BLOCKS) begin
+      real sum;
+      sum = 0.0;
+      for (int i = b; i < b + PHASE_MEAN_BLOCKS; i++) sum += real'(loops.phase_position(port, i));
+      sum = sum / real'(PHASE_MEAN_BLOCKS);
+      if (sum < low) low = sum;
+      if (sum > high) high = sum;
+    end
+  endfunction
+
+  function int phase_commands(int port, int first, int last);
+    int count;
+    count = 0;
+    for (int b = first; b <= last && b < loops.trace[port].size(); b++)
+      if (loops.trace[port][b].code[1:0] != 0) count++;
+    return count;
+  endfunction
+
+  // Data-mode checks of one port from its convergence point to the last block
+  function void data_check(int port, string name, bit formula_applies);
+    int start;
+    int first;
+    int last;
+    int errors_seen;
+    int symbols;
+    int commands;
+    real low;
+    real high;
+    real echo_db;
+    real mse;
+    real expected;
+    real mean_square;
+    int levels;
+    start = bring_stage_block[port][STAGE_DATA];
+    first = start + converge_blocks;
+    last = loops.trace[port].size() - 1;
+    decision_errors(port, first, last, errors_seen, symbols);
+    mse = mse_value(port, last - MSE_WINDOW + 1, last);
+    phase_means(port, start, last, low, high);
+    commands = phase_commands(port, start, last);
+    echo_db = bring_echo_db(port, first, last);
+    levels = 4 << bring_cfg[port].pam;
+    mean_square = real'(levels * levels - 1) / 3.0;
+    expected = 67108864.0 * mean_square * (2.5 * $pow(10.0, -farend_snr_db(port) / 10.0) + EQUALIZER_RESIDUAL_G05);
+    $display("%s: port %0d data mode from block %0d, MSE %.0f (%.2f dB level^2) over the last %0d blocks, %0d decision errors in %0d symbols from block %0d",
+             name, port, start, mse, to_db(mse / 67108864.0), MSE_WINDOW, errors_seen, symbols, first);
+    $display("%s: port %0d PHASE_POS means %.2f to %.2f in data mode (%0d at the end of step 1), %0d phase commands in %0d blocks, residual echo %.2f dB below the echo from block %0d",
+             name, port, low, high, bring_phase_end[port], commands, last - start + 1, echo_db, first);
+    check(symbols > 0 && errors_seen == 0, "decisions", $sformatf(
+          "port %0d: %0d decisions differ from the far-end symbols in %0d", port, errors_seen, symbols));
+    check(low >= real'(bring_phase_end[port] - 1) && high <= real'(bring_phase_end[port] + 1) && high - low <= 1.0,
+          "phase", $sformatf("port %0d: PHASE_POS means %.2f to %.2f, %0d at the end of step 1", port, low, high,
+          bring_phase_end[port]));
+    check(commands <= (last - start + COMMAND_SPACING) / COMMAND_SPACING, "phase", $sformatf(
+          "port %0d: %0d phase commands in %0d data blocks", port, commands, last - start + 1));
+    check(echo_db >= RESIDUAL_ECHO_MIN_DB, "residual-echo", $sformatf(
+          "port %0d: residual echo %.2f dB below the echo in data mode", port, echo_db));
+    if (formula_applies) begin
+      $display("%s: port %0d MSE %.0f against %.0f from the far-end SNR of %.1f dB and F = %g", name, port,
+               mse, expected, farend_snr_db(port), EQUALIZER_RESIDUAL_G05);
+      check(to_db(mse / expected) <= MSE_MARGIN_DB, "mse", $sformatf(
+            "port %0d: MSE %.0f, %.2f dB above %.0f", port, mse, to_db(mse / expected), expected));
+    end
+  endfunction
+
+  // Reference traffic on the ports above the bring-up ports
+  task start_reference(input int first, input int base);
+    for (int p = first; p < NUM_PORTS; p++) begin
+      cec_cfg_t cfg;
+      cfg = reference_cfg(p);
+      cfg.base = base + (p - first) * 112;
+      start_port(p, cfg, p, 4.0);
+    end
+  endtask
+
+  // bringup: four ports brought up from reset among 44 reference ports. The full-length run takes PAM-16
+  // on the 1,200 m loop for the last port, whose equalizer needs the specification's 8,192 blocks in step 1.
+  task test_bringup();
+    int loop_id[BRINGUP_MAX];
+    int pam[BRINGUP_MAX];
+    int nfb[BRINGUP_MAX];
+    int at_phase[BRINGUP_MAX];
+    int position;
+    bring_counts();
+    watchdog_limit = longint'(equalizer_blocks + TRAIN_SYMBOLS_MAX / 8 + data_blocks) * 800 + 2_000_000;
+    wait_ready();
+    mon_check = 1;
+    sink_ready_percent = 90;
+    loop_id = '{LOOP_MEDIUM, LOOP_SHORT, LOOP_SIX_KM, full_length ? LOOP_MEDIUM : LOOP_SHORT};
+    pam = '{0, 2, 0, full_length ? 2 : 0};
+    nfb = '{8, 16, 16, 8};
+    at_phase = '{0, 3, -2, 5};
+    start_reference(BRINGUP_MAX, 0);
+    bring_up(BRINGUP_MAX, 1536, loop_id, pam, nfb, at_phase, 44 * 112);
+    run_stage(BRINGUP_MAX, data_blocks);
+    for (int p = 0; p < BRINGUP_MAX; p++) begin
+      apb_phase(p, position);
+      $display("bringup: port %0d PHASE_POS %0d read over APB", p, position);
+      check(position >= bring_phase_end[p] - 1 && position <= bring_phase_end[p] + 1, "phase", $sformatf(
+            "port %0d: PHASE_POS %0d over APB, %0d at the end of step 1", p, position, bring_phase_end[p]));
+    end
+    finish_traffic();
+    for (int p = 0; p < BRINGUP_MAX; p++) begin
+      data_check(p, "bringup", loop_id[p] == LOOP_MEDIUM && nfb[p] == 8);
+      loop_status_compare(p);
+    end
+    check(sb_total_drops == 0, "bringup", $sformatf("%0d overruns", sb_total_drops));
+  endtask
+
+  // longrun: one port through bring-up and then data_blocks blocks of data mode
+  task test_longrun();
+    int loop_id[BRINGUP_MAX];
+    int pam[BRINGUP_MAX];
+    int nfb[BRINGUP_MAX];
+    int at_phase[BRINGUP_MAX];
+    int first;
+    int last;
+    real reference_db;
+    real worst_db;
+    int windows;
+    bring_counts();
+    if (!$test$plusargs("data_blocks=")) data_blocks = full_length ? 20480 : 2048;
+    watchdog_limit = longint'(equalizer_blocks + TRAIN_SYMBOLS_MAX / 8 + data_blocks) * 600 + 2_000_000;
+    wait_ready();
+    mon_check = 1;
+    sink_ready_percent = 90;
+    loop_id = '{LOOP_MEDIUM, 0, 0, 0};
+    pam = '{0, 0, 0, 0};
+    nfb = '{8, 0, 0, 0};
+    at_phase = '{2, 0, 0, 0};
+    bring_up(1, 1024, loop_id, pam, nfb, at_phase, 0);
+    run_stage(1, data_blocks);
+    finish_traffic();
+    data_check(0, "longrun", 1);
+    loop_status_compare(0);
+
+    // MSE windows after convergence against the first one
+    first = bring_stage_block[0][STAGE_DATA] + converge_blocks;
+    last = loops.trace[0].size() - 1;
+    reference_db = mse_db(0, first, first + DRIFT_WINDOW - 1);
+    worst_db = 0.0;
+    windows = 0;
+    for (int b = first; b + DRIFT_WINDOW - 1 <= last; b += DRIFT_WINDOW) begin
+      real window_db;
+      window_db = mse_db(0, b, b + DRIFT_WINDOW - 1);
+      if (window_db - reference_db > worst_db) worst_db = window_db - reference_db;
+      if (reference_db - window_db > worst_db) worst_db = reference_db - window_db;
+      windows++;
+    end
+    $display("longrun: %0d data blocks, MSE %.2f dB in the first window of %0d blocks after convergence, largest change %.2f dB over %0d windows",
+             last - bring_stage_block[0][STAGE_DATA] + 1, reference_db, DRIFT_WINDOW, worst_db, windows);
+
+    // The short run of make test has no two windows, so only the full run checks the drift
+    if (full_length) begin
+      check(windows >= 2, "longrun", $sformatf("%0d MSE windows after convergence", windows));
+      check(worst_db <= MSE_DRIFT_DB, "mse-drift", $sformatf("MSE moved %.2f dB between windows", worst_db));
+    end else $display("longrun: MSE drift not checked in the short run (make longrun-full checks it)");
+    check(sb_drops[0] == 0, "longrun", $sformatf("%0d overruns", sb_drops[0]));
+  endtask
+
+  // loopstep: at PAM-4 in data mode, the plant's sampling phase moves by four steps on two ports (late, early)
+  // and the far-end level by 3 dB on two more (down, up)
+  task test_loopstep();
+    int loop_id[BRINGUP_MAX];
+    int pam[BRINGUP_MAX];
+    int nfb[BRINGUP_MAX];
+    int at_phase[BRINGUP_MAX];
+    int phase_step[BRINGUP_MAX];
+    real level_db[BRINGUP_MAX];
+    int step_block[BRINGUP_MAX];
+    int stretch;
+    bring_counts();
+    stretch = STEP_PHASE_MSE_BLOCKS + step_window;
+    if (!$test$plusargs("data_blocks=")) data_blocks = full_length ? 20480 : converge_blocks + step_window;
+    watchdog_limit = longint'(equalizer_blocks + TRAIN_SYMBOLS_MAX / 8 + data_blocks + stretch) * 600 + 2_000_000;
+    wait_ready();
+    mon_check = 1;
+    sink_ready_percent = 90;
+    loop_id = '{LOOP_MEDIUM, LOOP_SHORT, LOOP_MEDIUM, LOOP_SHORT};
+    pam = '{0, 0, 0, 0};
+    nfb = '{8, 16, 16, 8};
+    at_phase = '{1, -3, 0, 2};
+    phase_step = '{4, -4, 0, 0};
+    level_db = '{0.0, 0.0, -3.0, 3.0};
+    bring_up(BRINGUP_MAX, 1024, loop_id, pam, nfb, at_phase, 0);
+    run_stage(BRINGUP_MAX, data_blocks);
+    for (int p = 0; p < BRINGUP_MAX; p++) begin
+      step_block[p] = sb_next[p] + 4;
+      plant.port_step(p, sb_epoch_start(p) + 8 * step_block[p] + 3, phase_step[p], $pow(10.0, level_db[p] / 20.0));
+    end
+    run_stage(BRINGUP_MAX, stretch + 8);
+    finish_traffic();
+    if (!full_length) $display("loopstep: MSE around the steps not checked in the short run (make loopstep-full checks it)");
+
+    for (int p = 0; p < BRINGUP_MAX; p++) begin
+      int at;
+      int want;
+      int after;
+      real before_db;
+      real after_db;
+      real low;
+      real high;
+      string what;
+      what = (phase_step[p] != 0) ? $sformatf("phase step of %0d", phase_step[p]) : $sformatf("level step of %.0f dB",
+                                                                                              level_db[p]);
+      after = (phase_step[p] != 0) ? STEP_PHASE_MSE_BLOCKS : STEP_LEVEL_MSE_BLOCKS;
+      at = step_block[p];
+      before_db = mse_db(p, at - step_window, at - 1);
+      after_db = mse_db(p, at + after, at + after + step_window - 1);
+
+      // PHASE_POS moves against the plant's step, so the sampling phase returns to the lock
+      want = loops.phase_position(p, at - 1) - phase_step[p];
+      phase_means(p, at + STEP_PHASE_BLOCKS, at + stretch - 1, low, high);
+      $display("loopstep: port %0d %s at block %0d: MSE %.2f dB in the %0d blocks before, %.2f dB in the %0d from block %0d after, PHASE_POS means %.2f to %.2f from block %0d after (lock at %0d)",
+               p, what, at, before_db, step_window, after_db, step_window, after, low, high, STEP_PHASE_BLOCKS,
+               want);
+      $display("loopstep: port %0d %s: residual echo %.2f dB below the echo before, %.2f dB after", p, what,
+               bring_echo_db(p, at - step_window, at - 1), bring_echo_db(p, at + after, at + after + step_window - 1));
+      // The short run steps after 768 data-mode blocks, before the MSE has settled, so only the full run
+      // compares the MSE around the step
+      if (full_length)
+        check(after_db <= before_db + STEP_RETURN_DB && after_db >= before_db - STEP_RETURN_DB, "step-mse",
+              $sformatf("port %0d %s: MSE %.2f dB before, %.2f dB after", p, what, before_db, after_db));
+      check(low >= real'(want - 1) && high <= real'(want + 1), "step-phase", $sformatf(
+            "port %0d %s: PHASE_POS means %.2f to %.2f from block %0d, lock at %0d", p, what, low, high,
+            STEP_PHASE_BLOCKS, want));
+      loop_status_compare(p);
+    end
+  endtask
