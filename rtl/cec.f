@@ -14,6 +14,9 @@ rtl/cec_fb_phase.v
 rtl/cec_fb_slicer.v
 rtl/cec_fb_state.v
 rtl/cec_ff_array.v
+rtl/cec_ff_echo_group.v
+rtl/cec_ff_equalizer_group.v
+rtl/cec_ff_sum.v
 rtl/cec_hist_store.v
 rtl/cec_loops.v
 rtl/cec_loops_update.v

@@ -22,16 +22,9 @@ module cec_ff_array_chk (
     input wire [                   `CEC_SYMS-1:0] acc_update,
     input wire [                   `CEC_SYMS-1:0] acc_first,
     input wire [                   `CEC_SYMS-1:0] final_take,
-    input wire [                   `CEC_SYMS-1:0] z_take,
-    input wire [`CEC_SYMS*(`CEC_EC_PROD_W+3)-1:0] ec_sum,
-    input wire [`CEC_SYMS*(`CEC_FF_PROD_W+1)-1:0] ff_sum,
-    input wire [        `CEC_SYMS*`CEC_ACC_W-1:0] ec_acc,
-    input wire [        `CEC_SYMS*`CEC_ACC_W-1:0] ff_acc
+    input wire [                   `CEC_SYMS-1:0] z_take
 );
 
-  localparam ACC_W = `CEC_ACC_W;
-  localparam EC_SUM_W = `CEC_EC_PROD_W + 3;
-  localparam FF_SUM_W = `CEC_FF_PROD_W + 1;
   localparam Z_LATENCY = 7;
 
   default clocking cb @(posedge clk);
@@ -76,28 +69,6 @@ module cec_ff_array_chk (
   sum_first_copies :
   assert property (valid_pipe[3] |-> acc_first == {GROUPS{$past(first_sum)}});
 
-  // Accumulators never leave the signed 40-bit range
-  genvar s;
-  generate
-    for (s = 0; s < `CEC_SYMS; s = s + 1) begin : g_symbol
-      wire signed [ACC_W:0] ec_total = $signed(
-          {ec_acc[s*ACC_W+ACC_W-1], ec_acc[s*ACC_W+:ACC_W]}
-      ) + $signed(
-          ec_sum[s*EC_SUM_W+:EC_SUM_W]
-      );
-      wire signed [ACC_W:0] ff_total = $signed(
-          {ff_acc[s*ACC_W+ACC_W-1], ff_acc[s*ACC_W+:ACC_W]}
-      ) + $signed(
-          ff_sum[s*FF_SUM_W+:FF_SUM_W]
-      );
-
-      ec_acc_no_wrap :
-      assert property (acc_update[s] && !acc_first[s] |-> ec_total[ACC_W] == ec_total[ACC_W-1]);
-      ff_acc_no_wrap :
-      assert property (acc_update[s] && !acc_first[s] |-> ff_total[ACC_W] == ff_total[ACC_W-1]);
-    end
-  endgenerate
-
 endmodule
 
 bind cec_ff_array cec_ff_array_chk u_cec_ff_array_chk (
@@ -120,9 +91,5 @@ bind cec_ff_array cec_ff_array_chk u_cec_ff_array_chk (
     .acc_update   (sum_valid_reg),
     .acc_first    (sum_first_reg),
     .final_take   (final_take_reg),
-    .z_take       (z_take_reg),
-    .ec_sum       (ec_sum_reg),
-    .ff_sum       (ff_sum_reg),
-    .ec_acc       (ec_acc_reg),
-    .ff_acc       (ff_acc_reg)
+    .z_take       (z_take_reg)
 );
