@@ -486,6 +486,176 @@ cycle. As a check of the setups, a copy with a fault that does change behavior
 (the due flag of a push and pop on a one-block queue set instead of cleared) and
 the row M35 both fail their proofs.
 
+Formal proofs
+-------------
+
+Coefficient store, admission and output
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Three units have proofs of their own in ``dv/formal``. Each harness
+(``cec_coef_store_formal.sv``, ``cec_ctrl_admit_formal.sv``,
+``cec_out_mon_formal.sv``) instantiates the unit at a small size, drives its
+inputs the way the neighbouring units do and states the properties as
+immediate assertions, which is the form Yosys takes. One ``.sby`` file runs
+each group of properties, and ``sby -f dv/formal/NAME.sby`` runs it from the
+top of the tree. The same properties run in every simulation as concurrent
+assertions (the ``f_`` block at the top of ``cec_coef_store_chk``,
+``cec_ctrl_chk`` and ``cec_out_mon_chk``).
+
+The sizes are set on the Yosys command line through the guarded defines of
+``cec_defs.vh``, so the shipped build is unchanged:
+
+=============== ==============================================================
+Harness         Size
+=============== ==============================================================
+store           16 banks of 4 words (a 64-word pool), gap timeout 16 cycles,
+                echo taps 16 to 30, equalizer taps 8 to 12, feedback taps 0
+                to 16, so up to 8 rows and slots of up to 16 cycles
+admission       3 ports with a 2-bit port number, a 256-word pool
+output          a 16-beat FIFO
+=============== ==============================================================
+
+No proof reads coefficient or beat data except the tracked beat, so the RAM
+wrappers are replaced by models with the same one-cycle read latency
+(``dv/formal/cec_ram_1p_free.v`` returns free read data,
+``cec_ram_2p_keep.v`` keeps one word at a freely chosen address and
+``cec_ram_2p_regs.v`` holds every word in a named register). The admission
+harness also replaces the two load dividers with ``cec_ctrl_div_free.v``,
+whose done is free and whose quotient is any value below 256, so its
+properties hold for any evaluation length and for loads up to 255 per port.
+The loads are kept that small because the bounded run of the load sum gets
+ten cycles deeper with them, and the regions do not depend on them.
+
+The properties, each with the name it has in the table below:
+
+* Bank steering. A row read and a write-back are never due on one bank in one
+  cycle. Every read reaches its bank half as a read of its row, every masked
+  word of a write-back reaches its bank with its address and data, and rows
+  are read on the parity of their bank half.
+* Pool bound. A pool access is answered within G + Lmax + 4 cycles of its
+  request, where G is the gap timeout and Lmax the longest slot. That is 36
+  cycles at this size and 602 at full size.
+* Frozen and padding words. After the clear, a bank word is written only by a
+  pool write to it or by a write-back whose row read gave it the kind of a
+  filter that is not frozen in that slot. The kinds are the row sequencer's,
+  which the coefficient store testbench compares with its own layout of
+  every row, so this proof does not check them.
+* Regions apart. Reserved regions of different ports never overlap, each lies
+  in the pool, and each equals the region computed in the harness from the
+  accepted tap lengths and base.
+* Load sum. The running sum, and LOAD two cycles later, equal the sum over
+  running and stopping ports of their term, or of the larger of the old and
+  new terms while a change is charged twice, after any sequence of commits,
+  refusals, stops, issues and releases.
+* Beat order and credits. A tracked beat leaves exactly once, at its place in
+  the write order and unchanged. No beat meets a full FIFO, and the credit
+  count equals the held plus reserved beats and never exceeds the FIFO.
+
+=========================== ================== =========== ================= ========
+Property                    File               Engine      Depth             Time
+=========================== ================== =========== ================= ========
+Bank steering               coef_store_meet    abc pdr     unbounded         45 s
+Pool bound                  coef_store_pool    k-induction unbounded, k = 24 21 s
+Frozen and padding words    coef_store_keep    k-induction unbounded, k = 16 16 s
+Regions apart               admit_region       k-induction unbounded, k = 16 84 s
+Load sum                    admit_load         BMC         30 cycles         581 s
+Beat order and credits      out_mon            k-induction unbounded, k = 12 5 s
+=========================== ================== =========== ================= ========
+
+The k-induction proofs carry extra assertions in their harnesses that make
+the properties inductive (the position of the tracked beat, the wait counter
+of the store, the evaluation and release stages of admission). They are
+proved along with the properties.
+
+The load sum is proved only to a depth of 30 cycles from reset, which is a
+bounded proof and not enough for the property as stated. With the dividers
+free an evaluation takes about 11 cycles, so 30 cycles hold two commits with
+every outcome and the issues, pending ends and stops that fit between them,
+and the cover run reaches two running ports with a pending change at cycle 24
+and a release at cycle 26. Longer sequences, a release after a change and
+loads near the admission limit are not covered. k-induction runs of the same
+harness with k from 5 to 16, on two and on three ports, with yices and
+bitwuzla, and short abc pdr runs did not decide within the two to five
+minutes each was given, and a bounded run slows to about a minute a cycle
+past cycle 25, so the unbounded proof stays open. The property runs in every
+simulation as ``f_sum_now`` and ``f_load_reg`` of ``cec_ctrl_chk``.
+
+Because every beat leaves at its place in the write order, the blocks of one
+port leave in the order the feedback unit wrote them. The cover runs
+(``coef_store_cover``, ``admit_cover``, ``out_mon_cover``) show that the
+harnesses are not vacuous. They reach a forced gap with a pool request
+waiting, a pool access answered after the gap timeout, a write-back of the
+tracked word, two running ports with a pending change, a release with a load
+left, a full FIFO and a tracked beat leaving a full FIFO.
+
+As a check of the harnesses, copies of the RTL with a planted fault were run
+through the proof they should break. These are deliberate test bugs, applied
+to copies under ``build/`` only, and none of them passed:
+
+================ ============================================== =============== ===================
+Copy of          Fault                                          Proof           Result
+================ ============================================== =============== ===================
+cec_coef_store   write-back steered to the other bank half      coef_store_meet pdr fails
+cec_coef_store   write-back writes all eight words of its half  coef_store_keep induction step fails
+cec_coef_store   gap requested one cycle later                  coef_store_pool induction step fails
+cec_out_mon      credit_ok with room for seven beats            out_mon         induction step fails
+cec_out_mon      output stage refilled from the RAM on a pop    out_mon         induction step fails
+cec_ctrl_admit   overlap test misses a one-unit overlap         admit_region    induction step fails
+================ ============================================== =============== ===================
+
+Where the induction step fails, the base case held to the proof's depth,
+because these faults need more cycles after reset than that depth to show,
+and sby reports the proof as not passed.
+
+The harnesses assume what the neighbouring units guarantee:
+
+* Store, scheduler side. Jobs start on even cycles counted from reset, after
+  the clear, once the previous slot, history-only job or gap has ended. A
+  raised gap request takes the next boundary, as in ``cec_sched``, where a gap
+  wins over any issue. The scheduler's gap spacing of G - 1 cycles never
+  delays it, because a request needs G cycles of waiting before it asks.
+* Store, descriptors. Rows and slot length follow the row format, the region
+  is aligned and inside the pool, and the decimation code and freeze bits are
+  free.
+* Store, adaptation side. Each row read is written back exactly WB_DELAY
+  cycles later at the same address, or not at all, and its mask has no bit for
+  a padding word or a word of a frozen filter (the adaptation checker asserts
+  the same rule as ``wb_mask_skips_pad_and_frozen``).
+* Store, control side. A pool request starts after the clear, holds its
+  fields until its response and drops in the cycle after it.
+* Store, pool bound. The row sequencer is replaced by the rule that the meet
+  proof shows it keeps: rows are read only inside a slot and each on the
+  parity of its half.
+* Admission. COMMIT and issues name existing ports, and issues are at least
+  two cycles apart. For the load sum the scheduler also issues only running
+  ports (or in the cycle after a stop), and a block of the previous generation
+  only while a change of the port is pending. The region proof makes no
+  assumption about issues, and ``port_active`` and the clear are free.
+* Output. A slot takes credit one cycle after it saw ``credit_ok``, and slots
+  are at least ``CEC_SLOT_LEN_MIN`` cycles apart. Beats come only for reserved
+  blocks, at most one a cycle. The sink's ready is free.
+
+The bound of the pool access follows from the store alone. The request waits
+G cycles before it asks for a gap, a slot of up to Lmax cycles may start in
+that cycle, the gap frees every bank once in its two cycles, and the response
+comes two cycles after the bank access. At full size the same sum is 512 + 86
++ 4 = 602 cycles from request to response. It is an upper bound and not shown
+to be reached: the longest slots run at decimation code 0, whose row reads
+leave bank cycles free, and a cover of the bound was not reached within 48
+cycles at the small size. The proof therefore neither confirms nor refutes the
+600 cycles that the Interface document (APB4) states for the whole access.
+
+The admission proofs use the unit's own port states (``port_run``,
+``port_stopping`` and whether a change is still charged twice) and the load
+term that the unit computed for each configuration. They check the regions,
+the running sums, the port table and the release of every port, and not the
+divider, whose quotients the commit test compares with the testbench's own
+admission arithmetic.
+
+Times are wall-clock seconds of ``sby -f`` on the shared build machine with
+at most two proofs running. The cover runs took 21 s (store), 22 s
+(admission) and 3 s (output).
+
 Cover points
 ------------
 

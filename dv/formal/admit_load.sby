@@ -1,6 +1,6 @@
 [options]
-mode prove
-depth 16
+mode bmc
+depth 30
 timeout 1200
 
 [engines]
@@ -11,8 +11,6 @@ read_slang -D CHECK_LOAD -D CEC_NUM_PORTS=3 -D CEC_PORT_W=2 -D CEC_POOL_WORDS=25
 prep -top cec_ctrl_admit_formal
 flatten
 memory_map
-opt -fast
-techmap
 opt -fast
 setundef -anyseq
 

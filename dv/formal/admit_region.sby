@@ -12,8 +12,6 @@ prep -top cec_ctrl_admit_formal
 flatten
 memory_map
 opt -fast
-techmap
-opt -fast
 setundef -anyseq
 
 [files]

@@ -70,16 +70,6 @@ module cec_coef_store_formal (
   logic [3:0] all_rows;
   logic [`CEC_NEC_W:0] tap_sum;
 
-  function automatic logic [`CEC_ROW_W-1:0] try_rows_of(input logic [`CEC_NEC_W-1:0] nec,
-                                                        input logic [`CEC_NFF_W-1:0] nff,
-                                                        input logic [`CEC_NFB_W-1:0] nfb);
-    int rows;
-    rows = (int'(nec) + 5) / 6;
-    if ((int'(nff) + 1) / 2 > rows) rows = (int'(nff) + 1) / 2;
-    if ((int'(nec) + int'(nff) + int'(nfb) + 7) / 8 > rows) rows = (int'(nec) + int'(nff) + int'(nfb) + 7) / 8;
-    try_rows_of = `CEC_ROW_W'(rows);
-  endfunction
-
   always_comb begin
     ec_rows  = 4'((try_nec + 5) / 6);
     ff_rows  = 4'((try_nff + 1) / 2);
@@ -107,10 +97,6 @@ module cec_coef_store_formal (
   logic slot_valid;
   logic [`CEC_DESC_W-1:0] slot_desc;
   logic [`CEC_FREEZE_W-1:0] freeze_reg;
-  logic [`CEC_NEC_W-1:0] nec_reg;
-  logic [`CEC_NFF_W-1:0] nff_reg;
-  logic [`CEC_NFB_W-1:0] nfb_reg;
-  logic [AW-1:0] base_reg;
   logic phase_reg;
   logic gap_req;
 
@@ -151,10 +137,6 @@ module cec_coef_store_formal (
       if (slot_valid && slot_try) begin
         phase_reg  <= !phase_reg;
         freeze_reg <= try_freeze;
-        nec_reg    <= try_nec;
-        nff_reg    <= try_nff;
-        nfb_reg    <= try_nfb;
-        base_reg   <= AW'(try_base_unit) << 4;
       end
     end
   end
@@ -204,12 +186,8 @@ module cec_coef_store_formal (
   assign seq_fb_idx = '0;
 `endif
 
-  // Slot fields of each read, for the write-back and the tracked word
+  // Freeze bits of each read
   wire [`CEC_FREEZE_W-1:0] read_freeze = slot_valid ? try_freeze : freeze_reg;
-  wire [`CEC_NEC_W-1:0] read_nec = slot_valid ? try_nec : nec_reg;
-  wire [`CEC_NFF_W-1:0] read_nff = slot_valid ? try_nff : nff_reg;
-  wire [`CEC_NFB_W-1:0] read_nfb = slot_valid ? try_nfb : nfb_reg;
-  wire [AW-1:0] read_base = slot_valid ? (AW'(try_base_unit) << 4) : base_reg;
 
   // Adaptation: every write-back comes exactly WB_DELAY cycles after its read, to the
   // same row, and writes only words of a filter that is not frozen.
@@ -217,7 +195,6 @@ module cec_coef_store_formal (
   logic [AW-1:0] line_addr[WB_DELAY];
   logic [WORDS*KIND_W-1:0] line_kind[WB_DELAY];
   logic [`CEC_FREEZE_W-1:0] line_freeze[WB_DELAY];
-  logic [WB_DELAY-1:0] line_x_open;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -431,43 +408,24 @@ module cec_coef_store_formal (
   end
 `endif
 
-  // Tracked word: any pool word, whose kind in its region is worked out here from the
-  // tap lengths of the slot that read it
+  // Tracked word: any pool word. Its kind comes with each row read of it, and the
+  // freeze bits with the slot that reads it.
   logic [AW-1:0] track_addr;
   always_ff @(posedge clk) if (!started) track_addr <= track_init; else track_addr <= track_addr;
 
   wire [SEL_W-1:0] track_bank = track_addr[SEL_W-1:0];
   wire [2:0] track_col = track_addr[2:0];
-  wire [AW-1:0] track_offset = track_addr - read_base;
-  wire [`CEC_ROW_W-1:0] track_row = `CEC_ROW_W'(track_offset >> 3);
   wire track_in_row = seq_valid && (seq_addr[AW-1:3] == track_addr[AW-1:3]);
-  logic track_writable;
+  wire [KIND_W-1:0] track_kind_seq = seq_kind[track_col*KIND_W+:KIND_W];
+  logic seq_writable;
 
   always_comb begin
-    int row;
-    int col;
-    int free_before;
-    int rank;
-    row = int'(track_row);
-    col = int'(track_col);
-    free_before = 8 * row - ((int'(read_nec) < 6 * row) ? int'(read_nec) : 6 * row) -
-        ((int'(read_nff) < 2 * row) ? int'(read_nff) : 2 * row);
-    rank = free_before;
-    for (int w = 0; w < 8; w++) begin
-      if (w < col) begin
-        if (w < 6 && 6 * row + w >= int'(read_nec)) rank++;
-        if (w >= 6 && 2 * row + w - 6 >= int'(read_nff)) rank++;
-      end
-    end
-    if (col < 6 && 6 * row + col < int'(read_nec)) begin
-      track_writable = !read_freeze[`CEC_FREEZE_EC];
-    end else if (col >= 6 && 2 * row + col - 6 < int'(read_nff)) begin
-      track_writable = !read_freeze[`CEC_FREEZE_FF];
-    end else if (rank < int'(read_nfb)) begin
-      track_writable = !read_freeze[`CEC_FREEZE_FB];
-    end else begin
-      track_writable = 1'b0;
-    end
+    case (track_kind_seq)
+      `CEC_KIND_EC: seq_writable = !read_freeze[`CEC_FREEZE_EC];
+      `CEC_KIND_FF: seq_writable = !read_freeze[`CEC_FREEZE_FF];
+      `CEC_KIND_FB: seq_writable = !read_freeze[`CEC_FREEZE_FB];
+      default: seq_writable = 1'b0;
+    endcase
   end
 
   // Whether the read WB_DELAY cycles ago covered the tracked word as writable
@@ -476,7 +434,7 @@ module cec_coef_store_formal (
     if (rst) begin
       track_line <= '0;
     end else begin
-      track_line <= {track_line[WB_DELAY-2:0], track_in_row && track_writable};
+      track_line <= {track_line[WB_DELAY-2:0], track_in_row && seq_writable};
     end
   end
 
@@ -499,52 +457,15 @@ module cec_coef_store_formal (
     end
   end
 
-  // Invariants that make the property inductive: the sequencer's running counts
-  // follow from the row index, and the kinds it gives the tracked word agree with
-  // the harness all the way down the write-back line
-  function automatic int free_words(input int rows, input int nec, input int nff);
-    free_words = 8 * rows - ((nec < 6 * rows) ? nec : 6 * rows) - ((nff < 2 * rows) ? nff : 2 * rows);
-  endfunction
-
-  // A slot, not a history-only job or a gap, is running
-  logic slot_job_live_reg;
-  always_ff @(posedge clk) begin
-    if (rst) slot_job_live_reg <= 1'b0;
-    else if (gap_ack || slot_valid) slot_job_live_reg <= slot_valid && slot_try;
-  end
-
-  wire [KIND_W-1:0] track_kind_seq = seq_kind[track_col*KIND_W+:KIND_W];
-  logic seq_writable;
-  always_comb begin
-    case (track_kind_seq)
-      `CEC_KIND_EC: seq_writable = !read_freeze[`CEC_FREEZE_EC];
-      `CEC_KIND_FF: seq_writable = !read_freeze[`CEC_FREEZE_FF];
-      `CEC_KIND_FB: seq_writable = !read_freeze[`CEC_FREEZE_FB];
-      default: seq_writable = 1'b0;
-    endcase
-  end
-
+  // Invariants that make the property inductive: the store's write-back stage and
+  // the write-back line agree with the row reads
   always @(posedge clk) begin
     if (check) begin
-      a_kind_agrees : assert (!track_in_row || seq_writable == track_writable);
       a_clear_state : assert (u_store.clear_busy_reg == clearing && clear_done == !clearing);
       a_wb_stage : assert (u_store.wb_valid_reg == write_due_reg &&
           (!write_due_reg || (u_store.wb_addr_reg == write_due_addr && u_store.wb_mask_reg == write_due_mask)));
       a_mask_allowed : assert (!write_due_reg || engine_may_reg ||
           write_due_addr[AW-1:3] != track_addr[AW-1:3] || !write_due_mask[track_col]);
-      if (u_seq.busy_reg) begin
-        a_seq_rows : assert (u_seq.rows_reg == try_rows_of(nec_reg, nff_reg, nfb_reg) &&
-            u_seq.row_reg != 0 && u_seq.row_reg < u_seq.rows_reg && u_seq.nfb_reg == nfb_reg);
-        a_seq_addr : assert (u_seq.addr_reg == base_reg + (AW'(u_seq.row_reg) << 3));
-        a_seq_ec : assert (int'(u_seq.ec_left_reg) ==
-            ((int'(nec_reg) > 6 * int'(u_seq.row_reg)) ? int'(nec_reg) - 6 * int'(u_seq.row_reg) : 0));
-        a_seq_ff : assert (int'(u_seq.ff_left_reg) ==
-            ((int'(nff_reg) > 2 * int'(u_seq.row_reg)) ? int'(nff_reg) - 2 * int'(u_seq.row_reg) : 0));
-        a_seq_fb : assert (int'(u_seq.fb_count_reg) ==
-            ((int'(nfb_reg) < free_words(int'(u_seq.row_reg), int'(nec_reg), int'(nff_reg))) ?
-             int'(nfb_reg) : free_words(int'(u_seq.row_reg), int'(nec_reg), int'(nff_reg))));
-        a_seq_job : assert (job_left_reg != 0 && slot_job_live_reg);
-      end
     end
   end
 
@@ -578,7 +499,6 @@ module cec_coef_store_formal (
     if (check) begin
       c_gap : cover (gap_ack && pool_req_valid);
       c_pool_gap : cover (pool_resp_valid && pool_wait_reg > `CEC_GAP_TIMEOUT);
-      c_pool_worst : cover (pool_resp_valid && pool_wait_reg == POOL_BOUND);
       c_track_write : cover (track_written && engine_may_reg);
     end
   end

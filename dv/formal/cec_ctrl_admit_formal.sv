@@ -193,6 +193,8 @@ module cec_ctrl_admit_formal (
     end
   end
 
+  // Whether the evaluation has passed its region and overlap stages. An evaluation
+  // that ends at the screen skips both.
   logic placed_reg;
   logic regioned_reg;
   always_ff @(posedge clk) begin
@@ -202,6 +204,16 @@ module cec_ctrl_admit_formal (
     end else begin
       if (u_admit.eval_state == 4'd5) regioned_reg <= 1'b1;
       if (u_admit.eval_state == 4'd6) placed_reg <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (check) begin
+      a_state_legal : assert (u_admit.eval_state <= 4'd10);
+      a_regioned : assert (regioned_reg == (u_admit.eval_state >= 4'd6 && (u_admit.eval_state <= 4'd9 ||
+          (u_admit.eval_state == 4'd10 && placed_reg))));
+      a_placed : assert (placed_reg == (u_admit.eval_state >= 4'd7 && (u_admit.eval_state <= 4'd9 ||
+          (u_admit.eval_state == 4'd10 && regioned_reg))));
     end
   end
 
@@ -233,7 +245,7 @@ module cec_ctrl_admit_formal (
   end
 
   // An evaluation past its overlap check has flagged every other port's live entry
-  // that its new region meets. Evaluations that end at the screen skip the check.
+  // that its new region meets
   wire past_place = placed_reg && u_admit.eval_state >= 4'd7 && u_admit.eval_state <= 4'd10;
   for (genvar i = 0; i < ENTRIES; i++) begin : g_hit
     always @(posedge clk) begin
@@ -257,11 +269,6 @@ module cec_ctrl_admit_formal (
       a_new_region : assert (!past_region ||
           (u_admit.new_base_reg == cand_unit && u_admit.new_end_reg == cand_end));
       a_pool_flag : assert (!past_region || u_admit.pool_bad_reg == (cand_end > END_W'(POOL_UNITS)));
-      a_state_legal : assert (eval_state <= 4'd10);
-      a_regioned : assert (regioned_reg == (eval_state >= 4'd6 && (eval_state <= 4'd9 ||
-          (eval_state == 4'd10 && placed_reg))));
-      a_placed : assert (placed_reg == (eval_state >= 4'd7 && (eval_state <= 4'd9 ||
-          (eval_state == 4'd10 && regioned_reg))));
       a_finish_clean : assert (!config_finish || (placed_reg && u_admit.overlap_hit == '0 &&
           !u_admit.pool_bad_reg));
     end
@@ -313,6 +320,7 @@ module cec_ctrl_admit_formal (
   always @(posedge clk) begin
     if (check) begin
       a_sum_now : assert (32'(load_now) == charge_sum);
+      a_sum_bound : assert (charge_sum <= 32'(`CEC_LOAD_LIMIT));
       if (age_reg >= 2'd2) a_load_reg : assert (32'(load_value) == charge_sum_hist[1]);
     end
   end
@@ -361,10 +369,16 @@ module cec_ctrl_admit_formal (
           (!u_admit.pend_valid_reg || u_admit.pend_port_reg < PORTS) &&
           (!u_admit.issue_valid_reg || u_admit.issue_port_reg < PORTS));
       if (u_admit.eval_state >= 4'd2 && u_admit.eval_state <= 4'd10) begin
-        a_snap_run : assert (u_admit.snap_run == port_run[u_admit.eval_port]);
+        a_snap_run : assert (u_admit.snap_run == port_run[u_admit.eval_port] &&
+            u_admit.snap_gen == port_gen[u_admit.eval_port]);
         a_snap_pending : assert (!port_pending[u_admit.eval_port] || u_admit.snap_pending);
         a_snap_stopping : assert (!port_stopping[u_admit.eval_port] || u_admit.snap_stopping);
         a_snap_u : assert (!u_admit.snap_run || u_admit.snap_u == term_new[u_admit.eval_port]);
+      end
+      if ((u_admit.eval_state >= 4'd4 && u_admit.eval_state <= 4'd9) ||
+          (u_admit.eval_state == 4'd10 && placed_reg)) begin
+        a_screened : assert (!u_admit.snap_stopping && !u_admit.snap_pending && !u_admit.clearing_reg &&
+            u_admit.cand_reg[`CEC_CFG_MODE] != `CEC_MODE_OFF);
       end
       if (u_admit.eval_state >= 4'd8 && u_admit.eval_state <= 4'd10 && placed_reg) begin
         a_excess : assert (u_admit.excess_reg == (!u_admit.snap_run ? u_admit.u_new_reg :
@@ -374,7 +388,11 @@ module cec_ctrl_admit_formal (
         a_surplus : assert (u_admit.surplus_reg == ((u_admit.snap_run && u_admit.snap_u > u_admit.u_new_reg) ?
             u_admit.snap_u - u_admit.u_new_reg : '0));
       end
+      if (u_admit.eval_state == 4'd9 || (u_admit.eval_state == 4'd10 && placed_reg)) begin
+        a_load_new : assert (32'(u_admit.load_new_reg) >= charge_sum + 32'(u_admit.excess_reg));
+      end
       if (u_admit.finish_config) begin
+        a_accept_fits : assert (u_admit.load_new_reg <= {1'b0, `CEC_LOAD_LIMIT});
         a_config_free : assert (!port_pending[u_admit.eval_port] && !port_stopping[u_admit.eval_port] &&
             placed_reg);
       end
@@ -402,6 +420,7 @@ module cec_ctrl_admit_formal (
     always @(posedge clk) begin
       if (check) begin
         a_pending_charged : assert (!port_pending[p] || (u_admit.excess_live[p] && port_run[p]));
+        a_running_charged : assert (!port_run[p] || u_admit.excess_live[p] == port_pending[p]);
         a_run_or_stop : assert (!(port_run[p] && port_stopping[p]));
       end
     end

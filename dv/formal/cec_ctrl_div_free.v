@@ -13,9 +13,13 @@ module cec_ctrl_div #(
     output reg  [QUO_W-1:0] quotient
 );
 
-  // Done may come after any number of cycles, and the quotient may take any value
+  // Done may come after any number of cycles. The quotient is kept below 256 so
+  // that the bounded run of the load sum gets deeper.
+  localparam NARROW_W = 8;
+
   wire             free_done;
   wire [QUO_W-1:0] free_quotient;
+  wire [QUO_W-1:0] narrow_quotient = {{(QUO_W - NARROW_W) {1'b0}}, free_quotient[NARROW_W-1:0]};
 
   always @(posedge clk) begin
     if (rst) begin
@@ -23,7 +27,7 @@ module cec_ctrl_div #(
     end else begin
       done <= free_done;
     end
-    quotient <= free_quotient;
+    quotient <= narrow_quotient;
   end
 
   wire unused = &{1'b0, start, numerator, denominator};

@@ -217,7 +217,14 @@ cores has not been measured in its final form.
   proof on the rewritten AFE interface did not finish, and M15, a second
   driver on the raw-peak mask bits that `make elab` reports but no simulation
   test sees. The loops and monitors joined the table with four rows each.
-* Coverage and the SymbiYosys property proofs have not been run. Only the
+* Coverage has not been run. Only the
   coefficient store testbench and the top-level smoke test run on the synthesis
   RAM wrappers, with our own cycle models of the macros, which have no access
   or setup times.
+* The admission proof of the utilization sum (`dv/formal/admit_load.sby`) is
+  bounded at 30 cycles from reset with per-port loads below 256, because its
+  unbounded k-induction and pdr runs did not decide. The proved bound of a pool
+  access at the coefficient store, 602 cycles from request to response at full
+  size, is an upper bound not shown to be reached, so it neither confirms nor
+  refutes the 600 cycles that the interface document states for the APB
+  access.
