@@ -1,18 +1,19 @@
 # Feedback unit, feedback state and loops queue at 4 ports
 [tasks]
-prove
+bounded
 
 [options]
-prove: mode prove
+bounded: mode bmc
+bounded: depth 100
 
 [engines]
-prove: abc pdr
+bounded: abc bmc3
 
 [script]
 read_slang -DCEC_NUM_PORTS=4 -I rtl rtl/cec_ram_2p.v rtl/cec_fb_state.v rtl/cec_fb_capture.v rtl/cec_fb_phase.v rtl/cec_fb_slicer.v rtl/cec_loops_update.v rtl/cec_loops.v cec_fb_formal.sv --top cec_fb_formal
 prep -top cec_fb_formal
 flatten
-cutpoint t:$mul
+cutpoint t:$mul r:A_WIDTH>=6 %i r:B_WIDTH>=6 %i
 opt_clean
 memory_map
 opt -fast

@@ -20,7 +20,6 @@ module cec_fb_formal (
   localparam int LEN_MAX = 16;
   localparam int Z_EXTRA = 9;
   localparam int FE_LAT = `CEC_FE_LAT;
-  localparam int TIMER_W = 6;
   localparam int QUEUE_ENTRIES = 8;
 
   // Reset in the first cycle only, properties from the cycle after
@@ -87,43 +86,30 @@ module cec_fb_formal (
   end
 
   // z bundle L + 9 cycles after the first cycle, the latest the array gives,
-  // and the far-end mark CEC_FE_LAT cycles after that. Two bundles can be on
-  // their way at once.
-  logic [1:0][TIMER_W-1:0] z_timer;
-  logic [1:0] z_pending;
-  logic [1:0] z_phase_reg;
+  // and the far-end mark CEC_FE_LAT cycles after that
+  localparam int Z_MAX = LEN_MAX + Z_EXTRA;
+
+  logic [Z_MAX-1:0] z_at;
+  logic [Z_MAX-1:0] z_phase_at;
   logic [FE_LAT-1:0] fe_pipe;
   logic [FE_LAT-1:0] fe_phase_pipe;
-  logic z_valid;
-  logic z_phase;
 
   wire normal_slot = slot_valid && !slot_desc[`CEC_DESC_HIST_ONLY];
-  wire z_free = z_pending[0] && z_timer[0] != 1;
-
-  always_comb begin
-    z_valid = 1'b0;
-    z_phase = 1'b0;
-    for (int i = 0; i < 2; i++) begin
-      if (z_pending[i] && z_timer[i] == 1) begin
-        z_valid = 1'b1;
-        z_phase = z_phase_reg[i];
-      end
-    end
-  end
+  wire [`CEC_LEN_W-1:0] z_delay = slot_desc[`CEC_CFG_LEN] + Z_EXTRA;
+  wire z_valid = z_at[0];
+  wire z_phase = z_phase_at[0];
 
   always @(posedge clk) begin
-    for (int i = 0; i < 2; i++) begin
+    for (int k = 0; k < Z_MAX; k++) begin
       if (rst) begin
-        z_pending[i] <= 1'b0;
-      end else if (z_pending[i]) begin
-        z_timer[i] <= z_timer[i] - 1'b1;
-        if (z_timer[i] == 1) z_pending[i] <= 1'b0;
+        z_at[k] <= 1'b0;
+      end else if (normal_slot && k == z_delay - 1) begin
+        z_at[k]       <= 1'b1;
+        z_phase_at[k] <= slot_desc[`CEC_DESC_PHASE];
+      end else begin
+        z_at[k]       <= (k + 1 < Z_MAX) ? z_at[k+1] : 1'b0;
+        z_phase_at[k] <= (k + 1 < Z_MAX) ? z_phase_at[k+1] : 1'b0;
       end
-    end
-    if (!rst && normal_slot) begin
-      z_pending[z_free]   <= 1'b1;
-      z_timer[z_free]     <= TIMER_W'(slot_desc[`CEC_CFG_LEN] + Z_EXTRA);
-      z_phase_reg[z_free] <= slot_desc[`CEC_DESC_PHASE];
     end
     fe_pipe       <= rst ? '0 : {fe_pipe[FE_LAT-2:0], z_valid};
     fe_phase_pipe <= {fe_phase_pipe[FE_LAT-2:0], z_phase};

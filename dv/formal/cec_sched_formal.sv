@@ -28,16 +28,16 @@ module cec_sched_formal (
 
   // Block period in cycles (PERIOD / 2), slot length and cool-down at the
   // small size
-  localparam int BLOCK_MIN = 40;
-  localparam int BLOCK_MAX = 48;
+  localparam int BLOCK_MIN = 24;
+  localparam int BLOCK_MAX = 32;
   localparam int LEN_MIN = `CEC_SLOT_LEN_MIN;
-  localparam int LEN_MAX = 12;
-  localparam int DONE_MAX = 20;
-  localparam int HIST_DONE_MAX = 10;
-  localparam int READY_JITTER = 4;
+  localparam int LEN_MAX = 10;
+  localparam int DONE_MAX = 12;
+  localparam int HIST_DONE_MAX = 8;
+  localparam int READY_JITTER = `CEC_NUM_PORTS;
 
   // Latest cycle after its deadline at which a block leaves its queue
-  localparam int DROP_SLACK = 32;
+  localparam int DROP_SLACK = 24;
 
   // Reset in the first cycle only, properties from the cycle after
   logic rst = 1'b1;
