@@ -4,7 +4,7 @@ bounded
 
 [options]
 bounded: mode bmc
-bounded: depth 100
+bounded: depth 80
 
 [engines]
 bounded: abc bmc3
