@@ -11,16 +11,24 @@ TOP := cec_top
 CFLAGS_MODEL := -O2 -std=c99 -Wall -Wextra -Werror -Idv/model
 
 # Testbench builds: warnings stay visible, assertions and timing on.
-# The mutant run passes a lighter VTB_OPT and VTB_SPLIT.
+# The mutant run passes a lighter VTB_OPT and VTB_SPLIT and no VTB_COV.
 VTB_OPT ?= -O1
 VTB_SPLIT ?=
-VTB := verilator --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style $(VTB_SPLIT) \
-	+incdir+rtl +incdir+dv/model -CFLAGS "$(VTB_OPT) -I$(CURDIR)/dv/model -I$(CURDIR)/sw"
+VTB_COV ?= --coverage-line --coverage-user dv/coverage/cec_cov.vlt
+# The C++ of run-once code is compiled at -O0, because gcc at -O1 takes over ten
+# minutes on the single function that registers the coverage points.
+VTB := verilator --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style $(VTB_COV) $(VTB_SPLIT) \
+	+incdir+rtl +incdir+dv/model -CFLAGS "-I$(CURDIR)/dv/model -I$(CURDIR)/sw" \
+	-MAKEFLAGS "OPT_FAST=$(VTB_OPT) OPT_GLOBAL=$(VTB_OPT) OPT_SLOW=-O0"
+
+# Every simulation run writes its own coverage data, named after its make target
+COV_DIR := $(BUILD)/cov
+COV_FILE = +verilator+coverage+file+$(COV_DIR)/$@.dat
 
 MODEL_SRC := dv/model/cec_model.c dv/model/cec_model_loops.c dv/model/cec_model_mon.c \
 	dv/model/cec_model_double.c
 
-.PHONY: all lint elab test model-test model-test-build echo echo-build echo-default echo-256 regs-test \
+.PHONY: all lint elab test coverage model-test model-test-build echo echo-build echo-default echo-256 regs-test \
 	regs-test-build tb-build echo-rtl synth loops mutants mutants-draw equiv clean syn-unit-coef_store \
 	syn-unit-coef_store-build syn-tb-build
 
@@ -41,6 +49,12 @@ elab:
 
 test:
 	scripts/run_tests.sh
+
+# Line and branch coverage of make test, per RTL module, with the checkers' cover points.
+# The data of an earlier make test is used, and make test is run first when it is missing.
+coverage:
+	@[ -f $(BUILD)/logs/tests.txt ] || scripts/run_tests.sh || true
+	python3 scripts/coverage.py --logs $(BUILD)/logs --data $(COV_DIR)
 
 # C models
 $(BUILD)/model/test_model: dv/model/test_model.c $(MODEL_SRC) dv/model/*.h
@@ -76,10 +90,11 @@ $(BUILD)/regs/Vcec_regs_tb: sw/cec_regs.h dv/tests/regs/cec_regs_tb.sv dv/tests/
 regs-test-build: $(BUILD)/regs/Vcec_regs_tb
 
 regs-test: regs-test-build
-	$(BUILD)/regs/Vcec_regs_tb
+	@mkdir -p $(COV_DIR)
+	$(BUILD)/regs/Vcec_regs_tb $(COV_FILE)
 
 # Unit testbenches: dv/unit/<name>/files.f, top module cec_<name>_tb
-UNIT_DEPS := $(wildcard rtl/*.v rtl/*.vh dv/sva/*.sv dv/unit/*/*)
+UNIT_DEPS := $(wildcard rtl/*.v rtl/*.vh dv/sva/*.sv dv/unit/*/* dv/coverage/*.vlt)
 
 $(BUILD)/unit-%/built: $(UNIT_DEPS)
 	@mkdir -p $(@D)
@@ -92,7 +107,8 @@ unit-%-build: $(BUILD)/unit-%/built
 .PRECIOUS: $(BUILD)/unit-%/built
 
 unit-%: unit-%-build
-	$(BUILD)/unit-$*/Vcec_$*_tb +seed=$(SEED)
+	@mkdir -p $(COV_DIR)
+	$(BUILD)/unit-$*/Vcec_$*_tb +seed=$(SEED) $(COV_FILE)
 
 # Coefficient store testbench on the synthesis RAM wrappers
 SYN_COEF_SRC := $(filter-out rtl/cec_ram_%,$(shell cat dv/unit/coef_store/files.f)) $(SYN_RAMS)
@@ -105,13 +121,14 @@ $(BUILD)/syn-unit-coef_store/built: $(UNIT_DEPS) $(SYN_RAMS)
 syn-unit-coef_store-build: $(BUILD)/syn-unit-coef_store/built
 
 syn-unit-coef_store: syn-unit-coef_store-build
-	$(BUILD)/syn-unit-coef_store/Vcec_coef_store_tb +seed=$(SEED)
+	@mkdir -p $(COV_DIR)
+	$(BUILD)/syn-unit-coef_store/Vcec_coef_store_tb +seed=$(SEED) $(COV_FILE)
 
 # Top-level testbench, every bound checker included, random initial state
 TB_SRC := dv/model/cec_model_pkg.sv dv/tb/cec_tb_if.sv dv/tb/cec_tb_pkg.sv dv/tb/cec_tb_afe.sv \
 	dv/tb/cec_tb_axis_sink.sv $(wildcard dv/sva/*.sv) dv/tb/cec_tb_top.sv dv/model/cec_model.c \
 	dv/model/cec_model_loops.c dv/model/cec_model_mon.c
-TB_DEPS := $(wildcard rtl/*.v rtl/*.vh dv/tb/* dv/tests/*.svh dv/sva/*.sv dv/model/*)
+TB_DEPS := $(wildcard rtl/*.v rtl/*.vh dv/tb/* dv/tests/*.svh dv/sva/*.sv dv/model/* dv/coverage/*.vlt)
 
 $(BUILD)/top/cec_tb: $(TB_DEPS)
 	@mkdir -p $(BUILD)/top
@@ -124,7 +141,8 @@ top-%-build: tb-build
 	@true
 
 top-%: tb-build
-	$(BUILD)/top/cec_tb +test=$* +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED)
+	@mkdir -p $(COV_DIR)
+	$(BUILD)/top/cec_tb +test=$* +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED) $(COV_FILE)
 
 # The same testbench on the synthesis RAM wrappers
 $(BUILD)/syn-top/cec_tb: $(TB_DEPS) $(SYN_RAMS)
@@ -135,11 +153,14 @@ $(BUILD)/syn-top/cec_tb: $(TB_DEPS) $(SYN_RAMS)
 syn-tb-build: $(BUILD)/syn-top/cec_tb
 
 syn-top-%: syn-tb-build
-	$(BUILD)/syn-top/cec_tb +test=$* +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED)
+	@mkdir -p $(COV_DIR)
+	$(BUILD)/syn-top/cec_tb +test=$* +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED) $(COV_FILE)
 
 # Echo training on the RTL for the full 60,000 symbols (about ten minutes)
 echo-rtl: tb-build
-	$(BUILD)/top/cec_tb +test=echo +symbols=60000 +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED)
+	@mkdir -p $(COV_DIR)
+	$(BUILD)/top/cec_tb +test=echo +symbols=60000 +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED) \
+		$(COV_FILE)
 
 # Synthesis and pre-layout timing of one unit
 UNIT ?= cec_top

@@ -31,8 +31,10 @@ BUILD_TIMEOUT = 1800
 
 # Mutant builds differ from the clean build in one module, so the C++ is split
 # per function and cached, and only the changed pieces are compiled again.
+# They need no coverage counters.
 LIGHT_BUILD = [
     "VTB_SPLIT=--output-split 3000 --output-split-cfuncs 3000 --output-groups 0",
+    "VTB_COV=",
 ]
 
 # Fixed operator list: name, pattern, replacement

@@ -12,8 +12,8 @@ logs=build/logs
 known=dv/known_failures.txt
 workers=${TEST_WORKERS:-$(nproc)}
 test_timeout=${TEST_TIMEOUT:-1800}
-mkdir -p "$logs"
-rm -f "$logs"/*.result "$logs"/*.result.part
+mkdir -p "$logs" build/cov
+rm -f "$logs"/*.result "$logs"/*.result.part "$logs"/tests.txt build/cov/*.dat
 
 # The sched build and the long tests go first, so they do not start last
 tests=(unit-sched unit-adapt unit-coef_store unit-loops unit-mon syn-unit-coef_store model-test echo-default
@@ -24,6 +24,9 @@ if [ -f dv/tests/top_tests.txt ]; then
     tests+=("top-$name")
   done < dv/tests/top_tests.txt
 fi
+
+# The test list of this run, read by make coverage with the results and the data
+printf '%s\n' "${tests[@]}" >"$logs/tests.txt"
 
 build_of() {
   case "$1" in
