@@ -5,6 +5,9 @@
 module cec_afe_if_chk (
     input wire                       clk,
     input wire                       rst,
+    input wire [   `CEC_LOOP_N_W-1:0] gain_pos,
+    input wire                       cmd_taken,
+    input wire [`CEC_LOOP_CMD_W-1:0] cmd_taken_gain,
     input wire                       s_tdm_frame,
     input wire                       s_tdm_strobe,
     input wire [ `CEC_NUM_PORTS-1:0] port_run,
@@ -201,11 +204,31 @@ module cec_afe_if_chk (
       rdy_valid && (clamp_seen[rdy_port] || (afe_sat_valid && afe_sat_port == rdy_port)) |->
       rdy_clip);
 
+  // Cover points of the test plan
+  localparam [`CEC_LOOP_N_W-1:0] GAIN_TOP = {1'b0, {(`CEC_LOOP_N_W - 1) {1'b1}}};
+
+  c_phase_later :
+  cover property (@(posedge clk) disable iff (rst) m_cmd_valid && m_cmd_phase == `CEC_LOOP_CMD_UP);
+  c_phase_earlier :
+  cover property (@(posedge clk) disable iff (rst) m_cmd_valid && m_cmd_phase == `CEC_LOOP_CMD_DOWN);
+  c_gain_up :
+  cover property (@(posedge clk) disable iff (rst) m_cmd_valid && m_cmd_gain == `CEC_LOOP_CMD_UP);
+  c_gain_down :
+  cover property (@(posedge clk) disable iff (rst) m_cmd_valid && m_cmd_gain == `CEC_LOOP_CMD_DOWN);
+  c_gain_to_clamp :
+  cover property (@(posedge clk) disable iff (rst)
+      cmd_taken && cmd_taken_gain == `CEC_LOOP_CMD_UP && gain_pos == GAIN_TOP - 1'b1);
+  c_compensation_clamp :
+  cover property (@(posedge clk) disable iff (rst) afe_sat_valid);
+
 endmodule
 
 bind cec_afe_if cec_afe_if_chk u_afe_if_chk (
     .clk          (clk),
     .rst          (rst),
+    .gain_pos     (gain_pos),
+    .cmd_taken    (cmd_taken),
+    .cmd_taken_gain(cmd_taken_gain_reg),
     .s_tdm_frame  (s_tdm_frame),
     .s_tdm_strobe (s_tdm_strobe),
     .port_run     (port_run),

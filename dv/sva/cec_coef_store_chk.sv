@@ -4,6 +4,7 @@
 module cec_coef_store_chk (
     input logic                                  clk,
     input logic                                  rst,
+    input logic                                  pool_waiting,
     input logic                                  seq_valid,
     input logic                                  seq_first,
     input logic                                  seq_last,
@@ -223,11 +224,20 @@ module cec_coef_store_chk (
       gap_ack && pool_req_valid && !pool_resp_valid |-> ##[1:4] pool_resp_valid)
   else $error("pool request not served in the gap");
 
+  // Cover points of the test plan
+  c_pool_wait_clear :
+  cover property (@(posedge clk) disable iff (rst) pool_req_valid && !clear_done);
+  c_pool_wait_bank :
+  cover property (@(posedge clk) disable iff (rst) pool_waiting && pool_wait_reg > 16);
+  c_pool_wait_gap :
+  cover property (@(posedge clk) disable iff (rst) gap_ack && pool_req_valid && !pool_resp_valid);
+
 endmodule
 
 bind cec_coef_store cec_coef_store_chk u_chk (
     .clk            (clk),
     .rst            (rst),
+    .pool_waiting   (pool_waiting),
     .seq_valid      (seq_valid),
     .seq_first      (seq_first),
     .seq_last       (seq_last),

@@ -8,6 +8,8 @@ module cec_ctrl_chk #(
 ) (
     input wire                       clk,
     input wire                       rst,
+    input wire                       commit_done,
+    input wire [   `CEC_REASON_W-1:0] status_reason,
     input wire                       s_apb_psel,
     input wire                       s_apb_penable,
     input wire                       s_apb_pready,
@@ -139,11 +141,37 @@ module cec_ctrl_chk #(
   ap_regions_apart :
   assert property (@(posedge clk) disable iff (rst) !regions_meet);
 
+  // Cover points of the test plan
+  wire refused = commit_done && status_result == `CEC_COMMIT_REFUSE;
+
+  c_accepted :
+  cover property (@(posedge clk) disable iff (rst) commit_done && status_result == `CEC_COMMIT_ACCEPT);
+  c_refused_range :
+  cover property (@(posedge clk) disable iff (rst) refused && status_reason == `CEC_REASON_RANGE);
+  c_refused_align :
+  cover property (@(posedge clk) disable iff (rst) refused && status_reason == `CEC_REASON_ALIGN);
+  c_refused_pool :
+  cover property (@(posedge clk) disable iff (rst) refused && status_reason == `CEC_REASON_POOL);
+  c_refused_overlap :
+  cover property (@(posedge clk) disable iff (rst) refused && status_reason == `CEC_REASON_OVERLAP);
+  c_refused_inplace :
+  cover property (@(posedge clk) disable iff (rst) refused && status_reason == `CEC_REASON_INPLACE);
+  c_refused_load :
+  cover property (@(posedge clk) disable iff (rst) refused && status_reason == `CEC_REASON_LOAD);
+  c_refused_blocking :
+  cover property (@(posedge clk) disable iff (rst) refused && status_reason == `CEC_REASON_BLOCKING);
+  c_refused_busy :
+  cover property (@(posedge clk) disable iff (rst) refused && status_reason == `CEC_REASON_BUSY);
+  c_refused_clearing :
+  cover property (@(posedge clk) disable iff (rst) refused && status_reason == `CEC_REASON_CLEARING);
+
 endmodule
 
 bind cec_ctrl cec_ctrl_chk u_ctrl_chk (
     .clk          (clk),
     .rst          (rst),
+    .commit_done  (commit_done),
+    .status_reason(status_reason),
     .s_apb_psel   (s_apb_psel),
     .s_apb_penable(s_apb_penable),
     .s_apb_pready (s_apb_pready),

@@ -5,6 +5,7 @@
 module cec_fb_slicer_chk (
     input wire                   clk,
     input wire                   rst,
+    input wire [            1:0] running,
     input wire                   slot_valid,
     input wire [`CEC_DESC_W-1:0] slot_desc,
     input wire                   row_valid,
@@ -115,11 +116,30 @@ module cec_fb_slicer_chk (
     end
   endgenerate
 
+  // Cover points of the test plan
+  // A phase runs a block for 16 cycles, so 16 cycles without its partner is a block alone.
+  reg [4:0] alone_count[2];
+
+  always @(posedge clk) begin
+    for (int p = 0; p < 2; p++) begin
+      if (rst || !running[p] || running[1-p]) alone_count[p] <= 5'd0;
+      else if (alone_count[p] != 5'd16) alone_count[p] <= alone_count[p] + 5'd1;
+    end
+  end
+
+  c_phase0_alone :
+  cover property (alone_count[0] == 5'd16);
+  c_phase1_alone :
+  cover property (alone_count[1] == 5'd16);
+  c_phases_paired :
+  cover property (running[0] && running[1]);
+
 endmodule
 
 bind cec_fb_slicer cec_fb_slicer_chk u_cec_fb_slicer_chk (
     .clk(clk),
     .rst(rst),
+    .running({g_phase[1].u_phase.running_reg, g_phase[0].u_phase.running_reg}),
     .slot_valid(slot_valid),
     .slot_desc(slot_desc),
     .row_valid(row_valid),

@@ -285,24 +285,6 @@ module cec_invariants_chk (
     end
   end
 
-  // Cover points of the test plan
-  cover property (@(posedge clk) disable iff (rst) slot_valid && slot_desc[`CEC_DESC_HIST_ONLY]);
-  cover property (@(posedge clk) disable iff (rst) slot_valid && slot_desc[`CEC_DESC_CFG_FIRST] &&
-                  slot_desc[`CEC_DESC_FILL] != 0);
-  cover property (@(posedge clk) disable iff (rst) slot_valid && slot_desc[`CEC_DESC_CLIP]);
-  cover property (@(posedge clk) disable iff (rst) slot_valid && slot_desc[`CEC_CFG_LEN] == `CEC_SLOT_LEN_MAX);
-  cover property (@(posedge clk) disable iff (rst) slot_valid && slot_desc[`CEC_CFG_LEN] == `CEC_SLOT_LEN_MIN);
-  cover property (@(posedge clk) disable iff (rst) slot_valid && slot_desc[`CEC_CFG_PERIOD] == `CEC_PERIOD_MIN);
-  cover property (@(posedge clk) disable iff (rst) slot_valid && slot_desc[`CEC_CFG_PERIOD] == `CEC_PERIOD_MAX);
-  cover property (@(posedge clk) disable iff (rst) slot_valid && slot_desc[`CEC_CFG_DECIM] == 0);
-  cover property (@(posedge clk) disable iff (rst) slot_valid && slot_desc[`CEC_CFG_DECIM] == 3);
-  cover property (@(posedge clk) disable iff (rst) slot_valid && slot_desc[`CEC_CFG_PAM] == `CEC_PAM_4);
-  cover property (@(posedge clk) disable iff (rst) slot_valid && slot_desc[`CEC_CFG_PAM] == `CEC_PAM_32);
-  cover property (@(posedge clk) disable iff (rst) slot_valid && slot_desc[`CEC_CFG_MODE] == `CEC_MODE_TRAIN);
-  cover property (@(posedge clk) disable iff (rst) seq_valid && wb_valid);
-  cover property (@(posedge clk) disable iff (rst) overrun_valid);
-  cover property (@(posedge clk) disable iff (rst) m_axis_tvalid && !m_axis_tready);
-
   final
     $display(
         "invariants: %0d slots, %0d rows, %0d write-backs, %0d stream beats, %0d region intervals checked",
@@ -312,6 +294,110 @@ module cec_invariants_chk (
         beats_checked,
         regions_checked
     );
+
+  // Cover points of the test plan
+  logic        slot_normal;
+  logic [ 2:0] slot_freeze;
+  logic [ 8:0] slot_nec;
+  logic [ 5:0] slot_nff;
+  logic [ 4:0] slot_nfb;
+  logic        traffic_reg;
+
+  assign slot_normal = slot_valid && !slot_desc[`CEC_DESC_HIST_ONLY];
+  assign slot_freeze = slot_desc[`CEC_CFG_FREEZE];
+  assign slot_nec = slot_desc[`CEC_CFG_NEC];
+  assign slot_nff = slot_desc[`CEC_CFG_NFF];
+  assign slot_nfb = slot_desc[`CEC_CFG_NFB];
+
+  // Traffic seen in the last 64 cycles, for a reset that cuts into it
+  int unsigned traffic_age = 64;
+  always_ff @(posedge clk) begin
+    if (slot_valid || m_axis_tvalid) traffic_age <= 0;
+    else if (traffic_age < 64) traffic_age <= traffic_age + 1;
+  end
+  assign traffic_reg = traffic_age < 64;
+
+  c_hist_only :
+  cover property (@(posedge clk) disable iff (rst) slot_valid && slot_desc[`CEC_DESC_HIST_ONLY]);
+  c_cfg_first :
+  cover property (@(posedge clk) disable iff (rst) slot_normal && slot_desc[`CEC_DESC_CFG_FIRST] &&
+                  slot_desc[`CEC_DESC_FILL] != 0);
+  c_clip :
+  cover property (@(posedge clk) disable iff (rst) slot_normal && slot_desc[`CEC_DESC_CLIP]);
+  c_clip_train :
+  cover property (@(posedge clk) disable iff (rst) slot_normal && slot_desc[`CEC_DESC_CLIP] &&
+                  slot_desc[`CEC_CFG_MODE] == `CEC_MODE_TRAIN);
+  c_len_max :
+  cover property (@(posedge clk) disable iff (rst) slot_normal && slot_desc[`CEC_CFG_LEN] == `CEC_SLOT_LEN_MAX);
+  c_len_min :
+  cover property (@(posedge clk) disable iff (rst) slot_normal && slot_desc[`CEC_CFG_LEN] == `CEC_SLOT_LEN_MIN);
+  c_period_min :
+  cover property (@(posedge clk) disable iff (rst) slot_normal && slot_desc[`CEC_CFG_PERIOD] == `CEC_PERIOD_MIN);
+  c_period_max :
+  cover property (@(posedge clk) disable iff (rst) slot_normal && slot_desc[`CEC_CFG_PERIOD] == `CEC_PERIOD_MAX);
+
+  // Filter length corners
+  c_nec_min :
+  cover property (@(posedge clk) disable iff (rst) slot_normal && slot_nec == `CEC_NEC_MIN);
+  c_nec_max :
+  cover property (@(posedge clk) disable iff (rst) slot_normal && slot_nec == `CEC_NEC_MAX);
+  c_nff_min :
+  cover property (@(posedge clk) disable iff (rst) slot_normal && slot_nff == `CEC_NFF_MIN);
+  c_nff_max :
+  cover property (@(posedge clk) disable iff (rst) slot_normal && slot_nff == `CEC_NFF_MAX);
+  c_nfb_none :
+  cover property (@(posedge clk) disable iff (rst) slot_normal && slot_nfb == 0);
+  c_nfb_max :
+  cover property (@(posedge clk) disable iff (rst) slot_normal && slot_nfb == `CEC_NFB_MAX);
+
+  // Decimation codes, keeping every first, second, fourth and eighth error
+  c_decim_1 :
+  cover property (@(posedge clk) disable iff (rst) slot_normal && slot_desc[`CEC_CFG_DECIM] == 0);
+  c_decim_2 :
+  cover property (@(posedge clk) disable iff (rst) slot_normal && slot_desc[`CEC_CFG_DECIM] == 1);
+  c_decim_4 :
+  cover property (@(posedge clk) disable iff (rst) slot_normal && slot_desc[`CEC_CFG_DECIM] == 2);
+  c_decim_8 :
+  cover property (@(posedge clk) disable iff (rst) slot_normal && slot_desc[`CEC_CFG_DECIM] == 3);
+
+  // PAM orders
+  c_pam_4 :
+  cover property (@(posedge clk) disable iff (rst) slot_normal && slot_desc[`CEC_CFG_PAM] == `CEC_PAM_4);
+  c_pam_8 :
+  cover property (@(posedge clk) disable iff (rst) slot_normal && slot_desc[`CEC_CFG_PAM] == `CEC_PAM_8);
+  c_pam_16 :
+  cover property (@(posedge clk) disable iff (rst) slot_normal && slot_desc[`CEC_CFG_PAM] == `CEC_PAM_16);
+  c_pam_32 :
+  cover property (@(posedge clk) disable iff (rst) slot_normal && slot_desc[`CEC_CFG_PAM] == `CEC_PAM_32);
+
+  // Freeze bits (ec, ff, fb), every combination
+  c_freeze_0 :
+  cover property (@(posedge clk) disable iff (rst) slot_normal && slot_freeze == 3'd0);
+  c_freeze_1 :
+  cover property (@(posedge clk) disable iff (rst) slot_normal && slot_freeze == 3'd1);
+  c_freeze_2 :
+  cover property (@(posedge clk) disable iff (rst) slot_normal && slot_freeze == 3'd2);
+  c_freeze_3 :
+  cover property (@(posedge clk) disable iff (rst) slot_normal && slot_freeze == 3'd3);
+  c_freeze_4 :
+  cover property (@(posedge clk) disable iff (rst) slot_normal && slot_freeze == 3'd4);
+  c_freeze_5 :
+  cover property (@(posedge clk) disable iff (rst) slot_normal && slot_freeze == 3'd5);
+  c_freeze_6 :
+  cover property (@(posedge clk) disable iff (rst) slot_normal && slot_freeze == 3'd6);
+  c_freeze_7 :
+  cover property (@(posedge clk) disable iff (rst) slot_normal && slot_freeze == 3'd7);
+
+  c_train :
+  cover property (@(posedge clk) disable iff (rst) slot_normal && slot_desc[`CEC_CFG_MODE] == `CEC_MODE_TRAIN);
+  c_read_and_write_back :
+  cover property (@(posedge clk) disable iff (rst) seq_valid && wb_valid);
+  c_overrun :
+  cover property (@(posedge clk) disable iff (rst) overrun_valid);
+  c_stream_stall :
+  cover property (@(posedge clk) disable iff (rst) m_axis_tvalid && !m_axis_tready);
+  c_reset_in_traffic :
+  cover property (@(posedge clk) rst && $past(!rst && traffic_reg));
 
 endmodule
 

@@ -130,6 +130,14 @@ module cec_out_mon_chk (
   ))
   else $error("FAREND of port 0 fell without a clear");
 
+  // Cover points of the test plan
+  c_credit_zero :
+  cover property (@(posedge clk) disable iff (rst) !credit_ok);
+  c_farend_mark :
+  cover property (@(posedge clk) disable iff (rst) farend_valid);
+  c_conv :
+  cover property (@(posedge clk) disable iff (rst) conv_valid);
+
 endmodule
 
 bind cec_out_mon cec_out_mon_chk u_chk (

@@ -268,6 +268,16 @@ module cec_sched_chk #(
       (gap_ack || gap_ack_last_reg) |-> !slot_valid && !slot_busy)
   else $error("slot inside a gap");
 
+  // Cover points of the test plan
+  c_overrun_hist_job :
+  cover property (@(posedge clk) disable iff (rst) overrun_valid && slot_valid && desc_hist);
+  c_forced_gap :
+  cover property (@(posedge clk) disable iff (rst) gap_ack);
+  c_credit_wait :
+  cover property (@(posedge clk) disable iff (rst) !credit_ok && |has_block && !slot_busy);
+  c_stop_in_flight :
+  cover property (@(posedge clk) disable iff (rst) stop_valid && cool_reg[stop_port]);
+
 endmodule
 
 bind cec_sched cec_sched_chk u_chk (
