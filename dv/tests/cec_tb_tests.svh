@@ -1293,6 +1293,7 @@ class cec_tb_tests extends cec_tb_env;
   `include "cec_tb_tests_loops.svh"
   `include "cec_tb_tests_sweep.svh"
   `include "cec_tb_tests_mon.svh"
+  `include "cec_tb_tests_cov.svh"
 
   task run_test(input string name);
     case (name)
@@ -1324,6 +1325,7 @@ class cec_tb_tests extends cec_tb_env;
       "evalcommit": test_evalcommit();
       "farend": test_farend();
       "irq": test_irq();
+      "freezeall": test_freezeall();
       default: begin
         $display("FAIL %s seed %0d: no such test", name, seed);
         $fatal(1, "unknown test");
