@@ -15,8 +15,8 @@ CFLAGS_MODEL := -O2 -std=c99 -Wall -Wextra -Werror -Idv/model
 VTB_OPT ?= -O1
 VTB_SPLIT ?=
 VTB_COV ?= --coverage-line --coverage-user dv/coverage/cec_cov.vlt
-# The C++ of run-once code is compiled at -O0, because gcc at -O1 takes over ten
-# minutes on the single function that registers the coverage points.
+# The C++ of run-once code is compiled at -O0, because gcc at -O1 takes more than
+# eight minutes on the single function that registers the coverage points.
 VTB := verilator --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style $(VTB_COV) $(VTB_SPLIT) \
 	+incdir+rtl +incdir+dv/model -CFLAGS "-I$(CURDIR)/dv/model -I$(CURDIR)/sw" \
 	-MAKEFLAGS "OPT_FAST=$(VTB_OPT) OPT_GLOBAL=$(VTB_OPT) OPT_SLOW=-O0"

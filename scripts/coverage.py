@@ -76,7 +76,19 @@ def collect(args, errors, notes):
     return files
 
 
+def check_format(path, errors):
+    """verilator_coverage skips lines it cannot read, so every input is checked first."""
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.rstrip("\n")
+            if not RECORD.match(line) and not (number == 1 and line.startswith("# SystemC::Coverage")):
+                errors.append(f"{path}:{number}: unparsed line: {line[:80]}")
+                return
+
+
 def merge(files, target, errors):
+    for path in files:
+        check_format(path, errors)
     command = ["verilator_coverage", "--write", target, *files]
     done = subprocess.run(command, capture_output=True, text=True)
     if done.returncode != 0:

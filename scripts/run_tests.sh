@@ -4,7 +4,8 @@
 # Each entry is a make target whose build is the target NAME-build (all
 # top-level tests share tb-build). A test whose build fails is not run and
 # counts as failed. A test listed in dv/known_failures.txt still runs and is
-# reported, but its failure does not fail the suite.
+# reported, but its failure does not fail the suite. Every simulation writes its
+# coverage data to build/cov, which make coverage reads with the results.
 set -u
 cd "$(dirname "$0")/.."
 export TMPDIR=${TMPDIR:-/tmp}
