@@ -28,6 +28,7 @@ dv/tb/cec_tb_pkg.sv             configuration type, region and load arithmetic, 
 dv/tests/cec_tb_tests.svh       the tests, one task per ``+test`` name
 dv/tests/cec_tb_tests_sweep.svh parameter sweep, freeze and write, COMMIT during evaluation
 dv/tests/cec_tb_tests_mon.svh   far-end start-up and interrupt tests
+dv/tests/cec_tb_tests_cov.svh   tests added for coverage closure
 dv/sva/cec_invariants_chk.sv    invariants of the engine, bound to ``cec_top``
 dv/gen/loops.py                 loop responses for the plant
 =============================== =================================================================
@@ -311,6 +312,10 @@ irq           OVERRUN, SAT, CLIP, FAREND and CONV each raised on its own port (1
               naming the port, a write of one to the other flags leaving it set and a
               write of one to its own bit clearing it. COMMIT is not cleared by a zero
               and is cleared by a one
+freezeall     8 ports in data mode with adaptation on, port p with the freeze bits p, so
+              every combination runs. Beats and the pool must match the model, every
+              word of a frozen filter and every padding word must keep its loaded value,
+              and the echo taps of each port whose canceller adapts must move
 ============= ==========================================================================
 
 Monitor unit testbench
@@ -486,28 +491,207 @@ cycle. As a check of the setups, a copy with a fault that does change behavior
 (the due flag of a push and pop on a one-block queue set instead of cleared) and
 the row M35 both fail their proofs.
 
+Coverage
+--------
+
+Every testbench is built with Verilator's line and branch coverage and the
+cover properties of the bound checkers (``--coverage-line --coverage-user``,
+no toggle coverage). ``dv/coverage/cec_cov.vlt`` turns the line and branch
+points off in every file under ``dv/``, so only the RTL carries them, while the
+checkers' cover properties stay. ``make test`` therefore collects the coverage
+as it runs the tests. Each simulation writes its own data file, named after its
+make target (``build/cov/top-commit.dat``). The C-model tests write none.
+
+``make coverage`` uses the data of the last ``make test`` and runs it first if
+its test list (``build/logs/tests.txt``) is missing. ``scripts/coverage.py``
+merges the files with ``verilator_coverage --write`` into
+``build/cov/merged.dat``, reads the merged file and prints the lines and
+branches of every RTL module and the count of every cover point. It fails when:
+
+* a test of the run has no result, or failed without being a known failure,
+* a test that passed wrote no data, or data older than the run,
+* a line of a data file cannot be parsed,
+* a module has less than 90% of its lines or less than 90% of its branches
+  covered,
+* an exclusion matches no coverage point,
+* a cover point was never hit.
+
+A known failure that reached its end checks and stopped on ``$fatal`` has
+written no data, and the report names it as left out.
+
+Verilator puts a line point (page ``v_line``) on every block of procedural
+statements, with the source lines that the block spans, and a branch point
+(page ``v_branch``) on each arm of an ``if``, the implied ``else`` included, and
+of a conditional operator. We count a source line as covered when every line
+point that lists it has run, and a branch when its arm has been taken. The
+points of one source line and column are summed over all instances and
+parameter sets of a module, which Verilator reports under separate pages
+(``cec_ram_1p__W18_D180``), and the file ``rtl/NAME.v`` gives the module NAME.
+Continuous assignments and instances carry no point, so ``cec_top`` and
+``cec_ctrl`` have nothing to count.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/coverage/exclusions.txt`` holds one line per exclusion: the module, the
+line on which the excluded points start, and the reason. An exclusion removes
+every line and branch point that starts on that line.
+
+============== ====== =================================================================
+Module         Line   Reason
+============== ====== =================================================================
+cec_ctrl_tree  23, 30 the constant function ``node_depth``, which runs only at
+                      elaboration
+cec_sched_port 75, 90 a push into a queue that holds two blocks. The third block of a
+               112,   port becomes ready about one block period after the first
+               120    block's deadline, so the first has been issued or dropped by then
+============== ====== =================================================================
+
 Cover points
-------------
+~~~~~~~~~~~~
 
-The cover properties of the checker are read from the coverage data of
-``make coverage``. The scoreboard's counts (blocks, drops, saturated beats,
-clipped and training blocks) are printed at the end of every test.
+The cover properties sit in one block at the end of each checker. A cover in
+a generate loop would be counted once over all its copies, so every bin is
+written out. The last column names the tests whose data hit the point in the
+run of the results below, top-level tests by their ``+test`` name. The
+scoreboard's counts (blocks, drops, saturated beats, clipped and training
+blocks) are printed at the end of every test.
 
-================================================ ===========================
-Cover point                                      Aimed at by
-================================================ ===========================
-history-only job                                 backpressure
-first slot under a new configuration             commit, retap
-slot of a clipped block                          clip
-slot length 86, slot length 8                    random, sweep
-PERIOD 1024 and PERIOD 48000 in a slot           random, sweep
-decimation codes 0 and 3, PAM-4 and PAM-32       random, sweep
-echo training slot                               random, odd, clip
-row read and write-back in one cycle             every test with traffic
-overrun                                          backpressure
-stream stalled with data                         every test with backpressure
-every refusal reason                             commit
-================================================ ===========================
+================== ===================== ====================================================== =========================================
+Checker            Cover                 Event                                                  Hit by
+================== ===================== ====================================================== =========================================
+cec_afe_if_chk     c_phase_later         phase command 01 (later)                               loopcool, loopload, loopmode and 2 more
+                   c_phase_earlier       phase command 11 (earlier)                             loopcool, loopdrop, loopload and 3 more
+                   c_gain_up             gain command 01 (up)                                   loopcool, loopdrop, loopload and 3 more
+                   c_gain_down           gain command 11 (down)                                 loopclamp, loopcool, loopdrop and 2 more
+                   c_gain_to_clamp       gain step taken to the +7 clamp                        loopdrop, looptrain
+                   c_compensation_clamp  clamp of the gain compensation                         loopclamp
+cec_coef_store_chk c_pool_wait_clear     pool access waiting for the clear after reset          syn-unit-coef_store, unit-coef_store
+                   c_pool_wait_bank      pool access waiting more than 16 cycles for its bank   backpressure, echo, freeze and 8 more
+                   c_pool_wait_gap       pool access served in a forced gap                     syn-unit-coef_store, unit-coef_store
+cec_ctrl_chk       c_accepted            commit accepted                                        backpressure, clip, commit and 26 more
+                   c_refused_range       commit refused as RANGE                                commit
+                   c_refused_align       commit refused as ALIGN                                commit
+                   c_refused_pool        commit refused as POOL                                 commit
+                   c_refused_overlap     commit refused as OVERLAP                              commit, disable, evalcommit and 1 more
+                   c_refused_inplace     commit refused as INPLACE                              commit, retap
+                   c_refused_load        commit refused as LOAD                                 commit, sweep
+                   c_refused_blocking    commit refused as BLOCKING                             commit, review, sweep
+                   c_refused_busy        commit refused as BUSY                                 commit, disable, review
+                   c_refused_clearing    commit refused as CLEARING                             commit, reset
+cec_fb_slicer_chk  c_phase0_alone        phase 0 running 16 cycles with phase 1 empty           backpressure, clip, commit and 26 more
+                   c_phase1_alone        phase 1 running 16 cycles with phase 0 empty           backpressure, clip, commit and 26 more
+                   c_phases_paired       both phases running                                    backpressure, echo, freeze and 10 more
+cec_invariants_chk c_hist_only           history-only job                                       backpressure, freeze, irq and 2 more
+                   c_cfg_first           first slot under a new configuration of a running port commit, freeze, gear and 5 more
+                   c_clip                slot of a clipped block                                clip, irq, loopclamp and 3 more
+                   c_clip_train          slot of a clipped block in echo training               clip, irq, looptrain and 1 more
+                   c_len_max             slot length 86                                         random, review, sweep
+                   c_len_min             slot length 8                                          random, sweep
+                   c_period_min          PERIOD 1024 in a slot                                  clip, echo, farend and 18 more
+                   c_period_max          PERIOD 48000 in a slot                                 freeze, random, slowfast and 1 more
+                   c_nec_min             16 echo taps                                           random, sweep
+                   c_nec_max             256 echo taps                                          echo, random, review and 2 more
+                   c_nff_min             8 equalizer taps                                       loopclamp, loopdrop, loopmode and 7 more
+                   c_nff_max             48 equalizer taps                                      random, review, sweep
+                   c_nfb_none            no feedback taps                                       loopclamp, loopdrop, loopmode and 7 more
+                   c_nfb_max             16 feedback taps                                       random, review, sweep
+                   c_decim_1             decimation code 0 (every error)                        odd, random, reset and 2 more
+                   c_decim_2             decimation code 1 (every second error)                 backpressure, clip, commit and 26 more
+                   c_decim_4             decimation code 2 (every fourth error)                 odd, random, reset and 1 more
+                   c_decim_8             decimation code 3 (every eighth error)                 odd, random, reset and 1 more
+                   c_pam_4               PAM-4                                                  echo, freeze, freezeall and 13 more
+                   c_pam_8               PAM-8                                                  echo, freeze, freezeall and 5 more
+                   c_pam_16              PAM-16                                                 backpressure, clip, commit and 18 more
+                   c_pam_32              PAM-32                                                 echo, freeze, freezeall and 4 more
+                   c_freeze_0            freeze bits 000 (fb, ff, ec)                           backpressure, commit, disable and 11 more
+                   c_freeze_1            freeze bits 001 (fb, ff, ec)                           freezeall
+                   c_freeze_2            freeze bits 010 (fb, ff, ec)                           clip, freezeall
+                   c_freeze_3            freeze bits 011 (fb, ff, ec)                           freezeall, random
+                   c_freeze_4            freeze bits 100 (fb, ff, ec)                           freezeall
+                   c_freeze_5            freeze bits 101 (fb, ff, ec)                           freezeall, random
+                   c_freeze_6            freeze bits 110 (fb, ff, ec)                           echo, farend, freezeall and 8 more
+                   c_freeze_7            freeze bits 111 (fb, ff, ec)                           freeze, freezeall, irq and 4 more
+                   c_train               echo training slot                                     clip, echo, farend and 7 more
+                   c_read_and_write_back row read and write-back in one cycle                   backpressure, clip, commit and 26 more
+                   c_overrun             overrun                                                backpressure, freeze, irq and 2 more
+                   c_stream_stall        stream stalled with data                               backpressure, clip, echo and 19 more
+                   c_reset_in_traffic    reset within 64 cycles of a slot or a beat             commit, loopcool, reset
+cec_out_mon_chk    c_credit_zero         no credit for another block (credit_ok low)            backpressure, clip, commit and 27 more
+                   c_farend_mark         far-end mark of a training block                       farend, irq
+                   c_conv                CONV event                                             irq
+cec_sched_chk      c_overrun_hist_job    overrun issued as a history-only job                   backpressure, freeze, irq and 3 more
+                   c_forced_gap          forced pool gap                                        unit-sched
+                   c_credit_wait         ready block held back by the output credits            backpressure, freeze, irq and 3 more
+                   c_stop_in_flight      mode off while a slot of the port is in flight         commit, disable
+================== ===================== ====================================================== =========================================
+
+Results
+~~~~~~~
+
+``make coverage`` after ``make test`` (seed 1) gave these figures, with the
+exclusions above. Every cover point in the table above was hit. The data of
+``top-loopagc`` is missing from them, because that known failure ends on
+``$fatal``.
+
+================ ======= ====== ======== ======
+Module           Lines   %      Branches %
+================ ======= ====== ======== ======
+cec_adapt        91/92   98.9%  60/60    100.0%
+cec_adapt_grad   11/11   100.0% 2/2      100.0%
+cec_adapt_lane   11/11   100.0% 10/10    100.0%
+cec_afe_if       87/92   94.6%  43/44    97.7%
+cec_coef_store   36/36   100.0% 34/34    100.0%
+cec_ctrl         none           none
+cec_ctrl_admit   95/97   97.9%  97/98    99.0%
+cec_ctrl_apb     152/152 100.0% 43/44    97.7%
+cec_ctrl_div     7/7     100.0% 11/12    91.7%
+cec_ctrl_tree    1/1     100.0% 8/8      100.0%
+cec_fb_capture   39/39   100.0% 32/32    100.0%
+cec_fb_phase     166/172 96.5%  56/56    100.0%
+cec_fb_slicer    1/1     100.0% 2/2      100.0%
+cec_fb_state     47/47   100.0% 14/14    100.0%
+cec_ff_array     100/100 100.0% 40/40    100.0%
+cec_hist_store   37/37   100.0% 86/86    100.0%
+cec_loops        100/100 100.0% 76/78    97.4%
+cec_loops_update 111/111 100.0% 24/24    100.0%
+cec_mon          22/22   100.0% 24/24    100.0%
+cec_mon_phase    20/20   100.0% 43/44    97.7%
+cec_mon_power    16/16   100.0% 20/20    100.0%
+cec_mon_square   6/6     100.0% 0/0      100.0%
+cec_out_mon      25/25   100.0% 20/20    100.0%
+cec_ram_1p       1/1     100.0% 4/4      100.0%
+cec_ram_2p       2/2     100.0% 4/4      100.0%
+cec_row_seq      18/18   100.0% 38/38    100.0%
+cec_sched        37/38   97.4%  34/34    100.0%
+cec_sched_edf    32/32   100.0% 6/6      100.0%
+cec_sched_port   38/38   100.0% 16/16    100.0%
+cec_top          none           none
+================ ======= ====== ======== ======
+
+Instrumentation cost
+~~~~~~~~~~~~~~~~~~~~
+
+The counters cost build and run time. We measured the top-level testbench on
+a shared machine whose load average stayed between 20 and 38 on 8 cores, so
+only CPU times are given.
+
+================================================== ============ =================
+Testbench build (JOBS=2)                           Build CPU    ``top-smoke`` CPU
+================================================== ============ =================
+no coverage (``VTB_COV=``)                         2 min 05 s   18.5 s
+line and branch points in the RTL, cover points    3 min 14 s   24.1 s
+line and branch points also in every ``dv/`` file  3 min 45 s   43.0 s
+================================================== ============ =================
+
+The second row is the build that ``make test`` uses. The third was measured
+before ``cec_cov.vlt`` was added.
+
+Verilator registers every coverage point in one function. At ``-O1`` gcc had
+not compiled that file after more than 8 minutes of CPU time, when we stopped
+it, and at ``-O0`` it takes 18 s. The testbench builds therefore compile run-once code at
+``-O0`` (``OPT_SLOW``) and the rest at ``VTB_OPT``. The mutant run builds
+without counters (``VTB_COV=``).
 
 Limits of the testbench
 -----------------------
