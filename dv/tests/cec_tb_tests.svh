@@ -1295,6 +1295,7 @@ class cec_tb_tests extends cec_tb_env;
   `include "cec_tb_tests_sweep.svh"
   `include "cec_tb_tests_mon.svh"
   `include "cec_tb_tests_bringup.svh"
+  `include "cec_tb_tests_cov.svh"
 
   task run_test(input string name);
     case (name)
@@ -1329,6 +1330,7 @@ class cec_tb_tests extends cec_tb_env;
       "bringup": test_bringup();
       "longrun": test_longrun();
       "loopstep": test_loopstep();
+      "freezeall": test_freezeall();
       default: begin
         $display("FAIL %s seed %0d: no such test", name, seed);
         $fatal(1, "unknown test");
