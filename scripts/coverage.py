@@ -10,8 +10,8 @@ import sys
 
 TARGET = 90.0
 
-# Tests that run only C code and write no coverage data
-C_ONLY = re.compile(r"^(model-test|echo-.*)$")
+# Tests outside Verilator (C code only, or Icarus) write no coverage data
+NO_DATA = re.compile(r"^(model-test|echo-.*|unit-afe_if)$")
 
 RECORD = re.compile(r"^C '(.*)' (\d+)$")
 
@@ -55,7 +55,7 @@ def collect(args, errors, notes):
                 fields = handle.read().split()
             status = fields[0] if fields else "empty"
         data = os.path.join(args.data, f"{test}.dat")
-        if C_ONLY.match(test) and (status == "pass" or (status == "fail" and test in known)):
+        if NO_DATA.match(test) and (status == "pass" or (status == "fail" and test in known)):
             continue
         if status != "pass":
             if status == "fail" and test in known:
