@@ -44,7 +44,6 @@ module cec_ff_array (
   reg  [           STAGES-1:0] phase_pipe_reg;
   reg  [`CEC_PAM_W*STAGES-1:0] pam_pipe_reg;
   reg  [     `CEC_PAM_W*2-1:0] pam_by_phase_reg;
-  reg  [       `CEC_PAM_W-1:0] final_pam_reg;
   reg                          final_valid_reg;
   reg                          final_phase_reg;
   reg  [                  6:0] lane_count_next;
@@ -92,21 +91,38 @@ module cec_ff_array (
     end
   endgenerate
 
-  // Row sums, accumulators and the z bundle
-  cec_ff_sum u_sum (
-      .clk          (clk),
-      .ec_products  (ec_products),
-      .ff_products  (ff_products),
-      .product_valid(product_valid_reg),
-      .sum_valid    (sum_valid_reg),
-      .sum_first    (sum_first_reg),
-      .final_take   (final_take_reg),
-      .z_take       (z_take_reg),
-      .final_pam    (final_pam_reg),
-      .z_values     (z_values),
-      .z_est        (z_est),
-      .z_sat        (z_sat)
-  );
+  // Row sums, accumulators and the z bundle, one summing module per symbol
+  genvar symbol;
+  generate
+    for (symbol = 0; symbol < SYMS; symbol = symbol + 1) begin : g_sum
+      wire [EC_WORDS*`CEC_EC_PROD_W-1:0] ec_column;
+      wire [FF_WORDS*`CEC_FF_PROD_W-1:0] ff_column;
+
+      for (word = 0; word < EC_WORDS; word = word + 1) begin : g_ec_word
+        assign ec_column[word*`CEC_EC_PROD_W+:`CEC_EC_PROD_W] =
+            ec_products[word*EC_GROUP_W+symbol*`CEC_EC_PROD_W+:`CEC_EC_PROD_W];
+      end
+      for (word = 0; word < FF_WORDS; word = word + 1) begin : g_ff_word
+        assign ff_column[word*`CEC_FF_PROD_W+:`CEC_FF_PROD_W] =
+            ff_products[word*FF_GROUP_W+symbol*`CEC_FF_PROD_W+:`CEC_FF_PROD_W];
+      end
+
+      cec_ff_sum u_sum (
+          .clk          (clk),
+          .ec_products  (ec_column),
+          .ff_products  (ff_column),
+          .product_valid(product_valid_reg[symbol]),
+          .sum_valid    (sum_valid_reg[symbol]),
+          .sum_first    (sum_first_reg[symbol]),
+          .final_take   (final_take_reg[symbol]),
+          .z_take       (z_take_reg[symbol]),
+          .slot_pam     (pam_pipe_reg[4*`CEC_PAM_W+:`CEC_PAM_W]),
+          .z_value      (z_values[symbol*`CEC_Z_W+:`CEC_Z_W]),
+          .z_est        (z_est[symbol*`CEC_Z_W+:`CEC_Z_W]),
+          .z_sat        (z_sat[symbol])
+      );
+    end
+  endgenerate
 
   // Control pipeline
   always @(posedge clk) begin
@@ -131,7 +147,6 @@ module cec_ff_array (
   always @(posedge clk) begin
     if (valid_pipe_reg[4] && last_pipe_reg[4]) begin
       final_phase_reg <= phase_pipe_reg[4];
-      final_pam_reg   <= pam_pipe_reg[4*`CEC_PAM_W+:`CEC_PAM_W];
     end
     if (final_valid_reg) begin
       z_phase <= final_phase_reg;

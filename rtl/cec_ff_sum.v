@@ -1,30 +1,31 @@
-// Summing stages of the feed-forward array. Per symbol an adder tree adds the
-// row's six echo products and two equalizer products, and two 40-bit
+// Summing stages of the feed-forward array for one symbol. An adder tree adds
+// the row's six echo products and two equalizer products, and two 40-bit
 // accumulators take the row sums of the slot. After the slot's last row the
-// sums are rounded, the echo estimate is subtracted and the eight z values
-// are saturated.
+// sums are rounded, the echo estimate is subtracted and z is saturated.
 
 `include "cec_defs.vh"
 
 module cec_ff_sum (
-    input  wire                                                 clk,
-    input  wire [`CEC_EC_PER_ROW*`CEC_SYMS*`CEC_EC_PROD_W-1:0] ec_products,
-    input  wire [`CEC_FF_PER_ROW*`CEC_SYMS*`CEC_FF_PROD_W-1:0] ff_products,
-    input  wire [                                `CEC_SYMS-1:0] product_valid,
-    input  wire [                                `CEC_SYMS-1:0] sum_valid,
-    input  wire [                                `CEC_SYMS-1:0] sum_first,
-    input  wire [                                `CEC_SYMS-1:0] final_take,
-    input  wire [                                `CEC_SYMS-1:0] z_take,
-    input  wire [                               `CEC_PAM_W-1:0] final_pam,
-    output reg  [                       `CEC_SYMS*`CEC_Z_W-1:0] z_values,
-    output reg  [                       `CEC_SYMS*`CEC_Z_W-1:0] z_est,
-    output reg  [                                `CEC_SYMS-1:0] z_sat
+    input  wire                                       clk,
+    input  wire [`CEC_EC_PER_ROW*`CEC_EC_PROD_W-1:0] ec_products,
+    input  wire [`CEC_FF_PER_ROW*`CEC_FF_PROD_W-1:0] ff_products,
+    input  wire                                       product_valid,
+    input  wire                                       sum_valid,
+    input  wire                                       sum_first,
+    input  wire                                       final_take,
+    input  wire                                       z_take,
+    input  wire [                    `CEC_PAM_W-1:0] slot_pam,
+    output reg  [                       `CEC_Z_W-1:0] z_value,
+    output reg  [                       `CEC_Z_W-1:0] z_est,
+    output reg                                        z_sat
 );
 
   localparam EC_WORDS = `CEC_EC_PER_ROW;
   localparam FF_WORDS = `CEC_FF_PER_ROW;
-  localparam EC_SUM_W = `CEC_EC_PROD_W + 3;
-  localparam FF_SUM_W = `CEC_FF_PROD_W + 1;
+  localparam EC_PROD_W = `CEC_EC_PROD_W;
+  localparam FF_PROD_W = `CEC_FF_PROD_W;
+  localparam EC_SUM_W = EC_PROD_W + 3;
+  localparam FF_SUM_W = FF_PROD_W + 1;
   localparam ACC_W = `CEC_ACC_W;
   localparam ROUND_W = ACC_W - `CEC_FF_ROUND;
   localparam DIFF_W = ACC_W + 1;
@@ -33,116 +34,78 @@ module cec_ff_sum (
   localparam signed [DIFF_W-1:0] Z_MIN = -(1 <<< (Z_W - 1));
 
   // Row sums and accumulators
-  reg        [`CEC_SYMS*EC_SUM_W-1:0] ec_row_sum;
-  reg        [`CEC_SYMS*FF_SUM_W-1:0] ff_row_sum;
-  reg        [`CEC_SYMS*EC_SUM_W-1:0] ec_sum_reg;
-  reg        [`CEC_SYMS*FF_SUM_W-1:0] ff_sum_reg;
-  reg        [   `CEC_SYMS*ACC_W-1:0] ec_acc_reg;
-  reg        [   `CEC_SYMS*ACC_W-1:0] ff_acc_reg;
-  reg        [   `CEC_SYMS*ACC_W-1:0] ec_acc_next;
-  reg        [   `CEC_SYMS*ACC_W-1:0] ff_acc_next;
+  reg        [EC_SUM_W-1:0] ec_row_sum;
+  reg        [FF_SUM_W-1:0] ff_row_sum;
+  reg        [EC_SUM_W-1:0] ec_sum_reg;
+  reg        [FF_SUM_W-1:0] ff_sum_reg;
+  reg        [   ACC_W-1:0] ec_acc_reg;
+  reg        [   ACC_W-1:0] ff_acc_reg;
+  reg        [   ACC_W-1:0] ec_acc_next;
+  reg        [   ACC_W-1:0] ff_acc_next;
 
   // Final sums of the finished slot
-  reg        [ `CEC_SYMS*ROUND_W-1:0] ff_round_reg;
-  reg        [   `CEC_SYMS*ACC_W-1:0] ec_final_reg;
+  reg        [ ROUND_W-1:0] ff_round_reg;
+  reg        [   ACC_W-1:0] ec_final_reg;
+  reg        [`CEC_PAM_W-1:0] final_pam_reg;
 
-  reg signed [            DIFF_W-1:0] difference;
-  reg signed [            DIFF_W-1:0] estimate;
-  reg        [     `CEC_SYMS*Z_W-1:0] z_values_next;
-  reg        [     `CEC_SYMS*Z_W-1:0] z_est_next;
-  reg        [         `CEC_SYMS-1:0] z_sat_next;
+  reg signed [  DIFF_W-1:0] difference;
+  reg signed [  DIFF_W-1:0] estimate;
+  reg        [     Z_W-1:0] z_value_next;
+  reg        [     Z_W-1:0] z_est_next;
+  reg                       z_sat_next;
 
-  // Adder trees, one per symbol and filter
+  // Adder trees
   always @(*) begin : adder_tree
     integer j;
-    integer s;
-    ec_row_sum = {`CEC_SYMS * EC_SUM_W{1'b0}};
-    ff_row_sum = {`CEC_SYMS * FF_SUM_W{1'b0}};
-    for (s = 0; s < `CEC_SYMS; s = s + 1) begin
-      for (j = 0; j < EC_WORDS; j = j + 1) begin
-        ec_row_sum[s*EC_SUM_W+:EC_SUM_W] = ec_row_sum[s*EC_SUM_W+:EC_SUM_W] +
-            ec_extend(ec_products, j, s);
-      end
-      for (j = 0; j < FF_WORDS; j = j + 1) begin
-        ff_row_sum[s*FF_SUM_W+:FF_SUM_W] = ff_row_sum[s*FF_SUM_W+:FF_SUM_W] +
-            ff_extend(ff_products, j, s);
-      end
+    reg [EC_PROD_W-1:0] ec_product;
+    reg [FF_PROD_W-1:0] ff_product;
+    ec_row_sum = {EC_SUM_W{1'b0}};
+    ff_row_sum = {FF_SUM_W{1'b0}};
+    for (j = 0; j < EC_WORDS; j = j + 1) begin
+      ec_product = ec_products[j*EC_PROD_W+:EC_PROD_W];
+      ec_row_sum = ec_row_sum + {{(EC_SUM_W - EC_PROD_W) {ec_product[EC_PROD_W-1]}}, ec_product};
+    end
+    for (j = 0; j < FF_WORDS; j = j + 1) begin
+      ff_product = ff_products[j*FF_PROD_W+:FF_PROD_W];
+      ff_row_sum = ff_row_sum + {{(FF_SUM_W - FF_PROD_W) {ff_product[FF_PROD_W-1]}}, ff_product};
     end
   end
 
-  always @(posedge clk) begin : row_sum_load
-    integer s;
-    for (s = 0; s < `CEC_SYMS; s = s + 1) begin
-      if (product_valid[s]) begin
-        ec_sum_reg[s*EC_SUM_W+:EC_SUM_W] <= ec_row_sum[s*EC_SUM_W+:EC_SUM_W];
-        ff_sum_reg[s*FF_SUM_W+:FF_SUM_W] <= ff_row_sum[s*FF_SUM_W+:FF_SUM_W];
-      end
+  always @(posedge clk) begin
+    if (product_valid) begin
+      ec_sum_reg <= ec_row_sum;
+      ff_sum_reg <= ff_row_sum;
     end
   end
-
-  function automatic [EC_SUM_W-1:0] ec_extend;
-    input [EC_WORDS*`CEC_SYMS*`CEC_EC_PROD_W-1:0] products;
-    input integer word;
-    input integer symbol;
-    reg [`CEC_EC_PROD_W-1:0] product;
-    begin
-      product   = products[(word*`CEC_SYMS+symbol)*`CEC_EC_PROD_W+:`CEC_EC_PROD_W];
-      ec_extend = {{(EC_SUM_W - `CEC_EC_PROD_W) {product[`CEC_EC_PROD_W-1]}}, product};
-    end
-  endfunction
-
-  function automatic [FF_SUM_W-1:0] ff_extend;
-    input [FF_WORDS*`CEC_SYMS*`CEC_FF_PROD_W-1:0] products;
-    input integer word;
-    input integer symbol;
-    reg [`CEC_FF_PROD_W-1:0] product;
-    begin
-      product   = products[(word*`CEC_SYMS+symbol)*`CEC_FF_PROD_W+:`CEC_FF_PROD_W];
-      ff_extend = {{(FF_SUM_W - `CEC_FF_PROD_W) {product[`CEC_FF_PROD_W-1]}}, product};
-    end
-  endfunction
 
   // Accumulate
-  always @(*) begin : accumulate
-    integer s;
-    for (s = 0; s < `CEC_SYMS; s = s + 1) begin
-      if (sum_first[s]) begin
-        ec_acc_next[s*ACC_W+:ACC_W] = {
-          {(ACC_W - EC_SUM_W) {ec_sum_reg[s*EC_SUM_W+EC_SUM_W-1]}}, ec_sum_reg[s*EC_SUM_W+:EC_SUM_W]
-        };
-        ff_acc_next[s*ACC_W+:ACC_W] = {
-          {(ACC_W - FF_SUM_W) {ff_sum_reg[s*FF_SUM_W+FF_SUM_W-1]}}, ff_sum_reg[s*FF_SUM_W+:FF_SUM_W]
-        };
-      end else begin
-        ec_acc_next[s*ACC_W+:ACC_W] = ec_acc_reg[s*ACC_W+:ACC_W] +
-            {{(ACC_W - EC_SUM_W) {ec_sum_reg[s*EC_SUM_W+EC_SUM_W-1]}},
-             ec_sum_reg[s*EC_SUM_W+:EC_SUM_W]};
-        ff_acc_next[s*ACC_W+:ACC_W] = ff_acc_reg[s*ACC_W+:ACC_W] +
-            {{(ACC_W - FF_SUM_W) {ff_sum_reg[s*FF_SUM_W+FF_SUM_W-1]}},
-             ff_sum_reg[s*FF_SUM_W+:FF_SUM_W]};
-      end
+  wire [ACC_W-1:0] ec_sum_ext = {{(ACC_W - EC_SUM_W) {ec_sum_reg[EC_SUM_W-1]}}, ec_sum_reg};
+  wire [ACC_W-1:0] ff_sum_ext = {{(ACC_W - FF_SUM_W) {ff_sum_reg[FF_SUM_W-1]}}, ff_sum_reg};
+
+  always @(*) begin
+    if (sum_first) begin
+      ec_acc_next = ec_sum_ext;
+      ff_acc_next = ff_sum_ext;
+    end else begin
+      ec_acc_next = ec_acc_reg + ec_sum_ext;
+      ff_acc_next = ff_acc_reg + ff_sum_ext;
     end
   end
 
-  always @(posedge clk) begin : acc_load
-    integer s;
-    for (s = 0; s < `CEC_SYMS; s = s + 1) begin
-      if (sum_valid[s]) begin
-        ec_acc_reg[s*ACC_W+:ACC_W] <= ec_acc_next[s*ACC_W+:ACC_W];
-        ff_acc_reg[s*ACC_W+:ACC_W] <= ff_acc_next[s*ACC_W+:ACC_W];
-      end
+  always @(posedge clk) begin
+    if (sum_valid) begin
+      ec_acc_reg <= ec_acc_next;
+      ff_acc_reg <= ff_acc_next;
     end
   end
 
   // Final-sum register, so that the next slot's first row can reload the
   // accumulators in the cycle right after this slot's last row
-  always @(posedge clk) begin : final_sum
-    integer s;
-    for (s = 0; s < `CEC_SYMS; s = s + 1) begin
-      if (final_take[s]) begin
-        ff_round_reg[s*ROUND_W+:ROUND_W] <= round_sum(ff_acc_reg[s*ACC_W+:ACC_W]);
-        ec_final_reg[s*ACC_W+:ACC_W] <= ec_acc_reg[s*ACC_W+:ACC_W];
-      end
+  always @(posedge clk) begin
+    if (final_take) begin
+      ff_round_reg  <= round_sum(ff_acc_reg);
+      ec_final_reg  <= ec_acc_reg;
+      final_pam_reg <= slot_pam;
     end
   end
 
@@ -175,44 +138,35 @@ module cec_ff_sum (
   endfunction
 
   // Subtract and saturate
-  always @(*) begin : saturate
-    integer s;
-    z_values_next = {`CEC_SYMS * Z_W{1'b0}};
-    z_est_next = {`CEC_SYMS * Z_W{1'b0}};
-    z_sat_next = {`CEC_SYMS{1'b0}};
-    for (s = 0; s < `CEC_SYMS; s = s + 1) begin
-      estimate = round_echo(ec_final_reg[s*ACC_W+:ACC_W], final_pam);
-      difference = {{(DIFF_W - ROUND_W) {ff_round_reg[s*ROUND_W+ROUND_W-1]}},
-                    ff_round_reg[s*ROUND_W+:ROUND_W]} - estimate;
-      if (difference > Z_MAX) begin
-        z_values_next[s*Z_W+:Z_W] = Z_MAX[Z_W-1:0];
-        z_sat_next[s] = 1'b1;
-      end else if (difference < Z_MIN) begin
-        z_values_next[s*Z_W+:Z_W] = Z_MIN[Z_W-1:0];
-        z_sat_next[s] = 1'b1;
-      end else begin
-        z_values_next[s*Z_W+:Z_W] = difference[Z_W-1:0];
-      end
-      if (estimate > Z_MAX) begin
-        z_est_next[s*Z_W+:Z_W] = Z_MAX[Z_W-1:0];
-        z_sat_next[s] = 1'b1;
-      end else if (estimate < Z_MIN) begin
-        z_est_next[s*Z_W+:Z_W] = Z_MIN[Z_W-1:0];
-        z_sat_next[s] = 1'b1;
-      end else begin
-        z_est_next[s*Z_W+:Z_W] = estimate[Z_W-1:0];
-      end
+  always @(*) begin
+    estimate = round_echo(ec_final_reg, final_pam_reg);
+    difference = {{(DIFF_W - ROUND_W) {ff_round_reg[ROUND_W-1]}}, ff_round_reg} - estimate;
+    z_sat_next = 1'b0;
+    if (difference > Z_MAX) begin
+      z_value_next = Z_MAX[Z_W-1:0];
+      z_sat_next   = 1'b1;
+    end else if (difference < Z_MIN) begin
+      z_value_next = Z_MIN[Z_W-1:0];
+      z_sat_next   = 1'b1;
+    end else begin
+      z_value_next = difference[Z_W-1:0];
+    end
+    if (estimate > Z_MAX) begin
+      z_est_next = Z_MAX[Z_W-1:0];
+      z_sat_next = 1'b1;
+    end else if (estimate < Z_MIN) begin
+      z_est_next = Z_MIN[Z_W-1:0];
+      z_sat_next = 1'b1;
+    end else begin
+      z_est_next = estimate[Z_W-1:0];
     end
   end
 
-  always @(posedge clk) begin : z_load
-    integer s;
-    for (s = 0; s < `CEC_SYMS; s = s + 1) begin
-      if (z_take[s]) begin
-        z_values[s*Z_W+:Z_W] <= z_values_next[s*Z_W+:Z_W];
-        z_est[s*Z_W+:Z_W] <= z_est_next[s*Z_W+:Z_W];
-        z_sat[s] <= z_sat_next[s];
-      end
+  always @(posedge clk) begin
+    if (z_take) begin
+      z_value <= z_value_next;
+      z_est   <= z_est_next;
+      z_sat   <= z_sat_next;
     end
   end
 
