@@ -39,7 +39,7 @@ module cec_fb_capture #(
     input  wire                                  fe_mark,
     input  wire                                  release_bank,
     input  wire                                  block_exit,
-    output wire                                  bank_ready,
+    output wire                                  bank_ready_next,
     output wire [                          15:0] bank_info,
     output wire [               `CEC_GAIN_W-1:0] bank_gain,
     output wire [         16*`CEC_FB_MULT_W-1:0] bank_taps,
@@ -97,6 +97,21 @@ module cec_fb_capture #(
   };
 
   // Bank pointers
+  reg [1:0] ready_next;
+  reg       run_bank_next;
+
+  always @(*) begin
+    ready_next = bank_ready_reg;
+    run_bank_next = run_bank_reg;
+    if (z_here) begin
+      ready_next[z_bank_reg] = 1'b1;
+    end
+    if (release_bank) begin
+      run_bank_next = ~run_bank_reg;
+      ready_next[run_bank_reg] = 1'b0;
+    end
+  end
+
   always @(posedge clk) begin
     if (rst) begin
       capture_bank_reg <= 1'b1;
@@ -109,14 +124,37 @@ module cec_fb_capture #(
       end
       if (z_here) begin
         z_bank_reg <= ~z_bank_reg;
-        bank_ready_reg[z_bank_reg] <= 1'b1;
       end
-      if (release_bank) begin
-        run_bank_reg <= ~run_bank_reg;
-        bank_ready_reg[run_bank_reg] <= 1'b0;
-      end
+      run_bank_reg   <= run_bank_next;
+      bank_ready_reg <= ready_next;
     end
   end
+
+  // Run bank copies for the bank outputs, about 600 select loads in all. Each
+  // copy has its own always block with a keep attribute, because synthesis
+  // merges identical flops otherwise.
+  localparam RUN_COPIES = 6;
+  localparam RUN_GAIN = 0;
+  localparam RUN_TAPS_LOW = 1;
+  localparam RUN_TAPS_HIGH = 2;
+  localparam RUN_OLD = 3;
+  localparam RUN_Z_LOW = 4;
+  localparam RUN_Z_HIGH = 5;
+  reg [RUN_COPIES-1:0] run_copy_reg;
+
+  genvar copy;
+  generate
+    for (copy = 0; copy < RUN_COPIES; copy = copy + 1) begin : g_run_copy
+      (* keep *)
+      always @(posedge clk) begin
+        if (rst) begin
+          run_copy_reg[copy] <= 1'b0;
+        end else if (release_bank) begin
+          run_copy_reg[copy] <= ~run_copy_reg[copy];
+        end
+      end
+    end
+  endgenerate
 
   // Descriptor fields
   always @(posedge clk) begin
@@ -260,12 +298,24 @@ module cec_fb_capture #(
   end
 
   // Bank of the next block to run
-  assign bank_ready = bank_ready_reg[run_bank_reg];
-  assign bank_info = bank_info_reg[run_bank_reg*INFO_W+:INFO_W];
-  assign bank_gain = bank_gain_reg[run_bank_reg*G_W+:G_W];
-  assign bank_taps = bank_taps_reg[run_bank_reg*TAPS_W+:TAPS_W];
-  assign bank_old = bank_old_reg[run_bank_reg*OLD_W+:OLD_W];
-  assign bank_z = bank_z_reg[run_bank_reg*ZB_W+:ZB_W];
-  assign bank_zsat = bank_zsat_reg[run_bank_reg*SYMS+:SYMS];
+  localparam HALF_TAPS_W = TAPS_W / 2;
+  localparam HALF_ZB_W = ZB_W / 2;
+  wire gain_bank = run_copy_reg[RUN_GAIN];
+  wire taps_low_bank = run_copy_reg[RUN_TAPS_LOW];
+  wire taps_high_bank = run_copy_reg[RUN_TAPS_HIGH];
+  wire old_bank = run_copy_reg[RUN_OLD];
+  wire z_low_bank = run_copy_reg[RUN_Z_LOW];
+  wire z_high_bank = run_copy_reg[RUN_Z_HIGH];
+
+  assign bank_ready_next = ready_next[run_bank_next];
+  assign bank_info = bank_info_reg[gain_bank*INFO_W+:INFO_W];
+  assign bank_gain = bank_gain_reg[gain_bank*G_W+:G_W];
+  assign bank_taps[0+:HALF_TAPS_W] = bank_taps_reg[taps_low_bank*TAPS_W+:HALF_TAPS_W];
+  assign bank_taps[HALF_TAPS_W+:HALF_TAPS_W] =
+      bank_taps_reg[taps_high_bank*TAPS_W+HALF_TAPS_W+:HALF_TAPS_W];
+  assign bank_old = bank_old_reg[old_bank*OLD_W+:OLD_W];
+  assign bank_z[0+:HALF_ZB_W] = bank_z_reg[z_low_bank*ZB_W+:HALF_ZB_W];
+  assign bank_z[HALF_ZB_W+:HALF_ZB_W] = bank_z_reg[z_high_bank*ZB_W+HALF_ZB_W+:HALF_ZB_W];
+  assign bank_zsat = bank_zsat_reg[z_high_bank*SYMS+:SYMS];
 
 endmodule

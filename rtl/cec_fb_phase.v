@@ -1,8 +1,8 @@
 // One feedback phase decides the eight symbols of a block, one symbol every
-// two cycles. A block starts once its capture bank holds the z bundle and the
-// phase has issued the previous block's last symbol. Each symbol passes
-// through the gain, the DFE sums, the two-cycle decision loop and the error
-// stage, and the block's decisions and errors leave as one state write.
+// two cycles. A block starts once the phase's capture bank holds the z bundle
+// and the phase has issued the previous block's last symbol. Each symbol
+// passes through the gain, the DFE sums, the two-cycle decision loop and the
+// error stage, and the block's decisions and errors leave as one state write.
 
 `include "cec_defs.vh"
 
@@ -12,26 +12,15 @@ module cec_fb_phase #(
     input  wire                                  clk,
     input  wire                                  rst,
     input  wire                                  turn,
-    input  wire                                  slot_valid,
-    input  wire [               `CEC_DESC_W-1:0] slot_desc,
-    input  wire                                  row_valid,
-    input  wire                                  row_phase,
-    input  wire [`CEC_ROW_WORDS*`CEC_KIND_W-1:0] row_kind,
-    input  wire [          `CEC_ROW_WORDS*4-1:0] row_fb_idx,
-    input  wire [`CEC_ROW_WORDS*`CEC_COEF_W-1:0] row_words,
-    input  wire                                  loop_gain_valid,
-    input  wire                                  loop_gain_phase,
-    input  wire [               `CEC_GAIN_W-1:0] loop_gain,
-    input  wire                                  fbs_valid,
-    input  wire                                  fbs_phase,
-    input  wire [                `CEC_FBS_W-1:0] fbs_data,
-    input  wire                                  z_valid,
-    input  wire                                  z_phase,
-    input  wire [        `CEC_SYMS*`CEC_Z_W-1:0] z_values,
-    input  wire [                 `CEC_SYMS-1:0] z_sat,
-    input  wire                                  fe_valid,
-    input  wire                                  fe_phase,
-    input  wire                                  fe_mark,
+    input  wire                                  bank_ready_next,
+    input  wire [                          15:0] bank_info,
+    input  wire [               `CEC_GAIN_W-1:0] bank_gain,
+    input  wire [         16*`CEC_FB_MULT_W-1:0] bank_taps,
+    input  wire [    2*`CEC_SYMS*`CEC_DEC_W-1:0] bank_old,
+    input  wire [        `CEC_SYMS*`CEC_Z_W-1:0] bank_z,
+    input  wire [                 `CEC_SYMS-1:0] bank_zsat,
+    input  wire                                  exit_farend,
+    output wire                                  release_bank,
     output reg                                   beat_valid,
     output reg  [               `CEC_BEAT_W-1:0] beat_data,
     output reg                                   fbw_valid,
@@ -75,78 +64,61 @@ module cec_fb_phase #(
   localparam INFO_CLIP = 13;
   localparam INFO_MOD3 = 14;
 
-  // Capture banks
-  wire              bank_ready;
-  wire [INFO_W-1:0] bank_info;
-  wire [   G_W-1:0] bank_gain;
-  wire [TAPS_W-1:0] bank_taps;
-  wire [ OLD_W-1:0] bank_old;
-  wire [  ZB_W-1:0] bank_z;
-  wire [  SYMS-1:0] bank_zsat;
-  wire              release_bank;
-  wire              start;
-  wire              exit_farend;
-
-  cec_fb_capture #(
-      .PHASE(PHASE)
-  ) u_capture (
-      .clk            (clk),
-      .rst            (rst),
-      .slot_valid     (slot_valid),
-      .slot_desc      (slot_desc),
-      .row_valid      (row_valid),
-      .row_phase      (row_phase),
-      .row_kind       (row_kind),
-      .row_fb_idx     (row_fb_idx),
-      .row_words      (row_words),
-      .loop_gain_valid(loop_gain_valid),
-      .loop_gain_phase(loop_gain_phase),
-      .loop_gain      (loop_gain),
-      .fbs_valid      (fbs_valid),
-      .fbs_phase      (fbs_phase),
-      .fbs_data       (fbs_data),
-      .z_valid        (z_valid),
-      .z_phase        (z_phase),
-      .z_values       (z_values),
-      .z_sat          (z_sat),
-      .fe_valid       (fe_valid),
-      .fe_phase       (fe_phase),
-      .fe_mark        (fe_mark),
-      .release_bank   (release_bank),
-      .block_exit     (fbw_valid),
-      .bank_ready     (bank_ready),
-      .bank_info      (bank_info),
-      .bank_gain      (bank_gain),
-      .bank_taps      (bank_taps),
-      .bank_old       (bank_old),
-      .bank_z         (bank_z),
-      .bank_zsat      (bank_zsat),
-      .exit_farend    (exit_farend)
-  );
+  wire start;
 
   // Block sequencing. A block starts on a cycle whose parity matches the
   // phase, so the two phases issue symbols, beats and state writes on
   // opposite cycles.
   reg       running_reg;
   reg [3:0] step_reg;
+  reg       start_reg;
 
-  assign start = bank_ready & (turn == PHASE) & (~running_reg | (step_reg == 4'd15));
+  // The start is decided a cycle ahead from the next state of the banks, the
+  // sequence and the parity, so that it leaves a flop. The turn toggles every
+  // cycle, so it matches the phase next cycle when it does not now.
+  wire       running_next = start | (running_reg & (step_reg != 4'd15));
+  wire [3:0] step_next = start ? 4'd0 : (running_reg ? step_reg + 4'd1 : step_reg);
+  wire       start_next = bank_ready_next & (turn != PHASE) &
+      (~running_next | (step_next == 4'd15));
+
+  assign start = start_reg;
   assign release_bank = running_reg & (step_reg == RELEASE_STEP);
 
   always @(posedge clk) begin
     if (rst) begin
       running_reg <= 1'b0;
       step_reg <= 4'd0;
-    end else if (start) begin
-      running_reg <= 1'b1;
-      step_reg <= 4'd0;
-    end else if (running_reg) begin
-      step_reg <= step_reg + 4'd1;
-      if (step_reg == 4'd15) begin
-        running_reg <= 1'b0;
-      end
+      start_reg <= 1'b0;
+    end else begin
+      running_reg <= running_next;
+      step_reg <= step_next;
+      start_reg <= start_next;
     end
   end
+
+  // Start copies for the loads of the running block (z symbols 0 to 3, z
+  // symbols 4 to 7 with their flags, the gain). Each copy has its own always
+  // block with a keep attribute, because synthesis merges identical flops
+  // otherwise.
+  localparam START_COPIES = 3;
+  localparam START_Z_LOW = 0;
+  localparam START_Z_HIGH = 1;
+  localparam START_GAIN = 2;
+  reg [START_COPIES-1:0] start_copy_reg;
+
+  genvar copy;
+  generate
+    for (copy = 0; copy < START_COPIES; copy = copy + 1) begin : g_start_copy
+      (* keep *)
+      always @(posedge clk) begin
+        if (rst) begin
+          start_copy_reg[copy] <= 1'b0;
+        end else begin
+          start_copy_reg[copy] <= start_next;
+        end
+      end
+    end
+  endgenerate
 
   wire            issue = running_reg & ~step_reg[0];
   wire [     2:0] issue_symbol = step_reg[3:1];
@@ -156,10 +128,17 @@ module cec_fb_phase #(
   reg  [SYMS-1:0] run_zsat_reg;
   reg  [ G_W-1:0] run_gain_reg;
 
+  localparam HALF_ZB_W = ZB_W / 2;
+
   always @(posedge clk) begin
-    if (start) begin
-      run_z_reg <= bank_z;
+    if (start_copy_reg[START_Z_LOW]) begin
+      run_z_reg[0+:HALF_ZB_W] <= bank_z[0+:HALF_ZB_W];
+    end
+    if (start_copy_reg[START_Z_HIGH]) begin
+      run_z_reg[HALF_ZB_W+:HALF_ZB_W] <= bank_z[HALF_ZB_W+:HALF_ZB_W];
       run_zsat_reg <= bank_zsat;
+    end
+    if (start_copy_reg[START_GAIN]) begin
       run_gain_reg <= bank_gain;
     end
   end
@@ -173,17 +152,23 @@ module cec_fb_phase #(
 
   // The load enable is registered once per group (taps b1 to b8, taps b9 to
   // b16, decisions and fields) and fires in the same cycle as release_bank.
+  // The copies are kept apart in synthesis as the start copies are.
   localparam LOAD_GROUPS = 3;
   localparam HALF_TAPS_W = TAPS_W / 2;
   reg [LOAD_GROUPS-1:0] release_copy_reg;
 
-  always @(posedge clk) begin
-    if (rst) begin
-      release_copy_reg <= {LOAD_GROUPS{1'b0}};
-    end else begin
-      release_copy_reg <= {LOAD_GROUPS{running_reg & (step_reg == RELEASE_STEP - 4'd1)}};
+  generate
+    for (copy = 0; copy < LOAD_GROUPS; copy = copy + 1) begin : g_release_copy
+      (* keep *)
+      always @(posedge clk) begin
+        if (rst) begin
+          release_copy_reg[copy] <= 1'b0;
+        end else begin
+          release_copy_reg[copy] <= running_reg & (step_reg == RELEASE_STEP - 4'd1);
+        end
+      end
     end
-  end
+  endgenerate
 
   always @(posedge clk) begin
     if (release_copy_reg[0]) begin
@@ -321,16 +306,25 @@ module cec_fb_phase #(
     end
   end
 
-  // The DFE term selects take their own copies of the symbol, one per half sum
+  // The DFE term selects take their own copies of the symbol, one per half
+  // sum, kept apart in synthesis as the start copies are
   reg [2:0] s3_low_reg;
   reg [2:0] s3_high_reg;
 
   always @(posedge clk) begin
-    s3_reg      <= s2b_reg;
-    s3_low_reg  <= s2b_reg;
+    s3_reg   <= s2b_reg;
+    gz3_reg  <= gz_next;
+    sat3_reg <= sat2b_reg | gz_clamped;
+  end
+
+  (* keep *)
+  always @(posedge clk) begin
+    s3_low_reg <= s2b_reg;
+  end
+
+  (* keep *)
+  always @(posedge clk) begin
     s3_high_reg <= s2b_reg;
-    gz3_reg     <= gz_next;
-    sat3_reg    <= sat2b_reg | gz_clamped;
   end
 
   // DFE terms b3 to b16
@@ -429,14 +423,29 @@ module cec_fb_phase #(
     info5_reg <= info4_reg;
   end
 
-  // Q = gz minus the terms of b3 to b16
+  // Q = gz minus the terms of b3 to b16, and the term of b2 beside it.
+  // Decision n-2 has been in the store since the cycle before, so the term
+  // is formed here and the next stage is only a subtraction.
   reg              v6_reg;
   reg [       2:0] s6_reg;
   reg [ SUM_W-1:0] partial6_reg;
   reg              sat6_reg;
   reg [ TAP_W-1:0] b1_6_reg;
-  reg [ TAP_W-1:0] b2_6_reg;
+  reg [TERM_W-1:0] term_b2_6_reg;
   reg [INFO_W-1:0] info6_reg;
+  reg [ DEC_W-1:0] decision_back2;
+  reg [TERM_W-1:0] term_b2;
+
+  always @(*) begin : back2_select
+    integer k;
+    decision_back2 = {DEC_W{1'b0}};
+    for (k = 0; k < SYMS; k = k + 1) begin
+      if (s5_reg == k[2:0]) begin
+        decision_back2 = decision_window[(k+2*SYMS-2)*DEC_W+:DEC_W];
+      end
+    end
+    term_b2 = $signed(b2_5_reg) * $signed(decision_back2);
+  end
 
   always @(posedge clk) begin
     if (rst) begin
@@ -453,7 +462,7 @@ module cec_fb_phase #(
         {{(SUM_W - HALF_W) {high_half5_reg[HALF_W-1]}}, high_half5_reg};
     sat6_reg <= sat5_reg;
     b1_6_reg <= b1_5_reg;
-    b2_6_reg <= b2_5_reg;
+    term_b2_6_reg <= term_b2;
     info6_reg <= info5_reg;
   end
 
@@ -464,20 +473,6 @@ module cec_fb_phase #(
   reg              sat7_reg;
   reg [ TAP_W-1:0] b1_7_reg;
   reg [INFO_W-1:0] info7_reg;
-  reg [TERM_W-1:0] term_b2;
-
-  reg [ DEC_W-1:0] decision_back2;
-
-  always @(*) begin : back2_select
-    integer k;
-    decision_back2 = {DEC_W{1'b0}};
-    for (k = 0; k < SYMS; k = k + 1) begin
-      if (s6_reg == k[2:0]) begin
-        decision_back2 = decision_window[(k+2*SYMS-2)*DEC_W+:DEC_W];
-      end
-    end
-    term_b2 = $signed(b2_6_reg) * $signed(decision_back2);
-  end
 
   always @(posedge clk) begin
     if (rst) begin
@@ -489,7 +484,7 @@ module cec_fb_phase #(
 
   always @(posedge clk) begin
     s7_reg <= s6_reg;
-    partial7_reg <= partial6_reg - {{(SUM_W - TERM_W) {term_b2[TERM_W-1]}}, term_b2};
+    partial7_reg <= partial6_reg - {{(SUM_W - TERM_W) {term_b2_6_reg[TERM_W-1]}}, term_b2_6_reg};
     sat7_reg <= sat6_reg;
     b1_7_reg <= b1_6_reg;
     info7_reg <= info6_reg;

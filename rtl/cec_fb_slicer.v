@@ -1,8 +1,8 @@
-// The feedback unit runs two phases side by side. Consecutive slots take
-// alternate phases, and each phase decides its block at one symbol every two
-// cycles. A phase starts only on a cycle of its own parity, so the phases
-// hand out beats, state writes and saturation events on opposite cycles and
-// the outputs merge without arbitration.
+// The feedback unit runs two phases side by side, each with its own capture
+// banks. Consecutive slots take alternate phases, and each phase decides its
+// block at one symbol every two cycles. A phase starts only on a cycle of its
+// own parity, so the phases hand out beats, state writes and saturation
+// events on opposite cycles and the outputs merge without arbitration.
 
 `include "cec_defs.vh"
 
@@ -66,12 +66,21 @@ module cec_fb_slicer (
   genvar p;
   generate
     for (p = 0; p < 2; p = p + 1) begin : g_phase
-      cec_fb_phase #(
+      wire                              bank_ready_next;
+      wire [                      15:0] bank_info;
+      wire [           `CEC_GAIN_W-1:0] bank_gain;
+      wire [     16*`CEC_FB_MULT_W-1:0] bank_taps;
+      wire [2*`CEC_SYMS*`CEC_DEC_W-1:0] bank_old;
+      wire [    `CEC_SYMS*`CEC_Z_W-1:0] bank_z;
+      wire [             `CEC_SYMS-1:0] bank_zsat;
+      wire                              exit_farend;
+      wire                              release_bank;
+
+      cec_fb_capture #(
           .PHASE(p)
-      ) u_phase (
+      ) u_capture (
           .clk            (clk),
           .rst            (rst),
-          .turn           (turn_reg),
           .slot_valid     (slot_valid),
           .slot_desc      (slot_desc),
           .row_valid      (row_valid),
@@ -92,6 +101,33 @@ module cec_fb_slicer (
           .fe_valid       (fe_valid),
           .fe_phase       (fe_phase),
           .fe_mark        (fe_mark),
+          .release_bank   (release_bank),
+          .block_exit     (phase_fbw_valid[p]),
+          .bank_ready_next(bank_ready_next),
+          .bank_info      (bank_info),
+          .bank_gain      (bank_gain),
+          .bank_taps      (bank_taps),
+          .bank_old       (bank_old),
+          .bank_z         (bank_z),
+          .bank_zsat      (bank_zsat),
+          .exit_farend    (exit_farend)
+      );
+
+      cec_fb_phase #(
+          .PHASE(p)
+      ) u_phase (
+          .clk            (clk),
+          .rst            (rst),
+          .turn           (turn_reg),
+          .bank_ready_next(bank_ready_next),
+          .bank_info      (bank_info),
+          .bank_gain      (bank_gain),
+          .bank_taps      (bank_taps),
+          .bank_old       (bank_old),
+          .bank_z         (bank_z),
+          .bank_zsat      (bank_zsat),
+          .exit_farend    (exit_farend),
+          .release_bank   (release_bank),
           .beat_valid     (phase_beat_valid[p]),
           .beat_data      (phase_beat_data[p]),
           .fbw_valid      (phase_fbw_valid[p]),

@@ -24,7 +24,12 @@ module cec_fb_slicer_chk (
     input wire [            5:0] release_copy,
     input wire [            5:0] symbol_dfe,
     input wire [            5:0] symbol_dfe_low,
-    input wire [            5:0] symbol_dfe_high
+    input wire [            5:0] symbol_dfe_high,
+    input wire                   turn,
+    input wire [            1:0] running,
+    input wire [            7:0] step,
+    input wire [            5:0] start_copy,
+    input wire [           11:0] run_copy
 );
 
   // Longest wait of a ready block for its phase, from the feedback budget
@@ -112,6 +117,15 @@ module cec_fb_slicer_chk (
       dfe_symbol_copies :
       assert property (symbol_dfe_low[3*p+:3] == symbol_dfe[3*p+:3] &&
                        symbol_dfe_high[3*p+:3] == symbol_dfe[3*p+:3]);
+      start_copies :
+      assert property (start_copy[3*p+:3] == {3{start[p]}});
+      run_bank_copies :
+      assert property (run_copy[6*p+:6] == {6{run_bank[p]}});
+
+      // The start decided a cycle ahead is the start of the cycle itself
+      start_decided_ahead :
+      assert property (start[p] == (bank_ready[2*p+run_bank[p]] && turn == p &&
+                                    (!running[p] || step[4*p+:4] == 4'd15)));
     end
   endgenerate
 
@@ -133,17 +147,24 @@ bind cec_fb_slicer cec_fb_slicer_chk u_cec_fb_slicer_chk (
     .start({g_phase[1].u_phase.start, g_phase[0].u_phase.start}),
     .release_bank({g_phase[1].u_phase.release_bank, g_phase[0].u_phase.release_bank}),
     .capture_bank({
-      g_phase[1].u_phase.u_capture.capture_bank_reg, g_phase[0].u_phase.u_capture.capture_bank_reg
+      g_phase[1].u_capture.capture_bank_reg, g_phase[0].u_capture.capture_bank_reg
     }),
-    .z_bank({g_phase[1].u_phase.u_capture.z_bank_reg, g_phase[0].u_phase.u_capture.z_bank_reg}),
+    .z_bank({g_phase[1].u_capture.z_bank_reg, g_phase[0].u_capture.z_bank_reg}),
     .run_bank({
-      g_phase[1].u_phase.u_capture.run_bank_reg, g_phase[0].u_phase.u_capture.run_bank_reg
+      g_phase[1].u_capture.run_bank_reg, g_phase[0].u_capture.run_bank_reg
     }),
     .bank_ready({
-      g_phase[1].u_phase.u_capture.bank_ready_reg, g_phase[0].u_phase.u_capture.bank_ready_reg
+      g_phase[1].u_capture.bank_ready_reg, g_phase[0].u_capture.bank_ready_reg
     }),
     .release_copy({g_phase[1].u_phase.release_copy_reg, g_phase[0].u_phase.release_copy_reg}),
     .symbol_dfe({g_phase[1].u_phase.s3_reg, g_phase[0].u_phase.s3_reg}),
     .symbol_dfe_low({g_phase[1].u_phase.s3_low_reg, g_phase[0].u_phase.s3_low_reg}),
-    .symbol_dfe_high({g_phase[1].u_phase.s3_high_reg, g_phase[0].u_phase.s3_high_reg})
+    .symbol_dfe_high({g_phase[1].u_phase.s3_high_reg, g_phase[0].u_phase.s3_high_reg}),
+    .turn(turn_reg),
+    .running({g_phase[1].u_phase.running_reg, g_phase[0].u_phase.running_reg}),
+    .step({g_phase[1].u_phase.step_reg, g_phase[0].u_phase.step_reg}),
+    .start_copy({g_phase[1].u_phase.start_copy_reg, g_phase[0].u_phase.start_copy_reg}),
+    .run_copy({
+      g_phase[1].u_capture.run_copy_reg, g_phase[0].u_capture.run_copy_reg
+    })
 );
