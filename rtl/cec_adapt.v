@@ -196,28 +196,58 @@ module cec_adapt (
   wire bus_paired = (decim_reg[row_phase] == {DECIM_W{1'b0}});
   wire hold1_valid_next = row_valid && bus_paired;
 
-  // The held-row select drives every lane source, so it is kept once per
-  // group: words 0 to 3, words 4 to 7, the transmit window with the row
-  // fields, and the receive window.
+  // The held-row select and the held-row load drive every lane source, so
+  // both are kept once per group: words 0 to 3, words 4 to 7, the transmit
+  // window with the row fields, and the receive window. Each group has its
+  // own registered pairing flag per phase, so its load is its own gate, and
+  // the copies sit in always blocks with a keep attribute because synthesis
+  // merges identical flops otherwise.
   localparam HELD_COPIES = 4;
   localparam HALF_WORDS = WORDS / 2;
+  localparam HELD_LOW = 0;
+  localparam HELD_HIGH = 1;
+  localparam HELD_TX = 2;
+  localparam HELD_RX = 3;
 
   reg                   hold1_valid_reg;
   reg                   hold1_odd_reg;
   reg                   hold2_valid_reg;
   reg [HELD_COPIES-1:0] held_reg;
+  reg [HELD_COPIES-1:0] paired_reg      [0:1];
+  wire [HELD_COPIES-1:0] hold_load;
 
   always @(posedge clk) begin
     if (rst) begin
       hold1_valid_reg <= 1'b0;
       hold2_valid_reg <= 1'b0;
-      held_reg <= {HELD_COPIES{1'b0}};
     end else begin
       hold1_valid_reg <= hold1_valid_next;
       hold2_valid_reg <= hold1_valid_reg && hold1_odd_reg;
-      held_reg <= {HELD_COPIES{hold1_valid_next || (hold1_valid_reg && hold1_odd_reg)}};
     end
   end
+
+  genvar copy;
+  generate
+    for (copy = 0; copy < HELD_COPIES; copy = copy + 1) begin : g_held_copy
+      assign hold_load[copy] = row_valid && paired_reg[row_phase][copy];
+
+      (* keep *)
+      always @(posedge clk) begin
+        if (desc_take) begin
+          paired_reg[desc_phase][copy] <= slot_desc[`CEC_CFG_DECIM] == {DECIM_W{1'b0}};
+        end
+      end
+
+      (* keep *)
+      always @(posedge clk) begin
+        if (rst) begin
+          held_reg[copy] <= 1'b0;
+        end else begin
+          held_reg[copy] <= hold_load[copy] || (hold1_valid_reg && hold1_odd_reg);
+        end
+      end
+    end
+  endgenerate
 
   always @(posedge clk) begin
     hold1_odd_reg <= row_index[0];
@@ -232,13 +262,25 @@ module cec_adapt (
   reg [`CEC_RX_WIN*RX_W-1:0] held_rx_reg;
 
   always @(posedge clk) begin
-    if (hold1_valid_next) begin
+    if (hold_load[HELD_LOW]) begin
+      held_kind_reg[0+:HALF_WORDS*KIND_W] <= row_kind[0+:HALF_WORDS*KIND_W];
+      held_fb_idx_reg[0+:HALF_WORDS*FB_IDX_W] <= row_fb_idx[0+:HALF_WORDS*FB_IDX_W];
+      held_words_reg[0+:HALF_WORDS*COEF_W] <= row_words[0+:HALF_WORDS*COEF_W];
+    end
+    if (hold_load[HELD_HIGH]) begin
+      held_kind_reg[HALF_WORDS*KIND_W+:HALF_WORDS*KIND_W] <=
+          row_kind[HALF_WORDS*KIND_W+:HALF_WORDS*KIND_W];
+      held_fb_idx_reg[HALF_WORDS*FB_IDX_W+:HALF_WORDS*FB_IDX_W] <=
+          row_fb_idx[HALF_WORDS*FB_IDX_W+:HALF_WORDS*FB_IDX_W];
+      held_words_reg[HALF_WORDS*COEF_W+:HALF_WORDS*COEF_W] <=
+          row_words[HALF_WORDS*COEF_W+:HALF_WORDS*COEF_W];
+    end
+    if (hold_load[HELD_TX]) begin
       held_phase_reg <= row_phase;
       held_addr_reg <= row_addr;
-      held_kind_reg <= row_kind;
-      held_fb_idx_reg <= row_fb_idx;
-      held_words_reg <= row_words;
       held_tx_reg <= win_tx_grad;
+    end
+    if (hold_load[HELD_RX]) begin
       held_rx_reg <= win_rx_grad;
     end
   end
@@ -273,32 +315,32 @@ module cec_adapt (
     end
   end
 
-  wire src_phase = held_reg[2] ? held_phase_reg : row_phase;
-  wire [ADDR_W-1:0] src_addr = held_reg[2] ? held_addr_reg : row_addr;
-  wire [`CEC_TX_WIN*TX_W-1:0] src_tx = held_reg[2] ? held_tx_reg : win_tx_grad;
-  wire [`CEC_RX_WIN*RX_W-1:0] src_rx = held_reg[3] ? held_rx_reg : win_rx_grad;
+  wire src_phase = held_reg[HELD_TX] ? held_phase_reg : row_phase;
+  wire [ADDR_W-1:0] src_addr = held_reg[HELD_TX] ? held_addr_reg : row_addr;
+  wire [`CEC_TX_WIN*TX_W-1:0] src_tx = held_reg[HELD_TX] ? held_tx_reg : win_tx_grad;
+  wire [`CEC_RX_WIN*RX_W-1:0] src_rx = held_reg[HELD_RX] ? held_rx_reg : win_rx_grad;
   wire [WORDS*KIND_W-1:0] src_kind;
   wire [WORDS*FB_IDX_W-1:0] src_fb_idx;
   wire [WORDS*COEF_W-1:0] src_words;
 
-  assign src_kind[0+:HALF_WORDS*KIND_W] = held_reg[0] ? held_kind_reg[0+:HALF_WORDS*KIND_W] :
-      row_kind[0+:HALF_WORDS*KIND_W];
-  assign src_kind[HALF_WORDS*KIND_W+:HALF_WORDS*KIND_W] = held_reg[1] ?
+  assign src_kind[0+:HALF_WORDS*KIND_W] = held_reg[HELD_LOW] ?
+      held_kind_reg[0+:HALF_WORDS*KIND_W] : row_kind[0+:HALF_WORDS*KIND_W];
+  assign src_kind[HALF_WORDS*KIND_W+:HALF_WORDS*KIND_W] = held_reg[HELD_HIGH] ?
       held_kind_reg[HALF_WORDS*KIND_W+:HALF_WORDS*KIND_W] :
       row_kind[HALF_WORDS*KIND_W+:HALF_WORDS*KIND_W];
-  assign src_fb_idx[0+:HALF_WORDS*FB_IDX_W] = held_reg[0] ?
+  assign src_fb_idx[0+:HALF_WORDS*FB_IDX_W] = held_reg[HELD_LOW] ?
       held_fb_idx_reg[0+:HALF_WORDS*FB_IDX_W] : row_fb_idx[0+:HALF_WORDS*FB_IDX_W];
-  assign src_fb_idx[HALF_WORDS*FB_IDX_W+:HALF_WORDS*FB_IDX_W] = held_reg[1] ?
+  assign src_fb_idx[HALF_WORDS*FB_IDX_W+:HALF_WORDS*FB_IDX_W] = held_reg[HELD_HIGH] ?
       held_fb_idx_reg[HALF_WORDS*FB_IDX_W+:HALF_WORDS*FB_IDX_W] :
       row_fb_idx[HALF_WORDS*FB_IDX_W+:HALF_WORDS*FB_IDX_W];
-  assign src_words[0+:HALF_WORDS*COEF_W] = held_reg[0] ? held_words_reg[0+:HALF_WORDS*COEF_W] :
-      row_words[0+:HALF_WORDS*COEF_W];
-  assign src_words[HALF_WORDS*COEF_W+:HALF_WORDS*COEF_W] = held_reg[1] ?
+  assign src_words[0+:HALF_WORDS*COEF_W] = held_reg[HELD_LOW] ?
+      held_words_reg[0+:HALF_WORDS*COEF_W] : row_words[0+:HALF_WORDS*COEF_W];
+  assign src_words[HALF_WORDS*COEF_W+:HALF_WORDS*COEF_W] = held_reg[HELD_HIGH] ?
       held_words_reg[HALF_WORDS*COEF_W+:HALF_WORDS*COEF_W] :
       row_words[HALF_WORDS*COEF_W+:HALF_WORDS*COEF_W];
 
   // Held passes only occur at decimation code 0.
-  wire [DECIM_W-1:0] src_decim = held_reg[2] ? {DECIM_W{1'b0}} : decim_reg[row_phase];
+  wire [DECIM_W-1:0] src_decim = held_reg[HELD_TX] ? {DECIM_W{1'b0}} : decim_reg[row_phase];
   wire [SYMS*ERR_W-1:0] src_err = err_reg[src_phase];
   wire [3*GROUP_W-1:0] src_dec = dec_reg[src_phase];
   wire [FREEZE_W-1:0] src_freeze = freeze_reg[src_phase];
@@ -468,7 +510,6 @@ module cec_adapt (
     for (n = 2; n < GRAD_STAGE - 1; n = n + 1) begin
       first_pipe_reg[n] <= first_pipe_reg[n-1];
     end
-    first_word_reg <= {WORDS{first_pipe_reg[GRAD_STAGE-2]}};
 
     extra_pipe_reg[1] <= src_extra;
     addr_pipe_reg[1] <= src_addr;
@@ -481,6 +522,17 @@ module cec_adapt (
       port_pipe_reg[n]  <= port_pipe_reg[n-1];
     end
   end
+
+  // Accumulate select copies, one per word, kept apart in synthesis as the
+  // held-row copies are
+  generate
+    for (w = 0; w < WORDS; w = w + 1) begin : g_first_copy
+      (* keep *)
+      always @(posedge clk) begin
+        first_word_reg[w] <= first_pipe_reg[GRAD_STAGE-2];
+      end
+    end
+  endgenerate
 
   assign accumulate = ~first_word_reg;
 
