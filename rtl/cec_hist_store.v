@@ -7,7 +7,8 @@
 // block distance, and each row's windows are cut from four (transmit) or three
 // (receive) consecutive ring words. The slot's own block comes from the block
 // buffer through an output register and is appended to both lines once the
-// slot has read what it needs.
+// slot has read what it needs. A history-only job reads its block a cycle
+// early, so its append also comes from a register.
 module cec_hist_store (
     input  wire                             clk,
     input  wire                             rst,
@@ -20,6 +21,9 @@ module cec_hist_store (
     input  wire                             seq_last,
     // verilator lint_on UNUSED
     input  wire [           `CEC_ROW_W-1:0] seq_row,
+    input  wire                             job_rd_valid,
+    input  wire [          `CEC_PORT_W-1:0] job_rd_port,
+    input  wire [           `CEC_BUF_W-1:0] job_rd_buf,
     input  wire [       `CEC_BB_SYMS_W-1:0] bb_rd_data,
     output wire                             bb_rd_en,
     output wire [          `CEC_PORT_W-1:0] bb_rd_port,
@@ -83,10 +87,12 @@ module cec_hist_store (
   wire [`CEC_DESC_W-1:0] desc_unused = slot_desc;
   // verilator lint_on UNUSED
 
-  // Block buffer read
-  assign bb_rd_en   = slot_valid;
-  assign bb_rd_port = desc_port;
-  assign bb_rd_buf  = slot_desc[`CEC_DESC_BUF];
+  // Block buffer read. A history-only job reads in the cycle before it
+  // issues, which is the last cycle of the job before it and never a slot's
+  // first cycle.
+  assign bb_rd_en   = slot_start || job_rd_valid;
+  assign bb_rd_port = job_rd_valid ? job_rd_port : desc_port;
+  assign bb_rd_buf  = job_rd_valid ? job_rd_buf : slot_desc[`CEC_DESC_BUF];
 
   // Line bases and limits
   wire [`CEC_TX_ADDR_W-1:0] port_tx = {{(`CEC_TX_ADDR_W - `CEC_PORT_W) {1'b0}}, desc_port};
@@ -136,6 +142,7 @@ module cec_hist_store (
   reg block_ready_reg;
   reg slot_tag_reg;
   reg [BLOCK_W-1:0] block_reg;
+  reg [BLOCK_W-1:0] job_block_reg;
 
   // Read targets from the row just read
   wire [8:0] row_ext = {3'b000, seq_row};
@@ -181,25 +188,30 @@ module cec_hist_store (
   wire [`CEC_RX_ADDR_W-1:0] rx_addr = rx_wr_en ? rx_append_addr : rx_rd_addr;
 
   // Append data
-  // The lines take the block buffer's output straight into their data pins,
-  // with no logic between, because a history-only job appends in its second
-  // cycle and has no cycle for a register. The buffer holds its output until
-  // the next job's read, and every append lands before then.
+  // A slot appends its block from the block register, which holds it from
+  // cycle 2 until the next slot's cycle 1, and a history-only job appends in
+  // its cycle 1 from its own register. The job register is kept apart because
+  // the previous slot's last windows still read the block register then.
   wire [`CEC_TX_WORD_W-1:0] tx_wdata;
   wire [`CEC_RX_WORD_W-1:0] rx_wdata;
   wire [`CEC_TX_WORD_W-1:0] block_tx;
   wire [`CEC_RX_WORD_W-1:0] block_rx;
+  wire [`CEC_TX_WORD_W-1:0] job_tx;
+  wire [`CEC_RX_WORD_W-1:0] job_rx;
 
   genvar sym;
   generate
     for (sym = 0; sym < `CEC_SYMS; sym = sym + 1) begin : g_split
       localparam BB_LSB = sym * `CEC_BB_SYM_W;
-      assign tx_wdata[sym*`CEC_TX_W+:`CEC_TX_W] = bb_rd_data[BB_LSB+`CEC_RX_W+:`CEC_TX_W];
-      assign rx_wdata[sym*`CEC_RX_W+:`CEC_RX_W] = bb_rd_data[BB_LSB+:`CEC_RX_W];
       assign block_tx[sym*`CEC_TX_W+:`CEC_TX_W] = block_reg[BB_LSB+`CEC_RX_W+:`CEC_TX_W];
       assign block_rx[sym*`CEC_RX_W+:`CEC_RX_W] = block_reg[BB_LSB+:`CEC_RX_W];
+      assign job_tx[sym*`CEC_TX_W+:`CEC_TX_W] = job_block_reg[BB_LSB+`CEC_RX_W+:`CEC_TX_W];
+      assign job_rx[sym*`CEC_RX_W+:`CEC_RX_W] = job_block_reg[BB_LSB+:`CEC_RX_W];
     end
   endgenerate
+
+  assign tx_wdata = job_append_reg ? job_tx : block_tx;
+  assign rx_wdata = job_append_reg ? job_rx : block_rx;
 
   wire [`CEC_TX_WORD_W-1:0] tx_rdata;
   wire [`CEC_RX_WORD_W-1:0] rx_rdata;
@@ -250,6 +262,9 @@ module cec_hist_store (
     // Block buffer output register, for the slot's own block in the windows
     if (block_load_reg) begin
       block_reg <= bb_rd_data[BLOCK_W-1:0];
+    end
+    if (job_start) begin
+      job_block_reg <= bb_rd_data[BLOCK_W-1:0];
     end
 
     if (rst) begin

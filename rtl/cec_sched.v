@@ -40,7 +40,10 @@ module cec_sched (
     output wire [   `CEC_PORT_W-1:0] overrun_port,
     output wire [`CEC_NUM_PORTS-1:0] port_active,
     output wire                      credit_take,
-    output wire                      gap_ack
+    output wire                      gap_ack,
+    output wire                      job_rd_valid,
+    output wire [   `CEC_PORT_W-1:0] job_rd_port,
+    output wire [    `CEC_BUF_W-1:0] job_rd_buf
 );
 
   localparam NPORTS = `CEC_NUM_PORTS;
@@ -430,5 +433,14 @@ module cec_sched (
   assign port_active   = has_block | cooling | rdy1_onehot;
   assign credit_take   = credit_take_reg;
   assign gap_ack       = gap_ack_reg;
+
+  // Block buffer read for a history-only job, in the cycle of its issue
+  // decision. It is taken from the registered pick alone, before the
+  // re-check, to keep the decision logic out of the buffer's address path. A
+  // read whose job is not issued is harmless, because that boundary then
+  // starts nothing and the next job makes its own read.
+  assign job_rd_valid  = dec_en && pick2_valid_reg && pick2_hist_reg && !pick2_stale_reg;
+  assign job_rd_port   = sel_port;
+  assign job_rd_buf    = head_buf[sel_port];
 
 endmodule

@@ -60,6 +60,9 @@ module cec_top (
   wire bb_rd_en;
   wire [PORT_W-1:0] bb_rd_port;
   wire [`CEC_BUF_W-1:0] bb_rd_buf;
+  wire job_rd_valid;
+  wire [PORT_W-1:0] job_rd_port;
+  wire [`CEC_BUF_W-1:0] job_rd_buf;
   // The bits above the block's raw peak are zero.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [`CEC_BB_W-1:0] bb_rd_data;
@@ -319,7 +322,10 @@ module cec_top (
       .overrun_port  (overrun_port),
       .port_active   (port_active),
       .credit_take   (credit_take),
-      .gap_ack       (gap_ack)
+      .gap_ack       (gap_ack),
+      .job_rd_valid  (job_rd_valid),
+      .job_rd_port   (job_rd_port),
+      .job_rd_buf    (job_rd_buf)
   );
 
   cec_row_seq u_row_seq (
@@ -381,6 +387,9 @@ module cec_top (
       .seq_first  (seq_first),
       .seq_last   (seq_last),
       .seq_row    (seq_row),
+      .job_rd_valid(job_rd_valid),
+      .job_rd_port(job_rd_port),
+      .job_rd_buf (job_rd_buf),
       .bb_rd_data (bb_rd_data[`CEC_BB_SYMS_W-1:0]),
       .bb_rd_en   (bb_rd_en),
       .bb_rd_port (bb_rd_port),
