@@ -213,7 +213,8 @@ module cec_adapt (
   reg                   hold1_odd_reg;
   reg                   hold2_valid_reg;
   reg [HELD_COPIES-1:0] held_reg;
-  reg [HELD_COPIES-1:0] paired_reg      [0:1];
+  reg [HELD_COPIES-1:0] paired_even_reg;
+  reg [HELD_COPIES-1:0] paired_odd_reg;
   wire [HELD_COPIES-1:0] hold_load;
 
   always @(posedge clk) begin
@@ -229,12 +230,22 @@ module cec_adapt (
   genvar copy;
   generate
     for (copy = 0; copy < HELD_COPIES; copy = copy + 1) begin : g_held_copy
-      assign hold_load[copy] = row_valid && paired_reg[row_phase][copy];
+      assign hold_load[copy] = row_valid &&
+          (row_phase ? paired_odd_reg[copy] : paired_even_reg[copy]);
+
+      // The flags are plain vectors, because an array of them would become a
+      // memory in synthesis and lose its keep attribute.
+      (* keep *)
+      always @(posedge clk) begin
+        if (desc_take && !desc_phase) begin
+          paired_even_reg[copy] <= slot_desc[`CEC_CFG_DECIM] == {DECIM_W{1'b0}};
+        end
+      end
 
       (* keep *)
       always @(posedge clk) begin
-        if (desc_take) begin
-          paired_reg[desc_phase][copy] <= slot_desc[`CEC_CFG_DECIM] == {DECIM_W{1'b0}};
+        if (desc_take && desc_phase) begin
+          paired_odd_reg[copy] <= slot_desc[`CEC_CFG_DECIM] == {DECIM_W{1'b0}};
         end
       end
 
