@@ -216,7 +216,7 @@ configuration read address      -3
 configuration word from control -1 (CFG_RD_LAT = 2 after the address)
 issue decision and re-check     -1
 descriptor, feedback-state read 0
-block buffer read (hist store)  0
+block buffer read (hist store)  0, or -1 for a history-only job
 row c read address              c, or 4j and 4j+1 at D = 1
 row c and its windows at lanes  read cycle + ROW_LAT (3)
 row c write-back                read cycle + WB_DELAY (13)
@@ -233,10 +233,17 @@ to the history-only pick for the next boundary, and that pick leaves the port
 out. If the job is not issued after all, for example because a forced gap took
 the boundary, the pick that left it out is not used either.
 
-A history-only job (HIST_ONLY set) lasts two cycles. It reads the block buffer
-at cycle 0, appends the block to both history lines at cycle 1, and writes the
-port's feedback state for block k as dropped (zero decisions, zero errors). It
-takes no feedback phase and produces no output.
+A history-only job (HIST_ONLY set) lasts two cycles. Its block buffer read is
+made at cycle -1, in the cycle of the issue decision, so the block is in a
+register of the history store at cycle 0 and is appended to both history
+lines from there at cycle 1. The scheduler requests that read from its
+registered pick, before the re-check. A job that the re-check then refuses
+leaves a read that nothing uses, because its boundary starts nothing and every
+later slot or job reads its own block. The job also writes the port's feedback
+state for block k as dropped (zero decisions, zero errors). It takes no
+feedback phase and produces no output. A slot appends its own block from the register that
+the windows use, which holds it from cycle 2 to the next slot's cycle 1, so
+no line macro takes its data straight from the block buffer macro.
 
 Array pipeline
 --------------
@@ -266,11 +273,19 @@ Stage Registers               Work
 Stage numbers count cycles from the row at the lanes (read cycle + ROW_LAT),
 so ``z_valid`` rises 7 cycles after the slot's last row reaches the lanes.
 
+Stages 1 to 3 of the eight lanes of one row word form a lane group module
+(``cec_ff_echo_group`` for words 0 to 5, ``cec_ff_equalizer_group`` for words
+6 and 7), and stages 4 to 7 form the summing module ``cec_ff_sum``. Each group
+registers its own operand and its own eight levels or samples of the window.
+Stage 1 loads on every cycle, because stages 2 and 3 take a row only under
+their own enables, so ``row_valid`` gates no datapath register.
+
 The load enables of stages 2 and 3 are kept as one register per row word
 (eight lanes each), and those of stages 4 to 7 and the accumulator's load or
 add select as one register per symbol. Every copy is loaded from the same
 control pipeline, and the array's bound checker asserts that all copies equal
-the valid bit they stand for.
+the valid bit they stand for. Each copy sits in its own always block with a
+``keep`` attribute, because synthesis merges identical flops otherwise.
 
 Feedback symbol pipeline
 ------------------------
@@ -280,18 +295,32 @@ pipeline. The gain multiply takes three stages, split as in the array: g times
 the unsigned low 12 bits of z and g times the signed high 12 bits in the
 first, their sum in the second, and the rounding and saturation of gz in the
 third. The DFE terms of b3 to b16, two half sums, the subtraction from gz and
-the term of b2 follow, and the last two stages form the two-cycle decision
-loop (the term of b1, then the slicer). The beat, the stored decision and the
-error of a symbol leave one cycle after the slicer.
+the subtraction of the b2 term follow, and the last two stages form the
+two-cycle decision loop (the term of b1, then the slicer). The beat, the
+stored decision and the error of a symbol leave one cycle after the slicer.
+The b2 term is formed in the stage before its subtraction, beside the
+subtraction from gz. That works because decision n-2 is already in the
+block's decision store while symbol n is in that earlier stage, and it leaves
+a plain 30-bit subtraction for the stage after.
+
+Each phase has its capture banks in a module beside it (``cec_fb_capture``).
+A phase decides the start of a block one cycle ahead, from the next state of
+its capture banks, its step counter and the cycle parity, so the start leaves
+a flop and has three copies for the loads of z and the gain. The capture
+banks' output select (``run_bank_reg``, about 600 loads) has six copies, one
+per group of bank outputs.
 
 The DFE terms select their decisions by symbol through two copies of the
 symbol register, one per half sum. The load of the taps, older decisions and
 block fields at bank release uses three registered enables (taps b1 to b8,
 taps b9 to b16, decisions and fields), which fire in the same cycle as the
-release. In the adaptation unit the held-row select has four copies (words 0
-to 3, words 4 to 7, the transmit window with the row fields, the receive
-window), and the gradient sums take one accumulate select per word. The bound
-checkers of both units assert that the copies agree.
+release. In the adaptation unit the held-row select and the held-row load
+have four copies each (words 0 to 3, words 4 to 7, the transmit window with
+the row fields, the receive window). Each load is the row valid bit and its
+group's own registered pairing flag, so no single gate drives all 480 held
+registers. The gradient sums take one accumulate select per word. The bound
+checkers of both units assert that the copies agree, and every copy has a
+``keep`` attribute as in the array.
 
 Descriptor
 ----------
@@ -612,6 +641,8 @@ block ready               afe_if       sched       rdy_valid, rdy_port, rdy_buf,
 block buffer read         hist_store   afe_if      bb_rd_en, bb_rd_port, bb_rd_buf; bb_rd_data next cycle,
                                                    also taken by loops (raw peak),
                                                    held until the next read
+history-only job read     sched        hist_store  job_rd_valid, job_rd_port, job_rd_buf, in the cycle
+                                                   before the job's slot_valid
 port run state            ctrl         afe_if,     port_run[47:0], port_gen[47:0]
                                        sched
 port stop                 ctrl         afe_if,     stop_valid, stop_port

@@ -251,6 +251,9 @@ adaptation unit (487 and 955 loads) and ``run_bank_reg`` in the feedback unit
 (1,178 loads). Once these are buffered, every unit meets 96 MHz before layout.
 The longest logic is in the multiplier stages of the feed-forward array, the
 adaptation gradient and the feedback gain, with 32 to 39 cells in one cycle.
+These runs predate the timing fixes below. They also show why the register
+copies of the enables did not help then: Yosys merges flops with the same
+inputs, so every copy written in the RTL came out as one flop.
 
 Where a port is the worst path, the unit hands out data late in the cycle.
 In the runs above the coefficient store drove ``pool_resp_rdata`` from the
@@ -258,14 +261,171 @@ macros through two multiplexers without a register, so 6.9 ns of the cycle was
 gone at the port (0.40 ns slack against the output budget). It now answers from
 a register, one cycle later, which has not been synthesized yet. The block
 buffer read data ``bb_rd_data`` leaves the AFE interface straight from the
-macro at 5.2 ns. The history store registers it before any logic, but its
-appends take it straight into the data pins of the line macros, a path with
-no logic between two macros.
-In
-control, ``lane_count`` runs through 23 cells into the lane counter
+macro at 5.2 ns, and the history store registers it before any logic or macro
+(see the timing fixes below). In control, ``lane_count`` runs through 23 cells into the lane counter
 (``perf_lanes_reg``), with 1.01 ns slack after its 30% input budget. Control
 now registers the active configuration before ``cfg_rd_data`` leaves it, and
 the scheduler registers the descriptor, so neither path starts at a macro.
+
+Units laid out by submodules
+----------------------------
+
+A unit above 40,000 cells is laid out as its submodules, each at most 40,000
+cells, from the same configuration and constraint file. Every submodule is a
+module that the unit itself instantiates, so a submodule's layout carries the
+same pipeline stages, operand widths and adder depths as the full unit, and
+only the number of copies differs. The figures below were measured by
+``make synth UNIT=<submodule>`` on the RTL of this release, with the buffers
+that ABC inserts counted as cells.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 24 8 9 10 10 23
+
+   * - Unit
+     - Submodule
+     - Copies
+     - Cells
+     - Slack as synthesized (ns)
+     - Slack rebuffered (ns)
+     - Worst internal path, rebuffered
+   * - cec_ff_array
+     - ``cec_ff_echo_group``, one echo word over eight symbols (stages 1 to 3)
+     - 6
+     - 9,091
+     - 5.95
+     - 6.13
+     - ``operand_reg`` to ``part_lo``, 16 cells
+   * - cec_ff_array
+     - ``cec_ff_equalizer_group``, one equalizer word over eight symbols
+       (stages 1 to 3)
+     - 2
+     - 27,988
+     - 3.33
+     - 4.23
+     - ``samples_reg`` to ``part_lo``, 25 cells
+   * - cec_ff_array
+     - ``cec_ff_sum``, adder trees, accumulators, final sums and z of one
+       symbol (stages 4 to 7)
+     - 8
+     - 4,641
+     - 2.84
+     - 2.98
+     - ``ec_final_reg`` to ``z_value``, 18 cells
+   * - cec_fb_slicer
+     - ``cec_fb_phase``, block sequencing and the ten-stage symbol pipeline
+     - 2
+     - 30,566
+     - 3.00
+     - 3.95
+     - ``s3_high_reg`` to ``terms4_reg``, 28 cells
+   * - cec_fb_slicer
+     - ``cec_fb_capture``, the two capture banks of one phase
+     - 2
+     - 6,815
+     - 3.22
+     - 3.28
+     - ``capture_bank_reg`` to ``bank_old_reg``, 4 cells
+   * - cec_adapt
+     - ``cec_adapt_grad``, gradient sum of one word (default 16-bit
+       regressor, as in words 6 and 7)
+     - 8
+     - 13,295
+     - 1.25
+     - 1.20
+     - ``regr_reg`` to ``lo_q``, 30 cells, 3.90 ns
+   * - cec_adapt
+     - ``cec_adapt_lane``, update of one word
+     - 8
+     - 2,477
+     - 3.21
+     - 3.43
+     - ``negate_delay_reg`` to ``sum_reg``, 17 cells, 6.01 ns
+
+A worst slack is over all path groups, and in these small modules it is
+usually a port path against the 30% budgets. The parents keep little of their
+own. ``cec_ff_array`` holds the control pipeline, the enable copies and the
+lane count, and ``cec_fb_slicer`` holds the cycle parity and the merge of the
+two phases' outputs. Neither parent has been synthesized on its own.
+
+The adaptation unit does not meet the rule yet. Its held rows, lane sources,
+regressor selects, sideband pipelines and exit line sit in ``cec_adapt``
+itself. ``SYNTH_HIERARCHICAL=1 make synth UNIT=cec_adapt`` puts that logic
+at 17,082 cells of the unit's 96,149, beside six narrow gradient sums of 5,474
+cells, two wide ones of 13,499 and eight word updates of 2,382 to 2,551. So
+the unit's own logic is small enough, but it can be laid out only with its
+submodules kept as black boxes, or once it moves into a submodule of its own.
+That run was made before the last change to the held-row pairing flags. They
+were an array then, which synthesis turned into a memory and merged from eight
+flops into two, so the four held-row loads shared one gate. They are now plain
+vectors, and a plain Yosys run keeps all eight.
+
+The stages of the feedback phase now all carry 27 or 28 logic cells, a
+little above our limit of about 25, with at least 3.9 ns of slack after
+rebuffering. Their 30-bit sums map to carry chains of alternating AOI and OAI
+cells, so a shorter stage would need a faster adder structure rather than
+another split of the logic.
+
+Before this split the array was one module of about 232,000 cells in the
+whole-engine run, and each feedback phase held its capture banks, so
+``make synth UNIT=cec_fb_phase`` gave 41,423 cells (11,904 of them buffers).
+A first summing module that took all eight symbols came to 40,940 cells, so
+it now takes one symbol and is placed eight times.
+
+Timing fixes
+------------
+
+The fixes below keep every latency at the engine's ports, and no timing
+exception was added. The only exception in the flow is the false path from
+``rst`` in the timing script before layout, because the reset net is only
+buffered at placement. The feedback figures come from
+``make synth UNIT=cec_fb_phase`` with a report of the worst path into each
+stage's registers after rebuffering.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Path
+     - Fix
+     - Figure after the fix
+   * - Feedback phase, stage of the second feedback tap (about 36 logic cells
+       in the whole-engine run)
+     - The b2 term is formed one stage earlier, beside the subtraction from
+       gz, since decision n-2 is in the decision store by then. The stage
+       itself is now a plain subtraction.
+     - term stage 28 cells and 5.85 ns, subtraction stage 28 cells and
+       5.77 ns, both rebuffered
+   * - Array operands, enabled by ``row_valid``
+     - Stage 1 loads on every cycle. Stages 2 and 3 take a row only under
+       their own group copies, so ``row_valid`` gates no datapath register.
+     - no enable left
+   * - Feedback phase start (``bank_ready`` and the step counter, about 220
+       loads)
+     - The start is decided a cycle ahead from the next state of the capture
+       banks, the step counter and the parity, and leaves a flop with three
+       copies (z symbols 0 to 3, z symbols 4 to 7, the gain).
+     - ``start_reg``, asserted equal to the old start in the unit's checker
+   * - ``run_bank_reg`` in the capture banks (about 600 select loads)
+     - Six copies, one per group of bank outputs (gain and fields, taps b1 to
+       b8, taps b9 to b16, older decisions, z symbols 0 to 3, z symbols 4 to
+       7), from 34 to 144 selects each by the RTL.
+     - worst capture path 4 cells
+   * - ``hold1_valid_next`` in the adaptation unit (about 480 loads)
+     - Four held-row loads, each the row valid bit and its group's own
+       registered pairing flag.
+     - four loads of about 120 registers each, by the RTL
+   * - Register copies of the enables
+     - Every copy sits in its own always block with a ``keep`` attribute,
+       because Yosys merges flops with the same inputs.
+     - every copy is a flop of its own in the synthesized ``cec_fb_phase``
+       and ``cec_fb_capture``
+   * - ``bb_rd_data`` into the line macros' data pins
+     - A slot appends from the history store's block register. A
+       history-only job reads the block buffer a cycle early, in the cycle of
+       the scheduler's issue decision, and appends from a register of its
+       own in its second cycle, as before.
+     - register to macro only
 
 Known limits
 ------------

@@ -106,11 +106,12 @@ RES_POWER) agrees with the testbench's figure to within 2.7 dB, the residual
 power words being only 12 to 856 counts.
 
 Synthesis before placement is described in the physical design document, with
-the make target of every figure. The whole engine of this release, synthesized
-with its hierarchy kept (`SYNTH_HIERARCHICAL=1 make synth UNIT=cec_top`), maps
-to 642,137 cells in 14.64 mm² including 6.12 mm² of SRAM macros. Its worst
-setup slack at the slow corner before placement (data pins only, ideal clock)
-is -83.3 ns as synthesized, on single flops that drive whole lane arrays, and
+the make target of every figure. Synthesized with its hierarchy kept
+(`SYNTH_HIERARCHICAL=1 make synth UNIT=cec_top`) on the RTL from before the
+array split and the timing fixes, the whole engine maps to 642,137 cells in
+14.64 mm² including 6.12 mm² of SRAM macros. Its worst setup slack at the
+slow corner before placement (data pins only, ideal clock) is -83.3 ns as
+synthesized, on single flops that drive whole lane arrays, and
 +2.28 ns once the netlist is rebuffered, on a path from the echo products to
 the echo sums of the array. The run used the RTL of this release before two
 removals of dead logic in the loops unit and the monitors. The area per unit:
@@ -170,17 +171,16 @@ cores has not been measured in its final form.
   phase in data mode loses part of its echo reduction until it adapts again.
   The bring-up order (acquire, then train, then track) is proposed in the
   datapath document and not tested.
-* No layout (`make pnr`) has been made, and the whole-engine timing above is
-  before placement with an ideal clock. The unit table in the physical design
-  document comes from unit runs that predate the pipelining changes of this
-  release. The feedback phase's stage for the second feedback tap still
-  has about 36 logic cells, above the house limit of about 25, and a few
-  combinational enables (`row_valid` at the array operands, the feedback
-  phase's start, `hold1_valid_next` in the adaptation unit) and the feedback
-  capture bank select `run_bank_reg` (about 600 loads) are not duplicated.
-* The history store's appends take `bb_rd_data` straight from the block buffer
-  macro into the data pins of the line macros, with no logic between but also
-  no register.
+* No layout (`make pnr`) has been made, and the whole-engine figures above
+  are before placement with an ideal clock and predate the array split and
+  the timing fixes described in the physical design document. Its table of
+  older unit runs predates the pipelining changes of this release, and its
+  table of layout units comes from unit runs of the current RTL. The
+  adaptation unit's own logic (held rows, lane sources, regressor selects,
+  sideband pipelines and exit line) is not in a submodule, so that unit
+  cannot yet be laid out by its submodules alone. After the fixes the
+  feedback phase's stages carry 27 or 28 logic cells, a little above the
+  house limit of about 25, with at least 3.9 ns of slack before layout.
 * The admission blocking term counts Lmax + 12 cycles, the whole lead from a
   block's last strobe to the first slot that can take it (the compensation
   multiply, the ready path and the pick lead). The scheduler testbench runs
