@@ -14,23 +14,24 @@ and from the admission rules recomputed in the testbench.
 Testbench
 ---------
 
-=============================== =================================================================
-File                            Contents
-=============================== =================================================================
-dv/tb/cec_tb_top.sv             clock, engine, AFE and sink, scoreboard feed, cycle watchdog
-dv/tb/cec_tb_if.sv              engine pins and the slot nets used for measurements
-dv/tb/cec_tb_afe.sv             drives the TDM bus from the plant, one slot per cycle
-dv/tb/cec_tb_plant.svh          per-port plant: symbol timing, PAM levels, echo, far end, noise
-dv/tb/cec_tb_axis_sink.sv       ``m_axis_tready`` with a seeded ready percentage and stalls
-dv/tb/cec_tb_env.svh            APB4 tasks, commits, admission prediction, scoreboard, end checks
-dv/tb/cec_tb_mon.svh            monitor status words, port flags and interrupt against the model
-dv/tb/cec_tb_pkg.sv             configuration type, region and load arithmetic, register map
-dv/tests/cec_tb_tests.svh       the tests, one task per ``+test`` name
-dv/tests/cec_tb_tests_sweep.svh parameter sweep, freeze and write, COMMIT during evaluation
-dv/tests/cec_tb_tests_mon.svh   far-end start-up and interrupt tests
-dv/sva/cec_invariants_chk.sv    invariants of the engine, bound to ``cec_top``
-dv/gen/loops.py                 loop responses for the plant
-=============================== =================================================================
+================================= =================================================================
+File                              Contents
+================================= =================================================================
+dv/tb/cec_tb_top.sv               clock, engine, AFE and sink, scoreboard feed, cycle watchdog
+dv/tb/cec_tb_if.sv                engine pins and the slot nets used for measurements
+dv/tb/cec_tb_afe.sv               drives the TDM bus from the plant, one slot per cycle
+dv/tb/cec_tb_plant.svh            per-port plant: symbol timing, PAM levels, echo, far end, noise
+dv/tb/cec_tb_axis_sink.sv         ``m_axis_tready`` with a seeded ready percentage and stalls
+dv/tb/cec_tb_env.svh              APB4 tasks, commits, admission prediction, scoreboard, end checks
+dv/tb/cec_tb_mon.svh              monitor status words, port flags and interrupt against the model
+dv/tb/cec_tb_pkg.sv               configuration type, region and load arithmetic, register map
+dv/tests/cec_tb_tests.svh         the tests, one task per ``+test`` name
+dv/tests/cec_tb_tests_sweep.svh   parameter sweep, freeze and write, COMMIT during evaluation
+dv/tests/cec_tb_tests_mon.svh     far-end start-up and interrupt tests
+dv/tests/cec_tb_tests_bringup.svh bring-up, long data-mode run and phase and level steps
+dv/sva/cec_invariants_chk.sv      invariants of the engine, bound to ``cec_top``
+dv/gen/loops.py                   loop responses for the plant
+================================= =================================================================
 
 Every test is one run of the testbench with ``+test=NAME +seed=N``. It prints
 a count of checks by group and ends with a ``PASS`` line and ``$finish``, or
@@ -52,8 +53,15 @@ transmit levels scaled to a unit peak and convolved with the loop's echo
 response), the far-end signal (an independent PAM sequence through the loop's
 far-end response, when enabled) and noise, times the port's gain, rounded and
 clipped to 16 bits. A test can force a burst of full-scale samples. Every
-symbol is recorded with the cycle in which the engine samples it and with its
-echo part.
+symbol is recorded with the cycle in which the engine samples it, with its
+echo part and with the far-end symbol sent with it, so that decisions can be
+compared with the far end. A test can silence the port's own transmitter
+(level 0 on the bus, no echo) and switch the far end on or off from a chosen
+symbol, and it can step the sampling phase by whole 1/64 steps and scale the
+far-end signal from a chosen symbol. The noise is given as an rms in receive
+LSBs, and the bring-up tests set it 70 dB below the echo, as the datapath
+document's figures assume, which puts the far-end SNR at 58 to 81 dB on the
+test loops.
 
 The loop responses are made by ``python3 dv/gen/loops.py`` (make loops, which
 installs SciPy first) and are kept in ``dv/tests/cases``. The generator models
