@@ -268,7 +268,10 @@ it.
        comes between training and data mode. Predicted residual echo in data
        mode 40 to 50 dB below the echo at PAM-4 and PAM-16, set by the
        canceller's data-mode step.
-     - ``make loop-run`` (double model, five loops); no RTL test measures it
+     - ``make top-bringup`` measures the residual echo in data mode on the RTL
+       after the bring-up (49.5 to 59.5 dB below the echo on four ports) and
+       ``make top-longrun`` on one port (45.2 dB); ``make loop-run`` (double
+       model, five loops)
    * - L-9
      - PLL_ON, THRESH = 31 and a port that samples late long enough for A to
        saturate at -2^31. Then A1 <= -2^31 gives an earlier command and

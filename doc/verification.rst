@@ -176,8 +176,8 @@ Tests
 -----
 
 Every test is run by ``make test``. The three bring-up tests use 2,048 blocks
-for step 1 of the bring-up, where the specification asks for 8,192, so that they
-stay near ten minutes each, and ``make bringup-full``, ``make longrun-full`` and
+for step 1 of the bring-up, where the specification asks for 8,192, so that each
+takes about ten minutes of CPU, and ``make bringup-full``, ``make longrun-full`` and
 ``make loopstep-full`` run them at the specification's lengths outside CI (about
 25 minutes to an hour each). The smoke test takes ``+freeze=N`` to
 choose which filters adapt (7, all frozen, by default), the random test

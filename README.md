@@ -98,6 +98,15 @@ make lint elab test equiv mutants
 | Parameter sweep, 64 corners and random values between them | every beat bit-exact | all corners in four admitted rounds plus a random round, every beat bit-exact | `make top-sweep` |
 | Timing loop, 8 phase steps early or late | settled within one step by block 64 | within one step from block 28 (late) and 37 (early) | `make top-loopphase` |
 | AGC from a 6 dB level error, AFE step compensated | residual echo within 1 dB of before the step | +0.07 dB (step down), +1.29 dB (steps up, misses) | `make top-loopagc` |
+| Bring-up from reset among 44 reference ports at PERIOD 1536, 4 ports (PAM-4 and PAM-16, 8 and 16 feedback taps), echo training | at least 60 dB over APB and by the testbench | 60.93 to 66.22 dB over APB after 897 to 904 blocks; 59.89 dB (misses, port 2 on the 6 km loop) to 68.38 dB by the testbench; every beat of the 48 ports bit-exact | `make top-bringup` |
+| Bring-up, decisions against the far-end symbols from data-mode block 256 | no error | none in 6,152 to 6,208 symbols per port | `make top-bringup` |
+| Bring-up, PHASE_POS in data mode, 256-block means | within one step of the end of step 1 | 0 on all 4 ports, no phase command in about 1,030 blocks | `make top-bringup` |
+| Bring-up, MSE of PAM-4 on the 1,200 m loop with 8 feedback taps | near 2^26 E[q²] (2.5 x 10^(-SNR/10) + F) = 100,691 (within 3 dB, our tolerance) | 168,701 (+2.2 dB); 3.10e6, 89,874 and 84,074 on the other ports, where the formula gives no F | `make top-bringup` |
+| Residual echo in data mode (design review L-8) | 40 to 50 dB below the echo | 49.5 to 59.5 dB in bring-up, 45.2 dB in the long run | `make top-bringup`, `make top-longrun` |
+| Data mode after bring-up, 1 port PAM-4 on the 1,200 m loop, 2,048 blocks | no decision error, PHASE_POS means within one step | none in 14,336 symbols, means -0.79 to 0, 2 commands, MSE 71,674 | `make top-longrun` |
+| Data mode for 20,480 blocks, MSE drift | 4,096-block means within 1 dB (our figure) | not run | `make longrun-full` |
+| Phase step of 4 late or early, PAM-4 | PHASE_POS means back within one step by block 1,024 | within one step from block 1,024 on both ports (-4.78 to -4.00 and 4.00) | `make top-loopstep` |
+| Phase step of 4 and far-end level step of 3 dB, PAM-4, MSE | within 1 dB of before, from block 2,816 (phase) and 1,536 (level) | not checked in the short run, which steps before data mode has settled; not run at full length | `make loopstep-full` |
 
 The residual echo z is not visible at the engine's ports, so the RTL echo figure
 is computed from the model's z for each block. It stands because every output
@@ -168,14 +177,30 @@ cores has not been measured in its final form.
 * The timing loop locks where the first precursor at the slicer is zero, and
   its lock is unique only with the equalizer's cursor and precursor taps held
   (MODE.REF and HOLD). The bring-up that provides them (equalizer first with
-  the timing loop off, then echo training, then data mode) and its figures come
-  from the double-precision model (`make loop-run`), not from the RTL. There
-  the lock held on every case with decisions that are mostly right, but on the
-  2 km loop at PAM-16 and 32 and the 3.5 km loop at PAM-32 the equalizer of the
-  first step leaves an MSE of 0.2 to 0.6 level² and the phase wanders by up to
-  four steps. At PAM-16 the MSE takes up to 16,000 blocks to come back within
-  1 dB after a phase or level step, because the canceller re-adapts slowly at
-  its data-mode step.
+  the timing loop off, then echo training, then data mode) runs on the RTL in
+  `make top-bringup`, `make top-longrun` and `make top-loopstep`, with 2,048
+  blocks in its first step instead of 8,192 to keep them near ten minutes of
+  CPU each. The full-length runs (`make bringup-full`, `make longrun-full`,
+  `make loopstep-full`, 25 minutes to an hour each) exist but have not been
+  run, so the MSE drift over 20,480 blocks, the MSE after a phase or level
+  step, and PAM-16 on the 1,200 m loop are not measured on the RTL. In the
+  double-precision model (`make loop-run`) the lock held on every case with
+  decisions that are mostly right, but on the 2 km loop at PAM-16 and 32 and
+  the 3.5 km loop at PAM-32 the equalizer of the first step leaves an MSE of
+  0.2 to 0.6 level² and the phase wanders by up to four steps. At PAM-16 the
+  MSE takes up to 16,000 blocks to come back within 1 dB after a phase or
+  level step, because the canceller re-adapts slowly at its data-mode step.
+* `make top-bringup` fails and is listed: on the 6 km loop at PAM-4 the echo
+  reduction reads 60.93 dB over APB when training ends, as the bring-up
+  prescribes, while the testbench measures 59.89 dB over the last 64 training
+  blocks. Every beat matched the model.
+* The MSE tolerance of 3 dB around the datapath formula and the drift limit of
+  1 dB between 4,096-block means are ours, because the specification gives
+  neither. The formula's F is given only for the 1,200 m loop with 8 feedback
+  taps, so the other ports' MSE is printed and not checked.
+* The +3 dB far-end step of `make top-loopstep` on the 300 m loop clips 250
+  blocks at full scale, because the plant scales echo plus far end to a 0.9
+  peak and the bring-up keeps the AFE gain loop off.
 * No layout (`make pnr`) has been made, and the whole-engine timing above is
   before placement with an ideal clock. The unit table in the physical design
   document comes from unit runs that predate the pipelining changes of this
