@@ -55,9 +55,8 @@ class cec_tb_plant;
   int afe_gain_log[NUM_PORTS][$];
   int phase_log[NUM_PORTS][$];
 
-  // Own transmitter, hybrid and far-end levels, and the far-end symbol sent with each receive sample
+  // Own transmitter, far-end level, and the far-end symbol sent with each receive sample
   bit tx_silent[NUM_PORTS];
-  real echo_level[NUM_PORTS];
   real farend_level[NUM_PORTS];
   int farend_now[NUM_PORTS];
   int farend_log[NUM_PORTS][$];
@@ -103,7 +102,6 @@ class cec_tb_plant;
       phase[p] = 0;
       afe_gain[p] = 0;
       tx_silent[p] = 0;
-      echo_level[p] = 1.0;
       farend_level[p] = 1.0;
       farend_now[p] = 0;
       step_at[p] = -1;
@@ -301,7 +299,7 @@ class cec_tb_plant;
 
     acc = 0.0;
     for (int i = 0; i < ECHO_TAPS; i++) begin
-      if (n - i >= 0) acc += echo_level[port] * echo_at(loop_id, i, at_phase) * real'(tx_hist[port][(n-i)%HIST]);
+      if (n - i >= 0) acc += echo_at(loop_id, i, at_phase) * real'(tx_hist[port][(n-i)%HIST]);
     end
     echo_now[port] = afe * gain[port] * acc / real'(levels - 1) * 32768.0;
     if (farend_on[port]) begin

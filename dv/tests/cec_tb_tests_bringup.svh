@@ -20,7 +20,7 @@
   localparam real RESIDUAL_ECHO_MIN_DB = 40.0;
   localparam real EQUALIZER_RESIDUAL_G05 = 3.0e-4;
 
-  // Figures the specification does not give, derived from the plant
+  // Our own figures, where the specification gives none
   localparam real MSE_MARGIN_DB = 3.0;
   localparam real MSE_DRIFT_DB = 1.0;
   localparam int DRIFT_WINDOW = 4096;
@@ -273,16 +273,6 @@
     return (value <= 0.0) ? -999.0 : 10.0 * $log10(value);
   endfunction
 
-  function void phase_range(int port, int first, int last, output int low, output int high);
-    low  = 1 << 30;
-    high = -(1 << 30);
-    for (int b = first; b <= last && b < loops.trace[port].size(); b++) begin
-      if (loops.trace[port][b].dropped) continue;
-      if (loops.phase_position(port, b) < low) low = loops.phase_position(port, b);
-      if (loops.phase_position(port, b) > high) high = loops.phase_position(port, b);
-    end
-  endfunction
-
   task read_status_word(input int port, input int offset, output bit [31:0] word);
     apb_read(status_addr(port, offset), word);
     if (plant.follow_model) word = model_status(port, offset);
@@ -326,7 +316,7 @@
     settle(index);
   endtask
 
-  // Every port below count delivers blocks more blocks
+  // Runs until every port below count has delivered blocks more blocks
   task run_stage(input int count, input int blocks);
     int base[BRINGUP_MAX];
     for (int p = 0; p < count; p++) base[p] = sb_blocks[p];
