@@ -193,7 +193,13 @@ cores has not been measured in its final form.
 * `make top-bringup` fails and is listed: on the 6 km loop at PAM-4 the echo
   reduction reads 60.93 dB over APB when training ends, as the bring-up
   prescribes, while the testbench measures 59.89 dB over the last 64 training
-  blocks. Every beat matched the model.
+  blocks. Every beat matched the model. With `SEED=2` the training checks pass,
+  but the PAM-16 port on the 300 m loop ends its shortened first step with an
+  MSE of -4.7 dB level², and in data mode its phase moves two steps, two
+  decisions differ from the far end and the residual echo is only 29.6 dB
+  below the echo. Again every beat matched the model, so the 2,048-block first
+  step is too short for PAM-16 there, and only the full run follows the
+  specification's 8,192 blocks.
 * The MSE tolerance of 3 dB around the datapath formula and the drift limit of
   1 dB between 4,096-block means are ours, because the specification gives
   neither. The formula's F is given only for the 1,200 m loop with 8 feedback
