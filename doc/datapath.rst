@@ -1112,14 +1112,18 @@ GEAR         interval 0, leakage 0          interval 1024                    int
 GAIN         estimate of 256 (M-1) / p(0)   256                              g read from LIVE_GAIN
 LOOP         AGC_ON, AGC_STEP Sa            AGC_ON, PLL_ON, KP = 4 + 2P,     same as step 2
                                             KI = 31, THRESH = 11
-length       8,192 blocks                   60,000 symbols, until the echo   from then on
-                                            reduction reads 60 dB
+MON          as the port needs              RES_AVG = 6                      as the port needs
+length       8,192 blocks                   60,000 symbols (7,500 blocks)    from then on
 ============ ============================== ================================ ================================
 
 Here P is the PAM code, G = round(log2(g / 256)) and Sa = round(log2(2^(P+18) / GAIN)).
 Sf = round(9 + log2(16 Pf g Nff / 256)), where Pf is the far-end power at the
 AFE in full scale squared, and Sb = 4 + 2P. Step 1 holds the gear at zero so that
-step 2 starts its own gear shift. In step 2 the loops are held by the mode, so
+step 2 starts its own gear shift. Step 2 always runs its full 60,000 symbols,
+and software reads the echo reduction (10 log10 of EST_POWER over RES_POWER)
+at its end, where it must be at least 60 dB. Stopping at the first reading of
+60 dB leaves no margin, because RES_POWER averages only a few tens of blocks
+of a figure that is still falling. In step 2 the loops are held by the mode, so
 PLL_ON takes effect from step 3. The echo step of step 3 is raised by G because
 the slicer error is g times larger than in training, where g is 256. Without it
 the canceller diverged in every PAM-16 and PAM-32 run of the double model.
@@ -1157,6 +1161,12 @@ residual echo in data mode         40 to 50 dB below the echo at PAM-4 and PAM-1
                                    by the canceller's adaptation against the far-end
                                    signal at the echo step 7 + G
 ================================== ===================================================
+
+The level steps keep every receive sample below full scale only when the
+samples peak below about 0.7 of full scale before the step. A port nearer full
+scale clips after a 3 dB rise, and its clipped blocks give no gradient and no
+loop update, so its recovery can be longer than the table says. AFE_GAIN_ON
+(off in the table) steps the AFE down in that case.
 
 We take the slow PAM-16 recovery to be the canceller's. A phase step changes
 the echo path seen through the equalizer, and at PAM-16 the residual echo that
