@@ -1157,9 +1157,11 @@ phase step of 4, PAM-16            back within one step by block 768 on the 300 
 far-end level step of 3 dB         MSE within 1 dB from block 1,536 at PAM-4 on all
                                    five loops, up or down, and after a rise at PAM-16
                                    from block 16,128 on the 300 m and 1,200 m loops
-residual echo in data mode         40 to 50 dB below the echo at PAM-4 and PAM-16, set
-                                   by the canceller's adaptation against the far-end
-                                   signal at the echo step 7 + G
+residual echo in data mode         40 to 50 dB below the echo at PAM-4 and PAM-16,
+                                   set mostly by the echo-path changes of the phase
+                                   commands, which the canceller follows at the echo
+                                   step 7 + G (62 dB on the 6 km loop at PAM-16 with
+                                   the timing loop open)
 ================================== ===================================================
 
 The level steps keep every receive sample below full scale only when the

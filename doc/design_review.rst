@@ -266,8 +266,9 @@ it.
        at the AFE's phase with the timing loop off, the canceller trains
        through it, and the lock of data mode is that phase, so no phase step
        comes between training and data mode. Predicted residual echo in data
-       mode 40 to 50 dB below the echo at PAM-4 and PAM-16, set by the
-       canceller's data-mode step.
+       mode 40 to 50 dB below the echo at PAM-4 and PAM-16, set mostly by the
+       dither of the timing loop between two phase steps, which the canceller
+       follows at its data-mode step.
      - ``make loop-run`` (double model, five loops); no RTL test measures it
    * - L-9
      - PLL_ON, THRESH = 31 and a port that samples late long enough for A to
