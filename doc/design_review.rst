@@ -266,8 +266,9 @@ it.
        at the AFE's phase with the timing loop off, the canceller trains
        through it, and the lock of data mode is that phase, so no phase step
        comes between training and data mode. Predicted residual echo in data
-       mode 40 to 50 dB below the echo at PAM-4 and PAM-16, set by the
-       canceller's data-mode step.
+       mode 40 to 50 dB below the echo at PAM-4 and PAM-16, set mostly by the
+       dither of the timing loop between two phase steps, which the canceller
+       follows at its data-mode step.
      - ``make top-bringup`` measures the residual echo in data mode on the RTL
        after the bring-up (49.5 to 59.5 dB below the echo on four ports) and
        ``make top-longrun`` on one port (45.2 dB); ``make loop-run`` (double
