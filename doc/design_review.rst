@@ -5,7 +5,8 @@ The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through it and reported only faults they could show.
 A second reading of the plan added cases R-1 to R-6, and a review of the
 timing and gain loops specification added cases L-1 to L-12, and the change of
-the timing detector and the drop count added L-13 to L-16. A fix marked open
+the timing detector and the drop count added L-13 to L-16. A review of that
+change added L-17 to L-19. A fix marked open
 is named but not yet made. Each row gives the failing case, its severity, the
 fix now in the design or the reason for none, and the test or run that covers
 it.
@@ -361,3 +362,47 @@ it.
        The hardware is unchanged.
      - ``make loop-run``; no RTL test uses data mode at these gains with the
        canceller adapting
+   * - L-17
+     - PAM-32 on the 2 km loop with the bring-up settings (GAIN 112,058 from
+       its estimate, cursor 2^22). With 8 feedback taps the AGC reaches the
+       clamp of g, 2^18 - 1, by the end of step 1 and stays within 1.5% of it
+       in data mode. After a far-end step of -3 dB, g reads the clamp at every
+       trace point from block 4,096 on and at the end of the run, with 0, 8
+       and 16 feedback taps, so the slicer input stays about 3 dB below the
+       levels. An AFE gain step cannot help, because the
+       receive samples are scaled back to the gain at enable. At PAM-16 on
+       the same loop g sits near 133,000, not the 77,000 given under L-16.
+     - medium
+     - Open. Either the bring-up raises the cursor f(REF) towards its limit
+       of 2^23 - 1 and lowers GAIN by the same factor when the estimate of
+       GAIN exceeds about 2^16, which needs the echo-tap and z ranges checked
+       for the larger echo seen through the equalizer, or g is widened.
+     - ``loop_run dv/tests/cases/loop_g04_long.txt --pam=3 --nfb=8
+       --noise-db=70 --thresh=11 --step-db=-3 --trace=4096`` (double model).
+       No test checks g against its clamp, and no such test exists yet.
+   * - L-18
+     - The step figures of ``make loop-run`` judge recovery by the MSE of the
+       soft value against the port's own decision, and that MSE can fall when
+       the decisions go wrong. In the L-17 case the -3 dB step lowers the MSE
+       from about 0.6 to 0.33 level² while g is pinned at its clamp, and
+       ``loop_run`` reports the MSE within 1 dB from block 0, a pass.
+     - medium
+     - Open. ``loop_run`` should count decision errors against the far-end
+       symbols that its plant sent and give each step figure a symbol error
+       rate beside the MSE.
+     - Not covered. The decision-error count in ``loop_run`` does not exist
+       yet.
+   * - L-19
+     - The datapath text says the PAM-32 lock was shown on the 300 m, 1,200 m
+       and 6 km loops, and calls the decisions poor where step 1 ends with an
+       MSE of 0.2 to 0.6 level². With 0 and 16 feedback taps step 1 ends at
+       0.40 level² on the 1,200 m loop and 0.20 to 0.24 on the 6 km loop,
+       inside that range, and data mode stays at 0.27 to 0.39. For Gaussian
+       errors 0.37 level² predicts about one wrong decision in ten.
+     - low
+     - Open. The text should state that only the 300 m loop (0.11 to 0.12
+       level²) reaches good PAM-32 decisions with these settings, and the
+       known issues should list it.
+     - ``loop_run`` on the five loops at ``--pam=3``, ``--nfb=0`` and 16,
+       ``--step-phase=4`` (double model). No RTL test runs PAM-32 in data
+       mode with the loops closed.
