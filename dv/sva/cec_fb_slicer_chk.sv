@@ -28,7 +28,6 @@ module cec_fb_slicer_chk (
     input wire [            5:0] symbol_dfe_high,
     input wire [`CEC_PORT_W-1:0] fbw_port,
     input wire                   turn,
-    input wire [            1:0] running,
     input wire [            7:0] step,
     input wire [            5:0] start_copy,
     input wire [           11:0] run_copy
@@ -212,7 +211,6 @@ bind cec_fb_slicer cec_fb_slicer_chk u_cec_fb_slicer_chk (
     .symbol_dfe_high({g_phase[1].u_phase.s3_high_reg, g_phase[0].u_phase.s3_high_reg}),
     .fbw_port(fbw_port),
     .turn(turn_reg),
-    .running({g_phase[1].u_phase.running_reg, g_phase[0].u_phase.running_reg}),
     .step({g_phase[1].u_phase.step_reg, g_phase[0].u_phase.step_reg}),
     .start_copy({g_phase[1].u_phase.start_copy_reg, g_phase[0].u_phase.start_copy_reg}),
     .run_copy({
