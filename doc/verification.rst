@@ -486,6 +486,200 @@ cycle. As a check of the setups, a copy with a fault that does change behavior
 (the due flag of a push and pop on a one-block queue set instead of cleared) and
 the row M35 both fail their proofs.
 
+Formal proofs
+-------------
+
+``make formal`` runs every SymbiYosys file in ``dv/formal`` (``*.sby``), one
+task at a time, each in its own folder under ``build/formal`` and under a
+wall-clock limit of ``FORMAL_TIMEOUT`` seconds (1800 by default). The run
+fails unless every task ends in PASS, so a missing tool, an error, a time-out
+or an undecided proof fails it. Each proof reads the RTL unchanged through
+``read_slang`` together with a small harness (``dv/formal/*_formal.sv``), which
+drives the unit's inputs the way its neighbours do and states the properties as
+immediate assertions. Every property also has a concurrent mirror in the
+unit's bound checker, so the simulation tests check it at full size.
+
+All three proofs are bounded. We first ran the scheduler unbounded with abc
+pdr, at 4 ports and 7- or 8-bit timestamps, once with every property and once
+with the queue properties alone. Neither closed within ten to fifteen minutes
+on a loaded machine. k-induction cannot close them without invariants that tie
+the harness's queues to the RTL's, which we have not written. An unbounded run
+of the feedback proof was made only with an early harness fault and has not
+been repeated. A depth that a proof does not reach within its time limit fails
+the run like any other undecided proof.
+
+Sizes
+~~~~~
+
+The port count, the port index width and the timestamp width are `ifndef
+defaults in ``cec_defs.vh``, which the proofs set on the command line. The
+scheduler's pick tree and its history-only pick pad the ports that a small
+count leaves empty, so the tree keeps its three stages. We checked with Yosys
+(``equiv_make``, ``equiv_simple -seq 2``, ``equiv_induct``) that the scheduler
+at 48 ports after this change is equivalent to the one before it, with all
+15,047 equivalence points proved.
+
+=================== ===================== ===== ========== ========= ======== ======== =====
+Task                Units                 Ports Port index Timestamp Block    Slot     Depth
+                                                                     period   length
+=================== ===================== ===== ========== ========= ======== ======== =====
+``cec_sched_queue`` ``cec_sched``         2     1 bit      6 bits    24 to 32 8 to 10  72
+``cec_sched_edf``   ``cec_sched``         4     2 bits     6 bits    24 to 32 8 to 10  40
+``cec_fb_bounded``  ``cec_fb_slicer``,    4     6 bits     not used  not used 8 to 16  80
+                    ``cec_fb_state``,
+                    ``cec_loops``
+=================== ===================== ===== ========== ========= ======== ======== =====
+
+All tasks use abc bmc3 from reset. The block period is PERIOD / 2 cycles. At
+full size it is 512 cycles or more against a cool-down of at most about L + 50
+cycles, and the scheduler proofs keep that order by scaling the cool-down with
+the block period (see the assumptions below).
+
+The depths are chosen as follows. In the queue task the first block of a port is
+ready by cycle 3, its deadline is at most cycle 31, and it must be gone by
+cycle 55. The port's next block is ready from cycle 25, so 72 cycles cover a
+block from ready to drop, a queue of two blocks and the second block's
+deadline. In the earliest-deadline task all four ports can be running and ready by cycle 6, and
+40 cycles cover the first three slot decisions among them, including ties. In
+the feedback task a slot of L = 16 issued at cycle 2 has its z bundle at cycle 27,
+its block exit near cycle 55 and the end of its cool-down near cycle 70, so 80
+cycles cover an early block of each port, its exit from both the feedback unit
+and the loops queue, and the next slot of the same port issued in the cycle its
+cool-down ends. Blocks issued later in the run have no successor within the
+depth.
+
+Scheduler
+~~~~~~~~~
+
+The harness keeps its own queue of every accepted ready block per port, with
+its buffer index, generation and deadline (the ready cycle minus AFE_RDY_LAT
+plus the block period), and its own cool-down per port from the issue until
+``fbs_done_valid`` names the port. A ready event is accepted when the port
+runs and no stop names it in the event's cycle or the next one.
+
+==================================================== ===============================
+Property                                             Formal form
+==================================================== ===============================
+Every slot or history-only job takes the oldest      the reference queue of the port
+waiting block of its port (in order, at most once)   is not empty and its head has
+                                                     the descriptor's BUF and GEN
+No more than two blocks of a port wait at once, so   reference count, less this
+no ready block is lost                               cycle's issue, plus this
+                                                     cycle's push, at most 2
+Every waiting block is issued or dropped at most     for every waiting block, now is
+DROP_SLACK (24) cycles after its deadline            at most deadline + 24
+A normal slot starts before its block's deadline,    for the head at issue,
+and a history-only job at or after it                now < deadline, or now >=
+                                                     deadline for a drop
+A port in cool-down is never issued                  no issue of a cooling port
+                                                     (an issue in the cycle of its
+                                                     ``fbs_done_valid`` is allowed)
+The issued block had the earliest deadline among     the port issued in a normal
+the eligible ports when the pick sampled them,       slot at t was the earliest at
+PICK_LEAD cycles before the slot (ties to the lower  t - PICK_LEAD among ports that
+port)                                                had a waiting block, were not
+                                                     cooling down and were at least
+                                                     two cycles from the deadline
+==================================================== ===============================
+
+The queue task asserts the first five and the earliest-deadline task the last
+one.
+Together the first three say that every accepted ready block is issued or
+dropped exactly once, in order, unless a stop discards it. The pick and issue
+path that the two-cycle configuration read brought (pick two cycles before the
+decision, the re-check, the stale history-only pick) lies inside all of them.
+
+The harness assumes what the neighbouring units guarantee:
+
+* Control drops ``port_run`` in the cycle of ``stop_valid``, stops only a
+  running port, and runs a port again no sooner than STOP_SETTLE cycles after
+  its stop and only while ``port_active`` of the port is low.
+* The AFE interface raises ready events only for running ports, with buffer
+  indices 0, 1, 2 in turn from 0 after an enable, at least the block period
+  less the port count apart (the TDM jitter of a frame with one slot per
+  port). Generation and clip bits are free.
+* Control answers the period read with a PERIOD that is fixed per port for the
+  run, and the configuration read with any word whose slot length is even and
+  within the range of the table.
+* ``fbs_done_valid`` names only a port in cool-down, once per issue, no later
+  than 12 cycles after a normal slot and 8 cycles after a history-only job.
+  At full size these are about L + 50 and 17 cycles, and the small bounds keep
+  them well inside the block period as the full ones are.
+* ``credit_ok`` and ``gap_req`` are free.
+
+Feedback unit and loops queue
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The harness connects ``cec_fb_slicer``, ``cec_fb_state`` and ``cec_loops`` as
+``cec_top`` does and drives them with the scheduler's rules.
+
+======================================================= ===============================
+Property                                                Formal form
+======================================================= ===============================
+Two blocks of one port are never in the feedback unit   per port, normal slots less
+at once, from the slot that fills the capture bank to   block exits (``fbw_valid``,
+the block exit                                          ``fbw_port``) is at most 1, and
+                                                        every exit finds one block
+Two blocks of one port are never in the loops queue at  the live entries of both phase
+once                                                    queues (free to tail pointer)
+                                                        hold different ports
+======================================================= ===============================
+
+The harness assumes:
+
+* Slots start on even cycles, never overlap (a normal slot lasts its even
+  length, a history-only job 2 cycles), and normal slots take alternate
+  phases.
+* A port is not issued again until ``post_done_valid`` of ``cec_loops`` names
+  it, or in that cycle, which is the scheduler's cool-down rule.
+* The z bundle comes L + 9 cycles after the slot's first cycle, the latest the
+  array produces, and the far-end mark CEC_FE_LAT cycles after it. The row bus
+  is idle, because the feedback taps are data only.
+* The descriptor's other fields, z values, marks and raw peaks are free.
+
+The multipliers are replaced by free values (``cutpoint``), which can only add
+behaviors.
+
+The loops unit is being redesigned (detector input and drop handling). The
+proof reads its queue through the pointers ``tail_ptr_reg`` and
+``free_ptr_reg`` and the port field of ``ctx_reg``, so a redesign that renames
+them, changes the queue depth or moves the point where an entry is freed must
+update ``dv/formal/cec_fb_formal.sv`` and the loops checker.
+
+Results
+~~~~~~~
+
+Each proof was run by ``make formal`` on a shared machine under heavy load,
+so the times are wall-clock times of that run and show the order of magnitude
+only.
+
+=================== ======== ========= ==========
+Task                Depth    Result    Time
+=================== ======== ========= ==========
+``cec_sched_queue`` 72       PASS      221 s
+``cec_sched_edf``   40       R_E
+``cec_fb_bounded``  80       PASS      140 s
+=================== ======== ========= ==========
+
+Two probes showed that the proofs reach the cases they are about. A copy of the
+scheduler harness that also asserts that no block is dropped while a second
+block of its port waits fails at cycle 28 of the queue task, so drops and
+full queues lie within its depth. A copy of the feedback harness that frees a
+port at ``fbs_done_valid`` instead of ``post_done_valid`` fails the loops queue property at cycle 59. The
+mirrors in the bound checkers held in ``make unit-sched`` and in the top-level
+tests smoke, refload, odd, backpressure and reset.
+
+Limits
+~~~~~~
+
+The proofs are bounded and start from reset, so a fault that needs more cycles
+than the depth, or a state reached only after a reset in mid-run, is not
+covered by them. The queue task runs at 2 ports, so it has at most one
+other port's history-only job ahead of a drop. At 4 ports the third stage of
+the pick tree compares one real winner with two empty nodes, so its compare of
+real deadlines is covered only by the simulation mirror. The feedback proof
+fixes the z latency at its maximum.
+
 Cover points
 ------------
 

@@ -67,7 +67,7 @@ The tools are Verilator 5, slang, Yosys with `read_slang`, eqy, ccache, gcc and
 Python 3. `.ci/run` installs what it can and runs the test command:
 
 ```
-make lint elab test equiv mutants
+make lint elab test equiv mutants formal
 ```
 
 | Target | What it runs |
@@ -79,6 +79,7 @@ make lint elab test equiv mutants
 | `make echo` | the C-level echo-training run of both models (`echo-default` and `echo-256` split its cases) |
 | `make echo-rtl` | the RTL echo test for the full 60,000 symbols |
 | `make equiv` | eqy proofs that the surviving mutants in `dv/formal` are equivalent to the RTL |
+| `make formal` | SymbiYosys proofs at small sizes of every `dv/formal/*.sby`, see the verification document |
 | `make mutants` | the one-line RTL mutants of the units listed for CI, each against its test |
 | `make synth` | synthesis and pre-layout timing of one unit or the whole engine, see the physical design document |
 
@@ -217,7 +218,11 @@ cores has not been measured in its final form.
   proof on the rewritten AFE interface did not finish, and M15, a second
   driver on the raw-peak mask bits that `make elab` reports but no simulation
   test sees. The loops and monitors joined the table with four rows each.
-* Coverage and the SymbiYosys property proofs have not been run. Only the
+* The SymbiYosys proofs of `make formal` (scheduler, feedback unit and loops
+  queue) are bounded, at depths of 40 to 80 cycles from reset at 2 or 4 ports,
+  because abc pdr did not close them unbounded. The verification document
+  gives their sizes, assumptions and depths.
+* Coverage has not been run. Only the
   coefficient store testbench and the top-level smoke test run on the synthesis
   RAM wrappers, with our own cycle models of the macros, which have no access
   or setup times.
