@@ -268,7 +268,7 @@ module cec_sched (
     endcase
   end
 
-  wire [5:0] hist_group_port = {hist_group, hist_group_first[hist_group]};
+  wire [            5:0] hist_group_port = {hist_group, hist_group_first[hist_group]};
   wire [`CEC_PORT_W-1:0] hist_next_port = hist_group_port[`CEC_PORT_W-1:0];
 
   reg                    hist_valid_reg;

@@ -104,7 +104,7 @@ module cec_sched_edf (
 
   // Stage 2, 12 to 3
   wire [NODE_W-1:0] stage1_node[0:STAGE1_INPUTS-1];
-  reg  [NODE_W-1:0] stage2_reg [0:STAGE2_NODES-1];
+  reg  [NODE_W-1:0] stage2_reg [ 0:STAGE2_NODES-1];
 
   generate
     for (p = 0; p < STAGE1_INPUTS; p = p + 1) begin : g_stage1_node
