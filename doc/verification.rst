@@ -657,7 +657,7 @@ only.
 Task                Depth    Result    Time
 =================== ======== ========= ==========
 ``cec_sched_queue`` 72       PASS      221 s
-``cec_sched_edf``   40       R_E
+``cec_sched_edf``   40       PASS      648 s
 ``cec_fb_bounded``  80       PASS      140 s
 =================== ======== ========= ==========
 
