@@ -665,9 +665,10 @@ Two probes showed that the proofs reach the cases they are about. A copy of the
 scheduler harness that also asserts that no block is dropped while a second
 block of its port waits fails at cycle 28 of the queue task, so drops and
 full queues lie within its depth. A copy of the feedback harness that frees a
-port at ``fbs_done_valid`` instead of ``post_done_valid`` fails the loops queue property at cycle 59. The
-mirrors in the bound checkers held in ``make unit-sched`` and in the top-level
-tests smoke, refload, odd, backpressure and reset.
+port at ``fbs_done_valid`` instead of ``post_done_valid`` fails the loops
+queue property at cycle 59. The mirrors in the bound checkers held in ``make
+unit-sched`` and in the top-level tests smoke, refload, odd, backpressure and
+reset.
 
 Limits
 ~~~~~~
