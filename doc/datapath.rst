@@ -1150,14 +1150,14 @@ steady data mode                   PHASE_POS stays within one step of the phase 
                                    on average
 phase step of 4 late or early,     back within one step by block 1,024, and the MSE
 PAM-4                              within 1 dB from block 2,816, on all five loops
-phase step of 4, PAM-16            back within one step by block 768 on the 300 m and
-                                   1,200 m loops and by block 14,592 on the 3.5 km and
-                                   6 km loops; the MSE within 1 dB from block 9,472 on
-                                   the 300 m and 1,200 m loops
+phase step of 4, PAM-16            back within one step by block 768 and the MSE
+                                   within 1 dB from block 9,472 on the 300 m and
+                                   1,200 m loops
 far-end level step of 3 dB         MSE within 1 dB from block 1,536 at PAM-4 on all
                                    five loops, up or down, and after a rise at PAM-16
                                    from block 16,128 on the 300 m and 1,200 m loops
-residual echo in data mode         40 to 50 dB below the echo at PAM-4 and PAM-16,
+residual echo in data mode         44 to 50 dB below the echo at PAM-4, and at PAM-16
+                                   on the 300 m and 1,200 m loops,
                                    set mostly by the echo-path changes of the phase
                                    commands, which the canceller follows at the echo
                                    step 7 + G (62 dB on the 6 km loop at PAM-16 with
@@ -1193,8 +1193,8 @@ Loop        PAM-4             PAM-16
 300 m       3.4e-4            3.4e-4
 1,200 m     2.3e-4 to 2.7e-4  2.4e-4 to 2.7e-4
 2 km        2.5e-3 to 3.6e-3  (no lock)
-3.5 km      8.5e-4 to 9.5e-4  2.0e-3 to 2.3e-3
-6 km        8.9e-4 to 9.4e-4  1.4e-3 to 1.7e-3
+3.5 km      8.5e-4 to 9.5e-4  (decision errors)
+6 km        8.9e-4 to 9.4e-4  (decision errors)
 =========== ================= =================
 
 On the 1,200 m loop with 8 feedback taps and the noise raised, the model gave:
@@ -1207,7 +1207,8 @@ PAM-16    (no lock)    (no lock)    1.4e7        5.6e6        2.8e6
 ========= ============ ============ ============ ============ ============
 
 Over 20,480 blocks of steady data mode the MSE averaged over 4,096 blocks stays
-within 1.7 dB (PAM-4) and 2.1 dB (PAM-16) of its lowest value.
+within 1.7 dB (PAM-4) and 1.6 dB (PAM-16, 300 m and 1,200 m) of its lowest
+value.
 
 Every phase command moves the echo path seen through the equalizer, and the
 residual echo comes back only as fast as the canceller adapts. At THRESH = 11
@@ -1221,15 +1222,16 @@ blocks, but it takes 1,280 to 3,584 blocks to pull in a step of four at PAM-4,
 and at PAM-16 on the 6 km loop it does not pull one in within 20,480 blocks.
 We keep THRESH = 11.
 
-The lock needs decisions that are mostly right. With 0, 8 and 16 feedback
-taps it was shown for PAM-4 on all five loops, for PAM-16 on all but the 2 km
-loop, and for PAM-32 on the 300 m, 1,200 m and 6 km loops. At PAM-16 on the
-3.5 km and 6 km loops the data-mode MSE is 0.12 to 0.19 level², near where
-PAM-16 decisions start to fail, and the lock there was shown in the
-double-precision model only. On the 2 km loop at
-PAM-16 and PAM-32 and the 3.5 km loop at PAM-32, the equalizer of step 1 ends
-with an MSE of 0.2 to 0.6 level², the decisions are poor, and the phase wanders
-by up to four steps from the acquisition phase.
+The lock needs decisions that are right. ``loop_run`` counts the decisions of
+data mode against the far-end symbols. In 163,328 symbols of steady data mode
+there was no decision error at PAM-4 on all five loops or at PAM-16 on the
+300 m and 1,200 m loops, and the lock and the figures above are shown for those
+cases only. PAM-16 on the 3.5 km and 6 km loops makes 2 to 4% decision errors,
+PAM-16 on the 2 km loop and PAM-32 on every loop make 2% to 75%, and their phase
+and MSE figures mean little. On the 2 km loop at PAM-32 g also sits at its
+clamp of 2^18 - 1, and an AFE gain step cannot help because the compensation
+scales the samples back. Writing the cursor f(REF) as 2^23 - 1 (almost 2.0)
+in step 1 would halve the g that a port needs, which was not run.
 
 Phase steps and the echo path
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

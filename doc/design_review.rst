@@ -5,7 +5,7 @@ The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through it and reported only faults they could show.
 A second reading of the plan added cases R-1 to R-6, and a review of the
 timing and gain loops specification added cases L-1 to L-12, and the change of
-the timing detector and the drop count added L-13 to L-16. A fix marked open
+the timing detector and the drop count added L-13 to L-18. A fix marked open
 is named but not yet made. Each row gives the failing case, its severity, the
 fix now in the design or the reason for none, and the test or run that covers
 it.
@@ -361,3 +361,23 @@ it.
        The hardware is unchanged.
      - ``make loop-run``; no RTL test uses data mode at these gains with the
        canceller adapting
+   * - L-17
+     - PAM-32 on the 2 km loop through the bring-up: the AGC needs g above
+       its clamp of 2^18 - 1, g stays on the clamp through data mode and a
+       3 dB drop of the far end, and the AFE gain steps cannot help because
+       the compensation scales the samples back.
+     - medium
+     - Open. The datapath text lists the case among those without a lock and
+       names the remedy (cursor word near 2.0), which was not run.
+     - ``loop_run`` on loop_g04_long at PAM-32 (double model only)
+   * - L-18
+     - The step figures of ``make loop-run`` compared the MSE of the slicer
+       against its own decisions, so a run with wrong decisions (PAM-32 on the
+       2 km loop) still passed the 1 dB figure.
+     - medium
+     - Fixed in the harness: ``loop_run`` counts the data-mode decisions
+       against the far-end symbols, and the datapath figures now cover only
+       the cases without decision errors (PAM-4 on all five loops, PAM-16 on
+       300 m and 1,200 m).
+     - ``make loop-run``
+

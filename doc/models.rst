@@ -279,7 +279,8 @@ document: equalizer acquisition with the timing loop off for 8,192 blocks,
 echo training for 7,680 blocks, and data mode for 20,480 blocks, after which
 a phase or level step is applied and followed for 20,480 more. It prints the
 phase, the MSE, the mean detector output, the echo reduction through the
-equalizer and the number of phase commands of each stage, and how many blocks
+equalizer, the number of phase commands and the decision errors against the
+far-end symbols of each stage, and how many blocks
 after the step the phase and the MSE came back. The run covers the five loops,
 PAM-4, 16 and 32, 0, 8 and 16 feedback taps and four steps. The data-mode
 figures of the datapath document come from it. The Mueller-Muller forms that

@@ -40,6 +40,7 @@ struct plant {
   int tx_hist[HIST];
   int farend_hist[FAREND_TAPS];
   double echo_hist[HIST];
+  int farend_sym[HIST];
   int pending[CMD_DELAY + 1];
   int range_errors;
 };
@@ -85,6 +86,8 @@ struct stage {
   double residual[MAX_WINDOWS];
   double detector[MAX_WINDOWS];
   int phase_commands;
+  long long decision_errors;
+  long long decisions;
 };
 
 static unsigned long long rng_state;
@@ -146,6 +149,7 @@ static int make_symbol(struct plant *pl, int *tx) {
   if (pl->farend_on) {
     for (i = FAREND_TAPS - 1; i > 0; i--) pl->farend_hist[i] = pl->farend_hist[i - 1];
     pl->farend_hist[0] = 2 * (int)(next_random() % levels) - (levels - 1);
+    pl->farend_sym[n % HIST] = pl->farend_hist[0];
     for (i = 0; i < FAREND_TAPS; i++) farend += fine(farend_fine, i, pl->phase) * pl->farend_hist[i];
   }
   echo *= afe * pl->echo_level / (levels - 1);
@@ -204,6 +208,12 @@ static void run_stage(struct cec_double_port *port, struct plant *pl, const stru
       st->echo[w] += pow(pl->echo_hist[n % HIST] * comp, 2);
       st->residual[w] += pow(through * comp - port->last_est[s], 2);
       if (port->cfg.mode == MODE_DATA) st->mse[w] += pow(soft[s] - dec[s], 2) / (8.0 * WINDOW);
+      /* The decision of symbol n is the far-end symbol of n - 2 - REF: the far-end cursor is tap 2 of the
+         loop file and the equalizer's cursor is f(REF). */
+      if (port->cfg.mode == MODE_DATA && pl->farend_on && b >= 64 && n >= HIST) {
+        st->decisions++;
+        if (dec[s] != pl->farend_sym[(n - 2 - o->ref) % HIST]) st->decision_errors++;
+      }
       st->detector[w] -= ((s == 0 ? last_soft : soft[s - 1]) - (s == 0 ? last_dec : dec[s - 1])) * dec[s] / WINDOW;
     }
     last_soft = soft[7];
@@ -236,6 +246,8 @@ static void report(const char *name, const struct stage *st, int first) {
     echo += st->echo[w];
     residual += st->residual[w];
   }
+  if (first == 0 && st->decisions > 0)
+    printf("%-8s decision errors %lld of %lld after block 64\n", name, st->decision_errors, st->decisions);
   printf("%-8s blocks %6d to %6d: phase %+7.2f (%+d to %+d), MSE %.3e level^2 (%.0f units), detector %+8.3f, "
          "echo reduction %6.2f dB, %d phase commands\n",
          name, first * WINDOW, st->windows * WINDOW, mean_of(st->phase, first, st->windows), low, high,

@@ -170,15 +170,14 @@ cores has not been measured in its final form.
   (MODE.REF and HOLD). The bring-up that provides them (equalizer first with
   the timing loop off, then echo training, then data mode) and its figures come
   from the double-precision model (`make loop-run`), not from the RTL. There
-  the lock held on every case with decisions that are mostly right, but on the
-  2 km loop at PAM-16 and 32 and the 3.5 km loop at PAM-32 the equalizer of the
-  first step leaves an MSE of 0.2 to 0.6 level² and the phase wanders by up to
-  four steps. At PAM-16 the MSE takes up to 16,000 blocks to come back within
+  data mode makes no decision error at PAM-4 on all five test loops and at
+  PAM-16 on the 300 m and 1,200 m loops, and the figures cover only those. At
+  PAM-16 on the longer loops and at PAM-32 the decisions are 2% to 75% wrong,
+  and on the 2 km loop at PAM-32 g sits at its clamp. At PAM-16 the MSE takes up to 16,000 blocks to come back within
   1 dB after a phase or level step, because the canceller re-adapts slowly at
   its data-mode step. The loop dithers between the two steps either side of its
   lock, and each command moves the echo path, so on the 6 km loop at PAM-16 the
-  data-mode MSE is 0.12 level² against 0.024 with the loop open. The lock at
-  PAM-16 on the 3.5 km and 6 km loops is shown in the double model only.
+  data-mode MSE is 0.12 level² against 0.024 with the loop open.
 * No layout (`make pnr`) has been made, and the whole-engine timing above is
   before placement with an ideal clock. The unit table in the physical design
   document comes from unit runs that predate the pipelining changes of this
