@@ -173,9 +173,9 @@ cores has not been measured in its final form.
   data mode makes no decision error at PAM-4 on all five test loops and at
   PAM-16 on the 300 m and 1,200 m loops, and the figures cover only those. At
   PAM-16 on the longer loops and at PAM-32 the decisions are 2% to 75% wrong,
-  and on the 2 km loop at PAM-32 g sits at its clamp. At PAM-16 the MSE takes up to 16,000 blocks to come back within
-  1 dB after a phase or level step, because the canceller re-adapts slowly at
-  its data-mode step. The loop dithers between the two steps either side of its
+  and on the 2 km loop at PAM-32 g sits at its clamp. At PAM-16 the MSE takes
+  up to 16,000 blocks to come back within 1 dB after a phase or level step,
+  which we take to be the canceller re-adapting at its data-mode step. The loop dithers between the two steps either side of its
   lock, and each command moves the echo path, so on the 6 km loop at PAM-16 the
   data-mode MSE is 0.12 level² against 0.024 with the loop open.
 * No layout (`make pnr`) has been made, and the whole-engine timing above is
