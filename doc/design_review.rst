@@ -390,11 +390,11 @@ it.
        from about 0.6 to 0.33 level² while g is pinned at its clamp, and
        ``loop_run`` reports the MSE within 1 dB from block 0, a pass.
      - medium
-     - Open. ``loop_run`` should count decision errors against the far-end
-       symbols that its plant sent and give each step figure a symbol error
-       rate beside the MSE.
-     - Not covered. The decision-error count in ``loop_run`` does not exist
-       yet.
+     - Fixed in the harness. ``loop_run`` counts the data-mode decisions
+       against the far-end symbols, and the datapath figures now cover only
+       the cases without decision errors (PAM-4 on all five loops, PAM-16 on
+       the 300 m and 1,200 m loops).
+     - ``make loop-run``
    * - L-19
      - The datapath text says the PAM-32 lock was shown on the 300 m, 1,200 m
        and 6 km loops, and calls the decisions poor where step 1 ends with an

@@ -209,6 +209,27 @@ cores has not been measured in its final form.
 * The +3 dB far-end step of `make top-loopstep` on the 300 m loop clips 250
   blocks at full scale, because the plant scales echo plus far end to a 0.9
   peak and the bring-up keeps the AFE gain loop off.
+  the timing loop off, then echo training, then data mode) and its figures come
+  from the double-precision model (`make loop-run`), not from the RTL. There
+  data mode makes no decision error at PAM-4 on all five test loops and at
+  PAM-16 on the 300 m and 1,200 m loops, and the figures cover only those. At
+  PAM-16 on the longer loops and at PAM-32 the decisions are 2% to 75% wrong,
+  and on the 2 km loop at PAM-32 g sits at its clamp. At PAM-16 the MSE takes
+  up to 16,000 blocks to come back within 1 dB after a phase or level step,
+  which we take to be the canceller re-adapting at its data-mode step. The loop dithers between the two steps either side of its
+  lock, and each command moves the echo path, so on the 6 km loop at PAM-16 the
+  data-mode MSE is 0.12 level² against 0.024 with the loop open.
+* No layout (`make pnr`) has been made, and the whole-engine timing above is
+  before placement with an ideal clock. The unit table in the physical design
+  document comes from unit runs that predate the pipelining changes of this
+  release. The feedback phase's stage for the second feedback tap still
+  has about 36 logic cells, above the house limit of about 25, and a few
+  combinational enables (`row_valid` at the array operands, the feedback
+  phase's start, `hold1_valid_next` in the adaptation unit) and the feedback
+  capture bank select `run_bank_reg` (about 600 loads) are not duplicated.
+* The history store's appends take `bb_rd_data` straight from the block buffer
+  macro into the data pins of the line macros, with no logic between but also
+  no register.
 * The admission blocking term counts Lmax + 12 cycles, the whole lead from a
   block's last strobe to the first slot that can take it (the compensation
   multiply, the ready path and the pick lead). The scheduler testbench runs
