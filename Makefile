@@ -22,7 +22,8 @@ MODEL_SRC := dv/model/cec_model.c dv/model/cec_model_loops.c dv/model/cec_model_
 
 .PHONY: all lint elab test model-test model-test-build echo echo-build echo-default echo-256 regs-test \
 	regs-test-build tb-build echo-rtl synth loops mutants mutants-draw equiv clean syn-unit-coef_store \
-	syn-unit-coef_store-build syn-tb-build
+	syn-unit-coef_store-build syn-tb-build netlist-fresh netlist-smoke netlist-smoke-build netlist-xcheck \
+	netlist-xcheck-build netlist-xcheck-fault
 
 all: lint elab test
 
@@ -145,6 +146,75 @@ echo-rtl: tb-build
 UNIT ?= cec_top
 synth:
 	syn/synth.sh $(UNIT)
+
+# Gate-level runs on the whole-engine netlist in build/synth/cec_top, outside CI.
+# The netlist is synthesized with its hierarchy kept if it is missing, and a
+# netlist from other sources than rtl/ and the synthesis RAM wrappers stops the run.
+SYN_NETLIST := build/synth/cec_top/results/ihp-sg13g2/cec_top/base/1_2_yosys.v
+STDCELL_LIB := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/lib/sg13g2_stdcell_typ_1p20V_25C.lib
+STDCELL_VERILOG := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
+MACRO_MODELS := $(sort $(wildcard dv/macros/*.v))
+NETLIST_TB_SRC := $(filter-out dv/sva/%,$(TB_SRC))
+
+$(SYN_NETLIST):
+	SYNTH_HIERARCHICAL=1 syn/synth.sh cec_top
+
+netlist-fresh: $(SYN_NETLIST)
+	@diff <(sha1sum -- rtl/* syn/cec_ram_*.v) <(tail -n +2 build/synth/cec_top/sources.sha1) >/dev/null || \
+	  { echo "netlist-fresh: $(SYN_NETLIST) is not from the current rtl/ and syn/, run SYNTH_HIERARCHICAL=1 make synth UNIT=cec_top"; exit 1; }
+
+# Verilator takes the cells from the PDK Liberty, flattened into the units by yosys.
+# The units keep their hierarchy, which the flow marks with keep_hierarchy.
+$(BUILD)/netlist/cec_top_gates.v: $(SYN_NETLIST) $(MACRO_MODELS) | netlist-fresh
+	@mkdir -p $(@D)
+	yosys -q -l $(@D)/flatten.log -p "read_liberty -ignore_miss_func $(STDCELL_LIB); \
+	  read_verilog -lib $(filter %_bist.v,$(MACRO_MODELS)); read_verilog $(SYN_NETLIST); \
+	  hierarchy -top cec_top; flatten; write_verilog -noattr $@"
+
+$(BUILD)/netlist-top/cec_tb: $(BUILD)/netlist/cec_top_gates.v $(MACRO_MODELS) $(TB_DEPS)
+	@mkdir -p $(@D)
+	$(VTB) --x-assign unique --x-initial unique --timescale 1ns/1ps -Idv/tb -Idv/tests \
+		--top-module cec_tb_top $(BUILD)/netlist/cec_top_gates.v $(MACRO_MODELS) $(NETLIST_TB_SRC) \
+		-Mdir $(@D) -o cec_tb
+
+netlist-smoke-build: netlist-fresh $(BUILD)/netlist-top/cec_tb
+
+netlist-smoke: netlist-smoke-build
+	$(BUILD)/netlist-top/cec_tb +test=smoke +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED)
+
+# Icarus takes the PDK's cell models, with every register starting at X
+$(BUILD)/netlist-x/xcheck.vvp: $(SYN_NETLIST) $(MACRO_MODELS) dv/netlist/cec_netlist_xcheck_tb.v
+	@mkdir -p $(@D)
+	rm -f $@
+	iverilog -g2012 -gno-specify -o $@ dv/netlist/cec_netlist_xcheck_tb.v $(SYN_NETLIST) $(MACRO_MODELS) \
+		$(STDCELL_VERILOG)/sg13g2_udp.v $(STDCELL_VERILOG)/sg13g2_stdcell.v 2>&1 | \
+		{ grep -v "sorry: ifnone with an edge-sensitive path" || true; }
+	@test -s $@
+
+netlist-xcheck-build: netlist-fresh $(BUILD)/netlist-x/xcheck.vvp
+
+netlist-xcheck: netlist-xcheck-build
+	vvp -n $(BUILD)/netlist-x/xcheck.vvp | tee $(BUILD)/netlist-x/xcheck.log
+	grep -q "^PASS netlist xcheck" $(BUILD)/netlist-x/xcheck.log
+
+# A deliberate test bug on a copy of the netlist: the TVALID flop takes its own
+# output as D, so it is never reset. The target passes when the check catches it.
+$(BUILD)/netlist-x/fault/cec_top.v: $(SYN_NETLIST)
+	@mkdir -p $(@D)
+	sed '/\\m_axis_tvalid\$$_SDFF_PP0_ /,/);/ s/\.D([^)]*)/.D(m_axis_tvalid)/' $< > $@
+	! cmp -s $< $@
+
+$(BUILD)/netlist-x/fault/xcheck.vvp: $(BUILD)/netlist-x/fault/cec_top.v $(MACRO_MODELS) dv/netlist/cec_netlist_xcheck_tb.v
+	rm -f $@
+	iverilog -g2012 -gno-specify -o $@ dv/netlist/cec_netlist_xcheck_tb.v $< $(MACRO_MODELS) \
+		$(STDCELL_VERILOG)/sg13g2_udp.v $(STDCELL_VERILOG)/sg13g2_stdcell.v 2>&1 | \
+		{ grep -v "sorry: ifnone with an edge-sensitive path" || true; }
+	@test -s $@
+
+netlist-xcheck-fault: netlist-fresh $(BUILD)/netlist-x/fault/xcheck.vvp
+	vvp -n $(BUILD)/netlist-x/fault/xcheck.vvp | tee $(BUILD)/netlist-x/fault/xcheck.log || true
+	grep -q "^FAIL netlist xcheck" $(BUILD)/netlist-x/fault/xcheck.log
+	grep -q "^XCHECK: m_axis_tvalid is x" $(BUILD)/netlist-x/fault/xcheck.log
 
 # Loop responses for the behavioral AFE, regenerated on request only
 loops:
