@@ -22,7 +22,7 @@ MODEL_SRC := dv/model/cec_model.c dv/model/cec_model_loops.c dv/model/cec_model_
 
 .PHONY: all lint elab test model-test model-test-build echo echo-build echo-default echo-256 regs-test \
 	regs-test-build tb-build echo-rtl synth loops mutants mutants-draw equiv clean syn-unit-coef_store \
-	syn-unit-coef_store-build syn-tb-build netlist-fresh netlist-smoke netlist-smoke-build netlist-xcheck \
+	syn-unit-coef_store-build syn-tb-build netlist-fresh netlist-smoke netlist-engine netlist-engine-build netlist-xcheck \
 	netlist-xcheck-build netlist-xcheck-fault
 
 all: lint elab test
@@ -177,10 +177,39 @@ $(BUILD)/netlist-top/cec_tb: $(BUILD)/netlist/cec_top_gates.v $(MACRO_MODELS) $(
 		--top-module cec_tb_top $(BUILD)/netlist/cec_top_gates.v $(MACRO_MODELS) $(NETLIST_TB_SRC) \
 		-Mdir $(@D) -o cec_tb
 
-netlist-smoke-build: netlist-fresh $(BUILD)/netlist-top/cec_tb
+netlist-engine-build: netlist-fresh $(BUILD)/netlist-top/cec_tb
 
-netlist-smoke: netlist-smoke-build
+netlist-engine: netlist-engine-build
 	$(BUILD)/netlist-top/cec_tb +test=smoke +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED)
+
+# The whole engine does not verilate within 12 GB, so the smoke test runs unit
+# by unit: each unit's part of the same netlist in the RTL top, which uses the
+# synthesis RAM wrappers, with the unit's own bound checker left out.
+NETLIST_UNITS := row_seq fb_state coef_store afe_if loops out_mon hist_store sched mon ctrl fb_slicer \
+	adapt ff_array
+
+$(BUILD)/netlist-unit-%/cec_unit.v: $(BUILD)/netlist/cec_top_gates.v scripts/netlist_unit.py
+	@mkdir -p $(@D)
+	python3 scripts/netlist_unit.py $* $< $@
+
+$(BUILD)/netlist-unit-%/cec_tb: $(BUILD)/netlist-unit-%/cec_unit.v $(TB_DEPS) $(SYN_RAMS)
+	$(VTB) --x-assign unique --x-initial unique --timescale 1ns/1ps -Idv/tb -Idv/tests \
+		--top-module cec_tb_top $< $(filter-out rtl/cec_$*.v,$(SYN_RTL)) \
+		$(filter-out dv/sva/cec_$*_chk.sv,$(TB_SRC)) -Mdir $(@D) -o cec_tb
+
+.PRECIOUS: $(BUILD)/netlist-unit-%/cec_unit.v $(BUILD)/netlist-unit-%/cec_tb
+
+netlist-unit-%: netlist-fresh $(BUILD)/netlist-unit-%/cec_tb
+	$(BUILD)/netlist-unit-$*/cec_tb +test=smoke +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED)
+
+netlist-smoke:
+	@failed=""; \
+	for unit in $(NETLIST_UNITS); do \
+	  $(MAKE) --no-print-directory netlist-unit-$$unit > $(BUILD)/netlist-unit-$$unit.log 2>&1 && \
+	    grep -q "^PASS" $(BUILD)/netlist-unit-$$unit.log && echo "netlist-smoke: cec_$$unit passed" || \
+	    { echo "netlist-smoke: cec_$$unit failed, see $(BUILD)/netlist-unit-$$unit.log"; failed="$$failed $$unit"; }; \
+	done; \
+	test -z "$$failed"
 
 # Icarus takes the PDK's cell models, with every register starting at X
 $(BUILD)/netlist-x/xcheck.vvp: $(SYN_NETLIST) $(MACRO_MODELS) dv/netlist/cec_netlist_xcheck_tb.v

@@ -130,8 +130,8 @@ At floorplan the flow takes buffers out of failing paths, and at placement it
 buffers high-fanout nets. The second timing run does both before layout, with
 ``remove_buffers`` and ``repair_design -pre_placement``, and it is the better
 estimate of what layout will see. The run as synthesized is kept because it
-needs no repair step to explain it. For example, the adaptation unit has
-152,121 cells after synthesis, and 78,335 of them are buffers.
+needs no repair step to explain it. For example, the feed-forward array has
+231,633 cells after synthesis, and 119,354 of them are buffers.
 
 Hold slack before clock tree synthesis is not meaningful. The macros need up
 to 0.34 ns of hold at the fast corner, which a flop driving a macro pin
@@ -141,193 +141,158 @@ synthesis with a margin of 0.2 ns (``HOLD_SLACK_MARGIN``).
 Results
 -------
 
-Every figure below was measured by ``make synth UNIT=<unit>`` with the unit
-named in the first column, on the RTL of the time the table was written. The
-cell count includes the macros, and the area is that of the standard cells
-alone. A slack is the worst over all path groups at the slow corner. The path
-column gives the worst path inside the unit after rebuffering, with the
-number of logic cells on it (buffers not counted).
+The whole engine is synthesized with its hierarchy kept, so that the report
+gives every unit's share, by ``SYNTH_HIERARCHICAL=1 make synth UNIT=cec_top``.
+Every figure in this section comes from that run on the RTL of commit 50d5b0d.
+The cell count includes the macros. A slack is the worst over all path groups
+at the slow corner, on data pins only and with an ideal clock.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 14 9 9 16 9 9 34
+================================== ==========================================
+Figure                             Whole engine
+================================== ==========================================
+cells                              642,331
+of which buffers                   179,382
+of which flip-flops                53,771
+SRAM macros                        63 (16 of 1P 512x32, 6 of 1P 512x64, 41 of 2P 256x32)
+area                               14.64 mm², of which 6.12 mm² macros
+setup slack as synthesized         -83.30 ns
+setup slack rebuffered             +2.28 ns (63,424 buffers added in 47,255 nets)
+hold slack, fast corner            -0.94 ns (ideal clock, see above)
+run time                           1 h 50 min, 4.6 GB peak
+================================== ==========================================
 
-   * - Unit
-     - Cells
-     - Area (mm²)
-     - Macros
-     - Slack as synthesized (ns)
-     - Slack rebuffered (ns)
-     - Worst internal path, rebuffered
-   * - cec_ff_array
-     - 206,200
-     - 2.01
-     - none
-     - -17.87
-     - 2.46
-     - ``rx_window_reg`` to ``ff_product_reg``, 32 cells, 3.15 ns
-   * - cec_adapt
-     - 152,121
-     - 1.64
-     - none
-     - -11.97
-     - 2.95
-     - ``u_grad.regr_reg`` to ``u_grad.g_lane[1].hi_q``, 33 cells, 2.95 ns
-   * - cec_fb_slicer
-     - 122,225
-     - 1.47
-     - none
-     - -9.09
-     - 1.76
-     - ``u_phase.z1_reg`` to ``u_phase.gain_product_reg``, 39 cells, 1.76 ns
-   * - cec_sched
-     - 43,804
-     - 0.61
-     - none
-     - 1.72
-     - 3.29
-     - ``u_port.gear_count_reg`` to ``u_port.gear_offset``, 16 cells, 5.64 ns
-   * - cec_ctrl
-     - 121,066
-     - 1.63
-     - 13 of 2P 256x32
-     - 2.56
-     - 3.61
-     - shadow RAM macro to ``u_apb.shadow_data_reg``, 1 cell, 5.39 ns
-   * - cec_coef_store
-     - 3,907
-     - 0.06
-     - 16 of 1P 512x32
-     - 0.39
-     - 0.40
-     - bank macro to ``row_words``, 3 cells, 3.50 ns
-   * - cec_hist_store
-     - 16,825
-     - 0.31
-     - 6 of 1P 512x64
-     - 2.42
-     - 2.61
-     - transmit line macro to ``win_tx``, 7 cells, 2.61 ns
-   * - cec_afe_if
-     - 2,291
-     - 0.04
-     - 6 of 2P 256x32
-     - 2.05
-     - 2.05
-     - ``slot_reg`` to ``buf_index_reg``, 9 cells, 7.37 ns
-   * - cec_out_mon
-     - 16,278
-     - 0.33
-     - none
-     - 5.27
-     - 5.34
-     - ``rd_ptr_reg`` to the output FIFO, 6 cells, 7.79 ns
+The worst path as synthesized starts at ``valid_pipe_reg[0]`` of the feed-forward
+array, a single flop that drives 3,468 pins and takes 64.2 ns on its own
+output. After rebuffering the worst path runs from the echo products to the
+echo sums of the array (``ec_product_reg`` to ``ec_sum_reg``) through about 35
+logic cells and takes 7.93 ns. Of the run time, Yosys took 54 minutes (its peak
+of 4.6 GB is the run's peak), and the two timing runs in OpenROAD took 55
+minutes, most of it in ``repair_design``.
 
-The feedback unit's cell count comes mostly from its two phases. Each phase
-forms the non-recursive feedback products of up to sixteen 18-bit taps with
-6-bit decisions and the gain product g times z once every two cycles, and keeps
-two capture banks of taps, older decisions and z values. In the whole-engine run
-below each phase is about 30,000 cells, of which about 8,000 are buffers that
-the mapper inserted, and each capture bank set about 6,800. The 122,000 cells of
-the unit run above count those buffers as well.
+The units' shares below are summed over each unit's own submodules. The area
+includes the unit's macros.
 
-Control used to keep its per-port tables (taps, loads, excess, regions, slot
-lengths, periods, modes and settle counters) as flat vectors written and read at
-a port index computed at run time, which synthesis turns into shifters across
-the whole vector, and it held the period table twice. We moved the tables read
-one port at a time behind the RAM wrappers, gave the per-entry fields that the
-overlap comparators and the trees need at once their own registers with decoded
-write enables, and serve the scheduler's period read from those registers. The
-unit went from 141,000 cells (1.74 mm²) to 121,066 cells (1.63 mm²), although
-its configuration RAMs grew by the loop and monitor words. Of those cells,
-66,053 are buffers that the rebuffering step removes and 10,749 are flops. In a
-plain Yosys run of the unit the two pipelined trees are the largest logic left,
-about 14,000 of its 41,000 generic cells.
+============== ======== ============ ================ ===========
+Unit           Cells    Area (mm²)   Of which macros  Flip-flops
+============== ======== ============ ================ ===========
+cec_ctrl       72,139   2.44         1.25             10,818
+cec_ff_array   231,633  2.28         0                6,707
+cec_mon        55,037   1.40         0.58             5,667
+cec_coef_store 4,006    1.34         1.28             668
+cec_adapt      96,568   1.29         0                6,716
+cec_hist_store 16,645   1.21         0.90             2,923
+cec_fb_slicer  75,078   1.05         0                6,607
+cec_fb_state   1,086    0.99         0.96             328
+cec_loops      15,061   0.87         0.58             3,168
+cec_afe_if     12,212   0.80         0.58             2,120
+cec_sched      41,197   0.61         0                4,465
+cec_out_mon    20,879   0.37         0                3,529
+cec_row_seq    790      0.01         0                55
+cec_top        642,331  14.64        6.12             53,771
+============== ======== ============ ================ ===========
 
-The large negative slacks as synthesized all start at a single flop that
-drives a whole array: ``valid_pipe_reg[3]`` in the feed-forward array (1,000
-loads, 14.8 ns), ``first_pipe_reg[3]`` and ``hold2_valid_reg`` in the
-adaptation unit (487 and 955 loads) and ``run_bank_reg`` in the feedback unit
-(1,178 loads). Once these are buffered, every unit meets 96 MHz before layout.
-The longest logic is in the multiplier stages of the feed-forward array, the
-adaptation gradient and the feedback gain, with 32 to 39 cells in one cycle.
+The feed-forward array is the largest logic. Half of its 231,633 cells are the
+buffers that ABC put into its operand fan-out, and it has the longest logic
+in one cycle, in the multiplier stages. The feedback unit's cells come mostly
+from its two phases, about 30,000 cells each, of which each capture bank set
+is about 6,800. Each phase forms the non-recursive feedback products of up to
+sixteen 18-bit taps with 6-bit decisions and the gain product g times z once
+every two cycles.
 
-Where a port is the worst path, the unit hands out data late in the cycle.
-In the runs above the coefficient store drove ``pool_resp_rdata`` from the
-macros through two multiplexers without a register, so 6.9 ns of the cycle was
-gone at the port (0.40 ns slack against the output budget). It now answers from
-a register, one cycle later, which has not been synthesized yet. The block
-buffer read data ``bb_rd_data`` leaves the AFE interface straight from the
-macro at 5.2 ns. The history store registers it before any logic, but its
-appends take it straight into the data pins of the line macros, a path with
-no logic between two macros.
-In
-control, ``lane_count`` runs through 23 cells into the lane counter
-(``perf_lanes_reg``), with 1.01 ns slack after its 30% input budget. Control
-now registers the active configuration before ``cfg_rd_data`` leaves it, and
-the scheduler registers the descriptor, so neither path starts at a macro.
+Control keeps its per-port tables that are read one port at a time behind the
+RAM wrappers, and the per-entry fields that the overlap comparators and the
+trees need at once in their own registers with decoded write enables. Its two
+pipelined trees (period and length) are about 21,000 of its cells, and its
+macros are more than half its area.
+
+Per-unit slack is not given by this run. The unit runs that gave it
+(``make synth UNIT=<unit>``) were made on older RTL and have not been
+repeated.
+
+Gate-level simulation
+---------------------
+
+Two runs check the synthesized netlist of ``build/synth/cec_top`` in
+simulation, outside CI. Both first compare the SHA-1 list that ``syn/synth.sh``
+recorded with the current ``rtl/`` and synthesis wrappers, and stop if the
+netlist was made from other sources. A missing netlist is synthesized first,
+with its hierarchy kept. The macros are our cycle models from ``dv/macros``,
+whose module names match the macro instances of the netlist.
+
+``make netlist-smoke`` runs the top-level smoke test in Verilator with
+synthesized logic in place of the RTL. Yosys reads the cells' behaviour from
+the PDK's typical Liberty file (``read_liberty -ignore_miss_func``), flattens
+the cells into the netlist's modules and writes the result to
+``build/netlist``. The units stay separate modules, because the flow marks them
+to be kept. We tried the whole engine first (``make netlist-engine``), but
+Verilator had grown past 13 GB after 11 minutes, before writing any C++, and we
+stopped it. The smoke test therefore runs unit by unit. For each of the
+thirteen units, ``scripts/netlist_unit.py`` cuts the unit's modules out of the
+whole-engine netlist and gives the unit's module its RTL name, and the
+testbench is built on the RTL top (with the synthesis RAM wrappers) with that
+unit in gates. We take each unit from the whole-engine netlist rather than
+from a run of the unit alone, so every gate-level run checks the netlist that
+the figures above describe. The unit's own bound checker is left out, because
+it looks at nets that the netlist no longer has, and the other checkers stay
+in. Registers and macro words start random, as in the RTL tests. The target
+builds and runs the units one after the other, prints one line per unit and
+fails if any unit fails. One unit runs alone by its own target, such as
+``make netlist-unit-adapt``.
+
+``make netlist-xcheck`` simulates the same netlist in Icarus with the PDK's
+own cell models (``-gno-specify``), so every flop and macro word starts at X.
+The testbench ``dv/netlist/cec_netlist_xcheck_tb.v`` holds ``rst`` for one
+rising edge of ``clk``, which the interface document's Reset section specifies
+as enough, and then checks ``m_axis_tvalid``, ``s_apb_pready``,
+``s_apb_pslverr``, ``m_cmd_valid`` and ``irq`` in the middle of every cycle
+from the first cycle after reset to cycle 700. These are every valid, ready and
+error output of the engine. Any value other than 0 or 1 fails the run, which
+prints the signal and the cycle.
+Meanwhile the TDM frame marker runs, the sink is ready three cycles in four,
+and the testbench reads ID and STATUS, writes IRQ_ENABLE, makes a misaligned
+read that must return PSLVERR and reads pool word 0. That read waits for the
+384-cycle pool clear and must return zero, and STATUS.READY must then be set.
+``+reset_cycles=N`` holds reset longer.
+
+The runs below were made on the netlist of the run above, on a shared machine
+with the builds niced. A unit marked "not run" had not been built when this
+table was written.
+
+================================ ========================================== ======================
+Run                              Result                                     Build and run time
+================================ ========================================== ======================
+``make netlist-xcheck``          passes, 701 cycles with every control      16 min, 5.9 GB peak
+                                 output known, pool read done at cycle 388
+``make netlist-xcheck-fault``    passes: the check fails, ``m_axis_tvalid`` 14 min
+                                 X in all 701 cycles
+``make netlist-engine``          stopped past 13 GB, Verilator unfinished   stopped after 11 min
+``make netlist-unit-row_seq``    smoke passes, 9,598 checks, 151,047 cycles 7.8 min, 1.9 min
+``make netlist-unit-fb_state``   smoke passes, 9,598 checks, 151,047 cycles 9.1 min, 1.7 min
+``make netlist-unit-coef_store`` smoke passes, 9,598 checks, 151,047 cycles 8.7 min, 2.2 min
+``make netlist-unit-afe_if``     smoke passes, 9,598 checks, 151,047 cycles 14.8 min, 2.0 min
+``make netlist-unit-loops``      smoke passes, 9,598 checks, 151,047 cycles 13.7 min, 2.2 min
+``make netlist-unit-out_mon``    smoke passes, 9,598 checks, 151,047 cycles 12.3 min, 1.3 min
+``make netlist-unit-hist_store`` not run
+``make netlist-unit-sched``      not run
+``make netlist-unit-mon``        not run
+``make netlist-unit-ctrl``       not run
+``make netlist-unit-fb_slicer``  not run
+``make netlist-unit-adapt``      not run
+``make netlist-unit-ff_array``   not run
+================================ ========================================== ======================
 
 Known limits
 ------------
 
 * Layout has not been run, so ``make pnr`` has no results. The macro power
   grid, die size and macro placement are not configured yet.
-* ``cec_top`` has not been synthesized, so the full-size figures of
-  ``make synth`` are missing. On a shared machine the coarse passes took 15
-  minutes, and ABC had not finished mapping the whole engine after 22 minutes
-  when the run was stopped. The units in the table are the engine's large
-  units, but their sum is not the engine.
 * The timing before layout has an ideal clock and no wire load, and the port
   budgets of 30% are our own assumption, not a figure of the specification.
-* Rebuffering before placement is an estimate. In control it built a chain of
-  52 buffers on the worst path, which placement will shorten.
+* Rebuffering before placement is an estimate, and on long nets it builds
+  buffer chains that placement will shorten.
 * The fast-corner Liberty files of the macros are characterized at -55 C and
   those of the standard cells at -40 C. The PDK has no macro view at -40 C.
 * ABC maps against the typical library, which is the flow default, and the
   netlist is then timed at the slow corner.
-* The macro models are cycle models without access or setup times, and only
-  the coefficient store testbench and the top-level smoke test run on the
-  synthesis wrappers.
-
-Whole engine
-------------
-
-The whole engine is synthesized with its hierarchy kept, so that the report
-gives every unit's share, by ``SYNTH_HIERARCHICAL=1 make synth UNIT=cec_top``.
-The run below used the RTL of this release before two removals of dead logic
-(a default state word in the loops unit and a pending flag in the monitors).
-It maps the engine to 642,137 cells in 14.64 mm², of which 6.12 mm² are SRAM
-macros. At the slow corner, on data pins only, the worst setup slack is
--83.3 ns as synthesized, on single flops that drive whole lane arrays before
-any buffering, and +2.28 ns after rebuffering (``sta_buffered.rpt``), which
-added 63,393 buffers in 47,193 nets. The worst path after rebuffering runs from
-the echo products to the echo sums of the array (``ec_product_reg`` to
-``ec_sum_reg``), 7.93 ns. The hold figure of this step (-0.94 ns at the fast
-corner) is taken with an ideal clock before placement and means little.
-
-============== ======== ====================== ===================
-Unit           Cells    Area with macros (mm²) Of which macros (mm²)
-============== ======== ====================== ===================
-cec_ctrl       72,139   2.44                   1.25
-cec_ff_array   231,633  2.28                   0
-cec_mon        54,812   1.39                   0.58
-cec_coef_store 4,006    1.34                   1.28
-cec_adapt      96,568   1.29                   0
-cec_hist_store 16,645   1.21                   0.90
-cec_fb_slicer  75,078   1.05                   0
-cec_fb_state   1,086    0.99                   0.96
-cec_loops      15,061   0.87                   0.58
-cec_afe_if     12,212   0.80                   0.58
-cec_sched      41,228   0.61                   0
-cec_out_mon    20,879   0.37                   0
-cec_row_seq    790      0.01                   0
-cec_top        642,137  14.64                  6.12
-============== ======== ====================== ===================
-
-Two earlier runs covered older RTL. A flat run on the RTL at the start of this
-release gave 772,990 cells and 13.2 mm² with -63.7 ns as synthesized, and its
-rebuffering had not finished after ninety minutes. A hierarchical run on an RTL
-with the loops but without the monitors and the pipelining changes gave 624,702
-cells, 13.41 mm² and +1.10 ns after rebuffering. Control shrank from 125,464 to
-72,139 cells between the two hierarchical runs, when its per-port tables moved
-into RAMs.
+* The gate-level runs have no delays, and the macro models have no access or
+  setup times. Only the smoke test runs on the netlist.

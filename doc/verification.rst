@@ -486,6 +486,27 @@ cycle. As a check of the setups, a copy with a fault that does change behavior
 (the due flag of a push and pop on a one-block queue set instead of cleared) and
 the row M35 both fail their proofs.
 
+Gate-level runs
+---------------
+
+The synthesized netlist runs the smoke test in Verilator, one unit at a time
+in the RTL top (``make netlist-smoke``), and the whole engine's netlist runs a
+reset check from X in Icarus (``make netlist-xcheck``), both outside CI. The physical design document describes how the netlist and
+the cell models are put together. The reset check is our own testbench,
+``dv/netlist/cec_netlist_xcheck_tb.v``. It checks the engine's valid, ready and
+error outputs in every cycle from the first after a reset of one edge to cycle
+700, across the pool clear, and a few register reads against values of the
+register map.
+
+To show that the reset check can fail, ``make netlist-xcheck-fault`` runs it on
+a copy of the netlist in ``build/netlist-x/fault`` with a deliberate test bug.
+The flop that drives ``m_axis_tvalid`` takes its own output as D, so it is
+never reset and keeps the X it starts with. The target passes only if the check
+fails and names ``m_axis_tvalid``. On the netlist of the whole-engine run the
+check reported ``m_axis_tvalid`` as X in every one of the 701 cycles, from the
+first cycle after reset, and failed, while the same check on the netlist as
+synthesized passed. The faulty copy is made in the build folder only.
+
 Cover points
 ------------
 

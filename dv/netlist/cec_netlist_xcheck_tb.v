@@ -194,10 +194,9 @@ module cec_netlist_xcheck_tb;
     unknowns = 0;
     apb_failures = 0;
 
-    // Reset for the given number of rising edges, then release it
+    // Reset for the given number of rising edges, then check from the first cycle after it
     repeat (reset_cycles) @(posedge clk);
     rst <= 1'b0;
-    @(posedge clk);
     checking = 1'b1;
 
     // Accesses across the pool clear

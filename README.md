@@ -81,6 +81,10 @@ make lint elab test equiv mutants
 | `make equiv` | eqy proofs that the surviving mutants in `dv/formal` are equivalent to the RTL |
 | `make mutants` | the one-line RTL mutants of the units listed for CI, each against its test |
 | `make synth` | synthesis and pre-layout timing of one unit or the whole engine, see the physical design document |
+| `make netlist-smoke` | the top-level smoke test in Verilator with each unit of the synthesized netlist in turn in the RTL top, outside CI |
+| `make netlist-engine` | the same test on the whole engine's netlist, which needs more than 12 GB to build |
+| `make netlist-xcheck` | the synthesized netlist in Icarus from X, failing on any unknown control output after reset, outside CI |
+| `make netlist-xcheck-fault` | the same check on a netlist copy with a deliberate test bug, which must fail it |
 
 ## Measured results
 
@@ -105,21 +109,27 @@ symbols, where the echo reduction read over APB (10 log of EST_POWER over
 RES_POWER) agrees with the testbench's figure to within 2.7 dB, the residual
 power words being only 12 to 856 counts.
 
-Synthesis before placement is described in the physical design document, with
-the make target of every figure. The whole engine of this release, synthesized
-with its hierarchy kept (`SYNTH_HIERARCHICAL=1 make synth UNIT=cec_top`), maps
-to 642,137 cells in 14.64 mm² including 6.12 mm² of SRAM macros. Its worst
-setup slack at the slow corner before placement (data pins only, ideal clock)
-is -83.3 ns as synthesized, on single flops that drive whole lane arrays, and
-+2.28 ns once the netlist is rebuffered, on a path from the echo products to
-the echo sums of the array. The run used the RTL of this release before two
-removals of dead logic in the loops unit and the monitors. The area per unit:
+The whole engine is synthesized with its hierarchy kept by
+`SYNTH_HIERARCHICAL=1 make synth UNIT=cec_top`, which also times it before
+placement (data pins only, ideal clock, slow corner). The figures below come
+from that target on the RTL of commit 50d5b0d. The physical design document
+gives the setup and the per-unit shares.
+
+| Figure | Measured | Make target |
+|---|---|---|
+| Cells | 642,331, of which 179,382 buffers, 53,771 flip-flops and 63 SRAM macros | `SYNTH_HIERARCHICAL=1 make synth UNIT=cec_top` |
+| Area | 14.64 mm², of which 6.12 mm² SRAM macros | `SYNTH_HIERARCHICAL=1 make synth UNIT=cec_top` |
+| Worst setup slack as synthesized | -83.30 ns, from one flop of the array that drives 3,468 pins | `SYNTH_HIERARCHICAL=1 make synth UNIT=cec_top` |
+| Worst setup slack rebuffered | +2.28 ns, from the echo products to the echo sums of the array | `SYNTH_HIERARCHICAL=1 make synth UNIT=cec_top` |
+| Run time | 1 h 50 min wall time, 4.6 GB peak, on a shared 8-core machine | `SYNTH_HIERARCHICAL=1 make synth UNIT=cec_top` |
+| Smoke test, each unit's netlist in turn in the RTL top (Verilator) | passes for 6 of the 13 units (cec_row_seq, cec_fb_state, cec_coef_store, cec_afe_if, cec_loops, cec_out_mon); the others were not run | `make netlist-smoke` |
+| Control outputs known after reset, netlist from X (Icarus) | every valid, ready and error output 0 or 1 from the first cycle after a one-cycle reset to cycle 700, across the pool clear | `make netlist-xcheck` |
 
 | Unit | Cells | Area with macros (mm²) | Of which macros (mm²) |
 |---|---|---|---|
 | cec_ctrl | 72,139 | 2.44 | 1.25 |
 | cec_ff_array | 231,633 | 2.28 | 0 |
-| cec_mon | 54,812 | 1.39 | 0.58 |
+| cec_mon | 55,037 | 1.40 | 0.58 |
 | cec_coef_store | 4,006 | 1.34 | 1.28 |
 | cec_adapt | 96,568 | 1.29 | 0 |
 | cec_hist_store | 16,645 | 1.21 | 0.90 |
@@ -127,10 +137,18 @@ removals of dead logic in the loops unit and the monitors. The area per unit:
 | cec_fb_state | 1,086 | 0.99 | 0.96 |
 | cec_loops | 15,061 | 0.87 | 0.58 |
 | cec_afe_if | 12,212 | 0.80 | 0.58 |
-| cec_sched | 41,228 | 0.61 | 0 |
+| cec_sched | 41,197 | 0.61 | 0 |
 | cec_out_mon | 20,879 | 0.37 | 0 |
 | cec_row_seq | 790 | 0.01 | 0 |
-| cec_top | 642,137 | 14.64 | 6.12 |
+| cec_top | 642,331 | 14.64 | 6.12 |
+
+The netlist is also simulated, outside CI. In Icarus the whole engine's
+netlist starts from X and must bring every valid, ready and error output to a
+known value from the first cycle after reset (`make netlist-xcheck`). The
+whole engine's netlist does not build in Verilator within 12 GB, so the smoke
+test runs unit by unit, with each unit's part of the same netlist in the RTL
+top in turn (`make netlist-smoke`). The physical design document lists which
+units have run.
 
 ## Documents
 
@@ -171,13 +189,19 @@ cores has not been measured in its final form.
   The bring-up order (acquire, then train, then track) is proposed in the
   datapath document and not tested.
 * No layout (`make pnr`) has been made, and the whole-engine timing above is
-  before placement with an ideal clock. The unit table in the physical design
-  document comes from unit runs that predate the pipelining changes of this
-  release. The feedback phase's stage for the second feedback tap still
+  before placement with an ideal clock. The whole-engine run gives no slack
+  per unit, and the unit runs that did were made on older RTL. The feedback phase's stage for the second feedback tap still
   has about 36 logic cells, above the house limit of about 25, and a few
   combinational enables (`row_valid` at the array operands, the feedback
   phase's start, `hold1_valid_next` in the adaptation unit) and the feedback
   capture bank select `run_bank_reg` (about 600 loads) are not duplicated.
+* The whole engine's netlist does not build in Verilator within 12 GB (`make
+  netlist-engine` was stopped past 13 GB after 11 minutes, before any C++ was
+  written), so the smoke test runs on one unit's netlist at a time (`make
+  netlist-smoke`). Each unit is cut from the whole-engine netlist, not
+  synthesized alone. The units cec_hist_store, cec_sched, cec_mon, cec_ctrl,
+  cec_fb_slicer, cec_adapt, cec_ff_array had not been built in time and were
+  not run.
 * The history store's appends take `bb_rd_data` straight from the block buffer
   macro into the data pins of the line macros, with no logic between but also
   no register.
@@ -220,4 +244,5 @@ cores has not been measured in its final form.
 * Coverage and the SymbiYosys property proofs have not been run. Only the
   coefficient store testbench and the top-level smoke test run on the synthesis
   RAM wrappers, with our own cycle models of the macros, which have no access
-  or setup times.
+  or setup times. The gate-level runs have no cell delays, and only the smoke
+  test runs on the netlist.
