@@ -255,8 +255,9 @@ read that must return PSLVERR and reads pool word 0. That read waits for the
 ``+reset_cycles=N`` holds reset longer.
 
 The runs below were made on the netlist of the run above, on a shared machine
-with the builds niced. A unit marked "not run" had not been built when this
-table was written.
+with the builds niced. Each unit was run by its own target, and the loop of
+``make netlist-smoke`` has not been run to its end. A unit marked "not run" had
+not been built when this table was written.
 
 ================================ ========================================== ======================
 Run                              Result                                     Build and run time
@@ -272,8 +273,8 @@ Run                              Result                                     Buil
 ``make netlist-unit-afe_if``     smoke passes, 9,598 checks, 151,047 cycles 14.8 min, 2.0 min
 ``make netlist-unit-loops``      smoke passes, 9,598 checks, 151,047 cycles 13.7 min, 2.2 min
 ``make netlist-unit-out_mon``    smoke passes, 9,598 checks, 151,047 cycles 12.3 min, 1.3 min
-``make netlist-unit-hist_store`` not run
-``make netlist-unit-sched``      not run
+``make netlist-unit-hist_store`` smoke passes, 9,598 checks, 151,047 cycles 10.6 min, 1.3 min
+``make netlist-unit-sched``      smoke passes, 9,598 checks, 151,047 cycles 13.4 min, 1.4 min
 ``make netlist-unit-mon``        not run
 ``make netlist-unit-ctrl``       not run
 ``make netlist-unit-fb_slicer``  not run
