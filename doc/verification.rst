@@ -491,8 +491,9 @@ Gate-level runs
 
 The synthesized netlist runs the smoke test in Verilator, one unit at a time
 in the RTL top (``make netlist-smoke``), and the whole engine's netlist runs a
-reset check from X in Icarus (``make netlist-xcheck``), both outside CI. The physical design document describes how the netlist and
-the cell models are put together. The reset check is our own testbench,
+reset check from X in Icarus (``make netlist-xcheck``), both outside CI. The
+physical design document describes how the netlist and the cell models are put
+together and gives the results. The reset check is our own testbench,
 ``dv/netlist/cec_netlist_xcheck_tb.v``. It checks the engine's valid, ready and
 error outputs in every cycle from the first after a reset of one edge to cycle
 700, across the pool clear, and a few register reads against values of the
