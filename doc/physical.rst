@@ -275,7 +275,7 @@ Run                              Result                                     Buil
 ``make netlist-unit-out_mon``    smoke passes, 9,598 checks, 151,047 cycles 12.3 min, 1.3 min
 ``make netlist-unit-hist_store`` smoke passes, 9,598 checks, 151,047 cycles 10.6 min, 1.3 min
 ``make netlist-unit-sched``      smoke passes, 9,598 checks, 151,047 cycles 13.4 min, 1.4 min
-``make netlist-unit-mon``        not run
+``make netlist-unit-mon``        smoke passes, 9,598 checks, 151,047 cycles 15.6 min, 0.5 min
 ``make netlist-unit-ctrl``       not run
 ``make netlist-unit-fb_slicer``  not run
 ``make netlist-unit-adapt``      not run

@@ -122,7 +122,7 @@ gives the setup and the per-unit shares.
 | Worst setup slack as synthesized | -83.30 ns, from one flop of the array that drives 3,468 pins | `SYNTH_HIERARCHICAL=1 make synth UNIT=cec_top` |
 | Worst setup slack rebuffered | +2.28 ns, from the echo products to the echo sums of the array | `SYNTH_HIERARCHICAL=1 make synth UNIT=cec_top` |
 | Run time | 1 h 50 min wall time, 4.6 GB peak, on a shared 8-core machine | `SYNTH_HIERARCHICAL=1 make synth UNIT=cec_top` |
-| Smoke test, each unit's netlist in turn in the RTL top (Verilator) | passes for 8 of the 13 units (cec_row_seq, cec_fb_state, cec_coef_store, cec_afe_if, cec_loops, cec_out_mon, cec_hist_store, cec_sched); the others were not run | `make netlist-unit-<unit>`, which `make netlist-smoke` runs in turn |
+| Smoke test, each unit's netlist in turn in the RTL top (Verilator) | passes for 9 of the 13 units (cec_row_seq, cec_fb_state, cec_coef_store, cec_afe_if, cec_loops, cec_out_mon, cec_hist_store, cec_sched, cec_mon); the others were not run | `make netlist-unit-<unit>`, which `make netlist-smoke` runs in turn |
 | Control outputs known after reset, netlist from X (Icarus) | every valid, ready and error output 0 or 1 from the first cycle after a one-cycle reset to cycle 700, across the pool clear | `make netlist-xcheck` |
 
 | Unit | Cells | Area with macros (mm²) | Of which macros (mm²) |
@@ -199,7 +199,7 @@ cores has not been measured in its final form.
   netlist-engine` was stopped past 13 GB after 11 minutes, before any C++ was
   written), so the smoke test runs on one unit's netlist at a time (`make
   netlist-smoke`). Each unit is cut from the whole-engine netlist, not
-  synthesized alone. The units cec_mon, cec_ctrl, cec_fb_slicer, cec_adapt,
+  synthesized alone. The units cec_ctrl, cec_fb_slicer, cec_adapt,
   cec_ff_array had not been built in time and were not run.
 * The history store's appends take `bb_rd_data` straight from the block buffer
   macro into the data pins of the line macros, with no logic between but also
