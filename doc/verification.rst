@@ -816,7 +816,7 @@ Bank steering               coef_store_meet    abc pdr     unbounded         45 
 Pool bound                  coef_store_pool    k-induction unbounded, k = 24 21 s
 Frozen and padding words    coef_store_keep    k-induction unbounded, k = 16 16 s
 Regions apart               admit_region       k-induction unbounded, k = 16 84 s
-Load sum                    admit_load         BMC         30 cycles         581 s
+Load sum                    admit_load         BMC         30 cycles         270 s
 Beat order and credits      out_mon            k-induction unbounded, k = 12 5 s
 =========================== ================== =========== ================= ========
 
@@ -826,7 +826,9 @@ of the store, the evaluation and release stages of admission). They are
 proved along with the properties.
 
 The load sum is proved only to a depth of 30 cycles from reset, which is a
-bounded proof and not enough for the property as stated. With the dividers
+bounded proof and not enough for the property as stated. It runs on bitwuzla,
+which reached the depth in 270 s where yices had not passed step 29 after
+1,200 s on the same loaded machine. With the dividers
 free an evaluation takes about 11 cycles, so 30 cycles hold two commits with
 every outcome and the issues, pending ends and stops that fit between them,
 and the cover run reaches two running ports with a pending change at cycle 24

@@ -4,7 +4,7 @@ depth 30
 timeout 1200
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -D CHECK_LOAD -D CEC_NUM_PORTS=3 -D CEC_PORT_W=2 -D CEC_POOL_WORDS=256 -I . cec_ram_2p_regs.v cec_ctrl_div_free.v cec_ctrl_tree.v cec_ctrl_admit.v cec_ctrl_admit_formal.sv --top cec_ctrl_admit_formal
