@@ -555,8 +555,8 @@ the row M35 both fail their proofs.
 Formal proofs
 -------------
 
-``make formal`` runs every SymbiYosys file in ``dv/formal`` (``*.sby``), one
-task at a time, each in its own folder under ``build/formal`` and under a
+``make formal`` runs every SymbiYosys file in ``dv/formal`` (``*.sby``), as
+many tasks at once as there are cores, each in its own folder under ``build/formal`` and under a
 wall-clock limit of ``FORMAL_TIMEOUT`` seconds (1800 by default). The run
 fails unless every task ends in PASS, so a missing tool, an error, a time-out
 or an undecided proof fails it. Each proof reads the RTL unchanged through

@@ -16,36 +16,60 @@ if [ ${#configs[@]} -eq 0 ]; then
   exit 1
 fi
 
-# One run per task, each in its own work folder and under its own time limit.
-# Only a status line of PASS counts; an error, a time-out or UNKNOWN fails.
-failed=0
+# One run per task, each in its own work folder and under its own time limit,
+# as many at once as there are cores. Only a status line of PASS counts; an
+# error, a time-out or UNKNOWN fails.
+workers=${FORMAL_WORKERS:-$(nproc)}
+
+run_task() {
+  local config=$1 task=$2 name work code seconds status start
+  local args=()
+  name=$(basename "$config" .sby)
+  if [ "$task" = "-" ]; then
+    work="$build/$name"
+  else
+    work="$build/${name}_$task"
+    args=("$task")
+  fi
+  rm -rf "$work"
+  start=$(date +%s)
+  timeout "$limit" sby -f -d "$work" "$config" "${args[@]}" >"$work.log" 2>&1
+  code=$?
+  seconds=$(($(date +%s) - start))
+  status=$(cut -d' ' -f1 "$work/status" 2>/dev/null)
+  if [ $code -eq 124 ]; then
+    echo "formal: ${work##*/} TIMEOUT after ${limit} s" | tee "$work.result"
+  elif [ $code -eq 0 ] && [ "$status" = "PASS" ]; then
+    echo "formal: ${work##*/} PASS in ${seconds} s" | tee "$work.result"
+  else
+    echo "formal: ${work##*/} ${status:-ERROR} (rc $code) in ${seconds} s, see $work.log" | tee "$work.result"
+  fi
+}
+
+results=()
 for config in "${configs[@]}"; do
   name=$(basename "$config" .sby)
   tasks=$(sby --dumptasks "$config" 2>/dev/null) || tasks=""
   [ -n "$tasks" ] || tasks="-"
   for task in $tasks; do
+    while [ "$(jobs -rp | wc -l)" -ge "$workers" ]; do
+      wait -n
+    done
     if [ "$task" = "-" ]; then
-      work="$build/$name"
-      args=()
+      results+=("$build/$name.result")
     else
-      work="$build/${name}_$task"
-      args=("$task")
+      results+=("$build/${name}_$task.result")
     fi
-    rm -rf "$work"
-    start=$(date +%s)
-    timeout "$limit" sby -f -d "$work" "$config" "${args[@]}" >"$work.log" 2>&1
-    code=$?
-    seconds=$(($(date +%s) - start))
-    status=$(cut -d' ' -f1 "$work/status" 2>/dev/null)
-    if [ $code -eq 124 ]; then
-      echo "formal: ${work##*/} TIMEOUT after ${limit} s"
-      failed=1
-    elif [ $code -eq 0 ] && [ "$status" = "PASS" ]; then
-      echo "formal: ${work##*/} PASS in ${seconds} s"
-    else
-      echo "formal: ${work##*/} ${status:-ERROR} (rc $code) in ${seconds} s, see $work.log"
-      failed=1
-    fi
+    rm -f "${results[-1]}"
+    run_task "$config" "$task" &
   done
+done
+wait
+
+failed=0
+for result in "${results[@]}"; do
+  if ! grep -q " PASS in " "$result" 2>/dev/null; then
+    failed=1
+  fi
 done
 exit $failed
