@@ -179,3 +179,15 @@ equiv:
 
 clean:
 	rm -rf $(BUILD)
+
+# Layout of one unit, or of every unit in PNR_UNITS, one after another
+PNR_UNITS ?= cec_row_seq cec_fb_state cec_coef_store cec_afe_if cec_hist_store cec_out_mon cec_loops
+pnr:
+ifeq ($(origin UNIT),command line)
+	syn/pnr.sh $(UNIT)
+else
+	@status=0; for unit in $(PNR_UNITS); do syn/pnr.sh $$unit || status=1; done; exit $$status
+endif
+
+pnr-check:
+	python3 scripts/pnr_check.py $(BUILD)/pnr

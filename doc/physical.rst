@@ -4,9 +4,9 @@ Physical design
 Crocus-EC is synthesized with the OpenROAD flow on IHP SG13G2 at one 96 MHz
 core clock. The flow takes the engine whole or one unit at a time, from one
 configuration (``syn/config.mk``) and one constraint file
-(``syn/constraint.sdc``), and the same two files will serve ``make pnr``.
-Today the flow stops after synthesis and a static timing check of the
-synthesized netlist. Layout has not been run yet.
+(``syn/constraint.sdc``). Layout (``make pnr``) uses the same two files with
+a few layout settings on top, and it takes one unit at a time, because the
+whole engine is far larger than what routes in a working session.
 
 Running synthesis
 -----------------
@@ -46,7 +46,8 @@ output delay, maximum         3.125 ns     30% of the period for the receiving u
 output delay, minimum         -0.1 ns      hold time of the receiving flop
 ============================= ============ ==============================================
 
-There are no timing exceptions in the constraint file.
+There are no timing exceptions in the constraint file. Layout reads the same
+file, and there the reset input is timed like every other input.
 
 RAM macros
 ----------

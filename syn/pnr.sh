@@ -1,0 +1,97 @@
+#!/usr/bin/env bash
+# Lay out one unit with the OpenROAD flow, as in: syn/pnr.sh cec_row_seq
+set -euo pipefail
+
+unit=${1:?unit}
+stop=${PNR_STOP:-finish}
+root=$(cd "$(dirname "$0")/.." && pwd)
+out=$root/build/pnr/$unit
+export TMPDIR=/tmp
+
+# Source snapshot, kept with PNR_RESUME=1 so that make goes on from the last finished step
+if [[ ${PNR_RESUME:-0} != 1 && $stop != signoff ]]; then
+  rm -rf "$out"
+  mkdir -p "$out/syn"
+  cp -r "$root/rtl" "$out/rtl"
+fi
+cp -p "$root"/syn/cec_ram_*.v "$root"/syn/*.mk "$root"/syn/*.sdc "$root"/syn/pnr_*.tcl "$out/syn"
+(date -u && cd "$out" && sha1sum -- rtl/* syn/*) >> "$out/sources.sha1"
+
+# Unit file list, macro wrappers in place of the behavioral RAMs
+files=()
+pending=("$unit")
+while ((${#pending[@]})); do
+  module=${pending[0]}
+  pending=("${pending[@]:1}")
+  case $module in
+    cec_ram_1p | cec_ram_2p) file=$out/syn/$module.v ;;
+    *) file=$out/rtl/$module.v ;;
+  esac
+  [[ " ${files[*]} " == *" $file "* ]] && continue
+  if [[ ! -f $file ]]; then
+    echo "pnr.sh: no source for module $module" >&2
+    exit 1
+  fi
+  files+=("$file")
+  pending+=($(grep -oE '^\s*cec_[a-z0-9_]+' "$file" | tr -d ' \t' | sort -u || true))
+done
+
+# Sign-off figures per corner, read by scripts/pnr_check.py
+cat > "$out/signoff.tcl" <<'TCL'
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 6_final.odb 6_final.sdc
+read_spef $::env(RESULTS_DIR)/6_final.spef
+
+set report [open $::env(REPORTS_DIR)/pnr_signoff.rpt w]
+foreach corner {slow fast} {
+  set scene [sta::find_scene $corner]
+  foreach {check kind} {setup max hold min} {
+    puts $report "$check $corner [sta::format_time [sta::worst_slack_scene $scene $kind] 3]"
+  }
+}
+
+# Routing
+set signal_nets 0
+set unrouted 0
+foreach net [[ord::get_db_block] getNets] {
+  if { [$net getSigType] in {POWER GROUND} || [$net isSpecial] } {
+    continue
+  }
+  if { [llength [$net getITerms]] + [llength [$net getBTerms]] < 2 } {
+    continue
+  }
+  incr signal_nets
+  if { [$net getWire] eq "NULL" } {
+    incr unrouted
+  }
+}
+puts $report "nets $signal_nets"
+puts $report "unrouted $unrouted"
+
+# Size
+set die [[ord::get_db_block] getDieArea]
+puts $report "die [ord::dbu_to_microns [$die dx]] [ord::dbu_to_microns [$die dy]]"
+
+# Supply connectivity, macro supply pins included
+foreach net {VDD VSS} {
+  puts $report "power $net [check_power_grid -net $net]"
+}
+close $report
+TCL
+
+flow=(nice -n 10 make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$out/syn/pnr.mk" WORK_HOME="$out"
+  DESIGN_NAME="$unit" VERILOG_FILES="${files[*]}" VERILOG_INCLUDE_DIRS="$out/rtl")
+
+# PNR_STOP=signoff repeats only the sign-off report of a finished run
+start=$(date +%s)
+status=0
+if [[ $stop != signoff ]]; then
+  echo "started $(date -u +%FT%TZ) stop $stop" >> "$out/run.txt"
+  "${flow[@]}" "$stop" > "$out/flow.log" 2>&1 || status=$?
+  echo "flow $status minutes $(( ($(date +%s) - start) / 60 ))" >> "$out/run.txt"
+fi
+if ((status == 0)) && [[ $stop == finish || $stop == signoff ]]; then
+  "${flow[@]}" RUN_SCRIPT="$out/signoff.tcl" RUN_LOG_NAME_STEM=signoff run >> "$out/flow.log" 2>&1 || status=$?
+  echo "signoff $status" >> "$out/run.txt"
+fi
+exit $status

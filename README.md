@@ -81,6 +81,8 @@ make lint elab test equiv mutants
 | `make equiv` | eqy proofs that the surviving mutants in `dv/formal` are equivalent to the RTL |
 | `make mutants` | the one-line RTL mutants of the units listed for CI, each against its test |
 | `make synth` | synthesis and pre-layout timing of one unit or the whole engine, see the physical design document |
+| `make pnr` | layout of one unit (`UNIT=<module>`) or of the units in `PNR_UNITS`, one at a time, with the OpenROAD flow |
+| `make pnr-check` | reads every layout run in `build/pnr/` and fails on a missing report, an unrouted net, a DRC violation or a negative slack |
 
 ## Measured results
 
