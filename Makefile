@@ -22,7 +22,7 @@ MODEL_SRC := dv/model/cec_model.c dv/model/cec_model_loops.c dv/model/cec_model_
 
 .PHONY: all lint elab test model-test model-test-build echo echo-build echo-default echo-256 regs-test \
 	regs-test-build tb-build echo-rtl synth loops mutants mutants-draw equiv clean syn-unit-coef_store \
-	syn-unit-coef_store-build syn-tb-build
+	syn-unit-coef_store-build syn-tb-build pnr pnr-check
 
 all: lint elab test
 

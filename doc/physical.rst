@@ -268,11 +268,206 @@ control, ``lane_count`` runs through 23 cells into the lane counter
 now registers the active configuration before ``cfg_rd_data`` leaves it, and
 the scheduler registers the descriptor, so neither path starts at a macro.
 
+Layout
+------
+
+``make pnr UNIT=<module>`` lays out one module with the stock OpenROAD flow,
+and ``make pnr`` lays out the units of ``PNR_UNITS`` one after another. The
+target calls ``syn/pnr.sh``, which works like the synthesis script in
+``build/pnr/<module>/``. It copies the sources, the RAM wrappers and the flow
+settings into that folder, collects the module's files, and runs the flow
+from synthesis to the finished layout with ``syn/pnr.mk``. That file includes
+``syn/config.mk`` and ``syn/constraint.sdc`` unchanged and adds the layout
+settings below. At the end the script times the final netlist with its
+extracted parasitics at both corners and counts the signal nets without a
+route (``pnr_signoff.rpt``). Each run is niced and uses three threads, and we
+run at most two at a time.
+
+``make pnr-check`` runs ``scripts/pnr_check.py`` over every folder in
+``build/pnr/``. For each run it reads the run record, our sign-off report, the
+last violation count of the detailed router in ``5_2_route.log``, the design
+area in ``6_report.log``, the cell count in ``6_report.json`` and the worst
+setup slack in the flow's own ``6_finish.rpt``, which must agree with ours. A
+missing file or section, a line it cannot parse, a flow that stopped or was
+stopped early, an unrouted net, a DRC violation or a negative setup or hold
+slack at either corner fails the run, and the target fails if any run fails.
+
+============================== ===================================================
+Setting                        Value
+============================== ===================================================
+corners                        ``slow`` (1.08 V, 125 C) and ``fast`` (1.32 V, -40 C)
+hold margin                    0.2 ns (``HOLD_SLACK_MARGIN``)
+core margin                    20 um, which holds the platform's power ring
+die without macros             from the cell area at 40% core utilization
+die with macros                fixed per unit in ``syn/pnr.mk``
+placement density              0.60
+macro halo                     20 um, placement blockage 10 um
+fill cells                     ``sg13g2_fill_1`` and ``sg13g2_fill_2`` only
+============================== ===================================================
+
+Decap cells are left out of the fill because two of them side by side break
+the Metal1 spacing rule M1.b in the PDK's DRC deck.
+
+Macros and power
+~~~~~~~~~~~~~~~~
+
+The power grid (``syn/pnr_pdn.tcl``) is the platform's grid of Metal1 rails,
+TopMetal1 and TopMetal2 stripes and a ring in the core margin, with a grid
+over every SRAM macro added. The macro pins ``VDD!`` and ``VDDARRAY!`` are
+joined to ``VDD`` and ``VSS!`` to ``VSS``. These pins are vertical Metal4
+bars, ``VDD!`` over the lower 39 um of the macro and ``VDDARRAY!`` above it,
+so horizontal Metal5 stripes every 15 um cross all three and are joined to
+the Metal4 bars below them and to the TopMetal1 stripes above them.
+
+Every signal pin of a macro sits on its lower edge, more than 100 signals and
+as many tie-offs along 400 to 800 um. ``syn/pnr_macros.tcl`` therefore
+places the macros in two stacks at the left and right core edges, all in
+the R0 orientation, with a 100 um channel below each macro for its own pins,
+and the logic between the stacks. Standard cells may sit in the channels, up
+to 10 um from a macro, so that the tie cells and buffers of a pin are placed
+beside it. We first let the flow's macro placer arrange the feedback state
+unit. It put two pin edges into one channel and kept the channels free of
+cells, and global routing still overflowed there after 30 extra iterations,
+with 40 um and with 100 um channels.
+
+Hold repair puts a buffer on nearly every macro data pin, because the
+macros need up to 0.34 ns of hold at the fast corner. In a small macro unit
+that is more buffers than the 20% of the design that ``repair_timing``
+allows, and the flow stopped in clock tree synthesis. ``syn/pnr_repair.tcl``
+raises the limit for the clock tree and global routing steps.
+
+What is laid out
+~~~~~~~~~~~~~~~~
+
+A unit of 40,000 cells or fewer is laid out whole. A larger unit is to be
+laid out as its own submodules, each at its full size and as the unit
+instantiates it, so that every kind of path of the unit is kept, and what is
+left out is named below. No unit of that size has been laid out yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 22 8 9 7 8 8 6 8 7 20
+
+   * - Unit
+     - Laid out
+     - Cells
+     - Area (mm²)
+     - Util.
+     - Setup slow (ns)
+     - Hold fast (ns)
+     - DRC
+     - Unrouted
+     - Time (min)
+     - Result
+   * - cec_row_seq
+     - whole
+     - 969
+     - 0.011
+     - 50%
+     - 0.745
+     - 0.195
+     - 0
+     - 0
+     - 15
+     - pass
+   * - cec_fb_state
+     - whole, 10 macros
+     - 6,043
+     - 1.04
+     - 47%
+     - -0.289
+     - 0.205
+     - 0
+     - 0
+     - 47
+     - miss, setup at the slow corner
+   * - cec_coef_store
+     - whole, 16 macros
+     - n/a
+     - n/a
+     - n/a
+     - n/a
+     - n/a
+     - n/a
+     - n/a
+     - n/a
+     - not finished, in detailed routing at the deadline
+
+The miss in the feedback state unit is a port path. The input
+``slot_desc`` reaches the address pins of the state macros through two
+multiplexers and no register. The macros need up to 0.34 ns of hold, and
+with the 0.1 ns minimum input delay and the 0.2 ns hold margin, hold repair
+put four delay cells (about 2.3 ns) on that path, which then runs 1.2 mm to
+the far macro stack. The path starts after the 3.125 ns input budget,
+arrives at 12.44 ns and misses the macro's setup by 0.289 ns. Registering the read address in the unit,
+with the extra cycle taken up by the state read, or a larger minimum delay
+budget on this input would remove it. Neither was done here, so the unit is
+listed as a miss. Its third run is the one in the table. The first two used
+the flow's macro placer and were stopped in global routing, which still
+overflowed in the channels after 30 extra iterations. The third stopped
+after 7 minutes in clock tree synthesis at the buffer limit described above
+and was started again with the limit raised, so its 47 minutes include that
+segment.
+
+The coefficient store was run three times. The first run, with the flow's
+macro placer, overflowed in global routing like the feedback state unit and
+was stopped. In the second, global placement with routability driven
+inflation had not converged after 3,600 iterations and was stopped, and the
+third run placed the macros as above with routability driven placement off.
+That run was still in detailed routing when these results were taken, with
+2,613 violations left after the third pass of the router (7,268 after the
+first), most of them Metal2 shorts and spacing faults. It counts as not
+finished.
+
+Units not laid out
+~~~~~~~~~~~~~~~~~~
+
+The units below have not been laid out yet. Each run on the shared machine
+took much longer than the figures for an idle one (15 minutes for the 969
+cells of the row sequencer, most of it in the router's pin access), and only
+two runs were kept going at a time.
+
+=============== ======== ================================================================
+Unit            Cells    State
+=============== ======== ================================================================
+cec_afe_if      12,212   not finished, in global routing at the deadline
+cec_hist_store  16,645   not run
+cec_out_mon     20,879   not run
+cec_loops       15,061   not run
+cec_sched       41,228   not run, and above 40,000 cells, so it needs a reduced size
+cec_mon         54,812   not run (its submodules are ``cec_mon_phase``, ``cec_mon_power``
+                         and ``cec_mon_square``)
+cec_ctrl        72,139   not run (``cec_ctrl_admit``, ``cec_ctrl_apb``, ``cec_ctrl_div``,
+                         ``cec_ctrl_tree``)
+cec_fb_slicer   75,078   not run (``cec_fb_phase``, about 30,000 cells each, and
+                         ``cec_fb_capture``)
+cec_adapt       96,568   not run (``cec_adapt_grad``, ``cec_adapt_lane``)
+cec_ff_array    231,633  not run, it has no submodules to split it by yet
+=============== ======== ================================================================
+
+The scheduler is 3% over the limit, and its port count cannot be lowered by
+a parameter today, because the ready scan and the EDF tree are written for
+48 ports (six groups of eight, then 48 to 12 to 3 in the tree).
+
+Every figure in the table was measured by ``make pnr UNIT=<unit>`` and read
+by ``make pnr-check``. The cell count is the final instance count without
+fill cells, with buffers, tie cells and macros. The area and utilization are
+those that the flow reports for the finished layout (cells and macros over
+the core). Setup slack is taken at the slow corner and hold slack at the fast
+corner, both after extraction of the routed layout.
+
 Known limits
 ------------
 
-* Layout has not been run, so ``make pnr`` has no results. The macro power
-  grid, die size and macro placement are not configured yet.
+* Only three units have been laid out, and the feedback state unit misses
+  setup at the slow corner on a port path. No KLayout DRC or LVS has been
+  run on the layouts, so the DRC figures are those of the detailed router.
+* The macro power grid was checked for connectivity only
+  (``check_power_grid`` on ``VDD`` and ``VSS``). The PDN step also warns
+  (PDN-0110) where a Metal5 stripe only touches the end of a ``VDD!`` bar and
+  no via fits, and no IR drop analysis was run.
+* A layout folder holds a snapshot of the sources but not the commit it came
+  from.
 * ``cec_top`` has not been synthesized, so the full-size figures of
   ``make synth`` are missing. On a shared machine the coarse passes took 15
   minutes, and ABC had not finished mapping the whole engine after 22 minutes

@@ -37,6 +37,10 @@ ifneq ($(UNIT_DIE_$(DESIGN_NAME)),)
   DIE_HEIGHT := $(word 2,$(UNIT_DIE_$(DESIGN_NAME)))
   export DIE_AREA = 0 0 $(DIE_WIDTH) $(DIE_HEIGHT)
   export CORE_AREA = 20 20 $(shell echo $$(($(DIE_WIDTH) - 20))) $(shell echo $$(($(DIE_HEIGHT) - 20)))
+  # The congestion estimate of global placement sees the macro pin rows as
+  # overflow, and in the coefficient store it inflated the cells again and
+  # again for over 2,000 iterations, so placement is not routability driven here.
+  export GPL_ROUTABILITY_DRIVEN = 0
 else
   export CORE_UTILIZATION ?= 40
 endif

@@ -107,6 +107,17 @@ symbols, where the echo reduction read over APB (10 log of EST_POWER over
 RES_POWER) agrees with the testbench's figure to within 2.7 dB, the residual
 power words being only 12 to 856 counts.
 
+Layout runs one unit at a time (`make pnr UNIT=<module>`), each unit whole
+up to 40,000 cells and otherwise as its submodules. What has been laid out so
+far, read by `make pnr-check`:
+
+| Unit | Laid out | Left out | Result |
+|---|---|---|---|
+| cec_row_seq | whole | nothing | routed, no DRC violation, setup +0.745 ns slow, hold +0.195 ns fast |
+| cec_fb_state | whole with its 10 macros | nothing | routed, no DRC violation, setup -0.289 ns slow (miss), hold +0.205 ns fast |
+| cec_coef_store | whole with its 16 macros | nothing | not finished (in detailed routing when this was written) |
+| every other unit | nothing | the whole unit | not run, see the physical design document |
+
 Synthesis before placement is described in the physical design document, with
 the make target of every figure. The whole engine of this release, synthesized
 with its hierarchy kept (`SYNTH_HIERARCHICAL=1 make synth UNIT=cec_top`), maps
@@ -172,8 +183,16 @@ cores has not been measured in its final form.
   phase in data mode loses part of its echo reduction until it adapts again.
   The bring-up order (acquire, then train, then track) is proposed in the
   datapath document and not tested.
-* No layout (`make pnr`) has been made, and the whole-engine timing above is
-  before placement with an ideal clock. The unit table in the physical design
+* Layout (`make pnr`) covers only part of the engine, and `make pnr-check`
+  fails. The row sequencer is laid out and passes. The feedback state unit
+  routes with no DRC violation but misses setup at the slow corner by
+  0.289 ns, on the input `slot_desc` that reaches the state macro addresses
+  through two multiplexers and hold delay cells with no register. The
+  coefficient store's run is described in the physical design document, and
+  the other units have not been laid out. For those above 40,000 cells the
+  split into submodules is named there but not run, and the scheduler
+  (41,228 cells) cannot be reduced by a parameter today. The whole-engine
+  timing above is before placement with an ideal clock. The unit table in the physical design
   document comes from unit runs that predate the pipelining changes of this
   release. The feedback phase's stage for the second feedback tap still
   has about 36 logic cells, above the house limit of about 25, and a few
