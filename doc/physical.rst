@@ -305,8 +305,9 @@ macro halo                     20 um, placement blockage 10 um
 fill cells                     ``sg13g2_fill_1`` and ``sg13g2_fill_2`` only
 ============================== ===================================================
 
-Decap cells are left out of the fill because two of them side by side break
-the Metal1 spacing rule M1.b in the PDK's DRC deck.
+Decap cells are left out of the fill because two of them side by side are
+known to break the Metal1 spacing rule M1.b of the PDK's KLayout DRC deck,
+which the router does not check. We have not run that deck ourselves.
 
 Macros and power
 ~~~~~~~~~~~~~~~~

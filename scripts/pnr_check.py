@@ -119,7 +119,9 @@ def check_unit(folder):
 
     run = parse_run(folder / "run.txt")
     if "flow" not in run:
-        raise Failure("run not finished")
+        stages = sorted(logs.glob("*.log"), key=lambda path: path.stat().st_mtime)
+        last = stages[-1].name.split(".")[0] if stages else "synthesis"
+        raise Failure(f"run not finished, last step {last}")
     if run["flow"] != 0:
         raise Failure(f"flow failed (exit {run['flow']}) after {run['minutes']} minutes")
     if run["stop"] != "finish":
