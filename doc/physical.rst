@@ -415,9 +415,10 @@ macro placer, overflowed in global routing like the feedback state unit and
 was stopped. In the second, global placement with routability driven
 inflation had not converged after 3,600 iterations and was stopped, and the
 third run placed the macros as above with routability driven placement off.
-That run was still in detailed routing when these results were taken, with
-2,613 violations left after the third pass of the router (7,268 after the
-first), most of them Metal2 shorts and spacing faults. It counts as not
+That run was still in detailed routing when these results were taken. The
+router had reached no violations twice (7,268 after its first pass), and it
+was in its third round of antenna repair, with two nets still over the
+antenna ratio after the second round. It counts as not
 finished.
 
 Units not laid out
@@ -431,7 +432,7 @@ two runs were kept going at a time.
 =============== ======== ================================================================
 Unit            Cells    State
 =============== ======== ================================================================
-cec_afe_if      12,212   not finished, in global routing at the deadline
+cec_afe_if      12,212   not finished, in detailed routing at the deadline
 cec_hist_store  16,645   not run
 cec_out_mon     20,879   not run
 cec_loops       15,061   not run
