@@ -392,7 +392,7 @@ left out is named below. No unit of that size has been laid out yet.
      - n/a
      - n/a
      - n/a
-     - not finished, in detailed routing at the deadline
+     - not finished, final report running at the deadline
 
 The miss in the feedback state unit is a port path. The input
 ``slot_desc`` reaches the address pins of the state macros through two
@@ -415,10 +415,9 @@ macro placer, overflowed in global routing like the feedback state unit and
 was stopped. In the second, global placement with routability driven
 inflation had not converged after 3,600 iterations and was stopped, and the
 third run placed the macros as above with routability driven placement off.
-That run was still in detailed routing when these results were taken. The
-router had reached no violations twice (7,268 after its first pass), and it
-was in its third round of antenna repair, with two nets still over the
-antenna ratio after the second round. It counts as not
+That run finished detailed routing with no violation and no antenna
+fault after three rounds of antenna repair, and it was still writing its
+final report when these results were taken, so it has no sign-off figures. It counts as not
 finished.
 
 Units not laid out

@@ -115,7 +115,7 @@ far, read by `make pnr-check`:
 |---|---|---|---|
 | cec_row_seq | whole | nothing | routed, no DRC violation, setup +0.745 ns slow, hold +0.195 ns fast |
 | cec_fb_state | whole with its 10 macros | nothing | routed, no DRC violation, setup -0.289 ns slow (miss), hold +0.205 ns fast |
-| cec_coef_store | whole with its 16 macros | nothing | not finished, still in antenna repair and rerouting when this was written |
+| cec_coef_store | whole with its 16 macros | nothing | routed with no DRC violation, final report and sign-off timing not finished |
 | every other unit | nothing | the whole unit | not run, see the physical design document |
 
 Synthesis before placement is described in the physical design document, with
