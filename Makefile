@@ -31,7 +31,7 @@ MODEL_SRC := dv/model/cec_model.c dv/model/cec_model_loops.c dv/model/cec_model_
 .PHONY: all lint elab test coverage model-test model-test-build echo echo-build echo-default echo-256 loop-run regs-test \
 	regs-test-build tb-build echo-rtl bringup-full longrun-full loopstep-full synth loops mutants mutants-draw equiv clean syn-unit-coef_store \
 	syn-unit-coef_store-build syn-tb-build formal netlist-fresh netlist-smoke netlist-engine netlist-engine-build netlist-xcheck \
-	netlist-xcheck-build netlist-xcheck-fault
+	netlist-xcheck-build netlist-xcheck-fault pnr pnr-check
 
 all: lint elab test
 
@@ -335,3 +335,15 @@ equiv:
 
 clean:
 	rm -rf $(BUILD)
+
+# Layout of one unit, or of every unit in PNR_UNITS, one after another
+PNR_UNITS ?= cec_row_seq cec_fb_state cec_coef_store cec_afe_if cec_hist_store cec_out_mon cec_loops
+pnr:
+ifeq ($(origin UNIT),command line)
+	syn/pnr.sh $(UNIT)
+else
+	@status=0; for unit in $(PNR_UNITS); do syn/pnr.sh $$unit || status=1; done; exit $$status
+endif
+
+pnr-check:
+	python3 scripts/pnr_check.py $(BUILD)/pnr
