@@ -563,15 +563,15 @@ left out is named below. No unit of that size has been laid out yet.
      - miss, setup at the slow corner
    * - cec_coef_store
      - whole, 16 macros
-     - n/a
-     - n/a
-     - n/a
-     - n/a
-     - n/a
-     - n/a
-     - n/a
-     - n/a
-     - not finished, final report running at the deadline
+     - 10,600
+     - 1.42
+     - 46%
+     - 0.424
+     - 0.059
+     - 0
+     - 0
+     - 65
+     - pass, hold below the 0.2 ns margin
 
 The miss in the feedback state unit is a port path. The input
 ``slot_desc`` reaches the address pins of the state macros through two
@@ -595,9 +595,10 @@ was stopped. In the second, global placement with routability driven
 inflation had not converged after 3,600 iterations and was stopped, and the
 third run placed the macros as above with routability driven placement off.
 That run finished detailed routing with no violation and no antenna
-fault after three rounds of antenna repair, and it was still writing its
-final report when these results were taken, so it has no sign-off figures. It counts as not
-finished.
+fault after three rounds of antenna repair. Its sign-off timing has no
+negative slack at either corner, but the worst hold slack at the fast corner
+(0.059 ns) is below the 0.2 ns margin that hold repair aims at. The AFE
+interface's run was stopped in detailed routing and counts as not finished.
 
 Units not laid out
 ~~~~~~~~~~~~~~~~~~

@@ -64,29 +64,33 @@ is Verilog-2005 for one 96 MHz clock on IHP SG13G2.
 
 ## Build and test
 
-The tools are Verilator 5, slang, Yosys with `read_slang`, eqy, ccache, gcc and
-Python 3. `.ci/run` installs what it can and runs the test command:
+The tools are Verilator 5, slang, Yosys with `read_slang`, SymbiYosys with
+yices and bitwuzla, eqy, Icarus Verilog, ccache, gcc and Python 3. `.ci/run`
+installs what it can and runs the test command:
 
 ```
-make lint elab test equiv mutants formal
+make lint elab test coverage formal mutants
 ```
 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the shipped build (`rtl/cec.f`) and on the build with the synthesis RAM wrappers |
 | `make elab` | Yosys elaboration of `cec_top`, failing on a latch, loop, undriven or multiply driven net |
-| `make test` | model self-test, both echo runs, register header check, unit testbenches of the coefficient store, scheduler, adaptation, loops and monitors, the coefficient store testbench and the smoke test on the synthesis RAM wrappers, and the top-level tests of `dv/tests/top_tests.txt`, each testbench built once and the tests run in parallel |
-| `make top-NAME` | one top-level test (`SEED=N` selects the seed) |
-| `make echo` | the C-level echo-training run of both models (`echo-default` and `echo-256` split its cases) |
-| `make echo-rtl` | the RTL echo test for the full 60,000 symbols |
-| `make equiv` | eqy proofs that the surviving mutants in `dv/formal` are equivalent to the RTL |
-| `make formal` | SymbiYosys proofs at small sizes of every `dv/formal/*.sby`, see the verification document |
-| `make mutants` | the one-line RTL mutants of the units listed for CI, each against its test |
-| `make synth` | synthesis and pre-layout timing of one unit or the whole engine, see the physical design document |
-| `make netlist-smoke` | the top-level smoke test in Verilator with each unit of the synthesized netlist in turn in the RTL top, outside CI |
-| `make netlist-engine` | the same test on the whole engine's netlist, which needs more than 12 GB to build |
-| `make netlist-xcheck` | the synthesized netlist in Icarus from X, failing on any unknown control output after reset, outside CI |
-| `make netlist-xcheck-fault` | the same check on a netlist copy with a deliberate test bug, which must fail it |
+| `make test` | model self-test, both echo runs, register header check, unit testbenches of the coefficient store, scheduler, adaptation, loops and monitors, the AFE interface testbench in Icarus, the coefficient store testbench and the smoke test on the synthesis RAM wrappers, and the top-level tests of `dv/tests/top_tests.txt`, each testbench built once with line, branch and cover-point coverage and the tests run in parallel |
+| `make coverage` | merges the coverage of the last `make test` and fails on a module under 90% of its lines or branches, an unlisted exclusion or a cover point never hit |
+| `make formal` | SymbiYosys proofs at small sizes of every `dv/formal/*.sby` |
+| `make mutants` | the eqy proofs of the equivalent mutants (`make equiv`), then the one-line RTL mutants of the units listed for CI, each against its test |
+| `make top-NAME`, `make unit-NAME` | one top-level or unit test (`SEED=N` selects the seed) |
+| `make echo`, `make echo-rtl` | the C-level echo-training run of both models, and the RTL echo test for the full 60,000 symbols |
+| `make loop-run` | the closed-loop runs of the double-precision model behind the datapath document's loop figures |
+| `make bringup-full`, `make longrun-full`, `make loopstep-full` | the bring-up, long-run and step tests at the datapath document's lengths, outside CI |
+| `make synth` | synthesis and pre-layout timing of one unit or the whole engine |
+| `make pnr`, `make pnr-check` | layout of one unit or a list of units, and the check of every layout run's reports |
+| `make netlist-smoke`, `make netlist-engine` | the top-level smoke test with each unit of the synthesized netlist in turn in the RTL top, and with the whole engine's netlist (which needs more than 12 GB to build) |
+| `make netlist-xcheck`, `make netlist-xcheck-fault` | the synthesized netlist in Icarus from X, failing on any unknown control output after reset, and the same check on a copy with a deliberate test bug, which must fail it |
+
+Synthesis, layout and the netlist runs are outside CI, and the physical design
+and verification documents describe them.
 
 ## Measured results
 
@@ -123,8 +127,11 @@ power words being only 12 to 856 counts.
 The whole engine is synthesized with its hierarchy kept by
 `SYNTH_HIERARCHICAL=1 make synth UNIT=cec_top`, which also times it before
 placement (data pins only, ideal clock, slow corner). The figures below come
-from that target on the RTL of commit 50d5b0d. The physical design document
-gives the setup and the per-unit shares.
+from that target on the RTL at the start of this release (commit 50d5b0d),
+before the changes to the timing loop, the split of the array and the timing
+fixes. The run takes about two hours on a shared machine and has not been
+repeated on the current RTL, and the gate-level runs used its netlist. The
+physical design document gives the setup and the per-unit shares.
 
 | Figure | Measured | Make target |
 |---|---|---|
@@ -153,13 +160,21 @@ gives the setup and the per-unit shares.
 | cec_row_seq | 790 | 0.01 | 0 |
 | cec_top | 642,331 | 14.64 | 6.12 |
 
-The netlist is also simulated, outside CI. In Icarus the whole engine's
-netlist starts from X and must bring every valid, ready and error output to a
-known value from the first cycle after reset (`make netlist-xcheck`). The
-whole engine's netlist does not build in Verilator within 12 GB, so the smoke
-test runs unit by unit, with each unit's part of the same netlist in the RTL
-top in turn (`make netlist-smoke`). The physical design document lists which
-units have run.
+Layout runs one unit at a time (`make pnr UNIT=<module>`), each unit whole up
+to 40,000 cells and otherwise as its submodules. The runs below were made on
+the RTL at the start of this release, before the slot descriptor and the
+configuration word grew by seven bits for the timing loop's reference tap.
+What has been laid out, read by `make pnr-check`:
+
+| Unit | Laid out | Left out | Result |
+|---|---|---|---|
+| cec_row_seq | whole | nothing | routed, no DRC violation, setup +0.745 ns slow, hold +0.195 ns fast |
+| cec_fb_state | whole with its 10 macros | nothing | routed, no DRC violation, setup -0.289 ns slow (miss), hold +0.205 ns fast |
+| cec_coef_store | whole with its 16 macros | nothing | routed, no DRC violation, setup +0.424 ns slow, hold +0.059 ns fast (below the 0.2 ns margin) |
+| cec_afe_if | nothing | the whole unit | run stopped in detailed routing, not finished |
+| every other unit | nothing | the whole unit | not run, see the physical design document |
+
+VERIFICATION_PLACEHOLDER
 
 ## Documents
 
@@ -168,17 +183,13 @@ The documents are in `doc/`, in reStructuredText:
 * Interface: ports, reset, TDM bus and commands, APB4, AXI4-Stream, registers, commit and admission
 * Datapath and unit interfaces: row format, arithmetic, slot timing, loops, monitors and the signals between units
 * Design review: the review findings, their fixes and the tests that cover them
-* Verification: testbench, tests, checkers, mutants and equivalence runs
-* Models: the C models and the echo run
-* Physical design: synthesis and timing setup and results
+* Verification: testbench, tests, checkers, mutants and equivalence runs, formal proofs, coverage and gate-level runs
+* Models: the C models, the echo run and the closed-loop runs
+* Physical design: synthesis, layout and timing setup and results
 
 `sw/cec_regs.h` is the register header for software.
 
-CI (`.ci/run`) aims at 60 minutes on two cores. Pinned to two cores of a shared
-machine, lint, elaboration, `make test` and `make equiv` took 24.5 minutes
-together. The mutant run took 15 minutes on two cores when it was last
-measured, before the loop and monitor rows were added, so the whole run on two
-cores has not been measured in its final form.
+CI_PLACEHOLDER
 
 ## Known issues
 
@@ -193,65 +204,57 @@ cores has not been measured in its final form.
   1.05 dB from the double-precision model, against 1 dB. Two roundings of the
   update were tried (a dither was worse, round half to even is kept). With the
   noise 75 dB down the 256-tap gap is 0.73 to 1.69 dB.
+* `make top-bringup` fails and is listed. On the 6 km loop at PAM-4 the echo
+  reduction reads 60.93 dB over APB when the short run leaves training, at the
+  first reading of 60 dB, while the testbench measures 59.89 dB over the last
+  64 training blocks. Every beat matched the model. The datapath document's
+  bring-up now runs training for its full 60,000 symbols for that reason, but
+  the short run of `make test` still leaves at the first reading to stay near
+  ten minutes, and `make bringup-full` has not been run. With `SEED=2` the
+  PAM-16 port on the 300 m loop ends the shortened first step (2,048 blocks
+  instead of 8,192) with its equalizer not yet learned, and in data mode its
+  phase moves two steps and two decisions differ from the far end, again with
+  every beat matching the model.
 * The timing loop locks where the first precursor at the slicer is zero, and
-  its lock is unique only with the equalizer's cursor and precursor taps held
-  (MODE.REF and HOLD). The bring-up that provides them (equalizer first with
-  the timing loop off, then echo training, then data mode) runs on the RTL in
-  `make top-bringup`, `make top-longrun` and `make top-loopstep`, with 2,048
-  blocks in its first step instead of 8,192 to keep them near ten minutes of
-  CPU each. The full-length runs (`make bringup-full`, `make longrun-full`,
-  `make loopstep-full`, 25 minutes to an hour each) exist but have not been
-  run, so the MSE drift over 20,480 blocks, the MSE after a phase or level
-  step, and PAM-16 on the 1,200 m loop are not measured on the RTL. In the
-  double-precision model (`make loop-run`) the lock held on every case with
-  decisions that are mostly right, but on the 2 km loop at PAM-16 and 32 and
-  the 3.5 km loop at PAM-32 the equalizer of the first step leaves an MSE of
-  0.2 to 0.6 level² and the phase wanders by up to four steps. At PAM-16 the
-  MSE takes up to 16,000 blocks to come back within 1 dB after a phase or
-  level step, because the canceller re-adapts slowly at its data-mode step.
-* `make top-bringup` fails and is listed: on the 6 km loop at PAM-4 the echo
-  reduction reads 60.93 dB over APB when training ends, as the bring-up
-  prescribes, while the testbench measures 59.89 dB over the last 64 training
-  blocks. Every beat matched the model. With `SEED=2` the training checks pass,
-  but the PAM-16 port on the 300 m loop ends its shortened first step with an
-  MSE of -4.7 dB level², and in data mode its phase moves two steps, two
-  decisions differ from the far end and the residual echo is only 29.6 dB
-  below the echo. Again every beat matched the model, so the 2,048-block first
-  step is too short for PAM-16 there, and only the full run follows the
-  specification's 8,192 blocks.
-* The MSE tolerance of 3 dB around the datapath formula and the drift limit of
-  1 dB between 4,096-block means are ours, because the specification gives
-  neither. The formula's F is given only for the 1,200 m loop with 8 feedback
-  taps, so the other ports' MSE is printed and not checked.
-* The +3 dB far-end step of `make top-loopstep` on the 300 m loop clips 250
-  blocks at full scale, because the plant scales echo plus far end to a 0.9
-  peak and the bring-up keeps the AFE gain loop off.
-  the timing loop off, then echo training, then data mode) and its figures come
-  from the double-precision model (`make loop-run`), not from the RTL. There
-  data mode makes no decision error at PAM-4 on all five test loops and at
-  PAM-16 on the 300 m and 1,200 m loops, and the figures cover only those. At
-  PAM-16 on the longer loops and at PAM-32 the decisions are 2% to 75% wrong,
-  and on the 2 km loop at PAM-32 g sits at its clamp. At PAM-16 the MSE takes
-  up to 16,000 blocks to come back within 1 dB after a phase or level step,
-  which we take to be the canceller re-adapting at its data-mode step. The loop dithers between the two steps either side of its
-  lock, and each command moves the echo path, so on the 6 km loop at PAM-16 the
-  data-mode MSE is 0.12 level² against 0.024 with the loop open.
-* No layout (`make pnr`) has been made, and the whole-engine timing above is
-  before placement with an ideal clock. The whole-engine run gives no slack
-  per unit, and the unit runs that did were made on older RTL. The feedback phase's stage for the second feedback tap still
-  has about 36 logic cells, above the house limit of about 25, and a few
-  combinational enables (`row_valid` at the array operands, the feedback
-  phase's start, `hold1_valid_next` in the adaptation unit) and the feedback
-  capture bank select `run_bank_reg` (about 600 loads) are not duplicated.
-* The whole engine's netlist does not build in Verilator within 12 GB (`make
-  netlist-engine` was stopped past 13 GB after 11 minutes, before any C++ was
-  written), so the smoke test runs on one unit's netlist at a time (`make
-  netlist-smoke`). Each unit is cut from the whole-engine netlist, not
-  synthesized alone. The units cec_ctrl, cec_fb_slicer, cec_adapt,
-  cec_ff_array had not been built in time and were not run.
-* The history store's appends take `bb_rd_data` straight from the block buffer
-  macro into the data pins of the line macros, with no logic between but also
-  no register.
+  the lock is unique only with the equalizer's cursor and precursor taps held
+  (MODE.REF and HOLD). The data-mode figures of the datapath document come
+  from the double-precision model (`make loop-run`) and cover only the cases
+  whose decisions are right there: PAM-4 on all five test loops and PAM-16 on
+  the 300 m and 1,200 m loops. At PAM-16 on the longer loops and at PAM-32 the
+  decisions are 2% to 75% wrong, and on the 2 km loop at PAM-32 the gain g
+  sits at its clamp (design review L-17, open). The loop dithers between the
+  two phase steps either side of its lock, and each command moves the echo
+  path, so on the 6 km loop at PAM-16 the data-mode MSE is 0.12 level² against
+  0.024 with the loop open. At PAM-16 the MSE takes up to 16,000 blocks to come
+  back within 1 dB after a phase or level step.
+* The RTL bring-up tests run at shortened lengths in `make test`.
+  LONGRUN_PLACEHOLDER
+  The MSE tolerance of 3 dB around the datapath formula and the drift limit of
+  1 dB between 4,096-block means are the testbench's own. The +3 dB far-end
+  step of `make top-loopstep` on the 300 m loop clips 250 blocks at full scale,
+  because the plant scales echo plus far end to a 0.9 peak and the bring-up
+  keeps the AFE gain loop off.
+* Layout (`make pnr`) covers only part of the engine, and `make pnr-check`
+  fails. The row sequencer passes. The feedback state unit routes with no DRC
+  violation but misses setup at the slow corner by 0.289 ns, on the input
+  `slot_desc`, which reaches the state macro addresses through two
+  multiplexers and hold delay cells with no register. The coefficient store
+  passes, with its fast-corner hold slack (0.059 ns) below the 0.2 ns margin.
+  The AFE interface's run was stopped in detailed routing, and the other units
+  have not been laid out. For those above 40,000 cells the split
+  into submodules is named in the physical design document but not run, the
+  adaptation unit's own logic (about 17,000 cells) sits in no submodule, and
+  the scheduler (41,228 cells) cannot be reduced by a parameter. No KLayout DRC
+  or LVS and no IR-drop analysis were run.
+* The whole-engine synthesis and the gate-level runs are of the RTL at the
+  start of this release, not of the current RTL. The whole engine's netlist
+  does not build in Verilator within 12 GB, so the smoke test runs one unit's
+  netlist at a time, each cut from the whole-engine netlist, and cec_ctrl,
+  cec_fb_slicer, cec_adapt and cec_ff_array had not been run. The gate-level
+  runs have no cell delays.
+* After the timing fixes the feedback phase's stages carry 27 or 28 logic
+  cells, a little above the house limit of about 25, with at least 3.9 ns of
+  slack before layout (unit synthesis only).
 * The admission blocking term counts Lmax + 12 cycles, the whole lead from a
   block's last strobe to the first slot that can take it (the compensation
   multiply, the ready path and the pick lead). The scheduler testbench runs
@@ -259,6 +262,19 @@ cores has not been measured in its final form.
   which is a simulation, not a proof, and it does not show that the whole lead
   is needed. Its boundary simulation also leaves out the 14-cycle delay that
   the loops and monitors add to cool-down.
+* The SymbiYosys proofs are bounded where they did not close unbounded: the
+  scheduler at 72 cycles (2 ports) and 40 cycles (4 ports, earliest deadline),
+  the feedback unit and loops queue at 80 cycles, and the utilization sum of
+  admission at 30 cycles. The proved bound of a pool access, 602 cycles from
+  request to response, is an upper bound not shown to be reached, so it
+  neither confirms nor refutes the 600 cycles that the interface document
+  states. The verification document gives every proof's size and assumptions.
+* Coverage excludes a push into a full port queue of the scheduler (four
+  branches that we hold unreachable by reasoning, with an assertion that
+  agrees, not by a proof) and the constant function of the control trees.
+  Some reachable code is still not hit (a write of OVERRUNS, AFE gain
+  positions -8 to -4, saturation of e and of the soft value), within the 90%
+  of every module. `make top-loopagc`, a known failure, writes no coverage.
 * The far-end detector keeps marking blocks after any lasting rise of the
   residual (a changed echo path as well as far-end speech) until a commit of
   the port restarts it. At 60 dB of echo reduction RES_POWER holds only tens of
@@ -273,33 +289,6 @@ cores has not been measured in its final form.
 * The AFE interface keeps its per-port assembly and command state (1,008 bits)
   in flops, because two writers can update a port in one cycle and a stop
   clears a port at once.
-* The mutant table (`dv/mutants/mutants.tsv`, deliberate test bugs applied to
-  copies) has 50 rows. Thirteen lost their lines (seven resets of data
-  registers that are loaded before use were dropped, and later rewrites of the
-  control, adaptation, loops and monitor code removed six more), and M28 does
-  not build. Of the 36 live rows, 27 are killed by their test (`make
-  mutants`), five are proved equivalent (`make equiv`), two are waived with
-  their reasons (`dv/mutants/waivers.txt`: M41, a reset value that no access
-  can see, and M42, a sign extension replicated wider than its sum, whose eqy
-  run over the whole feedback phase did not finish), and two survive and are
-  listed in `dv/mutants/survivors.txt`: M01, equivalent by reading, whose eqy
-  proof on the rewritten AFE interface did not finish, and M15, a second
-  driver on the raw-peak mask bits that `make elab` reports but no simulation
-  test sees. The loops and monitors joined the table with four rows each.
-* The SymbiYosys proofs of `make formal` (scheduler, feedback unit and loops
-  queue) are bounded, at depths of 40 to 80 cycles from reset at 2 or 4 ports,
-  because abc pdr did not close them unbounded. The verification document
-  gives their sizes, assumptions and depths.
-* Coverage has not been run. Only the
-  coefficient store testbench and the top-level smoke test run on the synthesis
-  RAM wrappers, with our own cycle models of the macros, which have no access
-  or setup times.
-* The admission proof of the utilization sum (`dv/formal/admit_load.sby`) is
-  bounded at 30 cycles from reset with per-port loads below 256, because its
-  unbounded k-induction and pdr runs did not decide. The proved bound of a pool
-  access at the coefficient store, 602 cycles from request to response at full
-  size, is an upper bound not shown to be reached, so it neither confirms nor
-  refutes the 600 cycles that the interface document states for the APB
-  access.
-  or setup times. The gate-level runs have no cell delays, and only the smoke
-  test runs on the netlist.
+* Only the coefficient store testbench and the top-level smoke test run on the
+  synthesis RAM wrappers, with our own cycle models of the macros, which have
+  no access or setup times.
