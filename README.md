@@ -174,7 +174,15 @@ What has been laid out, read by `make pnr-check`:
 | cec_afe_if | nothing | the whole unit | run stopped in detailed routing, not finished |
 | every other unit | nothing | the whole unit | not run, see the physical design document |
 
-VERIFICATION_PLACEHOLDER
+Verification figures, from the runs named:
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Line coverage of every RTL module | at least 90% | 94.6% (cec_afe_if) to 100%, six points excluded with reasons | `make coverage` |
+| Branch coverage of every RTL module | at least 90% | 91.7% (cec_ctrl_div) to 100% | `make coverage` |
+| Cover points of the test plan | every point hit | 64 of 64 | `make coverage` |
+| SymbiYosys proofs | every task passes | 12 of 12 (three are cover runs of the harnesses): bank steering, pool access bound, frozen and padding words, regions apart, beat order and credits unbounded; scheduler order, earliest deadline and deadlines, one block per port in the feedback unit and loops queue, and the utilization sum bounded | `make formal` |
+| Mutants | every live row killed, proved equivalent or waived | MUTANTS_PLACEHOLDER | `make mutants` |
 
 ## Documents
 
