@@ -517,13 +517,16 @@ proof that does not finish within ``EQY_TIMEOUT`` (1200 s) fails.
 Row   Top            How it is proved
 ===== ============== =========================================================
 M07   cec_out_mon    one partition, SAT k-induction (k up to 5)
-M11   cec_sched_edf  one partition, SAT k-induction (k up to 5)
 M17   cec_hist_store one partition, SAT k-induction (k up to 5)
 M47   cec_mon_square one partition, SAT k-induction (k up to 5)
 M01   cec_afe_if     memories mapped to flops, one partition per output, SAT
                      k-induction (k up to 5)
 M05   cec_sched_port in the scheduler's context, abc pdr (unbounded)
 ===== ============== =========================================================
+
+M11's line left the scheduler's pick tree when the tree was given empty
+nodes for the small sizes of the formal proofs, so the row counts as gone and
+its proof file was removed.
 
 M01 widens the zero padding of the block-buffer read address, and the sum is
 truncated back to the same address. Its proof maps the interface's per-port
