@@ -113,9 +113,10 @@ and verification documents describe them.
 | Bring-up, MSE of PAM-4 on the 1,200 m loop with 8 feedback taps | near 2^26 E[q²] (2.5 x 10^(-SNR/10) + F) = 100,691 (within 3 dB, our tolerance) | 168,701 (+2.2 dB); 3.10e6, 89,874 and 84,074 on the other ports, where the formula gives no F | `make top-bringup` |
 | Residual echo in data mode (design review L-8) | 40 to 50 dB below the echo | 49.5 to 59.5 dB in bring-up, 45.2 dB in the long run | `make top-bringup`, `make top-longrun` |
 | Data mode after bring-up, 1 port PAM-4 on the 1,200 m loop, 2,048 blocks | no decision error, PHASE_POS means within one step | none in 14,336 symbols, means -0.79 to 0, 2 commands, MSE 71,674 | `make top-longrun` |
-| Data mode for 20,480 blocks, MSE drift | 4,096-block means within 1 dB (our figure) | not run | `make longrun-full` |
+| Data mode for 20,480 blocks after bring-up, 1 port PAM-4 on the 1,200 m loop | no decision error, PHASE_POS 256-block means within one step, at most one phase command per 500 blocks on average, 4,096-block MSE means within 1 dB (our figure) | no error in 161,792 symbols, means 0.00 to 1.00, 45 phase commands (misses, 41 allowed), largest MSE change 0.93 dB, residual echo 42.1 dB below the echo, every beat bit-exact | `make longrun-full` |
 | Phase step of 4 late or early, PAM-4 | PHASE_POS means back within one step by block 1,024 | within one step from block 1,024 on both ports (-4.78 to -4.00 and 4.00) | `make top-loopstep` |
-| Phase step of 4 and far-end level step of 3 dB, PAM-4, MSE | within 1 dB of before, from block 2,816 (phase) and 1,536 (level) | not checked in the short run, which steps before data mode has settled; not run at full length | `make loopstep-full` |
+| Phase step of 4 late or early after 20,480 data blocks, PAM-4, 2 ports | PHASE_POS means back within one step by block 1,024, MSE within 1 dB from block 2,816 | within one step; MSE -27.26 to -26.89 dB and -26.56 to -27.29 dB | `make loopstep-full` |
+| Far-end level step of -3 dB and +3 dB after 20,480 data blocks, PAM-4 | MSE within 1 dB from block 1,536 | -28.83 to -29.13 dB (-3 dB step); -27.93 to -25.30 dB on the 300 m loop (+3 dB step, misses, the step clips the samples) | `make loopstep-full` |
 
 The residual echo z is not visible at the engine's ports, so the RTL echo figure
 is computed from the model's z for each block. It stands because every output
@@ -235,13 +236,19 @@ CI_PLACEHOLDER
   path, so on the 6 km loop at PAM-16 the data-mode MSE is 0.12 level² against
   0.024 with the loop open. At PAM-16 the MSE takes up to 16,000 blocks to come
   back within 1 dB after a phase or level step.
-* The RTL bring-up tests run at shortened lengths in `make test`.
-  LONGRUN_PLACEHOLDER
+* The RTL bring-up tests run at shortened lengths in `make test`. At full
+  length, `make longrun-full` fails on its phase-command count (45 commands in
+  20,480 data blocks, against the specification's one per 500 blocks on
+  average, which allows 41), with no decision error and every beat bit-exact,
+  and `make loopstep-full` fails on the +3 dB far-end step on the 300 m loop,
+  whose MSE ends 2.63 dB above its level before the step. That step clips
+  250 blocks at full scale, because the plant scales echo plus far end to a
+  0.9 peak and the bring-up keeps the AFE gain loop off. Both ran on the RTL
+  of the loop change before the timing fixes, which keep every beat, and took
+  about 85 minutes each on the shared machine. `make bringup-full` has not
+  been run.
   The MSE tolerance of 3 dB around the datapath formula and the drift limit of
-  1 dB between 4,096-block means are the testbench's own. The +3 dB far-end
-  step of `make top-loopstep` on the 300 m loop clips 250 blocks at full scale,
-  because the plant scales echo plus far end to a 0.9 peak and the bring-up
-  keeps the AFE gain loop off.
+  1 dB between 4,096-block means are the testbench's own.
 * Layout (`make pnr`) covers only part of the engine, and `make pnr-check`
   fails. The row sequencer passes. The feedback state unit routes with no DRC
   violation but misses setup at the slow corner by 0.289 ns, on the input
