@@ -6,7 +6,8 @@ core clock. The flow takes the engine whole or one unit at a time, from one
 configuration (``syn/config.mk``) and one constraint file
 (``syn/constraint.sdc``). Layout (``make pnr``) uses the same two files with
 a few layout settings on top, and it takes one unit at a time, because the
-whole engine is far larger than what routes in a working session.
+whole engine, about 640,000 cells, is far larger than the flow routes in a
+few hours on our build machines.
 
 Running synthesis
 -----------------
