@@ -183,7 +183,7 @@ Verification figures, from the runs named:
 | Branch coverage of every RTL module | at least 90% | 91.7% (cec_ctrl_div) to 100% | `make coverage` |
 | Cover points of the test plan | every point hit | 64 of 64 | `make coverage` |
 | SymbiYosys proofs | every task passes | 12 of 12 (three are cover runs of the harnesses): bank steering, pool access bound, frozen and padding words, regions apart, beat order and credits unbounded; scheduler order, earliest deadline and deadlines, one block per port in the feedback unit and loops queue, and the utilization sum bounded | `make formal` |
-| Mutants | every live row killed, proved equivalent or waived | MUTANTS_PLACEHOLDER | `make mutants` |
+| Mutants | every live row killed, proved equivalent or waived | of 51 rows (deliberate test bugs on copies), 36 live (18 in control logic): 29 killed, 5 proved equivalent, 2 waived (M41, M42), no survivor; 14 lines gone and 1 row that does not build | `make mutants` |
 
 ## Documents
 
@@ -198,7 +198,20 @@ The documents are in `doc/`, in reStructuredText:
 
 `sw/cec_regs.h` is the register header for software.
 
-CI_PLACEHOLDER
+CI (`.ci/run`) runs `make lint elab test coverage formal mutants`. It aims at
+30 minutes on an 8-core machine and must stay within 60 minutes on two cores.
+We measured it on clean clones with an empty HOME, one pinned to two cores and
+one to the other six cores of the same machine, which was shared with layout
+and long simulation runs. The clones held this release before its last
+document changes, with the proof file of M11 (whose line is gone) still
+present, which failed at once, and the new row M51 given the test that kills
+it. Pinned to two cores, lint, elaboration, `make test`,
+`make coverage`, `make formal` and the equivalence proofs took 59.8 minutes,
+so with the mutants the whole run is over the 60-minute limit. On six cores
+the same steps took 51.7 minutes and `make mutants` 17.7 minutes more, well
+above the 30-minute aim. The longest parts on two cores were the bring-up test
+(12.5 minutes), the long-run and step tests (9.6 and 13.4 minutes) and the
+scheduler unit testbench (8 minutes to build with coverage, 4.7 to run).
 
 ## Known issues
 
@@ -304,6 +317,9 @@ CI_PLACEHOLDER
 * The AFE interface keeps its per-port assembly and command state (1,008 bits)
   in flops, because two writers can update a port in one cycle and a stop
   clears a port at once.
+* The whole CI run does not fit its budget: on two cores it takes more than
+  60 minutes (59.8 minutes before the mutants), and on six cores of a shared
+  machine about 69 minutes against the aim of 30.
 * Only the coefficient store testbench and the top-level smoke test run on the
   synthesis RAM wrappers, with our own cycle models of the macros, which have
   no access or setup times.
