@@ -10,7 +10,9 @@ SIGNOFF_LINE = re.compile(
     r"^(?:(setup|hold) (slow|fast) (-?\d+\.\d+)|(nets|unrouted) (\d+)|die (\d+(?:\.\d+)?) (\d+(?:\.\d+)?)"
     r"|power (VDD|VSS) ([01]))$"
 )
-RUN_LINE = re.compile(r"^(?:started \S+ stop (\w+)|flow (\d+) minutes (\d+)|signoff (\d+))$")
+RUN_LINE = re.compile(
+    r"^(?:started \S+ stop (\w+)|flow (\d+) minutes (\d+)|signoff (\d+)|commit ([0-9a-f]{40}) (clean|modified))$"
+)
 VIOLATIONS = re.compile(r"Number of violations = (\d+)")
 WORST_SLACK = re.compile(r"^worst slack (max|min) (-?\d+\.\d+)$")
 DESIGN_AREA = re.compile(r"^Design area (\d+(?:\.\d+)?) um\^2 (\d+(?:\.\d+)?)% utilization\.$")
@@ -41,9 +43,19 @@ def parse_run(path):
         elif match.group(2):
             run["flow"] = int(match.group(2))
             run["minutes"] += int(match.group(3))
-        else:
+        elif match.group(4):
             run["signoff"] = int(match.group(4))
+        else:
+            run.setdefault("commits", []).append(f"{match.group(5)[:10]} {match.group(6)}")
     return run
+
+
+def source_commit(run):
+    # A resumed run that was started again from another commit shows both
+    commits = list(dict.fromkeys(run.get("commits", [])))
+    if not commits:
+        raise Failure("run record has no commit")
+    return ", then ".join(commits)
 
 
 def parse_signoff(path):
@@ -118,6 +130,7 @@ def check_unit(folder):
     logs = folder.joinpath("logs", *base)
 
     run = parse_run(folder / "run.txt")
+    print(f"{unit:24} commit {source_commit(run)}")
     if "flow" not in run:
         stages = sorted(logs.glob("*.log"), key=lambda path: path.stat().st_mtime)
         last = stages[-1].name.split(".")[0] if stages else "synthesis"

@@ -8,6 +8,14 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 out=$root/build/pnr/$unit
 export TMPDIR=/tmp
 
+# Commit of the sources, and whether the work tree differed from it
+commit=$(git -C "$root" rev-parse HEAD)
+if [[ -z $(git -C "$root" status --porcelain -- rtl syn) ]]; then
+  tree=clean
+else
+  tree=modified
+fi
+
 # Source snapshot, kept with PNR_RESUME=1 so that make goes on from the last finished step
 if [[ ${PNR_RESUME:-0} != 1 && $stop != signoff ]]; then
   rm -rf "$out"
@@ -87,6 +95,7 @@ start=$(date +%s)
 status=0
 if [[ $stop != signoff ]]; then
   echo "started $(date -u +%FT%TZ) stop $stop" >> "$out/run.txt"
+  echo "commit $commit $tree" >> "$out/run.txt"
   "${flow[@]}" "$stop" > "$out/flow.log" 2>&1 || status=$?
   echo "flow $status minutes $(( ($(date +%s) - start) / 60 ))" >> "$out/run.txt"
 fi
