@@ -215,6 +215,7 @@ history-only pick samples them  -4
 configuration read address      -3
 configuration word from control -1 (CFG_RD_LAT = 2 after the address)
 issue decision and re-check     -1
+feedback-state read request     -1
 descriptor, feedback-state read 0
 block buffer read (hist store)  0, or -1 for a history-only job
 row c read address              c, or 4j and 4j+1 at D = 1
@@ -244,6 +245,15 @@ state for block k as dropped (zero decisions, zero errors). It takes no
 feedback phase and produces no output. A slot appends its own block from the register that
 the windows use, which holds it from cycle 2 to the next slot's cycle 1, so
 no line macro takes its data straight from the block buffer macro.
+
+The feedback state store reads a normal slot's word at the end of cycle 0
+from an address that it registered at cycle -1, when the scheduler requests
+the read (``slot_rd_valid``) from its registered pick, again before the
+re-check. A refused pick leaves a read whose data is never taken, because
+``fbs_valid`` follows only an issued slot. Block exits and history-only jobs
+pass through a write register too, so the state RAM is written in the cycle
+of ``fbs_done_valid``, and no RAM pin of the store is driven from an input
+port. The data still leaves at cycle 2.
 
 Array pipeline
 --------------
@@ -643,6 +653,8 @@ block buffer read         hist_store   afe_if      bb_rd_en, bb_rd_port, bb_rd_b
                                                    held until the next read
 history-only job read     sched        hist_store  job_rd_valid, job_rd_port, job_rd_buf, in the cycle
                                                    before the job's slot_valid
+slot state read           sched        fb_state    slot_rd_valid, slot_rd_port, in the cycle before
+                                                   a normal slot's slot_valid
 port run state            ctrl         afe_if,     port_run[47:0], port_gen[47:0]
                                        sched
 port stop                 ctrl         afe_if,     stop_valid, stop_port
@@ -658,7 +670,8 @@ clear done                coef_store   ctrl        clear_done (level)
 feedback-state read data  fb_state     fb, adapt   fbs_valid, fbs_phase, fbs_data (t0 + 2)
 feedback-state write      fb_slicer    fb_state,   fbw_valid, fbw_port, fbw_mod3, fbw_dec, fbw_err,
                                        loops, mon  fbw_marks
-feedback-state done       fb_state     loops       fbs_done_valid, fbs_done_port
+feedback-state done       fb_state     loops       fbs_done_valid, fbs_done_port, in the cycle of the
+                                                   state RAM write
 post done                 loops        sched       post_done_valid, post_done_port (cool-down end)
 z bundle                  ff_array     fb_slicer,  z_valid, z_phase, z_values, z_est, z_sat
                                        mon

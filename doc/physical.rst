@@ -447,6 +447,15 @@ stage's registers after rebuffering.
        the scheduler's issue decision, and appends from a register of its
        own in its second cycle, as before.
      - register to macro only
+   * - ``slot_desc`` into the feedback state macros (read address directly,
+       write address, mask and enable through two multiplexers), -0.289 ns
+       at the slow corner in the layout
+     - The scheduler requests the read in its decision cycle from the
+       registered pick (``slot_rd_valid``, ``slot_rd_port``) and the store
+       registers the address. Block exits and history-only jobs go through a
+       write register, and ``fbs_done_valid`` now marks the write itself.
+       ``fbs_valid`` stays at t0 + 2.
+     - every state macro pin driven from a flop of the unit
 
 Layout
 ------

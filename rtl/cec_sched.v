@@ -43,7 +43,9 @@ module cec_sched (
     output wire                      gap_ack,
     output wire                      job_rd_valid,
     output wire [   `CEC_PORT_W-1:0] job_rd_port,
-    output wire [    `CEC_BUF_W-1:0] job_rd_buf
+    output wire [    `CEC_BUF_W-1:0] job_rd_buf,
+    output wire                      slot_rd_valid,
+    output wire [   `CEC_PORT_W-1:0] slot_rd_port
 );
 
   localparam NPORTS = `CEC_NUM_PORTS;
@@ -449,5 +451,10 @@ module cec_sched (
   assign job_rd_valid  = dec_en && pick2_valid_reg && pick2_hist_reg && !pick2_stale_reg;
   assign job_rd_port   = sel_port;
   assign job_rd_buf    = head_buf[sel_port];
+
+  // State read of a normal slot, requested the same way from the registered
+  // pick, so that the feedback-state RAM takes its read address from a flop.
+  assign slot_rd_valid = dec_en && pick2_valid_reg && !pick2_hist_reg && !pick2_stale_reg;
+  assign slot_rd_port  = sel_port;
 
 endmodule

@@ -144,6 +144,8 @@ module cec_top (
   wire [6:0] lane_count;
 
   // Feedback state
+  wire slot_rd_valid;
+  wire [PORT_W-1:0] slot_rd_port;
   wire fbs_valid;
   wire fbs_phase;
   wire [`CEC_FBS_W-1:0] fbs_data;
@@ -325,7 +327,9 @@ module cec_top (
       .gap_ack       (gap_ack),
       .job_rd_valid  (job_rd_valid),
       .job_rd_port   (job_rd_port),
-      .job_rd_buf    (job_rd_buf)
+      .job_rd_buf    (job_rd_buf),
+      .slot_rd_valid (slot_rd_valid),
+      .slot_rd_port  (slot_rd_port)
   );
 
   cec_row_seq u_row_seq (
@@ -426,6 +430,8 @@ module cec_top (
       .rst           (rst),
       .slot_valid    (slot_valid),
       .slot_desc     (slot_desc),
+      .slot_rd_valid (slot_rd_valid),
+      .slot_rd_port  (slot_rd_port),
       .fbw_valid     (fbw_valid),
       .fbw_port      (fbw_port),
       .fbw_mod3      (fbw_mod3),

@@ -147,6 +147,8 @@ module cec_fb_formal (
       .rst           (rst),
       .slot_valid    (slot_valid),
       .slot_desc     (slot_desc),
+      .slot_rd_valid  (issue && !slot_request_hist),
+      .slot_rd_port   ({{(PORT_W - 2) {1'b0}}, slot_request_port}),
       .fbw_valid     (fbw_valid),
       .fbw_port      (fbw_port),
       .fbw_mod3      (fbw_mod3),

@@ -13,7 +13,9 @@ module cec_fb_state_chk (
     input wire                   fbs_phase,
     input wire                   fbs_done_valid,
     input wire                   job_valid,
-    input wire                   write_enable
+    input wire                   write_enable,
+    input wire                   read_request,
+    input wire [`CEC_PORT_W-1:0] read_port
 );
 
   wire hist_only = slot_desc[`CEC_DESC_HIST_ONLY];
@@ -32,6 +34,9 @@ module cec_fb_state_chk (
   assert property (job_valid && !fbw_valid && !(slot_valid && hist_only) |=> !job_valid);
 
   // Read timing
+  // The RAM reads at the end of t0 from the request registered at t0 - 1.
+  read_of_slot_port :
+  assert property (slot_valid && !hist_only |-> read_request && read_port == slot_desc[`CEC_DESC_PORT]);
   read_at_t0_plus_2 :
   assert property (slot_valid && !hist_only |-> ##2 fbs_valid && fbs_phase == $past(
       slot_desc[`CEC_DESC_PHASE], 2
@@ -62,5 +67,7 @@ bind cec_fb_state cec_fb_state_chk u_cec_fb_state_chk (
     .fbs_phase     (fbs_phase),
     .fbs_done_valid(fbs_done_valid),
     .job_valid     (job_valid_reg),
-    .write_enable  (write_enable)
+    .write_enable  (write_enable),
+    .read_request  (read_request_reg),
+    .read_port     (read_port_reg)
 );

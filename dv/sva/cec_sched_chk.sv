@@ -30,7 +30,9 @@ module cec_sched_chk #(
     input logic                      credit_take,
     input logic                      gap_ack,
     input logic [`CEC_NUM_PORTS-1:0] has_block,
-    input logic [ `CEC_PERIOD_W-1:0] per_rd_data
+    input logic [ `CEC_PERIOD_W-1:0] per_rd_data,
+    input logic                      slot_rd_valid,
+    input logic [   `CEC_PORT_W-1:0] slot_rd_port
 );
 
   // Properties of the formal proofs (dv/formal/cec_sched_formal.sv)
@@ -405,6 +407,12 @@ module cec_sched_chk #(
       (gap_ack || gap_ack_last_reg) |-> !slot_valid && !slot_busy)
   else $error("slot inside a gap");
 
+  // Every normal slot has its feedback-state read requested in the cycle before
+  a_slot_read_ahead :
+  assert property (@(posedge clk) disable iff (rst)
+      slot_valid && !desc_hist |-> $past(slot_rd_valid) && $past(slot_rd_port) == desc_port)
+  else $error("slot without a feedback-state read request");
+
   // Cover points of the test plan
   c_overrun_hist_job :
   cover property (@(posedge clk) disable iff (rst) overrun_valid && slot_valid && desc_hist);
@@ -444,5 +452,7 @@ bind cec_sched cec_sched_chk u_chk (
     .credit_take   (credit_take),
     .gap_ack       (gap_ack),
     .has_block     (has_block),
-    .per_rd_data   (per_rd_data)
+    .per_rd_data   (per_rd_data),
+    .slot_rd_valid  (slot_rd_valid),
+    .slot_rd_port   (slot_rd_port)
 );
