@@ -314,7 +314,9 @@ The DFE terms select their decisions by symbol through two copies of the
 symbol register, one per half sum. The load of the taps, older decisions and
 block fields at bank release uses three registered enables (taps b1 to b8,
 taps b9 to b16, decisions and fields), which fire in the same cycle as the
-release. In the adaptation unit the held-row select and the held-row load
+release. In the adaptation unit, whose held rows, lane sources, regressor
+selects and sideband pipeline sit in ``cec_adapt_source`` and whose exit line
+sits in ``cec_adapt_exit``, the held-row select and the held-row load
 have four copies each (words 0 to 3, words 4 to 7, the transmit window with
 the row fields, the receive window). Each load is the row valid bit and its
 group's own registered pairing flag, so no single gate drives all 480 held

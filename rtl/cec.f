@@ -1,7 +1,9 @@
 +incdir+rtl
 rtl/cec_adapt.v
+rtl/cec_adapt_exit.v
 rtl/cec_adapt_grad.v
 rtl/cec_adapt_lane.v
+rtl/cec_adapt_source.v
 rtl/cec_afe_if.v
 rtl/cec_coef_store.v
 rtl/cec_ctrl.v

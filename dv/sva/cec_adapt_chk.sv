@@ -147,10 +147,10 @@ bind cec_adapt cec_adapt_chk u_adapt_chk (
     .wb_addr         (wb_addr),
     .wb_mask         (wb_mask),
     .sat_valid       (sat_valid),
-    .job_bus         (job_bus),
-    .job_hold1       (job_hold1),
-    .job_hold2       (job_hold2),
-    .held            (held_reg),
-    .first_last_stage(first_pipe_reg[2]),
-    .first_word      (first_word_reg)
+    .job_bus         (u_source.job_bus),
+    .job_hold1       (u_source.job_hold1),
+    .job_hold2       (u_source.job_hold2),
+    .held            (u_source.held_reg),
+    .first_last_stage(u_source.first_pipe_reg[2]),
+    .first_word      (u_source.first_word_reg)
 );
