@@ -273,10 +273,13 @@ Stage Registers               Work
 Stage numbers count cycles from the row at the lanes (read cycle + ROW_LAT),
 so ``z_valid`` rises 7 cycles after the slot's last row reaches the lanes.
 
-Stages 1 to 3 of the eight lanes of one row word form a lane group module
-(``cec_ff_echo_group`` for words 0 to 5, ``cec_ff_equalizer_group`` for words
-6 and 7), and stages 4 to 7 form the summing module ``cec_ff_sum``. Each group
-registers its own operand and its own eight levels or samples of the window.
+Stages 1 to 3 of the eight lanes of one row word form the lane group module
+``cec_ff_lane_group``, and stages 4 to 7 form the summing module
+``cec_ff_sum``. Words 0 to 5 use the lane group with the echo parameters
+(6-bit levels, a 20-bit operand from bit 4, a 10-bit low part) and words 6 and
+7 with the equalizer parameters (16-bit samples, an 18-bit operand from bit 6,
+a 9-bit low part). Each group registers its own operand and its own eight
+levels or samples of the window.
 Stage 1 loads on every cycle, because stages 2 and 3 take a row only under
 their own enables, so ``row_valid`` gates no datapath register.
 

@@ -16,8 +16,7 @@ rtl/cec_fb_phase.v
 rtl/cec_fb_slicer.v
 rtl/cec_fb_state.v
 rtl/cec_ff_array.v
-rtl/cec_ff_echo_group.v
-rtl/cec_ff_equalizer_group.v
+rtl/cec_ff_lane_group.v
 rtl/cec_ff_sum.v
 rtl/cec_hist_store.v
 rtl/cec_loops.v

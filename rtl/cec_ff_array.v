@@ -1,7 +1,8 @@
 // The feed-forward array filters one block per slot, one coefficient row per
-// cycle. Each row word drives eight lanes, one per symbol: six echo groups and
-// two equalizer groups take the three multiply stages, and the summing stages
-// add each symbol's products into one echo and one equalizer accumulator.
+// cycle. Each row word drives eight lanes, one per symbol. Six echo groups and
+// two equalizer groups, all of cec_ff_lane_group, take the three multiply
+// stages, and the summing stages add each symbol's products into one echo and
+// one equalizer accumulator.
 // After the slot's last row the block's eight z values leave as one bundle.
 
 `include "cec_defs.vh"
@@ -67,19 +68,33 @@ module cec_ff_array (
   genvar word;
   generate
     for (word = 0; word < EC_WORDS; word = word + 1) begin : g_echo
-      cec_ff_echo_group u_group (
+      cec_ff_lane_group #(
+          .SAMPLE_W(`CEC_TX_W),
+          .MULT_W  (`CEC_EC_MULT_W),
+          .PROD_W  (`CEC_EC_PROD_W),
+          .DROP    (`CEC_EC_DROP),
+          .LO_W    (10),
+          .KIND    (`CEC_KIND_EC)
+      ) u_group (
           .clk          (clk),
           .operand_valid(operand_valid_reg[word]),
           .part_valid   (part_valid_reg[word]),
           .word_kind    (row_kind[word*`CEC_KIND_W+:`CEC_KIND_W]),
           .word         (row_words[word*`CEC_COEF_W+:`CEC_COEF_W]),
-          .levels       (win_tx[(5-word)*`CEC_TX_W+:SYMS*`CEC_TX_W]),
+          .samples      (win_tx[(5-word)*`CEC_TX_W+:SYMS*`CEC_TX_W]),
           .products     (ec_products[word*EC_GROUP_W+:EC_GROUP_W])
       );
     end
 
     for (word = 0; word < FF_WORDS; word = word + 1) begin : g_equalizer
-      cec_ff_equalizer_group u_group (
+      cec_ff_lane_group #(
+          .SAMPLE_W(`CEC_RX_W),
+          .MULT_W  (`CEC_FF_MULT_W),
+          .PROD_W  (`CEC_FF_PROD_W),
+          .DROP    (`CEC_FF_DROP),
+          .LO_W    (9),
+          .KIND    (`CEC_KIND_FF)
+      ) u_group (
           .clk          (clk),
           .operand_valid(operand_valid_reg[EC_WORDS+word]),
           .part_valid   (part_valid_reg[EC_WORDS+word]),

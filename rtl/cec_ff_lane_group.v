@@ -1,28 +1,33 @@
-// Eight equalizer lanes of one row word, one per symbol, through the three multiply stages
+// Eight lanes of one row word, one per symbol, through the three multiply stages
 
 `include "cec_defs.vh"
 
-module cec_ff_equalizer_group (
-    input  wire                                clk,
-    input  wire                                operand_valid,
-    input  wire                                part_valid,
-    input  wire [             `CEC_KIND_W-1:0] word_kind,
-    // The six low bits of a stored word only collect the small updates.
+// The defaults are those of the equalizer words. The echo words take 6-bit
+// levels, a 20-bit operand from bit 4 and a 10-bit low part.
+module cec_ff_lane_group #(
+    parameter                   SAMPLE_W = `CEC_RX_W,
+    parameter                   MULT_W   = `CEC_FF_MULT_W,
+    parameter                   PROD_W   = `CEC_FF_PROD_W,
+    parameter                   DROP     = `CEC_FF_DROP,
+    parameter                   LO_W     = 9,
+    parameter [`CEC_KIND_W-1:0] KIND     = `CEC_KIND_FF
+) (
+    input  wire                          clk,
+    input  wire                          operand_valid,
+    input  wire                          part_valid,
+    input  wire [       `CEC_KIND_W-1:0] word_kind,
+    // The low DROP bits of a stored word only collect the small updates.
     // verilator lint_off UNUSEDSIGNAL
-    input  wire [             `CEC_COEF_W-1:0] word,
+    input  wire [       `CEC_COEF_W-1:0] word,
     // verilator lint_on UNUSEDSIGNAL
-    input  wire [     `CEC_SYMS*`CEC_RX_W-1:0] samples,
-    output reg  [`CEC_SYMS*`CEC_FF_PROD_W-1:0] products
+    input  wire [`CEC_SYMS*SAMPLE_W-1:0] samples,
+    output reg  [  `CEC_SYMS*PROD_W-1:0] products
 );
 
   localparam SYMS = `CEC_SYMS;
-  localparam MULT_W = `CEC_FF_MULT_W;
-  localparam PROD_W = `CEC_FF_PROD_W;
-  localparam SAMPLE_W = `CEC_RX_W;
 
   // The coefficient operand is split into an unsigned low part and a signed
   // high part
-  localparam LO_W = 9;
   localparam HI_W = MULT_W - LO_W;
   localparam PLO_W = SAMPLE_W + LO_W + 1;
   localparam PHI_W = SAMPLE_W + HI_W;
@@ -30,12 +35,12 @@ module cec_ff_equalizer_group (
   // Operands. This stage loads on every cycle, because the later stages take
   // a row only under their own valid copies, so row_valid drives no enable
   // across the array.
-  reg [        MULT_W-1:0] operand_reg;
+  reg [       MULT_W-1:0] operand_reg;
   reg [SYMS*SAMPLE_W-1:0] samples_reg;
 
   always @(posedge clk) begin
-    if (word_kind == `CEC_KIND_FF) begin
-      operand_reg <= word[`CEC_FF_DROP+:MULT_W];
+    if (word_kind == KIND) begin
+      operand_reg <= word[DROP+:MULT_W];
     end else begin
       operand_reg <= {MULT_W{1'b0}};
     end
