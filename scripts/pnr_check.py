@@ -112,7 +112,8 @@ def cell_count(path):
 
 
 def check_unit(folder):
-    unit = folder.name
+    # A run at other parameters is in unit.tag
+    unit = folder.name.split(".")[0]
     base = ("ihp-sg13g2", unit, "base")
     reports = folder.joinpath("reports", *base)
     logs = folder.joinpath("logs", *base)

@@ -5,7 +5,9 @@ set -euo pipefail
 unit=${1:?unit}
 stop=${PNR_STOP:-finish}
 root=$(cd "$(dirname "$0")/.." && pwd)
-out=$root/build/pnr/$unit
+# PNR_PARAMS sets the unit's parameters (a Tcl dict), and such a run goes to a
+# folder of its own, unit.PNR_TAG
+out=$root/build/pnr/$unit${PNR_TAG:+.$PNR_TAG}
 export TMPDIR=/tmp
 
 # Source snapshot, kept with PNR_RESUME=1 so that make goes on from the last finished step
@@ -15,7 +17,7 @@ if [[ ${PNR_RESUME:-0} != 1 && $stop != signoff ]]; then
   cp -r "$root/rtl" "$out/rtl"
 fi
 cp -p "$root"/syn/cec_ram_*.v "$root"/syn/*.mk "$root"/syn/*.sdc "$root"/syn/pnr_*.tcl "$out/syn"
-(date -u && cd "$out" && sha1sum -- rtl/* syn/*) >> "$out/sources.sha1"
+(date -u && echo "parameters ${PNR_PARAMS:-default}" && cd "$out" && sha1sum -- rtl/* syn/*) >> "$out/sources.sha1"
 
 # Unit file list, macro wrappers in place of the behavioral RAMs
 files=()
@@ -81,6 +83,9 @@ TCL
 
 flow=(nice -n 10 make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$out/syn/pnr.mk" WORK_HOME="$out"
   DESIGN_NAME="$unit" VERILOG_FILES="${files[*]}" VERILOG_INCLUDE_DIRS="$out/rtl")
+if [[ -n ${PNR_PARAMS:-} ]]; then
+  flow+=(VERILOG_TOP_PARAMS="$PNR_PARAMS")
+fi
 
 # PNR_STOP=signoff repeats only the sign-off report of a finished run
 start=$(date +%s)
