@@ -1062,6 +1062,15 @@ exclusions above. Every cover point in the table above was hit. The data of
 ``top-loopagc`` is missing from them, because that known failure ends on
 ``$fatal``.
 
+The table is older than the split of the adaptation unit's own logic into
+``cec_adapt_source`` and ``cec_adapt_exit`` and the merge of the lane groups
+into ``cec_ff_lane_group``, and ``make coverage`` over the whole suite has not
+been repeated since. Merged over only ``unit-adapt``, ``syn-top-smoke`` and
+the top-level tests smoke, random, refload, odd, sweep, echo, backpressure,
+loopdrop and review, the new modules and ``cec_ff_array`` have every line and
+branch covered (``cec_adapt_source`` 80 of 80 lines and 64 of 64 branches,
+``cec_adapt_exit`` 18 and 10, ``cec_ff_lane_group`` 3 and 6).
+
 ================ ======= ====== ======== ======
 Module           Lines   %      Branches %
 ================ ======= ====== ======== ======
