@@ -283,10 +283,13 @@ Stage Registers               Work
 Stage numbers count cycles from the row at the lanes (read cycle + ROW_LAT),
 so ``z_valid`` rises 7 cycles after the slot's last row reaches the lanes.
 
-Stages 1 to 3 of the eight lanes of one row word form a lane group module
-(``cec_ff_echo_group`` for words 0 to 5, ``cec_ff_equalizer_group`` for words
-6 and 7), and stages 4 to 7 form the summing module ``cec_ff_sum``. Each group
-registers its own operand and its own eight levels or samples of the window.
+Stages 1 to 3 of the eight lanes of one row word form the lane group module
+``cec_ff_lane_group``, and stages 4 to 7 form the summing module
+``cec_ff_sum``. Words 0 to 5 use the lane group with the echo parameters
+(6-bit levels, a 20-bit operand from bit 4, a 10-bit low part) and words 6 and
+7 with the equalizer parameters (16-bit samples, an 18-bit operand from bit 6,
+a 9-bit low part). Each group registers its own operand and its own eight
+levels or samples of the window.
 Stage 1 loads on every cycle, because stages 2 and 3 take a row only under
 their own enables, so ``row_valid`` gates no datapath register.
 
@@ -324,7 +327,9 @@ The DFE terms select their decisions by symbol through two copies of the
 symbol register, one per half sum. The load of the taps, older decisions and
 block fields at bank release uses three registered enables (taps b1 to b8,
 taps b9 to b16, decisions and fields), which fire in the same cycle as the
-release. In the adaptation unit the held-row select and the held-row load
+release. In the adaptation unit, whose held rows, lane sources, regressor
+selects and sideband pipeline sit in ``cec_adapt_source`` and whose exit line
+sits in ``cec_adapt_exit``, the held-row select and the held-row load
 have four copies each (words 0 to 3, words 4 to 7, the transmit window with
 the row fields, the receive window). Each load is the row valid bit and its
 group's own registered pairing flag, so no single gate drives all 480 held

@@ -1,7 +1,9 @@
 +incdir+rtl
 rtl/cec_adapt.v
+rtl/cec_adapt_exit.v
 rtl/cec_adapt_grad.v
 rtl/cec_adapt_lane.v
+rtl/cec_adapt_source.v
 rtl/cec_afe_if.v
 rtl/cec_coef_store.v
 rtl/cec_ctrl.v
@@ -14,8 +16,7 @@ rtl/cec_fb_phase.v
 rtl/cec_fb_slicer.v
 rtl/cec_fb_state.v
 rtl/cec_ff_array.v
-rtl/cec_ff_echo_group.v
-rtl/cec_ff_equalizer_group.v
+rtl/cec_ff_lane_group.v
 rtl/cec_ff_sum.v
 rtl/cec_hist_store.v
 rtl/cec_loops.v
