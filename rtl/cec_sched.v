@@ -155,11 +155,6 @@ module cec_sched (
   wire [     NPORTS-1:0] head_clip;
   wire [NPORTS*TS_W-1:0] head_deadline;
   wire [ `CEC_BUF_W-1:0] head_buf        [0:NPORTS-1];
-  wire [            5:0] fill            [0:NPORTS-1];
-  wire [            3:0] seq             [0:NPORTS-1];
-  wire [            1:0] mod3            [0:NPORTS-1];
-  wire [            4:0] gear_offset     [0:NPORTS-1];
-  wire [     NPORTS-1:0] last_gen;
   wire [     NPORTS-1:0] pop;
 
   genvar p;
@@ -177,20 +172,13 @@ module cec_sched (
           .pop          (pop[p]),
           .discard      (stop_valid && (stop_port == p)),
           .done         (fbs_done_valid && (fbs_done_port == p)),
-          .gear_step    (slot_valid_reg && (issue_port_reg == p)),
-          .gear_interval(desc_cfg_reg[`CEC_CFG_GEAR]),
           .has_block    (has_block[p]),
           .cooling      (cooling[p]),
           .head_deadline(head_deadline[p*TS_W+:TS_W]),
           .head_due     (head_due[p]),
           .head_buf     (head_buf[p]),
           .head_gen     (head_gen[p]),
-          .head_clip    (head_clip[p]),
-          .fill         (fill[p]),
-          .seq          (seq[p]),
-          .mod3         (mod3[p]),
-          .gear_offset  (gear_offset[p]),
-          .last_gen     (last_gen[p])
+          .head_clip    (head_clip[p])
       );
     end
   endgenerate
@@ -347,29 +335,114 @@ module cec_sched (
     end
   endgenerate
 
+  // Block counters
+  // Each port's fill, sequence, mod-3 and gear counters sit in one table word.
+  // The word of the pick that the issue stage will decide on is read a cycle
+  // ahead, and the issued port's word is written back in the cycle after the
+  // issue, when that block's gear interval is in the descriptor. The port
+  // cools down from its issue until the block is done, so it cannot be issued
+  // again before the write lands. A stop or reset clears the port's valid bit,
+  // and a word without it reads as zero.
+  localparam FILL_W = 6;
+  localparam SEQ_W = 4;
+  localparam MOD3_W = 2;
+  localparam GEAR_OFS_W = 5;
+  localparam GEAR_W = `CEC_GEAR_W;
+  localparam BLOCK_W = GEAR_W + GEAR_OFS_W + 1 + MOD3_W + SEQ_W + FILL_W;
+  localparam LAST_GEN_BIT = FILL_W + SEQ_W + MOD3_W;
+  localparam [FILL_W-1:0] FILL_MAX = `CEC_FILL_MAX;
+  localparam [GEAR_OFS_W-1:0] GEAR_OFS_MAX = 5'd31;
+
+  reg  [    NPORTS-1:0] block_valid_reg;
+  wire [   BLOCK_W-1:0] block_rd_data;
+  wire [   BLOCK_W-1:0] block_word = block_valid_reg[sel_port] ? block_rd_data : {BLOCK_W{1'b0}};
+  wire [    FILL_W-1:0] cur_fill = block_word[0+:FILL_W];
+  wire [     SEQ_W-1:0] cur_seq = block_word[FILL_W+:SEQ_W];
+  wire [    MOD3_W-1:0] cur_mod3 = block_word[FILL_W+SEQ_W+:MOD3_W];
+  wire                  cur_last_gen = block_word[LAST_GEN_BIT];
+  wire [GEAR_OFS_W-1:0] cur_gear_offset = block_word[LAST_GEN_BIT+1+:GEAR_OFS_W];
+  wire [    GEAR_W-1:0] cur_gear_count = block_word[BLOCK_W-1-:GEAR_W];
+
   // Descriptor fields
-  reg [`CEC_BUF_W-1:0] desc_buf_reg;
-  reg                  desc_phase_reg;
-  reg                  desc_cfg_first_reg;
-  reg [           5:0] desc_fill_reg;
-  reg [           3:0] desc_seq_reg;
-  reg [           1:0] desc_mod3_reg;
-  reg [           4:0] desc_gear_reg;
-  reg                  desc_clip_reg;
+  reg  [`CEC_BUF_W-1:0] desc_buf_reg;
+  reg                   desc_phase_reg;
+  reg                   desc_cfg_first_reg;
+  reg  [    FILL_W-1:0] desc_fill_reg;
+  reg  [     SEQ_W-1:0] desc_seq_reg;
+  reg  [    MOD3_W-1:0] desc_mod3_reg;
+  reg  [GEAR_OFS_W-1:0] desc_gear_reg;
+  reg                   desc_clip_reg;
+  reg  [    GEAR_W-1:0] gear_count_reg;
 
   always @(posedge clk) begin
     if (issue_any) begin
       desc_buf_reg       <= head_buf[sel_port];
       desc_phase_reg     <= phase_reg;
-      desc_cfg_first_reg <= (fill[sel_port] != 6'd0) && (head_gen[sel_port] != last_gen[sel_port]);
-      desc_fill_reg      <= fill[sel_port];
-      desc_seq_reg       <= seq[sel_port];
-      desc_mod3_reg      <= mod3[sel_port];
-      desc_gear_reg      <= gear_offset[sel_port];
+      desc_cfg_first_reg <= (cur_fill != 6'd0) && (head_gen[sel_port] != cur_last_gen);
+      desc_fill_reg      <= cur_fill;
+      desc_seq_reg       <= cur_seq;
+      desc_mod3_reg      <= cur_mod3;
+      desc_gear_reg      <= cur_gear_offset;
       desc_clip_reg      <= head_clip[sel_port];
       desc_cfg_reg       <= cfg_rd_data;
+      gear_count_reg     <= cur_gear_count;
     end
   end
+
+  // Counter update, in the cycle after the issue. A gear interval of zero
+  // holds the offset and count where they are.
+  wire [GEAR_W-1:0] gear_interval = desc_cfg_reg[`CEC_CFG_GEAR];
+  reg [GEAR_W-1:0] gear_count_next;
+  reg [GEAR_OFS_W-1:0] gear_offset_next;
+
+  always @(*) begin
+    gear_count_next  = gear_count_reg;
+    gear_offset_next = desc_gear_reg;
+    if (gear_interval != {GEAR_W{1'b0}}) begin
+      if (gear_count_reg + 1'b1 >= gear_interval) begin
+        gear_count_next = {GEAR_W{1'b0}};
+        if (desc_gear_reg != GEAR_OFS_MAX) begin
+          gear_offset_next = desc_gear_reg + 5'd1;
+        end
+      end else begin
+        gear_count_next = gear_count_reg + 1'b1;
+      end
+    end
+  end
+
+  wire [FILL_W-1:0] fill_next = (desc_fill_reg == FILL_MAX) ? desc_fill_reg : desc_fill_reg + 6'd1;
+  wire [SEQ_W-1:0] seq_next = desc_seq_reg + 4'd1;
+  wire [MOD3_W-1:0] mod3_next = (desc_mod3_reg == 2'd2) ? 2'd0 : desc_mod3_reg + 2'd1;
+  wire [BLOCK_W-1:0] block_wr_data = {
+    gear_count_next, gear_offset_next, issue_gen_reg, mod3_next, seq_next, fill_next
+  };
+
+  cec_ram_2p #(
+      .WIDTH (BLOCK_W),
+      .DEPTH (NPORTS),
+      .ADDR_W(`CEC_PORT_W)
+  ) u_block_ram (
+      .clk    (clk),
+      .wr_en  (slot_valid_reg),
+      .wr_addr(issue_port_reg),
+      .wr_data(block_wr_data),
+      .wr_mask({BLOCK_W{1'b1}}),
+      .rd_en  (1'b1),
+      .rd_addr(pick1_port_reg),
+      .rd_data(block_rd_data)
+  );
+
+  generate
+    for (p = 0; p < NPORTS; p = p + 1) begin : g_block_valid
+      always @(posedge clk) begin
+        if (rst || (stop_valid && (stop_port == p))) begin
+          block_valid_reg[p] <= 1'b0;
+        end else if (slot_valid_reg && (issue_port_reg == p)) begin
+          block_valid_reg[p] <= 1'b1;
+        end
+      end
+    end
+  endgenerate
 
   // Issue and job timing
   always @(posedge clk) begin

@@ -1,59 +1,44 @@
-// Ready queue, cool-down and block counters of one scheduler port
+// Ready queue and cool-down of one scheduler port
 `include "cec_defs.vh"
 
 module cec_sched_port (
-    input  wire                   clk,
-    input  wire                   rst,
-    input  wire [  `CEC_TS_W-1:0] now_plus2,
-    input  wire                   push,
-    input  wire [  `CEC_TS_W-1:0] push_deadline,
-    input  wire [ `CEC_BUF_W-1:0] push_buf,
-    input  wire                   push_gen,
-    input  wire                   push_clip,
-    input  wire                   pop,
-    input  wire                   discard,
-    input  wire                   done,
-    input  wire                   gear_step,
-    input  wire [`CEC_GEAR_W-1:0] gear_interval,
-    output wire                   has_block,
-    output wire                   cooling,
-    output wire [  `CEC_TS_W-1:0] head_deadline,
-    output wire                   head_due,
-    output wire [ `CEC_BUF_W-1:0] head_buf,
-    output wire                   head_gen,
-    output wire                   head_clip,
-    output wire [            5:0] fill,
-    output wire [            3:0] seq,
-    output wire [            1:0] mod3,
-    output wire [            4:0] gear_offset,
-    output wire                   last_gen
+    input  wire                  clk,
+    input  wire                  rst,
+    input  wire [ `CEC_TS_W-1:0] now_plus2,
+    input  wire                  push,
+    input  wire [ `CEC_TS_W-1:0] push_deadline,
+    input  wire [`CEC_BUF_W-1:0] push_buf,
+    input  wire                  push_gen,
+    input  wire                  push_clip,
+    input  wire                  pop,
+    input  wire                  discard,
+    input  wire                  done,
+    output wire                  has_block,
+    output wire                  cooling,
+    output wire [ `CEC_TS_W-1:0] head_deadline,
+    output wire                  head_due,
+    output wire [`CEC_BUF_W-1:0] head_buf,
+    output wire                  head_gen,
+    output wire                  head_clip
 );
 
   localparam ENTRY_W = `CEC_TS_W + `CEC_BUF_W + 2;
-  localparam [5:0] FILL_MAX = `CEC_FILL_MAX;
-  localparam [4:0] GEAR_OFS_MAX = 5'd31;
 
-  reg  [            1:0] count_reg;
-  reg  [    ENTRY_W-1:0] entry0_reg;
-  reg  [    ENTRY_W-1:0] entry1_reg;
-  reg                    due0_reg;
-  reg                    due1_reg;
-  reg                    cooling_reg;
-  reg  [            5:0] fill_reg;
-  reg  [            3:0] seq_reg;
-  reg  [            1:0] mod3_reg;
-  reg  [`CEC_GEAR_W-1:0] gear_count_reg;
-  reg  [            4:0] gear_offset_reg;
-  reg                    last_gen_reg;
+  reg  [        1:0] count_reg;
+  reg  [ENTRY_W-1:0] entry0_reg;
+  reg  [ENTRY_W-1:0] entry1_reg;
+  reg                due0_reg;
+  reg                due1_reg;
+  reg                cooling_reg;
 
-  wire [    ENTRY_W-1:0] push_entry = {push_deadline, push_buf, push_gen, push_clip};
+  wire [ENTRY_W-1:0] push_entry = {push_deadline, push_buf, push_gen, push_clip};
 
   // Due flags
   // A flag means the entry's deadline is reached by the next cycle. It is set
   // on an exact match of the deadline with now + 2 and then held, so it needs
   // no magnitude compare per entry.
-  wire                   due0_now = due0_reg || (entry0_reg[ENTRY_W-1-:`CEC_TS_W] == now_plus2);
-  wire                   due1_now = due1_reg || (entry1_reg[ENTRY_W-1-:`CEC_TS_W] == now_plus2);
+  wire               due0_now = due0_reg || (entry0_reg[ENTRY_W-1-:`CEC_TS_W] == now_plus2);
+  wire               due1_now = due1_reg || (entry1_reg[ENTRY_W-1-:`CEC_TS_W] == now_plus2);
 
   // Queue
   // A new entry is at least half a block period from its deadline, so it
@@ -140,43 +125,6 @@ module cec_sched_port (
     end
   end
 
-  // Block counters
-  always @(posedge clk) begin
-    if (rst || discard) begin
-      fill_reg     <= 6'd0;
-      seq_reg      <= 4'd0;
-      mod3_reg     <= 2'd0;
-      last_gen_reg <= 1'b0;
-    end else if (pop) begin
-      if (fill_reg != FILL_MAX) begin
-        fill_reg <= fill_reg + 6'd1;
-      end
-      seq_reg      <= seq_reg + 4'd1;
-      mod3_reg     <= (mod3_reg == 2'd2) ? 2'd0 : mod3_reg + 2'd1;
-      last_gen_reg <= entry0_reg[1];
-    end
-  end
-
-  // Gear counter
-  // It steps the cycle after the pop, when the block's configuration word
-  // has been read, so it needs the interval of that block and not of the port.
-  always @(posedge clk) begin
-    if (rst || discard) begin
-      gear_count_reg  <= {`CEC_GEAR_W{1'b0}};
-      gear_offset_reg <= 5'd0;
-    end else if (gear_step && gear_interval != {`CEC_GEAR_W{1'b0}}) begin
-      // An interval of zero holds the offset and count where they are
-      if (gear_count_reg + 1'b1 >= gear_interval) begin
-        gear_count_reg <= {`CEC_GEAR_W{1'b0}};
-        if (gear_offset_reg != GEAR_OFS_MAX) begin
-          gear_offset_reg <= gear_offset_reg + 5'd1;
-        end
-      end else begin
-        gear_count_reg <= gear_count_reg + 1'b1;
-      end
-    end
-  end
-
   assign has_block     = (count_reg != 2'd0);
   assign cooling       = cooling_reg;
   assign head_deadline = entry0_reg[ENTRY_W-1-:`CEC_TS_W];
@@ -184,10 +132,5 @@ module cec_sched_port (
   assign head_buf      = entry0_reg[3:2];
   assign head_gen      = entry0_reg[1];
   assign head_clip     = entry0_reg[0];
-  assign fill          = fill_reg;
-  assign seq           = seq_reg;
-  assign mod3          = mod3_reg;
-  assign gear_offset   = gear_offset_reg;
-  assign last_gen      = last_gen_reg;
 
 endmodule

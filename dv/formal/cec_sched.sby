@@ -13,8 +13,8 @@ edf: depth 40
 abc bmc3
 
 [script]
-queue: read_slang -DCEC_NUM_PORTS=2 -DCEC_PORT_W=1 -DCEC_TS_W=6 -DCEC_FORMAL_QUEUE -I rtl rtl/cec_sched_port.v rtl/cec_sched_edf.v rtl/cec_sched.v cec_sched_formal.sv --top cec_sched_formal
-edf: read_slang -DCEC_NUM_PORTS=4 -DCEC_PORT_W=2 -DCEC_TS_W=6 -DCEC_FORMAL_EDF -I rtl rtl/cec_sched_port.v rtl/cec_sched_edf.v rtl/cec_sched.v cec_sched_formal.sv --top cec_sched_formal
+queue: read_slang -DCEC_NUM_PORTS=2 -DCEC_PORT_W=1 -DCEC_TS_W=6 -DCEC_FORMAL_QUEUE -I rtl rtl/cec_ram_2p.v rtl/cec_sched_port.v rtl/cec_sched_edf.v rtl/cec_sched.v cec_sched_formal.sv --top cec_sched_formal
+edf: read_slang -DCEC_NUM_PORTS=4 -DCEC_PORT_W=2 -DCEC_TS_W=6 -DCEC_FORMAL_EDF -I rtl rtl/cec_ram_2p.v rtl/cec_sched_port.v rtl/cec_sched_edf.v rtl/cec_sched.v cec_sched_formal.sv --top cec_sched_formal
 prep -top cec_sched_formal
 flatten
 memory_map
@@ -22,6 +22,7 @@ opt -fast
 
 [files]
 rtl/cec_defs.vh rtl/cec_defs.vh
+rtl/cec_ram_2p.v rtl/cec_ram_2p.v
 rtl/cec_sched_port.v rtl/cec_sched_port.v
 rtl/cec_sched_edf.v rtl/cec_sched_edf.v
 rtl/cec_sched.v rtl/cec_sched.v

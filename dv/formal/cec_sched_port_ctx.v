@@ -7,31 +7,24 @@
 `include "cec_defs.vh"
 
 module cec_sched_port_ctx (
-    input  wire                   clk,
-    input  wire                   rst,
-    input  wire [  `CEC_TS_W-1:0] now_plus2,
-    input  wire                   push,
-    input  wire [  `CEC_TS_W-1:0] push_deadline,
-    input  wire [ `CEC_BUF_W-1:0] push_buf,
-    input  wire                   push_gen,
-    input  wire                   push_clip,
-    input  wire                   pop_request,
-    input  wire                   discard,
-    input  wire                   done,
-    input  wire                   gear_step,
-    input  wire [`CEC_GEAR_W-1:0] gear_interval,
-    output wire                   has_block,
-    output wire                   cooling,
-    output wire [  `CEC_TS_W-1:0] head_deadline,
-    output wire                   head_due,
-    output wire [ `CEC_BUF_W-1:0] head_buf,
-    output wire                   head_gen,
-    output wire                   head_clip,
-    output wire [            5:0] fill,
-    output wire [            3:0] seq,
-    output wire [            1:0] mod3,
-    output wire [            4:0] gear_offset,
-    output wire                   last_gen
+    input  wire                  clk,
+    input  wire                  rst,
+    input  wire [ `CEC_TS_W-1:0] now_plus2,
+    input  wire                  push,
+    input  wire [ `CEC_TS_W-1:0] push_deadline,
+    input  wire [`CEC_BUF_W-1:0] push_buf,
+    input  wire                  push_gen,
+    input  wire                  push_clip,
+    input  wire                  pop_request,
+    input  wire                  discard,
+    input  wire                  done,
+    output wire                  has_block,
+    output wire                  cooling,
+    output wire [ `CEC_TS_W-1:0] head_deadline,
+    output wire                  head_due,
+    output wire [`CEC_BUF_W-1:0] head_buf,
+    output wire                  head_gen,
+    output wire                  head_clip
 );
 
   reg started = 1'b0;
@@ -47,11 +40,6 @@ module cec_sched_port_ctx (
   wire [`CEC_BUF_W-1:0] port_head_buf;
   wire                  port_head_gen;
   wire                  port_head_clip;
-  wire [           5:0] port_fill;
-  wire [           3:0] port_seq;
-  wire [           1:0] port_mod3;
-  wire [           4:0] port_gear_offset;
-  wire                  port_last_gen;
 
   cec_sched_port u_port (
       .clk          (clk),
@@ -65,20 +53,13 @@ module cec_sched_port_ctx (
       .pop          (pop_request && port_has_block),
       .discard      (discard),
       .done         (done),
-      .gear_step    (gear_step),
-      .gear_interval(gear_interval),
       .has_block    (port_has_block),
       .cooling      (port_cooling),
       .head_deadline(port_head_deadline),
       .head_due     (port_head_due),
       .head_buf     (port_head_buf),
       .head_gen     (port_head_gen),
-      .head_clip    (port_head_clip),
-      .fill         (port_fill),
-      .seq          (port_seq),
-      .mod3         (port_mod3),
-      .gear_offset  (port_gear_offset),
-      .last_gen     (port_last_gen)
+      .head_clip    (port_head_clip)
   );
 
   assign has_block     = started && port_has_block;
@@ -88,10 +69,5 @@ module cec_sched_port_ctx (
   assign head_buf      = started ? port_head_buf : {`CEC_BUF_W{1'b0}};
   assign head_gen      = started && port_head_gen;
   assign head_clip     = started && port_head_clip;
-  assign fill          = started ? port_fill : 6'd0;
-  assign seq           = started ? port_seq : 4'd0;
-  assign mod3          = started ? port_mod3 : 2'd0;
-  assign gear_offset   = started ? port_gear_offset : 5'd0;
-  assign last_gen      = started && port_last_gen;
 
 endmodule

@@ -370,6 +370,14 @@ module cec_sched_chk #(
   assert property (@(posedge clk) disable iff (rst) cool_free)
   else $error("port %0d issued while cooling down", issue_port);
 
+  // The block counters of a port are written back in the cycle after its
+  // issue and read a cycle ahead of the next, so two issues of one port are
+  // never two cycles apart.
+  a_counter_write :
+  assert property (@(posedge clk) disable iff (rst)
+      slot_valid && $past(slot_valid, 2) |-> desc_port != $past(desc_port, 2))
+  else $error("port %0d issued again before its counters were written", desc_port);
+
   a_done_cooling :
   assert property (@(posedge clk) disable iff (rst) done_cooling)
   else $error("feedback done for port %0d that is not cooling down", fbs_done_port);
