@@ -107,6 +107,7 @@ shadow configuration           48 x 194      RM_IHPSG13_2P_256x32_c2_bm_bist  7
 feedback state                 48 x 307      RM_IHPSG13_2P_256x32_c2_bm_bist  10
 control port table             48 x 56       flip-flops                       
 control excess table           48 x 17       flip-flops                       
+scheduler block counters       48 x 34       flip-flops                       
 output FIFO                    64 x 37       flip-flops                       
 ============================== ============= ================================ ======
 
@@ -214,6 +215,174 @@ macros are more than half its area.
 Per-unit slack is not given by this run. The unit runs that gave it
 (``make synth UNIT=<unit>``) were made on older RTL and have not been
 repeated.
+
+Per-port state
+--------------
+
+The monitors, the output unit, the scheduler and control each keep state for
+every one of the 48 ports. We keep such state in a RAM when it is read and
+written for one port at a time, when the pipeline has a spare cycle for the
+read, and when the array is wide enough for the synthesis wrapper to build it
+from macros, which takes more than 4,096 bits (more than 85 bits a port). State
+that the earliest-deadline tree, the overlap comparators, the length and period
+trees or the interrupt logic read for every port in the same cycle stays in
+registers. The table lists the per-port state of these units and how it is
+read.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 40 10 38
+
+   * - Unit
+     - State
+     - Bits a port
+     - Read by, and where it is kept
+   * - cec_sched
+     - ready queue, two entries of deadline, buffer, generation and clip
+     - 40
+     - the EDF tree and the drop scan, all ports at once, in registers
+   * - cec_sched
+     - due flags of the two entries
+     - 2
+     - compared with now + 2 every cycle, in registers
+   * - cec_sched
+     - block count and cool-down
+     - 3
+     - candidate masks, all ports at once, in registers
+   * - cec_sched
+     - fill, sequence, mod-3, last generation, gear offset and gear count
+     - 34
+     - the issue stage, one port, now in the block counter table
+   * - cec_mon
+     - MSE, residual and estimate powers, far-end count, convergence count
+     - 163
+     - slot issue and status reads, one port, in the state RAM (6 macros)
+   * - cec_mon
+     - state valid bit
+     - 1
+     - one port, but cleared for all ports by reset, in registers
+   * - cec_out_mon
+     - sticky flags
+     - 5
+     - the interrupt and the port status, all ports at once, in registers
+   * - cec_out_mon
+     - overrun counter
+     - 16
+     - the OVERRUNS register and its own increment, one port, in registers
+   * - cec_ctrl
+     - shadow configuration
+     - 194
+     - APB and commit, one port, in the shadow RAM (7 macros)
+   * - cec_ctrl
+     - active configuration, two copies
+     - 2 x 207
+     - the scheduler's pick, one entry, in the active RAM (7 macros)
+   * - cec_ctrl
+     - port table (region, load, taps) and excess table
+     - 56 + 17
+     - commit, release and issue, one port, in the RAM wrapper, which keeps
+       these 3,504 bits in flip-flops
+   * - cec_ctrl
+     - reserved entries (base, end, slot length, period), two a port
+     - 2 x 42
+     - the overlap comparators and the two trees, all entries at once, in
+       registers (4,032 bits)
+   * - cec_ctrl
+     - run state (run, stopping, pending, generation, data mode, excess, settle
+       count)
+     - 9
+     - the scheduler, the AFE interface and the status, all ports at once, in
+       registers
+   * - cec_ctrl
+     - written bits of the shadow registers
+     - 9
+     - one port, but cleared for all ports by reset, in registers
+
+What dominates each unit:
+
+* In the scheduler the 48 port slices were 30,613 of its 41,425 cells and
+  0.463 of its 0.603 mm² before the move below. Each slice held 79 flip-flops,
+  34 of them block counters, and most of its logic was the counters' own
+  incrementers and the gear compare. The EDF tree is 8,012 cells.
+* In the monitors the two phases hold 2,775 flip-flop bits each of the unit's
+  5,689 (plain Yosys, ``proc``, ``opt`` and ``memory``). A phase keeps four
+  contexts of about 250 bits (the 163-bit state, the 47-bit far-end
+  threshold and the MON register), three block-power units of 388 bits whose
+  shift registers hold seven values each, and the exit and write-back copies
+  of the state. The only per-port registers are the 48 valid bits.
+* In the output unit the 64 x 37 output FIFO is 2,368 of its 3,529 flip-flops.
+  It sits behind the RAM wrapper, which keeps it in flip-flops by the 4,096-bit
+  rule. The overrun counters take 768 and the flags 240.
+* In control, ``cec_ctrl_admit`` holds 10,076 of the unit's 10,940 flip-flop
+  bits (plain Yosys): the reserved entries (4,032), the port and excess tables
+  (3,504) and the two trees (1,056). The trees are about 21,000 of its cells
+  and the 14 macros more than half its area.
+
+The block counters of the scheduler have moved into a table in ``cec_sched``
+(``u_block_ram``, a ``cec_ram_2p`` of 48 x 34). The issue stage decides on the
+pick made two cycles before, so the table is read every cycle at the port of
+the pick one cycle old, and the word is there in the issue cycle. The issued
+port's word is written back in the next cycle, when that block's gear interval
+is in the descriptor. The port cools down from its issue until its block is
+done, so it cannot be issued again before the write lands, and the checker
+asserts that no port is issued twice two cycles apart. A stop or a reset
+clears a per-port valid bit, and a word without it reads as zero, as the
+counters did after a stop. Every descriptor field and its timing are
+unchanged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20
+
+   * - ``SYNTH_HIERARCHICAL=1 make synth UNIT=cec_sched``
+     - Before
+     - After
+   * - cells
+     - 41,425
+     - 30,688
+   * - of which the 48 port slices
+     - 30,613
+     - 10,896
+   * - of which the block counter table
+     - none
+     - 9,072
+   * - of which the EDF tree
+     - 8,012
+     - 7,898
+   * - of which the parent
+     - 2,800
+     - 2,822
+   * - flip-flops
+     - 4,472
+     - 4,570
+   * - area
+     - 0.603 mm²
+     - 0.518 mm²
+   * - setup slack rebuffered, slow corner
+     - +3.53 ns
+     - +3.54 ns
+
+The table's 1,632 bits are below the wrapper's limit, so they stay in
+flip-flops, and the gain comes from one set of incrementers and one gear
+compare in place of 48. The flip-flop count grows by 98, the table's read
+register, the valid bits and the held gear count. Both runs time the
+scheduler before placement, and the worst path of both is the input
+``per_rd_data`` into the queue entries.
+
+Some state stays where it is:
+
+* The overrun counters of the output unit are read and counted one port at a
+  time. They are only 768 bits, so a RAM would stay in flip-flops, and an
+  increment would need a read that shares the RAM's read port with the
+  OVERRUNS register and a bypass for overruns two cycles apart. The gain
+  would be 48 incrementers of 16 bits, and we left them in registers.
+* The valid bits of the monitors and the written bits of control are cleared
+  for every port by reset, which a RAM cannot do in one cycle.
+* The port and excess tables of control are already behind the wrapper. At
+  3,504 bits they stay in flip-flops, and in macros they would take three
+  two-port 256 x 32 macros of 0.096 mm² each. The wrapper uses no 64-word
+  macro, although the PDK has one (``RM_IHPSG13_2P_64x32_c2``, 0.053 mm²), and
+  we have no model of it.
 
 Gate-level simulation
 ---------------------
