@@ -970,9 +970,9 @@ Module         Line   Reason
 ============== ====== =================================================================
 cec_ctrl_tree  23, 30 the constant function ``node_depth``, which runs only at
                       elaboration
-cec_sched_port 75, 90 a push into a queue that holds two blocks. The third block of a
-               112,   port becomes ready about one block period after the first
-               120    block's deadline, so the first has been issued or dropped by then
+cec_sched_port 60, 75 a push into a queue that holds two blocks. The third block of a
+               97,    port becomes ready about one block period after the first
+               105    block's deadline, so the first has been issued or dropped by then
 ============== ====== =================================================================
 
 Cover points
