@@ -4,7 +4,8 @@
 // detector sums and loop state, and four stages later presents the new loop
 // state and the block's AFE command. The stages are the rounding shifts and
 // the gain-step hold-off, the integrator and the AGC, the phase accumulator,
-// and the threshold with the gain-step choice.
+// and the threshold with the gain-step choice. A phase command keeps half the
+// threshold in the accumulator, which gives the phase loop its hysteresis.
 module cec_loops_update (
     input  wire                         clk,
     input  wire                         rst,
@@ -290,8 +291,14 @@ module cec_loops_update (
   wire [ACC_W:0] acc_wide = {s3_acc_reg[ACC_W-1], s3_acc_reg};
   wire step_later = s3_pll_reg && $signed(acc_wide) >= $signed(threshold);
   wire step_earlier = s3_pll_reg && $signed(acc_wide) <= -$signed(threshold);
-  wire [ACC_W-1:0] acc_lowered = s3_acc_reg - threshold[ACC_W-1:0];
-  wire [ACC_W-1:0] acc_raised = s3_acc_reg + threshold[ACC_W-1:0];
+
+  // A command takes only half the threshold out of A. The next step the same
+  // way then needs half the threshold and a step back one and a half, which
+  // slows the stepping back and forth between the two phases either side of
+  // the lock. THRESH = 0 takes out 1.
+  wire [ACC_W-1:0] command_share = threshold[ACC_W-1:0] - threshold[ACC_W:1];
+  wire [ACC_W-1:0] acc_lowered = s3_acc_reg - command_share;
+  wire [ACC_W-1:0] acc_raised = s3_acc_reg + command_share;
 
   wire step_down = s3_afe_reg && s3_peak_reg >= s3_high_reg && s3_n_reg != N_MIN;
   wire step_up = s3_afe_reg && !step_down && !s3_clip_reg && s3_peak_reg < s3_low_reg &&

@@ -120,6 +120,7 @@ static void loops(struct cec_double_port *p, int clip, double gain, const int de
     if (!clip && ((w >> 28) & 1)) {
       double mm = 0.0;
       double threshold = ldexp(1.0, (w >> 15) & 31);
+      double share = threshold - floor(threshold / 2.0);
       for (s = 0; s < SYMS; s++) {
         double error_before = s == 0 ? prev_soft - prev_dec : soft[s - 1] - dec[s - 1];
         mm -= 256.0 * error_before * dec[s];
@@ -128,11 +129,11 @@ static void loops(struct cec_double_port *p, int clip, double gain, const int de
       p->acc += ldexp(mm, -(w & 31)) + p->integ;
       if (p->acc >= threshold) {
         p->command |= 1;
-        p->acc -= threshold;
+        p->acc -= share;
         p->phase_pos++;
       } else if (p->acc <= -threshold) {
         p->command |= 3;
-        p->acc += threshold;
+        p->acc += share;
         p->phase_pos--;
       }
     }

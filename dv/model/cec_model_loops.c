@@ -237,13 +237,14 @@ void cec_loops_block(int port, long long block, int mode, int pam_code, int clip
     }
     l->integ = sat_loop(l->integ + rnd(mm, LOOP_KI(w)));
     l->acc = sat_loop(l->acc + rnd(mm, LOOP_KP(w)) + l->integ);
+    /* A command takes half the threshold out of A (1 at THRESH = 0), so a step back needs 1.5 times it */
     if (l->acc >= threshold) {
       phase_cmd = STEP_UP;
-      l->acc -= threshold;
+      l->acc -= threshold - (threshold >> 1);
       l->phase_pos++;
     } else if (l->acc <= -threshold) {
       phase_cmd = STEP_DOWN;
-      l->acc += threshold;
+      l->acc += threshold - (threshold >> 1);
       l->phase_pos--;
     }
   }

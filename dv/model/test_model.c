@@ -645,6 +645,35 @@ static void test_loop_drops(void) {
   check_int(gain_command_after_drops(17), 1, "no stale hold-off after 17 drops (SEQ distance 2)");
 }
 
+/* Phase loop hysteresis. KP = 0, KI = 31, THRESH = 10. Blocks of 16384 give m = 896 (first) and 1024, and
+   blocks that alternate -16384 and 16384 give -1024. The later step of block 1 takes 512 out of A and leaves
+   1408, so the step back needs two more blocks than it would if the whole threshold were taken out: block 3
+   leaves -640 with no command, and block 4 reaches -1664, steps earlier and keeps -1152. */
+
+static void test_loop_hysteresis(void) {
+  const int zero[8] = {0};
+  int plain[8] = {16384, 16384, 16384, 16384, 16384, 16384, 16384, 16384};
+  int alternate[8] = {-16384, 16384, -16384, 16384, -16384, 16384, -16384, 16384};
+  const int *input[5] = {plain, plain, alternate, alternate, alternate};
+  const int want_acc[5] = {896, 1408, 384, -640, -1152};
+  const int want_cmd[5] = {0, 1, 0, 0, 3};
+  int dec[8], soft[8], user[8], status[5];
+  int k;
+
+  cec_model_init();
+  loop_drop_setup(14, LOOP_PLL_ON | (31 << 5) | (10 << 15));
+  for (k = 0; k < 5; k++) {
+    char what[64];
+    cec_model_block(14, input[k], zero, dec, soft, user);
+    cec_model_loop_status(14, status);
+    snprintf(what, sizeof(what), "hysteresis block %d: A", k);
+    check_int(status[4], want_acc[k], what);
+    snprintf(what, sizeof(what), "hysteresis block %d: phase command", k);
+    check_int(cec_model_loop_command(14) & 3, want_cmd[k], what);
+  }
+  check_int(status[2] & 0xffff, 0, "hysteresis: PHASE_POS after one later and one earlier step");
+}
+
 /* Held equalizer taps. REF = 1 with HOLD keeps f1 in data mode, and with PLL_ON f0 as well, while f2 and
    the taps after it adapt. Nothing is held in training or without HOLD. */
 
@@ -833,6 +862,7 @@ int main(void) {
   test_gear();
   test_monitors();
   test_loop_drops();
+  test_loop_hysteresis();
   test_held_taps();
   test_random_consistency();
 

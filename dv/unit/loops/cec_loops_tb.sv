@@ -218,12 +218,12 @@ module cec_loops_tb;
       acc1 = sat32(s.acc + rnd(m, kp) + s.integ);
       if (acc1 >= threshold) begin
         phase_cmd = 1;
-        acc1 -= threshold;
+        acc1 -= threshold - (threshold >>> 1);
         s.pos++;
         steps_later++;
       end else if (acc1 <= -threshold) begin
         phase_cmd = 3;
-        acc1 += threshold;
+        acc1 += threshold - (threshold >>> 1);
         s.pos--;
         steps_earlier++;
       end
