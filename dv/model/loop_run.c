@@ -71,6 +71,8 @@ struct options {
   int fb_track;
   int leak;
   int ec_extra;
+  int raw_low;
+  int raw_high;
   int trace;
   unsigned long long seed;
 };
@@ -86,6 +88,8 @@ struct stage {
   double residual[MAX_WINDOWS];
   double detector[MAX_WINDOWS];
   int phase_commands;
+  int clipped_blocks;
+  int gain_commands;
   long long decision_errors;
   long long decisions;
 };
@@ -197,6 +201,8 @@ static void run_stage(struct cec_double_port *port, struct plant *pl, const stru
     cec_double_block(port, rx, tx, dec, soft);
     pl->pending[(port->block - 1 + CMD_DELAY) % (CMD_DELAY + 1)] = port->command;
     if (port->command & 3) st->phase_commands++;
+    if (port->command & 12) st->gain_commands++;
+    if (port->mark_clipped) st->clipped_blocks++;
     if (w >= MAX_WINDOWS) continue;
 
     /* Error, precursor detector and residual echo, the echo seen through the equalizer at the gain at enable */
@@ -249,11 +255,11 @@ static void report(const char *name, const struct stage *st, int first) {
   if (first == 0 && st->decisions > 0)
     printf("%-8s decision errors %lld of %lld after block 64\n", name, st->decision_errors, st->decisions);
   printf("%-8s blocks %6d to %6d: phase %+7.2f (%+d to %+d), MSE %.3e level^2 (%.0f units), detector %+8.3f, "
-         "echo reduction %6.2f dB, %d phase commands\n",
+         "echo reduction %6.2f dB, %d phase commands, %d gain commands, %d clipped blocks\n",
          name, first * WINDOW, st->windows * WINDOW, mean_of(st->phase, first, st->windows), low, high,
          mean_of(st->mse, first, st->windows), mean_of(st->mse, first, st->windows) * MSE_UNIT,
          mean_of(st->detector, first, st->windows), residual > 0.0 ? 10.0 * log10(echo / residual) : 999.0,
-         st->phase_commands);
+         st->phase_commands, st->gain_commands, st->clipped_blocks);
 }
 
 /* First block from which every window of 256 blocks has its phase within one step of the reference, and the
@@ -330,6 +336,12 @@ int main(int argc, char **argv) {
     else if (!strncmp(a, "--fb-track=", 11)) o.fb_track = atoi(a + 11);
     else if (!strncmp(a, "--leak=", 7)) o.leak = atoi(a + 7);
     else if (!strncmp(a, "--ec-extra=", 11)) o.ec_extra = atoi(a + 11);
+    else if (!strncmp(a, "--afe-gain=", 11)) {
+      if (sscanf(a + 11, "%d,%d", &o.raw_low, &o.raw_high) != 2 || o.raw_high < 1 || o.raw_high > 15) {
+        fprintf(stderr, "loop_run: --afe-gain takes RAW_LOW,RAW_HIGH with RAW_HIGH 1 to 15\n");
+        return 2;
+      }
+    }
     else if (!strncmp(a, "--trace=", 8)) o.trace = atoi(a + 8);
     else if (!strncmp(a, "--seed=", 7)) o.seed = strtoull(a + 7, NULL, 0);
     else if (a[0] != '-') o.loop_path = a;
@@ -426,6 +438,7 @@ int main(int argc, char **argv) {
   cfg.fb_start = o.fb_track;
   cfg.fb_final = o.fb_track;
   cfg.ec_start = cfg.ec_final = 7 + (int)lround(log2(port->gain / 256.0)) + o.ec_extra;
+  if (o.raw_high > 0) cfg.loop |= (1 << 30) | ((o.raw_low & 15) << 20) | ((o.raw_high & 15) << 24);
   cec_double_configure(port, &cfg);
   pl.farend_on = 1;
   printf("data mode: GAIN %d, echo step %d\n", cfg.gain, cfg.ec_final);
@@ -458,8 +471,8 @@ int main(int argc, char **argv) {
            o.step_phase, o.step_db, phase_block, mse_block);
     for (i = 0; i < 8; i++) printf("  window %d: phase %+6.2f MSE %.3e\n", i, st->phase[i], st->mse[i]);
   }
-  printf("final phase %+d PHASE_POS %+d g %.1f range errors %d\n", pl.phase, port->phase_pos, port->gain,
-         pl.range_errors);
+  printf("final phase %+d PHASE_POS %+d g %.1f AFE gain %+d range errors %d\n", pl.phase, port->phase_pos,
+         port->gain, pl.afe_gain, pl.range_errors);
   free(port);
   free(st);
   return pl.range_errors != 0;
