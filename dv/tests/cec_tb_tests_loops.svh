@@ -166,9 +166,19 @@
 
     for (int p = 0; p < 2; p++) begin
       int settled;
+      int in_flight;
       real first_db;
       real last_db;
       settled = settle_block(p, want[p]);
+
+      // A command of block k travels with the last symbol of block k+2, so the commands of the last
+      // blocks may not have reached the AFE when the traffic stops
+      in_flight = 0;
+      foreach (loops.trace[p][b]) begin
+        if (sb_start[p] + 8 * (b + 2) + 7 < plant.sent[p]) continue;
+        if (loops.trace[p][b].code[1:0] == 1) in_flight++;
+        if (loops.trace[p][b].code[1:0] == 3) in_flight--;
+      end
       first_db = loops.error_db(p, 0, 7);
       last_db = loops.error_db(p, blocks - 128, blocks - 1);
       $display("loopphase: port %0d PHASE_POS %0d at the end, within %0d +- 1 from block %0d, error %.2f dB then %.2f dB",
@@ -176,9 +186,9 @@
       check(settled >= 0 && settled <= 64, "loop-phase", $sformatf(
             "port %0d: phase position within %0d +- 1 from block %0d, want block 64 or earlier", p, want[p],
             settled));
-      check(plant.phase[p] - (lock - want[p]) == loops.phase_position(p, loops.trace[p].size() - 1),
-            "loop-phase", $sformatf("port %0d: AFE moved %0d steps, PHASE_POS %0d", p,
-            plant.phase[p] - (lock - want[p]), loops.phase_position(p, loops.trace[p].size() - 1)));
+      check(plant.phase[p] - (lock - want[p]) == loops.phase_position(p, loops.trace[p].size() - 1) - in_flight,
+            "loop-phase", $sformatf("port %0d: AFE moved %0d steps, PHASE_POS %0d with %0d still on the way", p,
+            plant.phase[p] - (lock - want[p]), loops.phase_position(p, loops.trace[p].size() - 1), in_flight));
       check(last_db <= first_db - 1.0, "loop-phase", $sformatf(
             "port %0d: slicer error %.2f dB in blocks 0-7, %.2f dB in the last 128", p, first_db, last_db));
       check(sb_drops[p] == 0, "loop-phase", $sformatf("port %0d dropped %0d blocks", p, sb_drops[p]));
