@@ -904,9 +904,10 @@ FAREND. Such a block is called an update block below.
    PI filter (update block and PLL_ON):
      I' = sat(I + rnd(m, KI), 32)
      A1 = sat(A + rnd(m, KP) + I', 32)
-     if A1 >=  2^THRESH:  phase command 01 (later),   A' = A1 - 2^THRESH
-     elif A1 <= -2^THRESH: phase command 11 (earlier), A' = A1 + 2^THRESH
+     if A1 >=  2^THRESH:  phase command 01 (later),   A' = A1 - H
+     elif A1 <= -2^THRESH: phase command 11 (earlier), A' = A1 + H
      else:                no phase command,           A' = A1
+     where H = 2^(THRESH-1), or 1 at THRESH = 0
    otherwise I' = I, A' = A and no phase command.
 
    AGC (update block and AGC_ON):
@@ -926,6 +927,18 @@ an earlier command once A1 has saturated at -2^31, so only PLL_ON turns the
 phase commands off. A clipped data-mode block may still step the AFE gain
 down, because a port that clips in every block would otherwise never leave
 clipping. It never steps the gain up.
+
+A command takes only half the threshold out of A, which gives the phase loop
+its hysteresis. After a later command A holds about 2^(THRESH-1), so the next
+later command needs another 2^(THRESH-1) and an earlier one needs A to fall by
+1.5 x 2^THRESH. The lock rarely sits exactly on one of the AFE's phase steps,
+so the detector's mean is never zero on either neighbouring step, and a loop
+that takes the whole threshold out steps back and forth between them at a rate
+set by that mean. The hysteresis cuts that rate by about a third and
+lets a run of steps the same way, as after a phase step of the line, go twice
+as fast. For example, at THRESH = 11 a later command at A1 = 2,100 leaves
+A' = 1,076. Another later command comes when A reaches 2,048 again, while an
+earlier one waits for -2,048, 3,124 below.
 
 The gain step is chosen from the raw peak only, and g is not changed by it.
 The compensation keeps the signal at the filters and the slicer where it was,
@@ -1181,13 +1194,17 @@ steady data mode                   PHASE_POS stays within one step of the phase 
                                    on average
 phase step of 4 late or early,     back within one step by block 1,024, and the MSE
 PAM-4                              within 1 dB from block 2,816, on all five loops
+                                   (not met on the 6 km loop without feedback taps,
+                                   see below)
 phase step of 4, PAM-16            back within one step by block 768 and the MSE
                                    within 1 dB from block 9,472 on the 300 m and
                                    1,200 m loops
 far-end level step of 3 dB         MSE within 1 dB from block 1,536 at PAM-4 on all
                                    five loops, up or down, and after a rise at PAM-16
                                    from block 16,128 on the 300 m and 1,200 m loops
-residual echo in data mode         44 to 50 dB below the echo at PAM-4, and at PAM-16
+                                   (not met after a rise on the 300 m loop, or after
+                                   a drop on the 3.5 km and 6 km loops, see below)
+residual echo in data mode         44 to 51 dB below the echo at PAM-4, and at PAM-16
                                    on the 300 m and 1,200 m loops,
                                    set mostly by the echo-path changes of the phase
                                    commands, which the canceller follows at the echo
@@ -1197,9 +1214,29 @@ residual echo in data mode         44 to 50 dB below the echo at PAM-4, and at P
 
 The level steps keep every receive sample below full scale only when the
 samples peak below about 0.7 of full scale before the step. A port nearer full
-scale clips after a 3 dB rise, and its clipped blocks give no gradient and no
-loop update, so its recovery can be longer than the table says. AFE_GAIN_ON
-(off in the table) steps the AFE down in that case.
+scale clips after a 3 dB rise, its clipped blocks give no gradient and no loop
+update, and their own errors stay in the MSE for as long as the level stays
+up. The test loops put echo and far end together at a peak of 0.9 of full
+scale, and on the 300 m loop at PAM-4 about 6% of the blocks clip after the
+rise (1,240 to 1,248 of 20,480). The table's figure for that case comes from
+the first 4,096-block mean within 1 dB, while the mean over the last 10,240
+blocks of the run stays 1.6 dB above the level before the step.
+
+AFE_GAIN_ON does not help such a port. It steps the AFE down twice after the
+rise, so the bus no longer clips, but the compensation scales every sample
+back to the gain at enable, where it lies past full scale as before, and the
+clamp marks the block CLIP. With AFE_GAIN_ON, RAW_LOW = 0 and RAW_HIGH = 15 in
+step 3 (``loop_run --afe-gain=0,15``, 300 m loop, PAM-4, 8 feedback taps) the
+run clips 1,244 blocks against 1,240 without, and the MSE over the last
+10,240 blocks stays 1.1 dB above the level before the step (1.6 dB without).
+A port must therefore leave 3 dB of headroom at enable, which the bring-up
+table does not yet do, and AFE_GAIN_ON stays off in step 3.
+
+On the 3.5 km and 6 km loops at PAM-4 the 4,096-block MSE means of steady
+data mode vary by up to 3.1 dB, so whether one window after a drop of 3 dB
+lies within 1 dB is largely chance. Over seeds 1 to 4 (``loop_run --seed``)
+the drop met the 1,536-block figure in 10 of 24 runs on those two loops, and
+in 12 of 24 before the hysteresis of the timing loop was added.
 
 We take the slow PAM-16 recovery to be the canceller's. A phase step changes
 the echo path seen through the equalizer, and at PAM-16 the residual echo that
@@ -1216,16 +1253,17 @@ The MSE register (in 2^-26 level²) settles near
 where SNR is the far-end power over the noise power at the AFE in dB and F is
 the residual of the equalizer, the feedback filter and the canceller in steady
 data mode. A port is within 2 dB of the formula. With the settings above and
-0, 8 or 16 feedback taps the runs gave these values of F:
+0, 8 or 16 feedback taps the runs gave these values of F, taken from the MSE
+over the 20,480 blocks of steady data mode:
 
 =========== ================= =================
 Loop        PAM-4             PAM-16
 =========== ================= =================
-300 m       3.4e-4            3.4e-4
-1,200 m     2.3e-4 to 2.7e-4  2.4e-4 to 2.7e-4
-2 km        2.5e-3 to 3.6e-3  (no lock)
-3.5 km      8.5e-4 to 9.5e-4  (decision errors)
-6 km        8.9e-4 to 9.4e-4  (decision errors)
+300 m       3.7e-4            3.4e-4 to 3.5e-4
+1,200 m     2.5e-4 to 2.9e-4  2.4e-4 to 2.6e-4
+2 km        2.4e-3 to 3.6e-3  (no lock)
+3.5 km      8.0e-4 to 9.4e-4  (decision errors)
+6 km        8.4e-4 to 9.9e-4  (decision errors)
 =========== ================= =================
 
 On the 1,200 m loop with 8 feedback taps and the noise raised, the model gave:
@@ -1233,32 +1271,49 @@ On the 1,200 m loop with 8 feedback taps and the noise raised, the model gave:
 ========= ============ ============ ============ ============ ============
 PAM       SNR 20 dB    25 dB        30 dB        35 dB        40 dB
 ========= ============ ============ ============ ============ ============
-PAM-4     7.2e6        2.4e6        8.2e5        3.2e5        1.6e5
+PAM-4     7.2e6        2.4e6        8.3e5        3.3e5        1.7e5
 PAM-16    (no lock)    (no lock)    1.4e7        5.6e6        2.8e6
 ========= ============ ============ ============ ============ ============
 
 Over 20,480 blocks of steady data mode the MSE averaged over 4,096 blocks stays
-within 1.7 dB (PAM-4) and 1.6 dB (PAM-16, 300 m and 1,200 m) of its lowest
-value.
+within 3.1 dB (PAM-4, 1.8 dB on all but the 3.5 km loop) and 1.8 dB (PAM-16,
+300 m and 1,200 m) of its lowest value. The hysteresis of the timing loop
+raised these spreads from 1.7 and 1.6 dB, because the loop now stays longer on
+each of the two steps either side of the lock, so fewer visits fall in one
+window.
 
 Every phase command moves the echo path seen through the equalizer, and the
 residual echo comes back only as fast as the canceller adapts. At THRESH = 11
-steady data mode makes 2 to 38 commands per 20,480 blocks, as the loop dithers
-between the two steps either side of the lock. On the 3.5 km and 6 km loops
-the data-mode MSE is three to six times that of step 1, and on the 6 km loop at
-PAM-16 most of the difference comes from the commands: the MSE is 0.12 level²
-with the loop running, 0.024 with it open and 0.063 at THRESH = 14
-(``loop_run --thresh=14``). THRESH = 14 sends only a few commands per 20,480
-blocks, but it takes 1,280 to 3,584 blocks to pull in a step of four at PAM-4,
-and at PAM-16 on the 6 km loop it does not pull one in within 20,480 blocks.
-We keep THRESH = 11.
+steady data mode makes 2 to 26 commands per 20,480 blocks at PAM-4 and 5 to 16
+at PAM-16 on the 300 m and 1,200 m loops, as the loop steps between the two
+phases either side of the lock. Before the hysteresis it made 2 to 38 and 6 to
+26, and on the 1,200 m loop at an SNR of 25 dB it made 43, more than the
+figure allows (28 now). The rate is highest when the lock lies half way
+between two steps, where the detector's mean on either step is half its gain
+Kd. On the 3.5 km and 6 km loops the data-mode MSE is three to six times that
+of step 1, and on the 6 km loop at PAM-16 most of the difference comes from
+the commands: the MSE is 0.13 to 0.14 level² with the loop running (0.13 to
+0.15 before the hysteresis) and 0.023 to 0.024 with it open (``loop_run
+--open``). A larger THRESH sends fewer commands but slows the return from a
+phase step as much. At THRESH = 12 a step of four at PAM-4 took up to 1,792
+blocks to come back within one step, and at PAM-16 on the 300 m and 1,200 m
+loops up to 1,536 (``loop_run --thresh=12``, before the hysteresis). We keep
+THRESH = 11.
+
+On the 6 km loop at PAM-4 the detector has a second zero four to five steps
+late, past which it drives the phase further late. A step of four late leaves
+the loop four or five steps from its lock, depending on which of its two steps
+it was on, and it then either comes back or runs to the end of the phase
+range. In ``make loop-run`` the case without feedback taps ran away. Over
+seeds 1 to 6 (``loop_run --seed``) it did not come back in 3 of 6 runs, both
+with and without the hysteresis.
 
 The lock needs decisions that are right. ``loop_run`` counts the decisions of
 data mode against the far-end symbols. In 163,328 symbols of steady data mode
 there was no decision error at PAM-4 on all five loops or at PAM-16 on the
 300 m and 1,200 m loops, and the lock and the figures above are shown for those
-cases only. PAM-16 on the 3.5 km and 6 km loops makes 2 to 4% decision errors,
-PAM-16 on the 2 km loop and PAM-32 on every loop make 2% to 75%, and their phase
+cases only. PAM-16 on the 3.5 km and 6 km loops makes 2 to 6% decision errors,
+PAM-16 on the 2 km loop and PAM-32 on every loop make 2% to 80%, and their phase
 and MSE figures mean little. On the 2 km loop at PAM-32 g also sits at its
 clamp of 2^18 - 1, and an AFE gain step cannot help because the compensation
 scales the samples back. Writing the cursor f(REF) as 2^23 - 1 (almost 2.0)
@@ -1274,7 +1329,7 @@ For an echo whose energy lies below half the symbol rate the change is at most
 pi/64 of the path, so one step can raise the residual echo of a canceller at
 60 dB to about 26 dB below the echo until the data-mode adaptation has
 followed. The bring-up above therefore makes no phase step between training
-and data mode, and in data mode the steps are rare (one per several hundred
+and data mode, and in data mode the steps are rare (at most about one per 800
 blocks at THRESH = 11) and the canceller adapts through them. A port whose echo
 filter is frozen in data mode keeps PLL_ON clear.
 
@@ -1295,11 +1350,14 @@ f(1) = 2^22 and f(0) = -2^22 p(-1) / p(0), where p is the plant's far-end pulse
 at the reference phase, so that c(-1) is zero there and the cursor is f(1). On
 the 300 m loop this gives Kd = 95. The AFE starts eight phase steps late or
 early. We worked this loop block by block with a linear detector (m = -Kd times
-the offset in steps) and the three-block delay of every command. Near lock one
-step of offset adds Kd / 8 to A per block, so a command takes at least 256 / 40
-= 6.4 blocks to build up there, more than the delay, and the loop does not
-overshoot. For Kd from 60 to 320 the offset is within one step by block 58
-(Kd = 60 is the slowest, Kd = 95 takes 35 blocks), and it never passes zero.
+the offset in steps) and the three-block delay of every command. Each command
+takes 128 out of A, so a run of commands the same way needs only 128 each. For
+Kd from 60 to 170 the offset is within one step by block 30 (Kd = 60 is the
+slowest, Kd = 95 takes 19 blocks), and it never passes zero. From Kd = 175 on,
+the commands come faster than the delay lets the detector see their effect,
+and the offset passes zero by up to five steps (at Kd = 320) before it is
+within one step by block 32. The data-mode settings of the bring-up divide the
+loop gain by 16 or more, so there the same holds for a Kd up to 2,800.
 
 The test passes when PHASE_POS reads -8 plus or minus 1 (or +8 plus or minus
 1) by block 64 after the enable and stays within that range to the end of the

@@ -6,7 +6,8 @@ They worked concrete cases through it and reported only faults they could show.
 A second reading of the plan added cases R-1 to R-6, and a review of the
 timing and gain loops specification added cases L-1 to L-12, and the change of
 the timing detector and the drop count added L-13 to L-16. A review of that
-change added L-17 to L-19. A fix marked open
+change added L-17 to L-19, and the full-length data-mode runs added L-20 to
+L-24. A fix marked open
 is named but not yet made. Each row gives the failing case, its severity, the
 fix now in the design or the reason for none, and the test or run that covers
 it.
@@ -409,3 +410,89 @@ it.
      - ``loop_run`` on the five loops at ``--pam=3``, ``--nfb=0`` and 16,
        ``--step-phase=4`` (double model). No RTL test runs PAM-32 in data
        mode with the loops closed.
+   * - L-20
+     - Steady data mode at PAM-4 on the 1,200 m loop with 8 feedback taps for
+       20,480 blocks. The lock lies about half way between two AFE phase steps
+       (PHASE_POS means 0.00 to 1.00), so the detector's mean pushes the loop
+       off whichever step it is on, and a command that took the whole
+       threshold out of A let it step back after the same build-up. The RTL
+       sent 45 phase commands against the 41 that one per 500 blocks allows.
+       THRESH = 12 halves the commands but slows the return from a phase step
+       of four to 1,792 blocks at PAM-4 and 1,536 at PAM-16 (``loop_run
+       --thresh=12``).
+     - medium
+     - Fixed: a command takes 2^(THRESH-1) out of A, so a step back needs 1.5
+       times the threshold and a further step the same way half of it. In
+       ``make loop-run`` steady data mode sends 2 to 26 commands per 20,480
+       blocks at PAM-4 (2 to 38 before). Of the 42 phase-step cases that the
+       figures cover, the phase came back sooner in 25 and later in 4, and
+       the MSE sooner in 16 and later in 8, all within the datapath figures
+       except the 6 km case of L-24. The longer stays on each step raise the
+       spread of the 4,096-block MSE means, up to 3.1 dB on the 3.5 km loop.
+     - ``make model-test`` (hysteresis case worked by hand); ``make
+       unit-loops``; ``make loop-run``; ``make longrun-full`` (phase command
+       count)
+   * - L-21
+     - The acquisition settings of ``make top-loopphase`` (KP 3, THRESH 8)
+       with the hysteresis of L-20. After a command A keeps half the
+       threshold, so once the loop sits on an exact lock, noise needs only
+       half the threshold to step it past the lock and again half to step it
+       a second step away. Run for 1,024 blocks (``+loop_blocks=1024``), port
+       0 left the band of one step and was back within it only from block
+       842, and in a bit-exact C run of the same settings (a harness that is
+       not part of the project) the phase wandered two steps from the lock at
+       an SNR of 25 and 30 dB, where it stayed within one step before.
+       In the linear model of the acquisition the loop also passes the lock,
+       by up to five steps, once the detector gain exceeds 175.
+     - low
+     - Accepted for the data-mode settings of the bring-up, whose loop gain is
+       16 times lower: there the phase stayed on two adjacent steps in every
+       ``make loop-run`` case that the figures cover, and on the 1,200 m loop
+       at an SNR of 20 dB, where it reached two steps before. A hysteresis that keeps the direction of the last
+       command and asks 1.5 times the threshold only to reverse would avoid
+       it, but in ``loop_run`` it slowed the return from a PAM-16 phase step
+       to 1,024 blocks against 768.
+     - ``make top-loopphase`` (256 blocks); not covered over longer runs
+   * - L-22
+     - ``make top-loopphase`` compared the AFE's phase at the end of the run
+       with PHASE_POS of the last block. A command travels with the last
+       symbol of the block two on, so a command of one of the last blocks
+       had not reached the AFE when the traffic stopped, and the check failed
+       (AFE moved 8 steps, PHASE_POS 9).
+     - low
+     - Fixed in the test: the commands of blocks whose carrying symbol was not
+       yet sent are taken off PHASE_POS before the comparison.
+     - ``make top-loopphase``
+   * - L-23
+     - A far-end rise of 3 dB on the 300 m loop at PAM-4, where echo and far
+       end peak at 0.9 of full scale. About 6% of the blocks clip, and the MSE
+       stays 1.6 dB above its level before the step (``make loop-run``, last
+       10,240 blocks) and 2.63 dB in ``make loopstep-full``. AFE_GAIN_ON in
+       step 3 steps the AFE down twice, but the compensation scales the
+       samples back to the gain at enable, where they clamp at full scale and
+       mark the block CLIP as before (1,244 clipped blocks against 1,240 with
+       ``loop_run --afe-gain=0,15``).
+     - medium
+     - Open. The datapath document gives the level-step figures only for a
+       port whose samples peak below about 0.7 of full scale, which the
+       bring-up does not yet arrange. Either the bring-up sets the AFE so that
+       the port leaves 3 dB of headroom at enable, or the compensation follows
+       the AFE with the stored echo and equalizer taps rescaled.
+     - ``make loopstep-full`` (fails); ``loop_run
+       dv/tests/cases/loop_g04_short.txt --pam=0 --nfb=8 --noise-db=70
+       --thresh=11 --step-db=3 --afe-gain=0,15``
+   * - L-24
+     - The step figures of ``make loop-run`` on the 6 km and 3.5 km loops
+       depend on the seed. On the 6 km loop at PAM-4 the detector has a second
+       zero four to five steps late, and a phase step of four late did not
+       come back in 3 of 6 seeds, with or without the hysteresis. A drop of
+       3 dB met the 1,536-block MSE figure on the 3.5 km and 6 km loops in 10
+       of 24 runs (12 of 24 before the hysteresis), because their steady
+       4,096-block MSE means vary by up to 3.1 dB.
+     - medium
+     - Open. The datapath figures name these cases as not met. The capture
+       range of the detector on long loops and an MSE measure that allows
+       for the steady spread are not worked out.
+     - ``loop_run`` with ``--seed=1`` to 6 on ``loop_g06_long.txt``
+       (``--step-phase=4``) and seeds 1 to 4 on ``loop_g05_long.txt`` and
+       ``loop_g06_long.txt`` (``--step-db=-3``), double model

@@ -317,8 +317,9 @@ reason and the bring-up that uses it (Timing and gain loops).
 LOOP configures the port's timing and gain loops, which the datapath document
 specifies. The phase loop runs when PLL_ON is set. It is a PI filter of the
 precursor error (the slicer error of one symbol times the next decision) with
-the shifts KP and KI, and it sends one phase step
-each time its accumulator reaches 2^THRESH. The gain g follows the slicer levels
+the shifts KP and KI. It sends one phase step each time its accumulator reaches
+2^THRESH either way and then takes 2^(THRESH-1) out of the accumulator, so a
+step back needs 1.5 x 2^THRESH (hysteresis). The gain g follows the slicer levels
 with the shift AGC_STEP when AGC_ON is set. With AFE_GAIN_ON the AFE gain steps
 down when the block's raw peak P (the top four bits of the largest receive
 magnitude) is at least RAW_HIGH, and up when P is below RAW_LOW. The reset value

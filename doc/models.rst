@@ -173,7 +173,8 @@ a feedback tap in data mode, saturation flags, the gear offset and the monitors
 (block powers, rounding and clamping of the averages, the far-end mark on both
 sides of its threshold, clipped and restarting blocks, and the convergence
 count and flag), symbol -1 and the gain hold-off after runs of 1 to 33
-dropped blocks, and the equalizer taps that REF and HOLD keep in each mode.
+dropped blocks, the hysteresis of the phase accumulator after a command, and
+the equalizer taps that REF and HOLD keep in each mode.
 Six small random cases then run both models side by side for
 400 blocks, and the z difference over the second half must stay 30 dB below the
 receive power. In data mode the decisions must agree on 99% of the symbols.
@@ -279,8 +280,8 @@ document: equalizer acquisition with the timing loop off for 8,192 blocks,
 echo training for 7,680 blocks, and data mode for 20,480 blocks, after which
 a phase or level step is applied and followed for 20,480 more. It prints the
 phase, the MSE, the mean detector output, the echo reduction through the
-equalizer, the number of phase commands and the decision errors against the
-far-end symbols of each stage, and how many blocks
+equalizer, the numbers of phase and gain commands and of clipped blocks, and
+the decision errors against the far-end symbols of each stage, and how many blocks
 after the step the phase and the MSE came back. The run covers the five loops,
 PAM-4, 16 and 32, 0, 8 and 16 feedback taps and four steps. The data-mode
 figures of the datapath document come from it. The Mueller-Muller forms that
@@ -290,7 +291,14 @@ The run sets the steps from the constellation and the loop's level as the
 bring-up table does, and exits nonzero when the phase leaves the plant's range
 of one symbol either way. ``loop_run`` also takes one loop file and options such
 as ``--pam``, ``--nfb``, ``--snr``, ``--thresh``, ``--step-phase``,
-``--step-db``, ``--open`` (timing loop off in data mode) and ``--trace``.
+``--step-db``, ``--open`` (timing loop off in data mode), ``--afe-gain=LOW,HIGH``
+(AFE_GAIN_ON with RAW_LOW and RAW_HIGH in data mode), ``--seed`` and
+``--trace``.
+
+The MSE figure after a step is the first block from which the mean over the
+next 4,096 blocks is at most 1 dB above the mean of the 4,096 blocks before
+the step. It does not check that the MSE stays there, and on the longer loops
+the 4,096-block means of steady data mode already vary by up to 3 dB.
 
 Options
 ~~~~~~~

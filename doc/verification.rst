@@ -263,7 +263,9 @@ loopphase     2 ports in data mode at PAM-4 with the equalizer frozen at two tap
               KI 31 and THRESH 8, the AFE 8 phase steps late on port 0 and early on port
               1. The plant's pulse must give Kd of 60 to 320, PHASE_POS must reach the
               lock within one step by block 64 and stay there, and the slicer error must
-              fall by at least 1 dB. The other loop tests use the same equalizer
+              fall by at least 1 dB. The AFE's phase must equal PHASE_POS less the
+              commands of the last blocks whose carrying symbol was not yet sent. The
+              other loop tests use the same equalizer
 loopagc       2 ports trained to at least 60 dB, then data mode with g 6 dB high on port
               0 (raw level near full scale, AFE steps down) and 6 dB low on port 1 (raw
               level low, AFE steps up). At the end g must be within 1 dB of the ideal,

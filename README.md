@@ -44,8 +44,9 @@ is Verilog-2005 for one 96 MHz clock on IHP SG13G2.
 * Delayed block LMS on all three filters, with power-of-two steps, gear shift,
   leakage, gradient decimation, per-filter freeze, no-gradient marks and
   round-half-to-even updates.
-* Timing loop (precursor detector on the slicer error, PI filter of shifts,
-  held equalizer cursor and precursor taps, AFE phase steps of 1/64 symbol)
+* Timing loop (precursor detector on the slicer error, PI filter of shifts
+  with hysteresis, held equalizer cursor and precursor taps, AFE phase steps
+  of 1/64 symbol)
   and gain loops (AGC of the digital gain against the mean level,
   AFE gain steps of 1.5 dB chosen from the raw peak), commands in the port's
   own TDM slot, and compensation of every receive sample back to the gain at
@@ -244,11 +245,27 @@ scheduler unit testbench (8 minutes to build with coverage, 4.7 to run).
   whose decisions are right there: PAM-4 on all five test loops and PAM-16 on
   the 300 m and 1,200 m loops. At PAM-16 on the longer loops and at PAM-32 the
   decisions are 2% to 75% wrong, and on the 2 km loop at PAM-32 the gain g
-  sits at its clamp (design review L-17, open). The loop dithers between the
-  two phase steps either side of its lock, and each command moves the echo
-  path, so on the 6 km loop at PAM-16 the data-mode MSE is 0.12 level² against
-  0.024 with the loop open. At PAM-16 the MSE takes up to 16,000 blocks to come
-  back within 1 dB after a phase or level step.
+  sits at its clamp (design review L-17, open). The loop still steps between
+  the two phases either side of its lock, less often since a command keeps
+  half the threshold in the accumulator (2 to 26 commands per 20,480 blocks at
+  PAM-4 in `make loop-run`, 2 to 38 before). Each command moves the echo path,
+  so on the 6 km loop at PAM-16 the data-mode MSE is 0.13 to 0.14 level²
+  against 0.024 with the loop open. The longer stays on each phase widen the
+  spread of the 4,096-block MSE means, to 3.1 dB on the 3.5 km loop. At PAM-16
+  the MSE takes up to 16,000 blocks to come back within 1 dB after a phase or
+  level step.
+* The step figures on the long loops depend on the seed (design review L-24).
+  On the 6 km loop at PAM-4 a phase step of four late did not come back in 3
+  of 6 seeds of `loop_run`, before and after the hysteresis, and in `make
+  loop-run` the case without feedback taps runs away. A drop of 3 dB met the
+  1,536-block MSE figure on the 3.5 km and 6 km loops in 10 of 24 runs.
+* The hysteresis makes a fast timing loop wander around an exact lock (design
+  review L-21). At the acquisition settings of `make top-loopphase` (KP 3,
+  THRESH 8) the same test run for 1,024 blocks (`+loop_blocks=1024`) left the
+  band of one step on one port, and a bit-exact C run of those settings (a
+  harness that is not part of the project) reached two steps from the lock at
+  an SNR of 25 or 30 dB. The test itself runs 256 blocks and passes. The bring-up's data-mode settings have
+  16 times less loop gain and stayed on two adjacent phases in every case.
 * The RTL bring-up tests run at shortened lengths in `make test`. At full
   length, `make longrun-full` fails on its phase-command count (45 commands in
   20,480 data blocks, against the specification's one per 500 blocks on
