@@ -40,6 +40,10 @@ SYN_RAMS := syn/cec_ram_1p.v syn/cec_ram_2p.v $(sort $(wildcard dv/macros/*.v))
 SYN_RTL := $(filter-out rtl/cec_ram_%,$(shell cat $(RTL_F))) $(SYN_RAMS)
 
 lint:
+	@for file in $(filter %.v,$(shell cat $(RTL_F))) syn/cec_ram_1p.v syn/cec_ram_2p.v; do \
+	  test -f $$file && verible-verilog-format --verify $$file || \
+	    { echo "lint: $$file is missing or not in Verible's format"; exit 1; }; \
+	done
 	verilator --lint-only -Wall -f $(RTL_F) --top-module $(TOP)
 	slang -q -Werror -f $(RTL_F) --top $(TOP)
 	verilator --lint-only -Wall $(SYN_RTL) --top-module $(TOP)

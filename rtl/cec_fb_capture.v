@@ -98,7 +98,7 @@ module cec_fb_capture #(
 
   // Bank pointers
   reg [1:0] ready_next;
-  reg       run_bank_next;
+  reg run_bank_next;
 
   always @(*) begin
     ready_next = bank_ready_reg;

@@ -9,28 +9,28 @@
 module cec_fb_phase #(
     parameter PHASE = 0
 ) (
-    input  wire                                  clk,
-    input  wire                                  rst,
-    input  wire                                  turn,
-    input  wire                                  bank_ready_next,
-    input  wire [                          15:0] bank_info,
-    input  wire [               `CEC_GAIN_W-1:0] bank_gain,
-    input  wire [         16*`CEC_FB_MULT_W-1:0] bank_taps,
-    input  wire [    2*`CEC_SYMS*`CEC_DEC_W-1:0] bank_old,
-    input  wire [        `CEC_SYMS*`CEC_Z_W-1:0] bank_z,
-    input  wire [                 `CEC_SYMS-1:0] bank_zsat,
-    input  wire                                  exit_farend,
-    output wire                                  release_bank,
-    output reg                                   beat_valid,
-    output reg  [               `CEC_BEAT_W-1:0] beat_data,
-    output reg                                   fbw_valid,
-    output reg  [               `CEC_PORT_W-1:0] fbw_port,
-    output reg  [                           1:0] fbw_mod3,
-    output reg  [      `CEC_SYMS*`CEC_DEC_W-1:0] fbw_dec,
-    output reg  [     `CEC_SYMS*`CEC_GERR_W-1:0] fbw_err,
-    output reg  [                           2:0] fbw_marks,
-    output reg                                   sat_valid,
-    output reg  [               `CEC_PORT_W-1:0] sat_port
+    input  wire                              clk,
+    input  wire                              rst,
+    input  wire                              turn,
+    input  wire                              bank_ready_next,
+    input  wire [                      15:0] bank_info,
+    input  wire [           `CEC_GAIN_W-1:0] bank_gain,
+    input  wire [     16*`CEC_FB_MULT_W-1:0] bank_taps,
+    input  wire [2*`CEC_SYMS*`CEC_DEC_W-1:0] bank_old,
+    input  wire [    `CEC_SYMS*`CEC_Z_W-1:0] bank_z,
+    input  wire [             `CEC_SYMS-1:0] bank_zsat,
+    input  wire                              exit_farend,
+    output wire                              release_bank,
+    output reg                               beat_valid,
+    output reg  [           `CEC_BEAT_W-1:0] beat_data,
+    output reg                               fbw_valid,
+    output reg  [           `CEC_PORT_W-1:0] fbw_port,
+    output reg  [                       1:0] fbw_mod3,
+    output reg  [  `CEC_SYMS*`CEC_DEC_W-1:0] fbw_dec,
+    output reg  [ `CEC_SYMS*`CEC_GERR_W-1:0] fbw_err,
+    output reg  [                       2:0] fbw_marks,
+    output reg                               sat_valid,
+    output reg  [           `CEC_PORT_W-1:0] sat_port
 );
 
   localparam SYMS = `CEC_SYMS;
@@ -69,17 +69,16 @@ module cec_fb_phase #(
   // Block sequencing. A block starts on a cycle whose parity matches the
   // phase, so the two phases issue symbols, beats and state writes on
   // opposite cycles.
-  reg       running_reg;
+  reg running_reg;
   reg [3:0] step_reg;
-  reg       start_reg;
+  reg start_reg;
 
   // The start is decided a cycle ahead from the next state of the banks, the
   // sequence and the parity, so that it leaves a flop. The turn toggles every
   // cycle, so it matches the phase next cycle when it does not now.
-  wire       running_next = start | (running_reg & (step_reg != 4'd15));
+  wire running_next = start | (running_reg & (step_reg != 4'd15));
   wire [3:0] step_next = start ? 4'd0 : (running_reg ? step_reg + 4'd1 : step_reg);
-  wire       start_next = bank_ready_next & (turn != PHASE) &
-      (~running_next | (step_next == 4'd15));
+  wire start_next = bank_ready_next & (turn != PHASE) & (~running_next | (step_next == 4'd15));
 
   assign start = start_reg;
   assign release_bank = running_reg & (step_reg == RELEASE_STEP);

@@ -6,18 +6,18 @@
 `include "cec_defs.vh"
 
 module cec_ff_sum (
-    input  wire                                       clk,
+    input  wire                                      clk,
     input  wire [`CEC_EC_PER_ROW*`CEC_EC_PROD_W-1:0] ec_products,
     input  wire [`CEC_FF_PER_ROW*`CEC_FF_PROD_W-1:0] ff_products,
-    input  wire                                       product_valid,
-    input  wire                                       sum_valid,
-    input  wire                                       sum_first,
-    input  wire                                       final_take,
-    input  wire                                       z_take,
+    input  wire                                      product_valid,
+    input  wire                                      sum_valid,
+    input  wire                                      sum_first,
+    input  wire                                      final_take,
+    input  wire                                      z_take,
     input  wire [                    `CEC_PAM_W-1:0] slot_pam,
-    output reg  [                       `CEC_Z_W-1:0] z_value,
-    output reg  [                       `CEC_Z_W-1:0] z_est,
-    output reg                                        z_sat
+    output reg  [                      `CEC_Z_W-1:0] z_value,
+    output reg  [                      `CEC_Z_W-1:0] z_est,
+    output reg                                       z_sat
 );
 
   localparam EC_WORDS = `CEC_EC_PER_ROW;
@@ -34,25 +34,25 @@ module cec_ff_sum (
   localparam signed [DIFF_W-1:0] Z_MIN = -(1 <<< (Z_W - 1));
 
   // Row sums and accumulators
-  reg        [EC_SUM_W-1:0] ec_row_sum;
-  reg        [FF_SUM_W-1:0] ff_row_sum;
-  reg        [EC_SUM_W-1:0] ec_sum_reg;
-  reg        [FF_SUM_W-1:0] ff_sum_reg;
-  reg        [   ACC_W-1:0] ec_acc_reg;
-  reg        [   ACC_W-1:0] ff_acc_reg;
-  reg        [   ACC_W-1:0] ec_acc_next;
-  reg        [   ACC_W-1:0] ff_acc_next;
+  reg        [  EC_SUM_W-1:0] ec_row_sum;
+  reg        [  FF_SUM_W-1:0] ff_row_sum;
+  reg        [  EC_SUM_W-1:0] ec_sum_reg;
+  reg        [  FF_SUM_W-1:0] ff_sum_reg;
+  reg        [     ACC_W-1:0] ec_acc_reg;
+  reg        [     ACC_W-1:0] ff_acc_reg;
+  reg        [     ACC_W-1:0] ec_acc_next;
+  reg        [     ACC_W-1:0] ff_acc_next;
 
   // Final sums of the finished slot
-  reg        [ ROUND_W-1:0] ff_round_reg;
-  reg        [   ACC_W-1:0] ec_final_reg;
+  reg        [   ROUND_W-1:0] ff_round_reg;
+  reg        [     ACC_W-1:0] ec_final_reg;
   reg        [`CEC_PAM_W-1:0] final_pam_reg;
 
-  reg signed [  DIFF_W-1:0] difference;
-  reg signed [  DIFF_W-1:0] estimate;
-  reg        [     Z_W-1:0] z_value_next;
-  reg        [     Z_W-1:0] z_est_next;
-  reg                       z_sat_next;
+  reg signed [    DIFF_W-1:0] difference;
+  reg signed [    DIFF_W-1:0] estimate;
+  reg        [       Z_W-1:0] z_value_next;
+  reg        [       Z_W-1:0] z_est_next;
+  reg                         z_sat_next;
 
   // Adder trees
   always @(*) begin : adder_tree
@@ -139,7 +139,7 @@ module cec_ff_sum (
 
   // Subtract and saturate
   always @(*) begin
-    estimate = round_echo(ec_final_reg, final_pam_reg);
+    estimate   = round_echo(ec_final_reg, final_pam_reg);
     difference = {{(DIFF_W - ROUND_W) {ff_round_reg[ROUND_W-1]}}, ff_round_reg} - estimate;
     z_sat_next = 1'b0;
     if (difference > Z_MAX) begin

@@ -205,8 +205,8 @@ module cec_hist_store (
       localparam BB_LSB = sym * `CEC_BB_SYM_W;
       assign block_tx[sym*`CEC_TX_W+:`CEC_TX_W] = block_reg[BB_LSB+`CEC_RX_W+:`CEC_TX_W];
       assign block_rx[sym*`CEC_RX_W+:`CEC_RX_W] = block_reg[BB_LSB+:`CEC_RX_W];
-      assign job_tx[sym*`CEC_TX_W+:`CEC_TX_W] = job_block_reg[BB_LSB+`CEC_RX_W+:`CEC_TX_W];
-      assign job_rx[sym*`CEC_RX_W+:`CEC_RX_W] = job_block_reg[BB_LSB+:`CEC_RX_W];
+      assign job_tx[sym*`CEC_TX_W+:`CEC_TX_W]   = job_block_reg[BB_LSB+`CEC_RX_W+:`CEC_TX_W];
+      assign job_rx[sym*`CEC_RX_W+:`CEC_RX_W]   = job_block_reg[BB_LSB+:`CEC_RX_W];
     end
   endgenerate
 

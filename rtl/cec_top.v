@@ -383,25 +383,25 @@ module cec_top (
   );
 
   cec_hist_store u_hist_store (
-      .clk        (clk),
-      .rst        (rst),
-      .slot_valid (slot_valid),
-      .slot_desc  (slot_desc),
-      .seq_valid  (seq_valid),
-      .seq_first  (seq_first),
-      .seq_last   (seq_last),
-      .seq_row    (seq_row),
+      .clk         (clk),
+      .rst         (rst),
+      .slot_valid  (slot_valid),
+      .slot_desc   (slot_desc),
+      .seq_valid   (seq_valid),
+      .seq_first   (seq_first),
+      .seq_last    (seq_last),
+      .seq_row     (seq_row),
       .job_rd_valid(job_rd_valid),
-      .job_rd_port(job_rd_port),
-      .job_rd_buf (job_rd_buf),
-      .bb_rd_data (bb_rd_data[`CEC_BB_SYMS_W-1:0]),
-      .bb_rd_en   (bb_rd_en),
-      .bb_rd_port (bb_rd_port),
-      .bb_rd_buf  (bb_rd_buf),
-      .win_tx     (win_tx),
-      .win_rx     (win_rx),
-      .win_tx_grad(win_tx_grad),
-      .win_rx_grad(win_rx_grad)
+      .job_rd_port (job_rd_port),
+      .job_rd_buf  (job_rd_buf),
+      .bb_rd_data  (bb_rd_data[`CEC_BB_SYMS_W-1:0]),
+      .bb_rd_en    (bb_rd_en),
+      .bb_rd_port  (bb_rd_port),
+      .bb_rd_buf   (bb_rd_buf),
+      .win_tx      (win_tx),
+      .win_rx      (win_rx),
+      .win_tx_grad (win_tx_grad),
+      .win_rx_grad (win_rx_grad)
   );
 
   cec_ff_array u_ff_array (
