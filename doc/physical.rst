@@ -311,15 +311,16 @@ that ABC inserts counted as cells.
      - Slack rebuffered (ns)
      - Worst internal path, rebuffered
    * - cec_ff_array
-     - ``cec_ff_echo_group``, one echo word over eight symbols (stages 1 to 3)
+     - ``cec_ff_lane_group`` at the echo parameters, one echo word over eight
+       symbols (stages 1 to 3)
      - 6
      - 9,091
      - 5.95
      - 6.13
      - ``operand_reg`` to ``part_lo``, 16 cells
    * - cec_ff_array
-     - ``cec_ff_equalizer_group``, one equalizer word over eight symbols
-       (stages 1 to 3)
+     - ``cec_ff_lane_group`` at its default (equalizer) parameters, one
+       equalizer word over eight symbols (stages 1 to 3)
      - 2
      - 27,988
      - 3.33
@@ -364,22 +365,37 @@ that ABC inserts counted as cells.
      - ``negate_delay_reg`` to ``sum_reg``, 17 cells, 6.01 ns
 
 A worst slack is over all path groups, and in these small modules it is
-usually a port path against the 30% budgets. The parents keep little of their
-own. ``cec_ff_array`` holds the control pipeline, the enable copies and the
-lane count, and ``cec_fb_slicer`` holds the cycle parity and the merge of the
-two phases' outputs. Neither parent has been synthesized on its own.
+usually a port path against the 30% budgets. The echo and equalizer lane
+groups were two modules when these figures were taken. They are now one
+module, ``cec_ff_lane_group``, whose parameters give the sample width, the
+operand width and drop, the width of the low partial product and the word
+kind, and the logic at each parameter set is the same as before.
 
-The adaptation unit does not meet the rule yet. Its held rows, lane sources,
-regressor selects, sideband pipelines and exit line sit in ``cec_adapt``
-itself. ``SYNTH_HIERARCHICAL=1 make synth UNIT=cec_adapt`` puts that logic
-at 17,082 cells of the unit's 96,149, beside six narrow gradient sums of 5,474
-cells, two wide ones of 13,499 and eight word updates of 2,382 to 2,551. So
-the unit's own logic is small enough, but it can be laid out only with its
-submodules kept as black boxes, or once it moves into a submodule of its own.
-That run was made before the last change to the held-row pairing flags. They
-were an array then, which synthesis turned into a memory and merged from eight
-flops into two, so the four held-row loads shared one gate. They are now plain
-vectors, and a plain Yosys run keeps all eight.
+The parents keep little of their own. ``cec_ff_array`` holds the control
+pipeline, the enable copies and the lane count, and ``cec_fb_slicer`` holds
+the cycle parity and the merge of the two phases' outputs. Neither parent has
+been synthesized on its own.
+
+The adaptation unit's own logic used to sit in ``cec_adapt`` itself, about
+17,082 of its 96,149 cells in ``SYNTH_HIERARCHICAL=1 make synth
+UNIT=cec_adapt``, a run made before the held-row pairing flags became plain
+vectors (as an array, synthesis had merged their eight flops into two). It
+now sits in two submodules, and ``cec_adapt`` only
+connects them to the gradient sums and word updates:
+
+* ``cec_adapt_source`` holds each phase's slot context, errors and decisions,
+  the held rows with their select and load copies, the lane pass select, the
+  error lanes, the regressor selects of every word and the sideband pipeline
+  of stored words, steps and leakage up to the word updates.
+* ``cec_adapt_exit`` holds the write-back fields of each pass (address, write
+  mask, port, exit delay and the last-pass flag) for the seven stages up to
+  the updates, and the exit line.
+
+The regressor selects feed the gradient sums' first register without a
+register of their own, so in the layout of ``cec_adapt_source`` the path from
+the row bus inputs to the ``regr_narrow`` and ``regr_wide`` outputs is timed
+between an input and an output budget, about 4.17 ns, where inside the unit it
+has the period less one input budget.
 
 The stages of the feedback phase now all carry 27 or 28 logic cells, a
 little above our limit of about 25, with at least 3.9 ns of slack after
@@ -463,6 +479,17 @@ extracted parasitics at both corners and counts the signal nets without a
 route (``pnr_signoff.rpt``). Each run is niced and uses three threads, and we
 run at most two at a time.
 
+A module can also be laid out at parameters other than its defaults.
+``PNR_PARAMS`` gives them as name and value pairs, which the flow passes to
+synthesis (``VERILOG_TOP_PARAMS``), and ``PNR_TAG`` names the run, whose
+folder is then ``build/pnr/<module>.<tag>``. The echo lane group, for example,
+is laid out by::
+
+   make pnr UNIT=cec_ff_lane_group NUM_CORES=2 PNR_TAG=echo \
+       PNR_PARAMS="SAMPLE_W 6 MULT_W 20 PROD_W 26 DROP 4 LO_W 10 KIND 1"
+
+The values are those that ``cec_ff_array`` gives its echo groups.
+
 ``make pnr-check`` runs ``scripts/pnr_check.py`` over every folder in
 ``build/pnr/``. For each run it reads the run record, our sign-off report, the
 last violation count of the detailed router in ``5_2_route.log``, the design
@@ -520,10 +547,11 @@ raises the limit for the clock tree and global routing steps.
 What is laid out
 ~~~~~~~~~~~~~~~~
 
-A unit of 40,000 cells or fewer is laid out whole. A larger unit is to be
-laid out as its own submodules, each at its full size and as the unit
-instantiates it, so that every kind of path of the unit is kept, and what is
-left out is named below. No unit of that size has been laid out yet.
+A unit of 40,000 cells or fewer is laid out whole. A larger unit is laid out
+as its own submodules, each at its full size and as the unit instantiates it,
+so that every kind of path of the unit is kept, and what is left out is named
+below. A submodule row names its unit and the submodule. Each submodule is
+laid out once, although the unit holds several copies.
 
 .. list-table::
    :header-rows: 1
@@ -572,6 +600,17 @@ left out is named below. No unit of that size has been laid out yet.
      - 0
      - 0
      - 65
+     - pass, hold below the 0.2 ns margin
+   * - cec_ff_array
+     - ``cec_ff_sum`` (one of 8)
+     - 4,936
+     - 0.059
+     - 43%
+     - 1.095
+     - 0.191
+     - 0
+     - 0
+     - 117
      - pass, hold below the 0.2 ns margin
 
 The miss in the feedback state unit is a port path. The input
