@@ -363,6 +363,21 @@ that ABC inserts counted as cells.
      - 3.21
      - 3.43
      - ``negate_delay_reg`` to ``sum_reg``, 17 cells, 6.01 ns
+   * - cec_adapt
+     - ``cec_adapt_source``, slot context, held rows, lane sources, regressor
+       selects and the sideband pipeline
+     - 1
+     - 14,718
+     - 1.59
+     - 1.65
+     - ``decim_reg`` to ``lane_err``, 15 cells, 2.62 ns
+   * - cec_adapt
+     - ``cec_adapt_exit``, write-back fields and exit line
+     - 1
+     - 1,398
+     - 6.54
+     - 6.54
+     - ``done_pipe_reg`` to ``wb_words``, 8 cells, 1.46 ns
 
 A worst slack is over all path groups, and in these small modules it is
 usually a port path against the 30% budgets. The echo and equalizer lane
@@ -395,7 +410,13 @@ The regressor selects feed the gradient sums' first register without a
 register of their own, so in the layout of ``cec_adapt_source`` the path from
 the row bus inputs to the ``regr_narrow`` and ``regr_wide`` outputs is timed
 between an input and an output budget, about 4.17 ns, where inside the unit it
-has the period less one input budget.
+has the period less one input budget. Before layout that path takes 2.51 ns
+of logic (``row_phase`` to ``regr_wide``) and has 1.65 ns of slack after
+rebuffering. The two rows of the new submodules were measured on the RTL of
+this change, and the 14,718 cells of ``cec_adapt_source`` (2,640 of them
+buffers) are fewer than the 17,082 of the hierarchical run. That run was made
+on older RTL and inside the whole unit, and we have not traced the
+difference.
 
 The stages of the feedback phase now all carry 27 or 28 logic cells, a
 little above our limit of about 25, with at least 3.9 ns of slack after
