@@ -106,18 +106,18 @@ and verification documents describe them.
 | Bit-exact model against the double-precision model, 256 taps | within 1 dB | 0.46 to 1.05 dB (one case misses) | `make echo-256` |
 | Echo reduction on the RTL, 6 ports PAM-4 to PAM-32, 80 and 256 taps, 60,000 symbols | at least 60 dB | 68.42 to 70.15 dB (69.88 and 69.16 dB on the two 256-tap ports), every beat bit-exact | `make echo-rtl` |
 | Parameter sweep, 64 corners and random values between them | every beat bit-exact | all corners in four admitted rounds plus a random round, every beat bit-exact | `make top-sweep` |
-| Timing loop, 8 phase steps early or late | settled within one step by block 64 | within one step from block 28 (late) and 37 (early) | `make top-loopphase` |
+| Timing loop, 8 phase steps early or late | settled within one step by block 64 | within one step from block 13 (late) and 15 (early) | `make top-loopphase` |
 | AGC from a 6 dB level error, AFE step compensated | residual echo within 1 dB of before the step | +0.07 dB (step down), +1.29 dB (steps up, misses) | `make top-loopagc` |
 | Bring-up from reset among 44 reference ports at PERIOD 1536, 4 ports (PAM-4 and PAM-16, 8 and 16 feedback taps), echo training | at least 60 dB over APB and by the testbench | 60.93 to 66.22 dB over APB after 897 to 904 blocks; 59.89 dB (misses, port 2 on the 6 km loop) to 68.38 dB by the testbench; every beat of the 48 ports bit-exact | `make top-bringup` |
 | Bring-up, decisions against the far-end symbols from data-mode block 256 | no error | none in 6,152 to 6,208 symbols per port | `make top-bringup` |
 | Bring-up, PHASE_POS in data mode, 256-block means | within one step of the end of step 1 | 0 on all 4 ports, no phase command in about 1,030 blocks | `make top-bringup` |
 | Bring-up, MSE of PAM-4 on the 1,200 m loop with 8 feedback taps | near 2^26 E[q²] (2.5 x 10^(-SNR/10) + F) = 100,691 (within 3 dB, our tolerance) | 168,701 (+2.2 dB); 3.10e6, 89,874 and 84,074 on the other ports, where the formula gives no F | `make top-bringup` |
-| Residual echo in data mode (design review L-8) | 40 to 50 dB below the echo | 49.5 to 59.5 dB in bring-up, 45.2 dB in the long run | `make top-bringup`, `make top-longrun` |
-| Data mode after bring-up, 1 port PAM-4 on the 1,200 m loop, 2,048 blocks | no decision error, PHASE_POS means within one step | none in 14,336 symbols, means -0.79 to 0, 2 commands, MSE 71,674 | `make top-longrun` |
-| Data mode for 20,480 blocks after bring-up, 1 port PAM-4 on the 1,200 m loop | no decision error, PHASE_POS 256-block means within one step, at most one phase command per 500 blocks on average, 4,096-block MSE means within 1 dB (our figure) | no error in 161,792 symbols, means 0.00 to 1.00, 45 phase commands (misses, 41 allowed), largest MSE change 0.93 dB, residual echo 42.1 dB below the echo, every beat bit-exact | `make longrun-full` |
-| Phase step of 4 late or early, PAM-4 | PHASE_POS means back within one step by block 1,024 | within one step from block 1,024 on both ports (-4.78 to -4.00 and 4.00) | `make top-loopstep` |
-| Phase step of 4 late or early after 20,480 data blocks, PAM-4, 2 ports | PHASE_POS means back within one step by block 1,024, MSE within 1 dB from block 2,816 | within one step; MSE -27.26 to -26.89 dB and -26.56 to -27.29 dB | `make loopstep-full` |
-| Far-end level step of -3 dB and +3 dB after 20,480 data blocks, PAM-4 | MSE within 1 dB from block 1,536 | -28.83 to -29.13 dB (-3 dB step); -27.93 to -25.30 dB on the 300 m loop (+3 dB step, misses, the step clips the samples) | `make loopstep-full` |
+| Residual echo in data mode (design review L-8) | 40 to 50 dB below the echo | 49.5 to 59.5 dB in bring-up (before the hysteresis of the timing loop), 43.9 dB in the long run | `make top-bringup`, `make top-longrun` |
+| Data mode after bring-up, 1 port PAM-4 on the 1,200 m loop, 2,048 blocks | no decision error, PHASE_POS means within one step | none in 14,336 symbols, means -0.79 to 0, 2 commands, MSE 70,020 | `make top-longrun` |
+| Data mode for 20,480 blocks after bring-up, 1 port PAM-4 on the 1,200 m loop | no decision error, PHASE_POS 256-block means within one step, at most one phase command per 500 blocks on average, 4,096-block MSE means within 1 dB (our figure) | before the hysteresis of the timing loop: no error in 161,792 symbols, means 0.00 to 1.00, 45 phase commands (misses, 41 allowed), largest MSE change 0.93 dB, residual echo 42.1 dB below the echo, every beat bit-exact; the run on the current RTL has not finished | `make longrun-full` |
+| Phase step of 4 late or early, PAM-4 | PHASE_POS means back within one step by block 1,024 | within one step from block 1,024 on both ports (-4.83 to -4.00 and 4.00 to 5.00) | `make top-loopstep` |
+| Phase step of 4 late or early after 20,480 data blocks, PAM-4, 2 ports | PHASE_POS means back within one step by block 1,024, MSE within 1 dB from block 2,816 | before the hysteresis of the timing loop: within one step; MSE -27.26 to -26.89 dB and -26.56 to -27.29 dB; the run on the current RTL has not finished | `make loopstep-full` |
+| Far-end level step of -3 dB and +3 dB after 20,480 data blocks, PAM-4 | MSE within 1 dB from block 1,536 | before the hysteresis of the timing loop: -28.83 to -29.13 dB (-3 dB step); -27.93 to -25.30 dB on the 300 m loop (+3 dB step, misses, the step clips the samples); the run on the current RTL has not finished | `make loopstep-full` |
 
 The residual echo z is not visible at the engine's ports, so the RTL echo figure
 is computed from the model's z for each block. It stands because every output
@@ -267,16 +267,19 @@ scheduler unit testbench (8 minutes to build with coverage, 4.7 to run).
   an SNR of 25 or 30 dB. The test itself runs 256 blocks and passes. The bring-up's data-mode settings have
   16 times less loop gain and stayed on two adjacent phases in every case.
 * The RTL bring-up tests run at shortened lengths in `make test`. At full
-  length, `make longrun-full` fails on its phase-command count (45 commands in
-  20,480 data blocks, against the specification's one per 500 blocks on
-  average, which allows 41), with no decision error and every beat bit-exact,
-  and `make loopstep-full` fails on the +3 dB far-end step on the 300 m loop,
-  whose MSE ends 2.63 dB above its level before the step. That step clips
-  250 blocks at full scale, because the plant scales echo plus far end to a
-  0.9 peak and the bring-up keeps the AFE gain loop off. Both ran on the RTL
-  of the loop change before the timing fixes, which keep every beat, and took
-  about 85 minutes each on the shared machine. `make bringup-full` has not
-  been run.
+  length, before the hysteresis of the timing loop, `make longrun-full` failed
+  on its phase-command count (45 commands in 20,480 data blocks, against the
+  specification's one per 500 blocks on average, which allows 41), with no
+  decision error and every beat bit-exact, and `make loopstep-full` failed on
+  the +3 dB far-end step on the 300 m loop, whose MSE ended 2.63 dB above its
+  level before the step. That step clips 250 blocks at full scale, because the
+  plant scales echo plus far end to a 0.9 peak, above the 0.7 that the
+  datapath document's level-step figures assume. Turning the AFE gain loop on
+  in data mode does not help, because the compensation clamps the samples at
+  the gain at enable (design review L-23). Both runs have been started again
+  on the RTL with the hysteresis and had not finished when this was written,
+  on a machine loaded about five times over. `make bringup-full` has not been
+  run, and `make top-bringup` has not been run with the hysteresis.
   The MSE tolerance of 3 dB around the datapath formula and the drift limit of
   1 dB between 4,096-block means are the testbench's own.
 * Layout (`make pnr`) covers only part of the engine, and `make pnr-check`
