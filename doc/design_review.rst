@@ -448,10 +448,11 @@ it.
      - Accepted for the data-mode settings of the bring-up, whose loop gain is
        16 times lower: there the phase stayed on two adjacent steps in every
        ``make loop-run`` case that the figures cover, and on the 1,200 m loop
-       at an SNR of 20 dB, where it reached two steps before. A hysteresis that keeps the direction of the last
-       command and asks 1.5 times the threshold only to reverse would avoid
-       it, but in ``loop_run`` it slowed the return from a PAM-16 phase step
-       to 1,024 blocks against 768.
+       at an SNR of 20 dB, where it reached two steps before. A hysteresis
+       that keeps the direction of the last command and asks 1.5 times the
+       threshold only to reverse would avoid it, but in ``loop_run`` it
+       slowed the return from a PAM-16 phase step to 1,024 blocks against
+       768.
      - ``make top-loopphase`` (256 blocks); not covered over longer runs
    * - L-22
      - ``make top-loopphase`` compared the AFE's phase at the end of the run
@@ -467,7 +468,8 @@ it.
      - A far-end rise of 3 dB on the 300 m loop at PAM-4, where echo and far
        end peak at 0.9 of full scale. About 6% of the blocks clip, and the MSE
        stays 1.6 dB above its level before the step (``make loop-run``, last
-       10,240 blocks) and 2.63 dB in ``make loopstep-full``. AFE_GAIN_ON in
+       10,240 blocks) and 2.63 dB in ``make loopstep-full`` (run before the
+       hysteresis of L-20). AFE_GAIN_ON in
        step 3 steps the AFE down twice, but the compensation scales the
        samples back to the gain at enable, where they clamp at full scale and
        mark the block CLIP as before (1,244 clipped blocks against 1,240 with
