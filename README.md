@@ -75,7 +75,7 @@ make lint elab test coverage formal mutants
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the shipped build (`rtl/cec.f`) and on the build with the synthesis RAM wrappers |
+| `make lint` | Verible's format check of every RTL file and RAM wrapper, then Verilator `-Wall` and slang on the shipped build (`rtl/cec.f`) and on the build with the synthesis RAM wrappers |
 | `make elab` | Yosys elaboration of `cec_top`, failing on a latch, loop, undriven or multiply driven net |
 | `make test` | model self-test, both echo runs, register header check, unit testbenches of the coefficient store, scheduler, adaptation, loops and monitors, the AFE interface testbench in Icarus, the coefficient store testbench and the smoke test on the synthesis RAM wrappers, and the top-level tests of `dv/tests/top_tests.txt`, each testbench built once with line, branch and cover-point coverage and the tests run in parallel |
 | `make coverage` | merges the coverage of the last `make test` and fails on a module under 90% of its lines or branches, an unlisted exclusion or a cover point never hit |
