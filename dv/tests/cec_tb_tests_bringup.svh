@@ -10,7 +10,8 @@
   localparam int ECHO_TAPS = 104;
   localparam real ECHO_TARGET_DB = 60.0;
   localparam real NOISE_BELOW_ECHO_DB = 70.0;
-  localparam int TRAIN_SYMBOLS_MAX = 60_000;
+  localparam int TRAIN_SYMBOLS = 60_000;
+  localparam int TRAIN_RES_AVG = 6;
   localparam int PHASE_MEAN_BLOCKS = 256;
   localparam int COMMAND_SPACING = 500;
   localparam int STEP_PHASE_BLOCKS = 1024;
@@ -39,18 +40,19 @@
 
   // Block counts, shorter than the specification's by default to keep the tests of make test short
   int equalizer_blocks = 2048;
+  int train_blocks = 2048;
   int data_blocks = 1024;
   int converge_blocks = 256;
   int step_window = 512;
   bit full_length = 0;
 
-  function void bring_counts();
+  function void bring_counts(int short_equalizer = 2048, int short_train = 2048);
     full_length = $test$plusargs("full");
-    if (full_length) begin
-      equalizer_blocks = 8192;
-      step_window = 4096;
-    end
+    equalizer_blocks = full_length ? 8192 : short_equalizer;
+    train_blocks = full_length ? TRAIN_SYMBOLS / 8 : short_train;
+    if (full_length) step_window = 4096;
     void'($value$plusargs("equalizer_blocks=%d", equalizer_blocks));
+    void'($value$plusargs("train_blocks=%d", train_blocks));
     void'($value$plusargs("data_blocks=%d", data_blocks));
     void'($value$plusargs("converge_blocks=%d", converge_blocks));
     void'($value$plusargs("step_window=%d", step_window));
@@ -118,6 +120,7 @@
     cfg.gear = 1024;
     cfg.gain = 256;
     cfg.loop = loop_word(4 + 2 * from.pam, 31, agc_shift(from.pam, from.gain), 11, 0, 15, 1, 1, 0);
+    cfg.mon = mon_word(4, TRAIN_RES_AVG, 0, 0, 0);
     return cfg;
   endfunction
 
@@ -346,28 +349,10 @@
              cfg.fb_start, agc_shift(pam, gain));
   endtask
 
-  // Step 2 runs until EST_POWER over RES_POWER reads 60 dB, checked every 64 blocks, or 60,000 symbols
-  task train_until(input int count, output int blocks_run);
-    bit done[BRINGUP_MAX];
-    int remaining;
-    blocks_run = 0;
-    for (int p = 0; p < count; p++) done[p] = 0;
-    remaining = count;
-    while (remaining > 0 && 8 * blocks_run < TRAIN_SYMBOLS_MAX) begin
-      run_stage(count, 64);
-      blocks_run += 64;
-      for (int p = 0; p < count; p++) begin
-        real reduction;
-        bit [31:0] residual;
-        bit [31:0] estimate;
-        if (done[p]) continue;
-        apb_echo_db(p, reduction, residual, estimate);
-        if (reduction >= ECHO_TARGET_DB) begin
-          done[p] = 1;
-          remaining--;
-        end
-      end
-    end
+  // Step 2 runs train_blocks blocks on every port, counted from the port's first training block
+  task train_fixed(input int count);
+    for (int p = 0; p < count; p++)
+      run_blocks(p, bring_stage_block[p][STAGE_TRAIN] + train_blocks - loops.trace[p].size(), watchdog_limit);
   endtask
 
   // Training checks, read before the commit to data mode restarts the monitors
@@ -392,7 +377,6 @@
   task bring_up(input int count, input int period, input int loop_id[BRINGUP_MAX], input int pam[BRINGUP_MAX],
                 input int nfb[BRINGUP_MAX], input int at_phase[BRINGUP_MAX], input int base);
     int region;
-    int trained;
     bit [31:0] word;
     region = base;
     for (int p = 0; p < count; p++) begin
@@ -409,7 +393,7 @@
                bring_phase_end[p]);
       bring_stage(p, STAGE_TRAIN, train_cfg(bring_cfg[p]), 0, 0);
     end
-    train_until(count, trained);
+    train_fixed(count);
     for (int p = 0; p < count; p++) train_check(p);
 
     // Data mode with every filter adapting and both loops on, from the gain that the AGC reached
@@ -512,7 +496,7 @@
     int at_phase[BRINGUP_MAX];
     int position;
     bring_counts();
-    watchdog_limit = longint'(equalizer_blocks + TRAIN_SYMBOLS_MAX / 8 + data_blocks) * 800 + 2_000_000;
+    watchdog_limit = longint'(equalizer_blocks + train_blocks + data_blocks) * 800 + 2_000_000;
     wait_ready();
     mon_check = 1;
     sink_ready_percent = 90;
@@ -548,9 +532,9 @@
     real reference_db;
     real worst_db;
     int windows;
-    bring_counts();
+    bring_counts(1024, 1536);
     if (!$test$plusargs("data_blocks=")) data_blocks = full_length ? 20480 : 2048;
-    watchdog_limit = longint'(equalizer_blocks + TRAIN_SYMBOLS_MAX / 8 + data_blocks) * 600 + 2_000_000;
+    watchdog_limit = longint'(equalizer_blocks + train_blocks + data_blocks) * 600 + 2_000_000;
     wait_ready();
     mon_check = 1;
     sink_ready_percent = 90;
@@ -599,10 +583,12 @@
     real level_db[BRINGUP_MAX];
     int step_block[BRINGUP_MAX];
     int stretch;
-    bring_counts();
-    stretch = STEP_PHASE_MSE_BLOCKS + step_window;
+    bring_counts(1024, 1536);
+
+    // The short run checks the phase over four means after block 1,024 and prints the MSE of the last window
+    stretch = full_length ? STEP_PHASE_MSE_BLOCKS + step_window : STEP_PHASE_BLOCKS + 2 * step_window;
     if (!$test$plusargs("data_blocks=")) data_blocks = full_length ? 20480 : converge_blocks + step_window;
-    watchdog_limit = longint'(equalizer_blocks + TRAIN_SYMBOLS_MAX / 8 + data_blocks + stretch) * 600 + 2_000_000;
+    watchdog_limit = longint'(equalizer_blocks + train_blocks + data_blocks + stretch) * 600 + 2_000_000;
     wait_ready();
     mon_check = 1;
     sink_ready_percent = 90;
@@ -634,6 +620,7 @@
       what = (phase_step[p] != 0) ? $sformatf("phase step of %0d", phase_step[p]) : $sformatf("level step of %.0f dB",
                                                                                               level_db[p]);
       after = (phase_step[p] != 0) ? STEP_PHASE_MSE_BLOCKS : STEP_LEVEL_MSE_BLOCKS;
+      if (!full_length) after = stretch - step_window;
       at = step_block[p];
       before_db = mse_db(p, at - step_window, at - 1);
       after_db = mse_db(p, at + after, at + after + step_window - 1);
