@@ -567,7 +567,7 @@ module cec_loops_tb;
     end
     if (cycle > WATCHDOG) begin
       $display("FAIL loops: watchdog at cycle %0d", cycle);
-      $finish;
+      $fatal(1, "cycle watchdog");
     end
   end
 
@@ -628,7 +628,7 @@ module cec_loops_tb;
           "gain steps held off and runs restarted after a dropped block 0");
     check(long_drop_runs > 0, "no run of 16 or more drops");
     if (errors == 0) $display("PASS loops seed %0d: %0d checks", seed, checks);
-    else $display("FAIL loops seed %0d: %0d of %0d checks failed", seed, errors, checks);
+    else $fatal(1, "FAIL loops seed %0d: %0d of %0d checks failed", seed, errors, checks);
     $finish;
   end
 
