@@ -14,9 +14,8 @@ known=dv/known_failures.txt
 workers=${TEST_WORKERS:-$(nproc)}
 test_timeout=${TEST_TIMEOUT:-1800}
 mkdir -p "$logs" build/cov
-rm -f "$logs"/*.result "$logs"/*.result.part "$logs"/tests.txt build/cov/*.dat
+rm -f "$logs"/*.result "$logs"/*.result.part "$logs"/*.cpu "$logs"/tests.txt build/cov/*.dat
 
-# The sched build and the long tests go first, so they do not start last
 tests=(unit-sched unit-adapt unit-coef_store unit-loops unit-mon unit-afe_if syn-unit-coef_store model-test echo-default
   echo-256 regs-test syn-top-smoke)
 if [ -f dv/tests/top_tests.txt ]; then
@@ -25,6 +24,18 @@ if [ -f dv/tests/top_tests.txt ]; then
     tests+=("top-$name")
   done < dv/tests/top_tests.txt
 fi
+
+# The longest tests start first and their builds are made first, so that no
+# worker is left alone with a long test at the end
+longest=(top-bringup top-loopstep top-longrun top-sweep unit-sched top-echo top-random top-refload top-freeze)
+ordered=()
+for t in "${longest[@]}"; do
+  case " ${tests[*]} " in *" $t "*) ordered+=("$t") ;; esac
+done
+for t in "${tests[@]}"; do
+  case " ${ordered[*]} " in *" $t "*) ;; *) ordered+=("$t") ;; esac
+done
+tests=("${ordered[@]}")
 
 # The test list of this run, read by make coverage with the results and the data
 printf '%s\n' "${tests[@]}" >"$logs/tests.txt"
@@ -42,10 +53,13 @@ running() {
   jobs -rp | wc -l
 }
 
+# CPU seconds of each job (user and system, its children included) go to NAME.cpu
+TIMEFORMAT='%0U %0S'
+
 build_one() {
   local start
   start=$(date +%s)
-  if make --no-print-directory JOBS="$build_jobs" "$1" >"$logs/$1.log" 2>&1; then
+  if { time make --no-print-directory JOBS="$build_jobs" "$1" >"$logs/$1.log" 2>&1; } 2>"$logs/$1.cpu"; then
     echo "ok $(($(date +%s) - start))" >"$logs/$1.result.part"
   else
     echo "fail $(($(date +%s) - start))" >"$logs/$1.result.part"
@@ -56,7 +70,7 @@ build_one() {
 test_one() {
   local start code note result
   start=$(date +%s)
-  timeout "$test_timeout" make --no-print-directory "$1" >"$logs/$1.log" 2>&1
+  { time timeout "$test_timeout" make --no-print-directory "$1" >"$logs/$1.log" 2>&1; } 2>"$logs/$1.cpu"
   code=$?
   note=""
   [ "$code" -eq 124 ] && note="timed out after ${test_timeout}s"
@@ -106,10 +120,16 @@ while [ ${#pending[@]} -gt 0 ]; do
 done
 wait
 
+cpu_of() {
+  local user=0 system=0
+  read -r user system <"$logs/$1.cpu" 2>/dev/null
+  echo "$((user + system))"
+}
+
 for b in "${builds[@]}"; do
   status=fail seconds=0
   read -r status seconds <"$logs/$b.result"
-  printf '%-36s %-5s %4ss\n' "build $b" "$status" "$seconds"
+  printf '%-36s %-5s %4ss %5ss cpu\n' "build $b" "$status" "$seconds" "$(cpu_of "$b")"
   [ "$status" = ok ] || tail -n 30 "$logs/$b.log"
 done
 
@@ -130,7 +150,7 @@ for t in "${tests[@]}"; do
     failed=$((failed + 1))
     [ -f "$logs/$t.log" ] && tail -n 30 "$logs/$t.log"
   fi
-  printf '%-36s %-5s %4ss\n' "$t" "$result" "$seconds"
+  printf '%-36s %-5s %4ss %5ss cpu\n' "$t" "$result" "$seconds" "$(cpu_of "$t")"
 done
 
 echo "known failures: $known_failed"
