@@ -10,19 +10,29 @@ for tool in sby yosys yosys-abc yosys-smtbmc; do
 done
 
 shopt -s nullglob
-configs=(dv/formal/*.sby)
-if [ ${#configs[@]} -eq 0 ]; then
+found=(dv/formal/*.sby)
+if [ ${#found[@]} -eq 0 ]; then
   echo "formal: no proofs in dv/formal" >&2
   exit 1
 fi
+
+# The longest proofs start first
+configs=()
+for name in cec_sched cec_fb admit_load; do
+  [ -f "dv/formal/$name.sby" ] && configs+=("dv/formal/$name.sby")
+done
+for config in "${found[@]}"; do
+  case " ${configs[*]} " in *" $config "*) ;; *) configs+=("$config") ;; esac
+done
 
 # One run per task, each in its own work folder and under its own time limit,
 # as many at once as there are cores. Only a status line of PASS counts; an
 # error, a time-out or UNKNOWN fails.
 workers=${FORMAL_WORKERS:-$(nproc)}
+TIMEFORMAT='%0U %0S'
 
 run_task() {
-  local config=$1 task=$2 name work code seconds status start
+  local config=$1 task=$2 name work code seconds took status start user=0 system=0
   local args=()
   name=$(basename "$config" .sby)
   if [ "$task" = "-" ]; then
@@ -33,16 +43,18 @@ run_task() {
   fi
   rm -rf "$work"
   start=$(date +%s)
-  timeout "$limit" sby -f -d "$work" "$config" "${args[@]}" >"$work.log" 2>&1
+  { time timeout "$limit" sby -f -d "$work" "$config" "${args[@]}" >"$work.log" 2>&1; } 2>"$work.cpu"
   code=$?
   seconds=$(($(date +%s) - start))
+  read -r user system <"$work.cpu"
+  took="$seconds s, $((user + system)) s cpu"
   status=$(cut -d' ' -f1 "$work/status" 2>/dev/null)
   if [ $code -eq 124 ]; then
     echo "formal: ${work##*/} TIMEOUT after ${limit} s" | tee "$work.result"
   elif [ $code -eq 0 ] && [ "$status" = "PASS" ]; then
-    echo "formal: ${work##*/} PASS in ${seconds} s" | tee "$work.result"
+    echo "formal: ${work##*/} PASS in ${took}" | tee "$work.result"
   else
-    echo "formal: ${work##*/} ${status:-ERROR} (rc $code) in ${seconds} s, see $work.log" | tee "$work.result"
+    echo "formal: ${work##*/} ${status:-ERROR} (rc $code) in ${took}, see $work.log" | tee "$work.result"
   fi
 }
 
