@@ -319,24 +319,27 @@ formal:
 	BUILD=$(BUILD) FORMAL_TIMEOUT=$(FORMAL_TIMEOUT) scripts/formal.sh
 
 # Equivalence proofs of surviving mutants, one eqy file per row in dv/formal.
-# The gate is the row's mutated file, written fresh from the table.
+# The gate is the row's mutated file, written fresh from the table. Each proof
+# is its own target, so make -j runs them side by side.
 EQY_TIMEOUT ?= 1200
-equiv:
-	@failed=0; \
-	for config in dv/formal/M*.eqy; do \
-	  id=$$(basename $$config .eqy); \
-	  rm -rf $(BUILD)/formal/$$id; \
-	  if python3 scripts/mutants.py apply $$id $(BUILD)/formal/$$id && \
-	     timeout $(EQY_TIMEOUT) eqy -f -j $(JOBS) -d $(BUILD)/formal/$$id/work $$config \
-	       >$(BUILD)/formal/$$id.log 2>&1 && \
-	     grep -q "DONE (PASS, rc=0)" $(BUILD)/formal/$$id.log; then \
-	    echo "equiv: $$id proved equivalent"; \
-	  else \
-	    echo "equiv: $$id not proved, see $(BUILD)/formal/$$id.log"; \
-	    failed=1; \
-	  fi; \
-	done; \
-	exit $$failed
+EQY_JOBS ?= $(JOBS)
+EQUIV_ROWS := $(sort $(basename $(notdir $(wildcard dv/formal/M*.eqy))))
+
+equiv: $(addprefix equiv-,$(EQUIV_ROWS))
+
+equiv-%:
+	@mkdir -p $(BUILD)/formal
+	@rm -rf $(BUILD)/formal/$*
+	@TIMEFORMAT='%0R s wall, %0U s user, %0S s system'; \
+	if python3 scripts/mutants.py apply $* $(BUILD)/formal/$* && \
+	   { time timeout $(EQY_TIMEOUT) eqy -f -j $(EQY_JOBS) -d $(BUILD)/formal/$*/work dv/formal/$*.eqy \
+	     >$(BUILD)/formal/$*.log 2>&1; } 2>$(BUILD)/formal/$*.time && \
+	   grep -q "DONE (PASS, rc=0)" $(BUILD)/formal/$*.log; then \
+	  echo "equiv: $* proved equivalent in $$(cat $(BUILD)/formal/$*.time)"; \
+	else \
+	  echo "equiv: $* not proved, see $(BUILD)/formal/$*.log"; \
+	  exit 1; \
+	fi
 
 clean:
 	rm -rf $(BUILD)
