@@ -7,8 +7,10 @@ import os
 import queue
 import re
 import shutil
+import signal
 import subprocess
 import sys
+import threading
 import time
 import zlib
 
@@ -36,6 +38,11 @@ LIGHT_BUILD = [
     "VTB_SPLIT=--output-split 3000 --output-split-cfuncs 3000 --output-groups 0",
     "VTB_COV=",
 ]
+
+# Every testbench prints such a line only on its way to a failing exit (a check
+# that failed, an assertion, the cycle watchdog), so a mutant's test is stopped
+# at the first one instead of running to its end.
+FAILURE_LINE = re.compile(r"^(%Error|FAIL|ERROR |\[\d+\] ERROR )")
 
 # Fixed operator list: name, pattern, replacement
 OPERATORS = [
@@ -302,17 +309,66 @@ def make_tree(tree):
             shutil.copy2(source, target)
 
 
-def make(tree, targets, timeout, extra=()):
+def make_env():
     env = dict(os.environ)
+    # A parent make's flags and job server do not reach the copies
+    for name in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL"):
+        env.pop(name, None)
     env.update(OBJCACHE="ccache", CCACHE_DIR=os.path.join(ROOT, "build", "ccache"), CCACHE_BASEDIR=WORK)
     env.setdefault("TMPDIR", "/tmp")
-    command = ["make", "--no-print-directory", "JOBS=1", *LIGHT_BUILD, *extra, *targets]
+    return env
+
+
+def make_command(targets, extra=()):
+    return ["make", "--no-print-directory", "JOBS=1", *LIGHT_BUILD, *extra, *targets]
+
+
+def make(tree, targets, timeout, extra=()):
     start = time.time()
     try:
-        done = subprocess.run(command, cwd=tree, env=env, capture_output=True, text=True, timeout=timeout)
+        done = subprocess.run(make_command(targets, extra), cwd=tree, env=make_env(), capture_output=True,
+                              text=True, timeout=timeout)
     except subprocess.TimeoutExpired:
         return "timeout", time.time() - start, ""
     return ("ok" if done.returncode == 0 else "fail"), time.time() - start, done.stdout + done.stderr
+
+
+def stop(process):
+    try:
+        os.killpg(process.pid, signal.SIGTERM)
+        process.wait(timeout=10)
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+    except ProcessLookupError:
+        pass
+
+
+def run_test(tree, test, timeout):
+    """Run one test of a mutant and stop it at its first failure line."""
+    process = subprocess.Popen(make_command([test]), cwd=tree, env=make_env(), stdout=subprocess.PIPE,
+                               stderr=subprocess.STDOUT, text=True, errors="replace", start_new_session=True)
+    first_failure = []
+
+    def watch():
+        for line in process.stdout:
+            if FAILURE_LINE.match(line):
+                first_failure.append(line.strip())
+                stop(process)
+                break
+        process.stdout.close()
+
+    reader = threading.Thread(target=watch, daemon=True)
+    reader.start()
+    try:
+        code = process.wait(timeout=timeout)
+    except subprocess.TimeoutExpired:
+        stop(process)
+        reader.join()
+        return "timeout", ""
+    reader.join()
+    if first_failure:
+        return "fail", first_failure[0]
+    return ("ok" if code == 0 else "fail"), ""
 
 
 def build_of(test):
@@ -381,31 +437,31 @@ def run_mutant(row, tests, trees, times):
         original = list(lines)
         index = locate(row, lines)
         if index is None:
-            return "line gone", None, 0.0
+            return "line gone", None, "", 0.0
         mutate(lines, index, row)
         with open(path, "w") as handle:
             handle.writelines(lines)
         start = time.time()
         try:
-            result, killer = "survived", None
+            result, killer, evidence = "survived", None, ""
             built = set()
             for test in tests:
                 # -W marks the mutated file as changed, once for each build
                 if build_of(test) not in built:
                     status, _, _ = make(tree, [build_of(test)], BUILD_TIMEOUT, ["-W", row["file"]])
                     if status != "ok":
-                        result = "no build" if status == "fail" else "timeout"
+                        result = "no build" if status == "fail" else "build timeout"
                         break
                     built.add(build_of(test))
                 limit = max(600.0, 10.0 * times[test])
-                status, _, _ = make(tree, [test], limit)
+                status, evidence = run_test(tree, test, limit)
                 if status == "fail":
                     result, killer = "killed", test
                     break
                 if status == "timeout":
                     result = "timeout"
                     break
-            return result, killer, time.time() - start
+            return result, killer, evidence, time.time() - start
         finally:
             with open(path, "w") as handle:
                 handle.writelines(original)
@@ -462,8 +518,9 @@ def run(args):
     def job(row):
         if not plans[row["id"]]:
             return "baseline fails", None, 0.0
-        result, killer, seconds = run_mutant(row, plans[row["id"]], trees, times)
-        print(f"  {row['id']} {result}{' by ' + killer if killer else ''} after {seconds:.0f}s")
+        result, killer, evidence, seconds = run_mutant(row, plans[row["id"]], trees, times)
+        print(f"  {row['id']} {result}{' by ' + killer if killer else ''} after {seconds:.0f}s"
+              f"{': ' + evidence[:100] if evidence else ''}")
         return result, killer, seconds
 
     # Longest expected runs first
@@ -501,7 +558,7 @@ def run(args):
     summary = ", ".join(f"{count} {name}" for name, count in sorted(counts.items()))
     print(f"mutants: {summary} in {time.time() - started:.0f}s")
     bad = sum(count for name, count in counts.items()
-              if name in ("survived", "timeout", "baseline fails", "no build (not listed)")
+              if name in ("survived", "timeout", "build timeout", "baseline fails", "no build (not listed)")
               or "listed as no build" in name)
     return 1 if bad else 0
 
