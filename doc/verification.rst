@@ -447,13 +447,37 @@ Running the tests
 
 ``make test`` builds every testbench once and then runs the tests side by side,
 with as many jobs as ``nproc`` reports (``TEST_WORKERS=N`` sets another count).
-All top-level tests share one build. A test starts as soon as its own build
-has finished, so the short builds and their tests run while the scheduler
-testbench, the longest build, is still compiling. The run prints one line per
-build and per test with its time, then a summary, and it exits non-zero if any
-test fails. A test whose build fails, that crashes or that runs past 30 minutes
+All top-level tests share one build. The top-level build is made first, and a
+test starts as soon as its own build has finished. The longest tests (bring-up,
+step, long run, sweep and the scheduler testbench) start ahead of the others,
+so that no worker is left alone with a long test at the end. The run prints
+one line per build and per test with its wall-clock and CPU time, then a
+summary, and it exits non-zero if any test fails. A test whose build fails, that crashes or that runs past 30 minutes
 counts as failed. A test listed in ``dv/known_failures.txt`` (make target and
 reason) still runs, and its failure is reported without failing the run.
+
+The scheduler testbench is built with ``--unroll-count 4``. Verilator inlines
+its cycle task at each of a dozen calls, and with every 48-port loop unrolled
+the C++ came to 46 MB and took 541 s of CPU to compile, against 10 MB and
+158 s with the loops left rolled. The run time is the same.
+
+Continuous integration
+~~~~~~~~~~~~~~~~~~~~~~
+
+``.ci/run`` installs the tools it lacks and then runs the checks of
+``make lint elab test coverage formal mutants`` in three steps:
+
+1. ``make lint`` and ``make elab`` side by side.
+2. ``make test`` alone. Its own pool keeps every core busy, and its tests have
+   a wall-clock limit that other jobs must not eat into.
+3. ``make coverage``, ``make formal`` and ``make mutants`` side by side under
+   ``make -k -j``. Every equivalence proof is a make target of its own
+   (``make equiv-M01`` and so on), so the proofs run beside the SymbiYosys
+   tasks and the coverage merge, and the mutants start once the proofs have
+   passed. With ``-k`` a failure in one check does not stop the others.
+
+Each step prints its wall-clock and CPU time, and the README gives the times
+of the last measured run.
 
 Mutants
 -------
@@ -479,9 +503,15 @@ class, test for new rows, and any sub-module file stems), and its rows join
 
 ``make mutants`` copies the tree once per worker, one worker per usable core.
 For each row it applies the fault, rebuilds the row's testbench and runs the
-row's test. Mutant builds split the C++ per function and compile through
-ccache, so only the pieces of the changed module are compiled again (a
-top-level mutant build took 16 s against 56 s for a clean build). The C++ stays
+row's test. The test is stopped at its first line that starts with ``FAIL``,
+``ERROR``, ``[cycle] ERROR`` or Verilator's ``%Error``, and that line is
+printed with the row. Every testbench prints such a line only on its way to a
+failing exit (a failed check, an assertion or the cycle watchdog), so the
+outcome is the one the whole run would give. The scheduler testbench, for
+example, no longer runs its remaining cases once one has failed. Mutant
+builds split the C++ per function and compile through ccache, so only the
+pieces of the changed module are compiled again (a top-level mutant build took
+16 s against 56 s for a clean build). The C++ stays
 at ``-O1``. A top-level build at ``-O0`` saves little once the cache is warm,
 and its random test with M21 applied had not finished after ten minutes on a
 loaded machine, against 53 s for the clean test at ``-O1``. Before
@@ -511,7 +541,8 @@ A surviving row that cannot change behavior is proved equivalent with eqy.
 row's fault as gate, with the RAM wrappers as black boxes, and ``make equiv``
 writes the gate file from the table and runs every proof. Rows with a proof
 are not simulated by ``make mutants``, which reports them as equivalent. A
-proof that does not finish within ``EQY_TIMEOUT`` (1200 s) fails.
+proof that does not finish within ``EQY_TIMEOUT`` (1200 s) fails. Each proof
+is also its own target (``make equiv-M01``), which prints its time.
 
 ===== ============== =========================================================
 Row   Top            How it is proved
@@ -559,9 +590,10 @@ Formal proofs
 -------------
 
 ``make formal`` runs every SymbiYosys file in ``dv/formal`` (``*.sby``), as
-many tasks at once as there are cores, each in its own folder under ``build/formal`` and under a
-wall-clock limit of ``FORMAL_TIMEOUT`` seconds (1800 by default). The run
-fails unless every task ends in PASS, so a missing tool, an error, a time-out
+many tasks at once as there are cores and the scheduler, feedback and load
+proofs first, each in its own folder under ``build/formal`` and under a
+wall-clock limit of ``FORMAL_TIMEOUT`` seconds (1800 by default). Each task's
+line gives its wall-clock and CPU time. The run fails unless every task ends in PASS, so a missing tool, an error, a time-out
 or an undecided proof fails it. Each proof reads the RTL unchanged through
 ``read_slang`` together with a small harness (``dv/formal/*_formal.sv``), which
 drives the unit's inputs the way its neighbours do and states the properties as
