@@ -21,6 +21,15 @@ VTB := verilator --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno
 	+incdir+rtl +incdir+dv/model -CFLAGS "-I$(CURDIR)/dv/model -I$(CURDIR)/sw" \
 	-MAKEFLAGS "OPT_FAST=$(VTB_OPT) OPT_GLOBAL=$(VTB_OPT) OPT_SLOW=-O0"
 
+# Testbench C++ is compiled through ccache when it is installed, so the Verilator
+# runtime and the C models are compiled once for all builds. The cache lives in
+# the build folder, which works without a home directory.
+ifneq ($(shell command -v ccache 2>/dev/null),)
+export OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(CURDIR)/$(BUILD)/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+endif
+
 # Every simulation run writes its own coverage data, named after its make target
 COV_DIR := $(BUILD)/cov
 COV_FILE = +verilator+coverage+file+$(COV_DIR)/$@.dat
