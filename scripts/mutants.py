@@ -29,7 +29,9 @@ TEST_LOGS = os.path.join(ROOT, "build", "logs")
 COUNT = 30
 SEED = "crocus-ec mutants"
 KEYS = ["id", "unit", "class", "file", "line", "operator", "old", "new", "test"]
-BUILD_TIMEOUT = 1800
+# Wall-clock limit of one build, against a hung compiler. A shared machine has
+# taken more than half an hour for the top-level build.
+BUILD_TIMEOUT = 3600
 
 # Mutant builds differ from the clean build in one module, so the C++ is split
 # per function and cached, and only the changed pieces are compiled again.
@@ -397,9 +399,13 @@ def reusable_result(test):
 
 def baseline(tests, tree, workers):
     """Build every test once in the clean tree and time it; a test that fails there kills nothing."""
-    builds = sorted({build_of(test) for test in tests})
+    # The two long builds first
+    builds = sorted({build_of(test) for test in tests}, key=lambda b: (b not in ("tb-build", "unit-sched-build"), b))
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
         built = dict(zip(builds, pool.map(lambda b: make(tree, [b], BUILD_TIMEOUT)[0], builds)))
+    for name, status in built.items():
+        if status != "ok":
+            print(f"mutants: {name} on the clean tree: {'build timeout' if status == 'timeout' else 'build error'}")
 
     def one(test):
         if built[build_of(test)] != "ok":
