@@ -114,14 +114,9 @@ regs-test: regs-test-build
 # Unit testbenches: dv/unit/<name>/files.f, top module cec_<name>_tb
 UNIT_DEPS := $(wildcard rtl/*.v rtl/*.vh dv/sva/*.sv dv/unit/*/* dv/coverage/*.vlt)
 
-# The scheduler testbench calls its cycle task from a dozen places, and Verilator
-# inlines every call with each 48-port loop unrolled. Keeping those loops rolled
-# cuts the C++ to a quarter and its compile time to a third.
-UNIT_VFLAGS_sched := --unroll-count 4
-
 $(BUILD)/unit-%/built: $(UNIT_DEPS)
 	@mkdir -p $(@D)
-	$(VTB) $(UNIT_VFLAGS_$*) -Mdir $(@D) --top-module cec_$*_tb -f dv/unit/$*/files.f
+	$(VTB) -Mdir $(@D) --top-module cec_$*_tb -f dv/unit/$*/files.f
 	@touch $@
 
 unit-%-build: $(BUILD)/unit-%/built

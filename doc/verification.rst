@@ -452,14 +452,11 @@ test starts as soon as its own build has finished. The longest tests (bring-up,
 step, long run, sweep and the scheduler testbench) start ahead of the others,
 so that no worker is left alone with a long test at the end. The run prints
 one line per build and per test with its wall-clock and CPU time, then a
-summary, and it exits non-zero if any test fails. A test whose build fails, that crashes or that runs past 30 minutes
+summary, and it exits non-zero if any test fails. The testbench C++ is
+compiled through ccache, with its cache in ``build/ccache``, so the Verilator
+runtime and the C models are compiled once for all builds. A test whose build fails, that crashes or that runs past 30 minutes
 counts as failed. A test listed in ``dv/known_failures.txt`` (make target and
 reason) still runs, and its failure is reported without failing the run.
-
-The scheduler testbench is built with ``--unroll-count 4``. Verilator inlines
-its cycle task at each of a dozen calls, and with every 48-port loop unrolled
-the C++ came to 46 MB and took 541 s of CPU to compile, against 10 MB and
-158 s with the loops left rolled. The run time is the same.
 
 Continuous integration
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -511,7 +508,13 @@ outcome is the one the whole run would give. The scheduler testbench, for
 example, no longer runs its remaining cases once one has failed. Mutant
 builds split the C++ per function and compile through ccache, so only the
 pieces of the changed module are compiled again (a top-level mutant build took
-16 s against 56 s for a clean build). The C++ stays
+16 s against 56 s for a clean build). They also keep loops rolled
+(``--unroll-count 4``). Verilator inlines the scheduler testbench's cycle task
+at each of a dozen calls, and with every 48-port loop unrolled its C++ came to
+46 MB and took 541 s of CPU to compile with coverage, against 10 MB and 158 s
+rolled, while its run took 551 s instead of 316 s. The coverage data of the
+two runs were identical. The top-level testbench ran top-random in the same
+time either way. The C++ stays
 at ``-O1``. A top-level build at ``-O0`` saves little once the cache is warm,
 and its random test with M21 applied had not finished after ten minutes on a
 loaded machine, against 53 s for the clean test at ``-O1``. Before
@@ -1151,7 +1154,9 @@ Verilator registers every coverage point in one function. At ``-O1`` gcc had
 not compiled that file after more than 8 minutes of CPU time, when we stopped
 it, and at ``-O0`` it takes 18 s. The testbench builds therefore compile run-once code at
 ``-O0`` (``OPT_SLOW``) and the rest at ``VTB_OPT``. The mutant run builds
-without counters (``VTB_COV=``).
+without counters (``VTB_COV=``). At ``-O2`` the top-level build took 616 s of
+CPU against 225 s at ``-O1`` and ran top-random 5% faster (158 s against
+166 s), which does not repay the build, so the tests stay at ``-O1``.
 
 Gate-level runs
 ---------------

@@ -35,9 +35,11 @@ BUILD_TIMEOUT = 3600
 
 # Mutant builds differ from the clean build in one module, so the C++ is split
 # per function and cached, and only the changed pieces are compiled again.
-# They need no coverage counters.
+# They need no coverage counters. Loops stay rolled, because the scheduler
+# testbench inlines its cycle task at every call with each 48-port loop
+# unrolled, which takes three times the compile time that the slower run costs.
 LIGHT_BUILD = [
-    "VTB_SPLIT=--output-split 3000 --output-split-cfuncs 3000 --output-groups 0",
+    "VTB_SPLIT=--output-split 3000 --output-split-cfuncs 3000 --output-groups 0 --unroll-count 4",
     "VTB_COV=",
 ]
 
