@@ -79,27 +79,37 @@ test_one() {
   echo "$result $(($(date +%s) - start)) $note" >"$logs/$1.result"
 }
 
-# Builds, in the order of their first test
+# One pool for builds and tests, each build placed just before its first test.
+# A test starts once its build has finished, so the long tests start as soon
+# as the top-level build is done, and a waiting test lets later jobs go ahead.
 builds=()
+pending=()
 for t in "${tests[@]}"; do
   b=$(build_of "$t")
-  case " ${builds[*]} " in *" $b "*) ;; *) builds+=("$b") ;; esac
+  case " ${builds[*]} " in
+    *" $b "*) ;;
+    *)
+      builds+=("$b")
+      pending+=("build:$b")
+      ;;
+  esac
+  pending+=("test:$t")
 done
 build_jobs=$((workers > 1 ? 2 : 1))
-
-# One pool for builds and tests. A test starts once its build has finished,
-# so short builds let their tests run while a long build goes on.
-pending=("${builds[@]/#/build:}" "${tests[@]/#/test:}")
+# The free workers are counted once per pass, so jobs start strictly in list
+# order and a later job never takes a worker ahead of an earlier one.
 while [ ${#pending[@]} -gt 0 ]; do
   rest=()
+  free=$((workers - $(running)))
   for job in "${pending[@]}"; do
     name=${job#*:}
-    if [ "$(running)" -ge "$workers" ]; then
+    if [ "$free" -le 0 ]; then
       rest+=("$job")
       continue
     fi
     if [ "${job%%:*}" = build ]; then
       build_one "$name" &
+      free=$((free - 1))
       continue
     fi
     b=$(build_of "$name")
@@ -111,6 +121,7 @@ while [ ${#pending[@]} -gt 0 ]; do
     read -r status _ <"$logs/$b.result"
     if [ "$status" = ok ]; then
       test_one "$name" &
+      free=$((free - 1))
     else
       echo "fail 0 build failed" >"$logs/$name.result"
     fi
