@@ -469,15 +469,20 @@ from synthesis to the finished layout with ``syn/pnr.mk``. That file includes
 ``syn/config.mk`` and ``syn/constraint.sdc`` unchanged and adds the layout
 settings below. At the end the script times the final netlist with its
 extracted parasitics at both corners and counts the signal nets without a
-route (``pnr_signoff.rpt``). Each run is niced and uses three threads, and we
-run at most two at a time.
+route (``pnr_signoff.rpt``). Each run is niced and uses three threads unless
+``NUM_CORES`` says otherwise. The run record (``run.txt``) holds the commit
+that the sources were copied from and whether ``rtl/`` or ``syn/`` differed
+from it (``clean`` or ``modified``), so a layout can always be traced to its
+RTL.
 
 ``make pnr-check`` runs ``scripts/pnr_check.py`` over every folder in
-``build/pnr/``. For each run it reads the run record, our sign-off report, the
+``build/pnr/``. For each run it prints the commit from the run record and
+reads the rest of that record, our sign-off report, the
 last violation count of the detailed router in ``5_2_route.log``, the design
 area in ``6_report.log``, the cell count in ``6_report.json`` and the worst
 setup slack in the flow's own ``6_finish.rpt``, which must agree with ours. A
-missing file or section, a line it cannot parse, a flow that stopped or was
+missing file or section, a run record without a commit, a line it cannot
+parse, a flow that stopped or was
 stopped early, an unrouted net, a DRC violation or a negative setup or hold
 slack at either corner fails the run, and the target fails if any run fails.
 
@@ -485,7 +490,7 @@ slack at either corner fails the run, and the target fails if any run fails.
 Setting                        Value
 ============================== ===================================================
 corners                        ``slow`` (1.08 V, 125 C) and ``fast`` (1.32 V, -40 C)
-hold margin                    0.2 ns (``HOLD_SLACK_MARGIN``)
+hold margin                    0.2 ns (``HOLD_SLACK_MARGIN``), 0.5 ns for the macro units
 core margin                    20 um, which holds the platform's power ring
 die without macros             from the cell area at 40% core utilization
 die with macros                fixed per unit in ``syn/pnr.mk``
@@ -533,6 +538,58 @@ A unit of 40,000 cells or fewer is laid out whole. A larger unit is to be
 laid out as its own submodules, each at its full size and as the unit
 instantiates it, so that every kind of path of the unit is kept, and what is
 left out is named below. No unit of that size has been laid out yet.
+
+The runs below are of the current RTL, each from a clean tree at the commit
+given, on a machine shared with other layout runs and simulations (load
+average 30 to 38 on six cores), with ``NUM_CORES=2``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 13 13 8 8 8 6 8 8 8 5 7 6 18
+
+   * - Unit
+     - Laid out
+     - Commit
+     - Cells
+     - Area (mm²)
+     - Util.
+     - Setup slow (ns)
+     - Hold fast (ns)
+     - Hold slow (ns)
+     - DRC
+     - Unrouted
+     - Time (min)
+     - Result
+   * - cec_fb_state
+     - whole, 10 macros
+     - 4fa843a
+     - 7,228
+     - 1.06
+     - 48%
+     - 0.355
+     - 0.046
+     - -0.124
+     - 0
+     - 0
+     - 141
+     - miss, hold at the slow corner
+   * - cec_afe_if
+     - whole, 6 macros
+     - 8b04130
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - not finished, stopped in detailed routing
+
+The runs below were made on the RTL before the slot descriptor and the
+configuration word grew by seven bits, and before the feedback state fix.
+They are kept for their figures and do not count for the current RTL.
 
 .. list-table::
    :header-rows: 1
@@ -583,48 +640,78 @@ left out is named below. No unit of that size has been laid out yet.
      - 65
      - pass, hold below the 0.2 ns margin
 
-The miss in the feedback state unit is a port path. The input
-``slot_desc`` reaches the address pins of the state macros through two
-multiplexers and no register. The macros need up to 0.34 ns of hold, and
-with the 0.1 ns minimum input delay and the 0.2 ns hold margin, hold repair
-put four delay cells (about 2.3 ns) on that path, which then runs 1.2 mm to
-the far macro stack. The path starts after the 3.125 ns input budget,
-arrives at 12.44 ns and misses the macro's setup by 0.289 ns. Registering the read address in the unit,
-with the extra cycle taken up by the state read, or a larger minimum delay
-budget on this input would remove it. Neither was done here, so the unit is
-listed as a miss. Its third run is the one in the table. The first two used
-the flow's macro placer and were stopped in global routing, which still
-overflowed in the channels after 30 extra iterations. The third stopped
-after 7 minutes in clock tree synthesis at the buffer limit described above
-and was started again with the limit raised, so its 47 minutes include that
-segment.
+Feedback state unit
+^^^^^^^^^^^^^^^^^^^
 
-The coefficient store was run three times. The first run, with the flow's
-macro placer, overflowed in global routing like the feedback state unit and
-was stopped. In the second, global placement with routability driven
-inflation had not converged after 3,600 iterations and was stopped, and the
-third run placed the macros as above with routability driven placement off.
-That run finished detailed routing with no violation and no antenna
-fault after three rounds of antenna repair. Its sign-off timing has no
-negative slack at either corner, but the worst hold slack at the fast corner
-(0.059 ns) is below the 0.2 ns margin that hold repair aims at. The AFE
-interface's run was stopped in detailed routing and counts as not finished.
+The earlier layout missed setup by 0.289 ns at the slow corner on the input
+``slot_desc``, which reached the address pins of the state macros through
+two multiplexers and no register. The macros need up to 0.34 ns of hold at
+the fast corner, so hold repair put four delay cells (about 2.3 ns) on that
+path, which then ran 1.2 mm to the far macro stack. The read address is now
+registered in the unit from the scheduler's request a cycle ahead, and writes
+pass through a register (see Timing fixes), so no macro pin is driven from a
+port.
+
+The new layout meets setup at both corners. The worst path is now the input
+``fbw_valid`` into the enables of the write register (0.355 ns), and no port
+path into a macro is left. It misses hold at the slow corner by 0.124 ns, from
+the write register to the data pins of the state macros. The macros' hold
+time is 0.98 ns at the slow corner against 0.34 ns at the fast corner, and
+hold repair, which works on global-route parasitics, had left a worst hold
+slack of 0.205 ns after global routing. The extracted layout lost 0.33 ns of
+that at the slow corner and 0.16 ns at the fast corner. ``syn/pnr.mk``
+therefore raises the hold margin of the macro units to 0.5 ns. No run has
+used that margin yet.
+
+The earlier feedback state run was the third. The first two used the flow's
+macro placer and were stopped in global routing, which still overflowed in
+the channels after 30 extra iterations. The third stopped after 7 minutes in
+clock tree synthesis at the buffer limit described above and was started
+again with the limit raised, so its 47 minutes include that segment.
+
+Coefficient store
+^^^^^^^^^^^^^^^^^
+
+The coefficient store was run three times on the earlier RTL. The first run,
+with the flow's macro placer, overflowed in global routing like the feedback
+state unit and was stopped. In the second, global placement with routability
+driven inflation had not converged after 3,600 iterations and was stopped,
+and the third run placed the macros as above with routability driven
+placement off. That run finished detailed routing with no violation and no
+antenna fault after three rounds of antenna repair. Its sign-off timing has
+no negative slack at either corner, but the worst hold slack at the fast
+corner (0.059 ns) is below the 0.2 ns margin that hold repair aims at. It has
+not been laid out again on the current RTL.
+
+AFE interface
+^^^^^^^^^^^^^
+
+The first run of the AFE interface was stopped in detailed routing at a
+deadline, because runs on the shared machine take several times as long as on
+an idle one, most of it in the router's pin access. The second run, on the
+current RTL with the same settings, passed global routing with no overflow
+and 0.07 ns of setup slack at the slow corner. Its worst path runs from a
+block buffer macro to the output ``bb_rd_data``, which leaves the unit
+straight from the macro: 1.08 ns of clock latency at the macro, 5.45 ns of
+read access and 0.7 ns of wire and buffers against the 3.125 ns output
+budget. The run was still in the router's pin access when this was written.
 
 Units not laid out
 ~~~~~~~~~~~~~~~~~~
 
-The units below have not been laid out yet. Each run on the shared machine
-took much longer than the figures for an idle one (15 minutes for the 969
-cells of the row sequencer, most of it in the router's pin access), and only
-two runs were kept going at a time.
+The units below have no finished layout on the current RTL. A macro unit
+took two to three hours on the shared machine, against under an hour for
+the same unit on a quieter one, and we keep at most two runs going at a
+time.
 
 =============== ======== ================================================================
 Unit            Cells    State
 =============== ======== ================================================================
-cec_afe_if      12,212   not finished, in detailed routing at the deadline
+cec_afe_if      12,212   not finished, see AFE interface above
+cec_coef_store  4,006    finished on the earlier RTL only
 cec_hist_store  16,645   not run
-cec_out_mon     20,879   not run
 cec_loops       15,061   not run
+cec_out_mon     20,879   not run
 cec_sched       41,228   not run, and above 40,000 cells, so it needs a reduced size
 cec_mon         54,812   not run (its submodules are ``cec_mon_phase``, ``cec_mon_power``
                          and ``cec_mon_square``)
@@ -636,6 +723,18 @@ cec_adapt       96,568   not run (``cec_adapt_grad``, ``cec_adapt_lane``)
 cec_ff_array    231,633  not run, it has no submodules to split it by yet
 =============== ======== ================================================================
 
+The history store and the loops unit have the same kind of port path as the
+feedback state unit had. The history store addresses its line macros at
+cycle 0 from ``slot_valid`` and a 48-way select on the descriptor's port, and
+the loops unit addresses its state macros from ``slot_desc`` and from the
+status read of control, each through two multiplexers. The AFE interface
+addresses its block buffer from ``bb_rd_port`` and ``bb_rd_buf`` through an
+adder, and gates the buffer's write enable with ``stop_valid``. Whether these
+miss was not measured. The loops unit's slot read can take the scheduler's
+``slot_rd_valid`` as the feedback state unit does, while its status read and
+the block buffer read would need a read a cycle earlier from control and from
+the history store.
+
 The scheduler is 3% over the limit, and its port count cannot be lowered by
 a parameter today, because the ready scan and the EDF tree are written for
 48 ports (six groups of eight, then 48 to 12 to 3 in the tree).
@@ -644,21 +743,22 @@ Every figure in the table was measured by ``make pnr UNIT=<unit>`` and read
 by ``make pnr-check``. The cell count is the final instance count without
 fill cells, with buffers, tie cells and macros. The area and utilization are
 those that the flow reports for the finished layout (cells and macros over
-the core). Setup slack is taken at the slow corner and hold slack at the fast
-corner, both after extraction of the routed layout.
+the core). Setup slack is taken at the slow corner and hold slack at both
+corners, all after extraction of the routed layout. The fast-corner setup
+slack, which ``make pnr-check`` also prints, never came near zero. The time
+is the flow's wall time, without the sign-off report.
 
 Known limits
 ------------
 
-* Only three units have been laid out, and the feedback state unit misses
-  setup at the slow corner on a port path. No KLayout DRC or LVS has been
-  run on the layouts, so the DRC figures are those of the detailed router.
+* On the current RTL only the feedback state unit has a finished layout, and
+  it misses hold at the slow corner. The row sequencer and the coefficient
+  store passed on the earlier RTL. No KLayout DRC or LVS has been run on the
+  layouts, so the DRC figures are those of the detailed router.
 * The macro power grid was checked for connectivity only
   (``check_power_grid`` on ``VDD`` and ``VSS``). The PDN step also warns
   (PDN-0110) where a Metal5 stripe only touches the end of a ``VDD!`` bar and
   no via fits, and no IR drop analysis was run.
-* A layout folder holds a snapshot of the sources but not the commit it came
-  from.
 * The timing before layout has an ideal clock and no wire load, and the port
   budgets of 30% are our own assumption, not a figure of the specification.
 * Rebuffering before placement is an estimate, and on long nets it builds

@@ -41,6 +41,11 @@ ifneq ($(UNIT_DIE_$(DESIGN_NAME)),)
   # overflow, and in the coefficient store it inflated the cells again and
   # again for over 2,000 iterations, so placement is not routability driven here.
   export GPL_ROUTABILITY_DRIVEN = 0
+  # Hold is repaired on global-route parasitics, and the extracted layout of
+  # the feedback state unit lost 0.33 ns of hold slack at the slow corner on
+  # the macro data pins, whose hold time there is 0.98 ns. The margin of the
+  # macro units is raised to cover that.
+  export HOLD_SLACK_MARGIN = 0.5
 else
   export CORE_UTILIZATION ?= 40
 endif
