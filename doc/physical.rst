@@ -576,15 +576,15 @@ average 30 to 38 on six cores), with ``NUM_CORES=2``.
    * - cec_afe_if
      - whole, 6 macros
      - 8b04130
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
      - not finished, stopped in detailed routing
 
 The runs below were made on the RTL before the slot descriptor and the

@@ -162,18 +162,19 @@ physical design document gives the setup and the per-unit shares.
 | cec_top | 642,331 | 14.64 | 6.12 |
 
 Layout runs one unit at a time (`make pnr UNIT=<module>`), each unit whole up
-to 40,000 cells and otherwise as its submodules. The runs below were made on
-the RTL at the start of this release, before the slot descriptor and the
-configuration word grew by seven bits for the timing loop's reference tap.
-What has been laid out, read by `make pnr-check`:
+to 40,000 cells and otherwise as its submodules, and `make pnr-check` reads
+every run and prints the commit it was made from. On the current RTL:
 
-| Unit | Laid out | Left out | Result |
-|---|---|---|---|
-| cec_row_seq | whole | nothing | routed, no DRC violation, setup +0.745 ns slow, hold +0.195 ns fast |
-| cec_fb_state | whole with its 10 macros | nothing | routed, no DRC violation, setup -0.289 ns slow (miss), hold +0.205 ns fast |
-| cec_coef_store | whole with its 16 macros | nothing | routed, no DRC violation, setup +0.424 ns slow, hold +0.059 ns fast (below the 0.2 ns margin) |
-| cec_afe_if | nothing | the whole unit | run stopped in detailed routing, not finished |
-| every other unit | nothing | the whole unit | not run, see the physical design document |
+| Unit | Laid out | Result |
+|---|---|---|
+| cec_fb_state | whole with its 10 macros | routed, no DRC violation, setup +0.355 ns slow, hold +0.046 ns fast and -0.124 ns slow (miss) |
+| cec_afe_if | the whole unit was started | not finished, stopped in detailed routing |
+| every other unit | nothing | not run on the current RTL, see the physical design document |
+
+On the RTL before the slot descriptor grew by seven bits, the row sequencer
+(setup +0.745 ns slow, hold +0.195 ns fast) and the coefficient store (setup
++0.424 ns, hold +0.059 ns) passed, and the feedback state unit missed setup
+by 0.289 ns.
 
 Verification figures, from the runs named:
 
@@ -263,17 +264,20 @@ scheduler unit testbench (8 minutes to build with coverage, 4.7 to run).
   The MSE tolerance of 3 dB around the datapath formula and the drift limit of
   1 dB between 4,096-block means are the testbench's own.
 * Layout (`make pnr`) covers only part of the engine, and `make pnr-check`
-  fails. The row sequencer passes. The feedback state unit routes with no DRC
-  violation but misses setup at the slow corner by 0.289 ns, on the input
-  `slot_desc`, which reaches the state macro addresses through two
-  multiplexers and hold delay cells with no register. The coefficient store
-  passes, with its fast-corner hold slack (0.059 ns) below the 0.2 ns margin.
-  The AFE interface's run was stopped in detailed routing, and the other units
-  have not been laid out. For those above 40,000 cells the split
-  into submodules is named in the physical design document but not run, the
-  adaptation unit's own logic (about 17,000 cells) sits in no submodule, and
-  the scheduler (41,228 cells) cannot be reduced by a parameter. No KLayout DRC
-  or LVS and no IR-drop analysis were run.
+  fails. On the current RTL the feedback state unit routes with no DRC
+  violation and meets setup after its read address and write port were
+  registered, but misses hold at the slow corner by 0.124 ns on the macro
+  data pins, whose hold time there is 0.98 ns. The hold margin of the macro
+  units is now 0.5 ns, which no run has used yet. The AFE interface's run was
+  stopped in detailed routing, after global routing left 0.07 ns of setup
+  slack on `bb_rd_data`, which leaves the unit straight from the block
+  buffer macro. The history store, loops unit, coefficient store and row
+  sequencer have no layout of the current RTL, and the history store, loops
+  unit and AFE interface still drive macro pins from input ports. Units above
+  40,000 cells are named in the physical design document with their split
+  but not run, the adaptation unit's own logic (about 17,000 cells) sits in
+  no submodule, and the scheduler (41,228 cells) cannot be reduced by a
+  parameter. No KLayout DRC or LVS and no IR-drop analysis were run.
 * The whole-engine synthesis and the gate-level runs are of the RTL at the
   start of this release, not of the current RTL. The whole engine's netlist
   does not build in Verilator within 12 GB, so the smoke test runs one unit's
