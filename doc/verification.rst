@@ -176,11 +176,24 @@ while reset is taken.
 Tests
 -----
 
-Every test is run by ``make test``. The three bring-up tests use 2,048 blocks
-for step 1 of the bring-up, where the specification asks for 8,192, so that each
-takes about ten minutes of CPU, and ``make bringup-full``, ``make longrun-full`` and
-``make loopstep-full`` run them at the specification's lengths outside CI (about
-25 minutes to an hour each). The smoke test takes ``+freeze=N`` to
+Every test is run by ``make test``. The three bring-up tests shorten the first
+two steps of the bring-up, where the specification asks for 8,192 blocks of
+equalizer acquisition and 60,000 symbols (7,500 blocks) of echo training, so
+that each stays near a quarter of an hour of CPU:
+
+============= ================ ===============
+Test          Step 1 (blocks)  Step 2 (blocks)
+============= ================ ===============
+bringup       2,048            2,048
+longrun       1,024            1,536
+loopstep      1,024            1,536
+============= ================ ===============
+
+The long-run and step tests check data mode, so they take the shortest steps
+that still end training above 60 dB. ``make bringup-full``, ``make longrun-full``
+and ``make loopstep-full`` run all three at the specification's lengths outside
+CI (more than an hour each). Any length can be set with
+``+equalizer_blocks=N`` and ``+train_blocks=N``. The smoke test takes ``+freeze=N`` to
 choose which filters adapt (7, all frozen, by default), the random test
 takes ``+rounds=N`` and ``+round_cycles=N`` (3 rounds of 120,000 cycles by
 default), the sweep test takes ``+rounds=N`` random rounds after its corner
@@ -329,10 +342,12 @@ bringup       4 ports brought up from reset among 44 reference ports at PERIOD 1
               three steps of Datapath, "Bring-up", with the settings of its table worked
               out from the plant: PAM-4 on the 1,200 m loop with 8 feedback taps, PAM-16
               on the 300 m loop with 16, PAM-4 on the 6 km loop with 16 and PAM-4 on the
-              300 m loop with 8 (PAM-16 on the 1,200 m loop in the full run). Step 2 runs until
-              EST_POWER over RES_POWER reads 60 dB, which the testbench's own measure
-              must confirm. In data mode, from block 256 on, every decision must equal
-              the far-end symbol sent five symbols earlier (line cursor plus REF), the
+              300 m loop with 8 (PAM-16 on the 1,200 m loop in the full run). Step 2 runs
+              its fixed length with RES_AVG = 6, and at its end EST_POWER over
+              RES_POWER read over APB and the testbench's own measure over the last
+              64 training blocks must both be at least 60 dB. In data mode, from
+              block 256 on, every decision must equal the far-end symbol sent five
+              symbols earlier (line cursor plus REF), the
               256-block means of PHASE_POS must stay within one step of the value at the
               end of step 1, the residual echo must be at least 40 dB below the echo,
               and on the 1,200 m port with 8 feedback taps the MSE must lie within 3 dB
@@ -349,7 +364,9 @@ loopstep      4 ports at PAM-4 (1,200 m and 300 m, 8 and 16 feedback taps) throu
               data-mode blocks and also requires the MSE over the 4,096 blocks from block
               2,816 (phase) or 1,536 (level) after the step to lie within 1 dB of the
               4,096 blocks before it. The short run steps after 768 data-mode blocks,
-              before the MSE has settled, and only prints that comparison over 512 blocks
+              before the MSE has settled, checks PHASE_POS from block 1,024 to 2,047
+              after the step and only prints the MSE of the 512 blocks before the step
+              and of the last 512
 freezeall     8 ports in data mode with adaptation on, port p with the freeze bits p, so
               every combination runs. Beats and the pool must match the model, every
               word of a frozen filter and every padding word must keep its loaded value,
