@@ -271,8 +271,8 @@ it.
        dither of the timing loop between two phase steps, which the canceller
        follows at its data-mode step.
      - ``make top-bringup`` measures the residual echo in data mode on the RTL
-       after the bring-up (49.5 to 59.5 dB below the echo on four ports) and
-       ``make top-longrun`` on one port (45.2 dB); ``make loop-run`` (double
+       after the bring-up (50.9 to 60.6 dB below the echo on four ports) and
+       ``make top-longrun`` on one port (44.7 dB); ``make loop-run`` (double
        model, five loops)
    * - L-9
      - PLL_ON, THRESH = 31 and a port that samples late long enough for A to

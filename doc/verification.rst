@@ -189,8 +189,8 @@ longrun       1,024            1,536
 loopstep      1,024            1,536
 ============= ================ ===============
 
-The long-run and step tests check data mode, so they take the shortest steps
-that still end training above 60 dB. ``make bringup-full``, ``make longrun-full``
+The long-run and step tests check data mode, so they take shorter steps, after
+which their ports still end training above 60 dB. ``make bringup-full``, ``make longrun-full``
 and ``make loopstep-full`` run all three at the specification's lengths outside
 CI (more than an hour each). Any length can be set with
 ``+equalizer_blocks=N`` and ``+train_blocks=N``. The smoke test takes ``+freeze=N`` to

@@ -107,11 +107,11 @@ and verification documents describe them.
 | Parameter sweep, 64 corners and random values between them | every beat bit-exact | all corners in four admitted rounds plus a random round, every beat bit-exact | `make top-sweep` |
 | Timing loop, 8 phase steps early or late | settled within one step by block 64 | within one step from block 28 (late) and 37 (early) | `make top-loopphase` |
 | AGC from a 6 dB level error, AFE step compensated | residual echo within 1 dB of before the step | +0.07 dB (step down), +1.29 dB (steps up, misses) | `make top-loopagc` |
-| Bring-up from reset among 44 reference ports at PERIOD 1536, 4 ports (PAM-4 and PAM-16, 8 and 16 feedback taps), echo training | at least 60 dB over APB and by the testbench | 60.93 to 66.22 dB over APB after 897 to 904 blocks; 59.89 dB (misses, port 2 on the 6 km loop) to 68.38 dB by the testbench; every beat of the 48 ports bit-exact | `make top-bringup` |
+| Bring-up from reset among 44 reference ports at PERIOD 1536, 4 ports (PAM-4 and PAM-16, 8 and 16 feedback taps), echo training | at least 60 dB over APB and by the testbench after 2,048 blocks (shortened from 7,500) | 64.71 to 68.49 dB over APB and 71.03 to 78.67 dB by the testbench after 2,048 to 2,055 blocks; every beat of the 48 ports bit-exact | `make top-bringup` |
 | Bring-up, decisions against the far-end symbols from data-mode block 256 | no error | none in 6,152 to 6,208 symbols per port | `make top-bringup` |
 | Bring-up, PHASE_POS in data mode, 256-block means | within one step of the end of step 1 | 0 on all 4 ports, no phase command in about 1,030 blocks | `make top-bringup` |
-| Bring-up, MSE of PAM-4 on the 1,200 m loop with 8 feedback taps | near 2^26 E[q²] (2.5 x 10^(-SNR/10) + F) = 100,691 (within 3 dB, our tolerance) | 168,701 (+2.2 dB); 3.10e6, 89,874 and 84,074 on the other ports, where the formula gives no F | `make top-bringup` |
-| Residual echo in data mode (design review L-8) | 40 to 50 dB below the echo | 49.5 to 59.5 dB in bring-up, 45.2 dB in the long run | `make top-bringup`, `make top-longrun` |
+| Bring-up, MSE of PAM-4 on the 1,200 m loop with 8 feedback taps | near 2^26 E[q²] (2.5 x 10^(-SNR/10) + F) = 100,691 (within 3 dB, our tolerance) | 177,834 (+2.47 dB); 1.49e6, 67,414 and 267,509 on the other ports, where the formula gives no F | `make top-bringup` |
+| Residual echo in data mode (design review L-8) | 40 to 50 dB below the echo | 50.9 to 60.6 dB in bring-up, 44.7 dB in the long run | `make top-bringup`, `make top-longrun` |
 | Echo training in the long-run and step tests, 5 ports PAM-4 on the 300 m and 1,200 m loops, 1,536 blocks | at least 60 dB over APB and by the testbench | 64.02 to 68.58 dB over APB, 70.96 to 76.22 dB by the testbench | `make top-longrun`, `make top-loopstep` |
 | Data mode after bring-up, 1 port PAM-4 on the 1,200 m loop, 2,048 blocks | no decision error, PHASE_POS means within one step, MSE within 3 dB of the formula (our tolerance) | none in 14,336 symbols, means -0.90 to 0, 2 commands, MSE 179,088 (+2.50 dB over 100,691) | `make top-longrun` |
 | Data mode for 20,480 blocks after bring-up, 1 port PAM-4 on the 1,200 m loop | no decision error, PHASE_POS 256-block means within one step, at most one phase command per 500 blocks on average, 4,096-block MSE means within 1 dB (our figure) | no error in 161,792 symbols, means 0.00 to 1.00, 45 phase commands (misses, 41 allowed), largest MSE change 0.93 dB, residual echo 42.1 dB below the echo, every beat bit-exact | `make longrun-full` |
@@ -213,6 +213,10 @@ the same steps took 51.7 minutes and `make mutants` 17.7 minutes more, well
 above the 30-minute aim. The longest parts on two cores were the bring-up test
 (12.5 minutes), the long-run and step tests (9.6 and 13.4 minutes) and the
 scheduler unit testbench (8 minutes to build with coverage, 4.7 to run).
+The bring-up tests changed after that measurement. Run side by side on the
+shared machine, the new bring-up test took 1,251 s of CPU against about
+1,044 s before, the long run 706 s against 799 s and the step test 837 s
+against 1,142 s, so the three together are about 6% shorter.
 
 ## Known issues
 
@@ -227,17 +231,13 @@ scheduler unit testbench (8 minutes to build with coverage, 4.7 to run).
   1.05 dB from the double-precision model, against 1 dB. Two roundings of the
   update were tried (a dither was worse, round half to even is kept). With the
   noise 75 dB down the 256-tap gap is 0.73 to 1.69 dB.
-* `make top-bringup` fails and is listed. On the 6 km loop at PAM-4 the echo
-  reduction reads 60.93 dB over APB when the short run leaves training, at the
-  first reading of 60 dB, while the testbench measures 59.89 dB over the last
-  64 training blocks. Every beat matched the model. The datapath document's
-  bring-up now runs training for its full 60,000 symbols for that reason, but
-  the short run of `make test` still leaves at the first reading to stay near
-  ten minutes, and `make bringup-full` has not been run. With `SEED=2` the
-  PAM-16 port on the 300 m loop ends the shortened first step (2,048 blocks
-  instead of 8,192) with its equalizer not yet learned, and in data mode its
-  phase moves two steps and two decisions differ from the far end, again with
-  every beat matching the model.
+* With `SEED=2`, `make top-bringup` fails (seed 1, which `make test` runs,
+  passes). The PAM-16 port on the 300 m loop ends the shortened first step
+  (2,048 blocks instead of 8,192) with its equalizer not yet learned (MSE
+  -4.70 dB), and in data mode it makes 8 decision errors in 6,184 symbols, its
+  PHASE_POS moves to -2 and its residual echo is only 29.24 dB below the echo.
+  Every beat matched the model. The full-length step 1 of `make bringup-full`
+  is meant to cover this port.
 * The timing loop locks where the first precursor at the slicer is zero, and
   the lock is unique only with the equalizer's cursor and precursor taps held
   (MODE.REF and HOLD). The data-mode figures of the datapath document come
@@ -250,17 +250,24 @@ scheduler unit testbench (8 minutes to build with coverage, 4.7 to run).
   path, so on the 6 km loop at PAM-16 the data-mode MSE is 0.12 level² against
   0.024 with the loop open. At PAM-16 the MSE takes up to 16,000 blocks to come
   back within 1 dB after a phase or level step.
-* The RTL bring-up tests run at shortened lengths in `make test`. At full
-  length, `make longrun-full` fails on its phase-command count (45 commands in
+* The RTL bring-up tests run at shortened lengths in `make test` (listed in
+  the verification document). With 1,024 blocks of equalizer acquisition the
+  long run's data-mode MSE ends 2.50 dB above the formula, against our 3 dB
+  tolerance (1.5 dB below it after 2,048 blocks), and in the step test the
+  port stepped down by 3 dB shows its residual echo 39.63 dB below the echo
+  before the step, which that test prints but does not check. At full length,
+  `make longrun-full` fails on its phase-command count (45 commands in
   20,480 data blocks, against the specification's one per 500 blocks on
   average, which allows 41), with no decision error and every beat bit-exact,
   and `make loopstep-full` fails on the +3 dB far-end step on the 300 m loop,
   whose MSE ends 2.63 dB above its level before the step. That step clips
   250 blocks at full scale, because the plant scales echo plus far end to a
   0.9 peak and the bring-up keeps the AFE gain loop off. Both ran on the RTL
-  of the loop change before the timing fixes, which keep every beat, and took
-  about 85 minutes each on the shared machine. `make bringup-full` has not
-  been run.
+  of the loop change before the timing fixes, which keep every beat, with
+  echo training stopped at the first reading of 60 dB, and took about
+  85 minutes each on the shared machine. `make bringup-full`, with the
+  fixed 7,500-block training, was started but had not finished when this
+  release was written.
   The MSE tolerance of 3 dB around the datapath formula and the drift limit of
   1 dB between 4,096-block means are the testbench's own.
 * Layout (`make pnr`) covers only part of the engine, and `make pnr-check`
