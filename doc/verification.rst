@@ -179,7 +179,7 @@ Tests
 Every test is run by ``make test``. The three bring-up tests shorten the first
 two steps of the bring-up, where the specification asks for 8,192 blocks of
 equalizer acquisition and 60,000 symbols (7,500 blocks) of echo training, so
-that each stays near a quarter of an hour of CPU:
+that each takes 12 to 21 minutes of CPU on a loaded machine:
 
 ============= ================ ===============
 Test          Step 1 (blocks)  Step 2 (blocks)
