@@ -179,7 +179,7 @@ Tests
 Every test is run by ``make test``. The three bring-up tests shorten the first
 two steps of the bring-up, where the specification asks for 8,192 blocks of
 equalizer acquisition and 60,000 symbols (7,500 blocks) of echo training, so
-that each stays near a quarter of an hour of CPU:
+that each takes 12 to 21 minutes of CPU on a loaded machine:
 
 ============= ================ ===============
 Test          Step 1 (blocks)  Step 2 (blocks)
@@ -189,8 +189,8 @@ longrun       1,024            1,536
 loopstep      1,024            1,536
 ============= ================ ===============
 
-The long-run and step tests check data mode, so they take the shortest steps
-that still end training above 60 dB. ``make bringup-full``, ``make longrun-full``
+The long-run and step tests check data mode, so they take shorter steps, after
+which their ports still end training above 60 dB. ``make bringup-full``, ``make longrun-full``
 and ``make loopstep-full`` run all three at the specification's lengths outside
 CI (more than an hour each). Any length can be set with
 ``+equalizer_blocks=N`` and ``+train_blocks=N``. The smoke test takes ``+freeze=N`` to
