@@ -273,10 +273,7 @@ against 1,142 s, so the three together are about 6% shorter.
   long run's data-mode MSE ends about 2.5 dB above the formula, against our
   3 dB tolerance, and in the step test the port stepped down by 3 dB shows its
   residual echo 39.63 dB below the echo before the step, which that test
-  prints but does not check. With `SEED=2` the PAM-16 port on the 300 m loop
-  of `make top-bringup` ends the shortened step 1 (2,048 blocks instead of
-  8,192) with its equalizer not yet learned and makes 8 decision errors in
-  6,184 data-mode symbols, with every beat matching the model (listed).
+  prints but does not check.
 * At full length, before the hysteresis of the timing loop and with echo
   training stopped at the first reading of 60 dB, `make longrun-full` failed
   on its phase-command count (45 commands in 20,480 data blocks, against the
