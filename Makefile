@@ -324,7 +324,8 @@ formal:
 
 # Equivalence proofs of surviving mutants, one eqy file per row in dv/formal.
 # The gate is the row's mutated file, written fresh from the table. Each proof
-# is its own target, so make -j runs them side by side.
+# is its own target, so make -j runs them side by side. eqy is kept off the job
+# server of make -j for the same reason as sby in scripts/formal.sh.
 EQY_TIMEOUT ?= 1200
 EQY_JOBS ?= $(JOBS)
 EQUIV_ROWS := $(sort $(basename $(notdir $(wildcard dv/formal/M*.eqy))))
@@ -336,7 +337,7 @@ equiv-%:
 	@rm -rf $(BUILD)/formal/$*
 	@TIMEFORMAT='%0R s wall, %0U s user, %0S s system'; \
 	if python3 scripts/mutants.py apply $* $(BUILD)/formal/$* && \
-	   { time timeout $(EQY_TIMEOUT) eqy -f -j $(EQY_JOBS) -d $(BUILD)/formal/$*/work dv/formal/$*.eqy \
+	   { time timeout $(EQY_TIMEOUT) env -u MAKEFLAGS -u MFLAGS eqy -f -j $(EQY_JOBS) -d $(BUILD)/formal/$*/work dv/formal/$*.eqy \
 	     >$(BUILD)/formal/$*.log 2>&1; } 2>$(BUILD)/formal/$*.time && \
 	   grep -q "DONE (PASS, rc=0)" $(BUILD)/formal/$*.log; then \
 	  echo "equiv: $* proved equivalent in $$(cat $(BUILD)/formal/$*.time)"; \

@@ -1,6 +1,10 @@
 #!/usr/bin/env bash
 # Run every SymbiYosys proof in dv/formal and fail unless every task ends in PASS
 set -uo pipefail
+
+# sby takes job slots from a parent make's job server, where its tasks would
+# wait with their wall-clock limits running while other targets hold the slots
+unset MAKEFLAGS MFLAGS
 build=${BUILD:-build}/formal
 limit=${FORMAL_TIMEOUT:-1800}
 mkdir -p "$build"
