@@ -198,20 +198,43 @@ The documents are in `doc/`, in reStructuredText:
 
 `sw/cec_regs.h` is the register header for software.
 
-CI (`.ci/run`) runs `make lint elab test coverage formal mutants`. It aims at
-30 minutes on an 8-core machine and must stay within 60 minutes on two cores.
-We measured it on clean clones with an empty HOME, one pinned to two cores and
-one to the other six cores of the same machine, which was shared with layout
-and long simulation runs. The clones held this release before its last
-document changes, with the proof file of M11 (whose line is gone) still
-present, which failed at once, and the new row M51 given the test that kills
-it. Pinned to two cores, lint, elaboration, `make test`,
-`make coverage`, `make formal` and the equivalence proofs took 59.8 minutes,
-so with the mutants the whole run is over the 60-minute limit. On six cores
-the same steps took 51.7 minutes and `make mutants` 17.7 minutes more, well
-above the 30-minute aim. The longest parts on two cores were the bring-up test
-(12.5 minutes), the long-run and step tests (9.6 and 13.4 minutes) and the
-scheduler unit testbench (8 minutes to build with coverage, 4.7 to run).
+CI (`.ci/run`) installs what it lacks and runs the checks of
+`make lint elab test coverage formal mutants` in three steps: lint and
+elaboration side by side, `make test` alone, and then coverage, the SymbiYosys
+tasks, the equivalence proofs and the mutants side by side. It aims at 30
+minutes and must stay within 60 minutes on two cores.
+
+We measured it once, on a clean clone of this release (before its last two
+commits, which keep sby and eqy off the job server of `make -j` and give
+these results) with an empty HOME, pinned to two cores
+(`taskset -c 0,1 .ci/run`), on 2026-12-21 from 02:47 UTC. The machine was
+shared with other simulations, syntheses and layout runs, at a load average of
+18 to 40, and both pinned cores were busy for the whole run. Each test took
+about a third more CPU time than its wall time in the earlier two-core
+measurement (1,113 s against 806 s for the step test), so the figures are
+pessimistic.
+
+| Step | Wall time | CPU time |
+|---|---|---|
+| `make lint`, `make elab` | 0.3 min | 0.5 min |
+| `make test` (41 passed, 3 known failures) | 54.9 min | 108.5 min |
+| `make coverage`, `make formal`, `make mutants` (with `make equiv`), stopped | 33.0 min | 16.4 min |
+
+The first two steps alone took 55.2 minutes, so the run is over its
+60-minute limit. `make test` kept both cores busy (1.98 cores on average), so
+its length is its CPU time. The largest CPU times were the step, bring-up and
+long-run tests (18.6, 16.3 and 13.1 minutes), the scheduler testbench (10.7
+minutes to build with coverage, 5.4 to run), the sweep (5.5 minutes) and the
+two top-level builds (4.2 and 4.4 minutes).
+
+The third step does not count as a measurement. During it the machine's CPU
+set changed, its processes were allowed four cores shared with the rest of the
+machine instead of the two pinned ones, and they got half a core on average.
+`make coverage` passed and `make equiv` proved M01, M05, M07 and M17, but four
+SymbiYosys tasks ended at their wall-clock limits (admit_load at step 27 of 30
+after 1,200 s, and cec_fb_bounded, cec_sched_queue and cec_sched_edf after
+1,800 s), which fails the run, so we stopped it during the proof of M47,
+before the mutants.
 
 ## Known issues
 
@@ -317,9 +340,15 @@ scheduler unit testbench (8 minutes to build with coverage, 4.7 to run).
 * The AFE interface keeps its per-port assembly and command state (1,008 bits)
   in flops, because two writers can update a port in one cycle and a stop
   clears a port at once.
-* The whole CI run does not fit its budget: on two cores it takes more than
-  60 minutes (59.8 minutes before the mutants), and on six cores of a shared
-  machine about 69 minutes against the aim of 30.
+* The whole CI run does not fit its budget. Pinned to two cores of a loaded
+  machine, lint, elaboration and `make test` alone took 55.2 minutes, against
+  the 60-minute limit and the 30-minute aim, and most of it is the CPU time of
+  the bring-up, step and long-run tests and of the scheduler testbench.
+* The SymbiYosys tasks have wall-clock limits (1,200 s in the file for
+  admit_load, 1,800 s in `make formal`), so `make formal` fails on a heavily
+  loaded machine. admit_load (bitwuzla, depth 30) reached only step 27 of 30
+  in 1,200 s both in the CI measurement and run alone, where an earlier run
+  took 122 s.
 * Only the coefficient store testbench and the top-level smoke test run on the
   synthesis RAM wrappers, with our own cycle models of the macros, which have
   no access or setup times.
