@@ -664,7 +664,7 @@ interface's run was stopped in detailed routing and counts as not finished.
 Units not laid out
 ~~~~~~~~~~~~~~~~~~
 
-The units below have not been laid out yet. Each run on the shared machine
+The units below have not been laid out, or only in part. Each run on the shared machine
 took much longer than the figures for an idle one (15 minutes for the 969
 cells of the row sequencer, most of it in the router's pin access), and only
 two runs were kept going at a time.
@@ -681,15 +681,62 @@ cec_mon         54,812   not run (its submodules are ``cec_mon_phase``, ``cec_mo
                          and ``cec_mon_square``)
 cec_ctrl        72,139   not run (``cec_ctrl_admit``, ``cec_ctrl_apb``, ``cec_ctrl_div``,
                          ``cec_ctrl_tree``)
-cec_fb_slicer   75,078   not run (``cec_fb_phase``, about 30,000 cells each, and
-                         ``cec_fb_capture``)
-cec_adapt       96,568   not run (``cec_adapt_grad``, ``cec_adapt_lane``)
-cec_ff_array    231,633  not run, it has no submodules to split it by yet
+cec_fb_slicer   75,078   in part, see below
+cec_adapt       96,568   not run, see below
+cec_ff_array    231,633  in part, see below
 =============== ======== ================================================================
 
 The scheduler is 3% over the limit, and its port count cannot be lowered by
 a parameter today, because the ready scan and the EDF tree are written for
 48 ports (six groups of eight, then 48 to 12 to 3 in the tree).
+
+The three largest logic units are laid out by their submodules. The table
+gives each unit's submodules by state, and what the split leaves out, which
+is only the parent's own small logic and the wiring between the copies.
+A submodule that appears several times in its unit (eight ``cec_ff_sum``, for
+example) is laid out once, because every copy is the same module with the
+same parameters.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 24 34 28
+
+   * - Unit
+     - Laid out
+     - Not laid out yet
+     - Left out by the split
+   * - cec_ff_array
+     - ``cec_ff_sum`` (pass)
+     - ``cec_ff_lane_group`` at the equalizer parameters (about 28,000 cells)
+       and at the echo parameters (about 9,100 cells), not run for lack of
+       machine time
+     - the control pipeline, the enable copies, the PAM code per phase and the
+       lane count of ``cec_ff_array``
+   * - cec_fb_slicer
+     - nothing
+     - ``cec_fb_capture`` (about 6,800 cells), stopped in detailed routing,
+       and ``cec_fb_phase`` (about 30,500 cells), not run for lack of machine
+       time
+     - the cycle parity and the merge of the two phases' outputs in
+       ``cec_fb_slicer``
+   * - cec_adapt
+     - nothing
+     - ``cec_adapt_lane``, ``cec_adapt_grad`` at its default 16-bit
+       regressor (the two wide words) and at ``PNR_PARAMS="REGR_W 6"`` (the
+       six narrow words, whose products take one stage), ``cec_adapt_source``
+       and ``cec_adapt_exit``, none run for lack of machine time
+     - nothing but wiring, since ``cec_adapt`` holds no logic of its own
+
+The run of ``cec_fb_capture`` was stopped after 84 minutes, because it could
+not have finished in the time we had left. It
+had been placed at 52% utilization with 0.86 ns of setup slack after clock
+tree synthesis, and its detailed routing was 60% through the first iteration
+with 4,568 violations, at a rate that would have needed well over another
+hour. ``cec_ff_sum`` took 117 minutes, of which an hour was detailed routing
+(five iterations, from 2,493 violations to none), on a machine whose load
+average stayed between 23 and 43 on six cores. On that machine the other
+submodule runs could not have finished in the time left either, so they were
+not started.
 
 Every figure in the table was measured by ``make pnr UNIT=<unit>`` and read
 by ``make pnr-check``. The cell count is the final instance count without
@@ -701,7 +748,8 @@ corner, both after extraction of the routed layout.
 Known limits
 ------------
 
-* Only three units have been laid out, and the feedback state unit misses
+* Only three units and one submodule of the array (``cec_ff_sum``) have been
+  laid out, and the feedback state unit misses
   setup at the slow corner on a port path. No KLayout DRC or LVS has been
   run on the layouts, so the DRC figures are those of the detailed router.
 * The macro power grid was checked for connectivity only

@@ -164,8 +164,9 @@ physical design document gives the setup and the per-unit shares.
 Layout runs one unit at a time (`make pnr UNIT=<module>`), each unit whole up
 to 40,000 cells and otherwise as its submodules. The runs below were made on
 the RTL at the start of this release, before the slot descriptor and the
-configuration word grew by seven bits for the timing loop's reference tap.
-What has been laid out, read by `make pnr-check`:
+configuration word grew by seven bits for the timing loop's reference tap,
+except that of `cec_ff_sum`, which was made on the current RTL. What has been
+laid out, read by `make pnr-check`:
 
 | Unit | Laid out | Left out | Result |
 |---|---|---|---|
@@ -173,6 +174,8 @@ What has been laid out, read by `make pnr-check`:
 | cec_fb_state | whole with its 10 macros | nothing | routed, no DRC violation, setup -0.289 ns slow (miss), hold +0.205 ns fast |
 | cec_coef_store | whole with its 16 macros | nothing | routed, no DRC violation, setup +0.424 ns slow, hold +0.059 ns fast (below the 0.2 ns margin) |
 | cec_afe_if | nothing | the whole unit | run stopped in detailed routing, not finished |
+| cec_ff_array | `cec_ff_sum`, one of its eight summing modules | the lane groups (not run) and the array's own control logic | `cec_ff_sum` routed, no DRC violation, setup +1.095 ns slow, hold +0.191 ns fast (below the 0.2 ns margin) |
+| cec_fb_slicer | nothing | the whole unit (`cec_fb_capture` stopped in detailed routing, `cec_fb_phase` not run) | not finished |
 | every other unit | nothing | the whole unit | not run, see the physical design document |
 
 Verification figures, from the runs named:
@@ -269,11 +272,14 @@ scheduler unit testbench (8 minutes to build with coverage, 4.7 to run).
   multiplexers and hold delay cells with no register. The coefficient store
   passes, with its fast-corner hold slack (0.059 ns) below the 0.2 ns margin.
   The AFE interface's run was stopped in detailed routing, and the other units
-  have not been laid out. For those above 40,000 cells the split
-  into submodules is named in the physical design document but not run, the
-  adaptation unit's own logic (about 17,000 cells) sits in no submodule, and
-  the scheduler (41,228 cells) cannot be reduced by a parameter. No KLayout DRC
-  or LVS and no IR-drop analysis were run.
+  have not been laid out. Of the units above 40,000 cells, which are laid out
+  by their submodules, only the array's summing module `cec_ff_sum` has been
+  laid out (it passes, with 0.191 ns of hold slack at the fast corner). The
+  run of the feedback capture banks was stopped in detailed routing, and the
+  array's lane group, the feedback phase, the four submodules of the
+  adaptation unit and the output unit were not run for lack of machine time.
+  The scheduler (41,228 cells) cannot be reduced by a parameter. No KLayout
+  DRC or LVS and no IR-drop analysis were run.
 * The whole-engine synthesis and the gate-level runs are of the RTL at the
   start of this release, not of the current RTL. The whole engine's netlist
   does not build in Verilator within 12 GB, so the smoke test runs one unit's
