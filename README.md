@@ -165,18 +165,17 @@ physical design document gives the setup and the per-unit shares.
 
 Layout runs one unit at a time (`make pnr UNIT=<module>`), each unit whole up
 to 40,000 cells and otherwise as its submodules, and `make pnr-check` reads
-every run and prints the commit it was made from. On the current RTL:
+every run and prints the commit it was made from. What has been laid out:
 
-| Unit | Laid out | Result |
-|---|---|---|
-| cec_fb_state | whole with its 10 macros | routed, no DRC violation, setup +0.355 ns slow, hold +0.046 ns fast and -0.124 ns slow (miss) |
-| cec_afe_if | the whole unit was started | not finished, stopped in detailed routing |
-| every other unit | nothing | not run on the current RTL, see the physical design document |
-
-On the RTL before the slot descriptor grew by seven bits, the row sequencer
-(setup +0.745 ns slow, hold +0.195 ns fast) and the coefficient store (setup
-+0.424 ns, hold +0.059 ns) passed, and the feedback state unit missed setup
-by 0.289 ns.
+| Unit | Laid out | RTL | Result |
+|---|---|---|---|
+| cec_fb_state | whole with its 10 macros | current | routed, no DRC violation, setup +0.355 ns slow, hold +0.046 ns fast and -0.124 ns slow (miss) |
+| cec_ff_array | `cec_ff_sum`, one of its eight summing modules | current | routed, no DRC violation, setup +1.095 ns slow, hold +0.191 ns fast (below the 0.2 ns margin) |
+| cec_row_seq | whole | before the descriptor grew by seven bits | routed, no DRC violation, setup +0.745 ns slow, hold +0.195 ns fast |
+| cec_coef_store | whole with its 16 macros | before the descriptor grew by seven bits | routed, no DRC violation, setup +0.424 ns slow, hold +0.059 ns fast |
+| cec_afe_if | the whole unit was started | current | not finished, stopped in detailed routing |
+| cec_fb_slicer | `cec_fb_capture` was started | current | not finished, stopped in detailed routing |
+| every other unit | nothing | | not run, see the physical design document |
 
 Verification figures, from the runs named:
 
@@ -319,11 +318,11 @@ before the mutants.
   slack on `bb_rd_data`, which leaves the unit straight from the block
   buffer macro. The history store, loops unit, coefficient store and row
   sequencer have no layout of the current RTL, and the history store, loops
-  unit and AFE interface still drive macro pins from input ports. Units above
-  40,000 cells are named in the physical design document with their split
-  but not run, the adaptation unit's own logic (about 17,000 cells) sits in
-  no submodule, and the scheduler (41,228 cells) cannot be reduced by a
-  parameter. No KLayout DRC or LVS and no IR-drop analysis were run.
+  unit and AFE interface still drive macro pins from input ports. Of the
+  units above 40,000 cells only `cec_ff_sum` has been laid out, and the run
+  of `cec_fb_capture` was stopped in detailed routing. The other submodules
+  named in the physical design document were not run. No KLayout DRC or LVS
+  and no IR-drop analysis were run.
 * The whole-engine synthesis and the gate-level runs are of the RTL at the
   start of this release, not of the current RTL. The whole engine's netlist
   does not build in Verilator within 12 GB, so the smoke test runs one unit's
