@@ -112,11 +112,11 @@ and verification documents describe them.
 | Bring-up, decisions against the far-end symbols from data-mode block 256 | no error | none in 6,152 to 6,208 symbols per port | `make top-bringup` |
 | Bring-up, PHASE_POS in data mode, 256-block means | within one step of the end of step 1 | 0 on all 4 ports, no phase command in about 1,030 blocks | `make top-bringup` |
 | Bring-up, MSE of PAM-4 on the 1,200 m loop with 8 feedback taps | near 2^26 E[q²] (2.5 x 10^(-SNR/10) + F) = 100,691 (within 3 dB, our tolerance) | 177,834 (+2.47 dB); 1.49e6, 67,414 and 267,509 on the other ports, where the formula gives no F | `make top-bringup` |
-| Residual echo in data mode (design review L-8) | 40 to 50 dB below the echo | 50.9 to 60.6 dB in bring-up, 44.7 dB in the long run | `make top-bringup`, `make top-longrun` |
+| Residual echo in data mode (design review L-8) | 40 to 50 dB below the echo | 50.9 to 60.6 dB in bring-up, 43.4 dB in the long run | `make top-bringup`, `make top-longrun` |
 | Echo training in the long-run and step tests, 5 ports PAM-4 on the 300 m and 1,200 m loops, 1,536 blocks | at least 60 dB over APB and by the testbench | 64.02 to 68.58 dB over APB, 70.96 to 76.22 dB by the testbench | `make top-longrun`, `make top-loopstep` |
-| Data mode after bring-up, 1 port PAM-4 on the 1,200 m loop, 2,048 blocks | no decision error, PHASE_POS means within one step | none in 14,336 symbols, means -0.79 to 0, 2 commands, MSE 70,020 | `make top-longrun` |
+| Data mode after bring-up, 1 port PAM-4 on the 1,200 m loop, 2,048 blocks | no decision error, PHASE_POS means within one step | none in 14,336 symbols, means -1.00 to 0, 2 commands, MSE 179,772 (+2.5 dB over the formula's 100,691, our tolerance 3 dB) | `make top-longrun` |
 | Data mode for 20,480 blocks after bring-up, 1 port PAM-4 on the 1,200 m loop | no decision error, PHASE_POS 256-block means within one step, at most one phase command per 500 blocks on average, 4,096-block MSE means within 1 dB (our figure) | before the hysteresis of the timing loop: no error in 161,792 symbols, means 0.00 to 1.00, 45 phase commands (misses, 41 allowed), largest MSE change 0.93 dB, residual echo 42.1 dB below the echo, every beat bit-exact; the run on the current RTL has not finished | `make longrun-full` |
-| Phase step of 4 late or early, PAM-4 | PHASE_POS means back within one step by block 1,024 | within one step from block 1,024 on both ports (-4.83 to -4.00 and 4.00 to 5.00) | `make top-loopstep` |
+| Phase step of 4 late or early, PAM-4 | PHASE_POS means back within one step by block 1,024 | within one step from block 1,024 to 2,047 on both ports (-5.00 to -4.00 and 4.00 to 4.61) | `make top-loopstep` |
 | Phase step of 4 late or early after 20,480 data blocks, PAM-4, 2 ports | PHASE_POS means back within one step by block 1,024, MSE within 1 dB from block 2,816 | before the hysteresis of the timing loop: within one step; MSE -27.26 to -26.89 dB and -26.56 to -27.29 dB; the run on the current RTL has not finished | `make loopstep-full` |
 | Far-end level step of -3 dB and +3 dB after 20,480 data blocks, PAM-4 | MSE within 1 dB from block 1,536 | before the hysteresis of the timing loop: -28.83 to -29.13 dB (-3 dB step); -27.93 to -25.30 dB on the 300 m loop (+3 dB step, misses, the step clips the samples); the run on the current RTL has not finished | `make loopstep-full` |
 
