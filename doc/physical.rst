@@ -785,9 +785,10 @@ cec_afe_if      12,212   not finished, in detailed routing at the deadline
 cec_hist_store  16,645   not run
 cec_out_mon     20,879   not run
 cec_loops       15,061   not run
-cec_sched       41,228   not run, and above 40,000 cells, so it needs a reduced size
-cec_mon         54,812   not run (its submodules are ``cec_mon_phase``, ``cec_mon_power``
-                         and ``cec_mon_square``)
+cec_sched       33,979   whole, not finished, in detailed routing at the deadline
+cec_mon         54,812   ``cec_mon_phase`` stopped in synthesis, the others not run (its
+                         submodules are ``cec_mon_phase``, ``cec_mon_power`` and
+                         ``cec_mon_square``)
 cec_ctrl        72,139   not run (``cec_ctrl_admit``, ``cec_ctrl_apb``, ``cec_ctrl_div``,
                          ``cec_ctrl_tree``)
 cec_fb_slicer   75,078   not run (``cec_fb_phase``, about 30,000 cells each, and
@@ -796,9 +797,30 @@ cec_adapt       96,568   not run (``cec_adapt_grad``, ``cec_adapt_lane``)
 cec_ff_array    231,633  not run, it has no submodules to split it by yet
 =============== ======== ================================================================
 
-The scheduler is 3% over the limit, and its port count cannot be lowered by
-a parameter today, because the ready scan and the EDF tree are written for
-48 ports (six groups of eight, then 48 to 12 to 3 in the tree).
+The scheduler was 3% over the limit until its block counters moved into a
+table (see Per-port state), and it now fits the limit whole. Its cell count above
+is that of the layout run's own synthesis, which flattens the unit. That run
+(``make pnr UNIT=cec_sched NUM_CORES=2``) placed the unit at 43% utilization
+on a design area of 0.559 mm², and after global routing the flow reported a
+worst setup slack of +0.12 ns and no negative slack. We stopped the run in
+the pin access of detailed routing after 2 h 17 min on the shared machine,
+at a load of about 30, because it could not finish by the deadline, so it has
+no sign-off figures. ``make pnr-check`` fails it as not finished at step
+``5_2_route``, and the ``cec_mon_phase`` run at step ``1_2_yosys``.
+
+The monitors and control are to be laid out as their submodules, each as the
+unit instantiates it. ``cec_mon_phase`` holds ``cec_mon_power`` and
+``cec_mon_square``, so its run covers them too. Control's ``cec_ctrl_div``
+and ``cec_ctrl_tree`` have no macros, while ``cec_ctrl_admit`` and
+``cec_ctrl_apb`` each hold seven macros and need a die of their own in
+``syn/pnr.mk``. We have not synthesized control's submodules on their own,
+and ``cec_ctrl_admit``, which holds both trees and both dividers, may itself
+be above 40,000 cells. The parents' own logic (the monitor state RAM, valid bits and
+status reads of ``cec_mon``, and the status multiplexer of ``cec_ctrl``) is not
+a module of its own, so it can be laid out only with the submodules kept as
+black boxes. The one run of ``cec_mon_phase`` was stopped in synthesis after
+46 minutes, to give the machine to the scheduler's run, and no other run of
+these units was made.
 
 Every figure in the table was measured by ``make pnr UNIT=<unit>`` and read
 by ``make pnr-check``. The cell count is the final instance count without

@@ -173,6 +173,8 @@ What has been laid out, read by `make pnr-check`:
 | cec_fb_state | whole with its 10 macros | nothing | routed, no DRC violation, setup -0.289 ns slow (miss), hold +0.205 ns fast |
 | cec_coef_store | whole with its 16 macros | nothing | routed, no DRC violation, setup +0.424 ns slow, hold +0.059 ns fast (below the 0.2 ns margin) |
 | cec_afe_if | nothing | the whole unit | run stopped in detailed routing, not finished |
+| cec_sched | nothing | the whole unit | run of the current RTL stopped in detailed routing, not finished (+0.12 ns setup after global routing) |
+| cec_mon | nothing | the whole unit | run of `cec_mon_phase` stopped in synthesis, not finished |
 | every other unit | nothing | the whole unit | not run, see the physical design document |
 
 Verification figures, from the runs named:
@@ -270,10 +272,12 @@ scheduler unit testbench (8 minutes to build with coverage, 4.7 to run).
   passes, with its fast-corner hold slack (0.059 ns) below the 0.2 ns margin.
   The AFE interface's run was stopped in detailed routing, and the other units
   have not been laid out. For those above 40,000 cells the split
-  into submodules is named in the physical design document but not run, the
-  adaptation unit's own logic (about 17,000 cells) sits in no submodule, and
-  the scheduler (41,228 cells) cannot be reduced by a parameter. No KLayout DRC
-  or LVS and no IR-drop analysis were run.
+  into submodules is named in the physical design document but not run, and
+  the adaptation unit's own logic (about 17,000 cells) sits in no submodule,
+  nor does that of the monitors and control. The scheduler now fits whole
+  (33,979 cells in its layout run), but that run was stopped in detailed
+  routing at the deadline, and the run of `cec_mon_phase` was stopped in
+  synthesis. No KLayout DRC or LVS and no IR-drop analysis were run.
 * The whole-engine synthesis and the gate-level runs are of the RTL at the
   start of this release, not of the current RTL. The whole engine's netlist
   does not build in Verilator within 12 GB, so the smoke test runs one unit's
@@ -297,6 +301,15 @@ scheduler unit testbench (8 minutes to build with coverage, 4.7 to run).
   request to response, is an upper bound not shown to be reached, so it
   neither confirms nor refutes the 600 cycles that the interface document
   states. The verification document gives every proof's size and assumptions.
+  On the shared machine at a load of about 30 the scheduler's earliest-deadline
+  task took 2,245 s (743 s of CPU) after the block counter change, past the
+  1,800 s limit of `make formal`, and a first run was cut at that limit at
+  depth 35. Its problem did not grow with the change (the same 32,439
+  variables and 89,132 clauses at depth 25 as before it).
+* The output unit's overrun counters (16 bits a port, each with its own
+  incrementer) and control's port and excess tables (3,504 bits, in
+  flip-flops under the RAM wrapper's 4,096-bit rule) are read one port at a
+  time but stay in registers. The physical design document gives the reasons.
 * Coverage excludes a push into a full port queue of the scheduler (four
   branches that we hold unreachable by reasoning, with an assertion that
   agrees, not by a proof) and the constant function of the control trees.
