@@ -220,10 +220,11 @@ Per-port state
 --------------
 
 The monitors, the output unit, the scheduler and control each keep state for
-every one of the 48 ports. We keep such state in a RAM when it is read and
-written for one port at a time, when the pipeline has a spare cycle for the
-read, and when the array is wide enough for the synthesis wrapper to build it
-from macros, which takes more than 4,096 bits (more than 85 bits a port). State
+every one of the 48 ports. Such state can go into a RAM when it is read and
+written for one port at a time and the pipeline has a spare cycle for the
+read. The synthesis wrapper builds an array of more than 4,096 bits (more than
+85 bits a port) from macros and keeps a smaller one in flip-flops, where the
+gain is only the logic that each port no longer needs of its own. State
 that the earliest-deadline tree, the overlap comparators, the length and period
 trees or the interrupt logic read for every port in the same cycle stays in
 registers. The table lists the per-port state of these units and how it is
