@@ -175,6 +175,8 @@ every run and prints the commit it was made from. What has been laid out:
 | cec_coef_store | whole with its 16 macros | before the descriptor grew by seven bits | routed, no DRC violation, setup +0.424 ns slow, hold +0.059 ns fast |
 | cec_afe_if | the whole unit was started | current | not finished, stopped in detailed routing |
 | cec_fb_slicer | `cec_fb_capture` was started | current | not finished, stopped in detailed routing |
+| cec_sched | whole, after its block counters moved into a table | current | not finished, stopped in detailed routing (+0.12 ns setup after global routing) |
+| cec_mon | `cec_mon_phase` was started | current | not finished, stopped in synthesis |
 | every other unit | nothing | | not run, see the physical design document |
 
 Verification figures, from the runs named:
@@ -320,8 +322,10 @@ before the mutants.
   sequencer have no layout of the current RTL, and the history store, loops
   unit and AFE interface still drive macro pins from input ports. Of the
   units above 40,000 cells only `cec_ff_sum` has been laid out, and the run
-  of `cec_fb_capture` was stopped in detailed routing. The other submodules
-  named in the physical design document were not run. No KLayout DRC or LVS
+  of `cec_fb_capture` was stopped in detailed routing. The scheduler now fits
+  whole (33,979 cells in its layout run), but that run was stopped in
+  detailed routing, and the run of `cec_mon_phase` was stopped in synthesis.
+  The other submodules named in the physical design document were not run. No KLayout DRC or LVS
   and no IR-drop analysis were run.
 * The whole-engine synthesis and the gate-level runs are of the RTL at the
   start of this release, not of the current RTL. The whole engine's netlist
@@ -346,6 +350,15 @@ before the mutants.
   request to response, is an upper bound not shown to be reached, so it
   neither confirms nor refutes the 600 cycles that the interface document
   states. The verification document gives every proof's size and assumptions.
+  On the shared machine at a load of about 30 the scheduler's earliest-deadline
+  task took 2,245 s (743 s of CPU) after the block counter change, past the
+  1,800 s limit of `make formal`, and a first run was cut at that limit at
+  depth 35. Its problem did not grow with the change (the same 32,439
+  variables and 89,132 clauses at depth 25 as before it).
+* The output unit's overrun counters (16 bits a port, each with its own
+  incrementer) and control's port and excess tables (3,504 bits, in
+  flip-flops under the RAM wrapper's 4,096-bit rule) are read one port at a
+  time but stay in registers. The physical design document gives the reasons.
 * Coverage excludes a push into a full port queue of the scheduler (four
   branches that we hold unreachable by reasoning, with an assertion that
   agrees, not by a proof) and the constant function of the control trees.
