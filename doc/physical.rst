@@ -526,7 +526,9 @@ cells, and global routing still overflowed there after 30 extra iterations,
 with 40 um and with 100 um channels.
 
 Hold repair puts a buffer on nearly every macro data pin, because the
-macros need up to 0.34 ns of hold at the fast corner. In a small macro unit
+macros need up to 0.34 ns of hold at the fast corner and 0.86 to 0.98 ns at
+the slow corner, with the clock arriving about 0.95 ns later at a macro than
+at the unit's pins. In a small macro unit
 that is more buffers than the 20% of the design that ``repair_timing``
 allows, and the flow stopped in clock tree synthesis. ``syn/pnr_repair.tcl``
 raises the limit for the clock tree and global routing steps.
@@ -540,7 +542,7 @@ instantiates it, so that every kind of path of the unit is kept, and what is
 left out is named below. No unit of that size has been laid out yet.
 
 The runs below are of the current RTL, each from a clean tree at the commit
-given, on a machine shared with other layout runs and simulations (load
+given (``cec_afe_if`` is the same at both commits), on a machine shared with other layout runs and simulations (load
 average 30 to 38 on six cores), with ``NUM_CORES=2``.
 
 .. list-table::
@@ -584,8 +586,8 @@ average 30 to 38 on six cores), with ``NUM_CORES=2``.
      -
      -
      -
-     -
-     - not finished, stopped in detailed routing
+     - 179
+     - not finished, stopped in the detailed router's pin access
 
 The runs below were made on the RTL before the slot descriptor and the
 configuration word grew by seven bits, and before the feedback state fix.
@@ -694,7 +696,9 @@ and 0.07 ns of setup slack at the slow corner. Its worst path runs from a
 block buffer macro to the output ``bb_rd_data``, which leaves the unit
 straight from the macro: 1.08 ns of clock latency at the macro, 5.45 ns of
 read access and 0.7 ns of wire and buffers against the 3.125 ns output
-budget. The run was still in the router's pin access when this was written.
+budget. We stopped the run after 179 minutes, still in the detailed router's
+pin access, because it could not have finished in the time left. It counts
+as not finished.
 
 Units not laid out
 ~~~~~~~~~~~~~~~~~~
