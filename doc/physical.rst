@@ -588,6 +588,19 @@ average 30 to 38 on six cores), with ``NUM_CORES=2``.
      -
      - 179
      - not finished, stopped in the detailed router's pin access
+   * - cec_row_seq
+     - whole
+     - 4fa843a
+     - 970
+     - 0.011
+     - 50%
+     - 0.716
+     - 0.194
+     - 0.390
+     - 0
+     - 0
+     - 36
+     - pass
 
 The runs below were made on the RTL before the slot descriptor and the
 configuration word grew by seven bits, and before the feedback state fix.
@@ -712,7 +725,7 @@ time.
 Unit            Cells    State
 =============== ======== ================================================================
 cec_afe_if      12,212   not finished, see AFE interface above
-cec_coef_store  4,006    finished on the earlier RTL only
+cec_coef_store  4,006    finished on the earlier RTL only, not run again for lack of time
 cec_hist_store  16,645   not run
 cec_loops       15,061   not run
 cec_out_mon     20,879   not run
@@ -755,9 +768,9 @@ is the flow's wall time, without the sign-off report.
 Known limits
 ------------
 
-* On the current RTL only the feedback state unit has a finished layout, and
-  it misses hold at the slow corner. The row sequencer and the coefficient
-  store passed on the earlier RTL. No KLayout DRC or LVS has been run on the
+* On the current RTL the row sequencer passes, and the feedback state unit
+  misses hold at the slow corner. The coefficient store passed on the
+  earlier RTL only. No KLayout DRC or LVS has been run on the
   layouts, so the DRC figures are those of the detailed router.
 * The macro power grid was checked for connectivity only
   (``check_power_grid`` on ``VDD`` and ``VSS``). The PDN step also warns

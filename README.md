@@ -169,12 +169,12 @@ every run and prints the commit it was made from. On the current RTL:
 |---|---|---|
 | cec_fb_state | whole with its 10 macros | routed, no DRC violation, setup +0.355 ns slow, hold +0.046 ns fast and -0.124 ns slow (miss) |
 | cec_afe_if | the whole unit was started | not finished, stopped in detailed routing |
+| cec_row_seq | whole | routed, no DRC violation, setup +0.716 ns slow, hold +0.194 ns fast and +0.390 ns slow (pass) |
 | every other unit | nothing | not run on the current RTL, see the physical design document |
 
-On the RTL before the slot descriptor grew by seven bits, the row sequencer
-(setup +0.745 ns slow, hold +0.195 ns fast) and the coefficient store (setup
-+0.424 ns, hold +0.059 ns) passed, and the feedback state unit missed setup
-by 0.289 ns.
+On the RTL before the slot descriptor grew by seven bits, the coefficient
+store passed (setup +0.424 ns slow, hold +0.059 ns fast), and the feedback
+state unit missed setup by 0.289 ns.
 
 Verification figures, from the runs named:
 
@@ -271,8 +271,8 @@ scheduler unit testbench (8 minutes to build with coverage, 4.7 to run).
   units is now 0.5 ns, which no run has used yet. The AFE interface's run was
   stopped in detailed routing, after global routing left 0.07 ns of setup
   slack on `bb_rd_data`, which leaves the unit straight from the block
-  buffer macro. The history store, loops unit, coefficient store and row
-  sequencer have no layout of the current RTL, and the history store, loops
+  buffer macro. The row sequencer passes. The history store, loops unit and
+  coefficient store have no layout of the current RTL, and the history store, loops
   unit and AFE interface still drive macro pins from input ports. Units above
   40,000 cells are named in the physical design document with their split
   but not run, the adaptation unit's own logic (about 17,000 cells) sits in
