@@ -743,6 +743,17 @@ left out is named below. No unit of that size has been laid out yet.
      - 0
      - 65
      - pass, hold below the 0.2 ns margin
+   * - cec_ctrl
+     - ``cec_ctrl_div`` alone, 24-bit numerator (25 in the unit)
+     - 967
+     - 0.014
+     - 52%
+     - 4.709
+     - 0.202
+     - 0
+     - 0
+     - 18
+     - pass
 
 The miss in the feedback state unit is a port path. The input
 ``slot_desc`` reaches the address pins of the state macros through two
@@ -790,8 +801,8 @@ cec_sched       33,979   whole, not finished, in detailed routing at the deadlin
 cec_mon         54,812   ``cec_mon_phase`` stopped in synthesis, the others not run (its
                          submodules are ``cec_mon_phase``, ``cec_mon_power`` and
                          ``cec_mon_square``)
-cec_ctrl        72,139   not run (``cec_ctrl_admit``, ``cec_ctrl_apb``, ``cec_ctrl_div``,
-                         ``cec_ctrl_tree``)
+cec_ctrl        72,139   ``cec_ctrl_div`` passes (above), ``cec_ctrl_admit``,
+                         ``cec_ctrl_apb`` and ``cec_ctrl_tree`` not run
 cec_fb_slicer   75,078   not run (``cec_fb_phase``, about 30,000 cells each, and
                          ``cec_fb_capture``)
 cec_adapt       96,568   not run (``cec_adapt_grad``, ``cec_adapt_lane``)
@@ -821,7 +832,9 @@ status reads of ``cec_mon``, and the status multiplexer of ``cec_ctrl``) is not
 a module of its own, so it can be laid out only with the submodules kept as
 black boxes. The one run of ``cec_mon_phase`` was stopped in synthesis after
 46 minutes, to give the machine to the scheduler's run, and no other run of
-these units was made.
+these units was made except that of ``cec_ctrl_div``
+(``make pnr UNIT=cec_ctrl_div NUM_CORES=2``), at its default numerator width,
+one bit narrower than in the unit.
 
 Every figure in the table was measured by ``make pnr UNIT=<unit>`` and read
 by ``make pnr-check``. The cell count is the final instance count without
