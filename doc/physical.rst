@@ -884,6 +884,17 @@ They are kept for their figures and do not count for the current RTL.
      - 0
      - 117
      - pass, hold below the 0.2 ns margin
+   * - cec_ctrl
+     - ``cec_ctrl_div`` alone, 24-bit numerator (25 in the unit)
+     - 967
+     - 0.014
+     - 52%
+     - 4.709
+     - 0.202
+     - 0
+     - 0
+     - 18
+     - pass
 
 Feedback state unit
 ^^^^^^^^^^^^^^^^^^^
@@ -962,8 +973,8 @@ cec_sched       33,979   whole, not finished, in detailed routing at the deadlin
 cec_mon         54,812   ``cec_mon_phase`` stopped in synthesis, the others not run (its
                          submodules are ``cec_mon_phase``, ``cec_mon_power`` and
                          ``cec_mon_square``)
-cec_ctrl        72,139   not run (``cec_ctrl_admit``, ``cec_ctrl_apb``, ``cec_ctrl_div``,
-                         ``cec_ctrl_tree``)
+cec_ctrl        72,139   ``cec_ctrl_div`` passes (above), ``cec_ctrl_admit``,
+                         ``cec_ctrl_apb`` and ``cec_ctrl_tree`` not run
 cec_fb_slicer   75,078   in part, see below
 cec_adapt       96,568   not run, see below
 cec_ff_array    231,633  in part, see below
@@ -1004,7 +1015,9 @@ status reads of ``cec_mon``, and the status multiplexer of ``cec_ctrl``) is not
 a module of its own, so it can be laid out only with the submodules kept as
 black boxes. The one run of ``cec_mon_phase`` was stopped in synthesis after
 46 minutes, to give the machine to the scheduler's run, and no other run of
-these units was made.
+these units was made except that of ``cec_ctrl_div``
+(``make pnr UNIT=cec_ctrl_div NUM_CORES=2``), at its default numerator width,
+one bit narrower than in the unit.
 
 The three largest logic units are laid out by their submodules. The table
 gives each unit's submodules by state, and what the split leaves out, which
