@@ -177,6 +177,7 @@ every run and prints the commit it was made from. What has been laid out:
 | cec_fb_slicer | `cec_fb_capture` was started | current | not finished, stopped in detailed routing |
 | cec_sched | whole, after its block counters moved into a table | current | not finished, stopped in detailed routing (+0.12 ns setup after global routing) |
 | cec_mon | `cec_mon_phase` was started | current | not finished, stopped in synthesis |
+| cec_ctrl | `cec_ctrl_div` alone, at its default 24-bit numerator (25 in the unit) | current | routed, no DRC violation, setup +4.709 ns slow, hold +0.202 ns fast (pass) |
 | every other unit | nothing | | not run, see the physical design document |
 
 Verification figures, from the runs named:
