@@ -1111,40 +1111,36 @@ cec_sched_chk      c_overrun_hist_job    overrun issued as a history-only job   
 Results
 ~~~~~~~
 
-``make coverage`` after ``make test`` (seed 1) gave these figures, with the
-exclusions above. Every cover point in the table above was hit. The data of
+``make coverage`` after ``make test`` (seed 1), in the two-core run of
+``.ci/run`` described under CI, gave these figures, with the exclusions
+above. Every cover point in the table above was hit. The data of
 ``top-loopagc`` is missing from them, because that known failure ends on
 ``$fatal``.
-
-The table is older than the split of the adaptation unit's own logic into
-``cec_adapt_source`` and ``cec_adapt_exit`` and the merge of the lane groups
-into ``cec_ff_lane_group``, and ``make coverage`` over the whole suite has not
-been repeated since. Merged over only ``unit-adapt``, ``syn-top-smoke`` and
-the top-level tests smoke, random, refload, odd, sweep, echo, backpressure,
-loopdrop and review, the new modules and ``cec_ff_array`` have every line and
-branch covered (``cec_adapt_source`` 80 of 80 lines and 64 of 64 branches,
-``cec_adapt_exit`` 18 and 10, ``cec_ff_lane_group`` 3 and 6).
 
 ================ ======= ====== ======== ======
 Module           Lines   %      Branches %
 ================ ======= ====== ======== ======
-cec_adapt        91/92   98.9%  60/60    100.0%
+cec_adapt        none           none
+cec_adapt_exit   18/18   100.0% 10/10    100.0%
 cec_adapt_grad   11/11   100.0% 2/2      100.0%
 cec_adapt_lane   11/11   100.0% 10/10    100.0%
+cec_adapt_source 80/80   100.0% 64/64    100.0%
 cec_afe_if       87/92   94.6%  43/44    97.7%
 cec_coef_store   36/36   100.0% 34/34    100.0%
 cec_ctrl         none           none
 cec_ctrl_admit   95/97   97.9%  97/98    99.0%
-cec_ctrl_apb     152/152 100.0% 43/44    97.7%
+cec_ctrl_apb     158/158 100.0% 43/44    97.7%
 cec_ctrl_div     7/7     100.0% 11/12    91.7%
 cec_ctrl_tree    1/1     100.0% 8/8      100.0%
-cec_fb_capture   39/39   100.0% 32/32    100.0%
-cec_fb_phase     166/172 96.5%  56/56    100.0%
+cec_fb_capture   46/46   100.0% 36/36    100.0%
+cec_fb_phase     163/169 96.4%  64/64    100.0%
 cec_fb_slicer    1/1     100.0% 2/2      100.0%
-cec_fb_state     47/47   100.0% 14/14    100.0%
-cec_ff_array     100/100 100.0% 40/40    100.0%
-cec_hist_store   37/37   100.0% 86/86    100.0%
-cec_loops        100/100 100.0% 76/78    97.4%
+cec_fb_state     43/43   100.0% 18/18    100.0%
+cec_ff_array     20/20   100.0% 16/16    100.0%
+cec_ff_lane_group3/3     100.0% 6/6      100.0%
+cec_ff_sum       51/51   100.0% 10/10    100.0%
+cec_hist_store   37/37   100.0% 96/96    100.0%
+cec_loops        104/104 100.0% 80/82    97.6%
 cec_loops_update 111/111 100.0% 24/24    100.0%
 cec_mon          22/22   100.0% 24/24    100.0%
 cec_mon_phase    20/20   100.0% 43/44    97.7%
@@ -1154,9 +1150,9 @@ cec_out_mon      25/25   100.0% 20/20    100.0%
 cec_ram_1p       1/1     100.0% 4/4      100.0%
 cec_ram_2p       2/2     100.0% 4/4      100.0%
 cec_row_seq      18/18   100.0% 38/38    100.0%
-cec_sched        37/38   97.4%  34/34    100.0%
+cec_sched        44/45   97.8%  48/48    100.0%
 cec_sched_edf    32/32   100.0% 6/6      100.0%
-cec_sched_port   38/38   100.0% 16/16    100.0%
+cec_sched_port   28/28   100.0% 4/4      100.0%
 cec_top          none           none
 ================ ======= ====== ======== ======
 
