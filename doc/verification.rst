@@ -1112,7 +1112,7 @@ Results
 ~~~~~~~
 
 ``make coverage`` after ``make test`` (seed 1), in the two-core run of
-``.ci/run`` described under CI, gave these figures, with the exclusions
+``.ci/run`` described under Continuous integration, gave these figures, with the exclusions
 above. Every cover point in the table above was hit. The data of
 ``top-loopagc`` is missing from them, because that known failure ends on
 ``$fatal``.
