@@ -321,8 +321,8 @@ mutants: equiv
 	python3 scripts/mutants.py run --ci
 
 # SymbiYosys proofs at small sizes, every dv/formal/*.sby, each task under
-# FORMAL_TIMEOUT seconds (1800 by default)
-FORMAL_TIMEOUT ?= 1800
+# FORMAL_TIMEOUT seconds (3600 by default)
+FORMAL_TIMEOUT ?= 3600
 formal:
 	BUILD=$(BUILD) FORMAL_TIMEOUT=$(FORMAL_TIMEOUT) scripts/formal.sh
 

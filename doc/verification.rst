@@ -614,8 +614,11 @@ Formal proofs
 ``make formal`` runs every SymbiYosys file in ``dv/formal`` (``*.sby``), as
 many tasks at once as there are cores and the scheduler, feedback and load
 proofs first, each in its own folder under ``build/formal`` and under a
-wall-clock limit of ``FORMAL_TIMEOUT`` seconds (1800 by default). Each task's
-line gives its wall-clock and CPU time. The run fails unless every task ends in PASS, so a missing tool, an error, a time-out
+wall-clock limit of ``FORMAL_TIMEOUT`` seconds (3600 by default). The
+earliest-deadline proof needs about 750 s of CPU for its 40 cycles, and in the
+third step of ``.ci/run`` on two cores it shares them with the mutant builds,
+where 1800 s was not enough. Each task's line gives its wall-clock and CPU
+time. The run fails unless every task ends in PASS, so a missing tool, an error, a time-out
 or an undecided proof fails it. Each proof reads the RTL unchanged through
 ``read_slang`` together with a small harness (``dv/formal/*_formal.sv``), which
 drives the unit's inputs the way its neighbours do and states the properties as

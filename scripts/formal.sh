@@ -6,7 +6,7 @@ set -uo pipefail
 # wait with their wall-clock limits running while other targets hold the slots
 unset MAKEFLAGS MFLAGS
 build=${BUILD:-build}/formal
-limit=${FORMAL_TIMEOUT:-1800}
+limit=${FORMAL_TIMEOUT:-3600}
 mkdir -p "$build"
 
 for tool in sby yosys yosys-abc yosys-smtbmc; do
