@@ -615,9 +615,10 @@ Formal proofs
 many tasks at once as there are cores and the scheduler, feedback and load
 proofs first, each in its own folder under ``build/formal`` and under a
 wall-clock limit of ``FORMAL_TIMEOUT`` seconds (3600 by default). The
-earliest-deadline proof needs about 750 s of CPU for its 40 cycles, and in the
-third step of ``.ci/run`` on two cores it shares them with the mutant builds,
-where 1800 s was not enough. Each task's line gives its wall-clock and CPU
+earliest-deadline proof needs about 730 s of CPU for its 40 cycles. It took
+1,211 s in the third step of ``.ci/run`` on two cores, beside the mutant
+builds, and 2,245 s on our shared machine at a load of about 30, so the limit
+is twice the former 1800 s. Each task's line gives its wall-clock and CPU
 time. The run fails unless every task ends in PASS, so a missing tool, an error, a time-out
 or an undecided proof fails it. Each proof reads the RTL unchanged through
 ``read_slang`` together with a small harness (``dv/formal/*_formal.sv``), which
