@@ -238,32 +238,52 @@ netlist-engine: netlist-engine-build
 
 # The whole engine does not verilate within 12 GB, so the smoke test runs unit
 # by unit: each unit's part of the same netlist in the RTL top, which uses the
-# synthesis RAM wrappers, with the unit's own bound checker left out.
-NETLIST_UNITS := row_seq fb_state coef_store afe_if loops out_mon hist_store sched mon ctrl fb_slicer \
-	adapt ff_array
+# synthesis RAM wrappers, with the unit's own bound checker left out. The
+# largest units come first, so that parallel runs end close together.
+NETLIST_UNITS := ff_array adapt fb_slicer ctrl mon sched out_mon hist_store afe_if loops coef_store fb_state \
+	row_seq
 
 $(BUILD)/netlist-unit-%/cec_unit.v: $(BUILD)/netlist/cec_top_gates.v scripts/netlist_unit.py
 	@mkdir -p $(@D)
 	python3 scripts/netlist_unit.py $* $< $@
 
+# Unit builds have no coverage counters, and Verilator exits before the C++ is
+# compiled, because it holds 2.5 to 4.6 GB that the compilers can use.
+NETLIST_BUILD_JOBS ?= 3
+NETLIST_VTB := verilator --cc --exe --main --timing --assert -j $(NETLIST_BUILD_JOBS) -Wno-fatal -Wno-lint \
+	-Wno-style +incdir+rtl +incdir+dv/model -CFLAGS "-I$(CURDIR)/dv/model -I$(CURDIR)/sw"
+
 $(BUILD)/netlist-unit-%/cec_tb: $(BUILD)/netlist-unit-%/cec_unit.v $(TB_DEPS) $(SYN_RAMS)
-	$(VTB) --x-assign unique --x-initial unique --timescale 1ns/1ps -Idv/tb -Idv/tests \
+	$(NETLIST_VTB) --x-assign unique --x-initial unique --timescale 1ns/1ps -Idv/tb -Idv/tests \
 		--top-module cec_tb_top $< $(filter-out rtl/cec_$*.v,$(SYN_RTL)) \
 		$(filter-out dv/sva/cec_$*_chk.sv,$(TB_SRC)) -Mdir $(@D) -o cec_tb
+	$(MAKE) --no-print-directory -C $(@D) -f Vcec_tb_top.mk -j $(NETLIST_BUILD_JOBS) \
+		OPT_FAST=$(VTB_OPT) OPT_GLOBAL=$(VTB_OPT) OPT_SLOW=-O0
 
 .PRECIOUS: $(BUILD)/netlist-unit-%/cec_unit.v $(BUILD)/netlist-unit-%/cec_tb
 
 netlist-unit-%: netlist-fresh $(BUILD)/netlist-unit-%/cec_tb
 	$(BUILD)/netlist-unit-$*/cec_tb +test=smoke +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
-netlist-smoke:
-	@failed=""; \
-	for unit in $(NETLIST_UNITS); do \
-	  $(MAKE) --no-print-directory netlist-unit-$$unit > $(BUILD)/netlist-unit-$$unit.log 2>&1 && \
-	    grep -q "^PASS" $(BUILD)/netlist-unit-$$unit.log && echo "netlist-smoke: cec_$$unit passed" || \
-	    { echo "netlist-smoke: cec_$$unit failed, see $(BUILD)/netlist-unit-$$unit.log"; failed="$$failed $$unit"; }; \
-	done; \
-	test -z "$$failed"
+# NETLIST_JOBS units are built and run at a time. A large unit's build peaks at
+# up to 5 GB, so raise it only where that memory is free.
+NETLIST_JOBS ?= 1
+NETLIST_SMOKE := $(addprefix netlist-smoke-,$(NETLIST_UNITS))
+.PHONY: $(NETLIST_SMOKE)
+
+# The flattened netlist is made once before the units start, so that parallel
+# unit builds never write it at the same time.
+netlist-smoke: netlist-fresh $(BUILD)/netlist/cec_top_gates.v
+	@rm -f $(BUILD)/netlist-smoke.failed
+	@$(MAKE) --no-print-directory -j $(NETLIST_JOBS) $(NETLIST_SMOKE)
+	@test ! -e $(BUILD)/netlist-smoke.failed || \
+	  { echo "netlist-smoke: failed:$$(cat $(BUILD)/netlist-smoke.failed)"; exit 1; }
+
+$(NETLIST_SMOKE): netlist-smoke-%: $(BUILD)/netlist/cec_top_gates.v
+	@$(MAKE) --no-print-directory netlist-unit-$* > $(BUILD)/netlist-unit-$*.log 2>&1 && \
+	  grep -q "^PASS" $(BUILD)/netlist-unit-$*.log && echo "netlist-smoke: cec_$* passed" || \
+	  { echo "netlist-smoke: cec_$* failed, see $(BUILD)/netlist-unit-$*.log"; \
+	    echo -n " cec_$*" >> $(BUILD)/netlist-smoke.failed; }
 
 # Icarus takes the PDK's cell models, with every register starting at X
 $(BUILD)/netlist-x/xcheck.vvp: $(SYN_NETLIST) $(MACRO_MODELS) dv/netlist/cec_netlist_xcheck_tb.v

@@ -177,7 +177,9 @@ of 4.6 GB is the run's peak), and the two timing runs in OpenROAD took 55
 minutes, most of it in ``repair_design``.
 
 The units' shares below are summed over each unit's own submodules. The area
-includes the unit's macros.
+includes the unit's macros. ``scripts/synth_units.py`` prints this table and
+the whole engine's counts from the ``synth_stat.txt`` of a run, with the macro
+areas taken from the PDK's Liberty files.
 
 ============== ======== ============ ================ ===========
 Unit           Cells    Area (mm²)   Of which macros  Flip-flops
@@ -406,13 +408,25 @@ thirteen units, ``scripts/netlist_unit.py`` cuts the unit's modules out of the
 whole-engine netlist and gives the unit's module its RTL name, and the
 testbench is built on the RTL top (with the synthesis RAM wrappers) with that
 unit in gates. We take each unit from the whole-engine netlist rather than
-from a run of the unit alone, so every gate-level run checks the netlist that
-the figures above describe. The unit's own bound checker is left out, because
+from a run of the unit alone, so every gate-level run checks a netlist that
+the whole-engine target made and timed. The unit's own bound checker is left out, because
 it looks at nets that the netlist no longer has, and the other checkers stay
 in. Registers and macro words start random, as in the RTL tests. The target
-builds and runs the units one after the other, prints one line per unit and
-fails if any unit fails. One unit runs alone by its own target, such as
-``make netlist-unit-adapt``.
+prints one line per unit and fails if any unit fails. One unit runs alone by
+its own target, such as ``make netlist-unit-adapt``.
+
+A unit build takes half an hour or more on a shared machine, so
+``make netlist-smoke NETLIST_JOBS=2`` builds and runs two units at a time,
+largest first, and ``NETLIST_BUILD_JOBS`` (3 by default) sets the compile jobs
+of each build. The largest build (``cec_ff_array``) peaked at 4.7 GB, so two
+at a time need about 10 GB. The flattened netlist is written once before the
+units start, which takes 5 minutes and 5.5 GB in Yosys.
+The unit builds have no coverage counters, which come to tens of thousands on
+a gate netlist (the C++ of ``cec_ctrl`` referred to them about 198,000 times),
+and no netlist run feeds ``make coverage``. Verilator also exits before the
+C++ is compiled, because it keeps 2.5 to 4.6 GB that the compilers can use.
+With coverage on and Verilator waiting for its own compile, the build of
+``cec_ctrl`` peaked at 7.7 GB.
 
 ``make netlist-xcheck`` simulates the same netlist in Icarus with the PDK's
 own cell models (``-gno-specify``), so every flop and macro word starts at X.
@@ -430,9 +444,7 @@ read that must return PSLVERR and reads pool word 0. That read waits for the
 ``+reset_cycles=N`` holds reset longer.
 
 The runs below were made on the netlist of the run above, on a shared machine
-with the builds niced. Each unit was run by its own target, and the loop of
-``make netlist-smoke`` has not been run to its end. A unit marked "not run" had
-not been built when this table was written.
+with the builds niced, each unit by its own target.
 
 ================================ ========================================== ======================
 Run                              Result                                     Build and run time
@@ -451,11 +463,27 @@ Run                              Result                                     Buil
 ``make netlist-unit-hist_store`` smoke passes, 9,598 checks, 151,047 cycles 10.6 min, 1.3 min
 ``make netlist-unit-sched``      smoke passes, 9,598 checks, 151,047 cycles 13.4 min, 1.4 min
 ``make netlist-unit-mon``        smoke passes, 9,598 checks, 151,047 cycles 15.6 min, 0.5 min
-``make netlist-unit-ctrl``       not run
-``make netlist-unit-fb_slicer``  not run
-``make netlist-unit-adapt``      not run
-``make netlist-unit-ff_array``   not run
 ================================ ========================================== ======================
+
+The four largest units were run later, each by its own target, on the netlist
+of a whole-engine run of commit 94fc55d by the same synthesis target. The
+control unit was built by the earlier rule, with coverage counters and six
+compile jobs while Verilator waited, and the other three by the rule above
+with three. The peak is the largest sum of the resident memory of a build's
+processes, sampled every 5 s. The machine was shared with layout runs, a
+synthesis and other simulations, and had a load of 20 to 38 on its six cores,
+so the times are far above those of an idle machine.
+
+================================ ========================================== ===============================
+Run                              Result                                     Build, run, peak memory
+================================ ========================================== ===============================
+``make netlist-unit-ctrl``       smoke passes, 9,598 checks, 151,047 cycles 34.8 min, 3.2 min, 7.7 GB
+``make netlist-unit-fb_slicer``  smoke passes, 9,598 checks, 151,047 cycles 27.6 min, 4.0 min, 2.5 GB
+``make netlist-unit-adapt``      smoke passes, 9,598 checks, 151,047 cycles 43.1 min, 3.5 min, 3.4 GB
+``make netlist-unit-ff_array``   smoke passes, 9,598 checks, 151,047 cycles 53.6 min, 1.1 min, 4.7 GB
+================================ ========================================== ===============================
+
+``make netlist-smoke`` has not been run to its end on either netlist.
 
 Units laid out by submodules
 ----------------------------

@@ -87,7 +87,7 @@ make lint elab test coverage formal mutants
 | `make bringup-full`, `make longrun-full`, `make loopstep-full` | the bring-up, long-run and step tests at the datapath document's lengths, outside CI |
 | `make synth` | synthesis and pre-layout timing of one unit or the whole engine |
 | `make pnr`, `make pnr-check` | layout of one unit or a list of units, and the check of every layout run's reports |
-| `make netlist-smoke`, `make netlist-engine` | the top-level smoke test with each unit of the synthesized netlist in turn in the RTL top, and with the whole engine's netlist (which needs more than 12 GB to build) |
+| `make netlist-smoke`, `make netlist-engine` | the top-level smoke test with each unit of the synthesized netlist in the RTL top (`NETLIST_JOBS=2` runs two units at a time), and with the whole engine's netlist (which needs more than 12 GB to build) |
 | `make netlist-xcheck`, `make netlist-xcheck-fault` | the synthesized netlist in Icarus from X, failing on any unknown control output after reset, and the same check on a copy with a deliberate test bug, which must fail it |
 
 Synthesis, layout and the netlist runs are outside CI, and the physical design
@@ -132,8 +132,10 @@ placement (data pins only, ideal clock, slow corner). The figures below come
 from that target on the RTL at the start of this release (commit 50d5b0d),
 before the changes to the timing loop, the split of the array and the timing
 fixes. The run takes about two hours on a shared machine and has not been
-repeated on the current RTL, and the gate-level runs used its netlist. The
-physical design document gives the setup and the per-unit shares.
+repeated on the current RTL. The gate-level runs used its netlist, except
+those of the four largest units, which used the netlist of a later
+whole-engine run on commit 94fc55d. The physical design document gives the
+setup and the per-unit shares.
 
 | Figure | Measured | Make target |
 |---|---|---|
@@ -142,7 +144,7 @@ physical design document gives the setup and the per-unit shares.
 | Worst setup slack as synthesized | -83.30 ns, from one flop of the array that drives 3,468 pins | `SYNTH_HIERARCHICAL=1 make synth UNIT=cec_top` |
 | Worst setup slack rebuffered | +2.28 ns, from the echo products to the echo sums of the array | `SYNTH_HIERARCHICAL=1 make synth UNIT=cec_top` |
 | Run time | 1 h 50 min wall time, 4.6 GB peak, on a shared 8-core machine | `SYNTH_HIERARCHICAL=1 make synth UNIT=cec_top` |
-| Smoke test, each unit's netlist in turn in the RTL top (Verilator) | passes for 9 of the 13 units (cec_row_seq, cec_fb_state, cec_coef_store, cec_afe_if, cec_loops, cec_out_mon, cec_hist_store, cec_sched, cec_mon); the others were not run | `make netlist-unit-<unit>`, which `make netlist-smoke` runs in turn |
+| Smoke test, each unit's netlist in the RTL top (Verilator) | passes for all 13 units, run one at a time: cec_row_seq, cec_fb_state, cec_coef_store, cec_afe_if, cec_loops, cec_out_mon, cec_hist_store, cec_sched and cec_mon on the netlist above, and cec_ctrl, cec_fb_slicer, cec_adapt and cec_ff_array on the netlist of commit 94fc55d | `make netlist-unit-<unit>`, which `make netlist-smoke` runs for every unit |
 | Control outputs known after reset, netlist from X (Icarus) | every valid, ready and error output 0 or 1 from the first cycle after a one-cycle reset to cycle 700, across the pool clear | `make netlist-xcheck` |
 
 | Unit | Cells | Area with macros (mm²) | Of which macros (mm²) |
@@ -291,12 +293,15 @@ scheduler unit testbench (8 minutes to build with coverage, 4.7 to run).
   adaptation unit's own logic (about 17,000 cells) sits in no submodule, and
   the scheduler (41,228 cells) cannot be reduced by a parameter. No KLayout DRC
   or LVS and no IR-drop analysis were run.
-* The whole-engine synthesis and the gate-level runs are of the RTL at the
-  start of this release, not of the current RTL. The whole engine's netlist
-  does not build in Verilator within 12 GB, so the smoke test runs one unit's
-  netlist at a time, each cut from the whole-engine netlist, and cec_ctrl,
-  cec_fb_slicer, cec_adapt and cec_ff_array had not been run. The gate-level
-  runs have no cell delays.
+* The whole-engine synthesis figures and the gate-level runs are not of the
+  current RTL. The figures and nine units' smoke runs and the reset check are
+  of the RTL at the start of this release, and the smoke runs of cec_ctrl,
+  cec_fb_slicer, cec_adapt and cec_ff_array are of commit 94fc55d. The whole
+  engine's netlist does not build in Verilator within 12 GB, so the smoke test
+  runs one unit's netlist at a time, each cut from the whole-engine netlist.
+  A large unit took 31 to 55 minutes to build and run on a shared machine,
+  and `make netlist-smoke` has not been run to its end. The gate-level runs
+  have no cell delays.
 * After the timing fixes the feedback phase's stages carry 27 or 28 logic
   cells, a little above the house limit of about 25, with at least 3.9 ns of
   slack before layout (unit synthesis only).
