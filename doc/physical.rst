@@ -415,7 +415,7 @@ in. Registers and macro words start random, as in the RTL tests. The target
 prints one line per unit and fails if any unit fails. One unit runs alone by
 its own target, such as ``make netlist-unit-adapt``.
 
-A unit build takes half an hour or more on a shared machine, so
+A large unit takes half an hour to an hour to build on a shared machine, so
 ``make netlist-smoke NETLIST_JOBS=2`` builds and runs two units at a time,
 largest first, and ``NETLIST_BUILD_JOBS`` (3 by default) sets the compile jobs
 of each build. The largest build (``cec_ff_array``) peaked at 4.7 GB, so two
