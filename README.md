@@ -211,37 +211,22 @@ elaboration side by side, `make test` alone, and then coverage, the SymbiYosys
 tasks, the equivalence proofs and the mutants side by side. It aims at 30
 minutes and must stay within 60 minutes on two cores.
 
-We measured it once, on a clean clone of this release (before its last two
-commits, which keep sby and eqy off the job server of `make -j` and give
-these results) with an empty HOME, pinned to two cores
-(`taskset -c 0,1 .ci/run`), on 2026-12-21 from 02:47 UTC. The machine was
-shared with other simulations, syntheses and layout runs, at a load average of
-18 to 40, and both pinned cores were busy for the whole run. Each test took
-about a third more CPU time than its wall time in the earlier two-core
-measurement (1,113 s against 806 s for the step test), so the figures are
-pessimistic.
+We measured it on two cores once, on a clean clone of this release before its
+last changes to the proof time limit and the documents, with an empty HOME and
+pinned to two cores that nothing else used (`taskset -c 4,5 .ci/run`), on
+2026-12-21 from 03:42 UTC. The other cores of the machine were busy with
+layout runs and simulations.
 
-| Step | Wall time | CPU time |
+| Step | Wall time | Result |
 |---|---|---|
-| `make lint`, `make elab` | 0.3 min | 0.5 min |
-| `make test` (41 passed, 3 known failures) | 54.9 min | 108.5 min |
-| `make coverage`, `make formal`, `make mutants` (with `make equiv`), stopped | 33.0 min | 16.4 min |
+| `make lint`, `make elab` | 0.3 min | pass |
+| `make test` | 48.6 min (95.8 min of CPU) | 42 passed, 0 failed, 2 known failures |
+| `make coverage`, `make formal`, `make mutants` (with `make equiv`) | over 29 min, not finished | coverage passed, 12 of 12 SymbiYosys tasks passed (the longest 1,211 s), the equivalence proofs of M01, M05, M07, M17 and M47 passed, the mutants were still running when the machine was stopped |
 
-The first two steps alone took 55.2 minutes, so the run is over its
-60-minute limit. `make test` kept both cores busy (1.98 cores on average), so
-its length is its CPU time. The largest CPU times were the step, bring-up and
-long-run tests (18.6, 16.3 and 13.1 minutes), the scheduler testbench (10.7
-minutes to build with coverage, 5.4 to run), the sweep (5.5 minutes) and the
-two top-level builds (4.2 and 4.4 minutes).
-
-The third step does not count as a measurement. During it the machine's CPU
-set changed, its processes were allowed four cores shared with the rest of the
-machine instead of the two pinned ones, and they got half a core on average.
-`make coverage` passed and `make equiv` proved M01, M05, M07 and M17, but four
-SymbiYosys tasks ended at their wall-clock limits (admit_load at step 27 of 30
-after 1,200 s, and cec_fb_bounded, cec_sched_queue and cec_sched_edf after
-1,800 s), which fails the run, so we stopped it during the proof of M47,
-before the mutants.
+So the run on two cores takes at least 78 minutes, over its 60-minute limit.
+`make test` kept both cores busy, and most of its CPU time went to the step,
+bring-up and long-run tests, the scheduler testbench and the two top-level
+builds.
 
 ## Known issues
 
@@ -385,15 +370,17 @@ before the mutants.
 * The AFE interface keeps its per-port assembly and command state (1,008 bits)
   in flops, because two writers can update a port in one cycle and a stop
   clears a port at once.
-* The whole CI run does not fit its budget. Pinned to two cores of a loaded
-  machine, lint, elaboration and `make test` alone took 55.2 minutes, against
-  the 60-minute limit and the 30-minute aim, and most of it is the CPU time of
-  the bring-up, step and long-run tests and of the scheduler testbench.
-* The SymbiYosys tasks have wall-clock limits (1,200 s in the file for
-  admit_load, 1,800 s in `make formal`), so `make formal` fails on a heavily
-  loaded machine. admit_load (bitwuzla, depth 30) reached only step 27 of 30
-  in 1,200 s both in the CI measurement and run alone, where an earlier run
-  took 122 s.
+* CI does not fit its budget on two cores. Pinned to two free cores,
+  `make test` alone took 48.6 minutes and the whole run at least 78 minutes,
+  against the 60-minute limit and the 30-minute aim. Most of it is the CPU
+  time of the bring-up, step and long-run tests and of the scheduler
+  testbench. Running the longest tests first with a shared compile cache and
+  the bring-up tests at shortened lengths was not enough.
+* The SymbiYosys tasks have wall-clock limits (1,200 s in each `.sby` file and
+  3,600 s in `make formal`), so `make formal` can fail on a heavily loaded
+  machine. On the two free cores every task passed, the longest (the
+  scheduler's earliest deadline) in 1,211 s, but on a machine at a load of 30
+  admit_load once reached only step 27 of 30 in 1,200 s.
 * Only the coefficient store testbench and the top-level smoke test run on the
   synthesis RAM wrappers, with our own cycle models of the macros, which have
   no access or setup times.
