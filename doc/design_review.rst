@@ -3,14 +3,13 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through it and reported only faults they could show.
-A second reading of the plan added cases R-1 to R-6, and a review of the
-timing and gain loops specification added cases L-1 to L-12, and the change of
-the timing detector and the drop count added L-13 to L-16. A review of that
-change added L-17 to L-19, and the full-length data-mode runs added L-20 to
-L-24. A fix marked open
-is named but not yet made. Each row gives the failing case, its severity, the
-fix now in the design or the reason for none, and the test or run that covers
-it.
+Cases DR-1 to DR-9 come from that review and R-1 to R-6 from a second reading
+of the plan. The review of the timing and gain loops specification gave L-1 to
+L-12, the change of the timing detector and the drop count gave L-13 to L-16,
+a review of that change gave L-17 to L-19, and the full-length data-mode runs
+gave L-20 to L-24. Each row gives the failing case, its severity, the fix now
+in the design or the reason for none, and the test or run that covers it. A
+fix marked open is named but not yet made.
 
 .. list-table::
    :header-rows: 1
@@ -140,9 +139,10 @@ it.
      - medium
      - PORT_STATUS.PENDING clears only when the first block under the new
        configuration issues, after every older slot has written back.
-     - PENDING is implemented and read by every commit in the top-level
-       tests, but no test yet freezes a running port, waits for PENDING and
-       then writes its region
+     - ``make top-freeze`` (a running port frozen while its old slot waits,
+       PENDING set past that slot's write-back and clear with the first frozen
+       block, then the region rewritten over APB and every later block
+       bit-exact)
    * - R-5
      - With 48-cycle TDM frames a 1.5 Mbaud block takes 480 or 528 cycles, so
        dropping a block when the next is ready dropped it before its deadline.
@@ -273,7 +273,7 @@ it.
        follows at its data-mode step.
      - ``make top-bringup`` measures the residual echo in data mode on the RTL
        after the bring-up (50.9 to 60.6 dB below the echo on four ports) and
-       ``make top-longrun`` on one port (44.7 dB); ``make loop-run`` (double
+       ``make top-longrun`` on one port (43.4 dB); ``make loop-run`` (double
        model, five loops)
    * - L-9
      - PLL_ON, THRESH = 31 and a port that samples late long enough for A to
@@ -292,9 +292,8 @@ it.
      - Text now gives the budget (more than 460 cycles after the deadline at
        the shortest block period) and names the checker.
      - ``a_cmd_req_in_time`` and ``a_cmd_delivered`` of the AFE interface
-       checker; the request latency (L + 43 to L + 45) was read with a
-       temporary probe in ``make top-slowfast`` and ``make top-retap`` that is
-       not part of the project
+       checker in every top-level test, ``make top-slowfast`` and ``make
+       top-retap`` among them. No test measures the request latency itself.
    * - L-11
      - With the compensation in front of the filters, correcting g by the step
        ratio after an AFE gain step moves the slicer levels by that ratio, and
@@ -344,9 +343,9 @@ it.
        timing loop off.
      - ``make loop-run`` (lock over 20,480 blocks and return after steps of
        four phase steps, 45 cases per step); ``make model-test``;
-       ``make top-loopphase`` (acquisition with a precursor equalizer); the
-       bring-up tests at the top level are written separately from the
-       datapath text
+       ``make top-loopphase`` (acquisition with a precursor equalizer);
+       ``make top-bringup``, ``make top-longrun`` and ``make top-loopstep``
+       (lock in data mode after the bring-up)
    * - L-15
      - Equalizer acquisition in data mode with the AGC on and every equalizer
        tap adapting. The equalizer and g trade gain along a line of equal
@@ -383,7 +382,7 @@ it.
        for the larger echo seen through the equalizer, or g is widened.
      - ``loop_run dv/tests/cases/loop_g04_long.txt --pam=3 --nfb=8
        --noise-db=70 --thresh=11 --step-db=-3 --trace=4096`` (double model).
-       No test checks g against its clamp, and no such test exists yet.
+       No test checks g against its clamp.
    * - L-18
      - The step figures of ``make loop-run`` judge recovery by the MSE of the
        soft value against the port's own decision, and that MSE can fall when
