@@ -179,7 +179,7 @@ Six small random cases then run both models side by side for
 400 blocks, and the z difference over the second half must stay 30 dB below the
 receive power. In data mode the decisions must agree on 99% of the symbols.
 
-The last run gave 656 passed and 0 failed.
+The last run of ``make model-test`` gave 667 passed and 0 failed.
 
 Echo training run
 -----------------
@@ -240,9 +240,11 @@ bridge   256  PAM-16  0.50  68.57      69.21      -0.64      pass
 ======== ==== ======= ===== ========== ========== ========== ======
 
 Every case reaches 60 dB, and one 256-tap case misses the 1 dB match by 0.05
-dB, so ``make echo`` fails and is listed as a known failure. The 256-tap
-cases are the long canceller on paths of at most 80 symbols, where the taps
-past the path must settle at zero.
+dB, so ``make echo`` fails. ``make test`` runs the same cases in two parts,
+``make echo-default`` (the 80-tap rows) and ``make echo-256`` (the 256-tap
+rows), and ``echo-256`` is listed as a known failure. The 256-tap cases are the
+long canceller on paths of at most 80 symbols, where the taps past the path
+must settle at zero.
 
 The first formats, with echo words in full scale per level and steps 7 to 12,
 missed on every case. The echo loop gain grew with the transmit level power, 17
@@ -277,7 +279,8 @@ plant reads the RLC loop responses of the test cases at 64 phases per symbol,
 takes each command from the first symbol of the block three blocks on, and
 adds Gaussian noise. Each case goes through the bring-up of the datapath
 document: equalizer acquisition with the timing loop off for 8,192 blocks,
-echo training for 7,680 blocks, and data mode for 20,480 blocks, after which
+echo training for 7,680 blocks (180 more than the bring-up asks for), and data
+mode for 20,480 blocks, after which
 a phase or level step is applied and followed for 20,480 more. It prints the
 phase, the MSE, the mean detector output, the echo reduction through the
 equalizer, the numbers of phase and gain commands and of clipped blocks, and
