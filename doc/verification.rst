@@ -24,10 +24,12 @@ dv/tb/cec_tb_plant.svh            per-port plant: symbol timing, PAM levels, ech
 dv/tb/cec_tb_axis_sink.sv         ``m_axis_tready`` with a seeded ready percentage and stalls
 dv/tb/cec_tb_env.svh              APB4 tasks, commits, admission prediction, scoreboard, end checks
 dv/tb/cec_tb_mon.svh              monitor status words, port flags and interrupt against the model
+dv/tb/cec_tb_loops.svh            AFE commands against the model, per-block trace of the loops
 dv/tb/cec_tb_pkg.sv               configuration type, region and load arithmetic, register map
 dv/tests/cec_tb_tests.svh         the tests, one task per ``+test`` name
 dv/tests/cec_tb_tests_sweep.svh   parameter sweep, freeze and write, COMMIT during evaluation
 dv/tests/cec_tb_tests_mon.svh     far-end start-up and interrupt tests
+dv/tests/cec_tb_tests_loops.svh   timing and gain loop tests
 dv/tests/cec_tb_tests_cov.svh     tests added for coverage closure
 dv/tests/cec_tb_tests_bringup.svh bring-up, long data-mode run and phase and level steps
 dv/sva/cec_invariants_chk.sv      invariants of the engine, bound to ``cec_top``
@@ -164,9 +166,12 @@ the port's region, and regions  descriptor's rows, and rows and slot length matc
 never overlap                   every write-back is the row read WB_DELAY cycles earlier and
                                 never in the bank half read in that cycle, and no other port's
                                 slot uses a port's region between two of its own slots
-No accumulator wraps silently   the accumulators are not visible at the top, so this rests on the
-                                scoreboard: a wrap gives values or a TUSER saturation bit that
-                                differ from the model, which saturates as specified
+No accumulator wraps silently   the bound checker of every summing module of the array asserts
+                                that each accumulation stays in the signed 40-bit range
+                                (``ec_acc_no_wrap``, ``ff_acc_no_wrap``). The later sums are
+                                checked by the scoreboard: a wrap gives values or a TUSER
+                                saturation bit that differ from the model, which saturates as
+                                specified
 =============================== ==================================================================
 
 The checker also requires the stream to hold stable while stalled, PSLVERR
@@ -250,13 +255,15 @@ retap         48 reference ports, a new region filled over APB under full traffi
 clip          2 ports in echo training with the equalizer frozen and a burst of 12
               full-scale samples: clipped blocks in TUSER, PORT_STATUS.CLIP on that port
               only, IRQ_STATUS.CLIP, ``irq`` and IRQ_PORTS_LO
-echo          4 ports at PERIOD 1024, one per PAM order, each on its own loop with the far
-              end silent and noise 70 dB below the echo. Echo training from zero echo
-              taps with the equalizer frozen at a unit cursor on f(0) and the feedback
-              frozen, decimation code 1, the reset STEP and GEAR values (read back after
-              reset) and g = 256. Each port sends exactly ``+symbols=N`` symbols (10,000 by
-              default) and prints its echo reduction over the last 2,000. With N of 60,000
-              or more every port must reach 60 dB. MON averages the training powers with
+echo          6 ports at PERIOD 1024 with the far end silent and noise 70 dB below the
+              echo: one per PAM order with 80 echo taps, each on its own loop, and
+              PAM-4 on the 6 km loop and PAM-16 on the 2 km loop with 256 echo taps.
+              Echo training from zero echo taps with the equalizer frozen at a unit
+              cursor on f(0) and the feedback frozen, decimation code 1, the reset
+              STEP and GEAR values (read back after reset) and g = 256. Each port
+              sends exactly ``+symbols=N`` symbols (10,000 by default) and prints its
+              echo reduction over the last 2,000. With N of 60,000 or more every port
+              must reach 60 dB. MON averages the training powers with
               shift 4 and sets CONV_BLOCKS and CONV_EXP. At the end the status words,
               the CONV flag and 10 log10(EST_POWER / RES_POWER) are read over APB, the
               words and the flag compared with the model and the figure printed
@@ -375,6 +382,39 @@ freezeall     8 ports in data mode with adaptation on, port p with the freeze bi
               and the echo taps of each port whose canceller adapts must move
 ============= ==========================================================================
 
+Unit and model tests
+~~~~~~~~~~~~~~~~~~~~
+
+``make test`` also runs these targets. The scheduler, monitor and AFE
+interface testbenches are described below, and the model tests in the models
+document.
+
+======================= =====================================================================
+Target                  Stimulus and checks
+======================= =====================================================================
+unit-coef_store         row sequencer and coefficient store against the testbench's own pool
+                        model and row layout: the row format examples at every decimation
+                        code, random lengths and row counts, pool traffic, the clear over
+                        random bank contents with a pool access from the first cycle, every
+                        bank busy so that accesses need forced gaps, and a reset in
+                        mid-traffic
+syn-unit-coef_store     the same testbench on the synthesis RAM wrappers and macro models
+unit-adapt              adaptation unit against the update formula of the arithmetic section:
+                        back-to-back slots on alternating phases with random descriptors,
+                        feedback-state words and rows, history-only jobs, forced gaps,
+                        held equalizer words and a reset in mid-traffic
+unit-loops              loops unit against a reference of the loop arithmetic: random blocks,
+                        drops (runs of 16 to 20 among them), re-enables with block 0
+                        dropped, the THRESH = 31 case, the post-done delay and status reads
+unit-sched              see Scheduler at the admission limit
+unit-mon                see Monitor unit testbench
+unit-afe_if             see AFE interface block assembly
+regs-test               offsets and fields of the register header against ``cec_defs.vh``
+model-test              self-test of the C models
+echo-default, echo-256  echo training run of both models, 80-tap and 256-tap cases
+syn-top-smoke           the top-level smoke test on the synthesis RAM wrappers
+======================= =====================================================================
+
 Monitor unit testbench
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -448,18 +488,19 @@ refuses combinations for two reasons:
 
 * BLOCKING. A PERIOD 1024 corner with 256 echo taps at decimation code 0 has
   L = 86, the longest slot. Its blocking term is ceil((86 + CEC_BLOCK_LEAD) x
-  2^17 / 1024), which is 11520 at a lead of 4 cycles and leaves 53760 for the
-  utilization. The four such corners charge 44032 together. Once a round
-  holding them is near that limit, every further corner is refused, slow ones
-  included.
+  2^17 / 1024), which is 12544 at the lead of 12 cycles and, with the gap
+  reserve of 256, leaves 52736 for the utilization. The four such corners
+  charge 44032 together. Once a round holding them is near that limit, every
+  further corner is refused, slow ones included.
 * LOAD. Without that slot, a round is full at 58982, which about ten fast
   corners with 256 echo taps (5632 each at L = 44) reach.
 
 The 352-word regions of the 256-tap corners also limit a round to 17 of them.
-With seed 1 and a lead of 4 cycles, ``make top-sweep`` placed the 64
-corners in four rounds of 9, 15, 30 and 10 corners and committed 95 refused
-candidates (80 BLOCKING, 15 LOAD), and its random round placed 29 ports. The
-run prints every refusal with its configuration.
+With seed 1, ``make top-sweep`` placed the 64 corners in four rounds of 9, 15,
+30 and 10 corners and committed 95 refused candidates (80 BLOCKING, 15 LOAD),
+and its random round placed 29 ports. These counts were read when the lead was
+4 cycles, and the rounds have not been counted again at 12. The run prints
+every refusal with its configuration.
 
 Running the tests
 -----------------
@@ -626,8 +667,8 @@ drives the unit's inputs the way its neighbours do and states the properties as
 immediate assertions. Every property also has a concurrent mirror in the
 unit's bound checker, so the simulation tests check it at full size.
 
-All three proofs are bounded. We first ran the scheduler unbounded with abc
-pdr, at 4 ports and 7- or 8-bit timestamps, once with every property and once
+The scheduler and feedback proofs are bounded. We first ran the scheduler
+unbounded with abc pdr, at 4 ports and 7- or 8-bit timestamps, once with every property and once
 with the queue properties alone. Neither closed within ten to fifteen minutes
 on a loaded machine. k-induction cannot close them without invariants that tie
 the harness's queues to the RTL's, which we have not written. An unbounded run
@@ -767,18 +808,23 @@ The harness assumes:
 The multipliers are replaced by free values (``cutpoint``), which can only add
 behaviors.
 
-The loops unit is being redesigned (detector input and drop handling). The
-proof reads its queue through the pointers ``tail_ptr_reg`` and
-``free_ptr_reg`` and the port field of ``ctx_reg``, so a redesign that renames
-them, changes the queue depth or moves the point where an entry is freed must
-update ``dv/formal/cec_fb_formal.sv`` and the loops checker.
+The proof reads the loops queue through the pointers ``tail_ptr_reg`` and
+``free_ptr_reg`` and the port field of ``ctx_reg``, so a change of the loops
+unit that renames them, changes the queue depth or moves the point where an
+entry is freed must update ``dv/formal/cec_fb_formal.sv`` and the loops
+checker.
 
 Results
 ~~~~~~~
 
 Each proof was run by ``make formal`` on a shared machine under heavy load,
 so the times are wall-clock times of that run and show the order of magnitude
-only.
+only. The run was made before the scheduler's block counters moved into a
+table and before the feedback state store's read address and write port were
+registered. On the current RTL the earliest-deadline task took 2,245 s (see
+above). The queue and feedback tasks ended at the former 1,800 s limit in the
+two-core CI run that the README describes, and no run on the current RTL has
+recorded their time.
 
 =================== ======== ========= ==========
 Task                Depth    Result    Time
@@ -889,7 +935,9 @@ proved along with the properties.
 The load sum is proved only to a depth of 30 cycles from reset, which is a
 bounded proof and not enough for the property as stated. It runs on bitwuzla,
 which reached the depth in 270 s where yices had not passed step 29 after
-1,200 s on the same loaded machine. With the dividers
+1,200 s on the same loaded machine. In the two-core CI run and in a later run
+alone it reached only step 27 within the 1,200 s limit of its file, so the
+task fails on a loaded machine. With the dividers
 free an evaluation takes about 11 cycles, so 30 cycles hold two commits with
 every outcome and the issues, pending ends and stops that fit between them,
 and the cover run reaches two running ports with a pending change at cycle 24
@@ -1013,8 +1061,8 @@ point that lists it has run, and a branch when its arm has been taken. The
 points of one source line and column are summed over all instances and
 parameter sets of a module, which Verilator reports under separate pages
 (``cec_ram_1p__W18_D180``), and the file ``rtl/NAME.v`` gives the module NAME.
-Continuous assignments and instances carry no point, so ``cec_top`` and
-``cec_ctrl`` have nothing to count.
+Continuous assignments and instances carry no point, so ``cec_top``,
+``cec_ctrl`` and ``cec_adapt`` have nothing to count.
 
 Exclusions
 ~~~~~~~~~~
@@ -1121,44 +1169,44 @@ above. Every cover point in the table above was hit. The data of
 ``top-loopagc`` is missing from them, because that known failure ends on
 ``$fatal``.
 
-================ ======= ====== ======== ======
-Module           Lines   %      Branches %
-================ ======= ====== ======== ======
-cec_adapt        none           none
-cec_adapt_exit   18/18   100.0% 10/10    100.0%
-cec_adapt_grad   11/11   100.0% 2/2      100.0%
-cec_adapt_lane   11/11   100.0% 10/10    100.0%
-cec_adapt_source 80/80   100.0% 64/64    100.0%
-cec_afe_if       87/92   94.6%  43/44    97.7%
-cec_coef_store   36/36   100.0% 34/34    100.0%
-cec_ctrl         none           none
-cec_ctrl_admit   95/97   97.9%  97/98    99.0%
-cec_ctrl_apb     158/158 100.0% 43/44    97.7%
-cec_ctrl_div     7/7     100.0% 11/12    91.7%
-cec_ctrl_tree    1/1     100.0% 8/8      100.0%
-cec_fb_capture   46/46   100.0% 36/36    100.0%
-cec_fb_phase     163/169 96.4%  64/64    100.0%
-cec_fb_slicer    1/1     100.0% 2/2      100.0%
-cec_fb_state     43/43   100.0% 18/18    100.0%
-cec_ff_array     20/20   100.0% 16/16    100.0%
-cec_ff_lane_group3/3     100.0% 6/6      100.0%
-cec_ff_sum       51/51   100.0% 10/10    100.0%
-cec_hist_store   37/37   100.0% 96/96    100.0%
-cec_loops        104/104 100.0% 80/82    97.6%
-cec_loops_update 111/111 100.0% 24/24    100.0%
-cec_mon          22/22   100.0% 24/24    100.0%
-cec_mon_phase    20/20   100.0% 43/44    97.7%
-cec_mon_power    16/16   100.0% 20/20    100.0%
-cec_mon_square   6/6     100.0% 0/0      100.0%
-cec_out_mon      25/25   100.0% 20/20    100.0%
-cec_ram_1p       1/1     100.0% 4/4      100.0%
-cec_ram_2p       2/2     100.0% 4/4      100.0%
-cec_row_seq      18/18   100.0% 38/38    100.0%
-cec_sched        44/45   97.8%  48/48    100.0%
-cec_sched_edf    32/32   100.0% 6/6      100.0%
-cec_sched_port   28/28   100.0% 4/4      100.0%
-cec_top          none           none
-================ ======= ====== ======== ======
+================= ======= ====== ======== ======
+Module            Lines   %      Branches %
+================= ======= ====== ======== ======
+cec_adapt         none           none
+cec_adapt_exit    18/18   100.0% 10/10    100.0%
+cec_adapt_grad    11/11   100.0% 2/2      100.0%
+cec_adapt_lane    11/11   100.0% 10/10    100.0%
+cec_adapt_source  80/80   100.0% 64/64    100.0%
+cec_afe_if        87/92   94.6%  43/44    97.7%
+cec_coef_store    36/36   100.0% 34/34    100.0%
+cec_ctrl          none           none
+cec_ctrl_admit    95/97   97.9%  97/98    99.0%
+cec_ctrl_apb      158/158 100.0% 43/44    97.7%
+cec_ctrl_div      7/7     100.0% 11/12    91.7%
+cec_ctrl_tree     1/1     100.0% 8/8      100.0%
+cec_fb_capture    46/46   100.0% 36/36    100.0%
+cec_fb_phase      163/169 96.4%  64/64    100.0%
+cec_fb_slicer     1/1     100.0% 2/2      100.0%
+cec_fb_state      43/43   100.0% 18/18    100.0%
+cec_ff_array      20/20   100.0% 16/16    100.0%
+cec_ff_lane_group 3/3     100.0% 6/6      100.0%
+cec_ff_sum        51/51   100.0% 10/10    100.0%
+cec_hist_store    37/37   100.0% 96/96    100.0%
+cec_loops         104/104 100.0% 80/82    97.6%
+cec_loops_update  111/111 100.0% 24/24    100.0%
+cec_mon           22/22   100.0% 24/24    100.0%
+cec_mon_phase     20/20   100.0% 43/44    97.7%
+cec_mon_power     16/16   100.0% 20/20    100.0%
+cec_mon_square    6/6     100.0% 0/0      100.0%
+cec_out_mon       25/25   100.0% 20/20    100.0%
+cec_ram_1p        1/1     100.0% 4/4      100.0%
+cec_ram_2p        2/2     100.0% 4/4      100.0%
+cec_row_seq       18/18   100.0% 38/38    100.0%
+cec_sched         44/45   97.8%  48/48    100.0%
+cec_sched_edf     32/32   100.0% 6/6      100.0%
+cec_sched_port    28/28   100.0% 4/4      100.0%
+cec_top           none           none
+================= ======= ====== ======== ======
 
 Instrumentation cost
 ~~~~~~~~~~~~~~~~~~~~
