@@ -5,9 +5,8 @@ Crocus-EC runs one port block per slot. A slot reads the port's coefficient
 rows, one row per cycle, and the 64-lane array filters the block's eight
 symbols while the adaptation unit updates the same rows and writes them back.
 The block's eight z values then go to the feedback unit, which decides the
-symbols, and the decisions leave on the output stream. This document gives the
-row format, the arithmetic of every value, the slot timing and the signals
-between units. The names of widths and fields are those of ``cec_defs.vh``.
+symbols, and the decisions leave on the output stream. The names of widths
+and fields are those of ``cec_defs.vh``.
 
 Row format
 ----------
@@ -1306,7 +1305,7 @@ steady data mode makes 2 to 26 commands per 20,480 blocks at PAM-4 and 5 to 16
 at PAM-16 on the 300 m and 1,200 m loops, as the loop steps between the two
 phases either side of the lock. Before the hysteresis it made 2 to 38 and 6 to
 26, and on the 1,200 m loop at an SNR of 25 dB it made 43, more than the
-figure allows (28 now). The rate is highest when the lock lies half way
+figure allows (28 with the hysteresis). The rate is highest when the lock lies half way
 between two steps, where the detector's mean on either step is half its gain
 Kd. On the 3.5 km and 6 km loops the data-mode MSE is three to six times that
 of step 1, and on the 6 km loop at PAM-16 most of the difference comes from
