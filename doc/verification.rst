@@ -508,14 +508,15 @@ Running the tests
 ``make test`` builds every testbench once and then runs the tests side by side,
 with as many jobs as ``nproc`` reports (``TEST_WORKERS=N`` sets another count).
 All top-level tests share one build. The top-level build is made first, and a
-test starts as soon as its own build has finished. The longest tests (bring-up,
-step, long run, sweep and the scheduler testbench) start ahead of the others,
-so that no worker is left alone with a long test at the end. The run prints
-one line per build and per test with its wall-clock and CPU time, then a
-summary, and it exits non-zero if any test fails. The testbench C++ is
-compiled through ccache, with its cache in ``build/ccache``, so the Verilator
-runtime and the C models are compiled once for all builds. A test whose build fails, that crashes or that runs past 30 minutes
-counts as failed. A test listed in ``dv/known_failures.txt`` (make target and
+test starts as soon as its own build has finished. The longest tests
+(bring-up, step, long run, sweep, the scheduler testbench, echo, random,
+reference load and freeze) start ahead of the others, so that no worker is
+left alone with a long test at the end. The run prints one line per build and
+per test with its wall-clock and CPU time, then a summary, and it exits
+non-zero if any test fails. The testbench C++ is compiled through ccache, with
+its cache in ``build/ccache``, so the Verilator runtime and the C models are
+compiled once for all builds. A test whose build fails, that crashes or that
+runs past 30 minutes counts as failed. A test listed in ``dv/known_failures.txt`` (make target and
 reason) still runs, and its failure is reported without failing the run.
 
 Continuous integration
