@@ -111,10 +111,10 @@ and verification documents describe them.
 | Bring-up from reset among 44 reference ports at PERIOD 1536, 4 ports (PAM-4 and PAM-16, 8 and 16 feedback taps), echo training | at least 60 dB over APB and by the testbench after 2,048 blocks (shortened from 7,500) | 64.71 to 68.49 dB over APB and 71.03 to 78.67 dB by the testbench after 2,048 to 2,055 blocks; every beat of the 48 ports bit-exact | `make top-bringup` |
 | Bring-up, decisions against the far-end symbols from data-mode block 256 | no error | none in 6,152 to 6,208 symbols per port | `make top-bringup` |
 | Bring-up, PHASE_POS in data mode, 256-block means | within one step of the end of step 1 | 0 on all 4 ports, no phase command in about 1,030 blocks | `make top-bringup` |
-| Bring-up, MSE of PAM-4 on the 1,200 m loop with 8 feedback taps | near 2^26 E[q²] (2.5 x 10^(-SNR/10) + F) = 100,691 (within 3 dB, our tolerance) | 177,834 (+2.47 dB); 1.49e6, 67,414 and 267,509 on the other ports, where the formula gives no F | `make top-bringup` |
+| Bring-up, MSE of PAM-4 on the 1,200 m loop with 8 feedback taps | within 2 dB of 2^26 E[q²] (2.5 x 10^(-SNR/10) + F) = 100,691, the datapath document's level for steady data mode (the test allows 3 dB at its shortened length) | 177,834 (+2.47 dB, misses 2 dB); 1.49e6, 67,414 and 267,509 on the other ports, which the test does not check against the formula | `make top-bringup` |
 | Residual echo in data mode (design review L-8) | 40 to 50 dB below the echo | 50.9 to 60.6 dB in bring-up, 43.4 dB in the long run | `make top-bringup`, `make top-longrun` |
 | Echo training in the long-run and step tests, 5 ports PAM-4 on the 300 m and 1,200 m loops, 1,536 blocks | at least 60 dB over APB and by the testbench | 64.02 to 68.58 dB over APB, 70.96 to 76.22 dB by the testbench | `make top-longrun`, `make top-loopstep` |
-| Data mode after bring-up, 1 port PAM-4 on the 1,200 m loop, 2,048 blocks | no decision error, PHASE_POS means within one step | none in 14,336 symbols, means -1.00 to 0, 2 commands, MSE 179,772 (+2.5 dB over the formula's 100,691, our tolerance 3 dB) | `make top-longrun` |
+| Data mode after bring-up, 1 port PAM-4 on the 1,200 m loop, 2,048 blocks | no decision error, PHASE_POS means within one step | none in 14,336 symbols, means -1.00 to 0, 2 commands, MSE 179,772 (+2.5 dB over the formula's 100,691, misses 2 dB, within the test's 3 dB) | `make top-longrun` |
 | Data mode for 20,480 blocks after bring-up, 1 port PAM-4 on the 1,200 m loop | no decision error, PHASE_POS 256-block means within one step, at most one phase command per 500 blocks on average, 4,096-block MSE means within 1 dB (our figure) | before the hysteresis of the timing loop: no error in 161,792 symbols, means 0.00 to 1.00, 45 phase commands (misses, 41 allowed), largest MSE change 0.93 dB, residual echo 42.1 dB below the echo, every beat bit-exact; the run on the current RTL has not finished | `make longrun-full` |
 | Phase step of 4 late or early, PAM-4 | PHASE_POS means back within one step by block 1,024 | within one step from block 1,024 to 2,047 on both ports (-5.00 to -4.00 and 4.00 to 4.61) | `make top-loopstep` |
 | Phase step of 4 late or early after 20,480 data blocks, PAM-4, 2 ports | PHASE_POS means back within one step by block 1,024, MSE within 1 dB from block 2,816 | before the hysteresis of the timing loop: within one step; MSE -27.26 to -26.89 dB and -26.56 to -27.29 dB; the run on the current RTL has not finished | `make loopstep-full` |
@@ -205,6 +205,8 @@ The documents are in `doc/`, in reStructuredText:
 
 `sw/cec_regs.h` is the register header for software.
 
+## Continuous integration
+
 CI (`.ci/run`) installs what it lacks and runs the checks of
 `make lint elab test coverage formal mutants` in three steps: lint and
 elaboration side by side, `make test` alone, and then coverage, the SymbiYosys
@@ -272,14 +274,15 @@ builds.
 * The hysteresis makes a fast timing loop wander around an exact lock (design
   review L-21). At the acquisition settings of `make top-loopphase` (KP 3,
   THRESH 8) the same test run for 1,024 blocks (`+loop_blocks=1024`) left the
-  band of one step on one port, and a bit-exact C run of those settings (a
-  harness that is not part of the project) reached two steps from the lock at
-  an SNR of 25 or 30 dB. The test itself runs 256 blocks and passes. The bring-up's data-mode settings have
-  16 times less loop gain and stayed on two adjacent phases in every case.
+  band of one step on one port, and a run of the bit-exact C model at those
+  settings, outside the test suite, reached two steps from the lock at an SNR
+  of 25 or 30 dB. The test itself runs 256 blocks and passes. The bring-up's
+  data-mode settings have 16 times less loop gain and stayed on two adjacent phases in every case.
 * The RTL bring-up tests run at shortened lengths in `make test` (listed in
   the verification document). With 1,024 blocks of equalizer acquisition the
-  long run's data-mode MSE ends about 2.5 dB above the formula, against our
-  3 dB tolerance, and in the step test the port stepped down by 3 dB shows its
+  long run's and the bring-up's data-mode MSE end about 2.5 dB above the
+  formula, over the 2 dB of the datapath document for steady data mode and
+  within the tests' own 3 dB, and in the step test the port stepped down by 3 dB shows its
   residual echo 39.63 dB below the echo before the step, which that test
   prints but does not check.
 * At full length, before the hysteresis of the timing loop and with echo
@@ -343,7 +346,7 @@ builds.
   states. The verification document gives every proof's size and assumptions.
   On the shared machine at a load of about 30 the scheduler's earliest-deadline
   task took 2,245 s (743 s of CPU) after the block counter change, past the
-  1,800 s limit of `make formal`, and a first run was cut at that limit at
+  1,800 s limit that `make formal` then had (3,600 s now), and a first run was cut at that limit at
   depth 35. Its problem did not grow with the change (the same 32,439
   variables and 89,132 clauses at depth 25 as before it).
 * The output unit's overrun counters (16 bits a port, each with its own
@@ -376,8 +379,8 @@ builds.
   time of the bring-up, step and long-run tests and of the scheduler
   testbench. Running the longest tests first with a shared compile cache and
   the bring-up tests at shortened lengths was not enough.
-* The SymbiYosys tasks have wall-clock limits (1,200 s in each `.sby` file and
-  3,600 s in `make formal`), so `make formal` can fail on a heavily loaded
+* The SymbiYosys tasks have wall-clock limits (1,200 s in the files of the coefficient store,
+  admission and output proofs, 3,600 s in `make formal`), so `make formal` can fail on a heavily loaded
   machine. On the two free cores every task passed, the longest (the
   scheduler's earliest deadline) in 1,211 s, but on a machine at a load of 30
   admit_load once reached only step 27 of 30 in 1,200 s.
