@@ -1394,7 +1394,7 @@ restart bit set                     t0 (history-only job with FILL = 0)
 raw peak leaves the block buffer    t0 + 1
 loop_gain_valid to the feedback     t0 + 2, with fbs_valid
 unit
-block's last beat                   fbs_done_valid - 1 in the current feedback unit
+block's last beat                   fbs_done_valid - 1 in the feedback unit
 loop state write, command request   last beat + 8
 post_done_valid                     fbs_done_valid + CEC_POST_LAT (14)
 =================================== =============================================

@@ -101,7 +101,7 @@ Instance                       Array         Macro                            Co
 coefficient bank (each of 16)  384 x 24      RM_IHPSG13_1P_512x32_c2_bm_bist  1
 transmit history line          1,584 x 48    RM_IHPSG13_1P_512x64_c2_bm_bist  4
 receive history line           336 x 128     RM_IHPSG13_1P_512x64_c2_bm_bist  2
-block buffer                   144 x 176     RM_IHPSG13_2P_256x32_c2_bm_bist  6
+block buffer                   144 x 192     RM_IHPSG13_2P_256x32_c2_bm_bist  6
 active configuration           96 x 207      RM_IHPSG13_2P_256x32_c2_bm_bist  7
 shadow configuration           48 x 194      RM_IHPSG13_2P_256x32_c2_bm_bist  7
 feedback state                 48 x 307      RM_IHPSG13_2P_256x32_c2_bm_bist  10
@@ -117,7 +117,8 @@ before that change.
 
 The macros' LEF, GDS and slow, typical and fast Liberty files are taken from
 the PDK by ``syn/config.mk``. The power grid for the macros (``VDD!``,
-``VDDARRAY!`` and ``VSS!``) belongs to layout and is not configured yet.
+``VDDARRAY!`` and ``VSS!``) belongs to layout and is set up in
+``syn/pnr_pdn.tcl`` (see Macros and power).
 
 Timing before layout
 --------------------
@@ -143,7 +144,8 @@ needs no repair step to explain it. For example, the feed-forward array has
 Hold slack before clock tree synthesis is not meaningful. The macros need up
 to 0.34 ns of hold at the fast corner, which a flop driving a macro pin
 directly does not give with an ideal clock. Hold is repaired after clock tree
-synthesis with a margin of 0.2 ns (``HOLD_SLACK_MARGIN``).
+synthesis with a margin of 0.2 ns (``HOLD_SLACK_MARGIN``), and of 0.5 ns in
+the macro units.
 
 Results
 -------
