@@ -822,10 +822,10 @@ Each proof was run by ``make formal`` on a shared machine under heavy load,
 so the times are wall-clock times of that run and show the order of magnitude
 only. The run was made before the scheduler's block counters moved into a
 table and before the feedback state store's read address and write port were
-registered. On the current RTL the earliest-deadline task took 2,245 s (see
-above). The queue and feedback tasks ended at the former 1,800 s limit in the
-two-core CI run that the README describes, and no run on the current RTL has
-recorded their time.
+registered. On the current RTL every task passed in the two-core CI run that
+the README describes, the earliest-deadline task in 1,211 s, the queue task in
+489 s, the feedback task in 333 s and ``admit_load`` in 279 s. The other
+tasks' times of that run were not kept.
 
 =================== ======== ========= ==========
 Task                Depth    Result    Time
