@@ -330,7 +330,7 @@ the pick one cycle old, and the word is there in the issue cycle. The issued
 port's word is written back in the next cycle, when that block's gear interval
 is in the descriptor. The port cools down from its issue until its block is
 done, so it cannot be issued again before the write lands, and the checker
-asserts that no port is issued twice two cycles apart. A stop or a reset
+asserts that no port is issued during its cool-down. A stop or a reset
 clears a per-port valid bit, and a word without it reads as zero, as the
 counters did after a stop. Every descriptor field and its timing are
 unchanged.
