@@ -384,6 +384,18 @@ builds.
   machine. On the two free cores every task passed, the longest (the
   scheduler's earliest deadline) in 1,211 s, but on a machine at a load of 30
   admit_load once reached only step 27 of 30 in 1,200 s.
+* A read of a two-port RAM word in the cycle it is written returns the old
+  word in the behavioral wrapper (`cec_ram_2p`) but X in our model of the
+  SRAM macro. The engine never uses such a word (the scheduler's block-counter
+  table and the feedback state are read then only for a port in cool-down),
+  but an RTL simulation would not catch a change that starts relying on it.
+* A review of this release's RTL found no functional fault and left these
+  unchanged: the timing loop's command share subtracts two shifted copies of
+  the threshold, a second 32-bit carry chain in its stage 4; the feedback state
+  unit's write register loads under an enable that includes the input
+  `fbw_valid` (about 219 flops); `cec_ff_lane_group` does not check that its
+  product width fits its operands; and the adaptation unit's source and exit
+  modules each keep a copy of the sideband stage constants.
 * Only the coefficient store testbench and the top-level smoke test run on the
   synthesis RAM wrappers, with our own cycle models of the macros, which have
   no access or setup times.
