@@ -274,7 +274,9 @@ fix marked open is named but not yet made.
      - ``make top-bringup`` measures the residual echo in data mode on the RTL
        after the bring-up (50.9 to 60.6 dB below the echo on four ports) and
        ``make top-longrun`` on one port (43.4 dB); ``make loop-run`` (double
-       model, five loops)
+       model, five loops). At full length ``make bringup-full`` measured 37.62
+       to 50.91 dB, under 40 dB on the two ports that made phase commands in
+       data mode (open, listed in the README)
    * - L-9
      - PLL_ON, THRESH = 31 and a port that samples late long enough for A to
        saturate at -2^31. Then A1 <= -2^31 gives an earlier command and
