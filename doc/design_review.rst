@@ -431,8 +431,8 @@ fix marked open is named but not yet made.
        except the 6 km case of L-24. The longer stays on each step raise the
        spread of the 4,096-block MSE means, up to 3.1 dB on the 3.5 km loop.
      - ``make model-test`` (hysteresis case worked by hand); ``make
-       unit-loops``; ``make loop-run``; ``make longrun-full`` (phase command
-       count)
+       unit-loops``; ``make loop-run``; ``make longrun-full`` (30 phase
+       commands in 20,480 data blocks, 41 allowed, where 45 were made before)
    * - L-21
      - The acquisition settings of ``make top-loopphase`` (KP 3, THRESH 8)
        with the hysteresis of L-20. After a command A keeps half the

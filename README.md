@@ -116,7 +116,7 @@ and verification documents describe them.
 | Residual echo in data mode (design review L-8) | 40 to 50 dB below the echo | 50.9 to 60.6 dB in bring-up, 43.4 dB in the long run | `make top-bringup`, `make top-longrun` |
 | Echo training in the long-run and step tests, 5 ports PAM-4 on the 300 m and 1,200 m loops, 1,536 blocks | at least 60 dB over APB and by the testbench | 64.02 to 68.58 dB over APB, 70.96 to 76.22 dB by the testbench | `make top-longrun`, `make top-loopstep` |
 | Data mode after bring-up, 1 port PAM-4 on the 1,200 m loop, 2,048 blocks | no decision error, PHASE_POS means within one step | none in 14,336 symbols, means -1.00 to 0, 2 commands, MSE 179,772 (+2.5 dB over the formula's 100,691, misses 2 dB, within the test's 3 dB) | `make top-longrun` |
-| Data mode for 20,480 blocks after bring-up, 1 port PAM-4 on the 1,200 m loop | no decision error, PHASE_POS 256-block means within one step, at most one phase command per 500 blocks on average, 4,096-block MSE means within 1 dB (our figure) | before the hysteresis of the timing loop: no error in 161,792 symbols, means 0.00 to 1.00, 45 phase commands (misses, 41 allowed), largest MSE change 0.93 dB, residual echo 42.1 dB below the echo, every beat bit-exact; the run on the current RTL has not finished | `make longrun-full` |
+| Data mode for 20,480 blocks after bring-up, 1 port PAM-4 on the 1,200 m loop | no decision error, PHASE_POS 256-block means within one step, at most one phase command per 500 blocks on average, 4,096-block MSE means within 1 dB (our figure) | no error in 161,792 symbols, means 0.00 to 1.00, 30 phase commands, MSE 83,996 (0.78 dB under the formula's 100,691), largest change of the 4,096-block MSE means 0.78 dB, residual echo 42.12 dB below the echo, echo training 64.47 dB over APB and 71.40 dB by the testbench, every beat bit-exact | `make longrun-full` |
 | Phase step of 4 late or early, PAM-4 | PHASE_POS means back within one step by block 1,024 | within one step from block 1,024 to 2,047 on both ports (-5.00 to -4.00 and 4.00 to 4.61) | `make top-loopstep` |
 | Phase step of 4 late or early after 20,480 data blocks, PAM-4, 2 ports | PHASE_POS means back within one step by block 1,024, MSE within 1 dB from block 2,816 | before the hysteresis of the timing loop: within one step; MSE -27.26 to -26.89 dB and -26.56 to -27.29 dB; the run on the current RTL has not finished | `make loopstep-full` |
 | Far-end level step of -3 dB and +3 dB after 20,480 data blocks, PAM-4 | MSE within 1 dB from block 1,536 | before the hysteresis of the timing loop: -28.83 to -29.13 dB (-3 dB step); -27.93 to -25.30 dB on the 300 m loop (+3 dB step, misses, the step clips the samples); the run on the current RTL has not finished | `make loopstep-full` |
