@@ -789,8 +789,11 @@ below. A submodule row names its unit and the submodule. Each submodule is
 laid out once, although the unit holds several copies.
 
 The runs below are of the current RTL, each from a clean tree at the commit
-given (``cec_afe_if`` is the same at both commits), on a machine shared with other layout runs and simulations (load
-average 30 to 38 on six cores), with ``NUM_CORES=2``.
+given, and each unit's sources are the same at its commit as in this release.
+Every run used ``NUM_CORES=2`` on a machine shared with other layout runs,
+syntheses and simulations. The AFE interface and row sequencer ran at a load
+average of 30 to 38 on six cores, and the feedback state unit and coefficient
+store at 10 to 13 on eight.
 
 .. list-table::
    :header-rows: 1
@@ -811,17 +814,17 @@ average 30 to 38 on six cores), with ``NUM_CORES=2``.
      - Result
    * - cec_fb_state
      - whole, 10 macros
-     - 4fa843a
-     - 7,228
-     - 1.06
+     - 1b8faf9
+     - 8,317
+     - 1.08
      - 48%
-     - 0.355
-     - 0.046
-     - -0.124
+     - 0.713
+     - 0.221
+     - 0.377
      - 0
      - 0
-     - 141
-     - miss, hold at the slow corner
+     - 60
+     - pass
    * - cec_afe_if
      - whole, 6 macros
      - 8b04130
@@ -936,19 +939,44 @@ registered in the unit from the scheduler's request a cycle ahead, and writes
 pass through a register (see Timing fixes), so no macro pin is driven from a
 port.
 
-The new layout meets setup at both corners. The worst path is now the input
-``fbw_valid`` into the enables of the write register (0.355 ns), and no port
-path into a macro is left. It misses hold at the slow corner by 0.124 ns, from
-the write register to the data pins of the state macros. The macros' hold
-time is 0.98 ns at the slow corner against 0.34 ns at the fast corner, and
-hold repair, which works on global-route parasitics, had left a worst hold
-slack of 0.205 ns after global routing. The extracted layout lost 0.33 ns of
-that at the slow corner and 0.16 ns at the fast corner. ``syn/pnr.mk``
-therefore raises the hold margin of the macro units to 0.5 ns. No run has
-used that margin yet.
+The first layout of this RTL (commit 4fa843a, 7,228 cells, 141 minutes at a
+load of 30 to 38) met setup but missed hold at the slow corner by 0.124 ns,
+from the write register to the data pins of the state macros, whose hold
+time there is 0.96 to 0.99 ns in these runs against at most 0.34 ns at the
+fast corner. Hold repair had left a worst hold slack
+of 0.205 ns after global routing, and the extracted layout lost 0.33 ns of
+that at the slow corner. ``syn/pnr.mk`` therefore raises the hold margin of
+the macro units to 0.5 ns, and the run in the table is the first with that
+margin. It passes at both corners, and its worst hold paths are the same
+kind as before, from the write register to a macro data pin (0.377 ns, slow
+corner) and from the read port register to a macro read address (0.221 ns,
+fast corner).
 
-The earlier feedback state run was the third. The first two used the flow's
-macro placer and were stopped in global routing, which still overflowed in
+Hold repair does work on the slow corner. We timed this run's databases by
+hand at both corners, with the parasitics that each step uses. After clock
+tree synthesis (``4_1_cts.odb``, placement parasitics) the worst hold slack
+was 0.525 ns at the slow corner and 0.499 ns at the fast corner, both at the
+margin. After global routing (``5_1_grt.odb``) it was 0.716 and 0.499 ns,
+against 0.377 and 0.221 ns in the extracted layout. Most of
+the loss is in the clock tree. On the worst slow-corner path of each, the
+estimate put 1.35 ns of clock latency on the macro and 1.56 ns on the write
+register, and the extracted layout 0.94 and 0.96 ns, so the 0.2 ns by which
+the register's clock came later, which helps hold, is gone. The data path
+from the register's clock pin to the macro pin also shrank, from 1.50 to
+1.32 ns. The global-route estimate gives the long wires of this unit more
+capacitance than extraction finds, and on a macro pin this is optimistic for
+hold. A margin of 0.5 ns covers it here with 0.38 ns left.
+
+Setup is met with 0.713 ns of slack at the slow corner, against 0.355 ns in
+the first run. The worst path is still the input ``fbw_valid`` into the
+write register, and it carries four hold delay cells (3.8 ns). The inputs'
+minimum delay of 0.1 ns assumes a sending flop with no clock latency, while
+the unit's registers see 0.5 to 0.95 ns of clock latency (fast and slow
+corner), so hold repair delays every input path into a register. Whether a layout of the engine, where both flops sit
+on one clock tree, would need these cells was not measured.
+
+Before the read address was registered, the unit was run three times. The
+first two used the flow's macro placer and were stopped in global routing, which still overflowed in
 the channels after 30 extra iterations. The third stopped after 7 minutes in
 clock tree synthesis at the buffer limit described above and was started
 again with the limit raised, so its 47 minutes include that segment.

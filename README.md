@@ -171,7 +171,7 @@ every run and prints the commit it was made from. What has been laid out:
 
 | Unit | Laid out | RTL | Result |
 |---|---|---|---|
-| cec_fb_state | whole with its 10 macros | current | routed, no DRC violation, setup +0.355 ns slow, hold +0.046 ns fast and -0.124 ns slow (miss) |
+| cec_fb_state | whole with its 10 macros | current | routed, no DRC violation, setup +0.713 ns slow, hold +0.221 ns fast and +0.377 ns slow (pass) |
 | cec_ff_array | `cec_ff_sum`, one of its eight summing modules | current | routed, no DRC violation, setup +1.095 ns slow, hold +0.191 ns fast (below the 0.2 ns margin) |
 | cec_row_seq | whole | current | routed, no DRC violation, setup +0.716 ns slow, hold +0.194 ns fast and +0.390 ns slow (pass) |
 | cec_coef_store | whole with its 16 macros | before the descriptor grew by seven bits | routed, no DRC violation, setup +0.424 ns slow, hold +0.059 ns fast |
@@ -314,11 +314,10 @@ before the mutants.
   The MSE tolerance of 3 dB around the datapath formula and the drift limit of
   1 dB between 4,096-block means are the testbench's own.
 * Layout (`make pnr`) covers only part of the engine, and `make pnr-check`
-  fails. On the current RTL the feedback state unit routes with no DRC
-  violation and meets setup after its read address and write port were
-  registered, but misses hold at the slow corner by 0.124 ns on the macro
-  data pins, whose hold time there is 0.98 ns. The hold margin of the macro
-  units is now 0.5 ns, which no run has used yet. The AFE interface's run was
+  fails. On the current RTL the feedback state unit passes with the 0.5 ns
+  hold margin of the macro units. Its first run at 0.2 ns had missed hold at
+  the slow corner by 0.124 ns, because the extracted clock tree is faster
+  than the global-route estimate on which hold is repaired. The AFE interface's run was
   stopped in detailed routing, after global routing left 0.07 ns of setup
   slack on `bb_rd_data`, which leaves the unit straight from the block
   buffer macro. The row sequencer passes. The history store, loops unit and
