@@ -1135,9 +1135,9 @@ is the flow's wall time, without the sign-off report.
 Known limits
 ------------
 
-* On the current RTL the row sequencer and one submodule of the array
-  (``cec_ff_sum``) pass, and the feedback state unit misses hold at the slow
-  corner. The coefficient store passed on the earlier RTL only. No KLayout DRC or LVS has been run on the
+* On the current RTL the row sequencer, the feedback state unit and one
+  submodule of the array (``cec_ff_sum``) pass. The coefficient store passed
+  on the earlier RTL only. No KLayout DRC or LVS has been run on the
   layouts, so the DRC figures are those of the detailed router.
 * The macro power grid was checked for connectivity only
   (``check_power_grid`` on ``VDD`` and ``VSS``). The PDN step also warns
