@@ -825,6 +825,19 @@ store at 10 to 13 on eight.
      - 0
      - 60
      - pass
+   * - cec_coef_store
+     - whole, 16 macros
+     - 1b8faf9
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - 63
+     - not finished, stopped in the detailed router's pin access
    * - cec_afe_if
      - whole, 6 macros
      - 8b04130
@@ -992,8 +1005,27 @@ and the third run placed the macros as above with routability driven
 placement off. That run finished detailed routing with no violation and no
 antenna fault after three rounds of antenna repair. Its sign-off timing has
 no negative slack at either corner, but the worst hold slack at the fast
-corner (0.059 ns) is below the 0.2 ns margin that hold repair aims at. It has
-not been laid out again on the current RTL.
+corner (0.059 ns) is below the 0.2 ns margin that hold repair aims at.
+
+The run on the current RTL, with the 0.5 ns hold margin, reached detailed
+routing. After clock tree synthesis hold repair found 1,243 endpoints below
+the margin and put in 3,078 delay cells. Most of the endpoints that its log
+lists are the registers that take inputs (``wb_words_reg`` for the
+write-back words, ``meta1_reg`` for the read requests), for the reason given
+for the feedback state unit, and the rest are macro address and data pins.
+Global routing had no overflow, and its
+repair resized one driver of a bank's ``A_MEN`` pin, which was 0.103 ns
+short of setup, and added two hold buffers. On the global-route database
+(11,836 cells, 1.44 mm², 47% utilization) we timed by hand 0.323 ns of
+worst setup slack at the slow corner and 0.721 and 0.482 ns of worst hold
+slack at the slow and fast corners. Global routing took 35 of the run's 63
+minutes, most of it in pin access, and we stopped the run after about 10
+minutes in the detailed router's own pin access, because it could not have
+finished by our deadline. It has no sign-off figures and counts as not
+finished. The feedback state unit's extracted layout lost 0.34 ns of hold
+slack at the slow corner and 0.28 ns at the fast corner against the same
+estimate. A like loss here would leave about 0.2 ns at both corners, but
+that was not measured.
 
 AFE interface
 ^^^^^^^^^^^^^
@@ -1014,14 +1046,14 @@ Units not laid out
 ~~~~~~~~~~~~~~~~~~
 
 The units below have no finished layout on the current RTL, or only in part.
-A macro unit took two to three hours on the shared machine, against under an
-hour for the same unit on a quieter one.
+A macro unit took one to three hours on the shared machine, depending on its
+load.
 
 =============== ======== ================================================================
 Unit            Cells    State
 =============== ======== ================================================================
 cec_afe_if      12,212   not finished, see AFE interface above
-cec_coef_store  4,006    finished on the earlier RTL only, not run again for lack of time
+cec_coef_store  4,006    not finished, see Coefficient store above
 cec_hist_store  16,645   not run
 cec_loops       15,061   not run
 cec_out_mon     20,879   not run
@@ -1137,7 +1169,8 @@ Known limits
 
 * On the current RTL the row sequencer, the feedback state unit and one
   submodule of the array (``cec_ff_sum``) pass. The coefficient store passed
-  on the earlier RTL only. No KLayout DRC or LVS has been run on the
+  on the earlier RTL only, and its run on the current RTL was stopped in
+  detailed routing. No KLayout DRC or LVS has been run on the
   layouts, so the DRC figures are those of the detailed router.
 * The macro power grid was checked for connectivity only
   (``check_power_grid`` on ``VDD`` and ``VSS``). The PDN step also warns

@@ -174,6 +174,7 @@ every run and prints the commit it was made from. What has been laid out:
 | cec_fb_state | whole with its 10 macros | current | routed, no DRC violation, setup +0.713 ns slow, hold +0.221 ns fast and +0.377 ns slow (pass) |
 | cec_ff_array | `cec_ff_sum`, one of its eight summing modules | current | routed, no DRC violation, setup +1.095 ns slow, hold +0.191 ns fast (below the 0.2 ns margin) |
 | cec_row_seq | whole | current | routed, no DRC violation, setup +0.716 ns slow, hold +0.194 ns fast and +0.390 ns slow (pass) |
+| cec_coef_store | whole with its 16 macros | current | not finished, stopped in detailed routing (+0.323 ns setup after global routing) |
 | cec_coef_store | whole with its 16 macros | before the descriptor grew by seven bits | routed, no DRC violation, setup +0.424 ns slow, hold +0.059 ns fast |
 | cec_afe_if | the whole unit was started | current | not finished, stopped in detailed routing |
 | cec_fb_slicer | `cec_fb_capture` was started | current | not finished, stopped in detailed routing |
@@ -320,8 +321,10 @@ before the mutants.
   than the global-route estimate on which hold is repaired. The AFE interface's run was
   stopped in detailed routing, after global routing left 0.07 ns of setup
   slack on `bb_rd_data`, which leaves the unit straight from the block
-  buffer macro. The row sequencer passes. The history store, loops unit and
-  coefficient store have no layout of the current RTL, and the history store, loops
+  buffer macro. The row sequencer passes. The coefficient store's run on the
+  current RTL was stopped in detailed routing, after global routing left
+  0.323 ns of setup slack and no overflow. The history store and loops unit
+  have no layout of the current RTL, and the history store, loops
   unit and AFE interface still drive macro pins from input ports. Of the
   units above 40,000 cells only `cec_ff_sum` has been laid out, and the run
   of `cec_fb_capture` was stopped in detailed routing. The scheduler now fits
