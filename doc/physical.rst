@@ -791,8 +791,11 @@ below. A submodule row names its unit and the submodule. Each submodule is
 laid out once, although the unit holds several copies.
 
 The runs below are of the current RTL, each from a clean tree at the commit
-given (``cec_afe_if`` is the same at both commits), on a machine shared with other layout runs and simulations (load
-average 30 to 38 on six cores), with ``NUM_CORES=2``.
+given, and each unit's sources are the same at its commit as in this release.
+Every run used ``NUM_CORES=2`` on a machine shared with other layout runs,
+syntheses and simulations. The AFE interface and row sequencer ran at a load
+average of 30 to 38 on six cores, and the feedback state unit and coefficient
+store at 10 to 13 on eight.
 
 .. list-table::
    :header-rows: 1
@@ -813,17 +816,30 @@ average 30 to 38 on six cores), with ``NUM_CORES=2``.
      - Result
    * - cec_fb_state
      - whole, 10 macros
-     - 4fa843a
-     - 7,228
-     - 1.06
+     - 1b8faf9
+     - 8,317
+     - 1.08
      - 48%
-     - 0.355
-     - 0.046
-     - -0.124
+     - 0.713
+     - 0.221
+     - 0.377
      - 0
      - 0
-     - 141
-     - miss, hold at the slow corner
+     - 60
+     - pass
+   * - cec_coef_store
+     - whole, 16 macros
+     - 1b8faf9
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - 63
+     - not finished, stopped in the detailed router's pin access
    * - cec_afe_if
      - whole, 6 macros
      - 8b04130
@@ -938,19 +954,44 @@ registered in the unit from the scheduler's request a cycle ahead, and writes
 pass through a register (see Timing fixes), so no macro pin is driven from a
 port.
 
-The new layout meets setup at both corners. The worst path is now the input
-``fbw_valid`` into the enables of the write register (0.355 ns), and no port
-path into a macro is left. It misses hold at the slow corner by 0.124 ns, from
-the write register to the data pins of the state macros. The macros' hold
-time is 0.98 ns at the slow corner against 0.34 ns at the fast corner, and
-hold repair, which works on global-route parasitics, had left a worst hold
-slack of 0.205 ns after global routing. The extracted layout lost 0.33 ns of
-that at the slow corner and 0.16 ns at the fast corner. ``syn/pnr.mk``
-therefore raises the hold margin of the macro units to 0.5 ns. No run has
-used that margin yet.
+The first layout of this RTL (commit 4fa843a, 7,228 cells, 141 minutes at a
+load of 30 to 38) met setup but missed hold at the slow corner by 0.124 ns,
+from the write register to the data pins of the state macros, whose hold
+time there is 0.96 to 0.99 ns in these runs against at most 0.34 ns at the
+fast corner. Hold repair had left a worst hold slack
+of 0.205 ns after global routing, and the extracted layout lost 0.33 ns of
+that at the slow corner. ``syn/pnr.mk`` therefore raises the hold margin of
+the macro units to 0.5 ns, and the run in the table is the first with that
+margin. It passes at both corners, and its worst hold paths are the same
+kind as before, from the write register to a macro data pin (0.377 ns, slow
+corner) and from the read port register to a macro read address (0.221 ns,
+fast corner).
 
-The earlier feedback state run was the third. The first two used the flow's
-macro placer and were stopped in global routing, which still overflowed in
+Hold repair does work on the slow corner. We timed this run's databases by
+hand at both corners, with the parasitics that each step uses. After clock
+tree synthesis (``4_1_cts.odb``, placement parasitics) the worst hold slack
+was 0.525 ns at the slow corner and 0.499 ns at the fast corner, both at the
+margin. After global routing (``5_1_grt.odb``) it was 0.716 and 0.499 ns,
+against 0.377 and 0.221 ns in the extracted layout. Most of
+the loss is in the clock tree. On the worst slow-corner path of each, the
+estimate put 1.35 ns of clock latency on the macro and 1.56 ns on the write
+register, and the extracted layout 0.94 and 0.96 ns, so the 0.2 ns by which
+the register's clock came later, which helps hold, is gone. The data path
+from the register's clock pin to the macro pin also shrank, from 1.50 to
+1.32 ns. The global-route estimate gives the long wires of this unit more
+capacitance than extraction finds, and on a macro pin this is optimistic for
+hold. A margin of 0.5 ns covers it here with 0.38 ns left.
+
+Setup is met with 0.713 ns of slack at the slow corner, against 0.355 ns in
+the first run. The worst path is still the input ``fbw_valid`` into the
+write register, and it carries four hold delay cells (3.8 ns). The inputs'
+minimum delay of 0.1 ns assumes a sending flop with no clock latency, while
+the unit's registers see 0.5 to 0.95 ns of clock latency (fast and slow
+corner), so hold repair delays every input path into a register. Whether a layout of the engine, where both flops sit
+on one clock tree, would need these cells was not measured.
+
+Before the read address was registered, the unit was run three times. The
+first two used the flow's macro placer and were stopped in global routing, which still overflowed in
 the channels after 30 extra iterations. The third stopped after 7 minutes in
 clock tree synthesis at the buffer limit described above and was started
 again with the limit raised, so its 47 minutes include that segment.
@@ -966,8 +1007,27 @@ and the third run placed the macros as above with routability driven
 placement off. That run finished detailed routing with no violation and no
 antenna fault after three rounds of antenna repair. Its sign-off timing has
 no negative slack at either corner, but the worst hold slack at the fast
-corner (0.059 ns) is below the 0.2 ns margin that hold repair aims at. It has
-not been laid out again on the current RTL.
+corner (0.059 ns) is below the 0.2 ns margin that hold repair aims at.
+
+The run on the current RTL, with the 0.5 ns hold margin, reached detailed
+routing. After clock tree synthesis hold repair found 1,243 endpoints below
+the margin and put in 3,078 delay cells. Most of the endpoints that its log
+lists are the registers that take inputs (``wb_words_reg`` for the
+write-back words, ``meta1_reg`` for the read requests), for the reason given
+for the feedback state unit, and the rest are macro address and data pins.
+Global routing had no overflow, and its
+repair resized one driver of a bank's ``A_MEN`` pin, which was 0.103 ns
+short of setup, and added two hold buffers. On the global-route database
+(11,836 cells, 1.44 mm², 47% utilization) we timed by hand 0.323 ns of
+worst setup slack at the slow corner and 0.721 and 0.482 ns of worst hold
+slack at the slow and fast corners. Global routing took 35 of the run's 63
+minutes, most of it in pin access, and we stopped the run after about 10
+minutes in the detailed router's own pin access, because it could not have
+finished by our deadline. It has no sign-off figures and counts as not
+finished. The feedback state unit's extracted layout lost 0.34 ns of hold
+slack at the slow corner and 0.28 ns at the fast corner against the same
+estimate. A like loss here would leave about 0.2 ns at both corners, but
+that was not measured.
 
 AFE interface
 ^^^^^^^^^^^^^
@@ -988,14 +1048,14 @@ Units not laid out
 ~~~~~~~~~~~~~~~~~~
 
 The units below have no finished layout on the current RTL, or only in part.
-A macro unit took two to three hours on the shared machine, against under an
-hour for the same unit on a quieter one.
+A macro unit took one to three hours on the shared machine, depending on its
+load.
 
 =============== ======== ================================================================
 Unit            Cells    State
 =============== ======== ================================================================
 cec_afe_if      12,212   not finished, see AFE interface above
-cec_coef_store  4,006    finished on the earlier RTL only, not run again for lack of time
+cec_coef_store  4,006    not finished, see Coefficient store above
 cec_hist_store  16,645   not run
 cec_loops       15,061   not run
 cec_out_mon     20,879   not run
@@ -1109,9 +1169,10 @@ is the flow's wall time, without the sign-off report.
 Known limits
 ------------
 
-* On the current RTL the row sequencer and one submodule of the array
-  (``cec_ff_sum``) pass, and the feedback state unit misses hold at the slow
-  corner. The coefficient store passed on the earlier RTL only. No KLayout DRC or LVS has been run on the
+* On the current RTL the row sequencer, the feedback state unit and one
+  submodule of the array (``cec_ff_sum``) pass. The coefficient store passed
+  on the earlier RTL only, and its run on the current RTL was stopped in
+  detailed routing. No KLayout DRC or LVS has been run on the
   layouts, so the DRC figures are those of the detailed router.
 * The macro power grid was checked for connectivity only
   (``check_power_grid`` on ``VDD`` and ``VSS``). The PDN step also warns
