@@ -789,8 +789,9 @@ below. A submodule row names its unit and the submodule. Each submodule is
 laid out once, although the unit holds several copies.
 
 The runs below are of the current RTL, each from a clean tree at the commit
-given (``cec_afe_if`` is the same at both commits), on a machine shared with other layout runs and simulations (load
-average 30 to 38 on six cores), with ``NUM_CORES=2``.
+given (``cec_afe_if`` is the same at both commits), on a machine shared with other layout runs and simulations, with
+``NUM_CORES=2``. The load average was 30 to 38 on six cores, except for the
+scheduler's run, which had 10 to 16 on eight cores.
 
 .. list-table::
    :header-rows: 1
@@ -835,6 +836,19 @@ average 30 to 38 on six cores), with ``NUM_CORES=2``.
      -
      - 179
      - not finished, stopped in the detailed router's pin access
+   * - cec_sched
+     - whole
+     - 1b8faf9
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - 127
+     - not finished, stopped in detailed routing
    * - cec_row_seq
      - whole
      - 4fa843a
@@ -996,8 +1010,8 @@ cec_afe_if      12,212   not finished, see AFE interface above
 cec_coef_store  4,006    finished on the earlier RTL only, not run again for lack of time
 cec_hist_store  16,645   not run
 cec_loops       15,061   not run
-cec_out_mon     20,879   not run
-cec_sched       33,979   whole, not finished, in detailed routing at the deadline
+cec_out_mon     20,879   not run, the scheduler's run took the machine time
+cec_sched       33,602   whole, not finished in two runs, see below
 cec_mon         54,812   ``cec_mon_phase`` stopped in synthesis, the others not run (its
                          submodules are ``cec_mon_phase``, ``cec_mon_power`` and
                          ``cec_mon_square``)
@@ -1021,15 +1035,30 @@ the block buffer read would need a read a cycle earlier from control and from
 the history store.
 
 The scheduler was 3% over the limit until its block counters moved into a
-table (see Per-port state), and it now fits the limit whole. Its cell count above
-is that of the layout run's own synthesis, which flattens the unit. That run
-(``make pnr UNIT=cec_sched NUM_CORES=2``) placed the unit at 43% utilization
-on a design area of 0.559 mm², and after global routing the flow reported a
-worst setup slack of +0.12 ns and no negative slack. We stopped the run in
-the pin access of detailed routing after 2 h 17 min on the shared machine,
-at a load of about 30, because it could not finish by the deadline, so it has
-no sign-off figures. ``make pnr-check`` fails it as not finished at step
-``5_2_route``, and the ``cec_mon_phase`` run at step ``1_2_yosys``.
+table (see Per-port state), and it now fits the limit whole. Its cell count
+above is that of the second layout run's own synthesis, which flattens the
+unit. Neither of its two runs (``make pnr UNIT=cec_sched NUM_CORES=2``)
+finished. The first was stopped in the pin access of detailed routing after
+2 h 17 min, at a load of about 30 on six cores.
+
+The second run, at commit 1b8faf9, placed the unit at 43% utilization on a
+design area of 0.557 mm² (35,490 cells after global routing) and routed it
+globally with no overflow. The flow then reported +0.14 ns of setup slack
+and +0.20 ns of hold slack. The worst path runs from the input
+``per_rd_data[3]`` into a queue entry (``g_port[39].u_port.entry0_reg[19]``)
+through 15 logic cells, three buffers and five delay cells of about 3.3 ns
+in all. Hold
+repair put those delay cells there because the input's minimum delay of
+0.1 ns arrives about 1.2 ns ahead of the propagated clock at the queue
+flops. The worst path between registers has 1.10 ns of slack. Pin access
+took 32 minutes in global routing, and detailed routing ran it again from
+the start, which took 53 minutes. We stopped the run after 127 minutes, when
+the first iteration of detailed routing had reached 10% with no violation,
+because it could not have finished by the deadline. It has no sign-off
+figures, and ``make pnr-check`` fails it because its flow stopped. It fails
+the ``cec_mon_phase`` run as not finished at step ``1_2_yosys``.
+The output unit was not run, because layouts run one at a time and the
+scheduler's run took the time we had.
 
 The monitors and control are to be laid out as their submodules, each as the
 unit instantiates it. ``cec_mon_phase`` holds ``cec_mon_power`` and

@@ -177,7 +177,8 @@ every run and prints the commit it was made from. What has been laid out:
 | cec_coef_store | whole with its 16 macros | before the descriptor grew by seven bits | routed, no DRC violation, setup +0.424 ns slow, hold +0.059 ns fast |
 | cec_afe_if | the whole unit was started | current | not finished, stopped in detailed routing |
 | cec_fb_slicer | `cec_fb_capture` was started | current | not finished, stopped in detailed routing |
-| cec_sched | whole, after its block counters moved into a table | current | not finished, stopped in detailed routing (+0.12 ns setup after global routing) |
+| cec_sched | whole, after its block counters moved into a table | current | not finished in two runs, both stopped in detailed routing (+0.14 ns setup and +0.20 ns hold after global routing) |
+| cec_out_mon | nothing | | not run, for lack of machine time |
 | cec_mon | `cec_mon_phase` was started | current | not finished, stopped in synthesis |
 | cec_ctrl | `cec_ctrl_div` alone, at its default 24-bit numerator (25 in the unit) | current | routed, no DRC violation, setup +4.709 ns slow, hold +0.202 ns fast (pass) |
 | every other unit | nothing | | not run, see the physical design document |
@@ -326,8 +327,10 @@ before the mutants.
   unit and AFE interface still drive macro pins from input ports. Of the
   units above 40,000 cells only `cec_ff_sum` has been laid out, and the run
   of `cec_fb_capture` was stopped in detailed routing. The scheduler now fits
-  whole (33,979 cells in its layout run), but that run was stopped in
-  detailed routing, and the run of `cec_mon_phase` was stopped in synthesis.
+  whole (33,602 cells in its layout run), but both of its runs were stopped
+  in detailed routing, the second after global routing had left +0.14 ns of
+  setup slack on the input `per_rd_data`. The output unit has not been laid
+  out, and the run of `cec_mon_phase` was stopped in synthesis.
   The other submodules named in the physical design document were not run. No KLayout DRC or LVS
   and no IR-drop analysis were run.
 * The whole-engine synthesis figures and the gate-level runs are not of the
