@@ -30,7 +30,9 @@ export CCACHE_DIR ?= $(CURDIR)/$(BUILD)/ccache
 export CCACHE_BASEDIR ?= $(CURDIR)
 endif
 
-# Every simulation run writes its own coverage data, named after its make target
+# Every simulation run writes its own coverage data, named after its make target.
+# A testbench built with coverage and run without the file name writes
+# coverage.dat into the working folder, so no run may leave it out.
 COV_DIR := $(BUILD)/cov
 COV_FILE = +verilator+coverage+file+$(COV_DIR)/$@.dat
 
@@ -203,7 +205,8 @@ echo-rtl: tb-build
 BRINGUP_FULL := bringup longrun loopstep
 
 $(addsuffix -full,$(BRINGUP_FULL)): %-full: tb-build
-	$(BUILD)/top/cec_tb +test=$* +full +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED)
+	@mkdir -p $(COV_DIR)
+	$(BUILD)/top/cec_tb +test=$* +full +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED) $(COV_FILE)
 
 # Synthesis and pre-layout timing of one unit
 UNIT ?= cec_top
@@ -243,7 +246,8 @@ $(BUILD)/netlist-top/cec_tb: $(BUILD)/netlist/cec_top_gates.v $(MACRO_MODELS) $(
 netlist-engine-build: netlist-fresh $(BUILD)/netlist-top/cec_tb
 
 netlist-engine: netlist-engine-build
-	$(BUILD)/netlist-top/cec_tb +test=smoke +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED)
+	@mkdir -p $(COV_DIR)
+	$(BUILD)/netlist-top/cec_tb +test=smoke +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED) $(COV_FILE)
 
 # The whole engine does not verilate within 12 GB, so the smoke test runs unit
 # by unit: each unit's part of the same netlist in the RTL top, which uses the
