@@ -45,8 +45,8 @@ module cec_ctrl_chk #(
 
   // Properties of the formal proof, run in simulation. Regions are recomputed here
   // from the tap lengths and base of every accepted configuration.
-  logic [BASE_W-1:0] f_unit[2*PORTS];
-  logic [ END_W-1:0] f_end [2*PORTS];
+  logic [2*PORTS-1:0][BASE_W-1:0] f_unit;
+  logic [2*PORTS-1:0][ END_W-1:0] f_end;
   logic [`CEC_LOAD_W-1:0] f_term_new[PORTS];
   logic [`CEC_LOAD_W-1:0] f_term_old[PORTS];
   logic [BASE_W-1:0] f_cand_unit;
@@ -87,9 +87,11 @@ module cec_ctrl_chk #(
     end
   end
 
+  // These loops compare every pair of the 96 regions. They run at time zero and
+  // on a change of their inputs, as always_comb would, and not in every cycle.
   logic f_region_wrong;
   logic f_regions_meet;
-  always_comb begin
+  always begin
     f_region_wrong = 1'b0;
     f_regions_meet = 1'b0;
     for (int i = 0; i < 2 * PORTS; i++) begin
@@ -104,6 +106,7 @@ module cec_ctrl_chk #(
         end
       end
     end
+    @(live or base or region_end or f_unit or f_end);
   end
 
   f_region_kept :
@@ -206,9 +209,9 @@ module cec_ctrl_chk #(
   ap_load_trails :
   assert property (@(posedge clk) disable iff (rst) ##2 load_value == $past(load_now, 2));
 
-  // Reserved regions of different ports never overlap
+  // Reserved regions of different ports never overlap, checked on a change as above
   logic regions_meet;
-  always_comb begin
+  always begin
     regions_meet = 1'b0;
     for (int i = 0; i < 2 * PORTS; i++) begin
       for (int j = i + 1; j < 2 * PORTS; j++) begin
@@ -219,6 +222,7 @@ module cec_ctrl_chk #(
         end
       end
     end
+    @(live or base or region_end);
   end
 
   ap_regions_apart :

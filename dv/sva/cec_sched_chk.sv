@@ -58,6 +58,7 @@ module cec_sched_chk #(
   logic        [      FORMAL_PORTS-1:0] formal_done;
   logic        [      FORMAL_PORTS-1:0] formal_eligible;
   logic        [      FORMAL_PORTS-1:0] formal_earliest;
+  int                                   formal_first;
   logic        [      FORMAL_PORTS-1:0] formal_earliest_pipe[FORMAL_PICK_LEAD];
   logic                                 formal_head_ok;
   logic                                 formal_room_ok;
@@ -75,15 +76,17 @@ module cec_sched_chk #(
       formal_eligible[p] = formal_count[p] != 0 && !formal_cool[p] && !formal_issue[p] &&
           formal_deadline[p][0] >= formal_cycle + 2;
     end
+    // The proof compares every pair of ports. Their order by deadline, then port
+    // number, is total, so one scan for the first eligible port marks the same port.
+    formal_earliest = '0;
+    formal_first = -1;
     for (int p = 0; p < FORMAL_PORTS; p++) begin
-      formal_earliest[p] = formal_eligible[p];
-      for (int q = 0; q < FORMAL_PORTS; q++) begin
-        if (q != p && formal_eligible[q] && (formal_deadline[q][0] < formal_deadline[p][0] ||
-            (formal_deadline[q][0] == formal_deadline[p][0] && q < p))) begin
-          formal_earliest[p] = 1'b0;
-        end
+      if (formal_eligible[p] && (formal_first < 0 ||
+          formal_deadline[p][0] < formal_deadline[formal_first][0])) begin
+        formal_first = p;
       end
     end
+    if (formal_first >= 0) formal_earliest[formal_first] = 1'b1;
     formal_head_ok = 1'b1;
     formal_deadline_ok = 1'b1;
     formal_cool_ok = 1'b1;
