@@ -179,7 +179,8 @@ Tests
 Every test is run by ``make test``. The three bring-up tests shorten the first
 two steps of the bring-up, where the specification asks for 8,192 blocks of
 equalizer acquisition and 60,000 symbols (7,500 blocks) of echo training, so
-that each takes 12 to 21 minutes of CPU on a loaded machine:
+that each takes a few minutes of CPU (425 s for ``make top-bringup`` on a
+loaded machine):
 
 ============= ================ ===============
 Test          Step 1 (blocks)  Step 2 (blocks)
@@ -626,6 +627,15 @@ drives the unit's inputs the way its neighbours do and states the properties as
 immediate assertions. Every property also has a concurrent mirror in the
 unit's bound checker, so the simulation tests check it at full size.
 
+Two mirrors compute the same values as their proofs in a cheaper form, because
+at full size they took most of the top-level simulation time. The scheduler
+checker finds the earliest eligible port in one scan, keeping the lower port
+on a tie, where the proof compares every pair of ports. The control checker
+compares every pair of its 96 reserved regions only at time zero and when an
+input of the comparison changes, where always_comb would evaluate them in
+every cycle. ``make top-bringup`` took 425 s of CPU with them against 1,383 s
+before, with the same output and coverage data.
+
 All three proofs are bounded. We first ran the scheduler unbounded with abc
 pdr, at 4 ports and 7- or 8-bit timestamps, once with every property and once
 with the queue properties alone. Neither closed within ten to fifteen minutes
@@ -986,7 +996,10 @@ no toggle coverage). ``dv/coverage/cec_cov.vlt`` turns the line and branch
 points off in every file under ``dv/``, so only the RTL carries them, while the
 checkers' cover properties stay. ``make test`` therefore collects the coverage
 as it runs the tests. Each simulation writes its own data file, named after its
-make target (``build/cov/top-commit.dat``). The C-model tests write none.
+make target (``build/cov/top-commit.dat``). The C-model tests write none. The
+runs outside CI (``make bringup-full``, ``make netlist-engine``) name their file
+in the same way, because a testbench built with coverage and started without a
+file name writes ``coverage.dat`` into the working folder.
 
 ``make coverage`` uses the data of the last ``make test`` and runs it first if
 its test list (``build/logs/tests.txt``) is missing. ``scripts/coverage.py``

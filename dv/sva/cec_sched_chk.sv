@@ -76,8 +76,8 @@ module cec_sched_chk #(
       formal_eligible[p] = formal_count[p] != 0 && !formal_cool[p] && !formal_issue[p] &&
           formal_deadline[p][0] >= formal_cycle + 2;
     end
-    // The proof compares every pair of ports. Their order by deadline, then port
-    // number, is total, so one scan for the first eligible port marks the same port.
+    // The proof compares every pair of ports. Their order by deadline, then port number,
+    // is total, so one scan keeping the earliest deadline (lowest port on a tie) agrees.
     formal_earliest = '0;
     formal_first = -1;
     for (int p = 0; p < FORMAL_PORTS; p++) begin
