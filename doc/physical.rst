@@ -789,8 +789,9 @@ below. A submodule row names its unit and the submodule. Each submodule is
 laid out once, although the unit holds several copies.
 
 The runs below are of the current RTL, each from a clean tree at the commit
-given (``cec_afe_if`` is the same at both commits), on a machine shared with other layout runs and simulations (load
-average 30 to 38 on six cores), with ``NUM_CORES=2``.
+given (``cec_afe_if`` is the same at both commits), on a machine shared with other layout runs and simulations, with
+``NUM_CORES=2``. The load average was 30 to 38 on six cores, except for the
+run of ``cec_fb_capture``, which ran at a load of 10 to 19 on eight cores.
 
 .. list-table::
    :header-rows: 1
@@ -848,6 +849,37 @@ average 30 to 38 on six cores), with ``NUM_CORES=2``.
      - 0
      - 36
      - pass
+   * - cec_fb_slicer
+     - ``cec_fb_capture`` (one of 2)
+     - 1b8faf9
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - 134
+     - not finished, stopped in antenna repair after detailed routing
+       reached no violation
+
+The second run of ``cec_fb_capture`` reached detailed routing after 29
+minutes. The router left 11,377 violations after its first iteration, most of
+them Metal2 shorts and spacing, and 6,239, 5,654 and 1,574 after the next
+three, each of which took 15 to 20 minutes. The later iterations were quick,
+and the tenth left no violation. The antenna check then found two antenna
+violations, and we stopped the run at the deadline in the repair that
+follows, so it has no sign-off figures and ``make pnr-check`` fails it. Global routing had used 15% of the
+routing resources with no overflow and reported a setup slack of 0.64 ns.
+Synthesis gave 8,073 cells, and hold repair at clock tree synthesis added
+1,212 buffers for 1,080 endpoints, which raised the utilization from 44% to
+52%. Of these buffers, 507 are in chains that start at an input port. The
+inputs have a minimum delay of 0.1 ns against a clock that reaches the flops
+about 0.5 ns later, so each registered input bit needs a delay of its own in
+this run. Inside the feedback unit the driving flops sit on the same clock
+tree, so we expect most of these buffers to be left out there, but no layout
+of the whole unit has shown it.
 
 The runs below were made on the RTL before the slot descriptor and the
 configuration word grew by seven bits, and before the feedback state fix.
@@ -1071,9 +1103,9 @@ same parameters.
        lane count of ``cec_ff_array``
    * - cec_fb_slicer
      - nothing
-     - ``cec_fb_capture`` (about 6,800 cells), stopped in detailed routing,
-       and ``cec_fb_phase`` (about 30,500 cells), not run for lack of machine
-       time
+     - ``cec_fb_capture`` (about 6,800 cells), stopped twice, in detailed
+       routing and in antenna repair, and ``cec_fb_phase`` (about 30,500 cells), not run for lack of
+       machine time
      - the cycle parity and the merge of the two phases' outputs in
        ``cec_fb_slicer``
    * - cec_adapt
@@ -1084,16 +1116,13 @@ same parameters.
        and ``cec_adapt_exit``, none run for lack of machine time
      - nothing but wiring, since ``cec_adapt`` holds no logic of its own
 
-The run of ``cec_fb_capture`` was stopped after 84 minutes, because it could
-not have finished in the time we had left. It
-had been placed at 52% utilization with 0.86 ns of setup slack after clock
-tree synthesis, and its detailed routing was 60% through the first iteration
-with 4,568 violations, at a rate that would have needed well over another
-hour. ``cec_ff_sum`` took 117 minutes, of which an hour was detailed routing
-(five iterations, from 2,493 violations to none), on a machine whose load
-average stayed between 23 and 43 on six cores. On that machine the other
-submodule runs could not have finished in the time left either, so they were
-not started.
+The first run of ``cec_fb_capture`` was stopped after 84 minutes, 60% through
+the first iteration of detailed routing with 4,568 violations, on a machine
+whose load average stayed between 23 and 43 on six cores. The second run is in
+the table of runs below. ``cec_ff_sum`` took 117 minutes on that machine, of
+which an hour was detailed routing (five iterations, from 2,493 violations to
+none). The other submodules have not been started, because no session had the
+machine time left for them.
 
 Every figure in the table was measured by ``make pnr UNIT=<unit>`` and read
 by ``make pnr-check``. The cell count is the final instance count without

@@ -176,7 +176,7 @@ every run and prints the commit it was made from. What has been laid out:
 | cec_row_seq | whole | current | routed, no DRC violation, setup +0.716 ns slow, hold +0.194 ns fast and +0.390 ns slow (pass) |
 | cec_coef_store | whole with its 16 macros | before the descriptor grew by seven bits | routed, no DRC violation, setup +0.424 ns slow, hold +0.059 ns fast |
 | cec_afe_if | the whole unit was started | current | not finished, stopped in detailed routing |
-| cec_fb_slicer | `cec_fb_capture` was started | current | not finished, stopped in detailed routing |
+| cec_fb_slicer | `cec_fb_capture` was started twice | current | not finished, the first run stopped in detailed routing, the second in antenna repair after detailed routing reached no violation |
 | cec_sched | whole, after its block counters moved into a table | current | not finished, stopped in detailed routing (+0.12 ns setup after global routing) |
 | cec_mon | `cec_mon_phase` was started | current | not finished, stopped in synthesis |
 | cec_ctrl | `cec_ctrl_div` alone, at its default 24-bit numerator (25 in the unit) | current | routed, no DRC violation, setup +4.709 ns slow, hold +0.202 ns fast (pass) |
@@ -324,8 +324,12 @@ before the mutants.
   buffer macro. The row sequencer passes. The history store, loops unit and
   coefficient store have no layout of the current RTL, and the history store, loops
   unit and AFE interface still drive macro pins from input ports. Of the
-  units above 40,000 cells only `cec_ff_sum` has been laid out, and the run
-  of `cec_fb_capture` was stopped in detailed routing. The scheduler now fits
+  units above 40,000 cells only `cec_ff_sum` has been laid out. Both runs
+  of `cec_fb_capture` were stopped unfinished, the second after 134 minutes
+  in antenna repair, once detailed routing had reached no violation. Its hold
+  repair added 1,212
+  buffers, many of them on input ports whose minimum delay does not include
+  the clock tree. The scheduler now fits
   whole (33,979 cells in its layout run), but that run was stopped in
   detailed routing, and the run of `cec_mon_phase` was stopped in synthesis.
   The other submodules named in the physical design document were not run. No KLayout DRC or LVS
