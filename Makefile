@@ -201,7 +201,7 @@ echo-rtl: tb-build
 	$(BUILD)/top/cec_tb +test=echo +symbols=60000 +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED) \
 		$(COV_FILE)
 
-# Bring-up, long run and step tests at the specification's lengths (25 minutes to an hour each)
+# Bring-up, long run and step tests at the specification's lengths
 BRINGUP_FULL := bringup longrun loopstep
 
 $(addsuffix -full,$(BRINGUP_FULL)): %-full: tb-build

@@ -469,8 +469,8 @@ fix marked open is named but not yet made.
      - A far-end rise of 3 dB on the 300 m loop at PAM-4, where echo and far
        end peak at 0.9 of full scale. About 6% of the blocks clip, and the MSE
        stays 1.6 dB above its level before the step (``make loop-run``, last
-       10,240 blocks) and 2.63 dB in ``make loopstep-full`` (run before the
-       hysteresis of L-20). AFE_GAIN_ON in
+       10,240 blocks) and 1.58 dB in ``make loopstep-full`` (2.63 dB before
+       the hysteresis of L-20). AFE_GAIN_ON in
        step 3 steps the AFE down twice, but the compensation scales the
        samples back to the gain at enable, where they clamp at full scale and
        mark the block CLIP as before (1,244 clipped blocks against 1,240 with

@@ -198,7 +198,8 @@ loopstep      1,024            1,536
 The long-run and step tests check data mode, so they take shorter steps, after
 which their ports still end training above 60 dB. ``make bringup-full``, ``make longrun-full``
 and ``make loopstep-full`` run all three at the specification's lengths outside
-CI (more than an hour each). Any length can be set with
+CI (67 to 109 minutes of CPU each, measured before two checkers were made
+cheaper). Any length can be set with
 ``+equalizer_blocks=N`` and ``+train_blocks=N``. The smoke test takes ``+freeze=N`` to
 choose which filters adapt (7, all frozen, by default), the random test
 takes ``+rounds=N`` and ``+round_cycles=N`` (3 rounds of 120,000 cycles by

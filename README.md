@@ -118,8 +118,8 @@ and verification documents describe them.
 | Data mode after bring-up, 1 port PAM-4 on the 1,200 m loop, 2,048 blocks | no decision error, PHASE_POS means within one step | none in 14,336 symbols, means -1.00 to 0, 2 commands, MSE 179,772 (+2.5 dB over the formula's 100,691, misses 2 dB, within the test's 3 dB) | `make top-longrun` |
 | Data mode for 20,480 blocks after bring-up, 1 port PAM-4 on the 1,200 m loop | no decision error, PHASE_POS 256-block means within one step, at most one phase command per 500 blocks on average, 4,096-block MSE means within 1 dB (our figure) | no error in 161,792 symbols, means 0.00 to 1.00, 30 phase commands, MSE 83,996 (0.78 dB under the formula's 100,691), largest change of the 4,096-block MSE means 0.78 dB, residual echo 42.12 dB below the echo, echo training 64.47 dB over APB and 71.40 dB by the testbench, every beat bit-exact | `make longrun-full` |
 | Phase step of 4 late or early, PAM-4 | PHASE_POS means back within one step by block 1,024 | within one step from block 1,024 to 2,047 on both ports (-5.00 to -4.00 and 4.00 to 4.61) | `make top-loopstep` |
-| Phase step of 4 late or early after 20,480 data blocks, PAM-4, 2 ports | PHASE_POS means back within one step by block 1,024, MSE within 1 dB from block 2,816 | before the hysteresis of the timing loop: within one step; MSE -27.26 to -26.89 dB and -26.56 to -27.29 dB; the run on the current RTL has not finished | `make loopstep-full` |
-| Far-end level step of -3 dB and +3 dB after 20,480 data blocks, PAM-4 | MSE within 1 dB from block 1,536 | before the hysteresis of the timing loop: -28.83 to -29.13 dB (-3 dB step); -27.93 to -25.30 dB on the 300 m loop (+3 dB step, misses, the step clips the samples); the run on the current RTL has not finished | `make loopstep-full` |
+| Phase step of 4 late or early after 20,480 data blocks, PAM-4, 2 ports | PHASE_POS means back within one step by block 1,024, MSE within 1 dB from block 2,816 | within one step from block 1,024 (means -4.00 to -3.00 and 4.00 to 5.00, around locks at -3 and 4); MSE -27.03 dB before and -27.46 dB after, -27.29 dB and -27.02 dB; every beat bit-exact | `make loopstep-full` |
+| Far-end level step of -3 dB and +3 dB after 20,480 data blocks, PAM-4 | MSE within 1 dB from block 1,536 | -28.77 dB before and -29.62 dB after (-3 dB step); -27.43 dB before and -25.85 dB after on the 300 m loop (+3 dB step, 1.58 dB, misses, 509 blocks clipped); every beat bit-exact | `make loopstep-full` |
 
 The residual echo z is not visible at the engine's ports, so the RTL echo figure
 is computed from the model's z for each block. It stands because every output
@@ -288,20 +288,18 @@ builds.
   within the tests' own 3 dB, and in the step test the port stepped down by 3 dB shows its
   residual echo 39.63 dB below the echo before the step, which that test
   prints but does not check.
-* At full length, before the hysteresis of the timing loop and with echo
-  training stopped at the first reading of 60 dB, `make longrun-full` failed
-  on its phase-command count (45 commands in 20,480 data blocks, against the
-  specification's one per 500 blocks on average, which allows 41), with no
-  decision error and every beat bit-exact, and `make loopstep-full` failed on
-  the +3 dB far-end step on the 300 m loop, whose MSE ended 2.63 dB above its
-  level before the step. That step clips 250 blocks at full scale, because the
-  plant scales echo plus far end to a 0.9 peak, above the 0.7 that the
-  datapath document's level-step figures assume. Turning the AFE gain loop on
-  in data mode does not help, because the compensation clamps the samples at
-  the gain at enable (design review L-23). Both runs were started again on the
-  RTL with the hysteresis, and `make bringup-full` (with the fixed 7,500-block
-  training, before the hysteresis) was started too. None had finished when
-  this release was written, on a machine loaded about five times over.
+* At full length `make loopstep-full` fails on the +3 dB far-end step on the
+  300 m loop, whose MSE ends 1.58 dB above its level before the step (2.63 dB
+  before the hysteresis of the timing loop). That step clips 509 blocks at
+  full scale, because the plant scales echo plus far end to a 0.9 peak, above
+  the 0.7 that the datapath document's level-step figures assume. Turning the
+  AFE gain loop on in data mode does not help, because the compensation
+  clamps the samples at the gain at enable (design review L-23). The phase
+  steps and the -3 dB step pass, and `make longrun-full` passes. `make
+  bringup-full` fails as its row above gives (residual echo of two ports in
+  data mode and the MSE of the PAM-16 port). The three full-length runs took
+  67 to 109 minutes of CPU each, with seed 1 only and before two checkers
+  were made cheaper.
   The MSE tolerance of 3 dB around the datapath formula and the drift limit of
   1 dB between 4,096-block means are the testbench's own.
 * Layout (`make pnr`) covers only part of the engine, and `make pnr-check`
