@@ -55,6 +55,8 @@ module cec_sched_tb;
   logic [  `CEC_NUM_PORTS-1:0] port_active;
   logic                        credit_take;
   logic                        gap_ack;
+  logic                        slot_rd_valid;
+  logic [     `CEC_PORT_W-1:0] slot_rd_port;
 
   // Output unit
   logic                        beat_valid;
@@ -150,7 +152,9 @@ module cec_sched_tb;
       .overrun_port  (overrun_port),
       .port_active   (port_active),
       .credit_take   (credit_take),
-      .gap_ack       (gap_ack)
+      .gap_ack       (gap_ack),
+      .slot_rd_valid (slot_rd_valid),
+      .slot_rd_port  (slot_rd_port)
   );
 
   // Model state
@@ -1169,6 +1173,44 @@ module cec_sched_tb;
     end_test("stop and re-enable", stat_discarded > 0);
   endtask
 
+  // Stop on the block-counter write
+  // A port's counter word is written in the cycle after its issue decision,
+  // which is the decision cycle's slot_rd_valid plus one. The stop is placed
+  // offset cycles after the decision, and at offset 1 it meets the write, so
+  // the re-enabled port must still start from block 0. Every trial must see
+  // the slot in the cycle after the read request, or the stop missed its aim.
+  task automatic test_stop_on_counter_write(input int offset);
+    localparam int TRIALS = 30;
+    localparam int PORT = 4;
+    string name = $sformatf("stop at issue decision plus %0d", offset);
+    int    aimed = 0;
+
+    begin_test(name);
+    set_port(PORT, 1024, 12, 16, 2, 2, 16 * 4);
+    set_port(6, 1024, 86, 86, 1, 0, 16 * 6);
+    set_port(8, 1024, 86, 86, 1, 0, 16 * 8);
+    enable_all();
+    run(3000);
+    for (int trial = 0; trial < TRIALS; trial++) begin
+      do step(); while (!(slot_rd_valid && slot_rd_port == PORT));
+      for (int k = 1; k <= offset; k++) begin
+        if (k == offset) stop_request = PORT;
+        step();
+        if (k == 1 && slot_valid && issue_port == PORT && !slot_desc[`CEC_DESC_HIST_ONLY]) aimed++;
+      end
+
+      repeat (20) step();
+      port_run[PORT] = 1'b1;
+      symbols[PORT] = 0;
+      blocks[PORT] = 0;
+      next_symbol16[PORT] = cycle * 16 + 16 * $urandom_range(0, 300);
+      run($urandom_range(600, 3000));
+    end
+    drain();
+    $display("     %0d of %0d stops placed after an issue decision", aimed, TRIALS);
+    end_test(name, aimed == TRIALS);
+  endtask
+
   // Push and pop in one cycle on a queue holding one block
   // At PERIOD 2056 the eighth symbol of a block lands 20 cycles before the
   // waiting block's deadline on most blocks. The credit is held low until a
@@ -1279,6 +1321,7 @@ module cec_sched_tb;
     test_reference_sink();
     test_sink_stall();
     test_random_sets(16, 150000);
+    for (int offset = 1; offset <= 4; offset++) test_stop_on_counter_write(offset);
 
     $display("%0d passed, %0d failed", tests_passed, tests_failed);
     if (tests_failed != 0) $fatal(1, "scheduler unit test failed");
