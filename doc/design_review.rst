@@ -7,10 +7,12 @@ A second reading of the plan added cases R-1 to R-6, and a review of the
 timing and gain loops specification added cases L-1 to L-12, and the change of
 the timing detector and the drop count added L-13 to L-16. A review of that
 change added L-17 to L-19, and the full-length data-mode runs added L-20 to
-L-24. A fix marked open
-is named but not yet made. Each row gives the failing case, its severity, the
-fix now in the design or the reason for none, and the test or run that covers
-it.
+L-24. The move of the scheduler's block counters into a table and the
+feedback-state read requested a cycle ahead were reviewed against the RTL in
+the same way, which added A-1 and A-2, where no fault was found. A fix marked
+open is named but not yet made. Each row gives the failing case, its severity,
+the fix now in the design or the reason for none, and the test or run that
+covers it.
 
 .. list-table::
    :header-rows: 1
@@ -498,3 +500,33 @@ it.
      - ``loop_run`` with ``--seed=1`` to 6 on ``loop_g06_long.txt``
        (``--step-phase=4``) and seeds 1 to 4 on ``loop_g05_long.txt`` and
        ``loop_g06_long.txt`` (``--step-db=-3``), double model
+   * - A-1
+     - The scheduler's block counters sit in a 48 x 34 table that is written
+       in the cycle after the issue decision. A stop of the port one, two,
+       three or four cycles after the decision, the first in the write cycle,
+       was followed by a re-enable from block 0. The stop clears the port's
+       valid bit ahead of the write, so the first block after the re-enable
+       reads a zero word. In the write cycle the table is also read for the
+       pick one cycle old, which is often the issued port, and returns the old
+       word. The decision that could take it falls in the port's cool-down,
+       which lasts until ``post_done_valid``.
+     - none
+     - No change.
+     - ``make unit-sched``, tests "stop at issue decision plus 1" to 4 (30
+       stops each, FILL, SEQ, MOD3, GEAR_OFS and CFG_FIRST of the blocks after
+       every re-enable checked by the model);
+       ``a_counter_write`` and ``a_no_cooling`` of the scheduler checker. The
+       scheduler's formal tasks run with the table but check no counter field.
+   * - A-2
+     - The feedback-state read is requested from the scheduler's registered
+       pick in the decision cycle, before the re-check, so a pick that the
+       re-check refuses leaves a read, and that read can meet a write of the
+       same word by a block exit or a history-only job. Its data is never taken, because ``fbs_valid``
+       follows only an issued normal slot.
+     - none
+     - No change.
+     - ``a_slot_read_ahead`` of the scheduler checker in ``make unit-sched``
+       and the top-level tests; ``read_of_slot_port``, ``read_at_t0_plus_2``
+       and ``read_only_after_slot`` of the feedback-state checker in the
+       top-level tests. The feedback formal task requests the read only for an
+       issued slot, so it does not reach the refused pick.
