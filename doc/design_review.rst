@@ -514,7 +514,8 @@ covers it.
      - No change.
      - ``make unit-sched``, tests "stop at issue decision plus 1" to 4 (30
        stops each, FILL, SEQ, MOD3, GEAR_OFS and CFG_FIRST of the blocks after
-       every re-enable checked by the model);
+       every re-enable checked by the model; a copy of the scheduler whose
+       stop in the write cycle leaves the valid bit set fails the first);
        ``a_counter_write`` and ``a_no_cooling`` of the scheduler checker. The
        scheduler's formal tasks run with the table but check no counter field.
    * - A-2
