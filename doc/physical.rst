@@ -6,7 +6,7 @@ core clock. The flow takes the engine whole or one unit at a time, from one
 configuration (``syn/config.mk``) and one constraint file
 (``syn/constraint.sdc``). Layout (``make pnr``) uses the same two files with
 a few layout settings on top, and it takes one unit at a time, because the
-whole engine, about 640,000 cells, is far larger than the flow routes in a
+whole engine, about 550,000 cells, is far larger than the flow routes in a
 few hours on our build machines.
 
 Running synthesis
@@ -111,10 +111,6 @@ scheduler block counters       48 x 34       flip-flops
 output FIFO                    64 x 37       flip-flops                       
 ============================== ============= ================================ ======
 
-MODE.REF and HOLD widened both configuration arrays by seven bits, which adds
-one macro to the shadow configuration. The synthesis results below were taken
-before that change.
-
 The macros' LEF, GDS and slow, typical and fast Liberty files are taken from
 the PDK by ``syn/config.mk``. The power grid for the macros (``VDD!``,
 ``VDDARRAY!`` and ``VSS!``) belongs to layout and is not configured yet.
@@ -130,15 +126,15 @@ in their own groups (``input`` and ``output``), because they depend on the
 assumed budgets of the neighbouring units, and the ``clk`` group holds the
 paths between registers and macros inside the module.
 
-ABC buffers the logic it maps in chains of small buffers, often more buffers
-than gates, but it leaves flop outputs unbuffered. A valid or select flop
-that drives a thousand enables then shows 10 ns or more on its own output.
+ABC buffers the logic it maps in chains of small buffers, but it leaves flop
+outputs unbuffered. A valid or select flop that drives a thousand enables
+then shows 10 ns or more on its own output.
 At floorplan the flow takes buffers out of failing paths, and at placement it
 buffers high-fanout nets. The second timing run does both before layout, with
 ``remove_buffers`` and ``repair_design -pre_placement``, and it is the better
 estimate of what layout will see. The run as synthesized is kept because it
-needs no repair step to explain it. For example, the feed-forward array has
-231,633 cells after synthesis, and 119,354 of them are buffers.
+needs no repair step to explain it. In the whole engine 86,085 of the 550,000
+cells are buffers after synthesis.
 
 Hold slack before clock tree synthesis is not meaningful. The macros need up
 to 0.34 ns of hold at the fast corner, which a flop driving a macro pin
@@ -150,63 +146,85 @@ Results
 
 The whole engine is synthesized with its hierarchy kept, so that the report
 gives every unit's share, by ``SYNTH_HIERARCHICAL=1 make synth UNIT=cec_top``.
-Every figure in this section comes from that run on the RTL of commit 50d5b0d.
-The cell count includes the macros. A slack is the worst over all path groups
-at the slow corner, on data pins only and with an ideal clock.
+Every figure in this section comes from that run on the RTL of commit 1b8faf9.
+The cell count includes the macros. A setup slack is the worst over all path
+groups at the slow corner, on data pins only and with an ideal clock.
 
 ================================== ==========================================
 Figure                             Whole engine
 ================================== ==========================================
-cells                              642,331
-of which buffers                   179,382
-of which flip-flops                53,771
-SRAM macros                        63 (16 of 1P 512x32, 6 of 1P 512x64, 41 of 2P 256x32)
-area                               14.64 mm², of which 6.12 mm² macros
-setup slack as synthesized         -83.30 ns
-setup slack rebuffered             +2.28 ns (63,424 buffers added in 47,255 nets)
-hold slack, fast corner            -0.94 ns (ideal clock, see above)
-run time                           1 h 50 min, 4.6 GB peak
+cells                              550,000
+of which buffers                   86,085
+of which flip-flops                54,830
+SRAM macros                        64 (16 of 1P 512x32, 6 of 1P 512x64, 42 of 2P 256x32)
+area                               14.21 mm², of which 6.22 mm² macros
+setup slack as synthesized         +1.88 ns
+setup slack rebuffered             +2.44 ns (63,426 buffers added in 45,505 nets)
+hold slack                         -0.94 ns slow corner, -0.30 ns fast corner (ideal clock, see above)
+run time                           1 h 54 min, 4.47 GB peak in Yosys
 ================================== ==========================================
 
-The worst path as synthesized starts at ``valid_pipe_reg[0]`` of the feed-forward
-array, a single flop that drives 3,468 pins and takes 64.2 ns on its own
-output. After rebuffering the worst path runs from the echo products to the
-echo sums of the array (``ec_product_reg`` to ``ec_sum_reg``) through about 35
-logic cells and takes 7.93 ns. Of the run time, Yosys took 54 minutes (its peak
-of 4.6 GB is the run's peak), and the two timing runs in OpenROAD took 55
-minutes, most of it in ``repair_design``.
+The worst path as synthesized is a stage of the feedback phase, from
+``terms4_reg`` to ``low_half5_reg`` of phase 0, through 32 logic cells and 22
+buffers in 8.34 ns. After rebuffering the worst path runs from a transmit
+history line macro to the window register of the history store (``win_tx``)
+in 7.76 ns, of which 6.42 ns is the macro's read access and the rest a
+multiplexer and nine logic cells. Of the run time, Yosys took 1 h 22 min at
+a peak of 4.47 GB, and the two timing runs in OpenROAD took 31 minutes. The
+flow does not record the peak memory of the timing runs.
+
+Against the previous run of the same target, on commit 50d5b0d, the engine
+has 92,331 fewer cells (550,000 against 642,331) and 0.43 mm² less area
+(14.21 against 14.64 mm²). As synthesized, the worst setup slack went from
+-83.30 ns to +1.88 ns, and rebuffered from +2.28 ns to +2.44 ns. Most of the
+change comes from the following:
+
+* The feed-forward array went from 231,633 to 146,667 cells. Its buffers went from 119,354
+  to 26,080, while its other cells grew by about 8,300. The array has since
+  been split into lane groups and summing modules, which ABC maps one module
+  at a time, and ``row_valid`` no longer enables its datapath registers (see
+  Timing fixes). The old worst path started at ``valid_pipe_reg[0]`` of the
+  array, a single flop that drove 3,468 pins and took 64.2 ns on its own
+  output, and no such path is left. We have not measured the share of each
+  change.
+* The scheduler went from 41,197 to 30,609 cells when its block counters
+  moved into a table (see Per-port state).
+* MODE.REF and HOLD widened the shadow configuration to 194 bits, which added
+  one two-port macro to control (64 in all, 0.10 mm²).
+* The feedback state unit went from 328 to 548 flip-flops with its read
+  address and write port registered (see Timing fixes).
 
 The units' shares below are summed over each unit's own submodules. The area
 includes the unit's macros. ``scripts/synth_units.py`` prints this table and
 the whole engine's counts from the ``synth_stat.txt`` of a run, with the macro
 areas taken from the PDK's Liberty files.
 
-============== ======== ============ ================ ===========
-Unit           Cells    Area (mm²)   Of which macros  Flip-flops
-============== ======== ============ ================ ===========
-cec_ctrl       72,139   2.44         1.25             10,818
-cec_ff_array   231,633  2.28         0                6,707
-cec_mon        55,037   1.40         0.58             5,667
-cec_coef_store 4,006    1.34         1.28             668
-cec_adapt      96,568   1.29         0                6,716
-cec_hist_store 16,645   1.21         0.90             2,923
-cec_fb_slicer  75,078   1.05         0                6,607
-cec_fb_state   1,086    0.99         0.96             328
-cec_loops      15,061   0.87         0.58             3,168
-cec_afe_if     12,212   0.80         0.58             2,120
-cec_sched      41,197   0.61         0                4,465
-cec_out_mon    20,879   0.37         0                3,529
-cec_row_seq    790      0.01         0                55
-cec_top        642,331  14.64        6.12             53,771
-============== ======== ============ ================ ===========
+============== ======= ========== =============== ==========
+Unit           Cells   Area (mm²) Of which macros Flip-flops
+============== ======= ========== =============== ==========
+cec_ctrl       72,464  2.53       1.35            10,839
+cec_ff_array   146,667 1.77       0               7,096
+cec_mon        55,079  1.40       0.58            5,667
+cec_coef_store 4,006   1.34       1.28            668
+cec_adapt      96,909  1.31       0               6,752
+cec_hist_store 17,365  1.23       0.90            3,099
+cec_fb_slicer  76,129  1.08       0               6,647
+cec_fb_state   1,645   1.00       0.96            548
+cec_loops      14,492  0.87       0.58            3,240
+cec_afe_if     12,165  0.80       0.58            2,120
+cec_sched      30,609  0.51       0               4,570
+cec_out_mon    21,750  0.37       0               3,529
+cec_row_seq    720     0.01       0               55
+cec_top        550,000 14.21      6.22            54,830
+============== ======= ========== =============== ==========
 
-The feed-forward array is the largest logic. Half of its 231,633 cells are the
-buffers that ABC put into its operand fan-out, and it has the longest logic
-in one cycle, in the multiplier stages. The feedback unit's cells come mostly
-from its two phases, about 30,000 cells each, of which each capture bank set
-is about 6,800. Each phase forms the non-recursive feedback products of up to
-sixteen 18-bit taps with 6-bit decisions and the gain product g times z once
-every two cycles.
+The feed-forward array is the largest logic, with the longest logic in one
+cycle, in the multiplier stages. Its six echo lane groups are 9,091 cells
+each, its two equalizer lane groups 27,988 each and its eight summing modules
+4,491 each. The feedback unit's cells come mostly from its two phases, about
+30,000 cells each, and their capture bank sets, about 7,500 each. Each phase
+forms the non-recursive feedback products of up to sixteen 18-bit taps with
+6-bit decisions and the gain product g times z once every two cycles.
 
 Control keeps its per-port tables that are read one port at a time behind the
 RAM wrappers, and the per-entry fields that the overlap comparators and the
@@ -421,7 +439,7 @@ A large unit takes half an hour to an hour to build on a shared machine, so
 largest first, and ``NETLIST_BUILD_JOBS`` (3 by default) sets the compile jobs
 of each build. The largest build (``cec_ff_array``) peaked at 4.7 GB, so two
 at a time need about 10 GB. The flattened netlist is written once before the
-units start, which takes 5 minutes and 5.5 GB in Yosys.
+units start, which takes 5 to 10 minutes and 5.5 GB in Yosys.
 The unit builds have no coverage counters, which come to tens of thousands on
 a gate netlist (the C++ of ``cec_ctrl`` referred to them about 198,000 times),
 and no netlist run feeds ``make coverage``. Verilator also exits before the
@@ -444,8 +462,37 @@ read that must return PSLVERR and reads pool word 0. That read waits for the
 384-cycle pool clear and must return zero, and STATUS.READY must then be set.
 ``+reset_cycles=N`` holds reset longer.
 
-The runs below were made on the netlist of the run above, on a shared machine
-with the builds niced, each unit by its own target.
+The runs below were made on the netlist of the whole-engine run of commit
+1b8faf9 (see Results), on a machine shared with that run's timing, other
+simulations and builds, with every build niced. ``make netlist-smoke`` ran
+with ``NETLIST_JOBS=1`` and ``NETLIST_BUILD_JOBS=2``, largest unit first. The
+peak of a reset check is that of its largest process, and the peak of a unit
+is the largest sum of the resident memory of its build's processes, sampled
+every 5 s.
+
+================================ ============================================== ==================
+Run                              Result                                         Time, peak memory
+================================ ============================================== ==================
+``make netlist-xcheck``          passes, 701 cycles with every control output   12.2 min, 5.4 GB
+                                 known, pool read done at cycle 388
+``make netlist-xcheck-fault``    passes: the check fails with 701 unknown       8.3 min, 5.4 GB
+                                 values in 701 cycles, ``m_axis_tvalid`` X
+                                 from the first cycle after reset
+``make netlist-smoke``           flattened netlist written                      10.4 min, 5.5 GB
+``make netlist-unit-ff_array``   not finished, still building                   more than 25 min
+================================ ============================================== ==================
+
+The smoke test of ``cec_ff_array`` was still building when these figures
+were written, so ``make netlist-smoke`` has no unit result on this netlist,
+and the other twelve units (``cec_adapt``, ``cec_fb_slicer``, ``cec_ctrl``,
+``cec_mon``, ``cec_sched``, ``cec_out_mon``, ``cec_hist_store``,
+``cec_afe_if``, ``cec_loops``, ``cec_coef_store``, ``cec_fb_state`` and
+``cec_row_seq``) were not run on it. On the earlier netlists of commits
+50d5b0d and 94fc55d every one of the thirteen units passed, as below. Those
+runs are kept for their figures and do not count for the current RTL.
+
+The runs below were made on the netlist of commit 50d5b0d, on a shared
+machine with the builds niced, each unit by its own target.
 
 ================================ ========================================== ======================
 Run                              Result                                     Build and run time
@@ -483,8 +530,6 @@ Run                              Result                                     Buil
 ``make netlist-unit-adapt``      smoke passes, 9,598 checks, 151,047 cycles 43.1 min, 3.5 min, 3.4 GB
 ``make netlist-unit-ff_array``   smoke passes, 9,598 checks, 151,047 cycles 53.6 min, 1.1 min, 4.7 GB
 ================================ ========================================== ===============================
-
-``make netlist-smoke`` has not been run to its end on either netlist.
 
 Units laid out by submodules
 ----------------------------
@@ -987,25 +1032,26 @@ Units not laid out
 
 The units below have no finished layout on the current RTL, or only in part.
 A macro unit took two to three hours on the shared machine, against under an
-hour for the same unit on a quieter one.
+hour for the same unit on a quieter one. The cells are those of the
+whole-engine synthesis (see Results), except the scheduler's.
 
 =============== ======== ================================================================
 Unit            Cells    State
 =============== ======== ================================================================
-cec_afe_if      12,212   not finished, see AFE interface above
+cec_afe_if      12,165   not finished, see AFE interface above
 cec_coef_store  4,006    finished on the earlier RTL only, not run again for lack of time
-cec_hist_store  16,645   not run
-cec_loops       15,061   not run
-cec_out_mon     20,879   not run
+cec_hist_store  17,365   not run
+cec_loops       14,492   not run
+cec_out_mon     21,750   not run
 cec_sched       33,979   whole, not finished, in detailed routing at the deadline
-cec_mon         54,812   ``cec_mon_phase`` stopped in synthesis, the others not run (its
+cec_mon         55,079   ``cec_mon_phase`` stopped in synthesis, the others not run (its
                          submodules are ``cec_mon_phase``, ``cec_mon_power`` and
                          ``cec_mon_square``)
-cec_ctrl        72,139   ``cec_ctrl_div`` passes (above), ``cec_ctrl_admit``,
+cec_ctrl        72,464   ``cec_ctrl_div`` passes (above), ``cec_ctrl_admit``,
                          ``cec_ctrl_apb`` and ``cec_ctrl_tree`` not run
-cec_fb_slicer   75,078   in part, see below
-cec_adapt       96,568   not run, see below
-cec_ff_array    231,633  in part, see below
+cec_fb_slicer   76,129   in part, see below
+cec_adapt       96,909   not run, see below
+cec_ff_array    146,667  in part, see below
 =============== ======== ================================================================
 
 The history store and the loops unit have the same kind of port path as the
@@ -1036,9 +1082,9 @@ unit instantiates it. ``cec_mon_phase`` holds ``cec_mon_power`` and
 ``cec_mon_square``, so its run covers them too. Control's ``cec_ctrl_div``
 and ``cec_ctrl_tree`` have no macros, while ``cec_ctrl_admit`` and
 ``cec_ctrl_apb`` each hold seven macros and need a die of their own in
-``syn/pnr.mk``. We have not synthesized control's submodules on their own,
-and ``cec_ctrl_admit``, which holds both trees and both dividers, may itself
-be above 40,000 cells. The parents' own logic (the monitor state RAM, valid bits and
+``syn/pnr.mk``. We have not synthesized control's submodules on their own.
+In the whole-engine run ``cec_ctrl_admit`` with both trees and both dividers
+comes to 47,551 cells, above 40,000, of which 25,212 are its own. The parents' own logic (the monitor state RAM, valid bits and
 status reads of ``cec_mon``, and the status multiplexer of ``cec_ctrl``) is not
 a module of its own, so it can be laid out only with the submodules kept as
 black boxes. The one run of ``cec_mon_phase`` was stopped in synthesis after

@@ -130,40 +130,42 @@ power words being only 12 to 856 counts.
 The whole engine is synthesized with its hierarchy kept by
 `SYNTH_HIERARCHICAL=1 make synth UNIT=cec_top`, which also times it before
 placement (data pins only, ideal clock, slow corner). The figures below come
-from that target on the RTL at the start of this release (commit 50d5b0d),
-before the changes to the timing loop, the split of the array and the timing
-fixes. The run takes about two hours on a shared machine and has not been
-repeated on the current RTL. The gate-level runs used its netlist, except
-those of the four largest units, which used the netlist of a later
-whole-engine run on commit 94fc55d. The physical design document gives the
-setup and the per-unit shares.
+from that target on commit 1b8faf9, the RTL of this release, and the
+gate-level runs used its netlist. Against the previous run, on the RTL at the
+start of this release, the engine has 92,331 fewer cells and the worst slack
+as synthesized went from -83.30 ns to +1.88 ns. Nearly all of it is the
+feed-forward array, now split into lane groups and summing modules, which has
+93,274 fewer buffers and no longer a flop that drives 3,468 pins. The
+scheduler has 10,588 fewer cells since its block counters moved into a table,
+and a wider shadow configuration added a 64th macro. The physical design
+document gives the setup, the per-unit shares and the changes.
 
 | Figure | Measured | Make target |
 |---|---|---|
-| Cells | 642,331, of which 179,382 buffers, 53,771 flip-flops and 63 SRAM macros | `SYNTH_HIERARCHICAL=1 make synth UNIT=cec_top` |
-| Area | 14.64 mm², of which 6.12 mm² SRAM macros | `SYNTH_HIERARCHICAL=1 make synth UNIT=cec_top` |
-| Worst setup slack as synthesized | -83.30 ns, from one flop of the array that drives 3,468 pins | `SYNTH_HIERARCHICAL=1 make synth UNIT=cec_top` |
-| Worst setup slack rebuffered | +2.28 ns, from the echo products to the echo sums of the array | `SYNTH_HIERARCHICAL=1 make synth UNIT=cec_top` |
-| Run time | 1 h 50 min wall time, 4.6 GB peak, on a shared 8-core machine | `SYNTH_HIERARCHICAL=1 make synth UNIT=cec_top` |
-| Smoke test, each unit's netlist in the RTL top (Verilator) | passes for all 13 units, run one at a time: cec_row_seq, cec_fb_state, cec_coef_store, cec_afe_if, cec_loops, cec_out_mon, cec_hist_store, cec_sched and cec_mon on the netlist above, and cec_ctrl, cec_fb_slicer, cec_adapt and cec_ff_array on the netlist of commit 94fc55d | `make netlist-unit-<unit>`, which `make netlist-smoke` runs for every unit |
+| Cells | 550,000, of which 86,085 buffers, 54,830 flip-flops and 64 SRAM macros | `SYNTH_HIERARCHICAL=1 make synth UNIT=cec_top` |
+| Area | 14.21 mm², of which 6.22 mm² SRAM macros | `SYNTH_HIERARCHICAL=1 make synth UNIT=cec_top` |
+| Worst setup slack as synthesized | +1.88 ns, in a stage of the feedback phase (`terms4_reg` to `low_half5_reg`) | `SYNTH_HIERARCHICAL=1 make synth UNIT=cec_top` |
+| Worst setup slack rebuffered | +2.44 ns, from a transmit history line macro into the history store's window register (`win_tx`), 6.42 ns of it the macro's read access | `SYNTH_HIERARCHICAL=1 make synth UNIT=cec_top` |
+| Run time | 1 h 54 min wall time (Yosys 1 h 22 min at 4.47 GB peak, timing 31 min) on a shared 8-core machine | `SYNTH_HIERARCHICAL=1 make synth UNIT=cec_top` |
+| Smoke test, each unit's netlist in the RTL top (Verilator) | not finished on this netlist: cec_ff_array, the first unit, was still building, and the other 12 units were not run (all 13 passed on earlier netlists) | `make netlist-unit-<unit>`, which `make netlist-smoke` runs for every unit |
 | Control outputs known after reset, netlist from X (Icarus) | every valid, ready and error output 0 or 1 from the first cycle after a one-cycle reset to cycle 700, across the pool clear | `make netlist-xcheck` |
 
-| Unit | Cells | Area with macros (mm²) | Of which macros (mm²) |
-|---|---|---|---|
-| cec_ctrl | 72,139 | 2.44 | 1.25 |
-| cec_ff_array | 231,633 | 2.28 | 0 |
-| cec_mon | 55,037 | 1.40 | 0.58 |
-| cec_coef_store | 4,006 | 1.34 | 1.28 |
-| cec_adapt | 96,568 | 1.29 | 0 |
-| cec_hist_store | 16,645 | 1.21 | 0.90 |
-| cec_fb_slicer | 75,078 | 1.05 | 0 |
-| cec_fb_state | 1,086 | 0.99 | 0.96 |
-| cec_loops | 15,061 | 0.87 | 0.58 |
-| cec_afe_if | 12,212 | 0.80 | 0.58 |
-| cec_sched | 41,197 | 0.61 | 0 |
-| cec_out_mon | 20,879 | 0.37 | 0 |
-| cec_row_seq | 790 | 0.01 | 0 |
-| cec_top | 642,331 | 14.64 | 6.12 |
+| Unit | Cells | Area (mm²) | Of which macros | Flip-flops |
+|---|---|---|---|---|
+| cec_ctrl | 72,464 | 2.53 | 1.35 | 10,839 |
+| cec_ff_array | 146,667 | 1.77 | 0 | 7,096 |
+| cec_mon | 55,079 | 1.40 | 0.58 | 5,667 |
+| cec_coef_store | 4,006 | 1.34 | 1.28 | 668 |
+| cec_adapt | 96,909 | 1.31 | 0 | 6,752 |
+| cec_hist_store | 17,365 | 1.23 | 0.90 | 3,099 |
+| cec_fb_slicer | 76,129 | 1.08 | 0 | 6,647 |
+| cec_fb_state | 1,645 | 1.00 | 0.96 | 548 |
+| cec_loops | 14,492 | 0.87 | 0.58 | 3,240 |
+| cec_afe_if | 12,165 | 0.80 | 0.58 | 2,120 |
+| cec_sched | 30,609 | 0.51 | 0 | 4,570 |
+| cec_out_mon | 21,750 | 0.37 | 0 | 3,529 |
+| cec_row_seq | 720 | 0.01 | 0 | 55 |
+| cec_top | 550,000 | 14.21 | 6.22 | 54,830 |
 
 Layout runs one unit at a time (`make pnr UNIT=<module>`), each unit whole up
 to 40,000 cells and otherwise as its submodules, and `make pnr-check` reads
@@ -330,15 +332,17 @@ before the mutants.
   detailed routing, and the run of `cec_mon_phase` was stopped in synthesis.
   The other submodules named in the physical design document were not run. No KLayout DRC or LVS
   and no IR-drop analysis were run.
-* The whole-engine synthesis figures and the gate-level runs are not of the
-  current RTL. The figures and nine units' smoke runs and the reset check are
-  of the RTL at the start of this release, and the smoke runs of cec_ctrl,
-  cec_fb_slicer, cec_adapt and cec_ff_array are of commit 94fc55d. The whole
-  engine's netlist does not build in Verilator within 12 GB, so the smoke test
-  runs one unit's netlist at a time, each cut from the whole-engine netlist.
-  A large unit took 31 to 55 minutes to build and run on a shared machine,
-  and `make netlist-smoke` has not been run to its end. The gate-level runs
-  have no cell delays.
+* The gate-level runs on the netlist of the current RTL (commit 1b8faf9) are
+  not complete. `make netlist-xcheck` passes on it and
+  `make netlist-xcheck-fault` catches its deliberate test bug, but
+  `make netlist-smoke` had not finished its first unit (cec_ff_array, still
+  building after 25 minutes) when this was written, and the other twelve
+  units were not run on this netlist. On the earlier netlists of commits
+  50d5b0d and 94fc55d all thirteen units passed. The whole engine's netlist
+  does not build in Verilator within 12 GB, so the smoke test runs one unit's
+  netlist at a time, each cut from the whole-engine netlist. A large unit
+  took 31 to 55 minutes to build and run on a shared machine. The gate-level
+  runs have no cell delays.
 * After the timing fixes the feedback phase's stages carry 27 or 28 logic
   cells, a little above the house limit of about 25, with at least 3.9 ns of
   slack before layout (unit synthesis only).
