@@ -434,7 +434,7 @@ in. Registers and macro words start random, as in the RTL tests. The target
 prints one line per unit and fails if any unit fails. One unit runs alone by
 its own target, such as ``make netlist-unit-adapt``.
 
-A large unit takes half an hour to an hour to build on a shared machine, so
+A large unit takes 20 minutes to an hour to build on a shared machine, so
 ``make netlist-smoke NETLIST_JOBS=2`` builds and runs two units at a time,
 largest first, and ``NETLIST_BUILD_JOBS`` (3 by default) sets the compile jobs
 of each build. The largest build (``cec_ff_array``) peaked at 4.7 GB, so two
@@ -479,17 +479,19 @@ Run                              Result                                         
                                  values in 701 cycles, ``m_axis_tvalid`` X
                                  from the first cycle after reset
 ``make netlist-smoke``           flattened netlist written                      10.4 min, 5.5 GB
-``make netlist-unit-ff_array``   not finished, still building                   more than 25 min
+``make netlist-unit-ff_array``   smoke passes, 9,598 checks, 151,047 cycles     18.7 min, 1.5 min, 4.7 GB
+``make netlist-unit-adapt``      not finished, still building                   more than 14 min
 ================================ ============================================== ==================
 
-The smoke test of ``cec_ff_array`` was still building when these figures
-were written, so ``make netlist-smoke`` has no unit result on this netlist,
-and the other twelve units (``cec_adapt``, ``cec_fb_slicer``, ``cec_ctrl``,
-``cec_mon``, ``cec_sched``, ``cec_out_mon``, ``cec_hist_store``,
-``cec_afe_if``, ``cec_loops``, ``cec_coef_store``, ``cec_fb_state`` and
-``cec_row_seq``) were not run on it. On the earlier netlists of commits
-50d5b0d and 94fc55d every one of the thirteen units passed, as below. Those
-runs are kept for their figures and do not count for the current RTL.
+The time of a unit is its build, then its run. The smoke test of
+``cec_adapt`` was still building when these figures were written, so
+``make netlist-smoke`` has one unit result on this netlist, and the other
+eleven units (``cec_fb_slicer``, ``cec_ctrl``, ``cec_mon``, ``cec_sched``,
+``cec_out_mon``, ``cec_hist_store``, ``cec_afe_if``, ``cec_loops``,
+``cec_coef_store``, ``cec_fb_state`` and ``cec_row_seq``) were not run on
+it. On the earlier netlists of commits 50d5b0d and 94fc55d every one of the
+thirteen units passed, as below. Those runs are kept for their figures and do
+not count for the current RTL.
 
 The runs below were made on the netlist of commit 50d5b0d, on a shared
 machine with the builds niced, each unit by its own target.
