@@ -480,16 +480,16 @@ Run                              Result                                         
                                  from the first cycle after reset
 ``make netlist-smoke``           flattened netlist written                      10.4 min, 5.5 GB
 ``make netlist-unit-ff_array``   smoke passes, 9,598 checks, 151,047 cycles     18.7 min, 1.5 min, 4.7 GB
-``make netlist-unit-adapt``      not finished, still building                   more than 14 min
+``make netlist-unit-adapt``      smoke passes, 9,598 checks, 151,047 cycles     8.7 min, 1.1 min, 3.5 GB
+``make netlist-unit-fb_slicer``  not finished, still building                   more than 2 min
 ================================ ============================================== ==================
 
 The time of a unit is its build, then its run. The smoke test of
-``cec_adapt`` was still building when these figures were written, so
-``make netlist-smoke`` has one unit result on this netlist, and the other
-eleven units (``cec_fb_slicer``, ``cec_ctrl``, ``cec_mon``, ``cec_sched``,
-``cec_out_mon``, ``cec_hist_store``, ``cec_afe_if``, ``cec_loops``,
-``cec_coef_store``, ``cec_fb_state`` and ``cec_row_seq``) were not run on
-it. On the earlier netlists of commits 50d5b0d and 94fc55d every one of the
+``cec_fb_slicer`` was still building when these figures were written, so
+``make netlist-smoke`` has two unit results on this netlist, and the other
+ten units (``cec_ctrl``, ``cec_mon``, ``cec_sched``, ``cec_out_mon``,
+``cec_hist_store``, ``cec_afe_if``, ``cec_loops``, ``cec_coef_store``,
+``cec_fb_state`` and ``cec_row_seq``) were not run on it. On the earlier netlists of commits 50d5b0d and 94fc55d every one of the
 thirteen units passed, as below. Those runs are kept for their figures and do
 not count for the current RTL.
 

@@ -147,7 +147,7 @@ document gives the setup, the per-unit shares and the changes.
 | Worst setup slack as synthesized | +1.88 ns, in a stage of the feedback phase (`terms4_reg` to `low_half5_reg`) | `SYNTH_HIERARCHICAL=1 make synth UNIT=cec_top` |
 | Worst setup slack rebuffered | +2.44 ns, from a transmit history line macro into the history store's window register (`win_tx`), 6.42 ns of it the macro's read access | `SYNTH_HIERARCHICAL=1 make synth UNIT=cec_top` |
 | Run time | 1 h 54 min wall time (Yosys 1 h 22 min at 4.47 GB peak, timing 31 min) on a shared 8-core machine | `SYNTH_HIERARCHICAL=1 make synth UNIT=cec_top` |
-| Smoke test, each unit's netlist in the RTL top (Verilator) | cec_ff_array passes on this netlist; cec_adapt was still building and the other 11 units were not run (all 13 passed on earlier netlists) | `make netlist-unit-<unit>`, which `make netlist-smoke` runs for every unit |
+| Smoke test, each unit's netlist in the RTL top (Verilator) | cec_ff_array and cec_adapt pass on this netlist; cec_fb_slicer was still building and the other 10 units were not run (all 13 passed on earlier netlists) | `make netlist-unit-<unit>`, which `make netlist-smoke` runs for every unit |
 | Control outputs known after reset, netlist from X (Icarus) | every valid, ready and error output 0 or 1 from the first cycle after a one-cycle reset to cycle 700, across the pool clear | `make netlist-xcheck` |
 
 | Unit | Cells | Area (mm²) | Of which macros | Flip-flops |
@@ -336,12 +336,12 @@ before the mutants.
   not complete. `make netlist-xcheck` passes on it and
   `make netlist-xcheck-fault` catches its deliberate test bug, but
   `make netlist-smoke`, one unit at a time and largest first, had passed
-  only cec_ff_array when this was written. cec_adapt was still building, and
-  the other eleven units were not run on this netlist. On the earlier netlists of commits
+  only cec_ff_array and cec_adapt when this was written. cec_fb_slicer was
+  still building, and the other ten units were not run on this netlist. On the earlier netlists of commits
   50d5b0d and 94fc55d all thirteen units passed. The whole engine's netlist
   does not build in Verilator within 12 GB, so the smoke test runs one unit's
   netlist at a time, each cut from the whole-engine netlist. A large unit
-  took 20 to 55 minutes to build and run on a shared machine. The gate-level
+  took 10 to 55 minutes to build and run on a shared machine. The gate-level
   runs have no cell delays.
 * After the timing fixes the feedback phase's stages carry 27 or 28 logic
   cells, a little above the house limit of about 25, with at least 3.9 ns of
