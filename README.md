@@ -113,7 +113,7 @@ and verification documents describe them.
 | Bring-up, PHASE_POS in data mode, 256-block means | within one step of the end of step 1 | 0 on all 4 ports, no phase command in about 1,030 blocks | `make top-bringup` |
 | Bring-up, MSE of PAM-4 on the 1,200 m loop with 8 feedback taps | within 2 dB of 2^26 E[q²] (2.5 x 10^(-SNR/10) + F) = 100,691, the datapath document's level for steady data mode (the test allows 3 dB at its shortened length) | 177,834 (+2.47 dB, misses 2 dB); 1.49e6, 67,414 and 267,509 on the other ports, which the test does not check against the formula | `make top-bringup` |
 | Bring-up at full length (8,192 blocks of step 1 and 7,500 of echo training), the same 4 ports | echo training at least 60 dB, no decision error, MSE within 2 dB of the formula, residual echo in data mode 40 to 50 dB below the echo | 63.23 to 68.78 dB over APB and 69.51 to 83.50 dB by the testbench; no error in 6,152 to 6,208 symbols per port; MSE 109,948 on the PAM-4 1,200 m port (+0.38 dB) and +3.81 dB on the PAM-16 port with 8 feedback taps (misses); residual echo 49.36 and 50.91 dB on two ports (no phase command and one in data mode), 38.70 and 37.62 dB on the other two (one and two commands, misses); every beat bit-exact | `make bringup-full` |
-| Residual echo in data mode (design review L-8) | 40 to 50 dB below the echo | 50.9 to 60.6 dB in bring-up, 43.4 dB in the long run | `make top-bringup`, `make top-longrun` |
+| Residual echo in data mode (design review L-8) | 40 to 50 dB below the echo | 50.9 to 60.6 dB in bring-up, 43.4 dB in the long run; at full length 37.62 to 50.91 dB in bring-up (misses on two ports) and 42.12 dB in the long run | `make top-bringup`, `make top-longrun`, `make bringup-full`, `make longrun-full` |
 | Echo training in the long-run and step tests, 5 ports PAM-4 on the 300 m and 1,200 m loops, 1,536 blocks | at least 60 dB over APB and by the testbench | 64.02 to 68.58 dB over APB, 70.96 to 76.22 dB by the testbench | `make top-longrun`, `make top-loopstep` |
 | Data mode after bring-up, 1 port PAM-4 on the 1,200 m loop, 2,048 blocks | no decision error, PHASE_POS means within one step | none in 14,336 symbols, means -1.00 to 0, 2 commands, MSE 179,772 (+2.5 dB over the formula's 100,691, misses 2 dB, within the test's 3 dB) | `make top-longrun` |
 | Data mode for 20,480 blocks after bring-up, 1 port PAM-4 on the 1,200 m loop | no decision error, PHASE_POS 256-block means within one step, at most one phase command per 500 blocks on average, 4,096-block MSE means within 1 dB (our figure) | no error in 161,792 symbols, means 0.00 to 1.00, 30 phase commands, MSE 83,996 (0.78 dB under the formula's 100,691), largest change of the 4,096-block MSE means 0.78 dB, residual echo 42.12 dB below the echo, echo training 64.47 dB over APB and 71.40 dB by the testbench, every beat bit-exact | `make longrun-full` |
