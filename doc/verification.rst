@@ -829,22 +829,18 @@ checker.
 Results
 ~~~~~~~
 
-Each proof was run by ``make formal`` on a shared machine under heavy load,
-so the times are wall-clock times of that run and show the order of magnitude
-only. The run was made before the scheduler's block counters moved into a
-table and before the feedback state store's read address and write port were
-registered. On the current RTL every task passed in the two-core CI run that
-the README describes, the earliest-deadline task in 1,211 s, the queue task in
-489 s, the feedback task in 333 s and ``admit_load`` in 279 s. The other
-tasks' times of that run were not kept.
+The times below are those of ``make formal`` in the third step of ``.ci/run``
+on a clean clone of this release, on six cores beside a second CI run on the
+other two (the README gives both runs). The earlier runs, on a shared machine
+under heavy load, took from the same to three times as long.
 
-=================== ======== ========= ==========
-Task                Depth    Result    Time
-=================== ======== ========= ==========
-``cec_sched_queue`` 72       PASS      221 s
-``cec_sched_edf``   40       PASS      648 s
-``cec_fb_bounded``  80       PASS      140 s
-=================== ======== ========= ==========
+=================== ======== ========= ========== ==========
+Task                Depth    Result    Wall time  CPU time
+=================== ======== ========= ========== ==========
+``cec_sched_queue`` 72       PASS      378 s      298 s
+``cec_sched_edf``   40       PASS      868 s      734 s
+``cec_fb_bounded``  80       PASS      247 s      166 s
+=================== ======== ========= ========== ==========
 
 Two probes showed that the proofs reach the cases they are about. A copy of the
 scheduler harness that also asserts that no block is dropped while a second
