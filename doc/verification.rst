@@ -473,6 +473,13 @@ a burst (five in 110,000 cycles), and the test counts these meetings. The 32
 kbaud port meets the burst once in its 40,000 cycles. Forced pool gaps are
 taken as often as the scheduler allows.
 
+Four directed cases stop a port one to four cycles after its issue decision,
+30 times each, and re-enable it from block 0. At one cycle the stop meets the
+write of the port's block-counter word, and the testbench's model checks the
+FILL, SEQ, MOD3, GEAR_OFS and CFG_FIRST of the blocks that follow (design
+review A-1). The stop is aimed from the scheduler's ``slot_rd_valid`` output,
+and a case fails unless every stop follows an issued slot.
+
 Parameter sweep
 ~~~~~~~~~~~~~~~
 
