@@ -218,22 +218,23 @@ elaboration side by side, `make test` alone, and then coverage, the SymbiYosys
 tasks, the equivalence proofs and the mutants side by side. It aims at 30
 minutes and must stay within 60 minutes on two cores.
 
-We measured it on two cores once, on a clean clone of this release before its
-last changes to the proof time limit and the documents, with an empty HOME and
-pinned to two cores that nothing else used (`taskset -c 4,5 .ci/run`), on
-2026-12-21 from 03:42 UTC. The other cores of the machine were busy with
-layout runs and simulations.
+We measured it on a clean clone of this release (before its last changes to
+the documents), with an empty HOME, as two runs side by side on 2026-12-21
+from 07:44 UTC: one pinned to two cores (`taskset -c 6,7 .ci/run`) and one
+on the machine's other six (`taskset -c 0-5 .ci/run`). Nothing else ran on
+the machine. Both passed.
 
-| Step | Wall time | Result |
-|---|---|---|
-| `make lint`, `make elab` | 0.3 min | pass |
-| `make test` | 48.6 min (95.8 min of CPU) | 42 passed, 0 failed, 2 known failures |
-| `make coverage`, `make formal`, `make mutants` (with `make equiv`) | over 29 min, not finished | coverage passed, 12 of 12 SymbiYosys tasks passed (the longest 1,211 s), the equivalence proofs of M01, M05, M07, M17 and M47 passed, the mutants were still running when the machine was stopped |
+| Step | Two cores | Six cores | Result |
+|---|---|---|---|
+| `make lint`, `make elab` | 0.3 min | 0.2 min | pass |
+| `make test` | 27.2 min (52 min of CPU) | 9.8 min (47 min of CPU) | 42 passed, 0 failed, 2 known failures |
+| `make coverage`, `make formal`, `make mutants` (with `make equiv`) | 32.8 min | 14.5 min | coverage passed, 12 of 12 SymbiYosys tasks passed, 5 equivalence proofs passed, 29 mutants killed |
+| Whole run, with the check of installed tools | 60.4 min | 24.5 min | pass |
 
-So the run on two cores takes at least 78 minutes, over its 60-minute limit.
-`make test` kept both cores busy, and most of its CPU time went to the step,
-bring-up and long-run tests, the scheduler testbench and the two top-level
-builds.
+On two cores the run is 0.4 minutes over its 60-minute limit, and on six it
+is within the 30-minute aim. The longest single jobs on two cores were the
+scheduler's earliest-deadline proof (1,185 s), the mutants' baseline run of
+their 12 tests (660 s) and the step, bring-up and long-run tests.
 
 ## Known issues
 
@@ -384,17 +385,17 @@ builds.
 * The AFE interface keeps its per-port assembly and command state (1,008 bits)
   in flops, because two writers can update a port in one cycle and a stop
   clears a port at once.
-* CI does not fit its budget on two cores. Pinned to two free cores,
-  `make test` alone took 48.6 minutes and the whole run at least 78 minutes,
-  against the 60-minute limit and the 30-minute aim. Most of it is the CPU
-  time of the bring-up, step and long-run tests and of the scheduler
-  testbench. Running the longest tests first with a shared compile cache and
-  the bring-up tests at shortened lengths was not enough.
-* The SymbiYosys tasks have wall-clock limits (1,200 s in the files of the coefficient store,
-  admission and output proofs, 3,600 s in `make formal`), so `make formal` can fail on a heavily loaded
-  machine. On the two free cores every task passed, the longest (the
-  scheduler's earliest deadline) in 1,211 s, but on a machine at a load of 30
-  admit_load once reached only step 27 of 30 in 1,200 s.
+* CI does not fit its budget on two cores. Pinned to two cores, the whole
+  run took 60.4 minutes, 0.4 minutes over the 60-minute limit, with a second
+  run on the other six cores beside it (24.5 minutes, within the 30-minute
+  aim). Most of it is the CPU time of the bring-up, step and long-run tests,
+  the scheduler's earliest-deadline proof and the mutants' baseline run.
+* The SymbiYosys tasks have wall-clock limits (1,200 s in the files of the
+  coefficient store, admission and output proofs, 3,600 s in `make formal`),
+  so `make formal` can fail on a heavily loaded machine. On two cores every
+  task passed, the longest (the scheduler's earliest deadline) in 1,185 s,
+  but on a machine at a load of 30 admit_load once reached only step 27 of 30
+  in 1,200 s.
 * A read of a two-port RAM word in the cycle it is written returns the old
   word in the behavioral wrapper (`cec_ram_2p`) but X in our model of the
   SRAM macro. The engine never uses such a word (the scheduler's block-counter
