@@ -1259,8 +1259,7 @@ the first iteration of detailed routing with 4,568 violations, on a machine
 whose load average stayed between 23 and 43 on six cores. The second run is in
 the table of runs below. ``cec_ff_sum`` took 117 minutes on that machine, of
 which an hour was detailed routing (five iterations, from 2,493 violations to
-none). The other submodules have not been started, because no session had the
-machine time left for them.
+none). The other submodules have not been started for lack of machine time.
 
 Every figure in the table was measured by ``make pnr UNIT=<unit>`` and read
 by ``make pnr-check``. The cell count is the final instance count without
