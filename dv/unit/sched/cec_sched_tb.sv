@@ -1146,6 +1146,14 @@ module cec_sched_tb;
              must_drop >= 20 && stat_dropped >= must_drop && issued_after_stall > 20);
   endtask
 
+  // Re-enable a stopped port from block 0, its first symbol at a random offset
+  task automatic restart_port(input int p);
+    port_run[p] = 1'b1;
+    symbols[p] = 0;
+    blocks[p] = 0;
+    next_symbol16[p] = cycle * 16 + 16 * $urandom_range(0, 300);
+  endtask
+
   // Stop with waiting blocks, ignored ready events, re-enable from block 0
   task automatic test_stop();
     begin_test("stop and re-enable");
@@ -1163,10 +1171,7 @@ module cec_sched_tb;
       stop_request = 4;
       step();
       repeat (20) step();
-      port_run[4] = 1'b1;
-      symbols[4] = 0;
-      blocks[4] = 0;
-      next_symbol16[4] = cycle * 16 + 16 * $urandom_range(0, 300);
+      restart_port(4);
       run($urandom_range(600, 3000));
     end
     drain();
@@ -1200,10 +1205,7 @@ module cec_sched_tb;
       end
 
       repeat (20) step();
-      port_run[PORT] = 1'b1;
-      symbols[PORT] = 0;
-      blocks[PORT] = 0;
-      next_symbol16[PORT] = cycle * 16 + 16 * $urandom_range(0, 300);
+      restart_port(PORT);
       run($urandom_range(600, 3000));
     end
     drain();
