@@ -583,7 +583,7 @@ Scheduler outputs (cec_sched)
 Signal             Width  Meaning
 ================== ====== ========================================================
 slot_valid         1      first cycle of a slot or history-only job
-slot_desc          237    descriptor, from registers, held until the next slot_valid
+slot_desc          259    descriptor, from registers, held until the next slot_valid
 slot_busy          1      a slot or job occupies this cycle (for the busy counter)
 now                16     free-running timestamp
 issue_valid        1      a block was issued or dropped (to control)
@@ -690,7 +690,7 @@ saturation events         fb_slicer,   out_mon     ``*_sat_valid``, ``*_sat_port
                           adapt,
                           afe_if
 lane count                ff_array     ctrl        lane_count (productive lanes this cycle)
-flags and counters        out_mon      ctrl        port_flags[239:0], overrun counts by port select
+flags and counters        out_mon      ctrl        port_flags[287:0], overrun counts by port select
 ========================= ============ =========== ================================================
 
 A beat is {user[7:0], last, port[5:0], decision[5:0], soft[15:0]} from bit 36
@@ -715,6 +715,11 @@ cmd_req_gain       2                 00 none, 01 up, 11 down
 afe_sat_valid      1       afe_if,   a compensated sample was clamped
                            out_mon
 afe_sat_port       6
+loop_flag_valid    1       loops,    a block's loop update raised a flag, with the loop state write
+                           out_mon
+loop_flag_port     6
+loop_flag_lock     1                 the window refused the block's phase command (LOCK flag)
+loop_flag_sat      1                 the AGC clamped the block's g' (SAT flag)
 fe_valid           1       mon,      far-end decision of a block, exactly CEC_FE_LAT (12)
                            fb        cycles after the block's z_valid
 fe_phase           1                 feedback phase of the block (z_phase)
@@ -724,7 +729,7 @@ stat_rd_valid      1       ctrl,     status read of the block at 0x2000 + 0x40 p
                            mon
 stat_rd_port       6
 stat_rd_word       4                 word index, byte offset / 4
-stat_rd_ack        1       loops,    answer for words 0 to 4, two or three cycles later
+stat_rd_ack        1       loops,    answer for words 0 to 4 and 9, two or three cycles later
                            ctrl
 stat_rd_data       32                word value with stat_rd_ack, zero otherwise
 ================== ======= ========= ==========================================================
@@ -736,8 +741,8 @@ the block whose ``z_valid`` of that phase came last, because the z bundles of
 one phase are at least 16 cycles apart. It reaches ``fbw_marks`` at that
 block's exit, which is never earlier than z_valid + 16.
 
-The loops unit answers words 0 to 4 (LIVE_GAIN, AFE_GAIN, PHASE_POS,
-LOOP_INTEG and LOOP_ACC) and stays silent for the others:
+The loops unit answers words 0 to 4 and 9 (LIVE_GAIN, AFE_GAIN, PHASE_POS,
+LOOP_INTEG, LOOP_ACC and LOCK_STATUS) and stays silent for the others:
 
 ====== =========== ====================================================
 Word   Name        Fields
@@ -747,6 +752,7 @@ Word   Name        Fields
 2      PHASE_POS   [15:0] phase position, signed; [31:16] phase steps
 3      LOOP_INTEG  [31:0] I
 4      LOOP_ACC    [31:0] A
+9      LOCK_STATUS [0] EDGE; [1] CLAMP
 ====== =========== ====================================================
 
 Ready events and stops
@@ -921,14 +927,23 @@ FAREND. Such a block is called an update block below.
    PI filter (update block and PLL_ON):
      I' = sat(I + rnd(m, KI), 32)
      A1 = sat(A + rnd(m, KP) + I', 32)
-     if A1 >=  2^THRESH:  phase command 01 (later),   A' = A1 - H
-     elif A1 <= -2^THRESH: phase command 11 (earlier), A' = A1 + H
-     else:                no phase command,           A' = A1
+     d  = (pos - CENTER) mod 2^16, as a signed 16-bit value
+     if A1 >=  2^THRESH:
+       if WINDOW > 0 and d >= WINDOW:  refused,                  A' = A1 - H
+       else:                           phase command 01 (later), A' = A1 - H
+     elif A1 <= -2^THRESH:
+       if WINDOW > 0 and d <= -WINDOW: refused,                  A' = A1 + H
+       else:                           phase command 11 (earlier), A' = A1 + H
+     else:                             no phase command,         A' = A1
      where H = 2^(THRESH-1), or 1 at THRESH = 0
    otherwise I' = I, A' = A and no phase command.
+   EDGE' = 1 if refused, 0 if a phase command is sent, EDGE otherwise.
 
    AGC (update block and AGC_ON):
-     g' = min(max(g(k) + rnd(a, AGC_STEP), 1), 2^18 - 1)
+     s  = g(k) + rnd(a, AGC_STEP)
+     g' = min(max(s, 1), 2^18 - 1)
+     CLAMP' = 1 if s < 1 or s > 2^18 - 1, else 0
+   otherwise CLAMP' = CLAMP.
 
    AFE gain step (data-mode block without FAREND, AFE_GAIN_ON, not held off):
      if peak >= RAW_HIGH and n > -8:                 gain command 11 (down), n' = n - 1
@@ -936,14 +951,24 @@ FAREND. Such a block is called an update block below.
      else:                                           no gain command
    otherwise no gain command.
 
-Here n is the loop state's own n and peak is the block's raw peak from the
-block buffer word. KP, KI, AGC_STEP and THRESH are shift counts from 0 to 31.
+Here n is the loop state's own n, pos its phase position, peak the block's raw
+peak from the block buffer word, and WINDOW and CENTER the fields of the
+block's LOCK register. KP, KI, AGC_STEP and THRESH are shift counts from 0 to 31.
 KI = 31 holds I at its value, because rnd(m, 31) is zero for every 25-bit m.
 A1 never reaches 2^31, so THRESH = 31 gives no later command. It still gives
 an earlier command once A1 has saturated at -2^31, so only PLL_ON turns the
 phase commands off. A clipped data-mode block may still step the AFE gain
 down, because a port that clips in every block would otherwise never leave
 clipping. It never steps the gain up.
+
+A refused command takes H out of A exactly as a sent one does, so the
+accumulator never winds up against the window edge, and a loop pinned there
+refuses again each time A crosses the threshold. Every refusal sets the
+port's LOCK flag through ``loop_flag_lock``, and every AGC update that clamps
+sets SAT through ``loop_flag_sat``. As an example, take CENTER = 0 and
+WINDOW = 3 with the phase position at 3. A later command is refused (d = 3),
+an earlier one is sent and leaves the position at 2, and a later command is
+then sent again, to 3.
 
 A command takes only half the threshold out of A, which gives the phase loop
 its hysteresis. After a later command A holds about 2^(THRESH-1), so the next
@@ -1022,7 +1047,7 @@ loops unit, and the port's next normal slot starts afresh and clears it. Any
 normal slot with FILL = 0 clears it as well. A block that starts afresh uses
 the initial state in place of the port's loop state word: g = GAIN of its
 configuration, I = A = 0, n = 0, phase position and counts zero, no last
-symbol and gain valid clear. So block 1 after a dropped block 0 starts exactly
+symbol, and gain valid, EDGE and CLAMP clear. So block 1 after a dropped block 0 starts exactly
 as block 0 would have.
 
 Blocks that do not update
@@ -1045,7 +1070,7 @@ Blocks that do not update
 Loop state
 ~~~~~~~~~~
 
-Each port's loop state is one RAM word of 161 bits, read at slot issue (normal
+Each port's loop state is one RAM word of 163 bits, read at slot issue (normal
 slots only) and written once, after the block's last output beat. The 48
 restart bits and the 48 drop counts of two bits are registers beside the RAM.
 
@@ -1063,6 +1088,8 @@ last soft            16     soft(7) of the block
 last decision        6      q(7) of the block
 gain SEQ             4      SEQ of the last block that made a gain command
 gain valid           1      gain SEQ can still hold off a block
+EDGE                 1      the window refused a phase command since the last one sent
+CLAMP                1      the last AGC update clamped g
 ==================== ====== ======================================================
 
 "Sent" means requested from the AFE interface. Every request reaches the AFE

@@ -192,8 +192,8 @@ Interrupt
 ``irq`` is high while any port flag is set whose cause is enabled in
 IRQ_ENABLE, or while IRQ_STATUS.COMMIT is set and enabled. The port flags
 OVERRUN, SAT, CLIP and FAREND (PORT_STATUS bits 0 to 3) are enabled by
-IRQ_ENABLE bits 0 to 3, and CONV (PORT_STATUS bit 4) by IRQ_ENABLE bit 5,
-because bit 4 is COMMIT. Every port flag is sticky and is cleared by writing
+IRQ_ENABLE bits 0 to 3, and CONV and LOCK (PORT_STATUS bits 4 and 5) by
+IRQ_ENABLE bits 5 and 6, because bit 4 is COMMIT. Every port flag is sticky and is cleared by writing
 one to its bit of PORT_STATUS. A flag that is set and cleared in the same cycle
 stays set, so no event is lost.
 
@@ -204,11 +204,12 @@ Flag      Set when
 ========= =====================================================================
 OVERRUN   a block of the port is dropped at its deadline
 SAT       a value of a processed block saturates (any of those flagged in
-          TUSER bit 5, a coefficient or leakage update, or the gain
-          compensation of a receive sample)
+          TUSER bit 5, a coefficient or leakage update, the gain
+          compensation of a receive sample, or the AGC's clamp of g)
 CLIP      a block holds a full-scale receive sample, processed or dropped
 FAREND    an echo-training block is marked far-end
 CONV      the convergence count of the port reaches CONV_BLOCKS
+LOCK      the phase window refuses a phase command of the port
 ========= =====================================================================
 
 Monitors
@@ -254,8 +255,8 @@ Offset  Name             Type Fields
 0x00C   BLOCKING         RO   [16:0] blocking term of the last evaluation that reached the load checks, Q0.16
 0x010   COMMIT           WO   [5:0] port; starts the commit of that port's shadow registers
 0x014   COMMIT_STATUS    RO   [5:0] port; [9:8] result; [15:12] reason
-0x020   IRQ_STATUS       RW   [0] OVERRUN, [1] SAT, [2] CLIP, [3] FAREND, [5] CONV: OR over ports, read-only; [4] COMMIT, write 1 to clear
-0x024   IRQ_ENABLE       RW   [5:0] enables for the bits of IRQ_STATUS
+0x020   IRQ_STATUS       RW   [0] OVERRUN, [1] SAT, [2] CLIP, [3] FAREND, [5] CONV, [6] LOCK: OR over ports, read-only; [4] COMMIT, write 1 to clear
+0x024   IRQ_ENABLE       RW   [6:0] enables for the bits of IRQ_STATUS
 0x028   IRQ_PORTS_LO     RO   [31:0] ports 0-31 with an enabled flag set
 0x02C   IRQ_PORTS_HI     RO   [15:0] ports 32-47 with an enabled flag set
 0x040   PERF_CYCLES      RO   cycles since the last PERF_CLEAR
@@ -270,8 +271,8 @@ and 3 refused. The performance counters wrap at 2^32.
 Per-port registers
 ~~~~~~~~~~~~~~~~~~
 
-Port p has 16 words at 0x1000 + 0x40 p. Nine of them (0x00 to 0x1C and 0x28)
-are shadow registers. They are read and written freely and take effect only
+Port p has 16 words at 0x1000 + 0x40 p. Ten of them (0x00 to 0x1C, 0x28 and
+0x2C) are shadow registers. They are read and written freely and take effect only
 through a commit.
 
 ======= ============ ==== ============================================ =================
@@ -294,7 +295,7 @@ Offset  Name         Type Fields                                       Reset
                           [27:24] RAW_HIGH; [28] PLL_ON; [29] AGC_ON;
                           [30] AFE_GAIN_ON
 0x20    PORT_STATUS  RW   [0] OVERRUN, [1] SAT, [2] CLIP, [3] FAREND,   0
-                          [4] CONV, sticky, write 1 to clear;
+                          [4] CONV, [5] LOCK, sticky, write 1 to clear;
                           [8] PENDING; [9] STOPPING; [11:10] mode,
                           read-only
 0x24    OVERRUNS     RW   [15:0] overrun count, saturating; any write   0
@@ -302,6 +303,9 @@ Offset  Name         Type Fields                                       Reset
 0x28    MON          RW   [3:0] MSE_AVG; [7:4] RES_AVG; [11:8]          0
                           FE_RATIO; [23:12] CONV_BLOCKS; [28:24]
                           CONV_EXP
+0x2C    LOCK         RW   [5:0] WINDOW, half-width in phase steps,      0
+                          0 for none; [31:16] CENTER, signed phase
+                          position
 ======= ============ ==== ============================================ =================
 
 Mode is 0 off, 1 echo training, 2 data (3 is refused). PAM codes 0 to 3 select
@@ -325,6 +329,15 @@ down when the block's raw peak P (the top four bits of the largest receive
 magnitude) is at least RAW_HIGH, and up when P is below RAW_LOW. The reset value
 0 keeps all three loops off.
 
+LOCK bounds the phase loop in data mode. With WINDOW set, a phase command that
+would take the phase position (PHASE_POS bits 15:0) further from CENTER than
+WINDOW steps is not sent. The refusal sets the port's LOCK flag and the EDGE
+bit of the LOCK_STATUS word, and the next phase command that is sent clears
+EDGE. Commands towards CENTER are always sent. Software that has acquired the
+phase writes CENTER from PHASE_POS and a WINDOW of a few steps, so a loop that
+loses the lock stops at the window edge and raises the interrupt instead of
+running away.
+
 MON configures the monitors. MSE_AVG is the averaging shift of the MSE, and
 RES_AVG that of the residual and echo-estimate powers in echo training. A block
 is marked far-end when its residual power exceeds the running average shifted
@@ -334,8 +347,8 @@ for CONV_BLOCKS consecutive blocks.
 Status block
 ~~~~~~~~~~~~
 
-Port p has 16 read-only words at 0x2000 + 0x40 p. Words 0x00 to 0x20 are kept
-by the timing and gain loops and by the monitors, and words 0x24 to 0x3C read
+Port p has 16 read-only words at 0x2000 + 0x40 p. Words 0x00 to 0x24 are kept
+by the timing and gain loops and by the monitors, and words 0x28 to 0x3C read
 as zero. Writes are ignored and return no error.
 
 ======= ============ ================================================= =========
@@ -353,12 +366,15 @@ Offset  Name         Fields                                            Kept by
 0x1C    EST_POWER    [31:0] echo-estimate power average                monitors
 0x20    CONV         [0] MSE average below 2^CONV_EXP now; [27:16]     monitors
                      consecutive blocks below it
+0x24    LOCK_STATUS  [0] EDGE, the window refused a phase command      loops
+                     since the last one sent; [1] CLAMP, the last AGC
+                     update clamped g
 ======= ============ ================================================= =========
 
-Control forwards a read of words 0x00 to 0x20 to the unit that keeps the word,
+Control forwards a read of words 0x00 to 0x24 to the unit that keeps the word,
 and that unit answers within ``CEC_STAT_ANSWER_MAX`` = 4 cycles. The read
 therefore ends two to six cycles after the first access cycle, and a word that
-is not answered in time reads as zero. Words 0x24 to 0x3C have no unit behind
+is not answered in time reads as zero. Words 0x28 to 0x3C have no unit behind
 them and read as zero after the full wait.
 
 The pool window at 0x8000 + 4A, for A from 0 to 6143, reads and writes pool

@@ -196,24 +196,26 @@
 `define CEC_CFG_MON 186:158
 `define CEC_CFG_REF 192:187
 `define CEC_CFG_HOLD 193
-`define CEC_CFG_ROWS 199:194
-`define CEC_CFG_LEN 206:200
-`define CEC_CFG_W 207
+`define CEC_CFG_WINDOW 199:194
+`define CEC_CFG_CENTER 215:200
+`define CEC_CFG_ROWS 221:216
+`define CEC_CFG_LEN 228:222
+`define CEC_CFG_W 229
 
 // Slot descriptor: configuration plus per-block fields
-`define CEC_DESC_CFG 206:0
-`define CEC_DESC_PORT 212:207
-`define CEC_DESC_BUF 214:213
-`define CEC_DESC_GEN 215
-`define CEC_DESC_PHASE 216
-`define CEC_DESC_HIST_ONLY 217
-`define CEC_DESC_CFG_FIRST 218
-`define CEC_DESC_FILL 224:219
-`define CEC_DESC_SEQ 228:225
-`define CEC_DESC_MOD3 230:229
-`define CEC_DESC_GEAR_OFS 235:231
-`define CEC_DESC_CLIP 236
-`define CEC_DESC_W 237
+`define CEC_DESC_CFG 228:0
+`define CEC_DESC_PORT 234:229
+`define CEC_DESC_BUF 236:235
+`define CEC_DESC_GEN 237
+`define CEC_DESC_PHASE 238
+`define CEC_DESC_HIST_ONLY 239
+`define CEC_DESC_CFG_FIRST 240
+`define CEC_DESC_FILL 246:241
+`define CEC_DESC_SEQ 250:247
+`define CEC_DESC_MOD3 252:251
+`define CEC_DESC_GEAR_OFS 257:253
+`define CEC_DESC_CLIP 258
+`define CEC_DESC_W 259
 
 // History lines
 `define CEC_FILL_MAX 33
@@ -288,21 +290,28 @@
 `define CEC_LOOP_ST_DEC 155:150
 `define CEC_LOOP_ST_GAIN_SEQ 159:156
 `define CEC_LOOP_ST_GAIN_VALID 160
-`define CEC_LOOP_ST_W 161
+`define CEC_LOOP_ST_EDGE 161
+`define CEC_LOOP_ST_CLAMP 162
+`define CEC_LOOP_ST_W 163
 // Status words served by the loops
 `define CEC_LOOP_STAT_LIVE_GAIN 4'd0
 `define CEC_LOOP_STAT_AFE_GAIN 4'd1
 `define CEC_LOOP_STAT_PHASE_POS 4'd2
 `define CEC_LOOP_STAT_INTEG 4'd3
 `define CEC_LOOP_STAT_ACC 4'd4
+`define CEC_LOOP_STAT_LOCK 4'd9
+`define CEC_LOOP_LOCK_EDGE 0
+`define CEC_LOOP_LOCK_CLAMP 1
+`define CEC_LOOP_WINDOW_W 6
 
 // Per-port sticky flags
-`define CEC_FLAG_W 5
+`define CEC_FLAG_W 6
 `define CEC_FLAG_OVERRUN 0
 `define CEC_FLAG_SAT 1
 `define CEC_FLAG_CLIP 2
 `define CEC_FLAG_FAREND 3
 `define CEC_FLAG_CONV 4
+`define CEC_FLAG_LOCK 5
 
 // Monitors: far-end mark after z_valid, block-end write after fbw_valid
 `define CEC_FE_LAT 12
@@ -369,6 +378,7 @@
 `define CEC_PREG_STATUS 6'h20
 `define CEC_PREG_OVERRUNS 6'h24
 `define CEC_PREG_MON 6'h28
+`define CEC_PREG_LOCK 6'h2c
 `define CEC_STAT_BASE 16'h2000
 `define CEC_STAT_PAGE 4'h2
 `define CEC_POOL_WIN_BASE 16'h8000
@@ -408,6 +418,8 @@
 `define CEC_MONREG_CONV_BLOCKS 23:12
 `define CEC_MONREG_CONV_EXP 28:24
 `define CEC_MONREG_W 29
+`define CEC_LOCKREG_WINDOW 5:0
+`define CEC_LOCKREG_CENTER 31:16
 `define CEC_PSTAT_PENDING 8
 `define CEC_PSTAT_STOPPING 9
 `define CEC_PSTAT_MODE 11:10
@@ -415,7 +427,7 @@
 // Status block: word index within a port, answers at most ANSWER_MAX cycles
 // after the forwarded read
 `define CEC_STAT_WORD_W 4
-`define CEC_STAT_WORDS 9
+`define CEC_STAT_WORDS 10
 `define CEC_STAT_ANSWER_MAX 4
 `define CEC_STAT_LIVE_GAIN 4'd0
 `define CEC_STAT_AFE_GAIN 4'd1
@@ -426,6 +438,7 @@
 `define CEC_STAT_RES_POWER 4'd6
 `define CEC_STAT_EST_POWER 4'd7
 `define CEC_STAT_CONV 4'd8
+`define CEC_STAT_LOCK 4'd9
 
 // Commit status and interrupt bits
 `define CEC_COMMIT_STATUS_PORT 5:0
@@ -437,7 +450,8 @@
 `define CEC_IRQ_FAREND 3
 `define CEC_IRQ_COMMIT 4
 `define CEC_IRQ_CONV 5
-`define CEC_IRQ_W 6
+`define CEC_IRQ_LOCK 6
+`define CEC_IRQ_W 7
 
 // Shadow register reset values
 `define CEC_RST_PERIOD 16'd1536
