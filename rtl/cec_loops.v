@@ -7,12 +7,13 @@
 // port, are matched to the oldest block of either phase and run through the
 // precursor detector and the AGC sum at one symbol per cycle. After the
 // last beat the update stages produce the new state, which is written back
-// together with the AFE command request.
+// together with the AFE command request and the block's LOCK and SAT flags.
 module cec_loops (
     input  wire                        clk,
     input  wire                        rst,
     input  wire                        slot_valid,
-    // Only the per-block fields, mode, gain and loop register are used here.
+    // Only the per-block fields, mode, gain, loop and lock registers are used
+    // here.
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [     `CEC_DESC_W-1:0] slot_desc,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -40,6 +41,10 @@ module cec_loops (
     output wire [ `CEC_LOOP_CMD_W-1:0] cmd_req_gain,
     output wire                        post_done_valid,
     output wire [     `CEC_PORT_W-1:0] post_done_port,
+    output wire                        loop_flag_valid,
+    output wire [     `CEC_PORT_W-1:0] loop_flag_port,
+    output wire                        loop_flag_lock,
+    output wire                        loop_flag_sat,
     output reg                         stat_rd_ack,
     output reg  [ `CEC_APB_DATA_W-1:0] stat_rd_data
 );
@@ -65,6 +70,7 @@ module cec_loops (
   localparam TERM_W = ERROR_W + DEC_W;
   localparam AGC_TERM_W = SOFT_W + 2;
   localparam PAM_W = `CEC_PAM_W;
+  localparam WINDOW_W = `CEC_LOOP_WINDOW_W;
   localparam POST_LAT = `CEC_POST_LAT;
 
   // Queued blocks per feedback phase. A phase holds at most three blocks
@@ -92,7 +98,11 @@ module cec_loops (
   localparam CTX_PAM = CTX_PEAK + PEAK_W;
   localparam CTX_GAIN_SEQ = CTX_PAM + PAM_W;
   localparam CTX_GAIN_VALID = CTX_GAIN_SEQ + SEQ_W;
-  localparam CTX_W = CTX_GAIN_VALID + 1;
+  localparam CTX_WINDOW = CTX_GAIN_VALID + 1;
+  localparam CTX_CENTER = CTX_WINDOW + WINDOW_W;
+  localparam CTX_EDGE = CTX_CENTER + COUNT_W;
+  localparam CTX_CLAMP = CTX_EDGE + 1;
+  localparam CTX_W = CTX_CLAMP + 1;
 
   // Mean |level| of PAM-4 in Q7.8, doubled per PAM code
   localparam [AGC_TERM_W-1:0] MEAN_LEVEL_PAM4 = 2 << `CEC_SOFT_ROUND;
@@ -218,6 +228,8 @@ module cec_loops (
       issue_ctx[CTX_GAIN_STEPS+:COUNT_W] = state_rd_data[`CEC_LOOP_ST_GAIN_STEPS];
       issue_ctx[CTX_GAIN_SEQ+:SEQ_W] = state_rd_data[`CEC_LOOP_ST_GAIN_SEQ];
       issue_ctx[CTX_GAIN_VALID] = issue_gain_valid;
+      issue_ctx[CTX_EDGE] = state_rd_data[`CEC_LOOP_ST_EDGE];
+      issue_ctx[CTX_CLAMP] = state_rd_data[`CEC_LOOP_ST_CLAMP];
     end
     issue_ctx[CTX_PREV_OK] = issue_prev_ok;
     issue_ctx[CTX_PREV+:SYMBOL_W] = {
@@ -225,6 +237,8 @@ module cec_loops (
     };
     issue_ctx[CTX_PEAK+:PEAK_W] = bb_rd_peak;
     issue_ctx[CTX_PAM+:PAM_W] = slot_desc[`CEC_CFG_PAM];
+    issue_ctx[CTX_WINDOW+:WINDOW_W] = slot_desc[`CEC_CFG_WINDOW];
+    issue_ctx[CTX_CENTER+:COUNT_W] = slot_desc[`CEC_CFG_CENTER];
   end
 
   // Gain to the feedback unit
@@ -458,6 +472,10 @@ module cec_loops (
   wire                       update_gain_valid;
   wire [`CEC_LOOP_CMD_W-1:0] update_phase_cmd;
   wire [`CEC_LOOP_CMD_W-1:0] update_gain_cmd;
+  wire                       update_edge;
+  wire                       update_clamp;
+  wire                       update_refused;
+  wire                       update_clamped;
 
   cec_loops_update u_update (
       .clk            (clk),
@@ -480,6 +498,10 @@ module cec_loops (
       .in_seq         (end_ctx[CTX_SEQ+:SEQ_W]),
       .in_gain_seq    (end_ctx[CTX_GAIN_SEQ+:SEQ_W]),
       .in_gain_valid  (end_ctx[CTX_GAIN_VALID]),
+      .in_window      (end_ctx[CTX_WINDOW+:WINDOW_W]),
+      .in_center      (end_ctx[CTX_CENTER+:COUNT_W]),
+      .in_edge        (end_ctx[CTX_EDGE]),
+      .in_clamp       (end_ctx[CTX_CLAMP]),
       .out_valid      (update_valid),
       .out_g          (update_g),
       .out_integ      (update_integ),
@@ -491,7 +513,11 @@ module cec_loops (
       .out_gain_seq   (update_gain_seq),
       .out_gain_valid (update_gain_valid),
       .out_phase_cmd  (update_phase_cmd),
-      .out_gain_cmd   (update_gain_cmd)
+      .out_gain_cmd   (update_gain_cmd),
+      .out_edge       (update_edge),
+      .out_clamp      (update_clamp),
+      .out_refused    (update_refused),
+      .out_clamped    (update_clamped)
   );
 
   // Port, block number and last symbol beside the update stages
@@ -529,6 +555,8 @@ module cec_loops (
     state_wr_data[`CEC_LOOP_ST_DEC] = update_symbol[0+:DEC_W];
     state_wr_data[`CEC_LOOP_ST_GAIN_SEQ] = update_gain_seq;
     state_wr_data[`CEC_LOOP_ST_GAIN_VALID] = update_gain_valid;
+    state_wr_data[`CEC_LOOP_ST_EDGE] = update_edge;
+    state_wr_data[`CEC_LOOP_ST_CLAMP] = update_clamp;
   end
 
   // Command request
@@ -538,6 +566,12 @@ module cec_loops (
   assign cmd_req_seq = update_seq;
   assign cmd_req_phase = update_phase_cmd;
   assign cmd_req_gain = update_gain_cmd;
+
+  // Flags of the block, with the state write
+  assign loop_flag_valid = update_valid && (update_refused || update_clamped);
+  assign loop_flag_port = update_port;
+  assign loop_flag_lock = update_valid && update_refused;
+  assign loop_flag_sat = update_valid && update_clamped;
 
   // Cool-down end, a fixed delay of every feedback-state write
   reg [POST_LAT-1:0] post_valid_reg;
@@ -561,15 +595,16 @@ module cec_loops (
 
   // Status reads. A read that meets a slot's state read waits one cycle,
   // which is always free because slots are at least two cycles apart.
-  wire              stat_mine = stat_rd_valid && stat_rd_word <= `CEC_LOOP_STAT_ACC;
+  wire stat_lock_word = stat_rd_word == `CEC_LOOP_STAT_LOCK;
+  wire stat_mine = stat_rd_valid && (stat_rd_word <= `CEC_LOOP_STAT_ACC || stat_lock_word);
 
-  reg               stat_wait_reg;
-  reg  [PORT_W-1:0] stat_port_reg;
-  reg  [WORD_W-1:0] stat_word_reg;
-  reg               stat_read_reg;
-  reg  [WORD_W-1:0] stat_read_word_reg;
-  reg               stat_read_seen_reg;
-  reg  [ PORTS-1:0] port_seen_reg;
+  reg stat_wait_reg;
+  reg [PORT_W-1:0] stat_port_reg;
+  reg [WORD_W-1:0] stat_word_reg;
+  reg stat_read_reg;
+  reg [WORD_W-1:0] stat_read_word_reg;
+  reg stat_read_seen_reg;
+  reg [PORTS-1:0] port_seen_reg;
 
   assign stat_go = (stat_mine || stat_wait_reg) && !slot_read;
 
@@ -616,7 +651,12 @@ module cec_loops (
         stat_value[DATA_W-1-:COUNT_W] = state_rd_data[`CEC_LOOP_ST_PHASE_STEPS];
       end
       `CEC_LOOP_STAT_INTEG: stat_value = state_rd_data[`CEC_LOOP_ST_I];
-      default: stat_value = state_rd_data[`CEC_LOOP_ST_A];
+      `CEC_LOOP_STAT_ACC: stat_value = state_rd_data[`CEC_LOOP_ST_A];
+      // LOCK_STATUS, the only other word that is read here
+      default: begin
+        stat_value[`CEC_LOOP_LOCK_EDGE]  = state_rd_data[`CEC_LOOP_ST_EDGE];
+        stat_value[`CEC_LOOP_LOCK_CLAMP] = state_rd_data[`CEC_LOOP_ST_CLAMP];
+      end
     endcase
   end
 

@@ -3,42 +3,51 @@
 // Block-end arithmetic of the timing and gain loops. It takes a block's
 // detector sums and loop state, and four stages later presents the new loop
 // state and the block's AFE command. The stages are the rounding shifts and
-// the gain-step hold-off, the integrator and the AGC, the phase accumulator,
-// and the threshold with the gain-step choice. A phase command keeps half the
+// the gain-step hold-off, the integrator, the AGC and the distance from the
+// window centre, the phase accumulator and the window edges, and the
+// threshold with the gain-step choice. A phase command keeps half the
 // threshold in the accumulator, which gives the phase loop its hysteresis.
 module cec_loops_update (
-    input  wire                         clk,
-    input  wire                         rst,
-    input  wire                         in_valid,
-    input  wire [    `CEC_LOOP_M_W-1:0] in_m,
-    input  wire [  `CEC_LOOP_AGC_W-1:0] in_a,
-    input  wire [   `CEC_LOOPREG_W-1:0] in_loop,
-    input  wire                         in_data,
-    input  wire                         in_clip,
-    input  wire                         in_farend,
-    input  wire [      `CEC_GAIN_W-1:0] in_g,
-    input  wire [  `CEC_LOOP_ACC_W-1:0] in_integ,
-    input  wire [  `CEC_LOOP_ACC_W-1:0] in_acc,
-    input  wire [    `CEC_LOOP_N_W-1:0] in_n,
-    input  wire [`CEC_LOOP_COUNT_W-1:0] in_pos,
-    input  wire [`CEC_LOOP_COUNT_W-1:0] in_phase_steps,
-    input  wire [`CEC_LOOP_COUNT_W-1:0] in_gain_steps,
-    input  wire [   `CEC_BB_PEAK_W-1:0] in_peak,
-    input  wire [                  3:0] in_seq,
-    input  wire [                  3:0] in_gain_seq,
-    input  wire                         in_gain_valid,
-    output reg                          out_valid,
-    output reg  [      `CEC_GAIN_W-1:0] out_g,
-    output reg  [  `CEC_LOOP_ACC_W-1:0] out_integ,
-    output reg  [  `CEC_LOOP_ACC_W-1:0] out_acc,
-    output reg  [    `CEC_LOOP_N_W-1:0] out_n,
-    output reg  [`CEC_LOOP_COUNT_W-1:0] out_pos,
-    output reg  [`CEC_LOOP_COUNT_W-1:0] out_phase_steps,
-    output reg  [`CEC_LOOP_COUNT_W-1:0] out_gain_steps,
-    output reg  [                  3:0] out_gain_seq,
-    output reg                          out_gain_valid,
-    output reg  [  `CEC_LOOP_CMD_W-1:0] out_phase_cmd,
-    output reg  [  `CEC_LOOP_CMD_W-1:0] out_gain_cmd
+    input  wire                          clk,
+    input  wire                          rst,
+    input  wire                          in_valid,
+    input  wire [     `CEC_LOOP_M_W-1:0] in_m,
+    input  wire [   `CEC_LOOP_AGC_W-1:0] in_a,
+    input  wire [    `CEC_LOOPREG_W-1:0] in_loop,
+    input  wire                          in_data,
+    input  wire                          in_clip,
+    input  wire                          in_farend,
+    input  wire [       `CEC_GAIN_W-1:0] in_g,
+    input  wire [   `CEC_LOOP_ACC_W-1:0] in_integ,
+    input  wire [   `CEC_LOOP_ACC_W-1:0] in_acc,
+    input  wire [     `CEC_LOOP_N_W-1:0] in_n,
+    input  wire [ `CEC_LOOP_COUNT_W-1:0] in_pos,
+    input  wire [ `CEC_LOOP_COUNT_W-1:0] in_phase_steps,
+    input  wire [ `CEC_LOOP_COUNT_W-1:0] in_gain_steps,
+    input  wire [    `CEC_BB_PEAK_W-1:0] in_peak,
+    input  wire [                   3:0] in_seq,
+    input  wire [                   3:0] in_gain_seq,
+    input  wire                          in_gain_valid,
+    input  wire [`CEC_LOOP_WINDOW_W-1:0] in_window,
+    input  wire [ `CEC_LOOP_COUNT_W-1:0] in_center,
+    input  wire                          in_edge,
+    input  wire                          in_clamp,
+    output reg                           out_valid,
+    output reg  [       `CEC_GAIN_W-1:0] out_g,
+    output reg  [   `CEC_LOOP_ACC_W-1:0] out_integ,
+    output reg  [   `CEC_LOOP_ACC_W-1:0] out_acc,
+    output reg  [     `CEC_LOOP_N_W-1:0] out_n,
+    output reg  [ `CEC_LOOP_COUNT_W-1:0] out_pos,
+    output reg  [ `CEC_LOOP_COUNT_W-1:0] out_phase_steps,
+    output reg  [ `CEC_LOOP_COUNT_W-1:0] out_gain_steps,
+    output reg  [                   3:0] out_gain_seq,
+    output reg                           out_gain_valid,
+    output reg  [   `CEC_LOOP_CMD_W-1:0] out_phase_cmd,
+    output reg  [   `CEC_LOOP_CMD_W-1:0] out_gain_cmd,
+    output reg                           out_edge,
+    output reg                           out_clamp,
+    output reg                           out_refused,
+    output reg                           out_clamped
 );
 
   localparam M_W = `CEC_LOOP_M_W;
@@ -50,6 +59,7 @@ module cec_loops_update (
   localparam SHIFT_W = `CEC_LOOP_SHIFT_W;
   localparam PEAK_W = `CEC_BB_PEAK_W;
   localparam CMD_W = `CEC_LOOP_CMD_W;
+  localparam WINDOW_W = `CEC_LOOP_WINDOW_W;
   localparam SEQ_W = 4;
   localparam [SEQ_W-1:0] HOLD_BLOCKS = `CEC_LOOP_HOLD_BLOCKS;
   localparam [ACC_W-1:0] ACC_MAX = {1'b0, {(ACC_W - 1) {1'b1}}};
@@ -133,6 +143,10 @@ module cec_loops_update (
   reg s1_hold_reg;
   reg [SEQ_W-1:0] s1_seq_reg;
   reg [SEQ_W-1:0] s1_gain_seq_reg;
+  reg [WINDOW_W-1:0] s1_window_reg;
+  reg [COUNT_W-1:0] s1_center_reg;
+  reg s1_edge_reg;
+  reg s1_clamp_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -164,15 +178,30 @@ module cec_loops_update (
     s1_hold_reg        <= gain_hold;
     s1_seq_reg         <= in_seq;
     s1_gain_seq_reg    <= in_gain_seq;
+    s1_window_reg      <= in_window;
+    s1_center_reg      <= in_center;
+    s1_edge_reg        <= in_edge;
+    s1_clamp_reg       <= in_clamp;
   end
+
+  // Window distance and AGC clamp, kept from stage 2 on
+  reg [WINDOW_W-1:0] s2_window_reg;
+  reg [COUNT_W-1:0] s2_distance_reg;
+  reg s2_edge_reg;
+  reg s2_clamp_reg;
+  reg s2_clamped_reg;
+
+  wire [COUNT_W-1:0] center_distance = s1_pos_reg - s1_center_reg;
 
   // Stage 2: integrator and AGC
   wire [ACC_W+1:0] integ_sum = {{2{s1_integ_reg[ACC_W-1]}}, s1_integ_reg} +
       {{(ACC_W + 2 - M_W) {s1_m_i_reg[M_W-1]}}, s1_m_i_reg};
   wire [G_W+2:0] gain_sum = {3'b000, s1_g_reg} + {{(G_W + 3 - AGC_W) {s1_a_reg[AGC_W-1]}}, s1_a_reg};
   reg [G_W-1:0] gain_clamped;
+  reg gain_clamps;
 
   always @(*) begin
+    gain_clamps = 1'b1;
     if (gain_sum[G_W+2]) begin
       gain_clamped = {{(G_W - 1) {1'b0}}, 1'b1};
     end else if (|gain_sum[G_W+1:G_W]) begin
@@ -181,6 +210,7 @@ module cec_loops_update (
       gain_clamped = {{(G_W - 1) {1'b0}}, 1'b1};
     end else begin
       gain_clamped = gain_sum[G_W-1:0];
+      gain_clamps  = 1'b0;
     end
   end
 
@@ -231,12 +261,23 @@ module cec_loops_update (
     s2_hold_reg        <= s1_hold_reg;
     s2_seq_reg         <= s1_seq_reg;
     s2_gain_seq_reg    <= s1_gain_seq_reg;
+    s2_window_reg      <= s1_window_reg;
+    s2_distance_reg    <= center_distance;
+    s2_edge_reg        <= s1_edge_reg;
+    s2_clamp_reg       <= s1_agc_reg ? gain_clamps : s1_clamp_reg;
+    s2_clamped_reg     <= s1_agc_reg && gain_clamps;
   end
 
   // Stage 3: phase accumulator
   wire [ACC_W+1:0] acc_sum = {{2{s2_acc_reg[ACC_W-1]}}, s2_acc_reg} +
       {{(ACC_W + 2 - M_W) {s2_m_p_reg[M_W-1]}}, s2_m_p_reg} +
       {{2{s2_integ_reg[ACC_W-1]}}, s2_integ_reg};
+
+  // Window edges. WINDOW = 0 refuses nothing.
+  wire [COUNT_W-1:0] window_wide = {{(COUNT_W - WINDOW_W) {1'b0}}, s2_window_reg};
+  wire window_on = s2_window_reg != {WINDOW_W{1'b0}};
+  wire at_late_edge = window_on && $signed(s2_distance_reg) >= $signed(window_wide);
+  wire at_early_edge = window_on && $signed(s2_distance_reg) <= -$signed(window_wide);
 
   reg s3_valid_reg;
   reg s3_pll_reg;
@@ -256,6 +297,11 @@ module cec_loops_update (
   reg s3_hold_reg;
   reg [SEQ_W-1:0] s3_seq_reg;
   reg [SEQ_W-1:0] s3_gain_seq_reg;
+  reg s3_late_edge_reg;
+  reg s3_early_edge_reg;
+  reg s3_edge_reg;
+  reg s3_clamp_reg;
+  reg s3_clamped_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -283,6 +329,11 @@ module cec_loops_update (
     s3_hold_reg        <= s2_hold_reg;
     s3_seq_reg         <= s2_seq_reg;
     s3_gain_seq_reg    <= s2_gain_seq_reg;
+    s3_late_edge_reg   <= at_late_edge;
+    s3_early_edge_reg  <= at_early_edge;
+    s3_edge_reg        <= s2_edge_reg;
+    s3_clamp_reg       <= s2_clamp_reg;
+    s3_clamped_reg     <= s2_clamped_reg;
   end
 
   // Stage 4: threshold and gain step. The threshold 2^THRESH needs one bit
@@ -309,19 +360,31 @@ module cec_loops_update (
   reg [N_W-1:0] n_next;
   reg [CMD_W-1:0] phase_cmd;
   reg [CMD_W-1:0] gain_cmd;
+  reg refused;
 
+  // A command that the window refuses still takes its share out of A, so A
+  // does not wind up against the window edge.
   always @(*) begin
     acc_next  = s3_acc_reg;
     pos_next  = s3_pos_reg;
     phase_cmd = `CEC_LOOP_CMD_NONE;
+    refused   = 1'b0;
     if (step_later) begin
-      acc_next  = acc_lowered[ACC_W-1:0];
-      pos_next  = s3_pos_reg + 1'b1;
-      phase_cmd = `CEC_LOOP_CMD_UP;
+      acc_next = acc_lowered[ACC_W-1:0];
+      if (s3_late_edge_reg) begin
+        refused = 1'b1;
+      end else begin
+        pos_next  = s3_pos_reg + 1'b1;
+        phase_cmd = `CEC_LOOP_CMD_UP;
+      end
     end else if (step_earlier) begin
-      acc_next  = acc_raised[ACC_W-1:0];
-      pos_next  = s3_pos_reg - 1'b1;
-      phase_cmd = `CEC_LOOP_CMD_DOWN;
+      acc_next = acc_raised[ACC_W-1:0];
+      if (s3_early_edge_reg) begin
+        refused = 1'b1;
+      end else begin
+        pos_next  = s3_pos_reg - 1'b1;
+        phase_cmd = `CEC_LOOP_CMD_DOWN;
+      end
     end
 
     n_next   = s3_n_reg;
@@ -355,6 +418,10 @@ module cec_loops_update (
     out_gain_cmd <= gain_cmd;
     out_gain_seq <= gain_cmd != `CEC_LOOP_CMD_NONE ? s3_seq_reg : s3_gain_seq_reg;
     out_gain_valid <= gain_cmd != `CEC_LOOP_CMD_NONE || s3_hold_reg;
+    out_edge <= refused || (s3_edge_reg && phase_cmd == `CEC_LOOP_CMD_NONE);
+    out_clamp <= s3_clamp_reg;
+    out_refused <= refused;
+    out_clamped <= s3_clamped_reg;
   end
 
 endmodule
