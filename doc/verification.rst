@@ -407,7 +407,9 @@ unit-adapt              adaptation unit against the update formula of the arithm
                         held equalizer words and a reset in mid-traffic
 unit-loops              loops unit against a reference of the loop arithmetic: random blocks,
                         drops (runs of 16 to 20 among them), re-enables with block 0
-                        dropped, the THRESH = 31 case, the post-done delay and status reads
+                        dropped, the THRESH = 31 case, the phase window at both edges and
+                        with a centre that wraps d, the AGC clamp at both ends of g, the
+                        LOCK and SAT flags, the post-done delay and status reads
 unit-sched              see Scheduler at the admission limit
 unit-mon                see Monitor unit testbench
 unit-afe_if             see AFE interface block assembly

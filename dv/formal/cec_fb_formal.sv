@@ -139,6 +139,10 @@ module cec_fb_formal (
   logic [                           3:0] cmd_req_seq;
   logic [           `CEC_LOOP_CMD_W-1:0] cmd_req_phase;
   logic [           `CEC_LOOP_CMD_W-1:0] cmd_req_gain;
+  logic                                  loop_flag_valid;
+  logic [               `CEC_PORT_W-1:0] loop_flag_port;
+  logic                                  loop_flag_lock;
+  logic                                  loop_flag_sat;
   logic                                  stat_rd_ack;
   logic [           `CEC_APB_DATA_W-1:0] stat_rd_data;
 
@@ -223,6 +227,10 @@ module cec_fb_formal (
       .cmd_req_gain   (cmd_req_gain),
       .post_done_valid(post_done_valid),
       .post_done_port (post_done_port),
+      .loop_flag_valid(loop_flag_valid),
+      .loop_flag_port (loop_flag_port),
+      .loop_flag_lock (loop_flag_lock),
+      .loop_flag_sat  (loop_flag_sat),
       .stat_rd_ack    (stat_rd_ack),
       .stat_rd_data   (stat_rd_data)
   );

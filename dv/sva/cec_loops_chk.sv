@@ -1,8 +1,8 @@
 `include "cec_defs.vh"
 
 // Bound checkers of the timing and gain loops: block contexts, command
-// requests, state writes against cool-down, and the links to the feedback
-// unit and the scheduler
+// requests, the phase window and the block flags, state writes against
+// cool-down, and the links to the feedback unit and the scheduler
 
 module cec_loops_chk (
     input logic                       clk,
@@ -37,8 +37,17 @@ module cec_loops_chk (
     input logic                       end_phase,
     input logic                       state_wr_en,
     input logic [    `CEC_PORT_W-1:0] state_wr_port,
+    input logic [ `CEC_LOOP_ST_W-1:0] state_wr_data,
+    input logic [`CEC_LOOP_WINDOW_W-1:0] end_window,
+    input logic [`CEC_LOOP_COUNT_W-1:0] end_center,
+    input logic [`CEC_LOOP_COUNT_W-1:0] end_pos,
     input logic                       cmd_req_valid,
     input logic [    `CEC_PORT_W-1:0] cmd_req_port,
+    input logic [`CEC_LOOP_CMD_W-1:0] cmd_req_phase,
+    input logic                       loop_flag_valid,
+    input logic [    `CEC_PORT_W-1:0] loop_flag_port,
+    input logic                       loop_flag_lock,
+    input logic                       loop_flag_sat,
     input logic                       post_done_valid,
     input logic [    `CEC_PORT_W-1:0] post_done_port,
     input logic                       stat_rd_valid,
@@ -97,6 +106,7 @@ module cec_loops_chk (
   logic [`CEC_GAIN_W-1:0] train_gain[0:1];
   logic [1:0] drops_seen[NPORTS];
   logic [1:0] issue_drops;
+  wire loop_word = stat_rd_word <= `CEC_LOOP_STAT_ACC || stat_rd_word == `CEC_LOOP_STAT_LOCK;
 
   always_ff @(posedge clk) begin
     train_gain[0] <= slot_gain;
@@ -123,7 +133,7 @@ module cec_loops_chk (
         if (end_valid && end_phase == phase[0]) marks_seen[phase] <= 1'b0;
       end
       train_slot <= {train_slot[0], slot_read && slot_train};
-      if (stat_rd_valid && stat_rd_word <= `CEC_LOOP_STAT_ACC) stat_open <= 1'b1;
+      if (stat_rd_valid && loop_word) stat_open <= 1'b1;
       if (stat_rd_ack) stat_open <= 1'b0;
     end
   end
@@ -183,14 +193,88 @@ module cec_loops_chk (
   a_stat_quiet :
   assert property (@(posedge clk) disable iff (rst) !stat_rd_ack |-> stat_rd_data == '0);
   a_stat_one_open :
-  assert property (@(posedge clk) disable iff (rst)
-      stat_rd_valid && stat_rd_word <= `CEC_LOOP_STAT_ACC |-> !stat_open);
+  assert property (@(posedge clk) disable iff (rst) stat_rd_valid && loop_word |-> !stat_open);
   a_stat_bound :
   assert property (@(posedge clk) disable iff (rst) stat_rd_ack |-> $past(
       stat_rd_valid, 2
   ) || $past(
       stat_rd_valid, 3
   ));
+
+  // Window and centre of each block, carried beside the four update stages
+  // to its state write
+  localparam int UPDATE_LAT = 4;
+  localparam int COUNT_W = `CEC_LOOP_COUNT_W;
+
+  logic [UPDATE_LAT-1:0] window_valid;
+  logic [`CEC_LOOP_WINDOW_W-1:0] window_pipe[UPDATE_LAT];
+  logic [COUNT_W-1:0] distance_pipe[UPDATE_LAT];
+  logic [COUNT_W-1:0] pos_pipe[UPDATE_LAT];
+
+  always_ff @(posedge clk) begin
+    if (rst) window_valid <= '0;
+    else window_valid <= {window_valid[UPDATE_LAT-2:0], end_valid};
+    window_pipe[0]   <= end_window;
+    distance_pipe[0] <= end_pos - end_center;
+    pos_pipe[0]      <= end_pos;
+    for (int stage = 1; stage < UPDATE_LAT; stage++) begin
+      window_pipe[stage]   <= window_pipe[stage-1];
+      distance_pipe[stage] <= distance_pipe[stage-1];
+      pos_pipe[stage]      <= pos_pipe[stage-1];
+    end
+  end
+
+  wire [`CEC_LOOP_WINDOW_W-1:0] write_window = window_pipe[UPDATE_LAT-1];
+  wire signed [COUNT_W-1:0] write_distance = distance_pipe[UPDATE_LAT-1];
+  wire signed [COUNT_W-1:0] write_limit = COUNT_W'(write_window);
+  wire [COUNT_W-1:0] write_old_pos = pos_pipe[UPDATE_LAT-1];
+  wire [COUNT_W-1:0] write_new_pos = state_wr_data[`CEC_LOOP_ST_POS];
+  wire [`CEC_GAIN_W-1:0] write_gain = state_wr_data[`CEC_LOOP_ST_G];
+  wire phase_sent = cmd_req_valid && cmd_req_phase != `CEC_LOOP_CMD_NONE;
+
+  a_window_pipe :
+  assert property (@(posedge clk) disable iff (rst) state_wr_en == window_valid[UPDATE_LAT-1]);
+
+  // No phase command takes the position away from CENTER past the window
+  a_window_later :
+  assert property (@(posedge clk) disable iff (rst)
+      phase_sent && cmd_req_phase == `CEC_LOOP_CMD_UP && write_window != '0 |->
+      write_distance < write_limit);
+  a_window_earlier :
+  assert property (@(posedge clk) disable iff (rst)
+      phase_sent && cmd_req_phase == `CEC_LOOP_CMD_DOWN && write_window != '0 |->
+      write_distance > -write_limit);
+
+  // A refusal happens only at a window edge, sends nothing, leaves the
+  // position and sets EDGE, and a command that is sent clears EDGE
+  a_lock_at_edge :
+  assert property (@(posedge clk) disable iff (rst)
+      loop_flag_lock |-> write_window != '0 &&
+      (write_distance >= write_limit || write_distance <= -write_limit));
+  a_lock_not_sent :
+  assert property (@(posedge clk) disable iff (rst)
+      loop_flag_lock |-> !phase_sent && write_new_pos == write_old_pos);
+  a_lock_edge_set :
+  assert property (@(posedge clk) disable iff (rst)
+      loop_flag_lock |-> state_wr_data[`CEC_LOOP_ST_EDGE]);
+  a_sent_edge_clear :
+  assert property (@(posedge clk) disable iff (rst)
+      phase_sent |-> !state_wr_data[`CEC_LOOP_ST_EDGE]);
+
+  // A clamped AGC update leaves g at one of its limits and sets CLAMP
+  a_sat_clamped :
+  assert property (@(posedge clk) disable iff (rst)
+      loop_flag_sat |-> state_wr_data[`CEC_LOOP_ST_CLAMP] &&
+      (write_gain == `CEC_GAIN_W'(1) || write_gain == '1));
+
+  // The flags come only with a state write, for its port, and only when one
+  // of them is set
+  a_flag_with_write :
+  assert property (@(posedge clk) disable iff (rst)
+      loop_flag_valid |-> state_wr_en && loop_flag_port == state_wr_port);
+  a_flag_cause :
+  assert property (@(posedge clk) disable iff (rst)
+      loop_flag_valid == (loop_flag_lock || loop_flag_sat));
 
 endmodule
 
@@ -227,8 +311,17 @@ bind cec_loops cec_loops_chk u_loops_chk (
     .end_phase      (end_phase_reg),
     .state_wr_en    (state_wr_en),
     .state_wr_port  (state_wr_port),
+    .state_wr_data  (state_wr_data),
+    .end_window     (end_ctx[CTX_WINDOW+:`CEC_LOOP_WINDOW_W]),
+    .end_center     (end_ctx[CTX_CENTER+:`CEC_LOOP_COUNT_W]),
+    .end_pos        (end_ctx[CTX_POS+:`CEC_LOOP_COUNT_W]),
     .cmd_req_valid  (cmd_req_valid),
     .cmd_req_port   (cmd_req_port),
+    .cmd_req_phase  (cmd_req_phase),
+    .loop_flag_valid(loop_flag_valid),
+    .loop_flag_port (loop_flag_port),
+    .loop_flag_lock (loop_flag_lock),
+    .loop_flag_sat  (loop_flag_sat),
     .post_done_valid(post_done_valid),
     .post_done_port (post_done_port),
     .stat_rd_valid  (stat_rd_valid),

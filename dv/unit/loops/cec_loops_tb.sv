@@ -8,7 +8,8 @@ module cec_loops_tb;
   localparam int PORTS = 6;
   localparam int BLOCKS = 3000;
   localparam int SATURATION_BLOCKS = 240;
-  localparam int WATCHDOG = (BLOCKS + 2 * SATURATION_BLOCKS) * 80 + 1000;
+  localparam int DIRECTED_PAIRS = 30;
+  localparam int WATCHDOG = (BLOCKS + 2 * SATURATION_BLOCKS + 2 * DIRECTED_PAIRS) * 80 + 1000;
 
   // DUT
   logic clk = 1'b0;
@@ -36,6 +37,10 @@ module cec_loops_tb;
   wire [1:0] cmd_req_gain;
   wire post_done_valid;
   wire [`CEC_PORT_W-1:0] post_done_port;
+  wire loop_flag_valid;
+  wire [`CEC_PORT_W-1:0] loop_flag_port;
+  wire loop_flag_lock;
+  wire loop_flag_sat;
   wire stat_rd_ack;
   wire [31:0] stat_rd_data;
 
@@ -65,6 +70,10 @@ module cec_loops_tb;
       .cmd_req_gain   (cmd_req_gain),
       .post_done_valid(post_done_valid),
       .post_done_port (post_done_port),
+      .loop_flag_valid(loop_flag_valid),
+      .loop_flag_port (loop_flag_port),
+      .loop_flag_lock (loop_flag_lock),
+      .loop_flag_sat  (loop_flag_sat),
       .stat_rd_ack    (stat_rd_ack),
       .stat_rd_data   (stat_rd_data)
   );
@@ -84,6 +93,8 @@ module cec_loops_tb;
     int last_dec;
     int gain_seq;
     bit gain_valid;
+    bit at_edge;
+    bit clamp;
     bit seen;
   } state_t;
 
@@ -99,6 +110,8 @@ module cec_loops_tb;
     int pam;
     bit data;
     bit [30:0] loop;
+    int window;
+    int center;
     int gain;
     int peak;
     bit clip;
@@ -122,10 +135,18 @@ module cec_loops_tb;
   int holds = 0;
   int restarts = 0;
   int long_drop_runs = 0;
+  int refusals_later = 0;
+  int refusals_earlier = 0;
+  int edge_clears = 0;
+  int clamps_low = 0;
+  int clamps_high = 0;
+  int clamp_clears = 0;
+  int flags_seen = 0;
   bit restart_pending[PORTS];
   int drop_count[PORTS];
   int expected_gain_queue[$];
   int expected_cmd_queue[$];
+  int expected_flag_queue[$];
 
   task automatic check(input bit ok, input string what);
     checks++;
@@ -162,7 +183,8 @@ module cec_loops_tb;
     return b.gain;
   endfunction
 
-  // Block end, as the datapath document gives it; returns {phase, gain}
+  // Block end, as the datapath document gives it; returns {SAT flag, LOCK
+  // flag, phase command, gain command}
   function automatic int block_end(input block_t b, input int gain_used);
     state_t s;
     longint m = 0;
@@ -180,6 +202,10 @@ module cec_loops_tb;
     int raw_high = b.loop[`CEC_LOOPREG_RAW_HIGH];
     longint threshold = 64'sd1 <<< thresh;
     longint acc1;
+    longint gain_sum;
+    int distance;
+    bit refused = 1'b0;
+    bit clamped = 1'b0;
 
     bit fresh = afresh(b);
     bit hold;
@@ -194,6 +220,8 @@ module cec_loops_tb;
       s.phase_steps = 0;
       s.gain_steps = 0;
       s.gain_valid = 0;
+      s.at_edge = 0;
+      s.clamp = 0;
     end
     restart_pending[b.port] = 1'b0;
     if (!fresh && b.drops_before == 0) begin
@@ -216,23 +244,51 @@ module cec_loops_tb;
     if (update && b.loop[`CEC_LOOPREG_PLL_ON]) begin
       s.integ = sat32(s.integ + rnd(m, ki));
       acc1 = sat32(s.acc + rnd(m, kp) + s.integ);
+      distance = shortint'(s.pos - b.center);
       if (acc1 >= threshold) begin
-        phase_cmd = 1;
         acc1 -= threshold - (threshold >>> 1);
-        s.pos++;
-        steps_later++;
+        if (b.window > 0 && distance >= b.window) begin
+          refused = 1'b1;
+          refusals_later++;
+        end else begin
+          phase_cmd = 1;
+          s.pos++;
+          steps_later++;
+        end
       end else if (acc1 <= -threshold) begin
-        phase_cmd = 3;
         acc1 += threshold - (threshold >>> 1);
-        s.pos--;
-        steps_earlier++;
+        if (b.window > 0 && distance <= -b.window) begin
+          refused = 1'b1;
+          refusals_earlier++;
+        end else begin
+          phase_cmd = 3;
+          s.pos--;
+          steps_earlier++;
+        end
       end
       s.acc = acc1;
     end
+    if (refused) begin
+      s.at_edge = 1'b1;
+    end else if (phase_cmd != 0) begin
+      if (s.at_edge) edge_clears++;
+      s.at_edge = 1'b0;
+    end
     if (update && b.loop[`CEC_LOOPREG_AGC_ON]) begin
-      s.g = s.g + rnd(a, agc_step);
-      if (s.g < 1) s.g = 1;
-      if (s.g > 262143) s.g = 262143;
+      gain_sum = s.g + rnd(a, agc_step);
+      s.g = gain_sum;
+      if (gain_sum < 1) begin
+        s.g = 1;
+        clamped = 1'b1;
+        clamps_low++;
+      end
+      if (gain_sum > 262143) begin
+        s.g = 262143;
+        clamped = 1'b1;
+        clamps_high++;
+      end
+      if (s.clamp && !clamped) clamp_clears++;
+      s.clamp = clamped;
       if (s.g != gain_used) agc_changes++;
     end
     hold = s.gain_valid && b.drops_before < 2 && ((b.seq - s.gain_seq + 16) % 16 inside {1, 2});
@@ -267,7 +323,7 @@ module cec_loops_tb;
     s.last_dec = b.decisions[7];
     s.seen = 1'b1;
     ref_state[b.port] = s;
-    return phase_cmd * 4 + gain_cmd;
+    return 32 * clamped + 16 * refused + phase_cmd * 4 + gain_cmd;
   endfunction
 
   // Random block contents
@@ -298,6 +354,23 @@ module cec_loops_tb;
     loop[`CEC_LOOPREG_AGC_ON] = $urandom_range(0, 3) != 0;
     loop[`CEC_LOOPREG_AFE_GAIN_ON] = $urandom_range(0, 3) != 0;
     return loop;
+  endfunction
+
+  int port_window[PORTS];
+  int port_center[PORTS];
+
+  // Phase window: often off, usually a few steps round a centre near the
+  // start position, now and then a centre far away so that d wraps
+  function automatic void random_lock(input int port);
+    case ($urandom_range(
+        0, 9
+    ))
+      0, 1, 2, 3: port_window[port] = 0;
+      4: port_window[port] = 63;
+      default: port_window[port] = $urandom_range(1, 6);
+    endcase
+    if ($urandom_range(0, 7) == 0) port_center[port] = int'($urandom_range(0, 65535)) - 32768;
+    else port_center[port] = int'($urandom_range(0, 12)) - 6;
   endfunction
 
   bit [30:0] port_loop[PORTS];
@@ -333,12 +406,15 @@ module cec_loops_tb;
       end
     end
     if ($urandom_range(0, 29) == 0) port_loop[port] = random_loop();
+    if ($urandom_range(0, 29) == 0) random_lock(port);
     b.seq = next_seq[port];
     b.fill = fill_count[port];
     next_seq[port] = (next_seq[port] + 1) % 16;
     if (fill_count[port] < 33) fill_count[port]++;
     b.data   = $urandom_range(0, 5) != 0;
     b.loop   = port_loop[port];
+    b.window = port_window[port];
+    b.center = port_center[port];
     b.gain   = $urandom_range(1, 262143);
     b.pam    = $urandom_range(0, 3);
     b.peak   = $urandom_range(0, 15);
@@ -361,6 +437,8 @@ module cec_loops_tb;
     d[`CEC_CFG_GAIN]   = 18'(b.gain);
     d[`CEC_CFG_PAM]    = 2'(b.pam);
     d[`CEC_CFG_LOOP]   = b.loop;
+    d[`CEC_CFG_WINDOW] = 6'(b.window);
+    d[`CEC_CFG_CENTER] = 16'(b.center);
     return d;
   endfunction
 
@@ -400,6 +478,20 @@ module cec_loops_tb;
         check(got == expected, $sformatf("command %h, expected %h", got, expected));
       end
     end
+    if (!rst && loop_flag_valid) begin
+      flags_seen++;
+      check(expected_flag_queue.size() > 0, "unexpected loop flag");
+      if (expected_flag_queue.size() > 0) begin
+        int expected;
+        int got;
+        expected = expected_flag_queue.pop_front();
+        got = {loop_flag_port, loop_flag_lock, loop_flag_sat};
+        check(got == expected, $sformatf("loop flags %h, expected %h", got, expected));
+      end
+    end
+    if (!rst && !loop_flag_valid) begin
+      check(!loop_flag_lock && !loop_flag_sat, "loop flag without loop_flag_valid");
+    end
   end
 
   // Status read of one word, compared with the reference
@@ -423,11 +515,26 @@ module cec_loops_tb;
       1: expected = {16'(s.gain_steps), 12'h000, 4'(s.n)};
       2: expected = {16'(s.phase_steps), 16'(s.pos)};
       3: expected = 32'(s.integ);
-      default: expected = 32'(s.acc);
+      4: expected = 32'(s.acc);
+      default: expected = {30'h0, s.clamp, s.at_edge};
     endcase
     if (!s.seen) expected = 32'h0;
     check(stat_rd_data == expected, $sformatf(
           "port %0d word %0d read %h, expected %h", port, word, stat_rd_data, expected));
+  endtask
+
+  // A status word that another unit keeps gets no answer here
+  task automatic read_silent(input int port, input int word);
+    @(negedge clk);
+    stat_rd_valid = 1'b1;
+    stat_rd_port  = 6'(port);
+    stat_rd_word  = 4'(word);
+    @(negedge clk);
+    stat_rd_valid = 1'b0;
+    repeat (`CEC_STAT_ANSWER_MAX + 1) begin
+      check(!stat_rd_ack && stat_rd_data == '0, $sformatf("word %0d answered by the loops", word));
+      @(negedge clk);
+    end
   endtask
 
   // A pair of slots on both phases, their interleaved beats and block exits
@@ -501,9 +608,13 @@ module cec_loops_tb;
 
     for (int i = 0; i < 2; i++) begin
       int result = block_end(b[i], gain_used[i]);
-      if (result != 0) begin
+      if (result % 16 != 0) begin
         commands_expected++;
-        expected_cmd_queue.push_back({6'(b[i].port), 4'(b[i].seq), 2'(result / 4), 2'(result % 4)});
+        expected_cmd_queue.push_back(
+            {6'(b[i].port), 4'(b[i].seq), 2'(result / 4 % 4), 2'(result % 4)});
+      end
+      if (result >= 16) begin
+        expected_flag_queue.push_back({6'(b[i].port), result / 16 % 2 == 1, result >= 32});
       end
     end
     repeat (14) @(negedge clk);
@@ -524,6 +635,8 @@ module cec_loops_tb;
     b.pam = 0;
     b.data = 1'b1;
     b.loop = loop;
+    b.window = 0;
+    b.center = 0;
     b.gain = 256;
     b.peak = 0;
     b.clip = 1'b0;
@@ -553,6 +666,134 @@ module cec_loops_tb;
     end
     check(steps_later == later_before, "THRESH 31 gave a later command");
     check(steps_earlier > earlier_before, "no earlier command after saturation at THRESH 31");
+  endtask
+
+  // Block that steers the phase loop. With the soft values of the other sign
+  // every symbol but the first adds -31 x (256 x 31 - 32767) = 769761 to m,
+  // so at KP = 23 and THRESH = 0 each block asks for one step its own way,
+  // except the first block after a change of direction.
+  function automatic block_t steered_block(input int port, input int phase, input int number,
+                                           input bit [30:0] loop, input bit later, input int window,
+                                           input int center);
+    block_t b = directed_block(port, phase, number, loop);
+    b.window = window;
+    b.center = center;
+    if (later) begin
+      for (int i = 0; i < 8; i++) b.soft_values[i] = -b.soft_values[i];
+    end
+    return b;
+  endfunction
+
+  function automatic int signed_position(input int port);
+    return ref_state[port].pos >= 32768 ? ref_state[port].pos - 65536 : ref_state[port].pos;
+  endfunction
+
+  // Phase window. Port 2 has CENTER = -2 and WINDOW = 3, so its position must
+  // stay within -5 to 1 and both edges refuse. Port 3 starts 32767 steps
+  // below a centre of 32767 and then sits at d = -32767 of a centre of
+  // -32768, where d wraps.
+  task automatic run_window();
+    string port2_steps = "+++-++++---------++++";
+    string port3_steps = "--++--++--++--++--++-";
+    bit [30:0] loop = '0;
+    int later_before = refusals_later;
+    int earlier_before = refusals_earlier;
+    int clears_before = edge_clears;
+    int lowest = 0;
+    int highest = 0;
+    bit edge_seen = 1'b0;
+    loop[`CEC_LOOPREG_KP] = 5'd23;
+    loop[`CEC_LOOPREG_KI] = 5'd31;
+    loop[`CEC_LOOPREG_PLL_ON] = 1'b1;
+    for (int k = 0; k < port2_steps.len(); k++) begin
+      int center3 = k < 4 ? 32767 : -32768;
+      block_t first = steered_block(2, 0, k, loop, port2_steps[k] == "+", 3, -2);
+      block_t second = steered_block(3, 1, k, loop, port3_steps[k] == "+", 63, center3);
+      run_pair(first, second);
+      read_status(2, `CEC_LOOP_STAT_LOCK);
+      read_status(2, `CEC_LOOP_STAT_PHASE_POS);
+      read_status(3, `CEC_LOOP_STAT_LOCK);
+      read_status(3, `CEC_LOOP_STAT_PHASE_POS);
+      if (signed_position(2) < lowest) lowest = signed_position(2);
+      if (signed_position(2) > highest) highest = signed_position(2);
+      if (ref_state[2].at_edge) edge_seen = 1'b1;
+    end
+    for (int p = 2; p < 4; p++) begin
+      next_seq[p]   = port2_steps.len() % 16;
+      fill_count[p] = port2_steps.len() < 33 ? port2_steps.len() : 33;
+    end
+    check(lowest == -5 && highest == 1, $sformatf(
+          "port 2 moved from %0d to %0d, not to both window edges", lowest, highest));
+    check(edge_seen, "EDGE never set");
+    check(refusals_later > later_before && refusals_earlier > earlier_before,
+          "the window did not refuse at both edges");
+    check(edge_clears > clears_before, "no command back towards the centre cleared EDGE");
+  endtask
+
+  // Block whose AGC sum a is given, with the phase loop off. The soft values
+  // share 8 x 2^(P+9) - a between them, the last one taking the remainder.
+  function automatic block_t level_block(input int port, input int phase, input int number,
+                                         input bit [30:0] loop, input int gain, input int pam,
+                                         input int a);
+    block_t b = directed_block(port, phase, number, loop);
+    int total = 8 * (1 << (pam + 9)) - a;
+    b.gain = gain;
+    b.pam  = pam;
+    for (int i = 0; i < 8; i++) begin
+      int magnitude = total / 8 + (i == 7 ? total % 8 : 0);
+      b.soft_values[i] = (i % 2 == 0) ? magnitude : -magnitude;
+    end
+    return b;
+  endfunction
+
+  // AGC clamp at both ends of g, at AGC_STEP = 0. Port 4 runs against the
+  // floor of 1 at PAM-4 and port 5 against 2^18 - 1 at PAM-32, one case a
+  // block: sums just outside and just inside the range, blocks without an
+  // AGC update that keep CLAMP, and a fresh start that clears it.
+  task automatic run_clamp();
+    localparam int CASES = 9;
+    // Port 4: number, a, clip, training
+    int low_number[CASES] = '{0, 1, 2, 3, 4, 5, 6, 7, 0};
+    int low_a[CASES] = '{-256, 0, 0, 0, -1, 255, -255, -300, 0};
+    bit low_clip[CASES] = '{0, 1, 0, 0, 0, 0, 0, 0, 1};
+    bit low_train[CASES] = '{0, 0, 1, 0, 0, 0, 0, 0, 0};
+    // Port 5: number, a, AGC off
+    int high_number[CASES] = '{0, 1, 2, 3, 4, 5, 6, 7, 8};
+    int high_a[CASES] = '{1, 0, 4096, -5000, 5000, 1, 0, 4096, 0};
+    bit high_off[CASES] = '{0, 0, 0, 0, 0, 0, 1, 0, 0};
+    bit [30:0] loop = '0;
+    bit [30:0] loop_off = '0;
+    int low_before = clamps_low;
+    int high_before = clamps_high;
+    int clears_before = clamp_clears;
+    loop[`CEC_LOOPREG_AGC_ON] = 1'b1;
+    for (int k = 0; k < CASES; k++) begin
+      block_t low = level_block(4, 0, low_number[k], loop, 256, 0, low_a[k]);
+      block_t high = level_block(
+          5, 1, high_number[k], high_off[k] ? loop_off : loop, 262143, 3, high_a[k]
+      );
+      low.clip = low_clip[k];
+      low.data = !low_train[k];
+      run_pair(low, high);
+      read_status(4, `CEC_LOOP_STAT_LOCK);
+      read_status(4, `CEC_LOOP_STAT_LIVE_GAIN);
+      read_status(5, `CEC_LOOP_STAT_LOCK);
+      read_status(5, `CEC_LOOP_STAT_LIVE_GAIN);
+      case (k)
+        0: check(ref_state[4].clamp && ref_state[5].clamp, "CLAMP not set at both ends");
+        1, 2: check(ref_state[4].clamp, "CLAMP not kept by a block without an AGC update");
+        3: check(!ref_state[4].clamp && !ref_state[5].clamp, "CLAMP not cleared");
+        6: check(ref_state[5].clamp, "CLAMP not kept with AGC_ON clear");
+        8: check(!ref_state[4].clamp, "CLAMP not cleared by a fresh start");
+        default: ;
+      endcase
+    end
+    next_seq[4]   = 1;
+    fill_count[4] = 1;
+    next_seq[5]   = CASES;
+    fill_count[5] = CASES;
+    check(clamps_low > low_before && clamps_high > high_before && clamp_clears > clears_before,
+          "clamps at both ends and their clears");
   endtask
 
   // Post-done delay
@@ -597,6 +838,7 @@ module cec_loops_tb;
       drop_count[p] = 0;
       port_loop[p]  = random_loop();
       ref_state[p]  = '{default: 0};
+      random_lock(p);
     end
     repeat (4) @(negedge clk);
     rst = 1'b0;
@@ -605,6 +847,8 @@ module cec_loops_tb;
     read_status(0, 0);
 
     run_saturation();
+    run_window();
+    run_clamp();
 
     for (int pair = 0; pair < BLOCKS / 2; pair++) begin
       port_a = $urandom_range(0, PORTS - 1);
@@ -612,12 +856,15 @@ module cec_loops_tb;
       run_pair(next_block(port_a, 0), next_block(port_b, 1));
       if (pair % 8 == 0) begin
         for (int w = 0; w < 5; w++) read_status(port_a, w);
+        read_status(port_a, `CEC_LOOP_STAT_LOCK);
+        read_silent(port_b, $urandom_range(0, 1) ? $urandom_range(5, 8) : $urandom_range(10, 15));
       end
     end
     repeat (20) @(negedge clk);
 
     check(expected_gain_queue.size() == 0, "gains not delivered");
     check(expected_cmd_queue.size() == 0, "commands not requested");
+    check(expected_flag_queue.size() == 0, "loop flags not raised");
     $display(
         "loops: %0d checks, %0d commands (%0d later, %0d earlier, %0d up, %0d down), %0d AGC changes, %0d gain steps held off, %0d restarts, %0d runs of 16 or more drops",
         checks, commands_seen, steps_later, steps_earlier, steps_up, steps_down, agc_changes,
@@ -627,6 +874,10 @@ module cec_loops_tb;
     check(holds > 0 && restarts > 0,
           "gain steps held off and runs restarted after a dropped block 0");
     check(long_drop_runs > 0, "no run of 16 or more drops");
+    $display(
+        "loops: %0d flags, %0d refused later, %0d refused earlier, %0d EDGE clears, %0d clamps low, %0d clamps high, %0d CLAMP clears",
+        flags_seen, refusals_later, refusals_earlier, edge_clears, clamps_low, clamps_high,
+        clamp_clears);
     if (errors == 0) $display("PASS loops seed %0d: %0d checks", seed, checks);
     else $fatal(1, "FAIL loops seed %0d: %0d of %0d checks failed", seed, errors, checks);
     $finish;
