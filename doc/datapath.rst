@@ -718,8 +718,10 @@ afe_sat_port       6
 loop_flag_valid    1       loops,    a block's loop update raised a flag, with the loop state write
                            out_mon
 loop_flag_port     6
-loop_flag_lock     1                 the window refused the block's phase command (LOCK flag)
-loop_flag_sat      1                 the AGC clamped the block's g' (SAT flag)
+loop_flag_lock     1                 the window refused the block's phase command (LOCK flag),
+                                     zero without loop_flag_valid
+loop_flag_sat      1                 the AGC clamped the block's g' (SAT flag), zero without
+                                     loop_flag_valid
 fe_valid           1       mon,      far-end decision of a block, exactly CEC_FE_LAT (12)
                            fb        cycles after the block's z_valid
 fe_phase           1                 feedback phase of the block (z_phase)
@@ -1422,7 +1424,8 @@ raw peak leaves the block buffer    t0 + 1
 loop_gain_valid to the feedback     t0 + 2, with fbs_valid
 unit
 block's last beat                   fbs_done_valid - 1 in the feedback unit
-loop state write, command request   last beat + 8
+loop state write, command request,  last beat + 8
+loop flags
 post_done_valid                     fbs_done_valid + CEC_POST_LAT (14)
 =================================== =============================================
 

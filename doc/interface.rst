@@ -333,7 +333,8 @@ LOCK bounds the phase loop in data mode. With WINDOW set, a phase command that
 would take the phase position (PHASE_POS bits 15:0) further from CENTER than
 WINDOW steps is not sent. The refusal sets the port's LOCK flag and the EDGE
 bit of the LOCK_STATUS word, and the next phase command that is sent clears
-EDGE. Commands towards CENTER are always sent. Software that has acquired the
+EDGE. Commands towards CENTER are always sent, except an earlier command
+32,768 steps from CENTER, which the 16-bit distance counts as past the window. Software that has acquired the
 phase writes CENTER from PHASE_POS and a WINDOW of a few steps, so a loop that
 loses the lock stops at the window edge and raises the interrupt instead of
 running away.
