@@ -7,12 +7,13 @@ Cases DR-1 to DR-9 come from that review and R-1 to R-6 from a second reading
 of the plan. The review of the timing and gain loops specification gave L-1 to
 L-12, the change of the timing detector and the drop count gave L-13 to L-16,
 a review of that change gave L-17 to L-19, and the full-length data-mode runs
-gave L-20 to L-24. The move of the scheduler's block counters into a table
-and the feedback-state read requested a cycle ahead were reviewed against the
-RTL in the same way, which gave A-1 and A-2, where no fault was found. Each
-row gives the failing case, its severity, the fix now in the design or the
-reason for none, and the test or run that covers it. A fix marked open is
-named but not yet made.
+gave L-20 to L-24. A review of the phase window and of a level step
+proposed for the bring-up gave L-25 to L-32. The move of the scheduler's
+block counters into a table and the feedback-state read requested a cycle
+ahead were reviewed against the RTL in the same way, which gave A-1 and A-2,
+where no fault was found. Each row gives the failing case, its severity, the
+fix now in the design or the reason for none, and the test or run that covers
+it. A fix marked open is named but not yet made.
 
 .. list-table::
    :header-rows: 1
@@ -502,6 +503,146 @@ named but not yet made.
      - ``loop_run`` with ``--seed=1`` to 6 on ``loop_g06_long.txt``
        (``--step-phase=4``) and seeds 1 to 4 on ``loop_g05_long.txt`` and
        ``loop_g06_long.txt`` (``--step-db=-3``), double model
+   * - L-25
+     - The phase window is specified in the documents and in ``cec_defs.vh``,
+       but the RTL does not have it yet. The wider defines make ``make lint``
+       fail on five Verilator warnings that the previous state did not give.
+       In ``cec_ctrl_apb.v`` the shadow reset word has 194 bits for 216, the
+       flag enables 5 for 6 and the IRQ_ENABLE read 6 for 7, and in
+       ``cec_loops.v`` loop state bits 161 and 162 are neither driven nor
+       used. LOCK at 0x2C answers with PSLVERR as an unmapped address,
+       LOCK_STATUS reads zero, and the register header has neither.
+     - high
+     - Open. The window's RTL (shadow register, loops, flag, interrupt bit
+       and status word), the model and the register header land with the
+       defines, or the defines wait for them. With the wider defines
+       ``make elab``, ``make regs-test``, ``make unit-loops`` and the
+       top-level tests smoke, loopstat and irq still pass.
+     - ``make lint``; ``make regs-test`` once the header has the new fields
+   * - L-26
+     - A port ran with CENTER = 6 and WINDOW = 2 and is brought up again
+       with the same LOCK, which the bring-up never writes. The phase
+       position restarts at zero at the enable, where the bring-up puts the
+       lock, so d = -6. Every earlier command is refused up to position 4
+       and every later one is sent below position 8. With the lock half a step early of
+       position 0 (m = -Kd/2, rnd(-47, 4) = -3 a block at Kd = 95), the loop
+       stays half a step late and refuses an earlier command about every
+       340 blocks, each setting LOCK. A later step of the normal dither is
+       sent and can never be taken back, so noise only moves the phase
+       further from the lock. A window committed while the position lies
+       outside it acts in the same way.
+     - medium
+     - Open. The interface should say that CENTER counts in the phase
+       position of the current run, which restarts at every enable. The
+       bring-up writes LOCK = 0 before an enable and sets it in data mode
+       from PHASE_POS of the new run. Control could also refuse an enable
+       with WINDOW not zero as RANGE, which makes the rule checkable.
+     - not covered; a ``make unit-loops`` case that starts a run at d = -6
+       (earlier commands refused and LOCK set, later ones sent) and a
+       top-level stop and re-enable with the old LOCK
+   * - L-27
+     - KP = 4, KI = 11, THRESH = 11, WINDOW = 2 and CENTER = 0, worked with a
+       linear detector (Kd = 95) and the three-block command delay. The
+       lock runs 20 steps late for 4,000 blocks, the runaway that the
+       window is there to stop. The loop halts at position 2, where
+       m = 1,710 and rnd(1,710, 11) = 1, so I climbs to 4,000 while A loses
+       only H at each refusal. The lock then returns to 0. At position 2,
+       m = -190 and rnd(-190, 11) = 0, so I never falls, A grows by 2,964 a
+       block, and every block refuses a later command until the port is
+       stopped. The text's claim that A never winds up holds only at
+       KI = 31, where the same case is back at position 0 by block 4,446.
+     - low
+     - Open. A refused later command leaves I' = min(I', 0) and a refused
+       earlier one I' = max(I', 0), so the integrator never pushes past the
+       edge. The same case is then back at 0 by block 4,722 with no refusal
+       after the lock returns. Holding I only in the refusing blocks is not
+       enough (I still reached 898 and the loop stayed at the edge).
+     - not covered; a directed ``make unit-loops`` case with KI below 31,
+       pinned at the edge and then pushed back
+   * - L-28
+     - The interface suggests a WINDOW of a few steps, while the data-mode
+       figures ask the loop to follow a phase step of four. With WINDOW = 3
+       and CENTER at the lock, a step of four late stops the loop at
+       CENTER - 3, one step late of the new lock. There m is about -Kd and
+       rnd(-95, 4) = -6 a block, so an earlier command is refused
+       and LOCK set about every 170 blocks (1.4 ms at 1 Mbaud) on a line that
+       has not lost its lock.
+     - low
+     - Open. The interface gives the figure: WINDOW at least 5 (the step of
+       four plus one step of dither) wherever the data-mode phase figures
+       must hold.
+     - not covered; ``loop_run`` has no window. With one, the cases
+       ``--step-phase=4`` and ``-4`` at WINDOW = 5 should refuse nothing.
+   * - L-29
+     - The level step proposed ahead of step 1 runs data mode with every
+       filter frozen, AFE_GAIN_ON, RAW_LOW = 0 and RAW_HIGH = 11, and moves on
+       after 64 blocks without a gain command, to leave 3 dB between the peak
+       and full scale. 64 blocks are 512 samples, which give a quantile and
+       not the peak. The rule was run on the plant of ``loop_run`` in NumPy (a
+       harness that is not part of the project, 400 runs a case). On the
+       300 m loop it stopped at n = 0 in 21 runs at PAM-16 and 59 at PAM-32,
+       where the signal peaks at 0.87 and 0.85 of full scale over 1.6
+       million samples (1.3 and 1.5 dB of headroom), and a far-end rise of
+       3 dB then clips 0.41% and 0.17% of the blocks. PAM-4 reaches its peak
+       of 0.9 often (0.83 at the 10^-3 quantile) and PAM-32 seldom (0.73), so
+       the higher orders stop too early.
+     - medium
+     - Open. The rule waits for 1,024 blocks without a gain command. In the
+       same harness (100 runs a case) no case then stopped at n = 0 and the
+       3 dB rise clipped no block at PAM-4, 16 or 32. On the other four loops the 64-block rule
+       already clipped none. The claim becomes no clipping after a 3 dB
+       far-end rise on the test loops, because at n = -1 the PAM-4 peak is
+       0.75 of full scale and the PAM-16 and PAM-32 peaks 0.71 to 0.73.
+     - not covered; ``loop_run`` needs the level step ahead of step 1, then
+       ``make loopstep-full`` and the level steps of ``make loop-run`` at
+       PAM-4, 16 and 32
+   * - L-30
+     - The level step measures whatever reaches the AFE. With the far end
+       not yet sending, the echo of the 300 m loop peaks at 0.29 of full
+       scale, and the rule makes no gain command (100 of 100 runs at PAM-4
+       and PAM-32 in the harness of L-29). Data mode then sees echo and far
+       end at n = 0, where a rise of 3 dB clips 6.1% of the blocks, the case
+       of L-23 unchanged. Software cannot check that the far end was on,
+       because no status word shows the receive level in data mode
+       (RES_POWER and EST_POWER run only in echo training).
+     - medium
+     - Open. The bring-up starts the level step only once the line's
+       start-up has the far end sending at its data-mode level. In RTL, a
+       status field with the largest raw peak since the last read would
+       show this case and those of L-29 and L-31.
+     - not covered; a ``loop_run`` level step with the far end off
+   * - L-31
+     - A signal at 3.0 of full scale at n = 0. The AFE steps down every third
+       block, and at n = -8 (a quarter of the gain) the raw peak is 0.75 of
+       full scale (peak 12). A step needs n above -8, so no command follows,
+       64 quiet blocks pass and step 1 starts with 2.5 dB of headroom. An
+       AFE whose own range ends before eight steps keeps clipping on the bus
+       through the quiet blocks, and the rule moves on in the same way.
+     - low
+     - Open. The level step has settled only when AFE_GAIN shows n above -8
+       and CLIP, cleared when the quiet blocks start, is still clear at
+       their end. At n = -8 software enables the level step again, which
+       restarts n at zero and allows eight more steps, and with CLIP set it
+       reports the port. CLIP and SAT from the level step are cleared
+       before step 1.
+     - not covered; a top-level case with a raw level well past full scale
+       through the level step
+   * - L-32
+     - The level step ends with mode off, so the port's load and region are
+       released when STOPPING clears, and the enable of step 1 is evaluated
+       afresh. Take 46 ports at the reference load (U = 54,970) and ports A
+       and B at PERIOD 1024 with L = 20 (u = 2,560). B's enable is refused
+       as LOAD while A runs (60,090 against 58,982). Retried while A
+       restarts, it is accepted, and A's enable for step 1 is then refused
+       as LOAD. A region given away in that gap is refused as OVERLAP in the
+       same way.
+     - low
+     - Open. The rule states that the restart gives up the port's load and
+       region, so no other port is committed between the mode-off commit
+       and the enable, or a refused enable waits for capacity. A commit that
+       restarts n without a stop would close the gap, at the cost of RTL.
+     - ``make top-commit`` covers the LOAD and OVERLAP refusals; no test runs
+       the restart of the level step
    * - A-1
      - The scheduler's block counters sit in a 48 x 34 table that is written
        in the cycle after the issue decision. A stop of the port one, two,
