@@ -41,12 +41,13 @@ Function                         Use
                                  bytes of its eight beats
 ``cec_model_drop``               one dropped block (history-only job)
 ``cec_model_flags``              sticky flags: bit 0 overrun, bit 1 saturation, bit 2 clip,
-                                 bit 3 far-end, bit 4 convergence
+                                 bit 3 far-end, bit 4 convergence, bit 5 lock
 ``cec_model_clear_flags``        clears the flags given in ``mask``
 ``cec_model_last_z``             z and echo estimate of the last block, Q3.20
 ``cec_model_lms_word``           one coefficient update, for lane tests
 ``cec_model_mon_configure``      the MON word of a configuration, applied with it
-``cec_model_mon_status``         a monitor status word by its byte offset (0x14 to 0x3C)
+``cec_model_mon_status``         a status word by its byte offset (0x14 to 0x3C), with
+                                 LOCK_STATUS (0x24) taken from the loops
 ``cec_model_mon_marks``          far-end marked blocks of the port so far, for tests
 ================================ ======================================================
 
@@ -88,9 +89,11 @@ twice. Before filtering it scales the bus samples back to the gain at enable
 with the AFE gain position that the port's earlier commands have reached, and
 takes the block's raw peak and clip. A block clips on a full-scale bus sample or
 on a clamp of the compensation, and a clamp also sets the saturation flag.
-After the slicer it runs the precursor detector and PI filter, the AGC
-against the mean level 2^(P+9) and the AFE gain step with its hold-off of two
-blocks, and it stores the block's command. The adaptation asks it which
+After the slicer it runs the precursor detector and PI filter with the phase
+window, the AGC against the mean level 2^(P+9) and the AFE gain step with its
+hold-off of two blocks, and it stores the block's command. It returns the flags
+of the block, LOCK for a refused phase command and SAT for a clamp of g, and
+keeps EDGE and CLAMP in the loop state for LOCK_STATUS. The adaptation asks it which
 equalizer taps MODE.REF and MODE.HOLD keep in the block, and a dropped block
 raises the port's drop count there.
 
@@ -98,10 +101,12 @@ raises the port's drop count there.
 Function                         Use
 ================================ ======================================================
 ``cec_model_loop_config``        LOOP register word of the port's configuration
+``cec_model_lock_config``        LOCK register word (WINDOW and CENTER), applied with it
 ``cec_model_ref_config``         REF and HOLD of the port's MODE register, applied with it
 ``cec_model_loop_command``       command of the last block, bits 1:0 phase and 3:2 gain
 ``cec_model_rx_gain``            AFE gain position n that compensated the last block
 ``cec_model_loop_status``        status words LIVE_GAIN to LOOP_ACC
+``cec_model_lock_status``        status word LOCK_STATUS
 ================================ ======================================================
 
 An enable marks the port's loop state for a fresh start and clears the
@@ -173,13 +178,18 @@ a feedback tap in data mode, saturation flags, the gear offset and the monitors
 (block powers, rounding and clamping of the averages, the far-end mark on both
 sides of its threshold, clipped and restarting blocks, and the convergence
 count and flag), symbol -1 and the gain hold-off after runs of 1 to 33
-dropped blocks, the hysteresis of the phase accumulator after a command, and
-the equalizer taps that REF and HOLD keep in each mode.
+dropped blocks, the hysteresis of the phase accumulator after a command, the
+phase window (refusals later and earlier at the edge, a command back towards
+CENTER, the offset from CENTER taken modulo 2^16 on both sides of the wrap,
+WINDOW = 0, and EDGE and the LOCK flag block by block), the AGC's CLAMP at both
+ends of g, on 2^18 - 1 exactly and with AGC_ON clear, a new run clearing EDGE
+and CLAMP (also after a dropped block 0), and the equalizer taps that REF and
+HOLD keep in each mode.
 Six small random cases then run both models side by side for
 400 blocks, and the z difference over the second half must stay 30 dB below the
 receive power. In data mode the decisions must agree on 99% of the symbols.
 
-The last run of ``make model-test`` gave 667 passed and 0 failed.
+The last run of ``make model-test`` gave 839 passed and 0 failed.
 
 Echo training run
 -----------------

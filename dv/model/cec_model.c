@@ -434,7 +434,8 @@ void cec_model_block(int port, const int rx[8], const int tx[8], int dec[8], int
   p->mark_clipped = clip;
   p->mark_farend = farend;
   if (clip) p->flags |= CEC_MODEL_FLAG_CLIP;
-  cec_loops_block(port, p->block, p->mode, p->pam_code, p->mark_clipped, p->mark_farend, gain, p->gain, soft, dec);
+  p->flags |= cec_loops_block(port, p->block, p->mode, p->pam_code, p->mark_clipped, p->mark_farend, gain, p->gain,
+                              soft, dec);
   end_block(p);
 }
 

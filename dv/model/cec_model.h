@@ -16,6 +16,7 @@ extern "C" {
 #define CEC_MODEL_FLAG_CLIP 4
 #define CEC_MODEL_FLAG_FAREND 8
 #define CEC_MODEL_FLAG_CONV 16
+#define CEC_MODEL_FLAG_LOCK 32
 
 /* Word kinds, as CEC_KIND_* */
 #define CEC_MODEL_KIND_PAD 0
@@ -37,13 +38,15 @@ void cec_model_clear_flags(int port, int mask);
 void cec_model_last_z(int port, int z[8], int est[8]);
 int cec_model_lms_word(int word, long long grad, int step, int leak, int sign, int no_grad, int *sat);
 
-/* Timing and gain loops: LOOP register word, REF and HOLD of MODE, command of the last block ([1:0] phase, [3:2] gain),
-   AFE gain position that compensated the last block, status words 0x00 to 0x10 */
+/* Timing and gain loops: LOOP and LOCK register words, REF and HOLD of MODE, command of the last block ([1:0] phase,
+   [3:2] gain), AFE gain position that compensated the last block, status words 0x00 to 0x10 and 0x24 */
 void cec_model_loop_config(int port, int loop_word);
+void cec_model_lock_config(int port, int lock_word);
 void cec_model_ref_config(int port, int ref, int hold);
 int cec_model_loop_command(int port);
 int cec_model_rx_gain(int port);
 void cec_model_loop_status(int port, int status[5]);
+int cec_model_lock_status(int port);
 
 /* Monitors (cec_model_mon.c): MON register word, status words by byte offset, far-end marks so far */
 void cec_model_mon_init(void);
@@ -68,8 +71,8 @@ void cec_loops_init(void);
 void cec_loops_enable(int port);
 int cec_loops_receive(int port, long long block, const int raw[8], int comp[8], int *sat);
 int cec_loops_gain(int port, int mode, int config_gain);
-void cec_loops_block(int port, long long block, int mode, int pam_code, int clipped, int farend, int gain,
-                     int config_gain, const int soft[8], const int dec[8]);
+int cec_loops_block(int port, long long block, int mode, int pam_code, int clipped, int farend, int gain,
+                    int config_gain, const int soft[8], const int dec[8]);
 void cec_loops_drop(int port);
 int cec_loops_held_tap(int port, int mode, int index);
 int cec_loops_comp_coef(int n);

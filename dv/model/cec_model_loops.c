@@ -35,6 +35,10 @@
 #define LOOP_AGC_ON(w) (((w) >> 29) & 1)
 #define LOOP_AFE_GAIN_ON(w) (((w) >> 30) & 1)
 
+/* LOCK register fields */
+#define LOCK_WINDOW(w) ((w) & 63)
+#define LOCK_CENTER(w) (((w) >> 16) & 0xffff)
+
 /* Command codes at the pins */
 #define STEP_UP 1
 #define STEP_DOWN 3
@@ -48,6 +52,7 @@ static const int comp_table[16] = {65536, 55109, 46341, 38968, 32768, 27554, 231
 
 struct loop_state {
   int loop_word;
+  int lock_word;
 
   /* loop state as stored per port, kept across an enable until the first block of the run */
   int restart;
@@ -63,6 +68,8 @@ struct loop_state {
   int last_dec;
   int gain_seq;
   int gain_valid;
+  int edge;
+  int clamp;
 
   /* history-only jobs since the last block that reached the loops, saturating */
   int drops;
@@ -102,6 +109,8 @@ static long long sat_loop(long long value) {
 
 static int magnitude(int value) { return value < 0 ? -value : value; }
 
+static int signed16(int value) { return ((value & 0xffff) ^ 0x8000) - 0x8000; }
+
 void cec_loops_init(void) { memset(loops, 0, sizeof(loops)); }
 
 void cec_loops_enable(int port) {
@@ -114,6 +123,8 @@ void cec_loops_enable(int port) {
 }
 
 void cec_model_loop_config(int port, int loop_word) { loop_get(port)->loop_word = loop_word & 0x7fffffff; }
+
+void cec_model_lock_config(int port, int lock_word) { loop_get(port)->lock_word = lock_word & 0xffff003f; }
 
 void cec_model_ref_config(int port, int ref, int hold) {
   struct loop_state *l = loop_get(port);
@@ -186,9 +197,9 @@ int cec_loops_receive(int port, long long block, const int raw[8], int comp[8], 
   return clip;
 }
 
-/* Loops of one processed block, after its decisions and marks are known */
-void cec_loops_block(int port, long long block, int mode, int pam_code, int clipped, int farend, int gain,
-                     int config_gain, const int soft[8], const int dec[8]) {
+/* Loops of one processed block, after its decisions and marks are known. Returns the flags it sets. */
+int cec_loops_block(int port, long long block, int mode, int pam_code, int clipped, int farend, int gain,
+                    int config_gain, const int soft[8], const int dec[8]) {
   struct loop_state *l = loop_get(port);
   int seq = (int)(block & SEQ_MASK);
   int prev_soft = 0;
@@ -198,7 +209,9 @@ void cec_loops_block(int port, long long block, int mode, int pam_code, int clip
   int update = mode == MODE_DATA && !clipped && !farend;
   int drops = l->drops;
   int held_off;
+  int flags = 0;
   int w = l->loop_word;
+  int window = LOCK_WINDOW(l->lock_word);
   int s;
 
   /* The first block of a run starts from the initial state, also when block 0 was dropped. */
@@ -213,6 +226,8 @@ void cec_loops_block(int port, long long block, int mode, int pam_code, int clip
     l->gain_steps = 0;
     l->have_last = 0;
     l->gain_valid = 0;
+    l->edge = 0;
+    l->clamp = 0;
   }
 
   /* Symbol -1 is used only when no block was dropped since the last one here. After one drop the hold-off
@@ -237,15 +252,21 @@ void cec_loops_block(int port, long long block, int mode, int pam_code, int clip
     }
     l->integ = sat_loop(l->integ + rnd(mm, LOOP_KI(w)));
     l->acc = sat_loop(l->acc + rnd(mm, LOOP_KP(w)) + l->integ);
-    /* A command takes half the threshold out of A (1 at THRESH = 0), so a step back needs 1.5 times it */
-    if (l->acc >= threshold) {
-      phase_cmd = STEP_UP;
-      l->acc -= threshold - (threshold >> 1);
-      l->phase_pos++;
-    } else if (l->acc <= -threshold) {
-      phase_cmd = STEP_DOWN;
-      l->acc += threshold - (threshold >> 1);
-      l->phase_pos--;
+    /* A command takes half the threshold out of A (1 at THRESH = 0), so a step back needs 1.5 times it.
+       A command refused at the window edge takes it out as well. */
+    if (l->acc >= threshold || l->acc <= -threshold) {
+      int later = l->acc >= threshold;
+      int offset = signed16(l->phase_pos - LOCK_CENTER(l->lock_word));
+      int refused = window > 0 && (later ? offset >= window : offset <= -window);
+      l->acc += later ? -(threshold - (threshold >> 1)) : threshold - (threshold >> 1);
+      if (refused) {
+        l->edge = 1;
+        flags |= CEC_MODEL_FLAG_LOCK;
+      } else {
+        phase_cmd = later ? STEP_UP : STEP_DOWN;
+        l->phase_pos += later ? 1 : -1;
+        l->edge = 0;
+      }
     }
   }
 
@@ -257,6 +278,8 @@ void cec_loops_block(int port, long long block, int mode, int pam_code, int clip
     long long next;
     for (s = 0; s < SYMS; s++) level += (1LL << (pam_code + MEAN_LEVEL_SHIFT)) - magnitude(soft[s]);
     next = gain + rnd(level, LOOP_AGC_STEP(w));
+    l->clamp = next < GAIN_MIN || next > GAIN_MAX;
+    if (l->clamp) flags |= CEC_MODEL_FLAG_SAT;
     l->gain = (int)(next < GAIN_MIN ? GAIN_MIN : next > GAIN_MAX ? GAIN_MAX : next);
   }
 
@@ -289,6 +312,7 @@ void cec_loops_block(int port, long long block, int mode, int pam_code, int clip
   l->have_last = 1;
   l->last_soft = soft[SYMS - 1];
   l->last_dec = dec[SYMS - 1];
+  return flags;
 }
 
 /* Status words 0x00 to 0x10 of the port's status block */
@@ -299,4 +323,10 @@ void cec_model_loop_status(int port, int status[5]) {
   status[2] = (l->phase_pos & 0xffff) | (l->phase_steps << 16);
   status[3] = (int)l->integ;
   status[4] = (int)l->acc;
+}
+
+/* Status word 0x24, LOCK_STATUS */
+int cec_model_lock_status(int port) {
+  struct loop_state *l = loop_get(port);
+  return l->edge | (l->clamp << 1);
 }

@@ -30,6 +30,7 @@
 #define STAT_RES_POWER 0x18
 #define STAT_EST_POWER 0x1c
 #define STAT_CONV 0x20
+#define STAT_LOCK 0x24
 
 struct mon_state {
   int config;
@@ -134,6 +135,7 @@ int cec_model_mon_status(int port, int offset) {
     case STAT_RES_POWER: return (int)(uint32_t)(m->res_avg >> AVG_FRAC);
     case STAT_EST_POWER: return (int)(uint32_t)(m->est_avg >> AVG_FRAC);
     case STAT_CONV: return (m->conv_below & 1) | ((m->conv_count & 0xfff) << 16);
+    case STAT_LOCK: return cec_model_lock_status(port);
     default: return 0;
   }
 }

@@ -62,6 +62,10 @@ package cec_model_pkg;
     input int port,
     input int loop_word
   );
+  import "DPI-C" function void cec_model_lock_config(
+    input int port,
+    input int lock_word
+  );
   import "DPI-C" function void cec_model_ref_config(
     input int port,
     input int ref_tap,
@@ -73,6 +77,7 @@ package cec_model_pkg;
     input  int port,
     output int status[5]
   );
+  import "DPI-C" function int cec_model_lock_status(input int port);
 
   // Monitors: MON word of the configuration, status words by byte offset, far-end marks so far
   import "DPI-C" function void cec_model_mon_configure(

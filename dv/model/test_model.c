@@ -579,7 +579,7 @@ static void test_monitors(void) {
   check_array(conv_flags, want_conv_flags, 6, "CONV flag by block");
   check_array(conv_words, want_conv_words, 6, "CONV word by block");
   check_int(cec_model_mon_status(2, 0x18), 0, "data blocks leave the residual power");
-  check_int(cec_model_mon_status(2, 0x24), 0, "word 0x24 reads zero");
+  check_int(cec_model_mon_status(2, 0x28), 0, "word 0x28 reads zero");
 }
 
 /* Loops after runs of dropped blocks. Unit cursor, gain 1.0, PAM-4: a sample of 16384 gives y = 0.5 level
@@ -672,6 +672,163 @@ static void test_loop_hysteresis(void) {
     check_int(cec_model_loop_command(14) & 3, want_cmd[k], what);
   }
   check_int(status[2] & 0xffff, 0, "hysteresis: PHASE_POS after one later and one earlier step");
+}
+
+/* Phase window, with the blocks of the hysteresis case: KP = 0, KI = 31, THRESH = 10, so a command takes 512
+   out of A. Plain blocks add 896 (first) or 1024 to A and alternating blocks take 1024 out. Each step lists
+   A, the phase command, PHASE_POS, LOCK_STATUS and the LOCK flag of one block, with d = (pos - CENTER) mod
+   2^16 before the block. */
+
+#define LOCK_WORD(window, center) (((window) & 63) | (((center) & 0xffff) << 16))
+
+struct lock_step {
+  int plain;
+  int acc;
+  int command;
+  int phase_word;
+  int lock_status;
+  int lock_flag;
+};
+
+static void lock_setup(int port, int loop_word, int lock_word, int gain) {
+  int offset;
+  for (offset = 0; offset < 32; offset++) cec_model_pool_write(1024 + offset, 0);
+  cec_model_pool_write(1024 + 6, UNIT_CURSOR);
+  cec_model_configure(port, 1536, 16, 8, 0, 1024, 0, 0, 1, 7, 2, 7, 14, 18, 10, 14, 1024, 0, gain);
+  cec_model_loop_config(port, loop_word);
+  cec_model_lock_config(port, lock_word);
+  cec_model_configure(port, 1536, 16, 8, 0, 1024, 2, 0, 1, 7, 2, 7, 14, 18, 10, 14, 1024, 0, gain);
+}
+
+static void lock_run(int port, int lock_word, const struct lock_step *steps, int count, const char *name) {
+  const int zero[8] = {0};
+  const int plain[8] = {16384, 16384, 16384, 16384, 16384, 16384, 16384, 16384};
+  const int alternate[8] = {-16384, 16384, -16384, 16384, -16384, 16384, -16384, 16384};
+  int dec[8], soft[8], user[8], status[5];
+  char what[96];
+  int k;
+
+  lock_setup(port, LOOP_PLL_ON | (31 << 5) | (10 << 15), lock_word, 256);
+  for (k = 0; k < count; k++) {
+    cec_model_clear_flags(port, CEC_MODEL_FLAG_LOCK);
+    cec_model_block(port, steps[k].plain ? plain : alternate, zero, dec, soft, user);
+    cec_model_loop_status(port, status);
+    snprintf(what, sizeof(what), "%s block %d: A", name, k);
+    check_int(status[4], steps[k].acc, what);
+    snprintf(what, sizeof(what), "%s block %d: phase command", name, k);
+    check_int(cec_model_loop_command(port) & 3, steps[k].command, what);
+    snprintf(what, sizeof(what), "%s block %d: PHASE_POS", name, k);
+    check_int(status[2], steps[k].phase_word, what);
+    snprintf(what, sizeof(what), "%s block %d: LOCK_STATUS", name, k);
+    check_int(cec_model_mon_status(port, 0x24), steps[k].lock_status, what);
+    snprintf(what, sizeof(what), "%s block %d: LOCK flag", name, k);
+    check_int(cec_model_flags(port), steps[k].lock_flag ? CEC_MODEL_FLAG_LOCK : 0, what);
+  }
+}
+
+static void test_lock_window(void) {
+  const int zero[8] = {0};
+  int dec[8], soft[8], user[8];
+
+  /* CENTER 0, WINDOW 1: the later step to 1 is sent, the next three later ones are refused with A still
+     taking 512 out, and the earlier step back to 0 is sent and clears EDGE. */
+  const struct lock_step later_edge[7] = {
+      {1, 896, 0, 0, 0, 0},          {1, 1408, 1, 0x10001, 0, 0},   {1, 1920, 0, 0x10001, 1, 1},
+      {1, 2432, 0, 0x10001, 1, 1},   {0, 896, 0, 0x10001, 1, 1},    {0, -128, 0, 0x10001, 1, 0},
+      {0, -640, 3, 0x20000, 0, 0}};
+
+  /* CENTER -1, WINDOW 2: three earlier steps are sent (d = 1, 0, -1) and the fourth is refused (d = -2) */
+  const struct lock_step earlier_edge[5] = {{0, -896, 0, 0, 0, 0},
+                                            {0, -1408, 3, 0x1ffff, 0, 0},
+                                            {0, -1920, 3, 0x2fffe, 0, 0},
+                                            {0, -2432, 3, 0x3fffd, 0, 0},
+                                            {0, -2944, 0, 0x3fffd, 1, 1}};
+
+  /* CENTER 0x8000, WINDOW 63: d = -32768 at position 0, so the later step is sent, and at position 1
+     d = -32767, so the earlier step is refused. A difference taken without the wrap would give +32768. */
+  const struct lock_step wrap_low[5] = {{1, 896, 0, 0, 0, 0},
+                                        {1, 1408, 1, 0x10001, 0, 0},
+                                        {0, 384, 0, 0x10001, 0, 0},
+                                        {0, -640, 0, 0x10001, 0, 0},
+                                        {0, -1152, 0, 0x10001, 1, 1}};
+
+  /* CENTER 0x8001, WINDOW 63: d = +32767 at position 0, so the later step is refused */
+  const struct lock_step wrap_high[2] = {{1, 896, 0, 0, 0, 0}, {1, 1408, 0, 0, 1, 1}};
+
+  /* WINDOW 0 sends every command whatever CENTER is */
+  const struct lock_step no_window[2] = {{1, 896, 0, 0, 0, 0}, {1, 1408, 1, 0x10001, 0, 0}};
+
+  cec_model_init();
+  lock_run(16, LOCK_WORD(1, 0), later_edge, 7, "window later edge");
+  lock_run(17, LOCK_WORD(2, -1), earlier_edge, 5, "window earlier edge");
+  lock_run(18, LOCK_WORD(63, 0x8000), wrap_low, 5, "window CENTER 0x8000");
+  lock_run(19, LOCK_WORD(63, 0x8001), wrap_high, 2, "window CENTER 0x8001");
+  lock_run(20, LOCK_WORD(0, 100), no_window, 2, "no window");
+  lock_run(21, 0xffc0 | LOCK_WORD(1, 0), later_edge, 7, "window with bits 15:6 set");
+
+  /* A new run starts with EDGE clear, also when its block 0 is dropped. The status word keeps the old
+     run's EDGE until the first block of the new run reaches the loops. */
+  cec_model_configure(16, 1536, 16, 8, 0, 1024, 0, 0, 1, 7, 2, 7, 14, 18, 10, 14, 1024, 0, 256);
+  cec_model_configure(16, 1536, 16, 8, 0, 1024, 2, 0, 1, 7, 2, 7, 14, 18, 10, 14, 1024, 0, 256);
+  check_int(cec_model_lock_status(17), 1, "EDGE of the earlier edge case");
+  cec_model_configure(17, 1536, 16, 8, 0, 1024, 0, 0, 1, 7, 2, 7, 14, 18, 10, 14, 1024, 0, 256);
+  cec_model_loop_config(17, 0);
+  cec_model_configure(17, 1536, 16, 8, 0, 1024, 2, 0, 1, 7, 2, 7, 14, 18, 10, 14, 1024, 0, 256);
+  check_int(cec_model_lock_status(17), 1, "EDGE kept over the enable");
+  cec_model_drop(17, zero, zero);
+  check_int(cec_model_lock_status(17), 1, "EDGE kept over a dropped block 0");
+  cec_model_block(17, zero, zero, dec, soft, user);
+  check_int(cec_model_lock_status(17), 0, "afresh clears EDGE (block 1 after a dropped block 0)");
+}
+
+/* CLAMP of the AGC, AGC_STEP = 0, PAM-4 (reference 512 per symbol). Zero samples give soft 0 and
+   a = 4096. A sample of 16384 gives z = 2^19, and at g = 2048 y = 4 levels (soft 1024) and a = -4096. At
+   g = 1 it gives soft 1 and a = 4088. A sample of 128 at g = 2^18 - 1 gives z = 4096, y = 2^18 - 1 (soft
+   1024, q 3) and a = -4096. */
+
+#define LOOP_AGC_ON (1 << 29)
+
+static void clamp_block(int port, int sample, int want_gain, int want_clamp, int want_sat, const char *name) {
+  const int zero[8] = {0};
+  int rx[8], dec[8], soft[8], user[8], status[5], s;
+  char what[96];
+  for (s = 0; s < 8; s++) rx[s] = sample;
+  cec_model_clear_flags(port, CEC_MODEL_FLAG_SAT);
+  cec_model_block(port, rx, zero, dec, soft, user);
+  cec_model_loop_status(port, status);
+  snprintf(what, sizeof(what), "%s: LIVE_GAIN", name);
+  check_int(status[0], want_gain, what);
+  snprintf(what, sizeof(what), "%s: LOCK_STATUS", name);
+  check_int(cec_model_lock_status(port), want_clamp ? 2 : 0, what);
+  snprintf(what, sizeof(what), "%s: SAT flag", name);
+  check_int(cec_model_flags(port), want_sat ? CEC_MODEL_FLAG_SAT : 0, what);
+}
+
+static void test_agc_clamp(void) {
+  cec_model_init();
+
+  /* Low end: 2048 - 4096 clamps to 1, and 1 + 4088 is in range again */
+  lock_setup(22, LOOP_AGC_ON, 0, 2048);
+  clamp_block(22, 16384, 1, 1, 1, "AGC below 1");
+  clamp_block(22, 16384, 4089, 0, 0, "AGC back in range from 1");
+
+  /* High end: 262043 + 4096 clamps to 2^18 - 1 twice, 262143 - 4096 clears CLAMP, 258047 + 4096 lands
+     on 2^18 - 1 exactly without a clamp, and the next block clamps again */
+  lock_setup(23, LOOP_AGC_ON, 0, 262043);
+  clamp_block(23, 0, 262143, 1, 1, "AGC above 2^18 - 1");
+  clamp_block(23, 0, 262143, 1, 1, "AGC above 2^18 - 1 again");
+  clamp_block(23, 128, 258047, 0, 0, "AGC back in range from 2^18 - 1");
+  clamp_block(23, 0, 262143, 0, 0, "AGC on 2^18 - 1 exactly");
+  clamp_block(23, 0, 262143, 1, 1, "AGC above 2^18 - 1 a third time");
+
+  /* A data-mode block without AGC_ON keeps CLAMP, and the first block of a new run clears it */
+  cec_model_loop_config(23, 0);
+  cec_model_configure(23, 1536, 16, 8, 0, 1024, 2, 0, 1, 7, 2, 7, 14, 18, 10, 14, 1024, 0, 262043);
+  clamp_block(23, 0, 262043, 1, 0, "AGC off keeps CLAMP");
+  cec_model_configure(23, 1536, 16, 8, 0, 1024, 0, 0, 1, 7, 2, 7, 14, 18, 10, 14, 1024, 0, 300);
+  cec_model_configure(23, 1536, 16, 8, 0, 1024, 2, 0, 1, 7, 2, 7, 14, 18, 10, 14, 1024, 0, 300);
+  check_int(cec_model_lock_status(23), 2, "CLAMP kept over the enable");
+  clamp_block(23, 0, 300, 0, 0, "afresh clears CLAMP");
 }
 
 /* Held equalizer taps. REF = 1 with HOLD keeps f1 in data mode, and with PLL_ON f0 as well, while f2 and
@@ -863,6 +1020,8 @@ int main(void) {
   test_monitors();
   test_loop_drops();
   test_loop_hysteresis();
+  test_lock_window();
+  test_agc_clamp();
   test_held_taps();
   test_random_consistency();
 
