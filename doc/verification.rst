@@ -120,7 +120,7 @@ count must equal the port's OVERRUNS register at the end. The model is then run
 on the block with ``cec_model_block``, and decision, soft value, TUSER and
 TLAST must match for all eight beats. At the end of a test the plant stops and
 the output drains. Every block that was complete but never delivered then
-counts as a drop, and OVERRUNS, the five sticky flags of every port and all
+counts as a drop, and OVERRUNS, the six sticky flags of every port and all
 6144 pool words (read over the APB window) are compared with the model.
 IRQ_STATUS, IRQ_PORTS_LO and IRQ_PORTS_HI and the ``irq`` pin are then
 compared with what the model's flags and the IRQ_ENABLE read back give.
@@ -132,8 +132,10 @@ The model keeps each port's monitor state as the datapath document specifies
 it and marks far-end blocks itself, so a marked block's missing gradient is
 part of every bit-exact comparison. The MON register is written with the rest
 of the shadow configuration and reaches the model with the configuration at
-its block boundary. The testbench writes MON only when a test sets it, so
-tests that leave the monitors at their reset value never access it.
+its block boundary. The testbench writes MON, LOOP and LOCK only when a test
+changes them, so tests that leave them at their reset value never access them.
+Word 0x24 (LOCK_STATUS) is kept by the loops, and the model returns it among
+the monitor words.
 
 Status words are compared only while the port has no block in flight, because
 the model runs a block when its beats arrive and so lags the engine. Tests that
@@ -234,12 +236,12 @@ commit        every refusal reason with its code: CLEARING right after reset, RA
               (DR-4), LOAD with 47 reference ports and a long fast port, BLOCKING with
               the DR-8 set, a 32 kbaud port of R = 43 among fast ports up to the load
               limit accepted, BUSY while a change is pending and while stopping, and
-              mode off accepted with out-of-range fields. It also reads and writes LOOP
-              and MON (reset value, stored bits, no effect on the other shadow words),
-              checks that both reach the slot descriptor after a commit, reads all 16
-              words of a status block (no PSLVERR, unserved words zero, answer within
-              ANSWER_MAX + 3 cycles), writes one (ignored), reads the block of port 48
-              (PSLVERR) and reads back IRQ_ENABLE bit 5
+              mode off accepted with out-of-range fields. It also reads and writes LOOP,
+              MON and LOCK (reset value, stored bits, no effect on the other shadow
+              words), checks that all three reach the slot descriptor after a commit,
+              reads all 16 words of a status block (no PSLVERR, unserved words zero,
+              answer within ANSWER_MAX + 3 cycles), writes one (ignored), reads the
+              block of port 48 (PSLVERR) and reads back IRQ_ENABLE bits 5 and 6
 odd           5 ports of different rates, lengths and modes, 70% sink ready
 reset         reset in mid-traffic with an APB access held open: outputs low during
               reset, an ID read set up in the first cycle after reset completes after
@@ -305,13 +307,20 @@ loopload      the reference load with all three loops on every port: no overruns
 loopcool      one 1.5 Mbaud port alone and then among 31 more with sink stalls that hold
               its blocks to just before the deadline: its beats and commands must not
               change
-loopstat      the five loop status words of 2 ports over APB against the model, and
-              words 9 to 15 and an unused port reading zero
+loopstat      the six loop status words (0 to 4 and LOCK_STATUS) of 2 ports over APB
+              against the model, and words 10 to 15 and an unused port reading zero
+looplock      acquisition as in loopphase with the phase window set: a port eight steps
+              late under WINDOW 3 around CENTER 0 and one eight steps early under
+              WINDOW 5 around CENTER -2 must stop at the window edge (PHASE_POS -3 and
+              3), with the AFE never moved past it, EDGE and the LOCK flag set, and a
+              third port with GAIN 200,000 and AGC_STEP 0 makes the AGC clamp g (CLAMP
+              and SAT). Status words, flags and commands are compared with the model,
+              and LOCK alone enabled in IRQ_ENABLE must raise irq until it is cleared
 loopdrop      a port whose loops moved n, the phase and the integrator is stopped and
               enabled again under a stalled sink, so that block 0 is dropped. The next
               block starts afresh: exactly 7 gain steps up to the clamp, and the status
               words read GAIN, n 7 with 7 steps, and zero phase, integrator and
-              accumulator (design review L-2)
+              accumulator, and LOCK_STATUS as the model has it (design review L-2)
 loopclamp     a signal at 1.5 of full scale makes the AFE step down until the bus is
               clean, after which the compensation clamps. Clamped blocks must carry
               TUSER bit 4, and CLIP and SAT must be set (L-4)

@@ -258,6 +258,7 @@ class cec_tb_env;
                         cfg.decim, cfg.freeze, cfg.ec_start, cfg.ec_final, cfg.ff_start,
                         cfg.ff_final, cfg.fb_start, cfg.fb_final, cfg.gear, cfg.leak, cfg.gain);
     cec_model_loop_config(port, cfg.loop);
+    cec_model_lock_config(port, cfg.lock);
     cec_model_ref_config(port, cfg.ref_tap, cfg.hold);
     cec_model_mon_configure(port, cfg.mon);
   endfunction
@@ -278,6 +279,7 @@ class cec_tb_env;
       tb_next[p] = cfg_default();
       loop_shadow[p] = 0;
       shadow_mon[p] = 0;
+      shadow_lock[p] = 0;
     end
     tb_clear_done = 0;
     cec_model_init();
@@ -465,9 +467,10 @@ class cec_tb_env;
     end
   endfunction
 
-  // Configuration commits; LOOP is written only when it changes
+  // Configuration commits; LOOP, MON and LOCK are written only when they change
   longint commit_write_cycle;
   int loop_shadow[NUM_PORTS];
+  int shadow_lock[NUM_PORTS];
   longint commit_done_cycle;
 
   // Called right after the COMMIT write, for tests that access the bus inside the evaluation
@@ -489,6 +492,10 @@ class cec_tb_env;
     if (cfg.mon != shadow_mon[port]) begin
       apb_write(port_reg(port, PREG_MON), 32'(cfg.mon));
       shadow_mon[port] = cfg.mon;
+    end
+    if (cfg.lock != shadow_lock[port]) begin
+      apb_write(port_reg(port, PREG_LOCK), 32'(cfg.lock));
+      shadow_lock[port] = cfg.lock;
     end
   endtask
 

@@ -11,6 +11,7 @@ class cec_tb_loops;
     bit [7:0] seen_user[8];
     int z[8];
     int status[5];
+    int lock_status;
     int code;
     bit training;
     bit dropped;
@@ -96,6 +97,7 @@ class cec_tb_loops;
     env.check(index == trace[port].size(), "loops-trace", $sformatf(
               "port %0d block %0d traced after %0d blocks", port, index, trace[port].size()));
     cec_model_loop_status(port, item.status);
+    item.lock_status = cec_model_lock_status(port);
     item.code = dropped ? 0 : cec_model_loop_command(port);
     item.training = !dropped && user[0][6];
     item.dropped = dropped;

@@ -14,7 +14,7 @@
     return `CEC_STAT_BASE + 16'(port) * `CEC_PORT_REG_STRIDE + 16'(offset);
   endfunction
 
-  // Words 0x14 to 0x20 against the model, and the words above them read as zero
+  // Words 0x14 to 0x24 against the model, and the words above them read as zero
   task mon_compare(input int port, input string when);
     bit [31:0] word;
     for (int offset = STAT_FIRST; offset < STAT_END; offset += 4) begin
@@ -32,10 +32,11 @@
     end
   endtask
 
-  // Flags as the interrupt logic sees them: CONV is enabled by IRQ_ENABLE bit 5, the others by bits 0 to 3
+  // Flags as the interrupt logic sees them: CONV and LOCK are enabled by IRQ_ENABLE bits 5 and 6, the
+  // others by bits 0 to 3
   function bit [FLAG_BITS-1:0] flags_enabled(int flags, bit [31:0] enable);
     bit [FLAG_BITS-1:0] mask;
-    mask = {enable[`CEC_IRQ_CONV], enable[`CEC_IRQ_FAREND:`CEC_IRQ_OVERRUN]};
+    mask = {enable[`CEC_IRQ_LOCK], enable[`CEC_IRQ_CONV], enable[`CEC_IRQ_FAREND:`CEC_IRQ_OVERRUN]};
     return FLAG_BITS'(flags) & mask;
   endfunction
 
@@ -61,13 +62,16 @@
     want_irq = (|ports) || (status[`CEC_IRQ_COMMIT] && enable[`CEC_IRQ_COMMIT]);
     check(
         status[`CEC_IRQ_FAREND:`CEC_IRQ_OVERRUN] == any[`CEC_FLAG_FAREND:`CEC_FLAG_OVERRUN] &&
-          status[`CEC_IRQ_CONV] == any[`CEC_FLAG_CONV],
+          status[`CEC_IRQ_CONV] == any[`CEC_FLAG_CONV] && status[`CEC_IRQ_LOCK] == any[`CEC_FLAG_LOCK],
         "irq", $sformatf(
         "IRQ_STATUS %02x %s, model flags give %02x",
         status[`CEC_IRQ_W-1:0],
         when,
         {
-          any[`CEC_FLAG_CONV], status[`CEC_IRQ_COMMIT], any[`CEC_FLAG_FAREND:`CEC_FLAG_OVERRUN]
+          any[`CEC_FLAG_LOCK],
+          any[`CEC_FLAG_CONV],
+          status[`CEC_IRQ_COMMIT],
+          any[`CEC_FLAG_FAREND:`CEC_FLAG_OVERRUN]
         }
         ));
     check(ports_lo == ports[31:0] && ports_hi == {16'd0, ports[47:32]}, "irq", $sformatf(
@@ -83,7 +87,7 @@
     bit [31:0] word;
     apb_read(port_reg(port, PREG_STATUS), word);
     check(word[FLAG_BITS-1:0] == FLAG_BITS'(cec_model_flags(port)), "flags", $sformatf(
-          "port %0d flags %05b %s, model %05b",
+          "port %0d flags %06b %s, model %06b",
           port,
           word[FLAG_BITS-1:0],
           when,

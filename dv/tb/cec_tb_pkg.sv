@@ -26,6 +26,7 @@ package cec_tb_pkg;
     int gain;
     int loop;
     int mon;
+    int lock;
     int ref_tap;
     int hold;
   } cec_cfg_t;
@@ -63,6 +64,7 @@ package cec_tb_pkg;
   localparam bit [15:0] PREG_STATUS = 16'(`CEC_PREG_STATUS);
   localparam bit [15:0] PREG_OVERRUNS = 16'(`CEC_PREG_OVERRUNS);
   localparam bit [15:0] PREG_MON = 16'(`CEC_PREG_MON);
+  localparam bit [15:0] PREG_LOCK = 16'(`CEC_PREG_LOCK);
   localparam bit [15:0] STAT_BASE = `CEC_STAT_BASE;
   localparam int STAT_WORDS = `CEC_STAT_WORDS;
   localparam int STAT_ANSWER_MAX = `CEC_STAT_ANSWER_MAX;
@@ -75,6 +77,7 @@ package cec_tb_pkg;
   localparam bit [3:0] STAT_RES_POWER = `CEC_STAT_RES_POWER;
   localparam bit [3:0] STAT_EST_POWER = `CEC_STAT_EST_POWER;
   localparam bit [3:0] STAT_CONV = `CEC_STAT_CONV;
+  localparam bit [3:0] STAT_LOCK = `CEC_STAT_LOCK;
   localparam bit [15:0] POOL_WINDOW = `CEC_POOL_WIN_BASE;
   localparam bit [31:0] ID_VALUE = `CEC_ID_VALUE;
 
@@ -195,6 +198,10 @@ package cec_tb_pkg;
     return {11'd0, 5'(cfg.leak), 16'(cfg.gear)};
   endfunction
 
+  function automatic bit [31:0] lock_word(int window, int center);
+    return {16'(center), 10'd0, 6'(window)};
+  endfunction
+
   // Starting configuration of the tests (the reference load, echo steps 7 to 12)
   function automatic cec_cfg_t cfg_default();
     cec_cfg_t cfg;
@@ -218,6 +225,7 @@ package cec_tb_pkg;
     cfg.gain = 256;
     cfg.loop = 0;
     cfg.mon = 0;
+    cfg.lock = 0;
     cfg.ref_tap = 0;
     cfg.hold = 0;
     return cfg;

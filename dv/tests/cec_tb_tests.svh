@@ -416,18 +416,26 @@ class cec_tb_tests extends cec_tb_env;
       check(data == 0, "registers", $sformatf("LOOP reads %08x after reset", data));
       apb_read(port_reg(5, PREG_MON), data);
       check(data == 0, "registers", $sformatf("MON reads %08x after reset", data));
+      apb_read(port_reg(5, PREG_LOCK), data);
+      check(data == 0, "registers", $sformatf("LOCK reads %08x after reset", data));
       apb_write(port_reg(5, PREG_LOOP), 32'hffff_ffff);
       apb_write(port_reg(5, PREG_MON), 32'hffff_ffff);
+      apb_write(port_reg(5, PREG_LOCK), 32'hffff_ffff);
       apb_read(port_reg(5, PREG_LOOP), data);
       check(data == 32'h7fff_ffff, "registers", $sformatf("LOOP reads %08x", data));
       apb_read(port_reg(5, PREG_MON), data);
       check(data == 32'h1fff_ffff, "registers", $sformatf("MON reads %08x", data));
+      apb_read(port_reg(5, PREG_LOCK), data);
+      check(data == 32'hffff_003f, "registers", $sformatf("LOCK reads %08x", data));
       apb_read(port_reg(5, PREG_GAIN), data);
-      check(data == 256, "registers", $sformatf("GAIN reads %0d after LOOP and MON writes", data));
+      check(data == 256, "registers", $sformatf("GAIN reads %0d after LOOP, MON and LOCK writes", data));
       apb_read(port_reg(6, PREG_MON), data);
       check(data == 0, "registers", $sformatf("MON of port 6 reads %08x", data));
+      apb_read(port_reg(6, PREG_LOCK), data);
+      check(data == 0, "registers", $sformatf("LOCK of port 6 reads %08x", data));
       apb_write(port_reg(5, PREG_LOOP), 32'h0);
       apb_write(port_reg(5, PREG_MON), 32'h0);
+      apb_write(port_reg(5, PREG_LOCK), 32'h0);
 
       for (int w = 0; w < 16; w++) begin
         apb_access(1'b0, stat_reg(7, 4'(w)), 32'h0, data, error);
@@ -446,29 +454,38 @@ class cec_tb_tests extends cec_tb_env;
 
       apb_write(REG_IRQ_ENABLE, 32'hffff_ffff);
       apb_read(REG_IRQ_ENABLE, data);
-      check(data == 32'h3f, "registers", $sformatf("IRQ_ENABLE reads %08x", data));
+      check(data == (32'd1 << `CEC_IRQ_W) - 1, "registers", $sformatf("IRQ_ENABLE reads %08x", data));
       apb_write(REG_IRQ_ENABLE, 32'h0);
       apb_write(port_reg(5, PREG_STATUS), 32'h10);
     end
 
-    // LOOP and MON travel with the committed configuration
+    // LOOP, MON and LOCK travel with the committed configuration
     begin
       bit [31:0] loop_value;
       bit [31:0] mon_value;
+      bit [31:0] lock_value;
       loop_value = 32'h5a5a_5a5a & 32'h7fff_ffff;
       mon_value = 32'h1c3a_5a5a & 32'h1fff_ffff;
+      // The model runs this port with LOOP and LOCK at zero, so CENTER sits 22 steps below PHASE_POS,
+      // well inside the window, to avoid a refusal in the few blocks that it runs
+      lock_value = lock_word(45, -22);
       apb_write(port_reg(9, PREG_LOOP), loop_value);
       apb_write(port_reg(9, PREG_MON), mon_value);
+      apb_write(port_reg(9, PREG_LOCK), lock_value);
       start_port(9, make_cfg(1536, 80, 24, 8, 1008, 2, 2, 1, 0), 9);
       wait_slot(9);
       check(vif.slot_desc[`CEC_CFG_LOOP] == loop_value[`CEC_LOOPREG_W-1:0], "registers",
             "LOOP not in the slot descriptor");
       check(vif.slot_desc[`CEC_CFG_MON] == mon_value[`CEC_MONREG_W-1:0], "registers",
             "MON not in the slot descriptor");
+      check(vif.slot_desc[`CEC_CFG_WINDOW] == lock_value[`CEC_LOCKREG_WINDOW] &&
+              vif.slot_desc[`CEC_CFG_CENTER] == lock_value[`CEC_LOCKREG_CENTER], "registers",
+            "LOCK not in the slot descriptor");
       disable_port(9);
       settle(9);
       apb_write(port_reg(9, PREG_LOOP), 32'h0);
       apb_write(port_reg(9, PREG_MON), 32'h0);
+      apb_write(port_reg(9, PREG_LOCK), 32'h0);
     end
 
     // Range, each limit and its accepted boundary
@@ -1320,6 +1337,7 @@ class cec_tb_tests extends cec_tb_env;
       "loopload": test_loopload();
       "loopcool": test_loopcool();
       "loopstat": test_loopstat();
+      "looplock": test_looplock();
       "loopdrop": test_loopdrop();
       "loopclamp": test_loopclamp();
       "sweep": test_sweep();

@@ -303,6 +303,7 @@
     for (int w = 0; w < 5; w++)
       check(words[w] == status[w], "loop-status", $sformatf("port %0d status word %0d reads %08x, model %08x",
             port, w, words[w], status[w]));
+    lock_status_compare(port, "at the end");
   endtask
 
   // Commits a step of the sequence and switches the plant with the first block it applies to

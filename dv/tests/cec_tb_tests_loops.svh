@@ -207,6 +207,99 @@
     end
   endtask
 
+  // looplock: acquisition as in loopphase, with the phase window set. Port 0 starts eight steps late under
+  // WINDOW 3 around CENTER 0 and port 1 eight steps early under WINDOW 5 around CENTER -2, so both stop
+  // three steps out and refuse the commands after that. Port 2 runs the AGC with a gain far too high and
+  // AGC_STEP 0, so the AGC overshoots and clamps g.
+  task test_looplock();
+    cec_cfg_t cfg;
+    int blocks;
+    int lock;
+    int want[2];
+    int window[2];
+    int center[2];
+    blocks = loop_blocks_arg(256);
+    watchdog_limit = longint'(blocks) * 600 + 400_000;
+    wait_ready();
+    sink_ready_percent = 90;
+    lock = mm_lock(LOOP_SHORT);
+
+    want = '{-8, 8};
+    window = '{3, 5};
+    center = '{0, -2};
+    for (int p = 0; p < 2; p++) begin
+      cfg = make_cfg(1024, 80, 8, 0, p * 112, 2, 0, 1, (1 << `CEC_FREEZE_FF) | (1 << `CEC_FREEZE_FB));
+      cfg.gain = ideal_gain(LOOP_SHORT, lock, 0, 1.0);
+      cfg.loop = loop_word(3, 31, 0, 8, 0, 15, 1, 0, 0);
+      cfg.lock = lock_word(window[p], center[p]);
+      start_loop_port(p, cfg, LOOP_SHORT, lock - want[p], 1.0, 1, 2.0);
+    end
+    cfg = make_cfg(1024, 80, 8, 0, 224, 2, 0, 1, (1 << `CEC_FREEZE_FF) | (1 << `CEC_FREEZE_FB));
+    cfg.gain = 200_000;
+    cfg.loop = loop_word(3, 31, 0, 8, 0, 15, 0, 1, 0);
+    start_loop_port(2, cfg, LOOP_SHORT, lock, 1.0, 1, 2.0);
+    run_blocks(0, blocks);
+    run_blocks(1, blocks - sb_blocks[1]);
+    finish_traffic();
+
+    for (int p = 0; p < 3; p++) begin
+      int edge_blocks;
+      int clamp_blocks;
+      int last;
+      int moved;
+      int low;
+      int high;
+      bit [31:0] flags;
+      flags = 32'(cec_model_flags(p));
+      edge_blocks  = 0;
+      clamp_blocks = 0;
+      foreach (loops.trace[p][b]) begin
+        if (loops.trace[p][b].lock_status[`CEC_LOOP_LOCK_EDGE]) edge_blocks++;
+        if (loops.trace[p][b].lock_status[`CEC_LOOP_LOCK_CLAMP]) clamp_blocks++;
+      end
+      last = loops.trace[p].size() - 1;
+      $display("looplock: port %0d PHASE_POS %0d at the end, EDGE in %0d and CLAMP in %0d of %0d blocks, flags %06b",
+               p, loops.phase_position(p, last), edge_blocks, clamp_blocks, last + 1, flags[FLAG_BITS-1:0]);
+      loop_status_compare(p);
+      if (p < 2) begin
+        check(edge_blocks > 0 && flags[`CEC_FLAG_LOCK], "stimulus", $sformatf(
+              "port %0d: the model refused no phase command", p));
+        check(loops.phase_position(p, last) == center[p] + (want[p] < 0 ? -window[p] : window[p]), "loop-lock",
+              $sformatf("port %0d: PHASE_POS %0d at the end, want the window edge %0d", p,
+              loops.phase_position(p, last), center[p] + (want[p] < 0 ? -window[p] : window[p])));
+
+        // The phase commands that the AFE took never leave the window
+        moved = 0;
+        low = 0;
+        high = 0;
+        foreach (plant.cmd_taken[p][i]) begin
+          if (plant.cmd_taken[p][i].code[1:0] == 2'b01) moved++;
+          if (plant.cmd_taken[p][i].code[1:0] == 2'b11) moved--;
+          low  = min2(low, moved);
+          high = max2(high, moved);
+        end
+        check(low >= center[p] - window[p] && high <= center[p] + window[p], "loop-lock", $sformatf(
+              "port %0d: AFE moved from %0d to %0d steps, window %0d around %0d", p, low, high, window[p],
+              center[p]));
+      end else begin
+        check(clamp_blocks > 0 && flags[`CEC_FLAG_SAT], "stimulus", $sformatf(
+              "port %0d: the model's AGC clamped g in %0d blocks", p, clamp_blocks));
+      end
+    end
+
+    // LOCK raises irq through IRQ_ENABLE bit 6 alone, and clearing it on both ports drops irq
+    apb_write(REG_IRQ_ENABLE, 32'(1 << `CEC_IRQ_LOCK));
+    irq_compare("with LOCK enabled");
+    check(vif.irq, "irq", "irq low with LOCK set and enabled");
+    flags_clear(0, 1 << `CEC_FLAG_LOCK);
+    flags_clear(1, 1 << `CEC_FLAG_LOCK);
+    flags_compare(0, "after LOCK was cleared");
+    flags_compare(1, "after LOCK was cleared");
+    irq_compare("after LOCK was cleared");
+    check(!vif.irq, "irq", "irq high after LOCK was cleared");
+    apb_write(REG_IRQ_ENABLE, 32'h0);
+  endtask
+
   // loopagc: echo training, then data mode with the slicer gain 6 dB high on port 0 and 6 dB low on port 1.
   // Port 0's raw level makes the AFE step its gain down and port 1's makes it step up. The AGC must correct
   // g, and the residual echo must stay where training left it.
@@ -452,6 +545,13 @@
     end
   endtask
 
+  task lock_status_compare(input int port, input string when);
+    bit [31:0] word;
+    apb_read(stat_reg(port, STAT_LOCK), word);
+    check(word == 32'(cec_model_lock_status(port)), "loop-status", $sformatf(
+          "port %0d LOCK_STATUS reads %08x %s, model %08x", port, word, when, cec_model_lock_status(port)));
+  endtask
+
   // loopdrop: port 0 runs all loops and steps its AFE gain down, is stopped, and is enabled again while
   // the sink stalls, so that block 0 of the new run is dropped. The next block must start afresh: the
   // new run steps the gain up from n = 0 to the clamp at +7 and nothing of the old loop state survives.
@@ -520,6 +620,7 @@
     check(new_status[2] == 0 && new_status[3] == 0 && new_status[4] == 0, "loop-restart", $sformatf(
           "PHASE_POS %08x, LOOP_INTEG %08x, LOOP_ACC %08x with the timing loop off, want zero", new_status[2],
           new_status[3], new_status[4]));
+    lock_status_compare(0, "after the restart");
   endtask
 
   // loopclamp: a signal at 1.5 of full scale clips the bus, the AFE gain loop steps down until the bus is
@@ -764,7 +865,8 @@
         check(word == 32'(status[w]), "loop-status", $sformatf(
               "port %0d %s reads %08x, model %08x", p, names[w], word, status[w]));
       end
-      for (int w = 9; w < 16; w++) begin
+      lock_status_compare(p, "at the end");
+      for (int w = 10; w < 16; w++) begin
         apb_read(STAT_BASE + 16'(p) * `CEC_PORT_REG_STRIDE + 16'(4 * w), word);
         check(word == 0, "loop-status", $sformatf("port %0d status word %0d reads %08x", p, w, word));
       end
