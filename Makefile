@@ -94,6 +94,11 @@ $(BUILD)/model/loop_run: dv/model/loop_run.c dv/model/cec_model_double.c dv/mode
 loop-run: $(BUILD)/model/loop_run
 	scripts/loop_run.sh $(BUILD)/model/loop_run
 
+# Phase steps against the phase window, on the same runner (outside CI)
+.PHONY: loop-window
+loop-window: $(BUILD)/model/loop_run
+	scripts/loop_run.sh $(BUILD)/model/loop_run window
+
 echo-build: $(BUILD)/model/echo_run
 
 echo: echo-build

@@ -151,7 +151,9 @@ Its loops follow the same rules in real numbers: the receive path divides by
 the AFE gain exactly, a block clips when a scaled sample would pass full scale
 (nothing is clamped), and the detector, the AGC and the gain steps with their
 hold-off and drop count use the same shifts and thresholds. Its configuration
-carries REF and HOLD and holds the same equalizer taps.
+carries REF and HOLD and holds the same equalizer taps, and the LOCK word, whose
+window it applies as the bit-exact model does. It keeps EDGE and CLAMP, and
+``refused`` marks a block whose phase command the window refused.
 
 ================================ ======================================================
 Function                         Use
@@ -305,13 +307,64 @@ bring-up table does, and exits nonzero when the phase leaves the plant's range
 of one symbol either way. ``loop_run`` also takes one loop file and options such
 as ``--pam``, ``--nfb``, ``--snr``, ``--thresh``, ``--step-phase``,
 ``--step-db``, ``--open`` (timing loop off in data mode), ``--afe-gain=LOW,HIGH``
-(AFE_GAIN_ON with RAW_LOW and RAW_HIGH in data mode), ``--seed`` and
-``--trace``.
+(AFE_GAIN_ON with RAW_LOW and RAW_HIGH in data mode), ``--window=W`` (LOCK
+with WINDOW = W from step 2 on, and CENTER the phase position at the end of
+step 1), ``--seed`` and ``--trace``. With a window each data-mode stage also
+prints how many phase commands it refused.
 
 The MSE figure after a step is the first block from which the mean over the
 next 4,096 blocks is at most 1 dB above the mean of the 4,096 blocks before
 the step. It does not check that the MSE stays there, and on the longer loops
 the 4,096-block means of steady data mode already vary by up to 3 dB.
+
+Phase window run
+~~~~~~~~~~~~~~~~
+
+``make loop-window`` (outside CI) runs the phase step of four late on the 6 km
+loop at PAM-4 with 0, 8 and 16 feedback taps and seeds 1 to 6, once without a
+window and once with a window of 3 steps. It also runs the same step on the
+300 m loop with a window of 3, which the step passes. It fails when a run with
+a window leaves the plant's range, or when a 300 m run counts no refusal. The
+whole list takes about a minute on one core.
+
+In step 1 the timing loop is off, so CENTER is 0 in every run. Without a
+window the loop that comes back settles 4 or 5 steps early of CENTER, so a
+window of 3 cannot hold the whole step. Every run with the window ended with
+PHASE_POS at -3 and the AFE at +1, one step late of its phase in step 1, after
+85 to 175 refusals in the 20,480 blocks after the step. "Back" below is the
+runner's figure, the first block from which the phase stays within one step
+of its mean before the step. Runs that ended one step late of a mean below
+zero do not meet it.
+
+===== ===== =================================== ===================== =========
+Nfb   Seed  No window                           Window 3              Refused
+===== ===== =================================== ===================== =========
+0     1     ran away (76 range errors)          not back              136
+0     2     back by block 1,024                 back by block 1,024   128
+0     3     back by block 1,024                 back by block 1,024   120
+0     4     ran away (79 range errors)          back by block 9,728   85
+0     5     ran away (90 range errors)          not back              148
+0     6     back by block 512                   back by block 512     113
+8     1     back by block 256                   back by block 256     174
+8     2     back by block 512                   back by block 512     123
+8     3     back by block 768                   back by block 768     116
+8     4     back by block 256                   back by block 256     111
+8     5     back by block 512                   not back              174
+8     6     back by block 256                   back by block 256     106
+16    1     back by block 256                   not back              175
+16    2     back by block 512                   back by block 512     122
+16    3     back by block 512                   back by block 512     117
+16    4     back by block 768                   back by block 768     110
+16    5     back by block 512                   not back              174
+16    6     back by block 512                   back by block 512     106
+===== ===== =================================== ===================== =========
+
+In the three runs that ran away without a window, the window first stopped the
+loop at the late edge (PHASE_POS +3, the AFE seven steps late), where it
+refused later commands for about 6,500 to 9,500 blocks. The loop then turned
+and ran to the early edge (``--trace=512``). On the 300 m loop the step past
+the window left PHASE_POS at -3 with 117, 114 and 115 refusals for 0, 8 and 16
+feedback taps.
 
 Options
 ~~~~~~~

@@ -47,6 +47,9 @@ void cec_double_configure(struct cec_double_port *port, const struct cec_double_
     port->drops = 0;
     port->gain_valid = 0;
     port->command = 0;
+    port->edge = 0;
+    port->clamp = 0;
+    port->refused = 0;
     port->block = 0;
     port->cfg_first = 0;
     port->gear = 0;
@@ -103,8 +106,8 @@ static int append_block(struct cec_double_port *p, const int rx[8], const int tx
   return clip;
 }
 
-/* Same rules as the bit-exact loops: precursor error and PI filter, AGC against the mean level, AFE step from the
-   raw peak with the hold-off of two blocks */
+/* Same rules as the bit-exact loops: precursor error and PI filter with the phase window, AGC against the mean
+   level, AFE step from the raw peak with the hold-off of two blocks */
 static void loops(struct cec_double_port *p, int clip, double gain, const int dec[8], const double soft[8]) {
   int w = p->cfg.loop;
   int seq = (int)(p->block & 15);
@@ -115,6 +118,7 @@ static void loops(struct cec_double_port *p, int clip, double gain, const int de
   int s;
 
   p->command = 0;
+  p->refused = 0;
   if (p->cfg.mode == MODE_DATA) {
     p->gain = gain;
     if (!clip && ((w >> 28) & 1)) {
@@ -127,20 +131,26 @@ static void loops(struct cec_double_port *p, int clip, double gain, const int de
       }
       p->integ += ldexp(mm, -((w >> 5) & 31));
       p->acc += ldexp(mm, -(w & 31)) + p->integ;
-      if (p->acc >= threshold) {
-        p->command |= 1;
-        p->acc -= share;
-        p->phase_pos++;
-      } else if (p->acc <= -threshold) {
-        p->command |= 3;
-        p->acc += share;
-        p->phase_pos--;
+      if (p->acc >= threshold || p->acc <= -threshold) {
+        int later = p->acc >= threshold;
+        int window = p->cfg.lock & 63;
+        int offset = (((p->phase_pos - (p->cfg.lock >> 16)) & 0xffff) ^ 0x8000) - 0x8000;
+        p->refused = window > 0 && (later ? offset >= window : offset <= -window);
+        p->acc += later ? -share : share;
+        if (!p->refused) {
+          p->command |= later ? 1 : 3;
+          p->phase_pos += later ? 1 : -1;
+        }
+        p->edge = p->refused;
       }
     }
     if (!clip && ((w >> 29) & 1)) {
       double level = 0.0;
+      double next;
       for (s = 0; s < SYMS; s++) level += 256.0 * (ldexp(1.0, p->cfg.pam_code + 1) - fabs(soft[s]));
-      p->gain = fmin(fmax(gain + ldexp(level, -((w >> 10) & 31)), 1.0), 262143.0);
+      next = gain + ldexp(level, -((w >> 10) & 31));
+      p->clamp = next < 1.0 || next > 262143.0;
+      p->gain = fmin(fmax(next, 1.0), 262143.0);
     }
     if (!held_off && ((w >> 30) & 1)) {
       if (p->peak >= ((w >> 24) & 15) && p->n > -8) {

@@ -30,6 +30,7 @@ struct cec_double_config {
   int leak;
   int gain;
   int loop;
+  int lock;
   int ref;
   int hold;
 };
@@ -75,6 +76,11 @@ struct cec_double_port {
   int gain_seq;
   int gain_valid;
   int command;
+
+  /* LOCK_STATUS bits, and whether the window refused the last block's phase command */
+  int edge;
+  int clamp;
+  int refused;
 };
 
 /* Clears everything, coefficients included */

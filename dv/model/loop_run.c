@@ -73,6 +73,7 @@ struct options {
   int ec_extra;
   int raw_low;
   int raw_high;
+  int window;
   int trace;
   unsigned long long seed;
 };
@@ -90,6 +91,8 @@ struct stage {
   int phase_commands;
   int clipped_blocks;
   int gain_commands;
+  int window;
+  int refused;
   long long decision_errors;
   long long decisions;
 };
@@ -189,6 +192,7 @@ static void run_stage(struct cec_double_port *port, struct plant *pl, const stru
   long long b;
 
   memset(st, 0, sizeof(*st));
+  st->window = port->cfg.lock & 63;
   for (b = 0; b < blocks; b++) {
     int rx[8], tx[8], dec[8];
     double soft[8];
@@ -203,6 +207,7 @@ static void run_stage(struct cec_double_port *port, struct plant *pl, const stru
     if (port->command & 3) st->phase_commands++;
     if (port->command & 12) st->gain_commands++;
     if (port->mark_clipped) st->clipped_blocks++;
+    if (port->refused) st->refused++;
     if (w >= MAX_WINDOWS) continue;
 
     /* Error, precursor detector and residual echo, the echo seen through the equalizer at the gain at enable */
@@ -260,6 +265,8 @@ static void report(const char *name, const struct stage *st, int first) {
          mean_of(st->mse, first, st->windows), mean_of(st->mse, first, st->windows) * MSE_UNIT,
          mean_of(st->detector, first, st->windows), residual > 0.0 ? 10.0 * log10(echo / residual) : 999.0,
          st->phase_commands, st->gain_commands, st->clipped_blocks);
+  if (st->window > 0 && first == 0)
+    printf("%-8s LOCK: %d phase commands refused at the window edge\n", name, st->refused);
 }
 
 /* First block from which every window of 256 blocks has its phase within one step of the reference, and the
@@ -342,6 +349,7 @@ int main(int argc, char **argv) {
         return 2;
       }
     }
+    else if (!strncmp(a, "--window=", 9)) o.window = atoi(a + 9) & 63;
     else if (!strncmp(a, "--trace=", 8)) o.trace = atoi(a + 8);
     else if (!strncmp(a, "--seed=", 7)) o.seed = strtoull(a + 7, NULL, 0);
     else if (a[0] != '-') o.loop_path = a;
@@ -416,6 +424,10 @@ int main(int argc, char **argv) {
          o.thresh, o.agc_step, o.ff_step, o.ff_track, o.fb_step, o.fb_track, o.leak);
   run_stage(port, &pl, &o, o.acquire_blocks, "acquire", st);
   report("acquire", st, st->windows / 2);
+
+  /* Software writes CENTER from PHASE_POS once the equalizer has learned the phase */
+  cfg.lock = o.window | ((port->phase_pos & 0xffff) << 16);
+  if (o.window > 0) printf("LOCK WINDOW %d around CENTER %+d\n", o.window, port->phase_pos);
 
   /* 2. Echo training with the far end silent, equalizer and feedback filter frozen, loops held */
   cfg.mode = MODE_TRAIN;
