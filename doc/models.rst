@@ -41,12 +41,13 @@ Function                         Use
                                  bytes of its eight beats
 ``cec_model_drop``               one dropped block (history-only job)
 ``cec_model_flags``              sticky flags: bit 0 overrun, bit 1 saturation, bit 2 clip,
-                                 bit 3 far-end, bit 4 convergence
+                                 bit 3 far-end, bit 4 convergence, bit 5 lock
 ``cec_model_clear_flags``        clears the flags given in ``mask``
 ``cec_model_last_z``             z and echo estimate of the last block, Q3.20
 ``cec_model_lms_word``           one coefficient update, for lane tests
 ``cec_model_mon_configure``      the MON word of a configuration, applied with it
-``cec_model_mon_status``         a monitor status word by its byte offset (0x14 to 0x3C)
+``cec_model_mon_status``         a status word by its byte offset (0x14 to 0x3C), with
+                                 LOCK_STATUS (0x24) taken from the loops
 ``cec_model_mon_marks``          far-end marked blocks of the port so far, for tests
 ================================ ======================================================
 
@@ -88,9 +89,11 @@ twice. Before filtering it scales the bus samples back to the gain at enable
 with the AFE gain position that the port's earlier commands have reached, and
 takes the block's raw peak and clip. A block clips on a full-scale bus sample or
 on a clamp of the compensation, and a clamp also sets the saturation flag.
-After the slicer it runs the precursor detector and PI filter, the AGC
-against the mean level 2^(P+9) and the AFE gain step with its hold-off of two
-blocks, and it stores the block's command. The adaptation asks it which
+After the slicer it runs the precursor detector and PI filter with the phase
+window, the AGC against the mean level 2^(P+9) and the AFE gain step with its
+hold-off of two blocks, and it stores the block's command. It returns the flags
+of the block, LOCK for a refused phase command and SAT for a clamp of g, and
+keeps EDGE and CLAMP in the loop state for LOCK_STATUS. The adaptation asks it which
 equalizer taps MODE.REF and MODE.HOLD keep in the block, and a dropped block
 raises the port's drop count there.
 
@@ -98,10 +101,12 @@ raises the port's drop count there.
 Function                         Use
 ================================ ======================================================
 ``cec_model_loop_config``        LOOP register word of the port's configuration
+``cec_model_lock_config``        LOCK register word (WINDOW and CENTER), applied with it
 ``cec_model_ref_config``         REF and HOLD of the port's MODE register, applied with it
 ``cec_model_loop_command``       command of the last block, bits 1:0 phase and 3:2 gain
 ``cec_model_rx_gain``            AFE gain position n that compensated the last block
 ``cec_model_loop_status``        status words LIVE_GAIN to LOOP_ACC
+``cec_model_lock_status``        status word LOCK_STATUS
 ================================ ======================================================
 
 An enable marks the port's loop state for a fresh start and clears the
@@ -146,7 +151,9 @@ Its loops follow the same rules in real numbers: the receive path divides by
 the AFE gain exactly, a block clips when a scaled sample would pass full scale
 (nothing is clamped), and the detector, the AGC and the gain steps with their
 hold-off and drop count use the same shifts and thresholds. Its configuration
-carries REF and HOLD and holds the same equalizer taps.
+carries REF and HOLD and holds the same equalizer taps, and the LOCK word, whose
+window it applies as the bit-exact model does. It keeps EDGE and CLAMP, and
+``refused`` marks a block whose phase command the window refused.
 
 ================================ ======================================================
 Function                         Use
@@ -173,13 +180,18 @@ a feedback tap in data mode, saturation flags, the gear offset and the monitors
 (block powers, rounding and clamping of the averages, the far-end mark on both
 sides of its threshold, clipped and restarting blocks, and the convergence
 count and flag), symbol -1 and the gain hold-off after runs of 1 to 33
-dropped blocks, the hysteresis of the phase accumulator after a command, and
-the equalizer taps that REF and HOLD keep in each mode.
+dropped blocks, the hysteresis of the phase accumulator after a command, the
+phase window (refusals later and earlier at the edge, a command back towards
+CENTER, the offset from CENTER taken modulo 2^16 on both sides of the wrap,
+WINDOW = 0, and EDGE and the LOCK flag block by block), the AGC's CLAMP at both
+ends of g, on 2^18 - 1 exactly and with AGC_ON clear, a new run clearing EDGE
+and CLAMP (also after a dropped block 0), and the equalizer taps that REF and
+HOLD keep in each mode.
 Six small random cases then run both models side by side for
 400 blocks, and the z difference over the second half must stay 30 dB below the
 receive power. In data mode the decisions must agree on 99% of the symbols.
 
-The last run of ``make model-test`` gave 667 passed and 0 failed.
+The last run of ``make model-test`` gave 839 passed and 0 failed.
 
 Echo training run
 -----------------
@@ -295,13 +307,64 @@ bring-up table does, and exits nonzero when the phase leaves the plant's range
 of one symbol either way. ``loop_run`` also takes one loop file and options such
 as ``--pam``, ``--nfb``, ``--snr``, ``--thresh``, ``--step-phase``,
 ``--step-db``, ``--open`` (timing loop off in data mode), ``--afe-gain=LOW,HIGH``
-(AFE_GAIN_ON with RAW_LOW and RAW_HIGH in data mode), ``--seed`` and
-``--trace``.
+(AFE_GAIN_ON with RAW_LOW and RAW_HIGH in data mode), ``--window=W`` (LOCK
+with WINDOW = W from step 2 on, and CENTER the phase position at the end of
+step 1), ``--seed`` and ``--trace``. With a window each data-mode stage also
+prints how many phase commands it refused.
 
 The MSE figure after a step is the first block from which the mean over the
 next 4,096 blocks is at most 1 dB above the mean of the 4,096 blocks before
 the step. It does not check that the MSE stays there, and on the longer loops
 the 4,096-block means of steady data mode already vary by up to 3 dB.
+
+Phase window run
+~~~~~~~~~~~~~~~~
+
+``make loop-window`` (outside CI) runs the phase step of four late on the 6 km
+loop at PAM-4 with 0, 8 and 16 feedback taps and seeds 1 to 6, once without a
+window and once with a window of 3 steps. It also runs the same step on the
+300 m loop with a window of 3, which the step passes. It fails when a run with
+a window leaves the plant's range, or when a 300 m run counts no refusal. The
+whole list takes about a minute on one core.
+
+In step 1 the timing loop is off, so CENTER is 0 in every run. Without a
+window the loop that comes back settles 4 or 5 steps early of CENTER, so a
+window of 3 cannot hold the whole step. Every run with the window ended with
+PHASE_POS at -3 and the AFE at +1, one step late of its phase in step 1, after
+85 to 175 refusals in the 20,480 blocks after the step. "Back" below is the
+runner's figure, the first block from which the phase stays within one step
+of its mean before the step. Runs that ended one step late of a mean below
+zero do not meet it.
+
+===== ===== =================================== ===================== =========
+Nfb   Seed  No window                           Window 3              Refused
+===== ===== =================================== ===================== =========
+0     1     ran away (76 range errors)          not back              136
+0     2     back by block 1,024                 back by block 1,024   128
+0     3     back by block 1,024                 back by block 1,024   120
+0     4     ran away (79 range errors)          back by block 9,728   85
+0     5     ran away (90 range errors)          not back              148
+0     6     back by block 512                   back by block 512     113
+8     1     back by block 256                   back by block 256     174
+8     2     back by block 512                   back by block 512     123
+8     3     back by block 768                   back by block 768     116
+8     4     back by block 256                   back by block 256     111
+8     5     back by block 512                   not back              174
+8     6     back by block 256                   back by block 256     106
+16    1     back by block 256                   not back              175
+16    2     back by block 512                   back by block 512     122
+16    3     back by block 512                   back by block 512     117
+16    4     back by block 768                   back by block 768     110
+16    5     back by block 512                   not back              174
+16    6     back by block 512                   back by block 512     106
+===== ===== =================================== ===================== =========
+
+In the three runs that ran away without a window, the window first stopped the
+loop at the late edge (PHASE_POS +3, the AFE seven steps late), where it
+refused later commands for about 6,500 to 9,500 blocks. The loop then turned
+and ran to the early edge (``--trace=512``). On the 300 m loop the step past
+the window left PHASE_POS at -3 with 117, 114 and 115 refusals for 0, 8 and 16
+feedback taps.
 
 Options
 ~~~~~~~
