@@ -4,6 +4,7 @@ SHELL := /bin/bash
 BUILD ?= build
 JOBS ?= $(shell nproc)
 SEED ?= 1
+LOOP_LIST ?= steps
 export TMPDIR ?= /tmp
 
 RTL_F := rtl/cec.f
@@ -92,7 +93,7 @@ $(BUILD)/model/loop_run: dv/model/loop_run.c dv/model/cec_model_double.c dv/mode
 
 # Closed timing and gain loops of the double model through the bring-up order (outside CI)
 loop-run: $(BUILD)/model/loop_run
-	scripts/loop_run.sh $(BUILD)/model/loop_run
+	scripts/loop_run.sh $(BUILD)/model/loop_run $(LOOP_LIST)
 
 echo-build: $(BUILD)/model/echo_run
 

@@ -2,16 +2,59 @@
 # Closed-loop runs of the double model through the bring-up, one line per case
 set -e
 run=$1
+list=${2:-steps}
 status=0
-for loop in g04_short g05_medium g04_long g05_long g06_long; do
-  for pam in 0 2 3; do
-    for nfb in 0 8 16; do
-      for step in --step-phase=4 --step-phase=-4 --step-db=3 --step-db=-3; do
-        echo "== $loop PAM code $pam Nfb $nfb $step"
-        "$run" "dv/tests/cases/loop_$loop.txt" --pam="$pam" --nfb="$nfb" --noise-db=70 --thresh=11 "$step" |
-          grep -v '^  ' || status=1
+
+one() {
+  loop=$1
+  shift
+  echo "== $loop $*"
+  "$run" "dv/tests/cases/loop_$loop.txt" --thresh=11 "$@" | grep -v '^  ' || status=1
+}
+
+loops="g04_short g05_medium g04_long g05_long g06_long"
+case $list in
+steps)
+  for loop in $loops; do
+    for pam in 0 2 3; do
+      for nfb in 0 8 16; do
+        for step in --step-phase=4 --step-phase=-4 --step-db=3 --step-db=-3; do
+          one "$loop" --pam="$pam" --nfb="$nfb" --noise-db=70 "$step"
+        done
       done
     done
   done
-done
+  ;;
+level)
+  for loop in $loops; do
+    for pam in 0 1 2 3; do
+      for nfb in 0 8 16; do
+        for level in --level=0 --level=11,64 --level=11,256; do
+          for step in --step-db=3 --step-db=-3; do
+            one "$loop" --pam="$pam" --nfb="$nfb" --noise-db=70 "$level" "$step"
+          done
+        done
+      done
+    done
+  done
+  ;;
+burst)
+  for loop in $loops; do
+    for pam in 0 1 2 3; do
+      for nfb in 0 8 16; do
+        for burst in --burst=1,6 --burst=8,6; do
+          for level in "--level=0 --clip-hold=0" "--level=11,256 --clip-hold=0" "--level=11,256 --clip-hold=3"; do
+            # shellcheck disable=SC2086
+            one "$loop" --pam="$pam" --nfb="$nfb" --noise-db=70 $level "$burst"
+          done
+        done
+      done
+    done
+  done
+  ;;
+*)
+  echo "loop_run.sh: unknown list $list" >&2
+  exit 2
+  ;;
+esac
 exit $status

@@ -22,6 +22,8 @@
 #define MSE_UNIT 67108864.0
 #define WINDOW 256
 #define MAX_WINDOWS 1024
+#define LEVEL_BLOCKS_MAX 4096
+#define GAIN_MAX 262143
 
 /* Loop responses at PHASES phases per symbol, from one symbol before tap 0 */
 static double echo_fine[ECHO_FINE];
@@ -43,6 +45,10 @@ struct plant {
   int farend_sym[HIST];
   int pending[CMD_DELAY + 1];
   int range_errors;
+  int burst_blocks;
+  double burst_amp;
+  int peak;
+  int hold_left;
 };
 
 struct options {
@@ -73,6 +79,12 @@ struct options {
   int ec_extra;
   int raw_low;
   int raw_high;
+  int level_high;
+  int level_quiet;
+  int burst_blocks;
+  double burst_db;
+  int cursor_word;
+  int clip_hold;
   int trace;
   unsigned long long seed;
 };
@@ -92,6 +104,19 @@ struct stage {
   int gain_commands;
   long long decision_errors;
   long long decisions;
+  double gain_sum;
+  double soft_abs_sum;
+  double gain_max;
+  double z_max;
+  double est_max;
+  double gz_max;
+  double y_max;
+  double ec_max;
+  double ff_max;
+  double ff_other_max;
+  double fb_max;
+  float block_mse[MAX_WINDOWS * WINDOW];
+  int block_errors[MAX_WINDOWS * WINDOW];
 };
 
 static unsigned long long rng_state;
@@ -160,7 +185,9 @@ static int make_symbol(struct plant *pl, int *tx) {
   value = afe * (pl->level * farend / (levels - 1) + pl->noise_rms * gaussian()) + echo;
   pl->echo_hist[n % HIST] = echo;
   pl->sent++;
+  if (pl->burst_blocks > 0) value += (next_random() & 1 ? pl->burst_amp : -pl->burst_amp);
   value *= ADC_FULL;
+  if (fabs(value) > pl->peak) pl->peak = fabs(value) > 32768.0 ? 32768 : (int)fabs(value);
   if (value > 32767.0) return 32767;
   if (value < -32768.0) return -32768;
   return (int)lround(value);
@@ -171,6 +198,7 @@ static void take_command(struct plant *pl, int code) {
   if ((code & 3) == 3) pl->phase--;
   if (((code >> 2) & 3) == 1) pl->afe_gain++;
   if (((code >> 2) & 3) == 3) pl->afe_gain--;
+  if ((code >> 2) & 3) pl->peak = 0;
   if (pl->phase < -PHASES || pl->phase > PHASES) {
     pl->range_errors++;
     pl->phase = pl->phase < 0 ? -PHASES : PHASES;
@@ -179,6 +207,57 @@ static void take_command(struct plant *pl, int code) {
 
 static int loop_word(const struct options *o, int pll) {
   return o->kp | (31 << 5) | (o->agc_step << 10) | (o->thresh << 15) | (pll << 28) | (1 << 29);
+}
+
+/* One block through the plant and the port, with the commands of earlier blocks taken by the AFE. With
+   --clip-hold=H the H blocks after a clipped block are treated as clipped too (no gradient, no loop update, no
+   phase command), a rule that the engine does not have: the runner restores the loop state after them and marks
+   them clipped for the next slot. */
+static void run_block(struct cec_double_port *port, struct plant *pl, const struct options *o, int tx[8], int dec[8],
+                      double soft[8]) {
+  double gain = port->gain, integ = port->integ, acc = port->acc;
+  int phase_pos = port->phase_pos;
+  int rx[8];
+  int s;
+
+  take_command(pl, pl->pending[port->block % (CMD_DELAY + 1)]);
+  pl->pending[port->block % (CMD_DELAY + 1)] = 0;
+  for (s = 0; s < 8; s++) rx[s] = make_symbol(pl, &tx[s]);
+  cec_double_block(port, rx, tx, dec, soft);
+  if (port->mark_clipped) {
+    pl->hold_left = o->clip_hold;
+  } else if (pl->hold_left > 0) {
+    pl->hold_left--;
+    port->gain = gain;
+    port->integ = integ;
+    port->acc = acc;
+    port->phase_pos = phase_pos;
+    port->command &= 12;
+    port->mark_clipped = 1;
+  }
+  pl->pending[(port->block - 1 + CMD_DELAY) % (CMD_DELAY + 1)] = port->command;
+  if (pl->burst_blocks > 0) pl->burst_blocks--;
+}
+
+static double fmax_abs(double a, double b) { return fabs(b) > a ? fabs(b) : a; }
+
+/* Largest magnitudes of the values and taps whose formats the cursor scales */
+static void track_ranges(const struct cec_double_port *port, const struct options *o, double gain,
+                         const double soft[8], struct stage *st) {
+  int i, s;
+  for (s = 0; s < 8; s++) {
+    st->z_max = fmax_abs(st->z_max, port->last_z[s]);
+    st->est_max = fmax_abs(st->est_max, port->last_est[s]);
+    st->gz_max = fmax_abs(st->gz_max, gain / 256.0 * port->last_z[s]);
+    st->y_max = fmax_abs(st->y_max, soft[s]);
+  }
+  for (i = 0; i < port->cfg.nec; i++) st->ec_max = fmax_abs(st->ec_max, ldexp(port->ec[i], o->pam_code + 1));
+  for (i = 0; i < port->cfg.nff; i++) {
+    st->ff_max = fmax_abs(st->ff_max, port->ff[i]);
+    if (i != o->ref) st->ff_other_max = fmax_abs(st->ff_other_max, port->ff[i]);
+  }
+  for (i = 0; i < port->cfg.nfb; i++) st->fb_max = fmax_abs(st->fb_max, port->fb[i]);
+  if (gain > st->gain_max) st->gain_max = gain;
 }
 
 /* Runs blocks and keeps the figures of every window of WINDOW blocks */
@@ -190,19 +269,22 @@ static void run_stage(struct cec_double_port *port, struct plant *pl, const stru
 
   memset(st, 0, sizeof(*st));
   for (b = 0; b < blocks; b++) {
-    int rx[8], tx[8], dec[8];
+    int tx[8], dec[8];
     double soft[8];
     int w = (int)(b / WINDOW);
+    int agc = port->cfg.mode == MODE_DATA && ((port->cfg.loop >> 29) & 1);
+    double gain = agc ? port->gain : port->cfg.gain;
     int s, i;
 
-    take_command(pl, pl->pending[port->block % (CMD_DELAY + 1)]);
-    pl->pending[port->block % (CMD_DELAY + 1)] = 0;
-    for (s = 0; s < 8; s++) rx[s] = make_symbol(pl, &tx[s]);
-    cec_double_block(port, rx, tx, dec, soft);
-    pl->pending[(port->block - 1 + CMD_DELAY) % (CMD_DELAY + 1)] = port->command;
+    run_block(port, pl, o, tx, dec, soft);
     if (port->command & 3) st->phase_commands++;
     if (port->command & 12) st->gain_commands++;
     if (port->mark_clipped) st->clipped_blocks++;
+    track_ranges(port, o, gain, soft, st);
+    if (port->cfg.mode == MODE_DATA) {
+      st->gain_sum += gain;
+      for (s = 0; s < 8; s++) st->soft_abs_sum += fabs(soft[s]);
+    }
     if (w >= MAX_WINDOWS) continue;
 
     /* Error, precursor detector and residual echo, the echo seen through the equalizer at the gain at enable */
@@ -213,9 +295,14 @@ static void run_stage(struct cec_double_port *port, struct plant *pl, const stru
       for (i = 0; i < port->cfg.nff && i <= n && i < HIST; i++) through += port->ff[i] * pl->echo_hist[(n - i) % HIST];
       st->echo[w] += pow(pl->echo_hist[n % HIST] * comp, 2);
       st->residual[w] += pow(through * comp - port->last_est[s], 2);
-      if (port->cfg.mode == MODE_DATA) st->mse[w] += pow(soft[s] - dec[s], 2) / (8.0 * WINDOW);
+      if (port->cfg.mode == MODE_DATA) {
+        st->mse[w] += pow(soft[s] - dec[s], 2) / (8.0 * WINDOW);
+        st->block_mse[b] += pow(soft[s] - dec[s], 2) / 8.0;
+      }
       /* The decision of symbol n is the far-end symbol of n - 2 - REF: the far-end cursor is tap 2 of the
          loop file and the equalizer's cursor is f(REF). */
+      if (port->cfg.mode == MODE_DATA && pl->farend_on && n >= HIST && dec[s] != pl->farend_sym[(n - 2 - o->ref) % HIST])
+        st->block_errors[b]++;
       if (port->cfg.mode == MODE_DATA && pl->farend_on && b >= 64 && n >= HIST) {
         st->decisions++;
         if (dec[s] != pl->farend_sym[(n - 2 - o->ref) % HIST]) st->decision_errors++;
@@ -281,13 +368,90 @@ static void settle_blocks(const struct stage *st, double phase_ref, double mse_r
   }
 }
 
+/* First block from start on whose mean MSE over the next span blocks is within 1 dB of the reference */
+static int mse_within(const struct stage *st, int start, int span, double mse_ref) {
+  int blocks = st->windows * WINDOW;
+  int b, k;
+  for (b = start; b + span <= blocks; b++) {
+    double mean = 0.0;
+    for (k = 0; k < span; k++) mean += st->block_mse[b + k] / span;
+    if (mean <= mse_ref * 1.2589) return b;
+  }
+  return -1;
+}
+
+/* Recovery after a clipping burst against the mean MSE of the 4,096 blocks before it, counted from the first
+   block after the burst, and the decision errors that follow */
+static void report_burst(const struct stage *st, const struct options *o, double mse_ref) {
+  int blocks = st->windows * WINDOW;
+  int end = o->burst_blocks;
+  int short_block = mse_within(st, end, 16, mse_ref);
+  int long_block = mse_within(st, end, 256, mse_ref);
+  int last_error = -1, b;
+  long long errors = 0, errors_short = 0, errors_long = 0;
+
+  for (b = end; b < blocks; b++) {
+    errors += st->block_errors[b];
+    if (short_block >= 0 && b >= short_block) errors_short += st->block_errors[b];
+    if (long_block >= 0 && b >= long_block) errors_long += st->block_errors[b];
+    if (st->block_errors[b]) last_error = b;
+  }
+  printf("burst of %d blocks at %+.1f dB over full scale: %d clipped blocks; MSE of 16 blocks within 1 dB from block "
+         "%d after the burst, of 256 blocks from block %d; %lld decision errors after the burst, %lld and %lld from "
+         "those blocks, the last in block %d\n",
+         end, o->burst_db, st->clipped_blocks, short_block < 0 ? -1 : short_block - end,
+         long_block < 0 ? -1 : long_block - end, errors, errors_short, errors_long, last_error < 0 ? -1 : last_error - end);
+  for (b = 0; b < end + 16 && b < blocks; b++)
+    printf("  burst block %3d: MSE %.3e, %d decision errors\n", b - end, st->block_mse[b], st->block_errors[b]);
+  for (b = 0; b < 8 && b < st->windows; b++)
+    printf("  window %d: MSE %.3e, echo reduction %.2f dB\n", b, st->mse[b], 10.0 * log10(st->echo[b] / st->residual[b]));
+}
+
+static void print_ranges(const char *name, const struct stage *st) {
+  printf("%-8s largest |z| %.3f |est| %.3f |gz| %.2f |y| %.2f (full scale, levels), echo word %.3f, "
+         "equalizer %.3f (other taps %.3f), feedback %.3f, g %.1f\n",
+         name, st->z_max, st->est_max, st->gz_max, st->y_max, st->ec_max, st->ff_max, st->ff_other_max, st->fb_max,
+         st->gain_max);
+}
+
+/* 0. Level step: data mode with every filter frozen and only the AFE gain loop on, until the AFE has made no
+   gain step for level_quiet blocks, then mode off. Returns the blocks run. */
+static int level_step(struct cec_double_port *port, struct plant *pl, const struct options *o,
+                      struct cec_double_config cfg) {
+  struct cec_double_config off;
+  int tx[8], dec[8];
+  double soft[8];
+  int blocks = 0, quiet = 0;
+
+  cfg.mode = MODE_DATA;
+  cfg.freeze = FREEZE_EC | FREEZE_FF | FREEZE_FB;
+  cfg.gear_interval = 0;
+  cfg.loop = (1 << 30) | ((o->level_high & 15) << 24);
+  cec_double_configure(port, &cfg);
+  pl->farend_on = 1;
+  pl->tx_on = 1;
+  pl->peak = 0;
+  while (quiet < o->level_quiet && blocks < LEVEL_BLOCKS_MAX) {
+    run_block(port, pl, o, tx, dec, soft);
+    blocks++;
+    quiet = port->command & 12 ? 0 : quiet + 1;
+  }
+
+  /* Commands still pending are discarded by the stop */
+  memset(&off, 0, sizeof(off));
+  cec_double_configure(port, &off);
+  memset(pl->pending, 0, sizeof(pl->pending));
+  return blocks;
+}
+
 int main(int argc, char **argv) {
   struct options o;
   struct cec_double_port *port = calloc(1, sizeof(*port));
   struct stage *st = calloc(1, sizeof(*st));
   struct cec_double_config cfg;
   struct plant pl;
-  double cursor, farend_power = 0.0, phase_ref, mse_ref;
+  double cursor, farend_power = 0.0, phase_ref, mse_ref, mse_half, acquire_gain;
+  int first_gain;
   int i, levels, phase_block, mse_block;
 
   memset(&o, 0, sizeof(o));
@@ -309,6 +473,9 @@ int main(int argc, char **argv) {
   o.ff_track = -1;
   o.fb_track = -1;
   o.leak = 0;
+  o.level_quiet = 64;
+  o.burst_db = 6.0;
+  o.cursor_word = 1 << 22;
   o.seed = 1;
   for (i = 1; i < argc; i++) {
     const char *a = argv[i];
@@ -342,6 +509,21 @@ int main(int argc, char **argv) {
         return 2;
       }
     }
+    else if (!strncmp(a, "--level=", 8)) {
+      if (sscanf(a + 8, "%d,%d", &o.level_high, &o.level_quiet) < 1 || o.level_high < 0 || o.level_high > 15 ||
+          o.level_quiet < 1) {
+        fprintf(stderr, "loop_run: --level takes RAW_HIGH 0 (off) to 15 and optionally the quiet blocks\n");
+        return 2;
+      }
+    }
+    else if (!strncmp(a, "--burst=", 8)) {
+      if (sscanf(a + 8, "%d,%lf", &o.burst_blocks, &o.burst_db) < 1 || o.burst_blocks < 1) {
+        fprintf(stderr, "loop_run: --burst takes the blocks and optionally dB over full scale\n");
+        return 2;
+      }
+    }
+    else if (!strncmp(a, "--cursor=", 9)) o.cursor_word = atoi(a + 9);
+    else if (!strncmp(a, "--clip-hold=", 12)) o.clip_hold = atoi(a + 12);
     else if (!strncmp(a, "--trace=", 8)) o.trace = atoi(a + 8);
     else if (!strncmp(a, "--seed=", 7)) o.seed = strtoull(a + 7, NULL, 0);
     else if (a[0] != '-') o.loop_path = a;
@@ -374,11 +556,40 @@ int main(int argc, char **argv) {
     o.snr_db = 10.0 * log10(farend_power / (pl.noise_rms * pl.noise_rms));
   }
   cursor = fine(farend_fine, 2, 0);
+  printf("loop %s PAM-%d Nec %d Nff %d Nfb %d REF %d hold %d SNR %.1f dB start phase %+d\n", o.loop_path, levels,
+         o.nec, o.nff, o.nfb, o.ref, o.hold, o.snr_db, o.start_phase);
 
-  /* Settings that scale with the constellation and the loop's level */
   memset(&cfg, 0, sizeof(cfg));
+  cfg.nec = o.nec;
+  cfg.nff = o.nff;
+  cfg.nfb = o.nfb;
+  cfg.pam_code = o.pam_code;
+  cfg.decim_code = 1;
+  cfg.ref = o.ref;
+  cfg.hold = o.hold;
+  if (o.level_high > 0) {
+    /* The later stages see the same symbols and noise as a run without step 0, so the two compare case by case */
+    struct plant before = pl;
+    unsigned long long rng_before = rng_state;
+    int blocks, commands;
+    cec_double_reset(port);
+    cfg.gain = 256;
+    blocks = level_step(port, &pl, &o, cfg);
+    commands = -pl.afe_gain;
+    before.afe_gain = pl.afe_gain;
+    before.peak = pl.peak;
+    pl = before;
+    rng_state = rng_before;
+    printf("level    RAW_HIGH %d: %d blocks, %d gain steps down, AFE gain %+d, peak after the last step %.3f of full "
+           "scale\n",
+           o.level_high, blocks, commands, pl.afe_gain, pl.peak / ADC_FULL);
+  }
+
+  /* Settings that scale with the constellation, the loop's level, the AFE gain and the cursor */
+  cursor *= pow(2.0, pl.afe_gain / 4.0) * ldexp(o.cursor_word, -22);
+  farend_power *= pow(2.0, pl.afe_gain / 2.0);
   cfg.gain = (int)lround(256.0 * (levels - 1) / cursor);
-  if (cfg.gain > 262143) cfg.gain = 262143;
+  if (cfg.gain > GAIN_MAX) cfg.gain = GAIN_MAX;
   if (o.kp < 0) o.kp = 4 + 2 * o.pam_code;
   if (o.agc_step < 0) o.agc_step = (int)lround(log2(8.0 * (512 << o.pam_code) * 64.0 / cfg.gain));
   if (o.ff_step < 0) o.ff_step = (int)lround(9.0 + log2(16.0 * farend_power * 0.7 * cfg.gain / 256.0 * o.nff));
@@ -387,12 +598,7 @@ int main(int argc, char **argv) {
   if (o.fb_track < 0) o.fb_track = o.fb_step + 4;
 
   /* 1. Equalizer acquisition: data mode, far end on, own transmitter silent, phase loop off */
-  cfg.nec = o.nec;
-  cfg.nff = o.nff;
-  cfg.nfb = o.nfb;
   cfg.mode = MODE_DATA;
-  cfg.pam_code = o.pam_code;
-  cfg.decim_code = 1;
   cfg.freeze = FREEZE_EC;
   cfg.ec_start = 2;
   cfg.ec_final = 7;
@@ -402,20 +608,19 @@ int main(int argc, char **argv) {
   cfg.fb_final = o.fb_step;
   cfg.gear_interval = 0;
   cfg.loop = loop_word(&o, 0);
-  cfg.ref = o.ref;
-  cfg.hold = o.hold;
   cec_double_reset(port);
-  port->ff[o.ref] = 1.0;
+  port->ff[o.ref] = ldexp(o.cursor_word, -22);
   cfg.gain = cfg.gain * 7 / 10;
+  first_gain = cfg.gain;
   cec_double_configure(port, &cfg);
   pl.farend_on = 1;
   pl.tx_on = 0;
-  printf("loop %s PAM-%d Nec %d Nff %d Nfb %d REF %d hold %d SNR %.1f dB start phase %+d\n", o.loop_path, levels,
-         o.nec, o.nff, o.nfb, o.ref, o.hold, o.snr_db, o.start_phase);
   printf("GAIN %d KP %d THRESH %d AGC_STEP %d ff step %d then %d, fb step %d then %d, leakage %d\n", cfg.gain, o.kp,
          o.thresh, o.agc_step, o.ff_step, o.ff_track, o.fb_step, o.fb_track, o.leak);
   run_stage(port, &pl, &o, o.acquire_blocks, "acquire", st);
   report("acquire", st, st->windows / 2);
+  print_ranges("acquire", st);
+  acquire_gain = port->gain;
 
   /* 2. Echo training with the far end silent, equalizer and feedback filter frozen, loops held */
   cfg.mode = MODE_TRAIN;
@@ -428,6 +633,7 @@ int main(int argc, char **argv) {
   pl.tx_on = 1;
   run_stage(port, &pl, &o, o.train_blocks, "train", st);
   report("train", st, st->windows - 8);
+  print_ranges("train", st);
 
   /* 3. Data mode: every filter adapts (the held taps aside) and both loops run */
   cfg.mode = MODE_DATA;
@@ -444,6 +650,7 @@ int main(int argc, char **argv) {
   printf("data mode: GAIN %d, echo step %d\n", cfg.gain, cfg.ec_final);
   run_stage(port, &pl, &o, 8 * WINDOW, "enter", st);
   report("enter", st, 0);
+  pl.peak = 0;
   run_stage(port, &pl, &o, o.data_blocks, "data", st);
   report("data", st, 0);
   report("data", st, st->windows / 2);
@@ -457,15 +664,41 @@ int main(int argc, char **argv) {
     }
     printf("data MSE of 4096-block means from %.3e to %.3e level^2 (%.2f dB)\n", low, high, 10.0 * log10(high / low));
   }
+  print_ranges("data", st);
+  printf("data     largest receive sample %.3f of full scale\n", pl.peak / ADC_FULL);
+
+  /* The AGC holds the mean |y| at 2^(P+1) levels, so g scaled by their ratio is the gain that the port needs, also
+     when g sits at its clamp */
+  {
+    double gain_mean = st->gain_sum / o.data_blocks;
+    double soft_mean = st->soft_abs_sum / (8.0 * o.data_blocks);
+    printf("gain     GAIN %d, g at the end of step 1 %.0f, in data mode mean %.0f and largest %.0f, mean |y| %.3f "
+           "of %d levels, g needed %.0f (%.2f dB under the clamp)\n",
+           first_gain, acquire_gain, gain_mean, st->gain_max, soft_mean, 2 << o.pam_code,
+           gain_mean * (2 << o.pam_code) / soft_mean,
+           20.0 * log10(GAIN_MAX / (gain_mean * (2 << o.pam_code) / soft_mean)));
+  }
   phase_ref = mean_of(st->phase, st->windows - 8, st->windows);
   mse_ref = mean_of(st->mse, st->windows - 16, st->windows);
+  mse_half = mean_of(st->mse, st->windows / 2, st->windows);
 
-  if (o.step_phase != 0 || o.step_db != 0.0) {
+  if (o.burst_blocks > 0) {
+    pl.burst_blocks = o.burst_blocks;
+    pl.burst_amp = pow(10.0, o.burst_db / 20.0);
+    run_stage(port, &pl, &o, o.data_blocks, "burst", st);
+    report("burst", st, 0);
+    report_burst(st, &o, mse_ref);
+  } else if (o.step_phase != 0 || o.step_db != 0.0) {
     pl.phase += o.step_phase;
     pl.level *= pow(10.0, o.step_db / 20.0);
+    pl.peak = 0;
     run_stage(port, &pl, &o, o.data_blocks, "step", st);
     report("step", st, 0);
     report("step", st, st->windows / 2);
+    print_ranges("step", st);
+    printf("step     largest receive sample %.3f of full scale\n", pl.peak / ADC_FULL);
+    printf("step MSE over the last %d blocks %+.2f dB from the same blocks before the step\n",
+           (st->windows - st->windows / 2) * WINDOW, 10.0 * log10(mean_of(st->mse, st->windows / 2, st->windows) / mse_half));
     settle_blocks(st, phase_ref, mse_ref, &phase_block, &mse_block);
     printf("step of %+d phase steps and %+.1f dB: phase within one step from block %d, MSE of the next 4096 blocks within 1 dB from block %d\n",
            o.step_phase, o.step_db, phase_block, mse_block);
