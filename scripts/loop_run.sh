@@ -43,10 +43,34 @@ burst)
     for pam in 0 1 2 3; do
       for nfb in 0 8 16; do
         for burst in --burst=1,6 --burst=8,6; do
-          for level in "--level=0 --clip-hold=0" "--level=11,256 --clip-hold=0" "--level=11,256 --clip-hold=3"; do
-            # shellcheck disable=SC2086
-            one "$loop" --pam="$pam" --nfb="$nfb" --noise-db=70 $level "$burst"
+          for level in 0 11,256; do
+            for hold in 0 3; do
+              [ "$level" = 0 ] && [ "$hold" = 3 ] && continue
+              one "$loop" --pam="$pam" --nfb="$nfb" --noise-db=70 --level="$level" --clip-hold="$hold" "$burst"
+            done
           done
+        done
+      done
+    done
+  done
+  ;;
+gain)
+  for loop in $loops; do
+    for pam in 0 1 2 3; do
+      for nfb in 0 8 16; do
+        for cursor in 4194304 8388607; do
+          one "$loop" --pam="$pam" --nfb="$nfb" --noise-db=70 --level=11,256 --cursor="$cursor"
+        done
+      done
+    done
+  done
+  ;;
+snr)
+  for loop in $loops; do
+    for pam in 0 1 2 3; do
+      for nfb in 0 8 16; do
+        for noise in --snr=25 --snr=30 --snr=35 --snr=40 --noise-db=70; do
+          one "$loop" --pam="$pam" --nfb="$nfb" "$noise" --level=11,256 --cursor=auto
         done
       done
     done

@@ -24,6 +24,7 @@
 #define MAX_WINDOWS 1024
 #define LEVEL_BLOCKS_MAX 4096
 #define GAIN_MAX 262143
+#define CURSOR_LIMIT 65536.0
 
 /* Loop responses at PHASES phases per symbol, from one symbol before tap 0 */
 static double echo_fine[ECHO_FINE];
@@ -115,6 +116,8 @@ struct stage {
   double ff_max;
   double ff_other_max;
   double fb_max;
+  double ec_sum_max;
+  double ff_sum_max;
   float block_mse[MAX_WINDOWS * WINDOW];
   int block_errors[MAX_WINDOWS * WINDOW];
 };
@@ -241,9 +244,11 @@ static void run_block(struct cec_double_port *port, struct plant *pl, const stru
 
 static double fmax_abs(double a, double b) { return fabs(b) > a ? fabs(b) : a; }
 
-/* Largest magnitudes of the values and taps whose formats the cursor scales */
+/* Largest magnitudes of the values and taps whose formats the cursor scales. The sums bound |est| (echo taps times
+   the largest level) and the equalizer's part of |z| (equalizer taps times full scale). */
 static void track_ranges(const struct cec_double_port *port, const struct options *o, double gain,
                          const double soft[8], struct stage *st) {
+  double ec_sum = 0.0, ff_sum = 0.0;
   int i, s;
   for (s = 0; s < 8; s++) {
     st->z_max = fmax_abs(st->z_max, port->last_z[s]);
@@ -251,13 +256,19 @@ static void track_ranges(const struct cec_double_port *port, const struct option
     st->gz_max = fmax_abs(st->gz_max, gain / 256.0 * port->last_z[s]);
     st->y_max = fmax_abs(st->y_max, soft[s]);
   }
-  for (i = 0; i < port->cfg.nec; i++) st->ec_max = fmax_abs(st->ec_max, ldexp(port->ec[i], o->pam_code + 1));
+  for (i = 0; i < port->cfg.nec; i++) {
+    st->ec_max = fmax_abs(st->ec_max, ldexp(port->ec[i], o->pam_code + 1));
+    ec_sum += fabs(port->ec[i]) * ((4 << o->pam_code) - 1);
+  }
   for (i = 0; i < port->cfg.nff; i++) {
     st->ff_max = fmax_abs(st->ff_max, port->ff[i]);
+    ff_sum += fabs(port->ff[i]);
     if (i != o->ref) st->ff_other_max = fmax_abs(st->ff_other_max, port->ff[i]);
   }
   for (i = 0; i < port->cfg.nfb; i++) st->fb_max = fmax_abs(st->fb_max, port->fb[i]);
   if (gain > st->gain_max) st->gain_max = gain;
+  if (ec_sum > st->ec_sum_max) st->ec_sum_max = ec_sum;
+  if (ff_sum > st->ff_sum_max) st->ff_sum_max = ff_sum;
 }
 
 /* Runs blocks and keeps the figures of every window of WINDOW blocks */
@@ -409,9 +420,9 @@ static void report_burst(const struct stage *st, const struct options *o, double
 
 static void print_ranges(const char *name, const struct stage *st) {
   printf("%-8s largest |z| %.3f |est| %.3f |gz| %.2f |y| %.2f (full scale, levels), echo word %.3f, "
-         "equalizer %.3f (other taps %.3f), feedback %.3f, g %.1f\n",
+         "equalizer %.3f (other taps %.3f), feedback %.3f, g %.1f, tap sums: echo %.3f equalizer %.3f\n",
          name, st->z_max, st->est_max, st->gz_max, st->y_max, st->ec_max, st->ff_max, st->ff_other_max, st->fb_max,
-         st->gain_max);
+         st->gain_max, st->ec_sum_max, st->ff_sum_max);
 }
 
 /* 0. Level step: data mode with every filter frozen and only the AFE gain loop on, until the AFE has made no
@@ -522,7 +533,14 @@ int main(int argc, char **argv) {
         return 2;
       }
     }
-    else if (!strncmp(a, "--cursor=", 9)) o.cursor_word = atoi(a + 9);
+    else if (!strcmp(a, "--cursor=auto")) o.cursor_word = 0;
+    else if (!strncmp(a, "--cursor=", 9)) {
+      o.cursor_word = atoi(a + 9);
+      if (o.cursor_word < 1 || o.cursor_word > (1 << 23) - 1) {
+        fprintf(stderr, "loop_run: --cursor takes auto or a word of 1 to 2^23 - 1\n");
+        return 2;
+      }
+    }
     else if (!strncmp(a, "--clip-hold=", 12)) o.clip_hold = atoi(a + 12);
     else if (!strncmp(a, "--trace=", 8)) o.trace = atoi(a + 8);
     else if (!strncmp(a, "--seed=", 7)) o.seed = strtoull(a + 7, NULL, 0);
@@ -585,8 +603,11 @@ int main(int argc, char **argv) {
            o.level_high, blocks, commands, pl.afe_gain, pl.peak / ADC_FULL);
   }
 
-  /* Settings that scale with the constellation, the loop's level, the AFE gain and the cursor */
-  cursor *= pow(2.0, pl.afe_gain / 4.0) * ldexp(o.cursor_word, -22);
+  /* Settings that scale with the constellation, the loop's level, the AFE gain and the cursor. The automatic
+     cursor is 2^23 - 1 where the estimate of GAIN with a unit cursor passes 2^16, and 2^22 elsewhere. */
+  cursor *= pow(2.0, pl.afe_gain / 4.0);
+  if (o.cursor_word == 0) o.cursor_word = 256.0 * (levels - 1) / cursor > CURSOR_LIMIT ? (1 << 23) - 1 : 1 << 22;
+  cursor *= ldexp(o.cursor_word, -22);
   farend_power *= pow(2.0, pl.afe_gain / 2.0);
   cfg.gain = (int)lround(256.0 * (levels - 1) / cursor);
   if (cfg.gain > GAIN_MAX) cfg.gain = GAIN_MAX;
@@ -615,6 +636,7 @@ int main(int argc, char **argv) {
   cec_double_configure(port, &cfg);
   pl.farend_on = 1;
   pl.tx_on = 0;
+  if (o.cursor_word != 1 << 22) printf("cursor f(REF) %d\n", o.cursor_word);
   printf("GAIN %d KP %d THRESH %d AGC_STEP %d ff step %d then %d, fb step %d then %d, leakage %d\n", cfg.gain, o.kp,
          o.thresh, o.agc_step, o.ff_step, o.ff_track, o.fb_step, o.fb_track, o.leak);
   run_stage(port, &pl, &o, o.acquire_blocks, "acquire", st);
