@@ -1149,12 +1149,39 @@ loops, so REF must leave room for the precursor taps. We use REF = 3.
 Bring-up
 ~~~~~~~~
 
-Software brings a port up in three steps. The equalizer learns first, at
-whatever phase the AFE has, with the timing loop off. The canceller is then
+Software brings a port up in four steps. A level step first sets the AFE
+gain so that the receive samples have room to rise. The equalizer then learns,
+at whatever phase the AFE has, with the timing loop off. The canceller is
 trained through that equalizer with the far end silent, and the port goes to
 data mode with every filter adapting and both loops on. No phase step comes
 between training and data mode, because the lock is the phase at which the
 equalizer was learned.
+
+The compensation scales every sample back to the AFE gain at enable, so the
+AFE gain loop cannot make room once the filters are learned. Step 0 makes it
+before anything is learned. With both transmitters on, the port runs in data
+mode with every filter frozen and only the AFE gain loop on:
+
+============ ===================================================================
+Setting      0. Level step
+============ ===================================================================
+line         far end on, own transmitter on
+mode         data
+MODE         freeze ec, ff and fb
+LOOP         AFE_GAIN_ON, RAW_LOW = 0, RAW_HIGH = 11, PLL_ON and AGC_ON clear
+length       until the gain step count of AFE_GAIN is unchanged for 256 blocks
+then         commit mode off, wait until STOPPING clears, enable for step 1
+============ ===================================================================
+
+The AFE steps down by 1.5 dB after every block whose raw peak is 11 or more
+(0.6875 of full scale), apart from the two blocks of hold-off after each step,
+and never steps up. The enable of step 1 restarts n at zero, so the lower AFE
+gain becomes the reference of the compensation. Software takes p(0) and Pf of
+step 1 at that gain, where every step down has divided p(0) by 2^(1/4).
+
+The cursor C that step 1 writes to f(REF) is 2^22 (1.0) when the estimate
+256 (M-1) / p(0) is at most 2^16, and 2^23 - 1 (almost 2.0) above it, which
+halves the g that the port needs (Range of g below). GAIN follows the cursor.
 
 ============ ============================== ================================ ================================
 Setting      1. Equalizer acquisition       2. Echo training                 3. Data mode
@@ -1164,13 +1191,14 @@ line         far end on, own transmitter    far end silent, own transmitter  bot
 mode         data                           echo training                    data
 TAPS         Nec at least the echo span     same                             same
              plus Nff - 1
-pool         f(REF) = 2^22, other           equalizer and feedback taps as   as left by step 2
-             equalizer and feedback taps 0  step 1 left them
+pool         f(REF) = C, other equalizer    equalizer and feedback taps as   as left by step 2
+             and feedback taps 0            step 1 left them
 MODE         REF = 3, HOLD, freeze ec       REF = 3, HOLD, freeze ff and fb  REF = 3, HOLD, no freeze
 STEP         ff start = final = Sf, fb      ec 2 to 7 (reset values)         ff Sf + 4, fb Sb + 4, ec 7 + G
              start = final = Sb
 GEAR         interval 0, leakage 0          interval 1024                    interval 1024
-GAIN         estimate of 256 (M-1) / p(0)   256                              g read from LIVE_GAIN
+GAIN         estimate of 2^30 (M-1) /       256                              g read from LIVE_GAIN
+             (p(0) C)
 LOOP         AGC_ON, AGC_STEP Sa            AGC_ON, PLL_ON, KP = 4 + 2P,     same as step 2
                                             KI = 31, THRESH = 11
 MON          as the port needs              RES_AVG = 6                      as the port needs
@@ -1229,25 +1257,49 @@ residual echo in data mode         44 to 51 dB below the echo at PAM-4, and at P
                                    the timing loop open)
 ================================== ===================================================
 
-The level steps keep every receive sample below full scale only when the
-samples peak below about 0.7 of full scale before the step. A port nearer full
-scale clips after a 3 dB rise, its clipped blocks give no gradient and no loop
-update, and their own errors stay in the MSE for as long as the level stays
-up. The test loops put echo and far end together at a peak of 0.9 of full
-scale, and on the 300 m loop at PAM-4 about 6% of the blocks clip after the
-rise (1,240 to 1,248 of 20,480). The table's figure for that case comes from
-the first 4,096-block mean within 1 dB, while the mean over the last 10,240
-blocks of the run stays 1.6 dB above the level before the step.
+The table's runs leave out step 0 of the bring-up. Without it a port whose
+samples peak near full scale clips after a 3 dB rise, its clipped blocks give
+no gradient and no loop update, and their own errors stay in the MSE for as
+long as the level stays up. The test loops put echo and far end together at a
+peak of 0.9 of full scale, and on the 300 m loop at PAM-4 about 6% of the
+blocks clip after the rise (1,240 to 1,248 of 20,480). The table's figure for
+that case comes from the first 4,096-block mean within 1 dB, while the mean
+over the last 10,240 blocks of the run stays 1.5 to 1.7 dB above the level
+before the step. AFE_GAIN_ON in step 3 does not help, because the compensation
+scales every sample back to the gain at enable, where it lies past full scale
+as before (``loop_run --afe-gain=0,15`` clips 1,244 blocks against 1,240), so
+AFE_GAIN_ON stays off in step 3.
 
-AFE_GAIN_ON does not help such a port. It steps the AFE down twice after the
-rise, so the bus no longer clips, but the compensation scales every sample
-back to the gain at enable, where it lies past full scale as before, and the
-clamp marks the block CLIP. With AFE_GAIN_ON, RAW_LOW = 0 and RAW_HIGH = 15 in
-step 3 (``loop_run --afe-gain=0,15``, 300 m loop, PAM-4, 8 feedback taps) the
-run clips 1,244 blocks against 1,240 without, and the MSE over the last
-10,240 blocks stays 1.1 dB above the level before the step (1.6 dB without).
-A port must therefore leave 3 dB of headroom at enable, which the bring-up
-table does not yet do, and AFE_GAIN_ON stays off in step 3.
+Step 0 removes the clipping. ``make loop-run LOOP_LIST=level`` runs the level
+steps of 3 dB on all five loops at PAM-4, 8, 16 and 32 with 0, 8 and 16
+feedback taps, with and without step 0, where the runs with step 0 see the
+same symbols and noise from step 1 on. Only the 300 m loop clips, and only
+after the rise:
+
+========= ================ ============= ================ ============== ==========
+PAM       Clipped blocks   With step 0   MSE, without     With step 0    AFE steps
+          without step 0                 step 0
+========= ================ ============= ================ ============== ==========
+PAM-4     1,240 to 1,248   none          +1.5 to +1.7 dB  +0.6 to +0.9   -2
+PAM-8     275 to 276       none          +0.5             +0.3 to +0.4   -1
+PAM-16    80 to 82         none          +1.1             +1.0 to +1.1   -1
+PAM-32    33 to 36         none          +1.0 to +1.1     +1.1 to +1.2   -1
+========= ================ ============= ================ ============== ==========
+
+The MSE columns compare the last 10,240 blocks after the rise with the last
+10,240 blocks before it, and the AFE steps are those of step 0. At PAM-16 the
+dB left is the slow PAM-16 recovery, and PAM-32 makes decision errors with or
+without step 0. Step 0 also steps the 6 km loop down (two steps at PAM-4, one
+at PAM-8 to PAM-32) and leaves the other loops where they are, where every
+figure is the same as without it. It ends after 256 to 355 blocks.
+
+Over the 20,480 blocks of steady data mode after step 0 the largest receive
+sample was 0.73 of full scale (300 m loop at PAM-8, and 3.5 km loop at PAM-4
+where step 0 made no step), 2.8 dB below full scale, and after the rise 0.93.
+Without step 0 it was 0.90, and 1.0 after the rise. A window of blocks sees
+the rare peaks of echo and far end together less often the higher the PAM
+order, so step 0 cannot promise 3 dB. With 64 blocks in place of 256 the 6 km
+loop at PAM-8 made no step and later peaked at 0.85 of full scale.
 
 On the 3.5 km and 6 km loops at PAM-4 the 4,096-block MSE means of steady
 data mode vary by up to 3.1 dB, so whether one window after a drop of 3 dB
@@ -1331,10 +1383,173 @@ there was no decision error at PAM-4 on all five loops or at PAM-16 on the
 300 m and 1,200 m loops, and the lock and the figures above are shown for those
 cases only. PAM-16 on the 3.5 km and 6 km loops makes 2 to 6% decision errors,
 PAM-16 on the 2 km loop and PAM-32 on every loop make 2% to 80%, and their phase
-and MSE figures mean little. On the 2 km loop at PAM-32 g also sits at its
-clamp of 2^18 - 1, and an AFE gain step cannot help because the compensation
-scales the samples back. Writing the cursor f(REF) as 2^23 - 1 (almost 2.0)
-in step 1 would halve the g that a port needs, which was not run.
+and MSE figures mean little. PAM orders by loop and SNR below gives the cases
+with step 0 and the cursor rule, and with the noise raised.
+
+Range of g
+~~~~~~~~~~
+
+g brings the far-end cursor at the slicer to one level, so it grows with
+M - 1, with the loss of the loop and with every AFE step of step 0. With the
+unit cursor the 2 km loop at PAM-32 needs about 285,000, past the clamp of
+2^18 - 1 = 262,143, and g sat at the clamp from the end of step 1, which left
+the slicer input about 3 dB below the levels (design review L-17). The cursor
+C = 2^23 - 1 of the bring-up halves every g. It leaves the decisions alone:
+``make loop-run LOOP_LIST=gain`` runs every loop, PAM order and feedback
+length with both cursors. Of the 57 cases where g stayed off the clamp, 54
+gave the same decision errors at both cursors and the other three came within
+12%, because GAIN rounds differently. With the bring-up rule g keeps its 18
+bits:
+
+========= ======= ============ ========= ========= ===========
+Loop      PAM     C            Estimate  g         Margin
+========= ======= ============ ========= ========= ===========
+300 m     4       2^22         2,084     2,223     41.4 dB
+300 m     8       2^22         4,090     4,389     35.5 dB
+300 m     16      2^22         8,764     9,393     28.9 dB
+300 m     32      2^22         18,114    19,507    22.6 dB
+1,200 m   4       2^22         4,250     5,842     33.0 dB
+1,200 m   8       2^22         9,916     13,685    25.7 dB
+1,200 m   16      2^22         21,250    29,050    19.1 dB
+1,200 m   32      2^22         43,916    60,434    12.8 dB
+2 km      4       2^22         15,491    27,199    19.7 dB
+2 km      8       2^22         36,147    63,682    12.3 dB
+2 km      16      2^23 - 1     77,460    71,672    11.3 dB
+2 km      32      2^23 - 1     160,083   142,470   5.3 dB
+3.5 km    4       2^22         11,153    14,341    25.2 dB
+3.5 km    8       2^22         26,023    34,225    17.7 dB
+3.5 km    16      2^22         55,766    73,087    11.1 dB
+3.5 km    32      2^23 - 1     115,249   76,062    10.8 dB
+6 km      4       2^22         9,850     11,785    26.9 dB
+6 km      8       2^22         19,329    23,306    21.0 dB
+6 km      16      2^22         41,420    49,585    14.5 dB
+6 km      32      2^23 - 1     85,601    51,817    14.1 dB
+========= ======= ============ ========= ========= ===========
+
+The estimate is 256 (M - 1) / p(0) with the unit cursor, at the AFE gain of
+step 0, and g is the largest value in step 1 and data mode over 0, 8 and 16
+feedback taps. The margin is 20 log10 of the clamp over g. g ends 1.1 to 1.9
+times the estimate for the unit cursor, because the equalizer's precursor taps
+lower the cursor that the slicer sees. The threshold of 2^16 therefore keeps g
+below about 121,000 with the unit cursor, and the larger cursor serves
+estimates up to about 280,000.
+
+The larger cursor doubles what is in full scale at the equalizer's output,
+that is z and the echo estimate, and with them the echo taps, which the
+canceller learns through the equalizer. gz, y, e and the feedback taps are in
+slicer levels and stay where they were, because g halves. The largest
+magnitudes over the same runs, in acquisition, training and data mode:
+
+================================ ========== ========= ============ ==========
+Value                            Limit      C = 2^22  C = 2^23 - 1 Margin
+================================ ========== ========= ============ ==========
+z (Q3.20)                        8          0.53      1.07         17.5 dB
+echo estimate (Q3.20)            8          0.44      0.87         19.2 dB
+echo tap word (Q0.23)            1          0.21      0.42         7.6 dB
+equalizer taps other than f(REF) 2          0.53      1.05         5.6 dB
+sum of equalizer tap magnitudes  8          2.73      5.46         3.3 dB
+y (Q7.16, levels)                128        52.3      52.3         7.8 dB
+gz (levels)                      128        55.8      55.8         7.2 dB
+feedback taps                    2          0.36      0.36         14.9 dB
+================================ ========== ========= ============ ==========
+
+The sum of the equalizer tap magnitudes bounds the equalizer's part of z for
+any samples, so z cannot reach its limit through the equalizer on these loops
+even with every sample at full scale. Widening g by one bit (UQ11.8, clamp
+2^19 - 1) would give the 2 km loop at PAM-32 the same 5.3 dB with the unit
+cursor, but it changes GAIN, LIVE_GAIN, the loop state and the gain multiply,
+where the cursor rule changes only the bring-up. At PAM-32 on the 2 km loop
+the decisions stay wrong with either cursor (69% to 80% of them). The
+bit-exact model and the RTL have not been run with C = 2^23 - 1.
+
+Clipping burst in data mode
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``loop_run --burst=N,6`` adds twice full scale, with a random sign, to every
+sample of N blocks after 20,480 blocks of data mode, so every sample of the
+burst clips. ``make loop-run LOOP_LIST=burst`` runs bursts of 1 and 8 blocks
+on every loop, PAM order and feedback length. The recovery counts blocks from
+the end of the burst to the first block from which the mean MSE of the next 16
+blocks is within 1 dB of the mean of the 4,096 blocks before the burst.
+
+The burst's own blocks are clipped and change nothing. The next three blocks
+are not, although their equalizer windows (Nff - 1 = 23 symbols) and feedback
+decisions still hold the burst. Their errors are tens to thousands of level²,
+and each adapts all three filters and updates the AGC and the timing loop
+once. Where g is large the AGC's shift is small, and one such block on the
+2 km loop at PAM-4 pulled g from 22,000 to 6,400. The decisions then went
+wrong, and the timing loop made 15 phase steps in the next 128 blocks. At
+PAM-4, with step 0, over 0, 8 and 16 feedback taps and bursts of 1 and 8
+blocks:
+
+========= =============================== ==================================
+Loop      Recovery                        Decision errors after the burst
+========= =============================== ==================================
+300 m     17 to 124 blocks                2 to 3, all in its first block
+1,200 m   646 to 2,582 blocks             4 to 5, all in its first 3 blocks
+2 km      8,101 to 20,361 blocks, or not  15,168 to 117,655 of 163,840
+          within 20,480 (3 of 6 runs)
+3.5 km    1,628 to 2,735 blocks, or not   923 to 106,390
+          (the three 8-block bursts)
+6 km      919 to 2,259 blocks             1,732 to 2,958
+========= =============================== ==================================
+
+The 300 m loop recovers within one block without step 0, where g is 1.4
+times smaller. PAM-8 on the 2 km and 3.5 km loops loses its decisions too, and
+PAM-16 on the 1,200 m loop takes up to 11,819 blocks. So the engine as
+specified has no bound on the recovery from a clipping burst in data mode.
+
+The runner can treat the H blocks after a clipped block as clipped as well
+(``loop_run --clip-hold=H``), with no gradient, no loop update and no phase
+command, which the engine does not do. With H = 3, the blocks whose windows
+hold the burst at Nff = 24, 26 of the 30 PAM-4 runs recovered within 1 to 3
+blocks, the other four within 25 to 73 (1,200 m loop without feedback taps
+and 6 km loop with 8), and in every run the 256-block mean was within 1 dB
+from block 1 or 2. The decision errors after the burst (2 to 15 a run) all
+fell in the three held blocks. PAM-8 on the 300 m, 1,200 m and 6 km loops did
+the same, and PAM-16 on the 300 m and 1,200 m loops recovered within 95
+blocks with one later error in 2 of 12 runs. Holding only the loops, or only
+the gradients, was not enough (on the 2 km loop the lock was lost, or took
+1,105 blocks and 1,840 errors). The rule that follows, a CLIP mark that also
+covers the next ceil((Nff - 1) / 8) blocks, would change the AFE interface or
+the feedback state and both C models (design review L-25).
+
+PAM orders by loop and SNR
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make loop-run LOOP_LIST=snr`` brings every loop up at every PAM order with
+step 0 and the cursor rule, at an SNR of 25, 30, 35 and 40 dB and at the
+default noise 70 dB below the echo, which is an SNR of 81.0, 74.9, 61.2, 60.3
+and 57.9 dB on the five loops. SNR is the far-end power over the noise power
+at the AFE. The table gives the lowest SNR from which no run made a decision
+error in the 163,328 symbols of steady data mode, for 0, 8 and 16 feedback
+taps alike unless the cell says otherwise. None means errors at every SNR
+run.
+
+========= ====================== ====================== ================== ========
+Loop      PAM-4                  PAM-8                  PAM-16             PAM-32
+========= ====================== ====================== ================== ========
+300 m     25 dB                  30 dB                  default (40 dB     none
+                                                        with 8 feedback
+                                                        taps)
+1,200 m   25 dB (30 dB without   35 dB                  default            none
+          feedback taps)
+2 km      30 dB (40 dB without   none                   none               none
+          feedback taps)
+3.5 km    25 dB (30 dB without   none                   none               none
+          feedback taps)
+6 km      25 dB                  35 dB with 16          none               none
+                                 feedback taps, none
+                                 with 0 or 8
+========= ====================== ====================== ================== ========
+
+At the default noise PAM-8 makes 40 to 81 errors on the 2 km loop, 2 to 15 on
+the 3.5 km loop and 0 or 1 on the 6 km loop, and PAM-16 on the 300 m loop
+makes 0 or 1 at 40 dB. PAM-16 on the three long loops and PAM-32 on every loop
+make errors in 1% to 96% of the symbols at every SNR. At an SNR of 25 dB the
+phase ran to the end of the plant's range at PAM-8 to PAM-32 on the 2 km loop
+and at PAM-16 and PAM-32 on the 6 km loop, and at 30 dB at PAM-32 on the 6 km
+loop.
 
 Phase steps and the echo path
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -6,13 +6,13 @@ They worked concrete cases through it and reported only faults they could show.
 Cases DR-1 to DR-9 come from that review and R-1 to R-6 from a second reading
 of the plan. The review of the timing and gain loops specification gave L-1 to
 L-12, the change of the timing detector and the drop count gave L-13 to L-16,
-a review of that change gave L-17 to L-19, and the full-length data-mode runs
-gave L-20 to L-24. The move of the scheduler's block counters into a table
-and the feedback-state read requested a cycle ahead were reviewed against the
-RTL in the same way, which gave A-1 and A-2, where no fault was found. Each
-row gives the failing case, its severity, the fix now in the design or the
-reason for none, and the test or run that covers it. A fix marked open is
-named but not yet made.
+a review of that change gave L-17 to L-19, the full-length data-mode runs
+gave L-20 to L-24, and the closed-loop runs of the level step gave L-25. The
+move of the scheduler's block counters into a table and the feedback-state
+read requested a cycle ahead were reviewed against the RTL in the same way,
+which gave A-1 and A-2, where no fault was found. Each row gives the failing
+case, its severity, the fix now in the design or the reason for none, and the
+test or run that covers it. A fix marked open is named but not yet made.
 
 .. list-table::
    :header-rows: 1
@@ -381,13 +381,14 @@ named but not yet made.
        receive samples are scaled back to the gain at enable. At PAM-16 on
        the same loop g sits near 133,000, not the 77,000 given under L-16.
      - medium
-     - Open. Either the bring-up raises the cursor f(REF) towards its limit
-       of 2^23 - 1 and lowers GAIN by the same factor when the estimate of
-       GAIN exceeds about 2^16, which needs the echo-tap and z ranges checked
-       for the larger echo seen through the equalizer, or g is widened.
-     - ``loop_run dv/tests/cases/loop_g04_long.txt --pam=3 --nfb=8
-       --noise-db=70 --thresh=11 --step-db=-3 --trace=4096`` (double model).
-       No test checks g against its clamp.
+     - Bring-up rule: step 1 writes f(REF) = 2^23 - 1 and halves GAIN when
+       the estimate of GAIN with the unit cursor exceeds 2^16. The 2 km loop
+       at PAM-32 then needs at most 142,470, 5.3 dB under the clamp, and z,
+       the echo estimate, the echo taps and the equalizer taps stay 5.6 dB or
+       more inside their formats. The hardware is unchanged.
+     - ``make loop-run LOOP_LIST=gain`` (every loop and PAM order at both
+       cursors, double model). The bit-exact model and the RTL have not run
+       the larger cursor, and no test checks g against its clamp.
    * - L-18
      - The step figures of ``make loop-run`` judge recovery by the MSE of the
        soft value against the port's own decision, and that MSE can fall when
@@ -479,14 +480,14 @@ named but not yet made.
        mark the block CLIP as before (1,244 clipped blocks against 1,240 with
        ``loop_run --afe-gain=0,15``).
      - medium
-     - Open. The datapath document gives the level-step figures only for a
-       port whose samples peak below about 0.7 of full scale, which the
-       bring-up does not yet arrange. Either the bring-up sets the AFE so that
-       the port leaves 3 dB of headroom at enable, or the compensation follows
-       the AFE with the stored echo and equalizer taps rescaled.
-     - ``make loopstep-full`` (fails); ``loop_run
-       dv/tests/cases/loop_g04_short.txt --pam=0 --nfb=8 --noise-db=70
-       --thresh=11 --step-db=3 --afe-gain=0,15``
+     - Bring-up rule: step 0 steps the AFE down (RAW_HIGH = 11) with every
+       filter frozen until 256 blocks pass without a gain command, and the
+       port is enabled again, so the lower gain becomes the reference. No
+       block clips after the rise, and the MSE of the last 10,240 blocks ends
+       0.6 to 0.9 dB above its level before (1.5 to 1.7 dB without step 0).
+       The RTL bring-up tests do not run step 0 yet.
+     - ``make loop-run LOOP_LIST=level`` (double model); ``make
+       loopstep-full`` (fails, without step 0)
    * - L-24
      - The step figures of ``make loop-run`` on the 6 km and 3.5 km loops
        depend on the seed. On the 6 km loop at PAM-4 the detector has a second
@@ -502,6 +503,24 @@ named but not yet made.
      - ``loop_run`` with ``--seed=1`` to 6 on ``loop_g06_long.txt``
        (``--step-phase=4``) and seeds 1 to 4 on ``loop_g05_long.txt`` and
        ``loop_g06_long.txt`` (``--step-db=-3``), double model
+   * - L-25
+     - A clipping burst of 1 or 8 blocks in data mode. The burst's blocks are
+       clipped, but the next three are not, although their equalizer windows
+       and feedback decisions still hold it. Their errors adapt all three
+       filters and update the AGC and the timing loop once each. On the 2 km
+       loop at PAM-4 one such block took g from 22,000 to 6,400, and the port
+       made 15,168 to 117,655 decision errors after the burst and in 3 of 6
+       runs had not recovered 20,480 blocks later. The 3.5 km loop lost its
+       decisions after every 8-block burst, and the 1,200 m and 6 km loops
+       took 646 to 2,582 blocks to come back within 1 dB.
+     - high
+     - Open. In ``loop_run --clip-hold=3``, which treats the three blocks
+       after a clipped block as clipped, every PAM-4 run was back within
+       1 dB within 73 blocks (within 3 in 26 of 30 runs) with no decision
+       error after the held blocks. The rule would mark CLIP on the next
+       ceil((Nff - 1) / 8) blocks, which changes the RTL and both C models.
+     - ``make loop-run LOOP_LIST=burst`` (double model). No RTL test runs a
+       clipping burst in data mode.
    * - A-1
      - The scheduler's block counters sit in a 48 x 34 table that is written
        in the cycle after the issue decision. A stop of the port one, two,

@@ -292,11 +292,43 @@ the datapath document compares were run with the same harness on earlier
 versions of the double model, which are not kept.
 The run sets the steps from the constellation and the loop's level as the
 bring-up table does, and exits nonzero when the phase leaves the plant's range
-of one symbol either way. ``loop_run`` also takes one loop file and options such
-as ``--pam``, ``--nfb``, ``--snr``, ``--thresh``, ``--step-phase``,
-``--step-db``, ``--open`` (timing loop off in data mode), ``--afe-gain=LOW,HIGH``
+of one symbol either way. It also prints the largest magnitudes of z, the echo
+estimate, gz, y and the taps in each stage, and the g that the port needs.
+``loop_run`` also takes one loop file and options such as ``--pam``,
+``--nfb``, ``--snr``, ``--thresh``, ``--step-phase``, ``--step-db``,
+``--open`` (timing loop off in data mode), ``--afe-gain=LOW,HIGH``
 (AFE_GAIN_ON with RAW_LOW and RAW_HIGH in data mode), ``--seed`` and
 ``--trace``.
+
+The default run leaves out step 0 of the bring-up and uses the unit cursor, so
+the datapath document's data-mode table keeps its figures. These options add
+the rest:
+
+======================== =====================================================
+Option                   Effect
+======================== =====================================================
+``--level=HIGH[,QUIET]`` step 0 with RAW_HIGH = HIGH, ended after QUIET blocks
+                         (64 unless given) without a gain command. The later
+                         stages see the same symbols and noise as without it.
+``--cursor=WORD``        f(REF) of step 1, with GAIN scaled to match, or
+                         ``auto`` for the bring-up rule (2^23 - 1 above an
+                         estimate of 2^16)
+``--burst=N[,DB]``       N blocks with DB over full scale (6 unless given)
+                         added after 20,480 data blocks, in place of a step,
+                         and the recovery of the MSE and the decision errors
+                         after them
+``--clip-hold=H``        the H blocks after a clipped block count as clipped
+                         too, a rule that the engine does not have
+======================== =====================================================
+
+``make loop-run`` takes a list in ``LOOP_LIST``. The default list, ``steps``,
+is the run described above (180 cases, three minutes on one core). ``level``
+runs the level steps of 3 dB at PAM-4 to PAM-32 without step 0 and with 64 and
+256 quiet blocks, ``burst`` runs bursts of 1 and 8 blocks without step 0 and
+with it, with and without ``--clip-hold=3``, ``gain`` runs every case without a
+step at both cursors, and ``snr`` runs every case with step 0 and the cursor
+rule at SNRs of 25 to 40 dB and at the default noise. They take half a minute
+(``gain``) to three minutes each.
 
 The MSE figure after a step is the first block from which the mean over the
 next 4,096 blocks is at most 1 dB above the mean of the 4,096 blocks before

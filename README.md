@@ -83,7 +83,7 @@ make lint elab test coverage formal mutants
 | `make mutants` | the eqy proofs of the equivalent mutants (`make equiv`), then the one-line RTL mutants of the units listed for CI, each against its test |
 | `make top-NAME`, `make unit-NAME` | one top-level or unit test (`SEED=N` selects the seed) |
 | `make echo`, `make echo-rtl` | the C-level echo-training run of both models, and the RTL echo test for the full 60,000 symbols |
-| `make loop-run` | the closed-loop runs of the double-precision model behind the datapath document's loop figures |
+| `make loop-run` | the closed-loop runs of the double-precision model behind the datapath document's loop figures (`LOOP_LIST=level`, `burst`, `gain` or `snr` for the level step, clipping burst, range of g and SNR tables) |
 | `make bringup-full`, `make longrun-full`, `make loopstep-full` | the bring-up, long-run and step tests at the datapath document's lengths, outside CI |
 | `make synth` | synthesis and pre-layout timing of one unit or the whole engine |
 | `make pnr`, `make pnr-check` | layout of one unit or a list of units, and the check of every layout run's reports |
@@ -262,9 +262,11 @@ their 12 tests (660 s) and the step, bring-up and long-run tests.
   from the double-precision model (`make loop-run`) and cover only the cases
   whose decisions are right there: PAM-4 on all five test loops and PAM-16 on
   the 300 m and 1,200 m loops. At PAM-16 on the longer loops and at PAM-32 the
-  decisions are 2% to 75% wrong, and on the 2 km loop at PAM-32 the gain g
-  sits at its clamp (design review L-17, open). The loop still steps between
-  the two phases either side of its lock, less often since a command keeps
+  decisions are 2% to 75% wrong. On the 2 km loop at PAM-32 the gain g sat at
+  its clamp (design review L-17), which the bring-up's cursor of 2^23 - 1
+  avoids in the double model, but the bit-exact model and the RTL have not run
+  that cursor. The loop still steps between the two phases either side of its
+  lock, less often since a command keeps
   half the threshold in the accumulator (2 to 26 commands per 20,480 blocks at
   PAM-4 in `make loop-run`, 2 to 38 before). Each command moves the echo path,
   so on the 6 km loop at PAM-16 the data-mode MSE is 0.13 to 0.14 level²
@@ -294,17 +296,28 @@ their 12 tests (660 s) and the step, bring-up and long-run tests.
 * At full length `make loopstep-full` fails on the +3 dB far-end step on the
   300 m loop, whose MSE ends 1.58 dB above its level before the step (2.63 dB
   before the hysteresis of the timing loop). That step clips 509 blocks at
-  full scale, because the plant scales echo plus far end to a 0.9 peak, above
-  the 0.7 that the datapath document's level-step figures assume. Turning the
-  AFE gain loop on in data mode does not help, because the compensation
-  clamps the samples at the gain at enable (design review L-23). The phase
-  steps and the -3 dB step pass, and `make longrun-full` passes. `make
+  full scale, because the plant scales echo plus far end to a 0.9 peak.
+  Turning the AFE gain loop on in data mode does not help, because the
+  compensation clamps the samples at the gain at enable (design review L-23).
+  The bring-up now begins with a level step (step 0), which removes that
+  clipping in the double model (`make loop-run LOOP_LIST=level`), but the RTL
+  bring-up and step tests do not run step 0 yet. The phase steps and the
+  -3 dB step pass, and `make longrun-full` passes. `make
   bringup-full` fails as its row above gives (residual echo of two ports in
   data mode and the MSE of the PAM-16 port). The three full-length runs took
   67 to 109 minutes of CPU each, with seed 1 only and before two checkers
   were made cheaper.
   The MSE tolerance of 3 dB around the datapath formula and the drift limit of
   1 dB between 4,096-block means are the testbench's own.
+* A clipping burst in data mode can cost a port its decisions (design review
+  L-25). The blocks after the burst are not marked clipped although their
+  equalizer windows still hold it, and their errors adapt the filters and
+  pull the AGC and the timing loop away. In the double model a burst of 1 or 8
+  blocks at PAM-4 left the 2 km and 3.5 km loops with up to 117,655 decision
+  errors and, in half the runs, not recovered 20,480 blocks later, and the
+  1,200 m and 6 km loops took 646 to 2,582 blocks to come back within 1 dB.
+  Marking the next ceil((Nff - 1) / 8) blocks clipped as well brought every
+  PAM-4 run back within 73 blocks, but that change is not made.
 * Layout (`make pnr`) covers only part of the engine, and `make pnr-check`
   fails. On the current RTL the feedback state unit passes with the 0.5 ns
   hold margin of the macro units. Its first run at 0.2 ns had missed hold at
