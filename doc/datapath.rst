@@ -857,7 +857,14 @@ samples of the bus. The history, the filters and the slicer all see r_comp.
 A block is clipped when one of its samples is at full scale on the bus
 (r_raw = 32767 or -32768) or when the sat clamps one of its samples, that is
 when rnd(r_raw * C[n], 14) lies outside -32768 to 32767. A value that lands on
-full scale without a clamp does not count. Both cases have exactly the same
+full scale without a clamp does not count. A block is also clipped when any
+of the port's CEC_CLIP_HOLD (6) blocks before it was clipped by one of its own
+samples, because the equalizer windows (up to Nff - 1 = 47 samples) and the
+feedback decisions of those blocks still hold the clipped samples. The blocks
+are counted in block order, dropped blocks included, and the hold restarts
+at zero when the port is enabled. A held block does not start a hold of its
+own, so the hold ends six blocks after the last block with a clipped sample.
+Every case has exactly the same
 effect: the ready event and the descriptor carry CLIP, the port's CLIP flag is
 set, TUSER bit 4 is set on every beat of the block, the block's feedback-state
 marks carry CLIP, and the block gives no gradient and no loop update. A clamp
@@ -1528,9 +1535,10 @@ times smaller. PAM-8 on the 2 km and 3.5 km loops loses its decisions too, and
 PAM-16 on the 1,200 m loop takes up to 11,819 blocks. So the engine as
 specified has no bound on the recovery from a clipping burst in data mode.
 
-The runner can treat the H blocks after a clipped block as clipped as well
-(``loop_run --clip-hold=H``), with no gradient, no loop update and no phase
-command, which the engine does not do. With H = 3, the blocks whose windows
+The engine therefore holds the CLIP mark for the six blocks after a block
+with a clipped sample (AFE gain compensation), with no gradient, no loop
+update and no phase command. The runner takes the hold length as
+``loop_run --clip-hold=H``. With H = 3, the blocks whose windows
 hold the burst at Nff = 24, 26 of the 30 PAM-4 runs recovered within 1 to 3
 blocks, the other four within 25 to 73 (1,200 m loop without feedback taps
 and 6 km loop with 8), and in every run the 256-block mean was within 1 dB
@@ -1539,9 +1547,10 @@ fell in the three held blocks. PAM-8 on the 300 m, 1,200 m and 6 km loops did
 the same, and PAM-16 on the 300 m and 1,200 m loops recovered within 95
 blocks with one later error in 2 of 12 runs. Holding only the loops, or only
 the gradients, was not enough (on the 2 km loop the lock was lost, or took
-1,105 blocks and 1,840 errors). The rule that follows, a CLIP mark that also
-covers the next ceil((Nff - 1) / 8) blocks, would change the AFE interface or
-the feedback state and both C models (design review L-33).
+1,105 blocks and 1,840 errors). The engine's hold is six blocks, which covers
+ceil((Nff - 1) / 8) for every Nff up to 48, because the AFE interface does not
+know the port's Nff. A port with a short equalizer gives up a few more blocks
+of gradient than it needs (design review L-33).
 
 PAM orders by loop and SNR
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

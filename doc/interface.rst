@@ -78,8 +78,11 @@ Symbols of a port are numbered from 0 at enable, and block k holds symbols 8k to
 8k+7. A block is ready in the cycle its eighth symbol arrives, and its deadline
 is the ready cycle plus PERIOD / 2 cycles (eight symbol periods, rounded down).
 A block clips when any of its samples is 32767 or -32768 on the bus, or when
-the gain compensation below clamps any of its samples. A clipped block sets
-the port's CLIP flag whether it is processed or dropped.
+the gain compensation below clamps any of its samples. A block also counts as
+clipped when one of the port's six blocks before it clipped that way, because
+the filters of those blocks still hold the clipped samples (datapath document,
+AFE gain compensation). A clipped block sets the port's CLIP flag whether it
+is processed or dropped.
 
 Commands for the AFE leave in the port's own slot. A command has a phase part
 (01 samples later by 1/64 of the port's symbol period, 11 earlier) and a gain
@@ -171,7 +174,7 @@ TDATA        31:22    zero
 TDEST        5:0      port
 TLAST                 symbol 7 of the block
 TUSER        3:0      block number modulo 16, counting dropped blocks
-TUSER        4        the block clipped
+TUSER        4        the block clipped, or one of the six before it
 TUSER        5        a value of this symbol saturated (z, echo estimate, gz, y, e, eg or soft)
 TUSER        6        the block ran in echo training
 TUSER        7        zero
@@ -206,7 +209,8 @@ OVERRUN   a block of the port is dropped at its deadline
 SAT       a value of a processed block saturates (any of those flagged in
           TUSER bit 5, a coefficient or leakage update, the gain
           compensation of a receive sample, or the AGC's clamp of g)
-CLIP      a block holds a full-scale receive sample, processed or dropped
+CLIP      a block clips (a full-scale receive sample in it or in one of the six
+          blocks before it), processed or dropped
 FAREND    an echo-training block is marked far-end
 CONV      the convergence count of the port reaches CONV_BLOCKS
 LOCK      the phase window refuses a phase command of the port

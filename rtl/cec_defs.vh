@@ -81,6 +81,9 @@
 `define CEC_TX_W 6
 `define CEC_RX_FULL_POS 16'sh7fff
 `define CEC_RX_FULL_NEG 16'sh8000
+// Blocks after a block with a clipped sample that are marked clipped too
+`define CEC_CLIP_HOLD 3'd6
+`define CEC_CLIP_HOLD_W 3
 
 // Multiplier operands: top bits of the stored word
 `define CEC_EC_MULT_W 20
