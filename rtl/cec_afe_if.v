@@ -3,7 +3,8 @@
 // AFE interface: takes the TDM bus, scales every receive sample back to the
 // AFE gain the port was enabled with, assembles each running port's symbols
 // into its three-block buffer and announces each full block to the scheduler.
-// A block clips on a full-scale bus sample or on a clamp of the scaling.
+// A block clips on a full-scale bus sample or on a clamp of the scaling,
+// and the port's next CEC_CLIP_HOLD blocks are marked clipped as well.
 // It also holds the loops' pending AFE commands, two per port by block
 // parity, and drives each one in the slot that carries the last symbol of its
 // target block. The bus is registered first, the compensation multiply takes
@@ -48,6 +49,7 @@ module cec_afe_if (
   localparam N_W = `CEC_LOOP_N_W;
   localparam COEF_W = `CEC_LOOP_COMP_W;
   localparam PEAK_W = `CEC_BB_PEAK_W;
+  localparam HOLD_W = `CEC_CLIP_HOLD_W;
   localparam SEQ_W = 4;
   localparam LAST_SLOT = PORTS - 1;
   localparam LAST_SYM = `CEC_SYMS - 1;
@@ -107,14 +109,18 @@ module cec_afe_if (
       {PORT_W{1'b0}} : slot_now_guess + 1'b1;
 
   // Write stage of the compensation, declared here for the clip of a clamp
+  // and the clip hold
   reg wr_valid_reg;
   reg [PORT_W-1:0] wr_port_reg;
+  reg wr_last_reg;
+  reg wr_clip_reg;
   reg wr_sat_reg;
 
   // Per-port state
   reg [`CEC_SYM_W-1:0] sym_count_reg[0:PORTS-1];
   reg [`CEC_BUF_W-1:0] buf_index_reg[0:PORTS-1];
   reg clip_reg[0:PORTS-1];
+  reg [HOLD_W-1:0] hold_reg[0:PORTS-1];
   reg block_gen_reg[0:PORTS-1];
   reg [SEQ_W-1:0] block_seq_reg[0:PORTS-1];
   reg [PEAK_W-1:0] peak_reg[0:PORTS-1];
@@ -134,6 +140,7 @@ module cec_afe_if (
   wire last_sym = sym == LAST_SYM[`CEC_SYM_W-1:0];
   wire sample_clip = tdm_rx_reg == `CEC_RX_FULL_POS || tdm_rx_reg == `CEC_RX_FULL_NEG;
   wire block_clip = sample_clip || (!first_sym && clip_reg[slot_reg]);
+  wire block_held = hold_reg[slot_reg] != {HOLD_W{1'b0}};
   wire block_gen = first_sym ? gen_reg[slot_reg] : block_gen_reg[slot_reg];
 
   // Raw peak, min(|r|, 32767) >> 11
@@ -199,6 +206,7 @@ module cec_afe_if (
       wire take = accept && slot_reg == PORT_ID;
       wire request = cmd_req_valid && cmd_req_port == PORT_ID;
       wire clamped = wr_valid_reg && wr_sat_reg && wr_port_reg == PORT_ID;
+      wire block_done = wr_valid_reg && wr_last_reg && wr_port_reg == PORT_ID;
 
       always @(posedge clk) begin
         if (rst || clear) begin
@@ -228,6 +236,21 @@ module cec_afe_if (
           // A clamp is known two cycles after its symbol was taken and long
           // before the port's next symbol, so it joins the block's clip here.
           clip_reg[port] <= 1'b1;
+        end
+      end
+
+      // Clip hold, loaded by a block with a clipped sample and counted down by
+      // every other block. It changes two cycles after the block's eighth
+      // symbol is taken, long before the next symbol of the port reads it.
+      always @(posedge clk) begin
+        if (rst || clear) begin
+          hold_reg[port] <= {HOLD_W{1'b0}};
+        end else if (block_done) begin
+          if (wr_clip_reg || wr_sat_reg) begin
+            hold_reg[port] <= `CEC_CLIP_HOLD;
+          end else if (hold_reg[port] != {HOLD_W{1'b0}}) begin
+            hold_reg[port] <= hold_reg[port] - 1'b1;
+          end
         end
       end
 
@@ -306,6 +329,7 @@ module cec_afe_if (
   reg [`CEC_BUF_W-1:0] mul_buf_reg;
   reg mul_gen_reg;
   reg mul_clip_reg;
+  reg mul_held_reg;
   reg [`CEC_TX_W-1:0] mul_tx_reg;
   reg [PART_W-1:0] part_low_reg;
   reg [PART_W-1:0] part_mid_reg;
@@ -328,6 +352,7 @@ module cec_afe_if (
     mul_buf_reg   <= buf_index;
     mul_gen_reg   <= block_gen;
     mul_clip_reg  <= block_clip;
+    mul_held_reg  <= block_held;
     mul_tx_reg    <= tdm_tx_reg;
     part_low_reg  <= $signed(tdm_rx_reg) * $signed({1'b0, coef[0+:SLICE_W]});
     part_mid_reg  <= $signed(tdm_rx_reg) * $signed({1'b0, coef[SLICE_W+:SLICE_W]});
@@ -349,11 +374,10 @@ module cec_afe_if (
 
   reg [`CEC_BB_ADDR_W-1:0] wr_addr_reg;
   reg [`CEC_SYM_W-1:0] wr_sym_reg;
-  reg wr_last_reg;
   reg [PEAK_W-1:0] wr_peak_reg;
   reg [`CEC_BUF_W-1:0] wr_buf_reg;
   reg wr_gen_reg;
-  reg wr_clip_reg;
+  reg wr_held_reg;
   reg [`CEC_TX_W-1:0] wr_tx_reg;
   reg [RX_W-1:0] wr_rx_reg;
 
@@ -374,6 +398,7 @@ module cec_afe_if (
     wr_buf_reg  <= mul_buf_reg;
     wr_gen_reg  <= mul_gen_reg;
     wr_clip_reg <= mul_clip_reg;
+    wr_held_reg <= mul_held_reg;
     wr_tx_reg   <= mul_tx_reg;
     wr_sat_reg  <= scaled_high || scaled_low;
     if (scaled_high) begin
@@ -427,7 +452,7 @@ module cec_afe_if (
     rdy_port     <= wr_port_reg;
     rdy_buf      <= wr_buf_reg;
     rdy_gen      <= wr_gen_reg;
-    rdy_clip     <= wr_clip_reg || wr_sat_reg;
+    rdy_clip     <= wr_clip_reg || wr_sat_reg || wr_held_reg;
     afe_sat_port <= wr_port_reg;
     if (rst) begin
       rdy_valid     <= 1'b0;
