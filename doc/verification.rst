@@ -445,13 +445,39 @@ AFE interface block assembly
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``make unit-afe_if`` (``dv/unit/afe_if``) runs ``cec_afe_if`` alone in Icarus,
-because a four-state simulator shows two drivers of one net as X. Two ports
-(0 and 29) each send six blocks of random samples and levels, and block 3 of
-port 0 holds a sample of -32768. Every ready event is checked for its port and
-clip bit, the block is read back from the block buffer, and the whole
-192-bit word (eight symbols, raw peak and the zero upper bits) must equal the
-word built from the stimulus. The run also fails on an unknown control output,
-on any command, and unless exactly six blocks of each port were read.
+because a four-state simulator shows two drivers of one net as X. The
+testbench keeps its own model of each port: the gain position n, the
+compensated samples, the block word, the clip of each block and the pending
+commands. It checks every ready event in the cycle AFE_RDY_LAT after the
+eighth strobe (port, buffer, generation bit and clip bit), reads the block
+back and compares the whole 192-bit word, and checks every saturation event
+and the command lines in every cycle.
+
+Four ports run directed cases, and their clip bits are also compared with a
+fixed sequence:
+
+============ ===================================================================
+Port         Case
+============ ===================================================================
+0            one block with a full-scale sample, then eight clean blocks (the
+             next six are marked, the seventh is not)
+29           full-scale samples in blocks 1 and 4, the second on the eighth
+             symbol, so the hold restarts from block 4 and ends after block 10
+47           a gain step down for block 0, so n = -1 from block 3, then samples
+             that the compensation clamps in blocks 4 (eighth symbol) and 12.
+             Block 3 holds 27554, which lands on 32767 without a clamp and
+             does not clip
+13           a stop inside a hold and a re-enable (the new run is clean), and a
+             stop two cycles after an eighth strobe, which cancels that ready
+             event. Full-scale strobes while the port is off are ignored
+============ ===================================================================
+
+Eight more ports take a symbol every one to three frames with random samples,
+full-scale samples, clamps, gain and phase commands within the loops' rules,
+generation bits and stops, some of them one to four cycles after an eighth
+strobe. The run fails unless it saw held blocks, the end of a hold, a clip
+inside a hold, a clamp-only clip, a stop inside a hold and a cancelled ready
+event. The seed is 7 unless ``+seed=N`` is given.
 
 Scheduler at the admission limit
 --------------------------------
@@ -654,9 +680,8 @@ M15 runs the block-buffer mask loop one lane too far, so the ninth lane drives
 the mask bits of the raw-peak field beside their real driver. Verilator keeps
 one of the two values, so no Verilator test sees it. ``make unit-afe_if`` runs
 the AFE interface alone in Icarus, whose four-state nets turn the conflict
-into X. It assembles six blocks on each of two ports, one of them clipped, and
-compares every block-buffer word with the word built from the stimulus, which
-fails on the X in the peak field.
+into X. It compares every block-buffer word with the word of its own model,
+which fails on the X in the peak field.
 
 M05 sets the due flag of the empty second queue entry after a pop. At the
 port's own outputs that is visible, because ``head_due`` can differ while the

@@ -1,15 +1,16 @@
 `include "cec_defs.vh"
 
-// Bound checker for the AFE interface: ready events, buffer order and the
-// delivery of the loops' commands
+// Bound checker for the AFE interface: ready events, buffer order, clip marks
+// and the delivery of the loops' commands
 module cec_afe_if_chk (
     input wire                       clk,
     input wire                       rst,
-    input wire [   `CEC_LOOP_N_W-1:0] gain_pos,
+    input wire [  `CEC_LOOP_N_W-1:0] gain_pos,
     input wire                       cmd_taken,
     input wire [`CEC_LOOP_CMD_W-1:0] cmd_taken_gain,
     input wire                       s_tdm_frame,
     input wire                       s_tdm_strobe,
+    input wire [      `CEC_RX_W-1:0] s_tdm_rx,
     input wire [ `CEC_NUM_PORTS-1:0] port_run,
     input wire                       stop_valid,
     input wire [    `CEC_PORT_W-1:0] stop_port,
@@ -32,6 +33,7 @@ module cec_afe_if_chk (
   localparam LAST_SLOT = `CEC_NUM_PORTS - 1;
   localparam LAT = `CEC_AFE_RDY_LAT;
   localparam ENTRY_W = 4 + 2 * `CEC_LOOP_CMD_W;
+  localparam integer HOLD = `CEC_CLIP_HOLD;
 
   // Own slot count and symbol bookkeeping
   reg [`CEC_PORT_W-1:0] slot;
@@ -46,6 +48,9 @@ module cec_afe_if_chk (
   integer position[0:`CEC_NUM_PORTS-1];
   reg [1:0] since_gain[0:`CEC_NUM_PORTS-1];
   reg [`CEC_NUM_PORTS-1:0] clamp_seen;
+  reg [`CEC_RX_W-1:0] strobe_rx;
+  reg [`CEC_NUM_PORTS-1:0] full_seen;
+  reg [HOLD-1:0] clip_history[0:`CEC_NUM_PORTS-1];
   reg [`CEC_NUM_PORTS-1:0] run_before;
   reg [`CEC_NUM_PORTS-1:0] run_at_strobe[1:LAT];
   reg expect_rdy[2:LAT];
@@ -65,6 +70,12 @@ module cec_afe_if_chk (
   wire [ENTRY_W-1:0] due_entry = pend_entry[strobe_slot][strobe_block[0]];
   wire [3:0] request_lead = block[cmd_req_port] - cmd_req_seq;
 
+  // Clip of the ready block by its own samples, and by the blocks before it
+  wire strobe_full = strobe_rx == `CEC_RX_FULL_POS || strobe_rx == `CEC_RX_FULL_NEG;
+  wire rdy_own_clip = full_seen[rdy_port] || clamp_seen[rdy_port] ||
+      (afe_sat_valid && afe_sat_port == rdy_port);
+  wire rdy_held = clip_history[rdy_port] != {HOLD{1'b0}};
+
   integer port;
   integer stage;
   always @(posedge clk) begin
@@ -76,20 +87,23 @@ module cec_afe_if_chk (
       after_reset <= 1'b1;
       for (stage = 2; stage <= LAT; stage = stage + 1) expect_rdy[stage] <= 1'b0;
       for (port = 0; port < `CEC_NUM_PORTS; port = port + 1) begin
-        taken[port]      <= 4'd0;
-        block[port]      <= 4'd0;
-        next_buf[port]   <= {`CEC_BUF_W{1'b0}};
-        pend_valid[port] <= 2'b00;
-        position[port]   <= 0;
-        since_gain[port] <= 2'd3;
+        taken[port]        <= 4'd0;
+        block[port]        <= 4'd0;
+        next_buf[port]     <= {`CEC_BUF_W{1'b0}};
+        pend_valid[port]   <= 2'b00;
+        position[port]     <= 0;
+        since_gain[port]   <= 2'd3;
+        clip_history[port] <= {HOLD{1'b0}};
       end
       clamp_seen <= {`CEC_NUM_PORTS{1'b0}};
+      full_seen  <= {`CEC_NUM_PORTS{1'b0}};
     end else begin
       after_reset      <= 1'b0;
       slot             <= slot_now;
       strobe_seen      <= s_tdm_strobe;
       strobe_slot      <= slot_now;
       strobe_ran       <= port_run[slot_now];
+      strobe_rx        <= s_tdm_rx;
       run_before       <= port_run;
       run_at_strobe[1] <= port_run;
       for (stage = 2; stage <= LAT; stage = stage + 1)
@@ -126,6 +140,11 @@ module cec_afe_if_chk (
       end
       if (afe_sat_valid) clamp_seen[afe_sat_port] <= 1'b1;
       if (rdy_valid) clamp_seen[rdy_port] <= 1'b0;
+      if (rdy_valid) full_seen[rdy_port] <= 1'b0;
+      if (take && strobe_full) full_seen[strobe_slot] <= 1'b1;
+      if (rdy_valid) begin
+        clip_history[rdy_port] <= {clip_history[rdy_port][HOLD-2:0], rdy_own_clip};
+      end
       if (due && due_entry[1:0] == `CEC_LOOP_CMD_UP) begin
         position[strobe_slot] <= position[strobe_slot] + 1;
       end else if (due && due_entry[1:0] == `CEC_LOOP_CMD_DOWN) begin
@@ -133,13 +152,15 @@ module cec_afe_if_chk (
       end
       for (port = 0; port < `CEC_NUM_PORTS; port = port + 1) begin
         if (!run_before[port] || (stop_valid && stop_port == port[`CEC_PORT_W-1:0])) begin
-          taken[port]      <= 4'd0;
-          block[port]      <= 4'd0;
-          next_buf[port]   <= {`CEC_BUF_W{1'b0}};
-          pend_valid[port] <= 2'b00;
-          position[port]   <= 0;
-          since_gain[port] <= 2'd3;
-          clamp_seen[port] <= 1'b0;
+          taken[port]        <= 4'd0;
+          block[port]        <= 4'd0;
+          next_buf[port]     <= {`CEC_BUF_W{1'b0}};
+          pend_valid[port]   <= 2'b00;
+          position[port]     <= 0;
+          since_gain[port]   <= 2'd3;
+          clamp_seen[port]   <= 1'b0;
+          full_seen[port]    <= 1'b0;
+          clip_history[port] <= {HOLD{1'b0}};
         end
       end
     end
@@ -204,6 +225,17 @@ module cec_afe_if_chk (
       rdy_valid && (clamp_seen[rdy_port] || (afe_sat_valid && afe_sat_port == rdy_port)) |->
       rdy_clip);
 
+  // So does a full-scale sample on the bus
+  a_full_clips :
+  assert property (@(posedge clk) disable iff (rst || after_reset)
+      rdy_valid && full_seen[rdy_port] |-> rdy_clip);
+
+  // A block without a clipped sample of its own carries CLIP exactly when one
+  // of the port's previous CEC_CLIP_HOLD blocks since the enable had one
+  a_clip_hold :
+  assert property (@(posedge clk) disable iff (rst || after_reset)
+      rdy_valid && !rdy_own_clip |-> rdy_clip == rdy_held);
+
   // Cover points of the test plan
   localparam [`CEC_LOOP_N_W-1:0] GAIN_TOP = {1'b0, {(`CEC_LOOP_N_W - 1) {1'b1}}};
 
@@ -224,28 +256,29 @@ module cec_afe_if_chk (
 endmodule
 
 bind cec_afe_if cec_afe_if_chk u_afe_if_chk (
-    .clk          (clk),
-    .rst          (rst),
-    .gain_pos     (gain_pos),
-    .cmd_taken    (cmd_taken),
+    .clk           (clk),
+    .rst           (rst),
+    .gain_pos      (gain_pos),
+    .cmd_taken     (cmd_taken),
     .cmd_taken_gain(cmd_taken_gain_reg),
-    .s_tdm_frame  (s_tdm_frame),
-    .s_tdm_strobe (s_tdm_strobe),
-    .port_run     (port_run),
-    .stop_valid   (stop_valid),
-    .stop_port    (stop_port),
-    .cmd_req_valid(cmd_req_valid),
-    .cmd_req_port (cmd_req_port),
-    .cmd_req_seq  (cmd_req_seq),
-    .cmd_req_phase(cmd_req_phase),
-    .cmd_req_gain (cmd_req_gain),
-    .m_cmd_valid  (m_cmd_valid),
-    .m_cmd_phase  (m_cmd_phase),
-    .m_cmd_gain   (m_cmd_gain),
-    .rdy_valid    (rdy_valid),
-    .rdy_port     (rdy_port),
-    .rdy_buf      (rdy_buf),
-    .rdy_clip     (rdy_clip),
-    .afe_sat_valid(afe_sat_valid),
-    .afe_sat_port (afe_sat_port)
+    .s_tdm_frame   (s_tdm_frame),
+    .s_tdm_strobe  (s_tdm_strobe),
+    .s_tdm_rx      (s_tdm_rx),
+    .port_run      (port_run),
+    .stop_valid    (stop_valid),
+    .stop_port     (stop_port),
+    .cmd_req_valid (cmd_req_valid),
+    .cmd_req_port  (cmd_req_port),
+    .cmd_req_seq   (cmd_req_seq),
+    .cmd_req_phase (cmd_req_phase),
+    .cmd_req_gain  (cmd_req_gain),
+    .m_cmd_valid   (m_cmd_valid),
+    .m_cmd_phase   (m_cmd_phase),
+    .m_cmd_gain    (m_cmd_gain),
+    .rdy_valid     (rdy_valid),
+    .rdy_port      (rdy_port),
+    .rdy_buf       (rdy_buf),
+    .rdy_clip      (rdy_clip),
+    .afe_sat_valid (afe_sat_valid),
+    .afe_sat_port  (afe_sat_port)
 );
