@@ -355,7 +355,7 @@ FILL        blocks of the port since enable, saturating at 33 (0 means block 0)
 SEQ         block number modulo 16
 MOD3        block number modulo 3, selects the decision group
 GEAR_OFS    gear offset for this block
-CLIP        the block holds a full-scale receive sample
+CLIP        the block clips (a full-scale sample in it or in one of the six before it)
 =========== ===================================================================
 
 Feedback state
