@@ -67,13 +67,21 @@ module cec_ctrl_apb (
   localparam [STAT_TIMER_W-1:0] STAT_TIMEOUT = `CEC_STAT_ANSWER_MAX;
   localparam [`CEC_STAT_WORD_W-1:0] STAT_WORDS = `CEC_STAT_WORDS;
 
-  // Shadow registers by word index: 0 to 6 as at reset, 7 LOOP and 10 MON
-  localparam NUM_SHADOW = 9;
+  // Shadow registers by word index: 0 to 7 in their own slots, MON (word 10)
+  // in slot 8 and LOCK (word 11) in slot 9
+  localparam NUM_SHADOW = 10;
   localparam [5:0] OFFSET_LOOP = `CEC_PREG_LOOP;
   localparam [5:0] OFFSET_MON = `CEC_PREG_MON;
+  localparam [5:0] OFFSET_LOCK = `CEC_PREG_LOCK;
   localparam [INDEX_W-1:0] INDEX_LOOP = OFFSET_LOOP[5:2];
   localparam [INDEX_W-1:0] INDEX_MON = OFFSET_MON[5:2];
+  localparam [INDEX_W-1:0] INDEX_LOCK = OFFSET_LOCK[5:2];
   localparam [3:0] SLOT_MON = 4'd8;
+  localparam [3:0] SLOT_LOCK = 4'd9;
+
+  // Register-wide constants, sliced by the register field macros
+  localparam [`CEC_APB_DATA_W-1:0] FIELD_ONES = {`CEC_APB_DATA_W{1'b1}};
+  localparam [`CEC_APB_DATA_W-1:0] FIELD_ZERO = {`CEC_APB_DATA_W{1'b0}};
 
   // Bits of one shadow register inside the configuration word
   function [SHADOW_W-1:0] field_mask;
@@ -110,7 +118,11 @@ module cec_ctrl_apb (
         end
         4'd6: field_mask[`CEC_CFG_GAIN] = {`CEC_GAIN_W{1'b1}};
         4'd7: field_mask[`CEC_CFG_LOOP] = {`CEC_LOOPREG_W{1'b1}};
-        default: field_mask[`CEC_CFG_MON] = {`CEC_MONREG_W{1'b1}};
+        4'd8: field_mask[`CEC_CFG_MON] = {`CEC_MONREG_W{1'b1}};
+        default: begin
+          field_mask[`CEC_CFG_WINDOW] = FIELD_ONES[`CEC_LOCKREG_WINDOW];
+          field_mask[`CEC_CFG_CENTER] = FIELD_ONES[`CEC_LOCKREG_CENTER];
+        end
       endcase
     end
   endfunction
@@ -127,8 +139,10 @@ module cec_ctrl_apb (
   wire in_ports = (addr_page == 4'h1) && port_exists;
   wire in_stat = (addr_page == `CEC_STAT_PAGE) && port_exists;
   wire in_pool = (paddr >= `CEC_POOL_WIN_BASE) && (paddr < `CEC_POOL_WIN_END);
-  wire in_shadow = in_ports && ((addr_index <= INDEX_LOOP) || (addr_index == INDEX_MON));
-  wire [3:0] shadow_slot = (addr_index == INDEX_MON) ? SLOT_MON : addr_index;
+  wire in_shadow = in_ports && ((addr_index <= INDEX_LOOP) || (addr_index == INDEX_MON) ||
+                                (addr_index == INDEX_LOCK));
+  wire [3:0] shadow_slot = (addr_index == INDEX_MON) ? SLOT_MON :
+                           (addr_index == INDEX_LOCK) ? SLOT_LOCK : addr_index;
   wire stat_served = addr_index < STAT_WORDS;
 
   reg global_known;
@@ -204,9 +218,13 @@ module cec_ctrl_apb (
     write_word[`CEC_CFG_MON] = s_apb_pwdata[`CEC_MONREG_W-1:0];
     write_word[`CEC_CFG_REF] = s_apb_pwdata[`CEC_MODEREG_REF];
     write_word[`CEC_CFG_HOLD] = s_apb_pwdata[`CEC_MODEREG_HOLD];
+    write_word[`CEC_CFG_WINDOW] = s_apb_pwdata[`CEC_LOCKREG_WINDOW];
+    write_word[`CEC_CFG_CENTER] = s_apb_pwdata[`CEC_LOCKREG_CENTER];
   end
 
   localparam [SHADOW_W-1:0] RESET_WORD = {
+    FIELD_ZERO[`CEC_LOCKREG_CENTER],
+    FIELD_ZERO[`CEC_LOCKREG_WINDOW],
     1'b0,
     {`CEC_NFF_W{1'b0}},
     {`CEC_MONREG_W{1'b0}},
@@ -341,7 +359,11 @@ module cec_ctrl_apb (
       end
       4'd6: shadow_rdata[`CEC_GAIN_W-1:0] = shadow_word[`CEC_CFG_GAIN];
       4'd7: shadow_rdata[`CEC_LOOPREG_W-1:0] = shadow_word[`CEC_CFG_LOOP];
-      default: shadow_rdata[`CEC_MONREG_W-1:0] = shadow_word[`CEC_CFG_MON];
+      4'd8: shadow_rdata[`CEC_MONREG_W-1:0] = shadow_word[`CEC_CFG_MON];
+      default: begin
+        shadow_rdata[`CEC_LOCKREG_WINDOW] = shadow_word[`CEC_CFG_WINDOW];
+        shadow_rdata[`CEC_LOCKREG_CENTER] = shadow_word[`CEC_CFG_CENTER];
+      end
     endcase
   end
 
@@ -353,10 +375,18 @@ module cec_ctrl_apb (
   reg [31:0] perf_busy_reg;
   reg [31:0] perf_lanes_reg;
 
-  // IRQ_STATUS keeps COMMIT at bit 4, so CONV sits one bit above its flag
-  wire [`CEC_FLAG_W-1:0] flag_enable = {
-    irq_enable_reg[`CEC_IRQ_CONV], irq_enable_reg[`CEC_FLAG_FAREND:0]
-  };
+  // IRQ_STATUS keeps COMMIT at bit 4, so CONV and LOCK sit one bit above their flags
+  reg [`CEC_FLAG_W-1:0] flag_enable;
+  always @(*) begin
+    flag_enable = {`CEC_FLAG_W{1'b0}};
+    flag_enable[`CEC_FLAG_OVERRUN] = irq_enable_reg[`CEC_IRQ_OVERRUN];
+    flag_enable[`CEC_FLAG_SAT] = irq_enable_reg[`CEC_IRQ_SAT];
+    flag_enable[`CEC_FLAG_CLIP] = irq_enable_reg[`CEC_IRQ_CLIP];
+    flag_enable[`CEC_FLAG_FAREND] = irq_enable_reg[`CEC_IRQ_FAREND];
+    flag_enable[`CEC_FLAG_CONV] = irq_enable_reg[`CEC_IRQ_CONV];
+    flag_enable[`CEC_FLAG_LOCK] = irq_enable_reg[`CEC_IRQ_LOCK];
+  end
+
   reg [PORTS-1:0] irq_ports;
   reg [`CEC_FLAG_W-1:0] flag_any;
   reg [`CEC_FLAG_W-1:0] flags_here;
@@ -376,6 +406,19 @@ module cec_ctrl_apb (
     end
   end
 
+  // IRQ_STATUS bits
+  reg [`CEC_IRQ_W-1:0] irq_status;
+  always @(*) begin
+    irq_status = {`CEC_IRQ_W{1'b0}};
+    irq_status[`CEC_IRQ_OVERRUN] = flag_any[`CEC_FLAG_OVERRUN];
+    irq_status[`CEC_IRQ_SAT] = flag_any[`CEC_FLAG_SAT];
+    irq_status[`CEC_IRQ_CLIP] = flag_any[`CEC_FLAG_CLIP];
+    irq_status[`CEC_IRQ_FAREND] = flag_any[`CEC_FLAG_FAREND];
+    irq_status[`CEC_IRQ_COMMIT] = commit_flag_reg;
+    irq_status[`CEC_IRQ_CONV] = flag_any[`CEC_FLAG_CONV];
+    irq_status[`CEC_IRQ_LOCK] = flag_any[`CEC_FLAG_LOCK];
+  end
+
   // Read data
   reg [`CEC_APB_DATA_W-1:0] read_value;
   always @(*) begin
@@ -391,10 +434,7 @@ module cec_ctrl_apb (
           read_value[`CEC_COMMIT_STATUS_RESULT] = status_result;
           read_value[`CEC_COMMIT_STATUS_REASON] = status_reason;
         end
-        `CEC_REG_IRQ_STATUS:
-        read_value[`CEC_IRQ_W-1:0] = {
-          flag_any[`CEC_FLAG_CONV], commit_flag_reg, flag_any[`CEC_FLAG_FAREND:0]
-        };
+        `CEC_REG_IRQ_STATUS: read_value[`CEC_IRQ_W-1:0] = irq_status;
         `CEC_REG_IRQ_ENABLE: read_value[`CEC_IRQ_W-1:0] = irq_enable_reg;
         `CEC_REG_IRQ_PORTS_LO: read_value = irq_ports[31:0];
         `CEC_REG_IRQ_PORTS_HI: read_value[PORTS-33:0] = irq_ports[PORTS-1:32];
@@ -557,7 +597,5 @@ module cec_ctrl_apb (
   // The address is stable from the setup cycle, so the monitor has registered
   // the count by the first access cycle
   assign mon_port = addr_port;
-
-  wire unused_pwdata = &{1'b0, s_apb_pwdata[31]};
 
 endmodule

@@ -6,51 +6,59 @@ module cec_ctrl_chk #(
     parameter BASE_W = 9,
     parameter END_W  = 10
 ) (
-    input wire                       clk,
-    input wire                       rst,
-    input wire                       commit_done,
-    input wire [   `CEC_REASON_W-1:0] status_reason,
-    input wire                       s_apb_psel,
-    input wire                       s_apb_penable,
-    input wire                       s_apb_pready,
-    input wire [`CEC_APB_DATA_W-1:0] s_apb_prdata,
-    input wire                       s_apb_pslverr,
-    input wire                       irq,
-    input wire                       commit_start,
-    input wire                       evaluating,
-    input wire [                1:0] status_result,
-    input wire [    `CEC_LOAD_W-1:0] load_value,
-    input wire [    `CEC_LOAD_W-1:0] load_up,
-    input wire [    `CEC_LOAD_W-1:0] load_pend,
-    input wire [    `CEC_LOAD_W-1:0] load_release,
-    input wire [          PORTS-1:0] run,
-    input wire [          PORTS-1:0] stopping,
-    input wire [          PORTS-1:0] excess_live,
-    input wire                       finish_config,
-    input wire [    `CEC_PORT_W-1:0] eval_port,
-    input wire [    `CEC_LOAD_W-1:0] u_new,
-    input wire [    `CEC_LOAD_W-1:0] surplus,
-    input wire                       stat_rd_valid,
-    input wire                       stat_rd_ack,
-    input wire                       release_read,
-    input wire                       shadow_rd_en,
-    input wire                       issue_valid,
-    input wire [        2*PORTS-1:0] live,
-    input wire [ 2*PORTS*BASE_W-1:0] base,
-    input wire [  2*PORTS*END_W-1:0] region_end,
+    input wire                                        clk,
+    input wire                                        rst,
+    input wire                                        commit_done,
+    input wire [                   `CEC_REASON_W-1:0] status_reason,
+    input wire                                        s_apb_psel,
+    input wire                                        s_apb_penable,
+    input wire                                        s_apb_pwrite,
+    input wire [                 `CEC_APB_ADDR_W-1:0] s_apb_paddr,
+    input wire [                 `CEC_APB_DATA_W-1:0] s_apb_pwdata,
+    input wire                                        s_apb_pready,
+    input wire [                 `CEC_APB_DATA_W-1:0] s_apb_prdata,
+    input wire                                        s_apb_pslverr,
+    input wire                                        irq,
+    input wire [               PORTS*`CEC_FLAG_W-1:0] port_flags,
+    input wire                                        commit_start,
+    input wire [                     `CEC_PORT_W-1:0] commit_port,
+    input wire                                        evaluating,
+    input wire [                                 1:0] status_result,
+    input wire [                     `CEC_LOAD_W-1:0] load_value,
+    input wire [                     `CEC_LOAD_W-1:0] load_up,
+    input wire [                     `CEC_LOAD_W-1:0] load_pend,
+    input wire [                     `CEC_LOAD_W-1:0] load_release,
+    input wire [                           PORTS-1:0] run,
+    input wire [                           PORTS-1:0] stopping,
+    input wire [                           PORTS-1:0] excess_live,
+    input wire                                        finish_config,
+    input wire [                     `CEC_PORT_W-1:0] eval_port,
+    input wire [                     `CEC_LOAD_W-1:0] u_new,
+    input wire [                     `CEC_LOAD_W-1:0] surplus,
+    input wire                                        stat_rd_valid,
+    input wire                                        stat_rd_ack,
+    input wire                                        release_read,
+    input wire                                        shadow_rd_en,
+    input wire                                        issue_valid,
+    input wire [                         2*PORTS-1:0] live,
+    input wire [                  2*PORTS*BASE_W-1:0] base,
+    input wire [                   2*PORTS*END_W-1:0] region_end,
     input wire [`CEC_CFG_W-`CEC_ROW_W-`CEC_LEN_W-1:0] candidate,
-    input wire [        `CEC_PORT_W:0] new_entry,
-    input wire                       snap_run
+    input wire [                       `CEC_PORT_W:0] new_entry,
+    input wire                                        snap_run,
+    input wire [                     `CEC_PORT_W-1:0] cfg_rd_port,
+    input wire                                        cfg_rd_gen,
+    input wire [                      `CEC_CFG_W-1:0] cfg_rd_data
 );
 
   // Properties of the formal proof, run in simulation. Regions are recomputed here
   // from the tap lengths and base of every accepted configuration.
   logic [2*PORTS-1:0][BASE_W-1:0] f_unit;
-  logic [2*PORTS-1:0][ END_W-1:0] f_end;
+  logic [2*PORTS-1:0][END_W-1:0] f_end;
   logic [`CEC_LOAD_W-1:0] f_term_new[PORTS];
   logic [`CEC_LOAD_W-1:0] f_term_old[PORTS];
   logic [BASE_W-1:0] f_cand_unit;
-  logic [ END_W-1:0] f_cand_end;
+  logic [END_W-1:0] f_cand_end;
   logic [31:0] f_charge_sum;
 
   always_comb begin
@@ -58,9 +66,9 @@ module cec_ctrl_chk #(
     int nff;
     int nfb;
     int rows;
-    nec = int'(candidate[`CEC_CFG_NEC]);
-    nff = int'(candidate[`CEC_CFG_NFF]);
-    nfb = int'(candidate[`CEC_CFG_NFB]);
+    nec  = int'(candidate[`CEC_CFG_NEC]);
+    nff  = int'(candidate[`CEC_CFG_NFF]);
+    nfb  = int'(candidate[`CEC_CFG_NFB]);
     rows = (nec + 5) / 6;
     if ((nff + 1) / 2 > rows) rows = (nff + 1) / 2;
     if ((nec + nff + nfb + 7) / 8 > rows) rows = (nec + nff + nfb + 7) / 8;
@@ -70,10 +78,10 @@ module cec_ctrl_chk #(
 
   always_ff @(posedge clk) begin
     if (finish_config) begin
-      f_unit[new_entry]      <= f_cand_unit;
-      f_end[new_entry]       <= f_cand_end;
-      f_term_new[eval_port]  <= u_new;
-      f_term_old[eval_port]  <= snap_run ? f_term_new[eval_port] : '0;
+      f_unit[new_entry]     <= f_cand_unit;
+      f_end[new_entry]      <= f_cand_end;
+      f_term_new[eval_port] <= u_new;
+      f_term_old[eval_port] <= snap_run ? f_term_new[eval_port] : '0;
     end
   end
 
@@ -228,6 +236,186 @@ module cec_ctrl_chk #(
   ap_regions_apart :
   assert property (@(posedge clk) disable iff (rst) !regions_meet);
 
+  // Completed APB transfers, as seen on the bus
+  wire apb_done = s_apb_psel && s_apb_penable && s_apb_pready && !s_apb_pslverr;
+  wire apb_read_done = apb_done && !s_apb_pwrite;
+  wire apb_write_done = apb_done && s_apb_pwrite;
+  wire [`CEC_PORT_W-1:0] apb_port = s_apb_paddr[11:6];
+  wire apb_port_page = s_apb_paddr[15:12] == 4'h1;
+  wire apb_lock_reg = apb_port_page && (s_apb_paddr[5:0] == `CEC_PREG_LOCK);
+  wire apb_status_reg = apb_port_page && (s_apb_paddr[5:0] == `CEC_PREG_STATUS);
+
+  // Flags of every port as IRQ_STATUS and IRQ_PORTS show them
+  logic [`CEC_FLAG_W-1:0] flag_or;
+  logic [PORTS-1:0] flag_ports;
+  logic [`CEC_FLAG_W-1:0] flag_enable;
+  logic [`CEC_IRQ_W-1:0] irq_enable_seen;
+  int unsigned enable_age;
+
+  always_comb begin
+    flag_enable = '0;
+    flag_enable[`CEC_FLAG_OVERRUN] = irq_enable_seen[`CEC_IRQ_OVERRUN];
+    flag_enable[`CEC_FLAG_SAT] = irq_enable_seen[`CEC_IRQ_SAT];
+    flag_enable[`CEC_FLAG_CLIP] = irq_enable_seen[`CEC_IRQ_CLIP];
+    flag_enable[`CEC_FLAG_FAREND] = irq_enable_seen[`CEC_IRQ_FAREND];
+    flag_enable[`CEC_FLAG_CONV] = irq_enable_seen[`CEC_IRQ_CONV];
+    flag_enable[`CEC_FLAG_LOCK] = irq_enable_seen[`CEC_IRQ_LOCK];
+    flag_or = '0;
+    for (int p = 0; p < PORTS; p++) begin
+      flag_or |= port_flags[p*`CEC_FLAG_W+:`CEC_FLAG_W];
+      flag_ports[p] = |(port_flags[p*`CEC_FLAG_W+:`CEC_FLAG_W] & flag_enable);
+    end
+  end
+
+  // IRQ_ENABLE as written on the bus. The unit takes a write one cycle before
+  // the bus sees PREADY, so the irq pin is checked only once the copy is two
+  // cycles old.
+  always @(posedge clk) begin
+    if (rst) begin
+      irq_enable_seen <= '0;
+      enable_age <= 0;
+    end else if (apb_write_done && s_apb_paddr == `CEC_REG_IRQ_ENABLE) begin
+      irq_enable_seen <= s_apb_pwdata[`CEC_IRQ_W-1:0];
+      enable_age <= 0;
+    end else if (enable_age < 2) begin
+      enable_age <= enable_age + 1;
+    end
+  end
+
+  // Read data is registered from the cycle before PREADY, so the reads are
+  // checked against the flags of that cycle
+  logic [`CEC_FLAG_W-1:0] flag_or_reg;
+  logic [PORTS-1:0] flag_ports_reg;
+  logic [`CEC_FLAG_W-1:0] flags_here_reg;
+  logic rst_reg;
+  logic [`CEC_APB_DATA_W-1:0] irq_status_want;
+
+  always @(posedge clk) begin
+    flag_or_reg    <= flag_or;
+    flag_ports_reg <= flag_ports;
+    flags_here_reg <= port_flags[apb_port*`CEC_FLAG_W+:`CEC_FLAG_W];
+    rst_reg        <= rst;
+  end
+
+  always_comb begin
+    irq_status_want = '0;
+    irq_status_want[`CEC_IRQ_OVERRUN] = flag_or_reg[`CEC_FLAG_OVERRUN];
+    irq_status_want[`CEC_IRQ_SAT] = flag_or_reg[`CEC_FLAG_SAT];
+    irq_status_want[`CEC_IRQ_CLIP] = flag_or_reg[`CEC_FLAG_CLIP];
+    irq_status_want[`CEC_IRQ_FAREND] = flag_or_reg[`CEC_FLAG_FAREND];
+    irq_status_want[`CEC_IRQ_COMMIT] = s_apb_prdata[`CEC_IRQ_COMMIT];
+    irq_status_want[`CEC_IRQ_CONV] = flag_or_reg[`CEC_FLAG_CONV];
+    irq_status_want[`CEC_IRQ_LOCK] = flag_or_reg[`CEC_FLAG_LOCK];
+  end
+
+  ap_irq_status_flags :
+  assert property (@(posedge clk) disable iff (rst)
+      apb_read_done && s_apb_paddr == `CEC_REG_IRQ_STATUS |-> s_apb_prdata == irq_status_want)
+  else $error("IRQ_STATUS %02x, the port flags give %02x", s_apb_prdata, irq_status_want);
+
+  ap_irq_enable_read :
+  assert property (@(posedge clk) disable iff (rst)
+      apb_read_done && s_apb_paddr == `CEC_REG_IRQ_ENABLE |->
+      s_apb_prdata == `CEC_APB_DATA_W'(irq_enable_seen))
+  else $error("IRQ_ENABLE reads %02x, written %02x", s_apb_prdata, irq_enable_seen);
+
+  ap_irq_ports_lo :
+  assert property (@(posedge clk) disable iff (rst)
+      apb_read_done && s_apb_paddr == `CEC_REG_IRQ_PORTS_LO |-> s_apb_prdata == flag_ports_reg[31:0])
+  else $error("IRQ_PORTS_LO differs from the enabled port flags");
+
+  ap_irq_ports_hi :
+  assert property (@(posedge clk) disable iff (rst)
+      apb_read_done && s_apb_paddr == `CEC_REG_IRQ_PORTS_HI |->
+      s_apb_prdata == `CEC_APB_DATA_W'(flag_ports_reg[PORTS-1:32]))
+  else $error("IRQ_PORTS_HI differs from the enabled port flags");
+
+  ap_irq_from_flags :
+  assert property (@(posedge clk) disable iff (rst)
+      enable_age >= 2 && !rst_reg && (|flag_ports_reg) |-> irq)
+  else $error("irq low with an enabled port flag set");
+
+  ap_port_status_flags :
+  assert property (@(posedge clk) disable iff (rst)
+      apb_read_done && apb_status_reg && apb_port < PORTS |->
+      s_apb_prdata[`CEC_FLAG_W-1:0] == flags_here_reg && s_apb_prdata[7:`CEC_FLAG_W] == '0)
+  else $error("PORT_STATUS flags of port %0d differ from the unit's flags", apb_port);
+
+  // LOCK shadow register of every port, kept from the bus, at commit and in the
+  // active copy the scheduler reads
+  localparam int LOCK_W = `CEC_APB_DATA_W;
+  logic [LOCK_W-1:0] lock_written[PORTS];
+  logic [LOCK_W-1:0] lock_snap;
+  logic [LOCK_W-1:0] lock_active[2*PORTS];
+  logic [2*PORTS-1:0] active_known;
+  logic [LOCK_W-1:0] lock_mask;
+  logic [LOCK_W-1:0] cand_lock;
+  logic [LOCK_W-1:0] cfg_lock;
+  logic [`CEC_PORT_W:0] cfg_entry_d1;
+  logic [`CEC_PORT_W:0] cfg_entry_d2;
+  logic cfg_written_d1;
+  logic cfg_written_d2;
+
+  always_comb begin
+    lock_mask = '0;
+    lock_mask[`CEC_LOCKREG_WINDOW] = '1;
+    lock_mask[`CEC_LOCKREG_CENTER] = '1;
+    cand_lock = '0;
+    cand_lock[`CEC_LOCKREG_WINDOW] = candidate[`CEC_CFG_WINDOW];
+    cand_lock[`CEC_LOCKREG_CENTER] = candidate[`CEC_CFG_CENTER];
+    cfg_lock = '0;
+    cfg_lock[`CEC_LOCKREG_WINDOW] = cfg_rd_data[`CEC_CFG_WINDOW];
+    cfg_lock[`CEC_LOCKREG_CENTER] = cfg_rd_data[`CEC_CFG_CENTER];
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      for (int p = 0; p < PORTS; p++) lock_written[p] <= '0;
+      active_known   <= '0;
+      cfg_written_d1 <= 1'b0;
+      cfg_written_d2 <= 1'b0;
+    end else begin
+      if (apb_write_done && apb_lock_reg && apb_port < PORTS) begin
+        lock_written[apb_port] <= s_apb_pwdata & lock_mask;
+      end
+      if (finish_config) begin
+        lock_active[new_entry]  <= lock_snap;
+        active_known[new_entry] <= 1'b1;
+      end
+      cfg_written_d1 <= finish_config && (new_entry == {cfg_rd_port, cfg_rd_gen});
+      cfg_written_d2 <= cfg_written_d1;
+    end
+    if (shadow_rd_en) lock_snap <= lock_written[commit_port];
+    cfg_entry_d1 <= {cfg_rd_port, cfg_rd_gen};
+    cfg_entry_d2 <= cfg_entry_d1;
+  end
+
+  ap_lock_read :
+  assert property (@(posedge clk) disable iff (rst)
+      apb_read_done && apb_lock_reg && apb_port < PORTS |-> s_apb_prdata == lock_written[apb_port])
+  else
+    $error(
+        "LOCK of port %0d reads %08x, written %08x", apb_port, s_apb_prdata, lock_written[apb_port]
+    );
+
+  ap_lock_commit :
+  assert property (@(posedge clk) disable iff (rst) finish_config |-> cand_lock == lock_snap)
+  else
+    $error("commit of port %0d carries LOCK %08x, written %08x", eval_port, cand_lock, lock_snap);
+
+  // A read of the entry written in the same cycle returns the old word
+  ap_lock_active :
+  assert property (@(posedge clk) disable iff (rst)
+      !rst_reg && active_known[cfg_entry_d2] && !cfg_written_d2 |->
+      cfg_lock == lock_active[cfg_entry_d2])
+  else
+    $error(
+        "active entry %0d carries LOCK %08x, committed %08x",
+        cfg_entry_d2,
+        cfg_lock,
+        lock_active[cfg_entry_d2]
+    );
+
   // Cover points of the test plan
   wire refused = commit_done && status_result == `CEC_COMMIT_REFUSE;
 
@@ -251,6 +439,8 @@ module cec_ctrl_chk #(
   cover property (@(posedge clk) disable iff (rst) refused && status_reason == `CEC_REASON_BUSY);
   c_refused_clearing :
   cover property (@(posedge clk) disable iff (rst) refused && status_reason == `CEC_REASON_CLEARING);
+  c_lock_window :
+  cover property (@(posedge clk) disable iff (rst) finish_config && candidate[`CEC_CFG_WINDOW] != '0);
 
 endmodule
 
@@ -261,11 +451,16 @@ bind cec_ctrl cec_ctrl_chk u_ctrl_chk (
     .status_reason(status_reason),
     .s_apb_psel   (s_apb_psel),
     .s_apb_penable(s_apb_penable),
+    .s_apb_pwrite (s_apb_pwrite),
+    .s_apb_paddr  (s_apb_paddr),
+    .s_apb_pwdata (s_apb_pwdata),
     .s_apb_pready (s_apb_pready),
     .s_apb_prdata (s_apb_prdata),
     .s_apb_pslverr(s_apb_pslverr),
     .irq          (irq),
+    .port_flags   (port_flags),
     .commit_start (commit_start),
+    .commit_port  (commit_port),
     .shadow_rd_en (shadow_rd_en),
     .evaluating   (evaluating),
     .status_result(status_result),
@@ -289,5 +484,8 @@ bind cec_ctrl cec_ctrl_chk u_ctrl_chk (
     .region_end   (u_admit.end_flat),
     .candidate    (u_admit.cand_reg),
     .new_entry    (u_admit.new_entry),
-    .snap_run     (u_admit.snap_run)
+    .snap_run     (u_admit.snap_run),
+    .cfg_rd_port  (cfg_rd_port),
+    .cfg_rd_gen   (cfg_rd_gen),
+    .cfg_rd_data  (cfg_rd_data)
 );
