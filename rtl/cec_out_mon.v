@@ -26,6 +26,10 @@ module cec_out_mon (
     input  wire [               `CEC_PORT_W-1:0] farend_port,
     input  wire                                  conv_valid,
     input  wire [               `CEC_PORT_W-1:0] conv_port,
+    input  wire                                  loop_flag_valid,
+    input  wire [               `CEC_PORT_W-1:0] loop_flag_port,
+    input  wire                                  loop_flag_lock,
+    input  wire                                  loop_flag_sat,
     input  wire                                  slot_valid,
     input  wire [               `CEC_DESC_W-1:0] slot_desc,
     input  wire                                  flag_clr_valid,
@@ -160,17 +164,20 @@ module cec_out_mon (
   generate
     for (p = 0; p < NPORTS; p = p + 1) begin : g_flags
       wire clr_hit = flag_clr_valid && (flag_clr_port == p);
+      wire loop_hit = loop_flag_valid && (loop_flag_port == p);
       reg [FLAG_W-1:0] set_bits;
 
       always @(*) begin
         set_bits = {FLAG_W{1'b0}};
         set_bits[`CEC_FLAG_OVERRUN] = overrun_valid && (overrun_port == p);
         set_bits[`CEC_FLAG_SAT] = (fb_sat_valid && (fb_sat_port == p)) ||
-            (adapt_sat_valid && (adapt_sat_port == p)) || (afe_sat_valid && (afe_sat_port == p));
+            (adapt_sat_valid && (adapt_sat_port == p)) || (afe_sat_valid && (afe_sat_port == p)) ||
+            (loop_hit && loop_flag_sat);
         set_bits[`CEC_FLAG_CLIP] = slot_valid && slot_desc[`CEC_DESC_CLIP] &&
             (slot_desc[`CEC_DESC_PORT] == p);
         set_bits[`CEC_FLAG_FAREND] = farend_valid && (farend_port == p);
         set_bits[`CEC_FLAG_CONV] = conv_valid && (conv_port == p);
+        set_bits[`CEC_FLAG_LOCK] = loop_hit && loop_flag_lock;
       end
 
       always @(posedge clk) begin

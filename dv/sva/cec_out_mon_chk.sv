@@ -18,6 +18,10 @@ module cec_out_mon_chk (
     input logic [               `CEC_PORT_W-1:0] farend_port,
     input logic                                  conv_valid,
     input logic [               `CEC_PORT_W-1:0] conv_port,
+    input logic                                  loop_flag_valid,
+    input logic [               `CEC_PORT_W-1:0] loop_flag_port,
+    input logic                                  loop_flag_lock,
+    input logic                                  loop_flag_sat,
     input logic                                  flag_clr_valid,
     input logic [               `CEC_PORT_W-1:0] flag_clr_port,
     input logic [               `CEC_FLAG_W-1:0] flag_clr_mask,
@@ -194,6 +198,52 @@ module cec_out_mon_chk (
   ))
   else $error("FAREND of port 0 fell without a clear");
 
+  // LOCK comes only from the loops, and SAT also from their AGC clamp
+  a_loop_flag_cause :
+  assert property (@(posedge clk) disable iff (rst)
+      loop_flag_valid |-> loop_flag_lock || loop_flag_sat)
+  else $error("loop flag event without LOCK or SAT");
+
+  a_lock_set :
+  assert property (@(posedge clk) disable iff (rst) loop_flag_valid && loop_flag_lock |=> port_flags[$past(
+      loop_flag_port
+  )*`CEC_FLAG_W+`CEC_FLAG_LOCK])
+  else $error("window refusal did not set LOCK");
+
+  a_loop_sat_set :
+  assert property (@(posedge clk) disable iff (rst) loop_flag_valid && loop_flag_sat |=> port_flags[$past(
+      loop_flag_port
+  )*`CEC_FLAG_W+`CEC_FLAG_SAT])
+  else $error("AGC clamp did not set SAT");
+
+  // Every port's LOCK against the events of the cycle before. A reset clears
+  // the flags, so the cycle after it is not checked.
+  logic rst_before;
+  always_ff @(posedge clk) rst_before <= rst;
+
+  for (genvar p = 0; p < `CEC_NUM_PORTS; p++) begin : g_lock
+    wire  lock_flag = port_flags[p*`CEC_FLAG_W+`CEC_FLAG_LOCK];
+    logic lock_before;
+    logic set_before;
+    logic clear_before;
+
+    always_ff @(posedge clk) begin
+      lock_before  <= lock_flag;
+      set_before   <= loop_flag_valid && loop_flag_lock && loop_flag_port == p;
+      clear_before <= flag_clr_valid && flag_clr_port == p && flag_clr_mask[`CEC_FLAG_LOCK];
+    end
+
+    a_lock_rise :
+    assert property (@(posedge clk) disable iff (rst)
+        !rst_before && !lock_before && lock_flag |-> set_before)
+    else $error("LOCK of port %0d rose without a window refusal", p);
+
+    a_lock_fall :
+    assert property (@(posedge clk) disable iff (rst)
+        !rst_before && lock_before && !lock_flag |-> clear_before && !set_before)
+    else $error("LOCK of port %0d fell without a clear, or against a refusal", p);
+  end
+
   // Cover points of the test plan
   c_credit_zero :
   cover property (@(posedge clk) disable iff (rst) !credit_ok);
@@ -201,30 +251,42 @@ module cec_out_mon_chk (
   cover property (@(posedge clk) disable iff (rst) farend_valid);
   c_conv :
   cover property (@(posedge clk) disable iff (rst) conv_valid);
+  c_loop_lock :
+  cover property (@(posedge clk) disable iff (rst) loop_flag_valid && loop_flag_lock);
+  c_loop_sat :
+  cover property (@(posedge clk) disable iff (rst) loop_flag_valid && loop_flag_sat);
+  c_lock_set_clear :
+  cover property (@(posedge clk) disable iff (rst)
+      loop_flag_valid && loop_flag_lock && flag_clr_valid && flag_clr_port == loop_flag_port &&
+      flag_clr_mask[`CEC_FLAG_LOCK]);
 
 endmodule
 
 bind cec_out_mon cec_out_mon_chk u_chk (
-    .clk           (clk),
-    .rst           (rst),
-    .beat_valid    (beat_valid),
-    .beat_data     (beat_data),
-    .credit_take   (credit_take),
-    .credit_ok     (credit_ok),
-    .m_axis_tvalid (m_axis_tvalid),
-    .m_axis_tready (m_axis_tready),
-    .m_axis_tdata  (m_axis_tdata),
-    .m_axis_tdest  (m_axis_tdest),
-    .m_axis_tlast  (m_axis_tlast),
-    .m_axis_tuser  (m_axis_tuser),
-    .farend_valid  (farend_valid),
-    .farend_port   (farend_port),
-    .conv_valid    (conv_valid),
-    .conv_port     (conv_port),
-    .flag_clr_valid(flag_clr_valid),
-    .flag_clr_port (flag_clr_port),
-    .flag_clr_mask (flag_clr_mask),
-    .port_flags    (port_flags),
-    .used          (used_reg),
-    .ram_full      (ram_full)
+    .clk            (clk),
+    .rst            (rst),
+    .beat_valid     (beat_valid),
+    .beat_data      (beat_data),
+    .credit_take    (credit_take),
+    .credit_ok      (credit_ok),
+    .m_axis_tvalid  (m_axis_tvalid),
+    .m_axis_tready  (m_axis_tready),
+    .m_axis_tdata   (m_axis_tdata),
+    .m_axis_tdest   (m_axis_tdest),
+    .m_axis_tlast   (m_axis_tlast),
+    .m_axis_tuser   (m_axis_tuser),
+    .farend_valid   (farend_valid),
+    .farend_port    (farend_port),
+    .conv_valid     (conv_valid),
+    .conv_port      (conv_port),
+    .loop_flag_valid(loop_flag_valid),
+    .loop_flag_port (loop_flag_port),
+    .loop_flag_lock (loop_flag_lock),
+    .loop_flag_sat  (loop_flag_sat),
+    .flag_clr_valid (flag_clr_valid),
+    .flag_clr_port  (flag_clr_port),
+    .flag_clr_mask  (flag_clr_mask),
+    .port_flags     (port_flags),
+    .used           (used_reg),
+    .ram_full       (ram_full)
 );

@@ -71,6 +71,10 @@ module cec_sched_tb;
   logic [     `CEC_PORT_W-1:0] fb_sat_port;
   logic                        adapt_sat_valid;
   logic [     `CEC_PORT_W-1:0] adapt_sat_port;
+  logic                        loop_flag_valid;
+  logic [     `CEC_PORT_W-1:0] loop_flag_port;
+  logic                        loop_flag_lock;
+  logic                        loop_flag_sat;
   logic                        flag_clr_valid;
   logic [     `CEC_PORT_W-1:0] flag_clr_port;
   logic [     `CEC_FLAG_W-1:0] flag_clr_mask;
@@ -102,6 +106,10 @@ module cec_sched_tb;
       .farend_port    ('0),
       .conv_valid     (1'b0),
       .conv_port      ('0),
+      .loop_flag_valid(loop_flag_valid),
+      .loop_flag_port (loop_flag_port),
+      .loop_flag_lock (loop_flag_lock),
+      .loop_flag_sat  (loop_flag_sat),
       .slot_valid     (slot_valid),
       .slot_desc      (slot_desc),
       .flag_clr_valid (flag_clr_valid),
@@ -183,7 +191,7 @@ module cec_sched_tb;
   longint                   beat_at            [ $];
   logic   [`CEC_BEAT_W-1:0] beat_plan          [ $];
   logic   [`CEC_BEAT_W-1:0] beat_expect        [ $];
-  logic   [            2:0] flags_model        [NP];
+  logic   [`CEC_FLAG_W-1:0] flags_model        [NP];
   int                       overruns_model     [NP];
   logic   [           15:0] mon_expect;
   bit                       mon_expect_valid;
@@ -352,6 +360,10 @@ module cec_sched_tb;
     fb_sat_port = '0;
     adapt_sat_valid = 1'b0;
     adapt_sat_port = '0;
+    loop_flag_valid = 1'b0;
+    loop_flag_port = '0;
+    loop_flag_lock = 1'b0;
+    loop_flag_sat = 1'b0;
     flag_clr_valid = 1'b0;
     flag_clr_port = '0;
     flag_clr_mask = '0;
@@ -362,7 +374,7 @@ module cec_sched_tb;
     beat_plan.delete();
     beat_expect.delete();
     for (int p = 0; p < NP; p++) begin
-      flags_model[p] = 3'b000;
+      flags_model[p] = '0;
       overruns_model[p] = 0;
     end
     mon_expect_valid = 1'b0;
@@ -482,7 +494,12 @@ module cec_sched_tb;
     adapt_sat_port = $urandom_range(0, NP - 1);
     flag_clr_valid = ($urandom_range(0, 99) < 3);
     flag_clr_port = $urandom_range(0, NP - 1);
-    flag_clr_mask = $urandom_range(0, 15);
+    flag_clr_mask = $urandom_range(0, (1 << `CEC_FLAG_W) - 1);
+
+    // Loop flag events, often on the port being cleared so that sets meet clears
+    loop_flag_valid = ($urandom_range(0, 99) < 2);
+    loop_flag_port = ($urandom_range(0, 3) == 0) ? flag_clr_port : $urandom_range(0, NP - 1);
+    {loop_flag_sat, loop_flag_lock} = loop_flag_valid ? 2'($urandom_range(1, 3)) : 2'b00;
     ovr_clr_valid = ($urandom_range(0, 999) < 3);
     ovr_clr_port = $urandom_range(0, NP - 1);
     mon_port = $urandom_range(0, NP - 1);
@@ -530,7 +547,7 @@ module cec_sched_tb;
   task automatic check_outputs();
     // Output unit, from the events of earlier cycles
     for (int p = 0; p < NP; p++) begin
-      if (port_flags[`CEC_FLAG_W*p+:`CEC_FLAG_W] != {1'b0, flags_model[p]}) begin
+      if (port_flags[`CEC_FLAG_W*p+:`CEC_FLAG_W] != flags_model[p]) begin
         fail($sformatf(
              "port %0d flags %b, expected %b",
              p,
@@ -558,13 +575,12 @@ module cec_sched_tb;
     end
 
     // Clears go first, so a set in the same cycle wins
-    if (flag_clr_valid) begin
-      flags_model[flag_clr_port] &= ~{flag_clr_mask[`CEC_FLAG_CLIP], flag_clr_mask[`CEC_FLAG_SAT],
-                                      flag_clr_mask[`CEC_FLAG_OVERRUN]};
-    end
+    if (flag_clr_valid) flags_model[flag_clr_port] &= ~flag_clr_mask;
     if (ovr_clr_valid) overruns_model[ovr_clr_port] = 0;
-    if (fb_sat_valid) flags_model[fb_sat_port][1] = 1'b1;
-    if (adapt_sat_valid) flags_model[adapt_sat_port][1] = 1'b1;
+    if (fb_sat_valid) flags_model[fb_sat_port][`CEC_FLAG_SAT] = 1'b1;
+    if (adapt_sat_valid) flags_model[adapt_sat_port][`CEC_FLAG_SAT] = 1'b1;
+    if (loop_flag_valid && loop_flag_sat) flags_model[loop_flag_port][`CEC_FLAG_SAT] = 1'b1;
+    if (loop_flag_valid && loop_flag_lock) flags_model[loop_flag_port][`CEC_FLAG_LOCK] = 1'b1;
 
     if (now != cycle[15:0]) fail($sformatf("now %0d, expected %0d", now, cycle[15:0]));
 
@@ -658,7 +674,7 @@ module cec_sched_tb;
       fail($sformatf("CFG_FIRST for block %0d", head.number));
     end
     expect_cfg = cfg_word[p][head.gen];
-    if (head.clip) flags_model[p][2] = 1'b1;
+    if (head.clip) flags_model[p][`CEC_FLAG_CLIP] = 1'b1;
     if (slot_desc[`CEC_DESC_CFG] != expect_cfg) fail("configuration word");
 
     if (cycle >= trace_from && cycle < trace_to) begin
@@ -679,7 +695,7 @@ module cec_sched_tb;
         fail($sformatf("port %0d dropped at %0d, deadline %0d", p, cycle, head.deadline));
       end
       if (!overrun_valid || overrun_port != p) fail("history-only job without overrun");
-      flags_model[p][0] = 1'b1;
+      flags_model[p][`CEC_FLAG_OVERRUN] = 1'b1;
       if (overruns_model[p] < 65535) overruns_model[p]++;
       if (credit_take) fail("credit_take for a history-only job");
       len = `CEC_HIST_JOB_LEN;
