@@ -187,6 +187,10 @@ module cec_top (
   wire [`CEC_LOOP_CMD_W-1:0] cmd_req_gain;
   wire afe_sat_valid;
   wire [PORT_W-1:0] afe_sat_port;
+  wire loop_flag_valid;
+  wire [PORT_W-1:0] loop_flag_port;
+  wire loop_flag_lock;
+  wire loop_flag_sat;
 
   // Monitors
   wire fe_valid;
@@ -506,6 +510,10 @@ module cec_top (
       .cmd_req_gain   (cmd_req_gain),
       .post_done_valid(post_done_valid),
       .post_done_port (post_done_port),
+      .loop_flag_valid(loop_flag_valid),
+      .loop_flag_port (loop_flag_port),
+      .loop_flag_lock (loop_flag_lock),
+      .loop_flag_sat  (loop_flag_sat),
       .stat_rd_ack    (loop_stat_rd_ack),
       .stat_rd_data   (loop_stat_rd_data)
   );
@@ -556,6 +564,10 @@ module cec_top (
       .farend_port    (farend_port),
       .conv_valid     (conv_valid),
       .conv_port      (conv_port),
+      .loop_flag_valid(loop_flag_valid),
+      .loop_flag_port (loop_flag_port),
+      .loop_flag_lock (loop_flag_lock),
+      .loop_flag_sat  (loop_flag_sat),
       .slot_valid     (slot_valid),
       .slot_desc      (slot_desc),
       .flag_clr_valid (flag_clr_valid),
