@@ -41,6 +41,7 @@
 #define CEC_PORT_STATUS(p) (CEC_PORT_BASE(p) + 0x20u)
 #define CEC_OVERRUNS(p) (CEC_PORT_BASE(p) + 0x24u)
 #define CEC_MON(p) (CEC_PORT_BASE(p) + 0x28u)
+#define CEC_LOCK(p) (CEC_PORT_BASE(p) + 0x2cu)
 
 /* Per-port status block, read-only */
 #define CEC_STAT_BASE(p) (0x2000u + 0x40u * (uint32_t)(p))
@@ -53,6 +54,7 @@
 #define CEC_STAT_RES_POWER(p) (CEC_STAT_BASE(p) + 0x18u)
 #define CEC_STAT_EST_POWER(p) (CEC_STAT_BASE(p) + 0x1cu)
 #define CEC_STAT_CONV(p) (CEC_STAT_BASE(p) + 0x20u)
+#define CEC_STAT_LOCK_STATUS(p) (CEC_STAT_BASE(p) + 0x24u)
 
 /* Pool window */
 #define CEC_POOL_WORD(a) (0x8000u + 4u * (uint32_t)(a))
@@ -97,12 +99,16 @@
    (((uint32_t)(fe_ratio) & 15u) << 8) | (((uint32_t)(conv_blocks) & 0xfffu) << 12) |  \
    (((uint32_t)(conv_exp) & 31u) << 24))
 
+/* Phase window: CENTER is a signed phase position, WINDOW 0 turns the window off */
+#define CEC_LOCK_VALUE(window, center) (((uint32_t)(window) & 63u) | (((uint32_t)(center) & 0xffffu) << 16))
+
 /* Port status */
 #define CEC_PSTAT_OVERRUN (1u << 0)
 #define CEC_PSTAT_SAT (1u << 1)
 #define CEC_PSTAT_CLIP (1u << 2)
 #define CEC_PSTAT_FAREND (1u << 3)
 #define CEC_PSTAT_CONV (1u << 4)
+#define CEC_PSTAT_LOCK (1u << 5)
 #define CEC_PSTAT_PENDING (1u << 8)
 #define CEC_PSTAT_STOPPING (1u << 9)
 #define CEC_PSTAT_MODE(v) (((v) >> 10) & 3u)
@@ -114,6 +120,8 @@
 #define CEC_STAT_STEPS_SENT(v) (((v) >> 16) & 0xffffu)
 #define CEC_STAT_CONV_BELOW (1u << 0)
 #define CEC_STAT_CONV_COUNT(v) (((v) >> 16) & 0xfffu)
+#define CEC_STAT_LOCK_EDGE (1u << 0)
+#define CEC_STAT_LOCK_CLAMP (1u << 1)
 
 /* Commit status */
 #define CEC_COMMIT_PORT(v) ((v) & 0x3fu)
@@ -142,5 +150,6 @@
 #define CEC_IRQ_FAREND (1u << 3)
 #define CEC_IRQ_COMMIT (1u << 4)
 #define CEC_IRQ_CONV (1u << 5)
+#define CEC_IRQ_LOCK (1u << 6)
 
 #endif

@@ -44,6 +44,8 @@ unsigned cec_regs_addr(int index, int port) {
     case 34: return CEC_STAT_EST_POWER(port);
     case 35: return CEC_STAT_CONV(port);
     case 36: return CEC_STAT_BASE(port);
+    case 37: return CEC_LOCK(port);
+    case 38: return CEC_STAT_LOCK_STATUS(port);
     default: return 0xffffffffu;
   }
 }
@@ -65,6 +67,12 @@ unsigned cec_regs_field(int index) {
     case 12: return CEC_IRQ_CONV | CEC_IRQ_COMMIT | CEC_IRQ_FAREND;
     case 13: return CEC_MODE_VALUE(CEC_MODE_TRAIN, 0, 0, 0) | CEC_MODE_REF(47, 1);
     case 14: return CEC_MODE_REF(63, 0);
+    case 15: return CEC_LOCK_VALUE(5, -3);
+    case 16: return CEC_LOCK_VALUE(63, 32767);
+    case 17: return CEC_PSTAT_LOCK | CEC_PSTAT_SAT;
+    case 18: return CEC_IRQ_LOCK | CEC_IRQ_COMMIT;
+    case 19: return CEC_STAT_LOCK_EDGE;
+    case 20: return CEC_STAT_LOCK_CLAMP;
     default: return 0xffffffffu;
   }
 }

@@ -47,6 +47,13 @@ module cec_regs_tb;
     return word;
   endfunction
 
+  function automatic logic [31:0] lock_word(input int window, input int center);
+    logic [31:0] word = '0;
+    word[`CEC_LOCKREG_WINDOW] = `CEC_LOOP_WINDOW_W'(window);
+    word[`CEC_LOCKREG_CENTER] = 16'(center);
+    return word;
+  endfunction
+
   task automatic check(input string name, input logic [31:0] header, input logic [31:0] rtl);
     if (header === rtl) begin
       passed++;
@@ -64,6 +71,7 @@ module cec_regs_tb;
     logic [31:0] pstat;
     logic [31:0] cstat;
     logic [31:0] irq;
+    logic [31:0] lock_status;
 
     check("ID", cec_regs_addr(0, 0), 32'(`CEC_REG_ID));
     check("STATUS", cec_regs_addr(1, 0), 32'(`CEC_REG_STATUS));
@@ -104,6 +112,8 @@ module cec_regs_tb;
       check("EST_POWER", cec_regs_addr(34, port), stat_reg(port, `CEC_STAT_EST_POWER));
       check("CONV", cec_regs_addr(35, port), stat_reg(port, `CEC_STAT_CONV));
       check("status block", cec_regs_addr(36, port), stat_reg(port, 4'd0));
+      check("LOCK", cec_regs_addr(37, port), port_reg(port, `CEC_PREG_LOCK));
+      check("LOCK_STATUS", cec_regs_addr(38, port), stat_reg(port, `CEC_STAT_LOCK));
     end
 
     taps = '0;
@@ -176,6 +186,26 @@ module cec_regs_tb;
     irq[`CEC_IRQ_COMMIT] = 1'b1;
     irq[`CEC_IRQ_FAREND] = 1'b1;
     check("IRQ fields, convergence", cec_regs_field(12), irq);
+
+    check("LOCK fields", cec_regs_field(15), lock_word(5, -3));
+    check("LOCK fields, edges", cec_regs_field(16), lock_word(63, 32767));
+
+    pstat = '0;
+    pstat[`CEC_FLAG_LOCK] = 1'b1;
+    pstat[`CEC_FLAG_SAT] = 1'b1;
+    check("PORT_STATUS lock flag", cec_regs_field(17), pstat);
+
+    irq = '0;
+    irq[`CEC_IRQ_LOCK] = 1'b1;
+    irq[`CEC_IRQ_COMMIT] = 1'b1;
+    check("IRQ fields, lock", cec_regs_field(18), irq);
+
+    lock_status = '0;
+    lock_status[`CEC_LOOP_LOCK_EDGE] = 1'b1;
+    check("LOCK_STATUS EDGE", cec_regs_field(19), lock_status);
+    lock_status = '0;
+    lock_status[`CEC_LOOP_LOCK_CLAMP] = 1'b1;
+    check("LOCK_STATUS CLAMP", cec_regs_field(20), lock_status);
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "register header does not match the register map");
