@@ -120,7 +120,7 @@ count must equal the port's OVERRUNS register at the end. The model is then run
 on the block with ``cec_model_block``, and decision, soft value, TUSER and
 TLAST must match for all eight beats. At the end of a test the plant stops and
 the output drains. Every block that was complete but never delivered then
-counts as a drop, and OVERRUNS, the five sticky flags of every port and all
+counts as a drop, and OVERRUNS, the six sticky flags of every port and all
 6144 pool words (read over the APB window) are compared with the model.
 IRQ_STATUS, IRQ_PORTS_LO and IRQ_PORTS_HI and the ``irq`` pin are then
 compared with what the model's flags and the IRQ_ENABLE read back give.
@@ -234,12 +234,12 @@ commit        every refusal reason with its code: CLEARING right after reset, RA
               (DR-4), LOAD with 47 reference ports and a long fast port, BLOCKING with
               the DR-8 set, a 32 kbaud port of R = 43 among fast ports up to the load
               limit accepted, BUSY while a change is pending and while stopping, and
-              mode off accepted with out-of-range fields. It also reads and writes LOOP
-              and MON (reset value, stored bits, no effect on the other shadow words),
-              checks that both reach the slot descriptor after a commit, reads all 16
-              words of a status block (no PSLVERR, unserved words zero, answer within
-              ANSWER_MAX + 3 cycles), writes one (ignored), reads the block of port 48
-              (PSLVERR) and reads back IRQ_ENABLE bit 5
+              mode off accepted with out-of-range fields. It also reads and writes LOOP,
+              MON and LOCK (reset value, stored bits, no effect on the other shadow
+              words), checks that all three reach the slot descriptor after a commit,
+              reads all 16 words of a status block (no PSLVERR, unserved words zero,
+              answer within ANSWER_MAX + 3 cycles), writes one (ignored), reads the
+              block of port 48 (PSLVERR) and reads back IRQ_ENABLE bits 0 to 6
 odd           5 ports of different rates, lengths and modes, 70% sink ready
 reset         reset in mid-traffic with an APB access held open: outputs low during
               reset, an ID read set up in the first cycle after reset completes after
@@ -306,7 +306,7 @@ loopcool      one 1.5 Mbaud port alone and then among 31 more with sink stalls t
               its blocks to just before the deadline: its beats and commands must not
               change
 loopstat      the five loop status words of 2 ports over APB against the model, and
-              words 9 to 15 and an unused port reading zero
+              words 10 to 15 and an unused port reading zero
 loopdrop      a port whose loops moved n, the phase and the integrator is stopped and
               enabled again under a stalled sink, so that block 0 is dropped. The next
               block starts afresh: exactly 7 gain steps up to the clamp, and the status

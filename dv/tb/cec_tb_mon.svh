@@ -32,11 +32,31 @@
     end
   endtask
 
-  // Flags as the interrupt logic sees them: CONV is enabled by IRQ_ENABLE bit 5, the others by bits 0 to 3
+  // Flags as the interrupt logic sees them: CONV and LOCK are enabled by IRQ_ENABLE bits 5 and 6, the
+  // others by bits 0 to 3
   function bit [FLAG_BITS-1:0] flags_enabled(int flags, bit [31:0] enable);
     bit [FLAG_BITS-1:0] mask;
-    mask = {enable[`CEC_IRQ_CONV], enable[`CEC_IRQ_FAREND:`CEC_IRQ_OVERRUN]};
+    mask = '0;
+    mask[`CEC_FLAG_OVERRUN] = enable[`CEC_IRQ_OVERRUN];
+    mask[`CEC_FLAG_SAT] = enable[`CEC_IRQ_SAT];
+    mask[`CEC_FLAG_CLIP] = enable[`CEC_IRQ_CLIP];
+    mask[`CEC_FLAG_FAREND] = enable[`CEC_IRQ_FAREND];
+    mask[`CEC_FLAG_CONV] = enable[`CEC_IRQ_CONV];
+    mask[`CEC_FLAG_LOCK] = enable[`CEC_IRQ_LOCK];
     return FLAG_BITS'(flags) & mask;
+  endfunction
+
+  // IRQ_STATUS with the port flags at their bits, COMMIT left out
+  function bit [`CEC_IRQ_W-1:0] irq_status_of(bit [FLAG_BITS-1:0] flags);
+    bit [`CEC_IRQ_W-1:0] status;
+    status = '0;
+    status[`CEC_IRQ_OVERRUN] = flags[`CEC_FLAG_OVERRUN];
+    status[`CEC_IRQ_SAT] = flags[`CEC_FLAG_SAT];
+    status[`CEC_IRQ_CLIP] = flags[`CEC_FLAG_CLIP];
+    status[`CEC_IRQ_FAREND] = flags[`CEC_FLAG_FAREND];
+    status[`CEC_IRQ_CONV] = flags[`CEC_FLAG_CONV];
+    status[`CEC_IRQ_LOCK] = flags[`CEC_FLAG_LOCK];
+    return status;
   endfunction
 
   // IRQ_STATUS, IRQ_PORTS_LO and _HI and the irq pin against the model's flags of every port
@@ -46,6 +66,7 @@
     bit [31:0] ports_lo;
     bit [31:0] ports_hi;
     bit [FLAG_BITS-1:0] any;
+    bit [`CEC_IRQ_W-1:0] want_status;
     bit [47:0] ports;
     bit want_irq;
     apb_read(REG_IRQ_ENABLE, enable);
@@ -59,17 +80,10 @@
       ports[p] = |flags_enabled(cec_model_flags(p), enable);
     end
     want_irq = (|ports) || (status[`CEC_IRQ_COMMIT] && enable[`CEC_IRQ_COMMIT]);
-    check(
-        status[`CEC_IRQ_FAREND:`CEC_IRQ_OVERRUN] == any[`CEC_FLAG_FAREND:`CEC_FLAG_OVERRUN] &&
-          status[`CEC_IRQ_CONV] == any[`CEC_FLAG_CONV],
-        "irq", $sformatf(
-        "IRQ_STATUS %02x %s, model flags give %02x",
-        status[`CEC_IRQ_W-1:0],
-        when,
-        {
-          any[`CEC_FLAG_CONV], status[`CEC_IRQ_COMMIT], any[`CEC_FLAG_FAREND:`CEC_FLAG_OVERRUN]
-        }
-        ));
+    want_status = irq_status_of(any);
+    want_status[`CEC_IRQ_COMMIT] = status[`CEC_IRQ_COMMIT];
+    check(status == 32'(want_status), "irq", $sformatf(
+          "IRQ_STATUS %02x %s, model flags give %02x", status, when, want_status));
     check(ports_lo == ports[31:0] && ports_hi == {16'd0, ports[47:32]}, "irq", $sformatf(
           "IRQ_PORTS %04x_%08x %s, model flags give %012x", ports_hi[15:0], ports_lo, when, ports));
     check(
@@ -83,7 +97,7 @@
     bit [31:0] word;
     apb_read(port_reg(port, PREG_STATUS), word);
     check(word[FLAG_BITS-1:0] == FLAG_BITS'(cec_model_flags(port)), "flags", $sformatf(
-          "port %0d flags %05b %s, model %05b",
+          "port %0d flags %b %s, model %b",
           port,
           word[FLAG_BITS-1:0],
           when,

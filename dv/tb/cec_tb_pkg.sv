@@ -63,6 +63,7 @@ package cec_tb_pkg;
   localparam bit [15:0] PREG_STATUS = 16'(`CEC_PREG_STATUS);
   localparam bit [15:0] PREG_OVERRUNS = 16'(`CEC_PREG_OVERRUNS);
   localparam bit [15:0] PREG_MON = 16'(`CEC_PREG_MON);
+  localparam bit [15:0] PREG_LOCK = 16'(`CEC_PREG_LOCK);
   localparam bit [15:0] STAT_BASE = `CEC_STAT_BASE;
   localparam int STAT_WORDS = `CEC_STAT_WORDS;
   localparam int STAT_ANSWER_MAX = `CEC_STAT_ANSWER_MAX;

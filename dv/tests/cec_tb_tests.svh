@@ -429,6 +429,18 @@ class cec_tb_tests extends cec_tb_env;
       apb_write(port_reg(5, PREG_LOOP), 32'h0);
       apb_write(port_reg(5, PREG_MON), 32'h0);
 
+      // LOCK keeps WINDOW [5:0] and CENTER [31:16]
+      apb_read(port_reg(5, PREG_LOCK), data);
+      check(data == 0, "registers", $sformatf("LOCK reads %08x after reset", data));
+      apb_write(port_reg(5, PREG_LOCK), 32'hffff_ffff);
+      apb_read(port_reg(5, PREG_LOCK), data);
+      check(data == 32'hffff_003f, "registers", $sformatf("LOCK reads %08x", data));
+      apb_read(port_reg(5, PREG_MON), data);
+      check(data == 0, "registers", $sformatf("MON reads %08x after a LOCK write", data));
+      apb_read(port_reg(6, PREG_LOCK), data);
+      check(data == 0, "registers", $sformatf("LOCK of port 6 reads %08x", data));
+      apb_write(port_reg(5, PREG_LOCK), 32'h0);
+
       for (int w = 0; w < 16; w++) begin
         apb_access(1'b0, stat_reg(7, 4'(w)), 32'h0, data, error);
         waited = apb_done_cycle - apb_start_cycle;
@@ -446,29 +458,36 @@ class cec_tb_tests extends cec_tb_env;
 
       apb_write(REG_IRQ_ENABLE, 32'hffff_ffff);
       apb_read(REG_IRQ_ENABLE, data);
-      check(data == 32'h3f, "registers", $sformatf("IRQ_ENABLE reads %08x", data));
+      check(data == 32'((1 << `CEC_IRQ_W) - 1), "registers", $sformatf("IRQ_ENABLE reads %08x", data));
       apb_write(REG_IRQ_ENABLE, 32'h0);
       apb_write(port_reg(5, PREG_STATUS), 32'h10);
     end
 
-    // LOOP and MON travel with the committed configuration
+    // LOOP, MON and LOCK travel with the committed configuration
     begin
       bit [31:0] loop_value;
       bit [31:0] mon_value;
+      bit [31:0] lock_value;
       loop_value = 32'h5a5a_5a5a & 32'h7fff_ffff;
       mon_value = 32'h1c3a_5a5a & 32'h1fff_ffff;
+      lock_value = 32'hfffd_0025;
       apb_write(port_reg(9, PREG_LOOP), loop_value);
       apb_write(port_reg(9, PREG_MON), mon_value);
+      apb_write(port_reg(9, PREG_LOCK), lock_value);
       start_port(9, make_cfg(1536, 80, 24, 8, 1008, 2, 2, 1, 0), 9);
       wait_slot(9);
       check(vif.slot_desc[`CEC_CFG_LOOP] == loop_value[`CEC_LOOPREG_W-1:0], "registers",
             "LOOP not in the slot descriptor");
       check(vif.slot_desc[`CEC_CFG_MON] == mon_value[`CEC_MONREG_W-1:0], "registers",
             "MON not in the slot descriptor");
+      check(vif.slot_desc[`CEC_CFG_WINDOW] == lock_value[`CEC_LOCKREG_WINDOW] &&
+              vif.slot_desc[`CEC_CFG_CENTER] == lock_value[`CEC_LOCKREG_CENTER], "registers",
+            "LOCK not in the slot descriptor");
       disable_port(9);
       settle(9);
       apb_write(port_reg(9, PREG_LOOP), 32'h0);
       apb_write(port_reg(9, PREG_MON), 32'h0);
+      apb_write(port_reg(9, PREG_LOCK), 32'h0);
     end
 
     // Range, each limit and its accepted boundary

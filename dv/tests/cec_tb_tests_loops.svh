@@ -764,7 +764,7 @@
         check(word == 32'(status[w]), "loop-status", $sformatf(
               "port %0d %s reads %08x, model %08x", p, names[w], word, status[w]));
       end
-      for (int w = 9; w < 16; w++) begin
+      for (int w = STAT_WORDS; w < 16; w++) begin
         apb_read(STAT_BASE + 16'(p) * `CEC_PORT_REG_STRIDE + 16'(4 * w), word);
         check(word == 0, "loop-status", $sformatf("port %0d status word %0d reads %08x", p, w, word));
       end

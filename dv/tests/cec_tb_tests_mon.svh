@@ -152,9 +152,9 @@
     for (int p = 0; p < NUM_PORTS; p++) if (p != port && cec_model_flags(p) != 0) others++;
     flags = cec_model_flags(port);
     check(flags == (1 << flag) && others == 0, "stimulus", $sformatf(
-          "%s: model flags %05b on port %0d and %0d other ports with flags",
+          "%s: model flags %b on port %0d and %0d other ports with flags",
           name,
-          flags[4:0],
+          flags[FLAG_BITS-1:0],
           port,
           others
           ));
