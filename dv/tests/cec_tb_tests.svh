@@ -437,6 +437,18 @@ class cec_tb_tests extends cec_tb_env;
       apb_write(port_reg(5, PREG_MON), 32'h0);
       apb_write(port_reg(5, PREG_LOCK), 32'h0);
 
+      // LOCK keeps WINDOW [5:0] and CENTER [31:16]
+      apb_read(port_reg(5, PREG_LOCK), data);
+      check(data == 0, "registers", $sformatf("LOCK reads %08x after reset", data));
+      apb_write(port_reg(5, PREG_LOCK), 32'hffff_ffff);
+      apb_read(port_reg(5, PREG_LOCK), data);
+      check(data == 32'hffff_003f, "registers", $sformatf("LOCK reads %08x", data));
+      apb_read(port_reg(5, PREG_MON), data);
+      check(data == 0, "registers", $sformatf("MON reads %08x after a LOCK write", data));
+      apb_read(port_reg(6, PREG_LOCK), data);
+      check(data == 0, "registers", $sformatf("LOCK of port 6 reads %08x", data));
+      apb_write(port_reg(5, PREG_LOCK), 32'h0);
+
       for (int w = 0; w < 16; w++) begin
         apb_access(1'b0, stat_reg(7, 4'(w)), 32'h0, data, error);
         waited = apb_done_cycle - apb_start_cycle;
@@ -454,7 +466,7 @@ class cec_tb_tests extends cec_tb_env;
 
       apb_write(REG_IRQ_ENABLE, 32'hffff_ffff);
       apb_read(REG_IRQ_ENABLE, data);
-      check(data == (32'd1 << `CEC_IRQ_W) - 1, "registers", $sformatf("IRQ_ENABLE reads %08x", data));
+      check(data == 32'((1 << `CEC_IRQ_W) - 1), "registers", $sformatf("IRQ_ENABLE reads %08x", data));
       apb_write(REG_IRQ_ENABLE, 32'h0);
       apb_write(port_reg(5, PREG_STATUS), 32'h10);
     end
