@@ -102,8 +102,8 @@ coefficient bank (each of 16)  384 x 24      RM_IHPSG13_1P_512x32_c2_bm_bist  1
 transmit history line          1,584 x 48    RM_IHPSG13_1P_512x64_c2_bm_bist  4
 receive history line           336 x 128     RM_IHPSG13_1P_512x64_c2_bm_bist  2
 block buffer                   144 x 192     RM_IHPSG13_2P_256x32_c2_bm_bist  6
-active configuration           96 x 207      RM_IHPSG13_2P_256x32_c2_bm_bist  7
-shadow configuration           48 x 194      RM_IHPSG13_2P_256x32_c2_bm_bist  7
+active configuration           96 x 229      RM_IHPSG13_2P_256x32_c2_bm_bist  8
+shadow configuration           48 x 216      RM_IHPSG13_2P_256x32_c2_bm_bist  7
 feedback state                 48 x 307      RM_IHPSG13_2P_256x32_c2_bm_bist  10
 control port table             48 x 56       flip-flops                       
 control excess table           48 x 17       flip-flops                       
@@ -286,7 +286,7 @@ read.
      - one port, but cleared for all ports by reset, in registers
    * - cec_out_mon
      - sticky flags
-     - 5
+     - 6
      - the interrupt and the port status, all ports at once, in registers
    * - cec_out_mon
      - overrun counter
@@ -294,12 +294,12 @@ read.
      - the OVERRUNS register and its own increment, one port, in registers
    * - cec_ctrl
      - shadow configuration
-     - 194
+     - 216
      - APB and commit, one port, in the shadow RAM (7 macros)
    * - cec_ctrl
      - active configuration, two copies
-     - 2 x 207
-     - the scheduler's pick, one entry, in the active RAM (7 macros)
+     - 2 x 229
+     - the scheduler's pick, one entry, in the active RAM (8 macros)
    * - cec_ctrl
      - port table (region, load, taps) and excess table
      - 56 + 17
