@@ -11,6 +11,7 @@
 #define NFF_MAX 48
 #define NFB_MAX 16
 #define GEAR_MAX 31
+#define CLIP_HOLD 6
 
 /* Symbol history ring, long enough for every window of a slot and its gradient */
 #define HIST_LEN 512
@@ -85,6 +86,9 @@ struct port_state {
   int mark_dropped;
   int mark_clipped;
   int mark_farend;
+
+  /* blocks still held clipped after the last block with a clipped sample */
+  int hold_left;
 
   int flags;
   int last_z[SYMS];
@@ -267,6 +271,14 @@ static int append_block(struct port_state *p, const int rx[8], const int tx[8]) 
   return clip;
 }
 
+/* A block with a clipped sample of its own starts the hold, and a held block counts down without starting one. */
+static int hold_clip(struct port_state *p, int own_clip) {
+  int held = p->hold_left > 0;
+  if (own_clip) p->hold_left = CLIP_HOLD;
+  else if (held) p->hold_left--;
+  return own_clip || held;
+}
+
 /* Block counters, dropped blocks included */
 static void end_block(struct port_state *p) {
   p->block++;
@@ -384,7 +396,7 @@ void cec_model_block(int port, const int rx[8], const int tx[8], int dec[8], int
   if (!p->enabled) fail("block for a port that is off", port);
   n0 = 8 * p->block;
   no_grad = p->block == 0 || p->cfg_first || p->mark_dropped || p->mark_clipped || p->mark_farend;
-  clip = cec_loops_receive(port, p->block, rx, rx_comp, &comp_sat);
+  clip = hold_clip(p, cec_loops_receive(port, p->block, rx, rx_comp, &comp_sat));
   (void)append_block(p, rx_comp, tx);
   if (comp_sat) p->flags |= CEC_MODEL_FLAG_SAT;
   restart = p->block == 0 || p->cfg_first;
@@ -443,17 +455,18 @@ void cec_model_drop(int port, const int rx[8], const int tx[8]) {
   struct port_state *p = port_get(port);
 
   int rx_comp[SYMS];
-  int comp_sat;
+  int comp_sat, clip;
 
   if (!p->enabled) fail("drop for a port that is off", port);
   cec_model_mon_drop(port, p->block == 0 || p->cfg_first);
-  if (cec_loops_receive(port, p->block, rx, rx_comp, &comp_sat)) p->flags |= CEC_MODEL_FLAG_CLIP;
+  clip = hold_clip(p, cec_loops_receive(port, p->block, rx, rx_comp, &comp_sat));
+  if (clip) p->flags |= CEC_MODEL_FLAG_CLIP;
   (void)append_block(p, rx_comp, tx);
   if (comp_sat) p->flags |= CEC_MODEL_FLAG_SAT;
   cec_loops_drop(port);
   memset(p->err, 0, sizeof(p->err));
   p->mark_dropped = 1;
-  p->mark_clipped = 0;
+  p->mark_clipped = clip;
   p->mark_farend = 0;
   p->flags |= CEC_MODEL_FLAG_OVERRUN;
   end_block(p);

@@ -396,7 +396,7 @@ static void test_no_gradient(void) {
   for (s = 0; s < 8; s++) check_int(user[s] & 16, 16, "clip bit on every beat of a clipped block");
   check_int(cec_model_flags(4), CEC_MODEL_FLAG_CLIP, "clipped block sets the clip flag");
   cec_model_block(4, zero, two_tap_tx1, dec, soft, user);
-  check_int(user[0] & 16, 0, "clip bit clear on the next block");
+  check_int(user[0] & 16, 16, "clip bit held on the next block");
   check_int(cec_model_pool_read(0), 0x100000, "no gradient after a clipped block");
   cec_model_clear_flags(4, CEC_MODEL_FLAG_CLIP);
   check_int(cec_model_flags(4), 0, "clip flag clears");
@@ -865,6 +865,98 @@ static void test_held_taps(void) {
   hold_case(2, 1, 1, ref_and_before, "HOLD and PLL_ON keep the taps up to the reference");
 }
 
+/* CLIP hold. A sequence of blocks on the two-tap port: 'c' a block with a full-scale sample, '.' a clean block,
+   'D' and 'd' the same blocks dropped, 'r' a new configuration and 'e' an enable after the port is turned off.
+   Each block gives '1' when it sets the CLIP flag and '0' when not, and a processed block must carry the same
+   in TUSER bit 4 of every beat. */
+
+static void clip_sequence(int port, const char *events, const char *want, const char *what) {
+  const int zero[8] = {0};
+  int clipped_rx[8];
+  int dec[8], soft[8], user[8];
+  char got[64], label[160];
+  int count = 0, beats_agree = 1;
+  const char *e;
+  int s;
+
+  memcpy(clipped_rx, two_tap_rx0, sizeof(clipped_rx));
+  clipped_rx[2] = -32768;
+  cec_model_init();
+  two_tap_setup(port, 0, 4, 4, 0, 0);
+  for (e = events; *e; e++) {
+    int clip;
+    if (*e == 'r' || *e == 'e') {
+      if (*e == 'e') cec_model_configure(port, PERIOD, 16, 8, 0, 0, 0, 0, 0, 0, 4, 4, 14, 18, 10, 14, 0, 0, 256);
+      two_tap_setup(port, 0, 4, 4, 0, 0);
+      continue;
+    }
+    cec_model_clear_flags(port, CEC_MODEL_FLAG_CLIP);
+    if (*e == 'D' || *e == 'd') {
+      cec_model_drop(port, *e == 'D' ? clipped_rx : zero, two_tap_tx1);
+    } else {
+      cec_model_block(port, *e == 'c' ? clipped_rx : zero, *e == 'c' ? two_tap_tx0 : two_tap_tx1, dec, soft, user);
+    }
+    clip = (cec_model_flags(port) & CEC_MODEL_FLAG_CLIP) != 0;
+    if (*e == 'c' || *e == '.')
+      for (s = 0; s < 8; s++) beats_agree &= ((user[s] >> 4) & 1) == clip;
+    got[count++] = clip ? '1' : '0';
+  }
+  got[count] = 0;
+  snprintf(label, sizeof(label), "%s (%s gives %s, want %s)", what, events, got, want);
+  check(!strcmp(got, want), label);
+  snprintf(label, sizeof(label), "%s: TUSER bit 4 follows the CLIP flag", what);
+  check(beats_agree, label);
+}
+
+/* Block 7 of the first sequence has zero samples, tx1 and the unchanged words h0 = 2^20 and h1 = -2^19, so
+   eg = -4096 x(n) + 2048 x(n-1) = {10240, -10240, -2048, 6144, -14336, 18432, -10240, 6144} with x(-1) = -1
+   from block 6. Slot 8 applies G0 = sum eg x(n) = -163840 and G1 = sum eg x(n-1) = 131072 at step 4 + 1,
+   which gives h0 = 2^20 - 5120 and h1 = -2^19 + 4096. Any earlier gradient would have moved both words. */
+
+static void test_clip_hold(void) {
+  clip_sequence(4, "c........", "111111100", "a clipped block holds the next six");
+  check_int(cec_model_pool_read(0), 1048576 - 5120, "h0 after the first slot past the hold");
+  check_int(cec_model_pool_read(1), word24(-524288 + 4096), "h1 after the first slot past the hold");
+
+  clip_sequence(4, "c..c.......", "11111111110", "a second clip three blocks on restarts the hold");
+  clip_sequence(4, "c.d.....", "11111110", "a dropped block counts inside the hold");
+  clip_sequence(4, ".D.......", "011111110", "a dropped block with a clipped sample starts a hold");
+  clip_sequence(4, "c.e..", "1100", "an enable restarts the hold at zero");
+  clip_sequence(4, "c.r......", "11111110", "a new configuration keeps the hold");
+}
+
+/* Loops in the hold. Data mode, unit cursor, GAIN 256, AGC_ON with AGC_STEP 10, AFE_GAIN_ON with RAW_LOW 8
+   and RAW_HIGH 15. Block 0 has a full-scale sample (peak 15) and steps the AFE gain down. Blocks 1 to 7 are
+   +-100 (peak 0), compensated to +-119 from block 3 on, so soft = +-1, a = 8 (512 - 1) = 4088 and the AGC
+   adds rnd(4088, 10) = 4. Blocks 1 and 2 are held off. The hold keeps g at 256 and sends no step up until
+   block 7, which steps up and leaves g = 260. MSE_AVG 0 gives the power of block 7 alone,
+   8 x 65298^2 >> 9 = 66622325 with e = +-(2^16 - 238). */
+
+static void test_clip_hold_loops(void) {
+  const int zero[8] = {0};
+  int quiet[8] = {100, -100, 100, -100, 100, -100, 100, -100};
+  int full[8] = {32767, -100, 100, -100, 100, -100, 100, -100};
+  const int want_cmd[8] = {12, 0, 0, 0, 0, 0, 0, 4};
+  const int want_gain[8] = {256, 256, 256, 256, 256, 256, 256, 260};
+  const int want_mse[8] = {0, 0, 0, 0, 0, 0, 0, 66622325};
+  int got_cmd[8], got_gain[8], got_mse[8];
+  int dec[8], soft[8], user[8], status[5], k;
+
+  cec_model_init();
+  cec_model_mon_configure(24, mon_config(0, 0, 0, 0, 0));
+  loop_drop_setup(24, LOOP_AGC_ON | LOOP_AFE_GAIN_ON | (10 << 10) | (8 << 20) | (15 << 24));
+  for (k = 0; k < 8; k++) {
+    cec_model_block(24, k == 0 ? full : quiet, zero, dec, soft, user);
+    cec_model_loop_status(24, status);
+    got_cmd[k] = cec_model_loop_command(24);
+    got_gain[k] = status[0];
+    got_mse[k] = cec_model_mon_status(24, 0x14);
+  }
+  check_array(got_cmd, want_cmd, 8, "hold: AFE gain down on the clip, no step up in the hold");
+  check_array(got_gain, want_gain, 8, "hold: no AGC update in the hold");
+  check_array(got_mse, want_mse, 8, "hold: no MSE average in the hold");
+}
+
 /* Bit-exact against double on small random cases */
 
 static unsigned long long rng_state;
@@ -1023,6 +1115,8 @@ int main(void) {
   test_lock_window();
   test_agc_clamp();
   test_held_taps();
+  test_clip_hold();
+  test_clip_hold_loops();
   test_random_consistency();
 
   printf("%d passed, %d failed\n", passed, failed);
