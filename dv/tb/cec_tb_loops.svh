@@ -18,6 +18,7 @@ class cec_tb_loops;
     bit clipped;
     bit bus_clip;
     bit clamped;
+    bit held;
     real error_power;
     real echo_power;
     real residual_power;
@@ -113,14 +114,30 @@ class cec_tb_loops;
     item.clipped = 0;
     item.bus_clip = 0;
     item.clamped = 0;
+    item.held = 0;
     item.sample_residual_power = 0.0;
+
+    // Clip of the block from the bus samples and the compensation, with the AFE's gain position since the
+    // enable standing for the interface's n. Dropped blocks count for the hold as processed ones do.
+    for (int s = 0; s < 8; s++) begin
+      int sym;
+      int n;
+      int raw;
+      sym = start + 8 * index + s;
+      n   = plant.afe_gain_log[port][sym] - plant.afe_gain_log[port][start];
+      raw = plant.rx_log[port][sym];
+      if (raw == 32767 || raw == -32768) item.bus_clip = 1;
+      if (comp_unclamped(raw, n) > 32767 || comp_unclamped(raw, n) < -32768) item.clamped = 1;
+    end
+    for (int back = 1; back <= `CEC_CLIP_HOLD && back <= index; back++)
+      if (trace[port][index-back].bus_clip || trace[port][index-back].clamped) item.held = 1;
+    item.clipped = item.bus_clip || item.clamped || item.held;
+
     if (!dropped) begin
       cec_model_last_z(port, z, est);
       item.z = z;
       for (int s = 0; s < 8; s++) begin
         int  sym;
-        int  n;
-        int  raw;
         real error;
         real echo;
         real residual;
@@ -128,12 +145,8 @@ class cec_tb_loops;
         item.error_power += error * error;
 
         // Echo as the filters see it after the engine's compensation and the equalizer's first two taps,
-        // which is the model's because every beat matched, against the model's echo estimate. The AFE's
-        // gain position since the enable stands for the interface's n, and the clip of the block is worked
-        // out from it and the bus samples.
+        // which is the model's because every beat matched, against the model's echo estimate
         sym  = start + 8 * index + s;
-        n    = plant.afe_gain_log[port][sym] - plant.afe_gain_log[port][start];
-        raw  = plant.rx_log[port][sym];
         echo = eq_tap[port][0] * echo_part(port, start, sym, 0) +
             eq_tap[port][1] * echo_part(port, start, sym - 1, 0);
         item.echo_power += echo * echo;
@@ -141,18 +154,10 @@ class cec_tb_loops;
         residual = eq_tap[port][0] * echo_part(port, start, sym, 1) +
             eq_tap[port][1] * echo_part(port, start, sym - 1, 1) - real'(est[s]) / 32.0;
         item.sample_residual_power += residual * residual;
-        if (raw == 32767 || raw == -32768) begin
-          item.clipped = 1;
-          item.bus_clip = 1;
-        end
-        if (comp_unclamped(raw, n) > 32767 || comp_unclamped(raw, n) < -32768) begin
-          item.clipped = 1;
-          item.clamped = 1;
-        end
       end
       env.check(seen_user[0][4] == item.clipped, "clip-mark", $sformatf(
-                "port %0d block %0d: TUSER clip %0d, bus samples and compensation give %0d", port, index,
-                seen_user[0][4], item.clipped));
+                "port %0d block %0d: TUSER clip %0d, bus samples, compensation and hold give %0d (held %0d)",
+                port, index, seen_user[0][4], item.clipped, item.held));
       if (item.clamped) clamped_blocks++;
     end
     trace[port].push_back(item);
