@@ -73,11 +73,21 @@ burst)
       for nfb in 0 8 16; do
         for burst in --burst=1,6 --burst=8,6; do
           for level in 0 11,256; do
-            for hold in 0 3; do
-              [ "$level" = 0 ] && [ "$hold" = 3 ] && continue
+            for hold in 0 6; do
               one "$loop" --pam="$pam" --nfb="$nfb" --noise-db=70 --level="$level" --clip-hold="$hold" "$burst"
             done
           done
+        done
+      done
+    done
+  done
+  # PAM-4 over four seeds, and each run again with the burst off as its reference without clipping
+  for loop in $loops; do
+    for seed in 1 2 3 4; do
+      for nfb in 0 8 16; do
+        for burst in --burst=1,6 --burst=8,6 --burst=1,off --burst=8,off; do
+          [ "$seed" = 1 ] && [ "${burst#*,}" = 6 ] && continue
+          one "$loop" --pam=0 --nfb="$nfb" --noise-db=70 --level=11,256 --seed="$seed" "$burst"
         done
       done
     done

@@ -25,7 +25,10 @@
 #define FF_SCALE_LOG2 9
 #define FB_SCALE_LOG2 (-6)
 
-void cec_double_reset(struct cec_double_port *port) { memset(port, 0, sizeof(*port)); }
+void cec_double_reset(struct cec_double_port *port) {
+  memset(port, 0, sizeof(*port));
+  port->clip_hold = CEC_DOUBLE_CLIP_HOLD;
+}
 
 void cec_double_configure(struct cec_double_port *port, const struct cec_double_config *cfg) {
   if (cfg->mode == MODE_OFF) {
@@ -60,6 +63,7 @@ void cec_double_configure(struct cec_double_port *port, const struct cec_double_
     memset(port->err, 0, sizeof(port->err));
     port->mark_dropped = 0;
     port->mark_clipped = 0;
+    port->hold_left = 0;
   } else {
     port->cfg_first = 1;
   }
@@ -177,6 +181,14 @@ static void loops(struct cec_double_port *p, int clip, double gain, const int de
   p->last_dec = dec[SYMS - 1];
 }
 
+/* A block with a clipped sample of its own starts the hold, and a held block counts down without starting one */
+static int hold_clip(struct cec_double_port *p, int own_clip) {
+  int held = p->hold_left > 0;
+  if (own_clip) p->hold_left = p->clip_hold;
+  else if (held) p->hold_left--;
+  return own_clip || held;
+}
+
 static void end_block(struct cec_double_port *p) {
   p->block++;
   p->cfg_first = 0;
@@ -239,7 +251,7 @@ void cec_double_block(struct cec_double_port *p, const int rx[8], const int tx[8
   long long n0 = 8 * p->block;
   int no_grad = p->block == 0 || p->cfg_first || p->mark_dropped || p->mark_clipped;
   double gain = c->mode == MODE_DATA && ((c->loop >> 29) & 1) ? p->gain : c->gain;
-  int clip = append_block(p, rx, tx);
+  int clip = hold_clip(p, append_block(p, rx, tx));
   double err[SYMS];
   int s, i, j;
 
@@ -273,10 +285,10 @@ void cec_double_block(struct cec_double_port *p, const int rx[8], const int tx[8
 }
 
 void cec_double_drop(struct cec_double_port *p, const int rx[8], const int tx[8]) {
-  append_block(p, rx, tx);
+  int clip = hold_clip(p, append_block(p, rx, tx));
   if (p->drops < 3) p->drops++;
   memset(p->err, 0, sizeof(p->err));
   p->mark_dropped = 1;
-  p->mark_clipped = 0;
+  p->mark_clipped = clip;
   end_block(p);
 }

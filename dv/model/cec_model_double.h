@@ -10,6 +10,7 @@ extern "C" {
 #define CEC_DOUBLE_NFF_MAX 48
 #define CEC_DOUBLE_NFB_MAX 16
 #define CEC_DOUBLE_HIST_LEN 512
+#define CEC_DOUBLE_CLIP_HOLD 6
 
 /* Register fields as in the bit-exact model, steps as shift counts */
 struct cec_double_config {
@@ -56,6 +57,11 @@ struct cec_double_port {
   int mark_dropped;
   int mark_clipped;
 
+  /* Blocks marked clipped after a block with a clipped sample (CEC_DOUBLE_CLIP_HOLD from the reset, 0 for none),
+     and how many of them are still to come */
+  int clip_hold;
+  int hold_left;
+
   double last_z[8];
   double last_est[8];
 
@@ -83,7 +89,7 @@ struct cec_double_port {
   int refused;
 };
 
-/* Clears everything, coefficients included */
+/* Clears everything, coefficients included, and sets the hold length to CEC_DOUBLE_CLIP_HOLD */
 void cec_double_reset(struct cec_double_port *port);
 
 /* Same rules as cec_model_configure: mode 0 turns the port off, enabling

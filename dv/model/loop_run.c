@@ -49,7 +49,6 @@ struct plant {
   int burst_blocks;
   double burst_amp;
   int peak;
-  int hold_left;
 };
 
 struct options {
@@ -85,6 +84,7 @@ struct options {
   int level_quiet;
   int burst_blocks;
   double burst_db;
+  int burst_off;
   int cursor_word;
   int clip_hold;
   int trace;
@@ -215,14 +215,8 @@ static int loop_word(const struct options *o, int pll) {
   return o->kp | (31 << 5) | (o->agc_step << 10) | (o->thresh << 15) | (pll << 28) | (1 << 29);
 }
 
-/* One block through the plant and the port, with the commands of earlier blocks taken by the AFE. With
-   --clip-hold=H the H blocks after a clipped block are treated as clipped too (no gradient, no loop update, no
-   phase command), a rule that the engine does not have: the runner restores the loop state after them and marks
-   them clipped for the next slot. */
-static void run_block(struct cec_double_port *port, struct plant *pl, const struct options *o, int tx[8], int dec[8],
-                      double soft[8]) {
-  double gain = port->gain, integ = port->integ, acc = port->acc;
-  int phase_pos = port->phase_pos;
+/* One block through the plant and the port, with the commands of earlier blocks taken by the AFE */
+static void run_block(struct cec_double_port *port, struct plant *pl, int tx[8], int dec[8], double soft[8]) {
   int rx[8];
   int s;
 
@@ -230,17 +224,6 @@ static void run_block(struct cec_double_port *port, struct plant *pl, const stru
   pl->pending[port->block % (CMD_DELAY + 1)] = 0;
   for (s = 0; s < 8; s++) rx[s] = make_symbol(pl, &tx[s]);
   cec_double_block(port, rx, tx, dec, soft);
-  if (port->mark_clipped) {
-    pl->hold_left = o->clip_hold;
-  } else if (pl->hold_left > 0) {
-    pl->hold_left--;
-    port->gain = gain;
-    port->integ = integ;
-    port->acc = acc;
-    port->phase_pos = phase_pos;
-    port->command &= 12;
-    port->mark_clipped = 1;
-  }
   pl->pending[(port->block - 1 + CMD_DELAY) % (CMD_DELAY + 1)] = port->command;
   if (pl->burst_blocks > 0) pl->burst_blocks--;
 }
@@ -291,7 +274,7 @@ static void run_stage(struct cec_double_port *port, struct plant *pl, const stru
     double gain = agc ? port->gain : port->cfg.gain;
     int s, i;
 
-    run_block(port, pl, o, tx, dec, soft);
+    run_block(port, pl, tx, dec, soft);
     if (port->command & 3) st->phase_commands++;
     if (port->command & 12) st->gain_commands++;
     if (port->mark_clipped) st->clipped_blocks++;
@@ -406,19 +389,25 @@ static void report_burst(const struct stage *st, const struct options *o, double
   int short_block = mse_within(st, end, 16, mse_ref);
   int long_block = mse_within(st, end, 256, mse_ref);
   int last_error = -1, b;
-  long long errors = 0, errors_short = 0, errors_long = 0;
+  long long errors = 0, errors_held = 0, errors_short = 0, errors_long = 0;
 
   for (b = end; b < blocks; b++) {
     errors += st->block_errors[b];
+    if (b >= end + o->clip_hold) errors_held += st->block_errors[b];
     if (short_block >= 0 && b >= short_block) errors_short += st->block_errors[b];
     if (long_block >= 0 && b >= long_block) errors_long += st->block_errors[b];
     if (st->block_errors[b]) last_error = b;
   }
-  printf("burst of %d blocks at %+.1f dB over full scale: %d clipped blocks; MSE of 16 blocks within 1 dB from block "
-         "%d after the burst, of 256 blocks from block %d; %lld decision errors after the burst, %lld and %lld from "
-         "those blocks, the last in block %d\n",
-         end, o->burst_db, st->clipped_blocks, short_block < 0 ? -1 : short_block - end,
-         long_block < 0 ? -1 : long_block - end, errors, errors_short, errors_long, last_error < 0 ? -1 : last_error - end);
+  if (o->burst_off)
+    printf("burst of %d blocks off: ", end);
+  else
+    printf("burst of %d blocks at %+.1f dB over full scale: ", end, o->burst_db);
+  printf("%d clipped blocks; MSE of 16 blocks within 1 dB from block "
+         "%d after the burst, of 256 blocks from block %d; %lld decision errors after the burst, %lld after the %d "
+         "held blocks, %lld and %lld from those blocks, the last in block %d\n",
+         st->clipped_blocks, short_block < 0 ? -1 : short_block - end,
+         long_block < 0 ? -1 : long_block - end, errors, errors_held, o->clip_hold, errors_short, errors_long,
+         last_error < 0 ? -1 : last_error - end);
   for (b = 0; b < end + 16 && b < blocks; b++)
     printf("  burst block %3d: MSE %.3e, %d decision errors\n", b - end, st->block_mse[b], st->block_errors[b]);
   for (b = 0; b < 8 && b < st->windows; b++)
@@ -450,7 +439,7 @@ static int level_step(struct cec_double_port *port, struct plant *pl, const stru
   pl->tx_on = 1;
   pl->peak = 0;
   while (quiet < o->level_quiet && blocks < LEVEL_BLOCKS_MAX) {
-    run_block(port, pl, o, tx, dec, soft);
+    run_block(port, pl, tx, dec, soft);
     blocks++;
     quiet = port->command & 12 ? 0 : quiet + 1;
   }
@@ -494,6 +483,7 @@ int main(int argc, char **argv) {
   o.level_quiet = 64;
   o.burst_db = 6.0;
   o.cursor_word = 1 << 22;
+  o.clip_hold = CEC_DOUBLE_CLIP_HOLD;
   o.seed = 1;
   for (i = 1; i < argc; i++) {
     const char *a = argv[i];
@@ -536,10 +526,13 @@ int main(int argc, char **argv) {
       }
     }
     else if (!strncmp(a, "--burst=", 8)) {
-      if (sscanf(a + 8, "%d,%lf", &o.burst_blocks, &o.burst_db) < 1 || o.burst_blocks < 1) {
-        fprintf(stderr, "loop_run: --burst takes the blocks and optionally dB over full scale\n");
+      char level[16] = "";
+      if (sscanf(a + 8, "%d,%15s", &o.burst_blocks, level) < 1 || o.burst_blocks < 1 ||
+          (level[0] && strcmp(level, "off") && sscanf(level, "%lf", &o.burst_db) != 1)) {
+        fprintf(stderr, "loop_run: --burst takes the blocks and optionally dB over full scale or off\n");
         return 2;
       }
+      o.burst_off = !strcmp(level, "off");
     }
     else if (!strcmp(a, "--cursor=auto")) o.cursor_word = 0;
     else if (!strncmp(a, "--cursor=", 9)) {
@@ -549,7 +542,13 @@ int main(int argc, char **argv) {
         return 2;
       }
     }
-    else if (!strncmp(a, "--clip-hold=", 12)) o.clip_hold = atoi(a + 12);
+    else if (!strncmp(a, "--clip-hold=", 12)) {
+      o.clip_hold = atoi(a + 12);
+      if (o.clip_hold < 0) {
+        fprintf(stderr, "loop_run: --clip-hold takes the held blocks, 0 for none\n");
+        return 2;
+      }
+    }
     else if (!strncmp(a, "--trace=", 8)) o.trace = atoi(a + 8);
     else if (!strncmp(a, "--seed=", 7)) o.seed = strtoull(a + 7, NULL, 0);
     else if (a[0] != '-') o.loop_path = a;
@@ -582,8 +581,8 @@ int main(int argc, char **argv) {
     o.snr_db = 10.0 * log10(farend_power / (pl.noise_rms * pl.noise_rms));
   }
   cursor = fine(farend_fine, 2, 0);
-  printf("loop %s PAM-%d Nec %d Nff %d Nfb %d REF %d hold %d SNR %.1f dB start phase %+d\n", o.loop_path, levels,
-         o.nec, o.nff, o.nfb, o.ref, o.hold, o.snr_db, o.start_phase);
+  printf("loop %s PAM-%d Nec %d Nff %d Nfb %d REF %d hold %d SNR %.1f dB start phase %+d clip hold %d\n", o.loop_path,
+         levels, o.nec, o.nff, o.nfb, o.ref, o.hold, o.snr_db, o.start_phase, o.clip_hold);
 
   memset(&cfg, 0, sizeof(cfg));
   cfg.nec = o.nec;
@@ -599,6 +598,7 @@ int main(int argc, char **argv) {
     unsigned long long rng_before = rng_state;
     int blocks, commands;
     cec_double_reset(port);
+    port->clip_hold = o.clip_hold;
     cfg.gain = 256;
     blocks = level_step(port, &pl, &o, cfg);
     commands = -pl.afe_gain;
@@ -638,6 +638,7 @@ int main(int argc, char **argv) {
   cfg.gear_interval = 0;
   cfg.loop = loop_word(&o, 0);
   cec_double_reset(port);
+  port->clip_hold = o.clip_hold;
   port->ff[o.ref] = ldexp(o.cursor_word, -22);
   cfg.gain = cfg.gain * 7 / 10;
   first_gain = cfg.gain;
@@ -718,7 +719,9 @@ int main(int argc, char **argv) {
 
   if (o.burst_blocks > 0) {
     pl.burst_blocks = o.burst_blocks;
-    pl.burst_amp = pow(10.0, o.burst_db / 20.0);
+    /* A burst that is off adds nothing but draws its signs as one that is on, so the run sees the same symbols
+       and noise and serves as the reference without clipping */
+    pl.burst_amp = o.burst_off ? 0.0 : pow(10.0, o.burst_db / 20.0);
     run_stage(port, &pl, &o, o.data_blocks, "burst", st);
     report("burst", st, 0);
     report_burst(st, &o, mse_ref);

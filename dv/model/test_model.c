@@ -957,6 +957,51 @@ static void test_clip_hold_loops(void) {
   check_array(got_mse, want_mse, 8, "hold: no MSE average in the hold");
 }
 
+/* The double model holds the same six blocks, drops included, and --clip-hold=0 of the runner gives the
+   old rule */
+
+static void double_hold_case(int hold, const char *events, const char *want, const char *what) {
+  const int zero[8] = {0};
+  int full[8] = {32767, 0, 0, 0, 0, 0, 0, 0};
+  struct cec_double_port *dbl = calloc(1, sizeof(*dbl));
+  struct cec_double_config cfg;
+  int dec[8];
+  double soft[8];
+  char got[64], label[160];
+  int count = 0;
+  const char *e;
+
+  memset(&cfg, 0, sizeof(cfg));
+  cfg.nec = 16;
+  cfg.nff = 8;
+  cfg.mode = MODE_TRAIN;
+  cfg.freeze = FREEZE_FF | FREEZE_FB;
+  cfg.ec_start = cfg.ec_final = 4;
+  cfg.gain = 256;
+  cec_double_reset(dbl);
+  if (hold >= 0) dbl->clip_hold = hold;
+  dbl->ff[0] = 1.0;
+  cec_double_configure(dbl, &cfg);
+  for (e = events; *e; e++) {
+    if (*e == 'D' || *e == 'd')
+      cec_double_drop(dbl, *e == 'D' ? full : zero, zero);
+    else
+      cec_double_block(dbl, *e == 'c' ? full : zero, zero, dec, soft);
+    got[count++] = dbl->mark_clipped ? '1' : '0';
+  }
+  got[count] = 0;
+  snprintf(label, sizeof(label), "double model: %s (%s gives %s, want %s)", what, events, got, want);
+  check(!strcmp(got, want), label);
+  free(dbl);
+}
+
+static void test_double_hold(void) {
+  double_hold_case(-1, "c.......", "11111110", "six held blocks by default");
+  double_hold_case(-1, "c.d.....", "11111110", "a dropped block counts inside the hold");
+  double_hold_case(-1, ".D.......", "011111110", "a dropped block with a clipped sample starts a hold");
+  double_hold_case(0, "c..", "100", "no hold at length 0");
+}
+
 /* Bit-exact against double on small random cases */
 
 static unsigned long long rng_state;
@@ -1117,6 +1162,7 @@ int main(void) {
   test_held_taps();
   test_clip_hold();
   test_clip_hold_loops();
+  test_double_hold();
   test_random_consistency();
 
   printf("%d passed, %d failed\n", passed, failed);
