@@ -1294,17 +1294,19 @@ residual echo in data mode         44 to 51 dB below the echo at PAM-4, and at P
 ================================== ===================================================
 
 The table's runs leave out step 0 of the bring-up. Without it a port whose
-samples peak near full scale clips after a 3 dB rise, its clipped blocks give
-no gradient and no loop update, and their own errors stay in the MSE for as
-long as the level stays up. The test loops put echo and far end together at a
-peak of 0.9 of full scale, and on the 300 m loop at PAM-4 about 6% of the
-blocks clip after the rise (1,240 to 1,248 of 20,480). The table's figure for
-that case comes from the first 4,096-block mean within 1 dB, while the mean
-over the last 10,240 blocks of the run stays 1.5 to 1.7 dB above the level
-before the step. AFE_GAIN_ON in step 3 does not help, because the compensation
-scales every sample back to the gain at enable, where it lies past full scale
-as before (``loop_run --afe-gain=0,15`` clips 1,244 blocks against 1,240), so
-AFE_GAIN_ON stays off in step 3.
+samples peak near full scale clips after a 3 dB rise, its clipped blocks and
+the six held after each give no gradient and no loop update, and their own
+errors stay in the MSE for as long as the level stays up. The test loops put
+echo and far end together at a peak of 0.9 of full scale, and on the 300 m loop
+at PAM-4 about 6% of the blocks hold a clipped sample after the rise (1,240 to
+1,248 of 20,480 with ``--clip-hold=0``), so with the hold 7,176 to 7,213 blocks
+(35%) are clipped. The table's figure for that case comes from the first
+4,096-block mean within 1 dB, while the mean over the last 10,240 blocks of the
+run stays 1.7 to 1.8 dB above the level before the step. AFE_GAIN_ON in step 3
+does not help, because the compensation scales every sample back to the gain at
+enable, where it lies past full scale as before (``loop_run --afe-gain=0,15``
+clips 7,213 blocks with 8 feedback taps, as many as without it), so AFE_GAIN_ON
+stays off in step 3.
 
 Step 0 removes the clipping. ``make loop-run LOOP_LIST=level`` runs the level
 steps of 3 dB on all five loops at PAM-4, 8, 16 and 32 with 0, 8 and 16
@@ -1316,10 +1318,10 @@ after the rise:
 PAM       Clipped blocks   With step 0   MSE, without     With step 0    AFE steps
           without step 0                 step 0
 ========= ================ ============= ================ ============== ==========
-PAM-4     1,240 to 1,248   none          +1.5 to +1.7 dB  +0.6 to +0.9   -2
-PAM-8     275 to 276       none          +0.5             +0.3 to +0.4   -1
-PAM-16    80 to 82         none          +1.1             +1.0 to +1.1   -1
-PAM-32    33 to 36         none          +1.0 to +1.1     +1.1 to +1.2   -1
+PAM-4     7,176 to 7,213   none          +1.7 to +1.8 dB  +0.6 to +0.9   -2
+PAM-8     1,836            none          +0.5             +0.3 to +0.4   -1
+PAM-16    556 to 564       none          +1.1 to +1.2     +1.0 to +1.1   -1
+PAM-32    231 to 245       none          +1.1 to +1.2     +1.1 to +1.2   -1
 ========= ================ ============= ================ ============== ==========
 
 The MSE columns compare the last 10,240 blocks after the rise with the last
@@ -1501,22 +1503,99 @@ bit-exact model and the RTL have not been run with C = 2^23 - 1.
 Clipping burst in data mode
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
+A burst of clipped samples does most of its harm after it ends. The blocks
+that follow it are clean, but their equalizer windows (Nff - 1 = 23 symbols at
+Nff = 24) and feedback decisions still hold the burst, so their errors are
+tens to thousands of level². The engine therefore holds the CLIP mark for the
+six blocks after a block with a clipped sample (AFE gain compensation), and
+those blocks give no gradient, no loop update and no phase command. Six covers
+ceil((Nff - 1) / 8) for every Nff up to 48, because the AFE interface does not
+know the port's Nff. A port with a short equalizer gives up a few more blocks
+of gradient than it needs (design review L-33).
+
+After a clipping burst in data mode the MSE is back within 1 dB within 64
+blocks of the burst's end, with no decision error after the held blocks. This
+holds at PAM-4 on the 300 m, 1,200 m and 2 km loops and at PAM-8 on the 300 m
+and 1,200 m loops, for a port brought up as above (step 0 included).
+
 ``loop_run --burst=N,6`` adds twice full scale, with a random sign, to every
 sample of N blocks after 20,480 blocks of data mode, so every sample of the
 burst clips. ``make loop-run LOOP_LIST=burst`` runs bursts of 1 and 8 blocks
-on every loop, PAM order and feedback length. The recovery counts blocks from
-the end of the burst to the first block from which the mean MSE of the next 16
-blocks is within 1 dB of the mean of the 4,096 blocks before the burst.
+on every loop, PAM order and feedback length, with and without step 0, once
+with the hold and once without it (``--clip-hold=0``). The recovery counts
+blocks from the end of the burst to the first block from which the mean MSE of
+the next 16 blocks is within 1 dB of the mean of the 4,096 blocks before the
+burst. The decision errors are counted against the far-end symbols up to 20,480
+blocks from the start of the burst, and those before it over the 20,480 blocks
+of steady data mode. With step 0, seed 1, 0, 8 and 16 feedback taps and both
+burst lengths the runs gave:
 
-The burst's own blocks are clipped and change nothing. The next three blocks
-are not, although their equalizer windows (Nff - 1 = 23 symbols) and feedback
-decisions still hold the burst. Their errors are tens to thousands of level²,
-and each adapts all three filters and updates the AGC and the timing loop
-once. Where g is large the AGC's shift is small, and one such block on the
-2 km loop at PAM-4 pulled g from 22,000 to 6,400. The decisions then went
-wrong, and the timing loop made 15 phase steps in the next 128 blocks. At
-PAM-4, with step 0, over 0, 8 and 16 feedback taps and bursts of 1 and 8
-blocks:
+========= ======= ============== ========== ==================== ==================
+Loop      PAM     Recovery       Errors in  Errors after the     Errors before
+                  (blocks)       the held   held blocks          the burst
+                                 blocks
+========= ======= ============== ========== ==================== ==================
+300 m     PAM-4   1              2 to 3     none                 none
+300 m     PAM-8   1              2 to 3     none                 none
+300 m     PAM-16  1 to 80        3 to 4     0 or 1               none
+300 m     PAM-32  1              4          1,420 to 1,504       1,769 to 1,865
+1,200 m   PAM-4   2 to 38        3 to 5     none                 none
+1,200 m   PAM-8   2              3 to 9     none                 none
+1,200 m   PAM-16  3 to 94        8 to 11    0 or 1               none
+1,200 m   PAM-32  1 to 2         23 to 34   58,478 to 63,621     61,337 to 66,920
+2 km      PAM-4   3              9 to 15    none                 none
+2 km      PAM-8   3 to 73        15 to 18   21 to 53             40 to 81
+2 km      PAM-16  3              31 to 36   70,397 to 83,732     77,673 to 98,057
+2 km      PAM-32  3 to 10        40 to 42   117,531 to 124,114   124,841 to 130,830
+3.5 km    PAM-4   3              5 to 12    none                 none
+3.5 km    PAM-8   1 to 2         11 to 13   3 to 10              2 to 15
+3.5 km    PAM-16  1 to 2         12 to 18   3,859 to 5,560       5,902 to 9,397
+3.5 km    PAM-32  1 to 21        30 to 36   66,979 to 107,248    76,334 to 116,763
+6 km      PAM-4   1 to 48        3 to 6     none                 none
+6 km      PAM-8   1 to 2         3 to 5     none                 0 or 1
+6 km      PAM-16  1 to 1,077     5 to 11    1,713 to 2,930       6,996 to 10,906
+6 km      PAM-32  1 to 2         5 to 32    60,270 to 66,453     73,454 to 80,168
+========= ======= ============== ========== ==================== ==================
+
+At PAM-4 the decision errors after the burst all fall in the first three held
+blocks, most of them in the first. Where steady data mode already makes
+errors, the port makes about as many after the burst as before it, and its
+recovery means little. PAM-8 on the 6 km loop met the figure, but its steady
+data mode makes an error in some runs, so the figure leaves it out. PAM-16 on
+the 300 m and 1,200 m loops came back within 94 blocks, and 2 of its 12 runs
+made one decision error, 4,733 and 9,355 blocks after the burst.
+
+The list also runs PAM-4 on every loop with seeds 1 to 4, each run once more
+with the burst off (``--burst=N,off``), which draws the same symbols and noise
+and adds nothing. The recovery of that run shows how long the 16-block mean
+takes to come within 1 dB when nothing has happened. Over 0, 8 and 16 feedback
+taps and both burst lengths (24 runs a loop):
+
+========= ============== ============== =============================
+Loop      Recovery       Burst off      Errors after the held blocks
+========= ============== ============== =============================
+300 m     1 to 14        0              none
+1,200 m   2 to 38        0 to 70        none
+2 km      2 to 3         0              none
+3.5 km    2 to 424       0 to 423       none
+6 km      1 to 462       0 to 471       none
+========= ============== ============== =============================
+
+On the 3.5 km and 6 km loops the 16-block MSE wanders by more than 1 dB on
+its own (their 4,096-block means of steady data mode already vary by up to
+3.1 dB), and 4 of the 24 runs on each loop took 182 to 462 blocks, as long as
+the same runs with the burst off, give or take 55 blocks. The figure therefore
+leaves these loops out, although no run on them made a decision error after
+the held blocks. On the 1,200 m loop the runs with the burst off took 64 and
+70 blocks in 2 of 24 runs, so a test of the figure on that loop should look at
+the run with the burst off when it misses.
+
+Without the hold (``--clip-hold=0``) the blocks after the burst adapt all
+three filters and update the AGC and the timing loop once each. Where g is
+large the AGC's shift is small, and one such block on the 2 km loop at PAM-4
+pulled g from 22,000 to 6,400. The decisions then went wrong, and the timing
+loop made 15 phase steps in the next 128 blocks. At PAM-4, with step 0, seed 1,
+over 0, 8 and 16 feedback taps and bursts of 1 and 8 blocks:
 
 ========= =============================== ==================================
 Loop      Recovery                        Decision errors after the burst
@@ -1530,27 +1609,10 @@ Loop      Recovery                        Decision errors after the burst
 6 km      919 to 2,259 blocks             1,732 to 2,958
 ========= =============================== ==================================
 
-The 300 m loop recovers within one block without step 0, where g is 1.4
-times smaller. PAM-8 on the 2 km and 3.5 km loops loses its decisions too, and
-PAM-16 on the 1,200 m loop takes up to 11,819 blocks. So the engine as
-specified has no bound on the recovery from a clipping burst in data mode.
-
-The engine therefore holds the CLIP mark for the six blocks after a block
-with a clipped sample (AFE gain compensation), with no gradient, no loop
-update and no phase command. The runner takes the hold length as
-``loop_run --clip-hold=H``. With H = 3, the blocks whose windows
-hold the burst at Nff = 24, 26 of the 30 PAM-4 runs recovered within 1 to 3
-blocks, the other four within 25 to 73 (1,200 m loop without feedback taps
-and 6 km loop with 8), and in every run the 256-block mean was within 1 dB
-from block 1 or 2. The decision errors after the burst (2 to 15 a run) all
-fell in the three held blocks. PAM-8 on the 300 m, 1,200 m and 6 km loops did
-the same, and PAM-16 on the 300 m and 1,200 m loops recovered within 95
-blocks with one later error in 2 of 12 runs. Holding only the loops, or only
-the gradients, was not enough (on the 2 km loop the lock was lost, or took
-1,105 blocks and 1,840 errors). The engine's hold is six blocks, which covers
-ceil((Nff - 1) / 8) for every Nff up to 48, because the AFE interface does not
-know the port's Nff. A port with a short equalizer gives up a few more blocks
-of gradient than it needs (design review L-33).
+PAM-8 on the 2 km and 3.5 km loops lost its decisions too, and PAM-16 on the
+1,200 m loop took up to 11,819 blocks. Holding only the loops, or only the
+gradients, was not enough (on the 2 km loop the lock was lost, or took 1,105
+blocks and 1,840 errors).
 
 PAM orders by loop and SNR
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -69,12 +69,21 @@ A dropped block enters the history, stores zero decisions and errors with the
 dropped mark, counts for the block number and the gear offset, sets the overrun
 flag and leaves the pool alone.
 
+The CLIP hold is kept as a count of blocks still to be held. A block with a
+clipped sample of its own sets it to six, and any other block is clipped while
+the count is above zero and counts it down. Dropped blocks take part exactly
+as processed ones do, an enable clears the count with the rest of the port, and
+a new configuration keeps it. A held block is clipped in every respect, so it
+carries TUSER bit 4, sets the clip flag, marks the next slot for no gradient,
+passes CLIP to the loops and the monitors, and may step the AFE gain down but
+not up.
+
 The model also fixes a few points that the specification leaves open:
 
 * A clamped echo estimate sets both the port's saturation flag and the beat's
   saturation bit.
-* A block that holds a full-scale sample sets the clip flag whether it is
-  processed or dropped.
+* A dropped block that is clipped, by its own samples or by the hold, carries
+  CLIP in its marks beside the dropped mark.
 * The gear offset is kept as a count of blocks since the last step, and it steps
   when the count reaches the interval. A new configuration with a shorter
   interval therefore steps at the next block boundary if the count already
@@ -143,7 +152,10 @@ The double model simulates one port in its own structure
 echo taps in full scale per level, equalizer taps as plain gains with a unit
 cursor of 1.0, feedback taps in levels per level. It takes the same 16-bit
 receive codes and transmit levels as the bit-exact model, and it has the same
-rules for enable, new configuration, drops and clipped blocks. Each update adds
+rules for enable, new configuration, drops and clipped blocks, the CLIP hold
+included. The hold length is the port's ``clip_hold``, which
+``cec_double_reset`` sets to ``CEC_DOUBLE_CLIP_HOLD`` (6), and a caller can
+change it after the reset (0 gives no hold). Each update adds
 2^-step times the gradient, scaled by the same power of two that the stored word
 formats imply, so both models run with the same steps.
 
@@ -158,7 +170,8 @@ window it applies as the bit-exact model does. It keeps EDGE and CLAMP, and
 ================================ ======================================================
 Function                         Use
 ================================ ======================================================
-``cec_double_reset``             clears the port, coefficients included
+``cec_double_reset``             clears the port, coefficients included, and sets the
+                                 hold length to six
 ``cec_double_configure``         same rules as ``cec_model_configure``
 ``cec_double_block``             one block: decisions and soft values, with z and the
                                  estimate left in ``last_z`` and ``last_est``
@@ -179,19 +192,23 @@ uses the previous block's errors), the slots that apply no gradient, re-enable,
 a feedback tap in data mode, saturation flags, the gear offset and the monitors
 (block powers, rounding and clamping of the averages, the far-end mark on both
 sides of its threshold, clipped and restarting blocks, and the convergence
-count and flag), symbol -1 and the gain hold-off after runs of 1 to 33
+count and flag), the CLIP hold (a clipped block and eight clean ones, a second
+clip three blocks on, a clean and a clipped dropped block, an enable and a new
+configuration inside the hold, and the AGC, the MSE average and the AFE gain
+step through it), symbol -1 and the gain hold-off after runs of 1 to 33
 dropped blocks, the hysteresis of the phase accumulator after a command, the
 phase window (refusals later and earlier at the edge, a command back towards
 CENTER, the offset from CENTER taken modulo 2^16 on both sides of the wrap,
 WINDOW = 0, and EDGE and the LOCK flag block by block), the AGC's CLAMP at both
 ends of g, on 2^18 - 1 exactly and with AGC_ON clear, a new run clearing EDGE
 and CLAMP (also after a dropped block 0), and the equalizer taps that REF and
-HOLD keep in each mode.
+HOLD keep in each mode. The double model's hold is checked on three of the
+same sequences and at length 0.
 Six small random cases then run both models side by side for
 400 blocks, and the z difference over the second half must stay 30 dB below the
 receive power. In data mode the decisions must agree on 99% of the symbols.
 
-The last run of ``make model-test`` gave 839 passed and 0 failed.
+The last run of ``make model-test`` gave 881 passed and 0 failed.
 
 Echo training run
 -----------------
@@ -330,19 +347,21 @@ Option                   Effect
 ``--burst=N[,DB]``       N blocks with DB over full scale (6 unless given)
                          added after 20,480 data blocks, in place of a step,
                          and the recovery of the MSE and the decision errors
-                         after them
-``--clip-hold=H``        the H blocks after a clipped block count as clipped
-                         too, a rule that the engine does not have
+                         after them. ``--burst=N,off`` adds nothing but keeps
+                         the same symbols and noise, as a reference run.
+``--clip-hold=H``        length of the CLIP hold, 6 (the engine's) unless
+                         given, and 0 for no hold
 ======================== =====================================================
 
 ``make loop-run`` takes a list in ``LOOP_LIST``. The default list, ``steps``,
 is the run described above (180 cases, three minutes on one core). ``level``
 runs the level steps of 3 dB at PAM-4 to PAM-32 without step 0 and with 64 and
 256 quiet blocks, ``burst`` runs bursts of 1 and 8 blocks without step 0 and
-with it, with and without ``--clip-hold=3``, ``gain`` runs every case without a
-step at both cursors, and ``snr`` runs every case with step 0 and the cursor
-rule at SNRs of 25 to 40 dB and at the default noise. They take half a minute
-(``gain``) to three minutes each.
+with it, with the hold and with ``--clip-hold=0``, and adds PAM-4 on every
+loop with seeds 1 to 4, with the burst on and off. ``gain`` runs every case
+without a step at both cursors, and ``snr`` runs every case with step 0 and the
+cursor rule at SNRs of 25 to 40 dB and at the default noise. They take half a
+minute (``gain``) to four minutes (``burst``) each.
 
 The MSE figure after a step is the first block from which the mean over the
 next 4,096 blocks is at most 1 dB above the mean of the 4,096 blocks before

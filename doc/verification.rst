@@ -1301,7 +1301,8 @@ The plant applies the AFE commands that it takes from the command lines. The
 loop checks compare every command taken with the model's command for that
 symbol, check that gain steps of a port are at least 24 symbols apart (the
 hold-off of two blocks), and work out each block's clip from the bus samples
-and the AFE's gain position since the enable, against TUSER bit 4. The residual
+and the AFE's gain position since the enable, with the hold of six blocks
+counted over dropped blocks too, against TUSER bit 4. The residual
 echo of the loop tests is the plant's echo, scaled by the compensation, minus
 the model's echo estimate. The figure with sample rounding uses the
 compensated bus sample minus the plant's far-end and noise part instead. With
