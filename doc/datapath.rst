@@ -1513,10 +1513,13 @@ ceil((Nff - 1) / 8) for every Nff up to 48, because the AFE interface does not
 know the port's Nff. A port with a short equalizer gives up a few more blocks
 of gradient than it needs (design review L-33).
 
-After a clipping burst in data mode the MSE is back within 1 dB within 64
+After a clipping burst in data mode the MSE is back within 1 dB within 128
 blocks of the burst's end, with no decision error after the held blocks. This
 holds at PAM-4 on the 300 m, 1,200 m and 2 km loops and at PAM-8 on the 300 m
-and 1,200 m loops, for a port brought up as above (step 0 included).
+and 1,200 m loops, for a port brought up as above (step 0 included). The runs
+below came back within 73 blocks on these loops, and the figure leaves room
+for the 16-block mean's own wander, which took up to 70 blocks on the 1,200 m
+loop with no burst at all.
 
 ``loop_run --burst=N,6`` adds twice full scale, with a random sign, to every
 sample of N blocks after 20,480 blocks of data mode, so every sample of the

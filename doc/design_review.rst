@@ -656,13 +656,15 @@ it. A fix marked open is named but not yet made.
        decisions after every 8-block burst, and the 1,200 m and 6 km loops
        took 646 to 2,582 blocks to come back within 1 dB.
      - high
-     - Open. In ``loop_run --clip-hold=3``, which treats the three blocks
-       after a clipped block as clipped, every PAM-4 run was back within
-       1 dB within 73 blocks (within 3 in 26 of 30 runs) with no decision
-       error after the held blocks. The rule would mark CLIP on the next
-       ceil((Nff - 1) / 8) blocks, which changes the RTL and both C models.
-     - ``make loop-run LOOP_LIST=burst`` (double model). No RTL test runs a
-       clipping burst in data mode.
+     - The AFE interface holds the CLIP mark for the six blocks after a
+       block with a clipped sample, which covers the equalizer window of any
+       Nff, so those blocks give no gradient and no loop update. With the
+       hold the MSE is back within 1 dB within 128 blocks at PAM-4 on the
+       300 m, 1,200 m and 2 km loops and at PAM-8 on the 300 m and 1,200 m
+       loops, with no decision error after the held blocks.
+     - ``make loop-run LOOP_LIST=burst`` (double model); ``make
+       unit-afe_if`` (hold cases); ``make top-clipdata`` (a burst in data
+       mode, bit-exact)
    * - A-1
      - The scheduler's block counters sit in a 48 x 34 table that is written
        in the cycle after the issue decision. A stop of the port one, two,
