@@ -1,12 +1,13 @@
 // Coefficient store
 //
 // The pool sits in 16 single-port banks, word A in bank A mod 16 at address A >> 4,
-// so a row fills one half of the banks. Row reads and write-backs are registered on
-// the way in and reach the banks one cycle later, and the odd write-back delay keeps
-// them in opposite halves. A pool access from APB takes its bank in the first cycle
-// that bank is idle, answers through a register two cycles later, and asks the scheduler
-// for a gap when it has waited too long. After reset every bank is cleared in parallel
-// before anything else is served.
+// so a row fills one half of the banks. Row reads, write-backs and pool requests are
+// registered on the way in, so no bank pin is driven from a port, and the odd
+// write-back delay keeps reads and write-backs in opposite halves. A pool access from
+// APB takes its bank in the first cycle after its arrival that the bank is idle,
+// answers through a register two cycles later, and asks the scheduler for a gap when
+// it has waited too long. After reset every bank is cleared in parallel before
+// anything else is served.
 `include "cec_defs.vh"
 
 module cec_coef_store (
@@ -142,18 +143,49 @@ module cec_coef_store (
   assign bank_busy = bank_read | bank_write | bank_clear;
 
   // Pool access
-  // The request stays valid until its response, so the two served stages keep it from
-  // being served twice.
-  reg               pool_served_reg;
-  reg               pool_resp_valid_reg;
-  reg  [ SEL_W-1:0] pool_bank_reg;
-  reg  [WORD_W-1:0] pool_rdata_reg;
-  reg  [WAIT_W-1:0] wait_count_reg;
+  reg                        pool_served_reg;
+  reg                        pool_resp_valid_reg;
+  reg [           SEL_W-1:0] pool_bank_reg;
+  reg [          WORD_W-1:0] pool_rdata_reg;
+  reg [          WAIT_W-1:0] wait_count_reg;
 
-  wire [ SEL_W-1:0] pool_bank = pool_req_addr[SEL_W-1:0];
-  wire              pool_pending = pool_req_valid && !pool_served_reg && !pool_resp_valid_reg;
-  wire              pool_serve = pool_pending && clear_done && !bank_busy[pool_bank];
-  wire              pool_waiting = pool_pending && clear_done && !pool_serve;
+  // Pool request register
+  // Control holds the request through its response cycle, so the copy taken in that
+  // cycle is dropped. With the two served stages this keeps a request from being served
+  // twice.
+  reg                        pool_valid_reg;
+  reg                        pool_write_reg;
+  reg [`CEC_POOL_ADDR_W-1:0] pool_addr_reg;
+  reg [          WORD_W-1:0] pool_wdata_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      pool_valid_reg <= 1'b0;
+      pool_write_reg <= 1'b0;
+      pool_addr_reg  <= {`CEC_POOL_ADDR_W{1'b0}};
+    end else begin
+      pool_valid_reg <= pool_req_valid && !pool_resp_valid_reg;
+      if (pool_req_valid) begin
+        pool_write_reg <= pool_req_write;
+        pool_addr_reg  <= pool_req_addr;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pool_req_valid) begin
+      pool_wdata_reg <= pool_req_wdata;
+    end
+  end
+
+  // Serve decision
+  // The arrival cycle, before the copy is valid, already counts as waiting, so the gap
+  // request and the bound of the access are those of an unregistered request.
+  wire [SEL_W-1:0] pool_bank = pool_addr_reg[SEL_W-1:0];
+  wire             pool_pending = pool_valid_reg && !pool_served_reg && !pool_resp_valid_reg;
+  wire             pool_arriving = pool_req_valid && !pool_valid_reg;
+  wire             pool_serve = pool_pending && clear_done && !bank_busy[pool_bank];
+  wire             pool_waiting = clear_done && ((pool_pending && !pool_serve) || pool_arriving);
 
   assign bank_pool = pool_serve ? ({{BANKS - 1{1'b0}}, 1'b1} << pool_bank) : {BANKS{1'b0}};
 
@@ -202,7 +234,7 @@ module cec_coef_store (
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
       wire [WORD_W-1:0] engine_word = wb_words_reg[(bank%HALF_BANKS)*WORD_W+:WORD_W];
       wire bank_en = bank_clear[bank] || bank_read[bank] || bank_write[bank] || bank_pool[bank];
-      wire bank_we = bank_clear[bank] || bank_write[bank] || (bank_pool[bank] && pool_req_write);
+      wire bank_we = bank_clear[bank] || bank_write[bank] || (bank_pool[bank] && pool_write_reg);
       reg [BANK_AW-1:0] bank_addr;
       reg [WORD_W-1:0] bank_wdata;
 
@@ -217,8 +249,8 @@ module cec_coef_store (
           bank_addr  = read_addr[`CEC_POOL_ADDR_W-1:SEL_W];
           bank_wdata = engine_word;
         end else begin
-          bank_addr  = pool_req_addr[`CEC_POOL_ADDR_W-1:SEL_W];
-          bank_wdata = pool_req_wdata;
+          bank_addr  = pool_addr_reg[`CEC_POOL_ADDR_W-1:SEL_W];
+          bank_wdata = pool_wdata_reg;
         end
       end
 

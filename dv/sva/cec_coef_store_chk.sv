@@ -214,6 +214,32 @@ module cec_coef_store_chk (
   assert property (@(posedge clk) disable iff (rst) pool_resp_valid |-> pool_req_valid)
   else $error("pool response without a request");
 
+  // Pool service from the registered request
+  // A request is served once, never in its arrival cycle, and on the bank of its address.
+  logic pool_done_reg;
+
+  always_ff @(posedge clk) begin
+    if (rst || pool_resp_valid) begin
+      pool_done_reg <= 1'b0;
+    end else if (bank_pool != '0) begin
+      pool_done_reg <= 1'b1;
+    end
+  end
+
+  a_pool_once :
+  assert property (@(posedge clk) disable iff (rst)
+      (bank_pool != '0) |-> pool_req_valid && !pool_done_reg && !pool_resp_valid)
+  else $error("pool request served twice or without a request");
+
+  a_pool_registered :
+  assert property (@(posedge clk) disable iff (rst) (bank_pool != '0) |-> $past(pool_req_valid))
+  else $error("pool request served in its arrival cycle");
+
+  a_pool_bank :
+  assert property (@(posedge clk) disable iff (rst)
+      (bank_pool != '0) |-> bank_pool == (`CEC_NUM_BANKS'(1) << pool_req_addr[`CEC_BANK_SEL_W-1:0]))
+  else $error("pool request served on bank %h for address %0d", bank_pool, pool_req_addr);
+
   a_pool_resp_pulse :
   assert property (@(posedge clk) disable iff (rst) pool_resp_valid |=> !pool_resp_valid)
   else $error("pool response longer than one cycle");

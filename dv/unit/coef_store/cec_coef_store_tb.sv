@@ -13,6 +13,7 @@ module cec_coef_store_tb;
   localparam int ROW_LAT = `CEC_ROW_LAT;
   localparam int CLEAR_CYCLES = `CEC_BANK_DEPTH;
   localparam int POOL_WAIT_MAX = 600;  // Interface, APB4: pool access under full load
+  localparam int POOL_WAIT_MIN = 3;  // bank access a cycle after the request, answer two later
   localparam int RING = 128;
   localparam int WATCHDOG = 400_000;
   localparam int NORMAL_SLOTS = 4000;
@@ -141,6 +142,9 @@ module cec_coef_store_tb;
   int gaps_served = 0;
   int gap_pending_acks = 0;
   int pool_wait_worst = 0;
+  int pool_wait_least = 1 << 30;
+  int back_to_back = 0;
+  int last_resp_cycle = -100;
   int clear_cycle_seen = -1;
   int resets = 0;
 
@@ -463,6 +467,11 @@ module cec_coef_store_tb;
       slot_desc = '0;
     end
 
+    // Requests raised in the cycle right after a response
+    if (!rst && pool_active && pool_start == cycle && last_resp_cycle == cycle - 1) begin
+      back_to_back++;
+    end
+
     pool_req_valid = pool_active;
     pool_req_write = pool_write;
     pool_req_addr  = pool_addr[`CEC_POOL_ADDR_W-1:0];
@@ -568,8 +577,12 @@ module cec_coef_store_tb;
         end
         waited = cycle - ((pool_start > CLEAR_CYCLES) ? pool_start : CLEAR_CYCLES);
         if (waited > pool_wait_worst) pool_wait_worst = waited;
+        if (cycle - pool_start < pool_wait_least) pool_wait_least = cycle - pool_start;
         check(waited <= POOL_WAIT_MAX, $sformatf(
               "pool access to %0d waited %0d cycles", pool_addr, waited));
+        check(cycle - pool_start >= POOL_WAIT_MIN, $sformatf(
+              "pool access to %0d answered %0d cycles after its request", pool_addr, cycle - pool_start));
+        last_resp_cycle = cycle;
         if (gap_with_request && cycle - gap_ack_cycle <= 4) begin
           gaps_served++;
           gap_with_request = 1'b0;
@@ -618,6 +631,7 @@ module cec_coef_store_tb;
     forget_traffic();
     for (int a = 0; a < POOL; a++) model[a] = '0;
     clear_cycle_seen = -1;
+    last_resp_cycle = -100;
     first_access = 1'b1;
     resets++;
     rst = 1'b0;
@@ -688,14 +702,17 @@ module cec_coef_store_tb;
 
     check(gaps_served == gap_pending_acks, $sformatf(
           "%0d of %0d gaps served the waiting request", gaps_served, gap_pending_acks));
+    check(pool_wait_least == POOL_WAIT_MIN, $sformatf(
+          "fastest pool access took %0d cycles", pool_wait_least));
+    check(back_to_back > 0, "pool request raised in the cycle after a response");
 
     $display(
         "coef_store: %0d slots (decimation codes %0d/%0d/%0d/%0d), %0d history-only jobs, %0d rows",
         slots_issued, decim_slots[0], decim_slots[1], decim_slots[2], decim_slots[3], hist_jobs,
         rows_checked);
     $display(
-        "coef_store: %0d pool reads, %0d pool writes, worst wait %0d cycles, %0d gaps (%0d served)",
-        pool_reads, pool_writes, pool_wait_worst, gap_acks, gaps_served);
+        "coef_store: %0d pool reads, %0d pool writes, worst wait %0d cycles, fastest %0d, %0d back to back, %0d gaps (%0d served)",
+        pool_reads, pool_writes, pool_wait_worst, pool_wait_least, back_to_back, gap_acks, gaps_served);
     $display("coef_store: %0d resets, %0d cycles", resets, total_cycles);
     $display("coef_store: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "coef_store unit test failed");
