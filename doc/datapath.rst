@@ -78,9 +78,11 @@ Pool word A lives in bank A mod 16 at bank address A >> 4. Row c of a region is
 entirely in banks 0 to 7 (c even) or 8 to 15 (c odd). A row is written back
 exactly WB_DELAY = 13 cycles after it was read. Because WB_DELAY is odd, a
 write-back never uses the half that is read in the same cycle. A pool access
-from APB is served in the first cycle in which its bank is neither read nor
-written. If it has waited 512 cycles, the store raises a gap request and the
-scheduler leaves the next two cycles free of row reads before the next slot.
+from APB is registered in the store and served in the first cycle after its
+arrival in which its bank is neither read nor written, so with an idle bank
+the response comes 3 cycles after the request. If it has waited 512 cycles,
+counting its arrival cycle, the store raises a gap request and the scheduler
+leaves the next two cycles free of row reads before the next slot.
 
 After reset the store writes zero to all 384 addresses of every bank, all banks
 in parallel, and raises clear-done after the last write. Commits and pool

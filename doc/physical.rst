@@ -680,7 +680,8 @@ it now takes one symbol and is placed eight times.
 Timing fixes
 ------------
 
-The fixes below keep every latency at the engine's ports, and no timing
+The fixes below keep every latency at the engine's ports except that of a
+pool access whose bank is idle, which takes one cycle more, and no timing
 exception was added. The only exception in the flow is the false path from
 ``rst`` in the timing script before layout, because the reset net is only
 buffered at placement. The feedback figures come from
@@ -740,6 +741,13 @@ stage's registers after rebuffering.
        write register, and ``fbs_done_valid`` now marks the write itself.
        ``fbs_valid`` stays at t0 + 2.
      - every state macro pin driven from a flop of the unit
+   * - ``pool_req_addr`` into the enables of the coefficient banks through
+       the bank select, -0.480 ns at the slow corner in the layout
+     - The store registers the pool request and decides the serve from the
+       copy. The copy is dropped in the response cycle, because control
+       holds the request through it, and the arrival cycle counts toward the
+       gap timeout, so the bound of the access does not move.
+     - every bank pin driven from a flop of the unit
 
 Layout
 ------
@@ -1120,6 +1128,16 @@ finished. The feedback state unit's extracted layout lost 0.34 ns of hold
 slack at the slow corner and 0.28 ns at the fast corner against the same
 estimate. A like loss here would leave about 0.2 ns at both corners, but
 that was not measured.
+
+A later run, also with the 0.5 ns margin, routed with no DRC violation and
+met hold, but missed setup at the slow corner by 0.480 ns. The path came
+from the input ``pool_req_addr[1]`` (3.125 ns of input delay), through five
+hold delay cells of about 4 ns in all and the bank select, to ``A_REN`` of
+bank 15. Hold repair put those cells there because the input's minimum delay
+of 0.1 ns arrives before the clock tree reaches the macros. The pool request
+is now registered in the store (see Timing fixes). The row reads and
+write-backs were already registered on the way in, so no bank pin is driven
+from a port any more. The fixed RTL has not been laid out yet.
 
 AFE interface
 ^^^^^^^^^^^^^

@@ -408,7 +408,8 @@ unit-coef_store         row sequencer and coefficient store against the testbenc
                         code, random lengths and row counts, pool traffic, the clear over
                         random bank contents with a pool access from the first cycle, every
                         bank busy so that accesses need forced gaps, and a reset in
-                        mid-traffic
+                        mid-traffic; pool requests also come in the cycle right after a
+                        response, and the fastest access must take exactly 3 cycles
 syn-unit-coef_store     the same testbench on the synthesis RAM wrappers and macro models
 unit-adapt              adaptation unit against the update formula of the arithmetic section:
                         back-to-back slots on alternating phases with random descriptors,
@@ -950,7 +951,9 @@ The properties, each with the name it has in the table below:
   are read on the parity of their bank half.
 * Pool bound. A pool access is answered within G + Lmax + 4 cycles of its
   request, where G is the gap timeout and Lmax the longest slot. That is 36
-  cycles at this size and 602 at full size.
+  cycles at this size and 602 at full size. The store registers the request
+  before it reaches a bank, and the bound counts from the cycle in which the
+  request is first valid at the store's port.
 * Frozen and padding words. After the clear, a bank word is written only by a
   pool write to it or by a write-back whose row read gave it the kind of a
   filter that is not frozen in that slot. The kinds are the row sequencer's,
@@ -970,9 +973,9 @@ The properties, each with the name it has in the table below:
 =========================== ================== =========== ================= ========
 Property                    File               Engine      Depth             Time
 =========================== ================== =========== ================= ========
-Bank steering               coef_store_meet    abc pdr     unbounded         45 s
-Pool bound                  coef_store_pool    k-induction unbounded, k = 24 21 s
-Frozen and padding words    coef_store_keep    k-induction unbounded, k = 16 16 s
+Bank steering               coef_store_meet    abc pdr     unbounded         44 s
+Pool bound                  coef_store_pool    k-induction unbounded, k = 24 175 s
+Frozen and padding words    coef_store_keep    k-induction unbounded, k = 16 7 s
 Regions apart               admit_region       k-induction unbounded, k = 16 84 s
 Load sum                    admit_load         BMC         30 cycles         270 s
 Beat order and credits      out_mon            k-induction unbounded, k = 12 5 s
@@ -1010,7 +1013,7 @@ left, a full FIFO and a tracked beat leaving a full FIFO.
 
 As a check of the harnesses, copies of the RTL with a planted fault were run
 through the proof they should break. These are deliberate test bugs, applied
-to copies under ``build/`` only, and none of them passed:
+to copies of the tree only, and none of them passed:
 
 ================ ============================================== =============== ===================
 Copy of          Fault                                          Proof           Result
@@ -1018,6 +1021,8 @@ Copy of          Fault                                          Proof           
 cec_coef_store   write-back steered to the other bank half      coef_store_meet pdr fails
 cec_coef_store   write-back writes all eight words of its half  coef_store_keep induction step fails
 cec_coef_store   gap requested one cycle later                  coef_store_pool induction step fails
+cec_coef_store   arrival cycle of a pool request not counted    coef_store_pool base case fails (wait
+                 toward the gap timeout                                         counter, step 8)
 cec_out_mon      credit_ok with room for seven beats            out_mon         induction step fails
 cec_out_mon      output stage refilled from the RAM on a pop    out_mon         induction step fails
 cec_ctrl_admit   overlap test misses a one-unit overlap         admit_region    induction step fails
@@ -1059,7 +1064,17 @@ The bound of the pool access follows from the store alone. The request waits
 G cycles before it asks for a gap, a slot of up to Lmax cycles may start in
 that cycle, the gap frees every bank once in its two cycles, and the response
 comes two cycles after the bank access. At full size the same sum is 512 + 86
-+ 4 = 602 cycles from request to response. It is an upper bound and not shown
++ 4 = 602 cycles from request to response.
+
+Registering the request did not move this bound. The copy is valid from the
+second cycle of the request, while the banks are freed by a gap no earlier
+than G cycles after it, so a request served in a gap is served in the same
+cycle as before. The store counts the arrival cycle toward the gap timeout
+for this reason, and the copy of the RTL in the table above that leaves the
+arrival cycle out fails the proof. An access whose bank is idle takes one
+cycle more than before (3 cycles from request to response), and a request
+whose bank was idle only in its arrival cycle now waits for the next idle
+cycle or the gap. It is an upper bound and not shown
 to be reached: the longest slots run at decimation code 0, whose row reads
 leave bank cycles free, and a cover of the bound was not reached within 48
 cycles at the small size. The proof therefore neither confirms nor refutes the
@@ -1073,8 +1088,11 @@ divider, whose quotients the commit test compares with the testbench's own
 admission arithmetic.
 
 Times are wall-clock seconds of ``sby -f`` on the shared build machine with
-at most two proofs running. The cover runs took 21 s (store), 22 s
-(admission) and 3 s (output).
+at most two proofs running. The cover runs took 25 s (store), 22 s
+(admission) and 3 s (output). The store's four runs were repeated on the RTL
+with the registered pool request, at a load average of about 15 on eight
+cores with up to three of them at once, and the pool bound took 175 s
+against 21 s before. How much of that is the load was not measured.
 
 Coverage
 --------
