@@ -1330,6 +1330,7 @@ class cec_tb_tests extends cec_tb_env;
       "bringup": test_bringup();
       "longrun": test_longrun();
       "loopstep": test_loopstep();
+      "clipdata": test_clipdata();
       "freezeall": test_freezeall();
       default: begin
         $display("FAIL %s seed %0d: no such test", name, seed);

@@ -328,7 +328,7 @@
 
   // Step 1: data mode, own transmitter silent, far end on, the equalizer learning with the loops off
   task bring_enable(input int index, input int loop_id, input int period, input int pam, input int nfb,
-                    input int base, input int at_phase);
+                    input int base, input int at_phase, input bit start_afe = 1);
     cec_cfg_t cfg;
     int gain;
     bring_loop[index] = loop_id;
@@ -342,7 +342,7 @@
     bring_cfg[index] = cfg;
     load_reference_cursor(cfg);
     ff_locate(index, cfg);
-    enable_port(index, cfg);
+    enable_port(index, cfg, start_afe);
     bring_stage_block[index][STAGE_EQUALIZER] = 0;
     $display("[%0d] bringup: port %0d loop %0d PAM-%0d Nfb %0d at phase %0d, far-end SNR %.1f dB, GAIN %0d, ff step %0d, fb step %0d, AGC step %0d",
              vif.cycle, index, loop_id, 4 << pam, nfb, at_phase, farend_snr_db(index), gain, cfg.ff_start,
@@ -643,4 +643,297 @@
             STEP_PHASE_BLOCKS, want));
       loop_status_compare(p);
     end
+  endtask
+
+  // Clipping burst in data mode
+  localparam int CLIP_BURST_BLOCKS = 8;
+  localparam real CLIP_FAREND_LEVEL = 8.0;
+  localparam int CLIP_LEAD_BLOCKS = 512;
+  localparam int CLIP_WINDOW = 128;
+  localparam int CLIP_RECOVERY_BLOCKS = 256;
+  localparam real CLIP_RETURN_DB = 1.0;
+  localparam int CLIP_STREAM = 700;
+
+  // MSE status words of both ports, read over APB after each block, by the last block traced before the read
+  bit [31:0] clip_mse_read[2][int];
+
+  function real clip_read_db(int port, int first, int last, output int count);
+    real sum;
+    sum   = 0.0;
+    count = 0;
+    for (int b = first; b <= last; b++) begin
+      if (!clip_mse_read[port].exists(b)) continue;
+      sum += real'(clip_mse_read[port][b]);
+      count++;
+    end
+    return (count == 0) ? -999.0 : to_db(sum / real'(count) / 67108864.0);
+  endfunction
+
+  // MSE of port 0 over the window from block first less that of its twin, from the beats or the status reads
+  function real clip_excess_db(int first, bit from_reads);
+    int count;
+    if (from_reads)
+      return clip_read_db(0, first, first + CLIP_WINDOW - 1, count) - clip_read_db(1, first, first + CLIP_WINDOW - 1, count);
+    return mse_db(0, first, first + CLIP_WINDOW - 1) - mse_db(1, first, first + CLIP_WINDOW - 1);
+  endfunction
+
+  // First block whose window lies within the margin of the twin's, or -1
+  function int clip_return_block(int first, int last, bit from_reads);
+    for (int b = first; b + CLIP_WINDOW - 1 <= last; b++) if (clip_excess_db(b, from_reads) <= CLIP_RETURN_DB) return b;
+    return -1;
+  endfunction
+
+  // Region words of the model and the largest change of each kind, in dB of the kind's largest word
+  function void clip_region(cec_cfg_t cfg, output int words[8 * 43]);
+    for (int i = 0; i < 8 * 43; i++)
+      words[i] = (i < 8 * cfg_rows(cfg)) ? int'($signed(24'(cec_model_pool_read(cfg.base + i)))) : 0;
+  endfunction
+
+  function void clip_moved(cec_cfg_t cfg, int old_words[8 * 43], int new_words[8 * 43], output real moved[4]);
+    int kind[8 * 43];
+    real change[4];
+    real largest[4];
+    region_kinds(cfg, kind);
+    for (int k = 0; k < 4; k++) begin
+      change[k]  = 0.0;
+      largest[k] = 0.0;
+    end
+    for (int i = 0; i < 8 * cfg_rows(cfg); i++) begin
+      int k;
+      k = (kind[i] == 4) ? 2 : kind[i];
+      if (k < 1 || k > 3) continue;
+      if (magnitude(real'(new_words[i] - old_words[i])) > change[k])
+        change[k] = magnitude(real'(new_words[i] - old_words[i]));
+      if (magnitude(real'(old_words[i])) > largest[k]) largest[k] = magnitude(real'(old_words[i]));
+    end
+    for (int k = 0; k < 4; k++)
+      moved[k] = (change[k] <= 0.0 || largest[k] <= 0.0) ? -999.0 : 20.0 * $log10(change[k] / largest[k]);
+  endfunction
+
+  // Commits one step on both ports within the same block of each, so that they stay exact twins
+  task clip_stage(input int stage, input cec_cfg_t cfg[2], input bit silent, input bit farend);
+    int reason[2];
+    int block[2];
+    for (int p = 0; p < 2; p++) write_shadow(p, cfg[p]);
+    commit(0, cfg[0], reason[0], -1, 1, 1);
+    commit(1, cfg[1], reason[1], -1, 0, 1);
+    for (int p = 0; p < 2; p++) begin
+      check(reason[p] == REASON_NONE, "bringup", $sformatf("port %0d step %0d refused with %0d", p, stage + 1,
+            reason[p]));
+      block[p] = sb_events_block(p);
+    end
+    check(block[0] == block[1], "stimulus", $sformatf("step %0d starts with block %0d on port 0 and %0d on port 1",
+          stage + 1, block[0], block[1]));
+    for (int p = 0; p < 2; p++) begin
+      plant.port_switch(p, sb_epoch_start(p) + 8 * block[p], silent, farend);
+      bring_stage_block[p][stage] = block[p];
+      bring_cfg[p] = cfg[p];
+    end
+    for (int p = 0; p < 2; p++) settle(p);
+  endtask
+
+  // The long run's bring-up on two ports with the same line, symbols and noise, started in the same frame
+  task clip_bring_up();
+    cec_cfg_t cfg[2];
+    bit [31:0] word;
+    longint start;
+    for (int p = 0; p < 2; p++) begin
+      bring_enable(p, LOOP_MEDIUM, 1024, 0, 8, p * cfg_reserve(make_cfg(1024, ECHO_TAPS, 24, 8, 0, 2, 0, 1, 0)), 2, 0);
+      plant.port_reseed(p, CLIP_STREAM);
+    end
+    start = (vif.cycle / 48 + 2) * 48;
+    for (int p = 0; p < 2; p++) plant.port_start(p, 1024, 0, start);
+    run_stage(2, equalizer_blocks);
+
+    for (int p = 0; p < 2; p++) begin
+      bring_phase_end[p] = loops.phase_position(p, loops.trace[p].size() - 1);
+      cfg[p] = train_cfg(bring_cfg[p]);
+    end
+    clip_stage(STAGE_TRAIN, cfg, 0, 0);
+    train_fixed(2);
+    for (int p = 0; p < 2; p++) train_check(p);
+
+    for (int p = 0; p < 2; p++) begin
+      read_status_word(p, 'h00, word);
+      bring_live_gain[p] = int'(word[17:0]);
+      cfg[p] = data_cfg(bring_cfg[p], bring_cfg[p].ff_start, bring_live_gain[p]);
+    end
+    clip_stage(STAGE_DATA, cfg, 0, 1);
+  endtask
+
+  // clipdata: two ports brought up as in the long run, with the same line and symbols. In steady data mode the
+  // far end of port 0 is eight times too loud for eight blocks, which clips every one of them, and port 1 shows
+  // the level that port 0 would have held without the burst.
+  task test_clipdata();
+    int data_start;
+    int burst;
+    int burst_end;
+    int lead;
+    int tail;
+    int last;
+    int at;
+    int words_before[8 * 43];
+    int words_after[8 * 43];
+    real moved[4];
+    bit restore_due;
+    bit flag_read[2];
+    bit flag_seen[2];
+    bit region_read[2];
+    bit [31:0] word;
+    int twin_differ;
+    int marks_wrong;
+    int clipped;
+    int count_first;
+    int count_second;
+    int errors_before;
+    int symbols_before;
+    int errors_between;
+    int symbols_between;
+    int errors_after;
+    int symbols_after;
+    int back;
+    int back_read;
+    int from;
+    real before_db;
+    real after_db;
+    real twin_db;
+    real excess_db;
+    real excess_read_db;
+    real peak_db;
+    bring_counts(1024, 1536);
+    lead = CLIP_LEAD_BLOCKS;
+    tail = CLIP_RECOVERY_BLOCKS + CLIP_WINDOW;
+    void'($value$plusargs("clip_lead=%d", lead));
+    void'($value$plusargs("clip_tail=%d", tail));
+    if (lead < converge_blocks + CLIP_WINDOW) lead = converge_blocks + CLIP_WINDOW;
+    if (tail < CLIP_RECOVERY_BLOCKS + CLIP_WINDOW) tail = CLIP_RECOVERY_BLOCKS + CLIP_WINDOW;
+    watchdog_limit = longint'(equalizer_blocks + train_blocks + lead + CLIP_BURST_BLOCKS + tail) * 600 + 2_000_000;
+    wait_ready();
+    mon_check = 1;
+    sink_ready_percent = 90;
+    clip_bring_up();
+    data_start = bring_stage_block[0][STAGE_DATA];
+    burst = data_start + lead;
+    burst_end = burst + CLIP_BURST_BLOCKS;
+    last = burst_end + tail - 1;
+    at = sb_start[0] + 8 * burst;
+    check(plant.sent[0] < at - 8, "testbench", "the burst was scheduled too late");
+    plant.port_step(0, at, 0, CLIP_FAREND_LEVEL);
+    restore_due = 1;
+    flag_read = '{0, 0};
+    flag_seen = '{0, 0};
+    region_read = '{0, 0};
+
+    // The plant holds one pending step, so the level goes back once the burst has started
+    while (loops.trace[0].size() <= last || loops.trace[1].size() <= last) begin
+      int seen[2];
+      seen = '{loops.trace[0].size(), loops.trace[1].size()};
+      while (loops.trace[0].size() == seen[0] && loops.trace[1].size() == seen[1]) begin
+        run_cycles(8);
+        if (restore_due && plant.sent[0] > at) begin
+          plant.port_step(0, at + 8 * CLIP_BURST_BLOCKS, 0, 1.0 / CLIP_FAREND_LEVEL);
+          restore_due = 0;
+        end
+      end
+      for (int p = 0; p < 2; p++) begin
+        if (loops.trace[p].size() == seen[p]) continue;
+        apb_read(status_addr(p, 'h14), word);
+        clip_mse_read[p][loops.trace[p].size()-1] = word;
+      end
+      for (int i = 0; i < 2; i++) begin
+        if (!region_read[i] && loops.trace[0].size() >= (i == 0 ? burst : burst_end + 4)) begin
+          if (i == 0) clip_region(bring_cfg[0], words_before);
+          else clip_region(bring_cfg[0], words_after);
+          region_read[i] = 1;
+        end
+        if (!flag_read[i] && loops.trace[0].size() >= (i == 0 ? burst - 8 : burst_end + 8)) begin
+          apb_read(port_reg(0, PREG_STATUS), word);
+          flag_seen[i] = word[`CEC_FLAG_CLIP];
+          flag_read[i] = 1;
+        end
+      end
+    end
+    finish_traffic();
+    for (int p = 0; p < 2; p++) loop_status_compare(p);
+
+    // The twins agree up to the burst, and only the burst blocks clip and carry TUSER bit 4 on every beat
+    twin_differ = 0;
+    for (int b = 0; b < burst; b++)
+      if (loops.trace[0][b].seen_data != loops.trace[1][b].seen_data ||
+          loops.trace[0][b].seen_user != loops.trace[1][b].seen_user)
+        twin_differ++;
+    check(twin_differ == 0, "stimulus", $sformatf("%0d blocks of the two ports differ before the burst", twin_differ));
+    marks_wrong = 0;
+    clipped = 0;
+    for (int p = 0; p < 2; p++)
+      for (int b = data_start; b <= last; b++) begin
+        bit in_burst;
+        in_burst = (p == 0 && b >= burst && b < burst_end);
+        if (loops.trace[p][b].bus_clip) clipped++;
+        if (loops.trace[p][b].bus_clip != in_burst) marks_wrong++;
+        for (int s = 0; s < 8; s++) if (loops.trace[p][b].seen_user[s][4] != in_burst) marks_wrong++;
+      end
+    check(clipped == CLIP_BURST_BLOCKS, "stimulus", $sformatf(
+          "%0d blocks clipped on the bus in data mode, want the %0d of the burst", clipped, CLIP_BURST_BLOCKS));
+    check(marks_wrong == 0, "clip-data", $sformatf(
+          "%0d blocks or beats whose clip mark differs from the burst (blocks %0d to %0d of port 0)", marks_wrong,
+          burst, burst_end - 1));
+    check(flag_read[0] && flag_read[1] && !flag_seen[0] && flag_seen[1], "clip-data", $sformatf(
+          "PORT_STATUS.CLIP %0d before the burst, %0d after", flag_seen[0], flag_seen[1]));
+    check(sb_drops[0] == 0 && sb_drops[1] == 0, "clip-data", $sformatf("%0d and %0d overruns", sb_drops[0],
+          sb_drops[1]));
+
+    // MSE from block N after the burst against the twin, from the model's errors and from the status words
+    before_db = mse_db(0, burst - CLIP_WINDOW, burst - 1);
+    after_db = mse_db(0, burst_end + CLIP_RECOVERY_BLOCKS, burst_end + CLIP_RECOVERY_BLOCKS + CLIP_WINDOW - 1);
+    twin_db = mse_db(1, burst_end + CLIP_RECOVERY_BLOCKS, burst_end + CLIP_RECOVERY_BLOCKS + CLIP_WINDOW - 1);
+    excess_db = clip_excess_db(burst_end + CLIP_RECOVERY_BLOCKS, 0);
+    excess_read_db = clip_excess_db(burst_end + CLIP_RECOVERY_BLOCKS, 1);
+    void'(clip_read_db(0, burst_end + CLIP_RECOVERY_BLOCKS, burst_end + CLIP_RECOVERY_BLOCKS + CLIP_WINDOW - 1,
+                       count_first));
+    void'(clip_read_db(1, burst_end + CLIP_RECOVERY_BLOCKS, burst_end + CLIP_RECOVERY_BLOCKS + CLIP_WINDOW - 1,
+                       count_second));
+    back = clip_return_block(burst_end, last, 0);
+    back_read = clip_return_block(burst_end, last, 1);
+    peak_db = -999.0;
+    for (int b = burst_end; b <= last; b++) if (mse_db(0, b, b) > peak_db) peak_db = mse_db(0, b, b);
+    clip_moved(bring_cfg[0], words_before, words_after, moved);
+    $display("clipdata: data mode from block %0d, burst in blocks %0d to %0d with the far end x%.0f, %0d and %0d phase commands from the burst on, g %0d and %0d at the end (%0d before)",
+             data_start, burst, burst_end - 1, CLIP_FAREND_LEVEL, phase_commands(0, burst, last),
+             phase_commands(1, burst, last), loops.live_gain(0, last), loops.live_gain(1, last),
+             loops.live_gain(0, burst - 1));
+    $display("clipdata: largest tap change of port 0 from the burst to block 4 after it, relative to the largest tap: echo %.2f dB, equalizer %.2f dB, feedback %.2f dB",
+             moved[1], moved[2], moved[3]);
+    for (int b = burst_end - CLIP_WINDOW * ((burst_end - data_start) / CLIP_WINDOW); b + CLIP_WINDOW - 1 <= last;
+         b += CLIP_WINDOW)
+      $display("clipdata: blocks %0d to %0d from the burst's end: MSE %.2f dB (twin %.2f dB), residual echo %.2f dB below the echo (twin %.2f dB), PHASE_POS %0d (twin %0d)",
+               b - burst_end, b - burst_end + CLIP_WINDOW - 1, mse_db(0, b, b + CLIP_WINDOW - 1),
+               mse_db(1, b, b + CLIP_WINDOW - 1), bring_echo_db(0, b, b + CLIP_WINDOW - 1),
+               bring_echo_db(1, b, b + CLIP_WINDOW - 1), loops.phase_position(0, b + CLIP_WINDOW - 1),
+               loops.phase_position(1, b + CLIP_WINDOW - 1));
+    $display("clipdata: MSE %.2f dB before the burst, highest block after it %.2f dB, %.2f dB from block %0d after it against %.2f dB on the twin",
+             before_db, peak_db, after_db, CLIP_RECOVERY_BLOCKS, twin_db);
+    $display("clipdata: first %0d-block MSE mean within %.1f dB of the twin's from block %0d after the burst (status words from block %0d)",
+             CLIP_WINDOW, CLIP_RETURN_DB, (back < 0) ? -1 : back - burst_end, (back_read < 0) ? -1 : back_read - burst_end);
+    check(count_first >= CLIP_WINDOW / 2 && count_second >= CLIP_WINDOW / 2, "testbench", $sformatf(
+          "%0d and %0d status reads in the window", count_first, count_second));
+    check(excess_db <= CLIP_RETURN_DB, "clip-mse", $sformatf(
+          "MSE %.2f dB above the twin from block %0d after the burst", excess_db, CLIP_RECOVERY_BLOCKS));
+    check(excess_read_db <= CLIP_RETURN_DB, "clip-mse", $sformatf(
+          "MSE status word %.2f dB above the twin's from block %0d after the burst", excess_read_db,
+          CLIP_RECOVERY_BLOCKS));
+
+    // Decisions against the far end before the burst, and once the MSE is back
+    decision_errors(0, data_start + converge_blocks, burst - 1, errors_before, symbols_before);
+    from = (back >= 0 && back <= burst_end + CLIP_RECOVERY_BLOCKS) ? back : burst_end + CLIP_RECOVERY_BLOCKS;
+    decision_errors(0, burst_end, from - 1, errors_between, symbols_between);
+    decision_errors(0, from, last, errors_after, symbols_after);
+    $display("clipdata: %0d decision errors in %0d symbols before the burst, %0d in the %0d blocks after it, %0d in %0d symbols from block %0d after it",
+             errors_before, symbols_before, errors_between, from - burst_end, errors_after, symbols_after,
+             from - burst_end);
+    check(symbols_before > 0 && errors_before == 0, "stimulus", $sformatf(
+          "%0d decision errors in %0d symbols before the burst", errors_before, symbols_before));
+    check(symbols_after > 0 && errors_after == 0, "decisions", $sformatf(
+          "%0d decision errors in %0d symbols from block %0d after the burst", errors_after, symbols_after,
+          from - burst_end));
   endtask
