@@ -31,7 +31,7 @@ dv/tests/cec_tb_tests_sweep.svh   parameter sweep, freeze and write, COMMIT duri
 dv/tests/cec_tb_tests_mon.svh     far-end start-up and interrupt tests
 dv/tests/cec_tb_tests_loops.svh   timing and gain loop tests
 dv/tests/cec_tb_tests_cov.svh     tests added for coverage closure
-dv/tests/cec_tb_tests_bringup.svh bring-up, long data-mode run and phase and level steps
+dv/tests/cec_tb_tests_bringup.svh bring-up, long data-mode run, phase and level steps, clipping burst
 dv/sva/cec_invariants_chk.sv      invariants of the engine, bound to ``cec_top``
 dv/gen/loops.py                   loop responses for the plant
 ================================= =================================================================
@@ -183,7 +183,7 @@ while reset is taken.
 Tests
 -----
 
-Every test is run by ``make test``. The three bring-up tests shorten the first
+Every test is run by ``make test``. The four bring-up tests shorten the first
 two steps of the bring-up, where the specification asks for 8,192 blocks of
 equalizer acquisition and 60,000 symbols (7,500 blocks) of echo training, so
 that each takes a few minutes of CPU (425 s for ``make top-bringup`` on a
@@ -195,9 +195,10 @@ Test          Step 1 (blocks)  Step 2 (blocks)
 bringup       2,048            2,048
 longrun       1,024            1,536
 loopstep      1,024            1,536
+clipdata      1,024            1,536
 ============= ================ ===============
 
-The long-run and step tests check data mode, so they take shorter steps, after
+The long-run, step and clipping tests check data mode, so they take shorter steps, after
 which their ports still end training above 60 dB. ``make bringup-full``, ``make longrun-full``
 and ``make loopstep-full`` run all three at the specification's lengths outside
 CI (67 to 109 minutes of CPU each, measured before two checkers were made
@@ -206,8 +207,11 @@ cheaper). Any length can be set with
 choose which filters adapt (7, all frozen, by default), the random test
 takes ``+rounds=N`` and ``+round_cycles=N`` (3 rounds of 120,000 cycles by
 default), the sweep test takes ``+rounds=N`` random rounds after its corner
-rounds and ``+round_cycles=N`` for every round (1 and 100,000 by default), and
-the echo test takes ``+symbols=N`` (10,000 by default).
+rounds and ``+round_cycles=N`` for every round (1 and 100,000 by default),
+the echo test takes ``+symbols=N`` (10,000 by default), and the clipping test
+takes ``+clip_lead=N`` data-mode blocks before the burst and ``+clip_tail=N``
+blocks after it (512 and 384 by default) and prints the MSE of every
+128-block window of both ports.
 
 ============= ==========================================================================
 Test          Stimulus and checks
@@ -316,6 +320,31 @@ looplock      acquisition as in loopphase with the phase window set: a port eigh
               third port with GAIN 200,000 and AGC_STEP 0 makes the AGC clamp g (CLAMP
               and SAT). Status words, flags and commands are compared with the model,
               and LOCK alone enabled in IRQ_ENABLE must raise irq until it is cleared
+lockwin       5 ports as in loopphase, paused twice so that the engine's words and flags
+              can be compared with the model. Ports 0 and 1 start eight steps late and
+              early under WINDOW 3 around CENTER 0 and port 2 starts late and outside
+              WINDOW 2 around CENTER -4. At the first pause PHASE_POS must sit at the
+              window edge (-3, 3, -6) with EDGE and LOCK set, IRQ_STATUS bit 6 set,
+              ``irq`` low until IRQ_ENABLE bit 6 is set, then high with IRQ_PORTS_LO
+              naming ports 0 to 2, and LOCK of port 2 must survive ones written to the
+              other flags and clear with a one to bit 5. The line of ports 0 and 1 then
+              moves six steps towards CENTER, and at the second pause their loops must
+              have sent a command back inside the window, which clears EDGE while LOCK
+              stays set until it is cleared, and port 2 must have set LOCK again.
+              Every phase command that the AFE took must keep the window or move towards
+              CENTER. Port 3 has WINDOW 0 and CENTER -5, and its beats and commands must
+              equal those of port 4, which gets the same symbols with LOCK at its reset
+              value. The test also checks the reset value of LOCK on ports 0 and 47, its
+              fields (0xFFFF003F after writing ones), that a LOCK write leaves LOOP, MON
+              and GAIN as they were, and LOCK_STATUS of a port never enabled
+gainclamp     the AGC at both ends of g with the filters frozen and the own transmitter
+              silent. Port 0 starts at GAIN 2^18 - 1 - 3,072 with AGC_STEP 4 on a silent
+              line: after block 0 CLAMP and SAT are clear, after 24 more blocks g reads
+              2^18 - 1 with CLAMP and SAT set, and once SAT is cleared a far end 2.5 times
+              too loud for that g must pull g down with CLAMP and SAT clear. Port 1
+              starts at 2.5 times its ideal gain with AGC_STEP 0 and is paused after
+              every block until CLAMP has been read set (with g = 1 and SAT) and then
+              clear. No beat may carry TUSER bit 5, so SAT comes from the clamp alone
 loopdrop      a port whose loops moved n, the phase and the integrator is stopped and
               enabled again under a stalled sink, so that block 0 is dropped. The next
               block starts afresh: exactly 7 gain steps up to the clamp, and the status
@@ -387,6 +416,18 @@ loopstep      4 ports at PAM-4 (1,200 m and 300 m, 8 and 16 feedback taps) throu
               before the MSE has settled, checks PHASE_POS from block 1,024 to 2,047
               after the step and only prints the MSE of the 512 blocks before the step
               and of the last 512
+clipdata      2 ports brought up as in longrun on the same line with the same symbols and
+              noise, started in the same frame and stepped in the same block, so that they
+              stay exact twins (every beat equal before the burst). After 512 data-mode
+              blocks the far end of port 0 is 8 times as loud for 8 blocks, which must
+              clip exactly those blocks, set TUSER bit 4 on all their beats and
+              PORT_STATUS.CLIP, and nothing else. The MSE of port 0 over the 128 blocks
+              from block 256 after the burst must lie within 1 dB of the twin's over the
+              same blocks, both from the model's errors and from the mean of the MSE
+              status words read after every block, and from the first 128-block window
+              within 1 dB on port 0 must make no decision error against the far-end
+              symbols. Port 1 stands for the level before the burst because 128-block
+              means of steady data mode spread by several dB (see Clipping burst below)
 freezeall     8 ports in data mode with adaptation on, port p with the freeze bits p, so
               every combination runs. Beats and the pool must match the model, every
               word of a frozen filter and every padding word must keep its loaded value,

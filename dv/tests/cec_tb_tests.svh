@@ -1338,6 +1338,8 @@ class cec_tb_tests extends cec_tb_env;
       "loopcool": test_loopcool();
       "loopstat": test_loopstat();
       "looplock": test_looplock();
+      "lockwin": test_lockwin();
+      "gainclamp": test_gainclamp();
       "loopdrop": test_loopdrop();
       "loopclamp": test_loopclamp();
       "sweep": test_sweep();

@@ -300,6 +300,340 @@
     apb_write(REG_IRQ_ENABLE, 32'h0);
   endtask
 
+  // Phase positions that the phase commands taken by the AFE went through. A step that ends more than WINDOW
+  // from CENTER must have moved towards it, and each one that did not is counted.
+  function int window_breaks(int port, int window, int center, output int low, output int high);
+    int position;
+    int count;
+    position = 0;
+    low = 0;
+    high = 0;
+    count = 0;
+    foreach (plant.cmd_taken[port][i]) begin
+      int next;
+      int code;
+      if (plant.cmd_taken[port][i].symbol < sb_start[port]) continue;
+      code = plant.cmd_taken[port][i].code & 3;
+      next = position + ((code == 1) ? 1 : (code == 3) ? -1 : 0);
+      if (next != position && window > 0 && (next - center > window || center - next > window) &&
+          (next - center) * (next - center) >= (position - center) * (position - center))
+        count++;
+      position = next;
+      low = min2(low, position);
+      high = max2(high, position);
+    end
+    return count;
+  endfunction
+
+  // Commands the AFE took from a port, as symbol within the run and code
+  function void taken_list(int port, output int taken[$]);
+    taken.delete();
+    foreach (plant.cmd_taken[port][i])
+    if (plant.cmd_taken[port][i].symbol >= sb_start[port]) begin
+      taken.push_back(plant.cmd_taken[port][i].symbol - sb_start[port]);
+      taken.push_back(plant.cmd_taken[port][i].code);
+    end
+  endfunction
+
+  task read_lock_status(input int port, output bit [31:0] word);
+    apb_read(stat_reg(port, STAT_LOCK), word);
+  endtask
+
+  // Loop words, LOCK_STATUS and flags of a paused port against the model
+  task paused_compare(input int port, input string when);
+    loop_status_compare(port);
+    flags_compare(port, when);
+  endtask
+
+  // lockwin: the phase window seen at the ports. Ports 0 and 1 start eight steps late and early under WINDOW 3
+  // around CENTER 0, port 2 starts late and outside WINDOW 2 around CENTER -4, and port 3 has WINDOW 0 with a
+  // CENTER set and must run exactly as its twin, port 4, with LOCK at its reset value.
+  task test_lockwin();
+    localparam int PORTS = 5;
+    localparam int TWIN_STREAM = 950;
+    cec_cfg_t cfg;
+    int lock;
+    int start[PORTS];
+    int window[PORTS];
+    int center[PORTS];
+    int pinned[PORTS];
+    int position;
+    int low;
+    int high;
+    int differ;
+    int taken_window_off[$];
+    int taken_reset[$];
+    bit [31:0] word;
+    bit [31:0] saved[3];
+    watchdog_limit = 900_000;
+    wait_ready();
+    mon_check = 1;
+    sink_ready_percent = 90;
+    lock = mm_lock(LOOP_SHORT);
+
+    // LOCK register: reset value, read-write fields, other bits zero, no effect on its neighbours
+    for (int p = 0; p < NUM_PORTS; p += 47) begin
+      apb_read(port_reg(p, PREG_LOCK), word);
+      check(word == 0, "lock-register", $sformatf("port %0d LOCK reads %08x after reset", p, word));
+    end
+    apb_read(port_reg(20, PREG_LOOP), saved[0]);
+    apb_read(port_reg(20, PREG_MON), saved[1]);
+    apb_read(port_reg(20, PREG_GAIN), saved[2]);
+    apb_write(port_reg(20, PREG_LOCK), 32'hffff_ffff);
+    apb_read(port_reg(20, PREG_LOCK), word);
+    check(word == 32'hffff_003f, "lock-register", $sformatf("LOCK reads %08x after writing ones", word));
+    apb_write(port_reg(20, PREG_LOCK), 32'h8001_ffd5);
+    apb_read(port_reg(20, PREG_LOCK), word);
+    check(word == 32'h8001_0015, "lock-register", $sformatf("LOCK reads %08x after writing 8001ffd5", word));
+    apb_read(port_reg(21, PREG_LOCK), word);
+    check(word == 0, "lock-register", $sformatf("LOCK of port 21 reads %08x", word));
+    apb_read(port_reg(20, PREG_LOOP), word);
+    check(word == saved[0], "lock-register", "LOOP changed by a LOCK write");
+    apb_read(port_reg(20, PREG_MON), word);
+    check(word == saved[1], "lock-register", "MON changed by a LOCK write");
+    apb_read(port_reg(20, PREG_GAIN), word);
+    check(word == saved[2], "lock-register", "GAIN changed by a LOCK write");
+    apb_write(port_reg(20, PREG_LOCK), 32'h0);
+    apb_read(port_reg(20, PREG_LOCK), word);
+    check(word == 0, "lock-register", $sformatf("LOCK reads %08x after writing zero", word));
+    read_lock_status(20, word);
+    check(word == 0, "lock-register", $sformatf("LOCK_STATUS of a port never enabled reads %08x", word));
+
+    // Ports 3 and 4 get the same symbols and noise
+    start = '{lock + 8, lock - 8, lock + 8, lock + 8, lock + 8};
+    window = '{3, 3, 2, 0, 0};
+    center = '{0, 0, -4, -5, 0};
+    for (int p = 0; p < PORTS; p++) begin
+      cfg = make_cfg(1024, 80, 8, 0, p * 112, 2, 0, 1, (1 << `CEC_FREEZE_FF) | (1 << `CEC_FREEZE_FB));
+      cfg.gain = ideal_gain(LOOP_SHORT, lock, 0, 1.0);
+      cfg.loop = loop_word(3, 31, 0, 8, 0, 15, 1, 0, 0);
+      cfg.lock = (p == 4) ? 0 : lock_word(window[p], center[p]);
+      if (p >= 3) plant.port_reseed(p, TWIN_STREAM);
+      start_loop_port(p, cfg, LOOP_SHORT, start[p], 1.0, 1, 2.0);
+    end
+    pinned = '{-3, 3, -6, 0, 0};
+    run_blocks(0, 96);
+    for (int p = 0; p < PORTS; p++) pause_port(p);
+
+    // Stopped at the edge: PHASE_POS there, EDGE and LOCK set, nothing on the ports without a window
+    for (int p = 0; p < PORTS; p++) begin
+      apb_phase(p, position);
+      read_lock_status(p, word);
+      paused_compare(p, "at the first pause");
+      $display("lockwin: port %0d WINDOW %0d CENTER %0d, PHASE_POS %0d and LOCK_STATUS %0x after %0d blocks", p,
+               window[p], center[p], position, word, sb_next[p]);
+      if (p < 3) begin
+        check(position == pinned[p], "lock-window", $sformatf("port %0d: PHASE_POS %0d, want the edge %0d", p,
+              position, pinned[p]));
+        check(word == 32'(1 << `CEC_LOOP_LOCK_EDGE), "lock-window", $sformatf(
+              "port %0d: LOCK_STATUS %08x at the edge, want EDGE", p, word));
+      end else begin
+        check(position >= -9 && position <= -7, "lock-window", $sformatf(
+              "port %0d without a window: PHASE_POS %0d, want -8 +- 1", p, position));
+        check(word == 0, "lock-window", $sformatf("port %0d without a window: LOCK_STATUS %08x", p, word));
+      end
+      apb_read(port_reg(p, PREG_STATUS), word);
+      check(word[`CEC_FLAG_LOCK] == (p < 3), "lock-flag", $sformatf("port %0d: PORT_STATUS %03x", p, word[11:0]));
+      check(word[`CEC_FLAG_LOCK-1:0] == 0, "stimulus", $sformatf("port %0d: other flags %05b", p,
+            word[`CEC_FLAG_LOCK-1:0]));
+    end
+    check(settle_block(3, -8) >= 0 && settle_block(3, -8) <= 64, "lock-window", $sformatf(
+          "port 3 without a window within -8 +- 1 from block %0d, want 64 or earlier", settle_block(3, -8)));
+
+    // The interrupt follows IRQ_ENABLE bit 6
+    apb_write(REG_IRQ_ENABLE, 32'h0);
+    irq_compare("with LOCK set and no cause enabled");
+    apb_read(REG_IRQ_STATUS, word);
+    check(word[`CEC_IRQ_LOCK] && !vif.irq, "lock-irq", $sformatf("IRQ_STATUS %02x and irq %0d with nothing enabled",
+          word[`CEC_IRQ_W-1:0], vif.irq));
+    apb_write(REG_IRQ_ENABLE, 32'(1 << `CEC_IRQ_LOCK));
+    apb_read(REG_IRQ_ENABLE, word);
+    check(word == 32'(1 << `CEC_IRQ_LOCK), "lock-irq", $sformatf("IRQ_ENABLE reads %08x", word));
+    irq_compare("with LOCK enabled");
+    apb_read(REG_IRQ_PORTS_LO, word);
+    check(vif.irq && word == 32'h7, "lock-irq", $sformatf("irq %0d and IRQ_PORTS_LO %08x with LOCK enabled, want ports 0 to 2",
+          vif.irq, word));
+    apb_write(REG_IRQ_ENABLE, 32'(((1 << `CEC_IRQ_W) - 1) & ~(1 << `CEC_IRQ_LOCK) & ~(1 << `CEC_IRQ_COMMIT)));
+    irq_compare("with every cause but LOCK enabled");
+    check(!vif.irq, "lock-irq", "irq high with every cause but LOCK enabled");
+    apb_write(REG_IRQ_ENABLE, 32'(1 << `CEC_IRQ_LOCK));
+
+    // Ones to the other flags leave LOCK set, a one to bit 5 clears it. Port 2 stays at its edge.
+    flags_clear(2, ((1 << FLAG_BITS) - 1) & ~(1 << `CEC_FLAG_LOCK));
+    apb_read(port_reg(2, PREG_STATUS), word);
+    check(word[`CEC_FLAG_LOCK], "lock-flag", "LOCK cleared by writing one to the other flags");
+    flags_clear(2, 1 << `CEC_FLAG_LOCK);
+    apb_read(port_reg(2, PREG_STATUS), word);
+    check(!word[`CEC_FLAG_LOCK], "lock-flag", "LOCK still set after writing one to bit 5");
+    apb_read(REG_IRQ_PORTS_LO, word);
+    check(word == 32'h3, "lock-irq", $sformatf("IRQ_PORTS_LO %08x after clearing port 2, want ports 0 and 1", word));
+    irq_compare("after clearing LOCK of port 2");
+
+    // The line moves six steps towards CENTER on ports 0 and 1, so their loops send a command back
+    plant.port_step(0, plant.sent[0], -6, 1.0);
+    plant.port_step(1, plant.sent[1], 6, 1.0);
+    for (int p = 0; p < PORTS; p++) resume_port(p);
+    run_blocks(0, 64);
+    for (int p = 0; p < PORTS; p++) pause_port(p);
+
+    for (int p = 0; p < PORTS; p++) begin
+      apb_phase(p, position);
+      read_lock_status(p, word);
+      paused_compare(p, "at the second pause");
+      $display("lockwin: port %0d PHASE_POS %0d and LOCK_STATUS %0x after %0d blocks", p, position, word, sb_next[p]);
+      if (p < 2) begin
+        check(word == 0, "lock-window", $sformatf("port %0d: LOCK_STATUS %08x after the command back", p, word));
+        check((p == 0) ? position > pinned[p] && position <= center[p] + window[p] :
+              position < pinned[p] && position >= center[p] - window[p], "lock-window", $sformatf(
+              "port %0d: PHASE_POS %0d after the line moved back, want inside the edge %0d", p, position, pinned[p]));
+      end else if (p == 2) begin
+        check(position == pinned[p] && word == 32'(1 << `CEC_LOOP_LOCK_EDGE), "lock-window", $sformatf(
+              "port 2: PHASE_POS %0d and LOCK_STATUS %08x, want the edge and EDGE", position, word));
+        apb_read(port_reg(p, PREG_STATUS), word);
+        check(word[`CEC_FLAG_LOCK], "lock-flag", "port 2: LOCK not set again by refusals after the clear");
+      end
+    end
+
+    // LOCK stays set until cleared, also on the ports back inside the window
+    for (int p = 0; p < 3; p++) flags_clear(p, 1 << `CEC_FLAG_LOCK);
+    irq_compare("after clearing LOCK of ports 0 to 2");
+    check(!vif.irq, "lock-irq", "irq high after every LOCK flag was cleared");
+    apb_write(REG_IRQ_ENABLE, 32'h0);
+    for (int p = 0; p < PORTS; p++) resume_port(p);
+    run_blocks(0, 16);
+    finish_traffic();
+
+    // The phase commands that the AFE took never left a window
+    for (int p = 0; p < 3; p++) begin
+      int breaks;
+      breaks = window_breaks(p, window[p], center[p], low, high);
+      $display("lockwin: port %0d phase commands taken moved the AFE between %0d and %0d", p, low, high);
+      check(breaks == 0, "lock-window", $sformatf("port %0d: %0d phase commands moved away from CENTER %0d past WINDOW %0d",
+            p, breaks, center[p], window[p]));
+    end
+
+    // WINDOW 0 with a CENTER set changes nothing
+    differ = 0;
+    for (int b = 0; b < loops.trace[3].size() && b < loops.trace[4].size(); b++)
+      if (loops.trace[3][b].seen_data != loops.trace[4][b].seen_data || loops.trace[3][b].seen_user != loops.trace[4][b].seen_user)
+        differ++;
+    taken_list(3, taken_window_off);
+    taken_list(4, taken_reset);
+    $display("lockwin: ports 3 and 4 ran %0d and %0d blocks, %0d differ, %0d and %0d commands taken",
+             loops.trace[3].size(), loops.trace[4].size(), differ, taken_window_off.size() / 2, taken_reset.size() / 2);
+    check(loops.trace[3].size() > 100 && loops.trace[4].size() > 100 && differ == 0, "lock-window-off", $sformatf(
+          "%0d blocks of WINDOW 0 with CENTER -5 differ from those of LOCK at reset", differ));
+    check(taken_window_off.size() > 0 && taken_window_off == taken_reset, "lock-window-off",
+          "the AFE took other commands with WINDOW 0 and CENTER -5 than with LOCK at reset");
+  endtask
+
+  // gainclamp: the AGC driven into both ends of g. Port 0 starts near 2^18 - 1 on a silent line, so every
+  // update raises g until it clamps, and then a far end that is too loud pulls it down. Port 1 starts at
+  // 2.5 times the gain its level needs with AGC_STEP 0, so the AGC overshoots until an update falls below 1,
+  // and the next one, at g = 1, climbs out again.
+  task test_gainclamp();
+    localparam int GAIN_TOP = (1 << 18) - 1;
+    cec_cfg_t cfg[2];
+    int lock;
+    int ideal;
+    int status[5];
+    int sat_beats;
+    int seen_clamp;
+    int seen_free;
+    bit [31:0] word;
+    bit [31:0] flags;
+    watchdog_limit = 600_000;
+    wait_ready();
+    mon_check = 1;
+    sink_ready_percent = 90;
+    lock = mm_lock(LOOP_SHORT);
+    ideal = ideal_gain(LOOP_SHORT, lock, 0, 1.0);
+
+    // High end: AGC_STEP 4 raises g by about 250 a block on a silent line
+    cfg[0] = make_cfg(1024, 80, 8, 0, 0, 2, 0, 1, 7);
+    cfg[0].gain = GAIN_TOP - 12 * 256;
+    cfg[0].loop = loop_word(0, 31, 4, 20, 0, 15, 0, 1, 0);
+    plant.tx_silent[0] = 1;
+    start_loop_port(0, cfg[0], LOOP_SHORT, lock, real'(ideal) * 2.5 / real'(GAIN_TOP), 0, 1.0);
+    stop_at_block(0);
+    run_cycles(cfg[0].period / 2 + 1500);
+    paused_compare(0, "after block 0");
+    read_lock_status(0, word);
+    read_loop_status(0, status);
+    flags = 32'(cec_model_flags(0));
+    $display("gainclamp: port 0 g %0d and LOCK_STATUS %0x after %0d blocks", status[0], word, sb_next[0]);
+    check(word == 0 && status[0] > cfg[0].gain && status[0] < GAIN_TOP && !flags[`CEC_FLAG_SAT], "stimulus",
+          $sformatf("port 0: g %0d, LOCK_STATUS %08x and flags %06b before the clamp", status[0], word,
+          flags[FLAG_BITS-1:0]));
+
+    resume_port(0);
+    wait_blocks(0, 24);
+    pause_port(0);
+    paused_compare(0, "at the top clamp");
+    read_lock_status(0, word);
+    read_loop_status(0, status);
+    apb_read(port_reg(0, PREG_STATUS), flags);
+    $display("gainclamp: port 0 g %0d and LOCK_STATUS %0x after %0d blocks", status[0], word, sb_next[0]);
+    check(status[0] == GAIN_TOP && word == 32'(1 << `CEC_LOOP_LOCK_CLAMP) && flags[`CEC_FLAG_SAT], "gain-clamp",
+          $sformatf("port 0: g %0d, LOCK_STATUS %08x and SAT %0d at the top, want 2^18 - 1, CLAMP and SAT", status[0],
+          word, flags[`CEC_FLAG_SAT]));
+    flags_clear(0, 1 << `CEC_FLAG_SAT);
+
+    // A far end 2.5 times too loud for g pulls it down without a clamp, which clears CLAMP and leaves SAT clear
+    plant.farend_on[0] = 1;
+    resume_port(0);
+    wait_blocks(0, 8);
+    pause_port(0);
+    paused_compare(0, "after the far end started");
+    read_lock_status(0, word);
+    read_loop_status(0, status);
+    apb_read(port_reg(0, PREG_STATUS), flags);
+    $display("gainclamp: port 0 g %0d and LOCK_STATUS %0x after %0d blocks with the far end on", status[0], word,
+             sb_next[0]);
+    check(status[0] < GAIN_TOP && word == 0 && !flags[`CEC_FLAG_SAT], "gain-clamp", $sformatf(
+          "port 0: g %0d, LOCK_STATUS %08x and SAT %0d after updates that do not clamp", status[0], word,
+          flags[`CEC_FLAG_SAT]));
+
+    // Low end, one block at a time until both a clamped and a free update have been read
+    cfg[1] = make_cfg(1024, 80, 8, 0, 112, 2, 0, 1, 7);
+    cfg[1].gain = 5000;
+    cfg[1].loop = loop_word(0, 31, 0, 20, 0, 15, 0, 1, 0);
+    plant.tx_silent[1] = 1;
+    start_loop_port(1, cfg[1], LOOP_SHORT, lock, real'(ideal) * 2.5 / real'(cfg[1].gain), 1, 1.0);
+    seen_clamp = 0;
+    seen_free = 0;
+    for (int i = 0; i < 16 && (seen_clamp == 0 || seen_free == 0); i++) begin
+      if (i > 0) begin
+        resume_port(1);
+        wait_symbols(1, 1);
+      end
+      stop_at_block(1);
+      run_cycles(cfg[1].period / 2 + 1500);
+      paused_compare(1, $sformatf("after block %0d", sb_next[1] - 1));
+      read_lock_status(1, word);
+      read_loop_status(1, status);
+      apb_read(port_reg(1, PREG_STATUS), flags);
+      $display("gainclamp: port 1 g %0d and LOCK_STATUS %0x after %0d blocks", status[0], word, sb_next[1]);
+      if (word[`CEC_LOOP_LOCK_CLAMP]) begin
+        seen_clamp++;
+        check(status[0] == 1 && flags[`CEC_FLAG_SAT], "gain-clamp", $sformatf(
+              "port 1: g %0d and SAT %0d with CLAMP set at the bottom, want 1 and SAT", status[0], flags[`CEC_FLAG_SAT]));
+      end else if (seen_clamp > 0) seen_free++;
+    end
+    check(seen_clamp > 0 && seen_free > 0, "gain-clamp", $sformatf(
+          "port 1: CLAMP read set %0d times and clear after a clamp %0d times", seen_clamp, seen_free));
+    resume_port(0);
+    resume_port(1);
+    run_blocks(1, 8);
+    finish_traffic();
+
+    // SAT came from the clamp alone
+    sat_beats = 0;
+    for (int p = 0; p < 2; p++)
+      foreach (loops.trace[p][b]) for (int s = 0; s < 8; s++) if (loops.trace[p][b].seen_user[s][5]) sat_beats++;
+    check(sat_beats == 0, "stimulus", $sformatf("%0d beats carry TUSER bit 5", sat_beats));
+  endtask
+
   // loopagc: echo training, then data mode with the slicer gain 6 dB high on port 0 and 6 dB low on port 1.
   // Port 0's raw level makes the AFE step its gain down and port 1's makes it step up. The AGC must correct
   // g, and the residual echo must stay where training left it.
