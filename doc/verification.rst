@@ -245,7 +245,7 @@ commit        every refusal reason with its code: CLEARING right after reset, RA
               words), checks that all three reach the slot descriptor after a commit,
               reads all 16 words of a status block (no PSLVERR, unserved words zero,
               answer within ANSWER_MAX + 3 cycles), writes one (ignored), reads the
-              block of port 48 (PSLVERR) and reads back IRQ_ENABLE bits 5 and 6
+              block of port 48 (PSLVERR) and reads back IRQ_ENABLE bits 0 to 6
 odd           5 ports of different rates, lengths and modes, 70% sink ready
 reset         reset in mid-traffic with an APB access held open: outputs low during
               reset, an ID read set up in the first cycle after reset completes after

@@ -1200,7 +1200,7 @@
               "port %0d %s reads %08x, model %08x", p, names[w], word, status[w]));
       end
       lock_status_compare(p, "at the end");
-      for (int w = 10; w < 16; w++) begin
+      for (int w = STAT_WORDS; w < 16; w++) begin
         apb_read(STAT_BASE + 16'(p) * `CEC_PORT_REG_STRIDE + 16'(4 * w), word);
         check(word == 0, "loop-status", $sformatf("port %0d status word %0d reads %08x", p, w, word));
       end
