@@ -328,7 +328,7 @@ lockwin       5 ports as in loopphase, paused twice so that the engine's words a
               ``irq`` low until IRQ_ENABLE bit 6 is set, then high with IRQ_PORTS_LO
               naming ports 0 to 2, and LOCK of port 2 must survive ones written to the
               other flags and clear with a one to bit 5. The line of ports 0 and 1 then
-              moves six steps towards CENTER, and at the second pause their loops must
+              moves eight steps towards CENTER, and at the second pause their loops must
               have sent a command back inside the window, which clears EDGE while LOCK
               stays set until it is cleared, and port 2 must have set LOCK again.
               Every phase command that the AFE took must keep the window or move towards
@@ -342,7 +342,7 @@ gainclamp     the AGC at both ends of g with the filters frozen and the own tran
               line: after block 0 CLAMP and SAT are clear, after 24 more blocks g reads
               2^18 - 1 with CLAMP and SAT set, and once SAT is cleared a far end 2.5 times
               too loud for that g must pull g down with CLAMP and SAT clear. Port 1
-              starts at 2.5 times its ideal gain with AGC_STEP 0 and is paused after
+              starts at GAIN 4,000 on a level that needs about 1,300, with AGC_STEP 0, and is paused after
               every block until CLAMP has been read set (with g = 1 and SAT) and then
               clear. No beat may carry TUSER bit 5, so SAT comes from the clamp alone
 loopdrop      a port whose loops moved n, the phase and the integrator is stopped and
@@ -433,6 +433,53 @@ freezeall     8 ports in data mode with adaptation on, port p with the freeze bi
               word of a frozen filter and every padding word must keep its loaded value,
               and the echo taps of each port whose canceller adapts must move
 ============= ==========================================================================
+
+Clipping burst
+~~~~~~~~~~~~~~
+
+``make top-clipdata`` compares the port that clips with a twin rather than
+with its own level before the burst, because the 128-block MSE means of
+steady data mode move by several dB from one window to the next. With
+``+clip_tail=3072`` and seed 2 the twin's means ranged from -23.04 to -30.97
+dB over the 3,072 blocks after the burst. The twin gets the same symbols, so
+its window holds the same noise and the same far-end pattern as the port's
+and the difference is the burst's own effect. Every phase command that one
+of the two ports makes and the other does not also moves their difference,
+by up to about 2 dB for a few hundred blocks.
+
+The test checks the window from block 256 after the burst, which is the
+figure N of the test (``CLIP_RECOVERY_BLOCKS``). The datapath document gives
+no recovery figure for a clipping burst yet. The runs gave:
+
+================================== ================ ================
+Figure                             Seed 1           Seed 2
+================================== ================ ================
+largest equalizer tap change       -55.8 dB         -42.4 dB
+within 4 blocks after the burst,
+of the largest equalizer tap
+the same for the feedback taps     -53.1 dB         -38.9 dB
+the same for the echo taps         -65.7 dB         -52.6 dB
+residual echo below the echo in    41.8 dB (50.6)   29.1 dB (54.9)
+the first 128 blocks (twin)
+MSE over blocks 256 to 383 above   -1.26 dB         3.28 dB
+the twin
+the same from the status words     below 1 dB       3.50 dB
+first 128-block mean within 1 dB   block 1          block 525
+of the twin (status words)         (block 67)       (block 542)
+decision errors after the burst    4, in block 0    2, in block 0
+result                             pass             fail
+================================== ================ ================
+
+The seed 2 figures of the last two rows come from the run with
+``+clip_tail=3072``, whose first 384 blocks after the burst equal those of
+the test. Its residual echo was still 4 to 5 dB above the twin's 2,000
+blocks after the burst. Only the clipped blocks lose their gradient. The
+next three blocks still update the equalizer from a delay line that holds
+the clipped samples (Nff = 24 reaches 23 symbols back), and the first of
+them updates the feedback taps from the burst's decisions, so a burst can
+move the equalizer by as much as the seed 2 run shows. The canceller was
+trained through the old equalizer and follows the change only at its
+data-mode step.
 
 Unit and model tests
 ~~~~~~~~~~~~~~~~~~~~

@@ -469,9 +469,10 @@
     check(word == 32'h3, "lock-irq", $sformatf("IRQ_PORTS_LO %08x after clearing port 2, want ports 0 and 1", word));
     irq_compare("after clearing LOCK of port 2");
 
-    // The line moves six steps towards CENTER on ports 0 and 1, so their loops send a command back
-    plant.port_step(0, plant.sent[0], -6, 1.0);
-    plant.port_step(1, plant.sent[1], 6, 1.0);
+    // The line moves eight steps towards CENTER on ports 0 and 1, which puts their lock three steps inside
+    // the window, so their loops send commands back
+    plant.port_step(0, plant.sent[0], -8, 1.0);
+    plant.port_step(1, plant.sent[1], 8, 1.0);
     for (int p = 0; p < PORTS; p++) resume_port(p);
     run_blocks(0, 64);
     for (int p = 0; p < PORTS; p++) pause_port(p);
@@ -529,10 +530,13 @@
 
   // gainclamp: the AGC driven into both ends of g. Port 0 starts near 2^18 - 1 on a silent line, so every
   // update raises g until it clamps, and then a far end that is too loud pulls it down. Port 1 starts at
-  // 2.5 times the gain its level needs with AGC_STEP 0, so the AGC overshoots until an update falls below 1,
-  // and the next one, at g = 1, climbs out again.
+  // about three times the gain its level needs with AGC_STEP 0, so an update falls below 1 and the next
+  // one, at g = 1, climbs out again.
   task test_gainclamp();
     localparam int GAIN_TOP = (1 << 18) - 1;
+    // With AGC_STEP 0 the AGC overshoots and oscillates with a growing swing at this level, and the error of
+    // a block at g = 4097 still stays below the 8 levels at which eg saturates
+    localparam real LOW_LEVEL = 3.1;
     cec_cfg_t cfg[2];
     int lock;
     int ideal;
@@ -596,10 +600,10 @@
 
     // Low end, one block at a time until both a clamped and a free update have been read
     cfg[1] = make_cfg(1024, 80, 8, 0, 112, 2, 0, 1, 7);
-    cfg[1].gain = 5000;
+    cfg[1].gain = 4000;
     cfg[1].loop = loop_word(0, 31, 0, 20, 0, 15, 0, 1, 0);
     plant.tx_silent[1] = 1;
-    start_loop_port(1, cfg[1], LOOP_SHORT, lock, real'(ideal) * 2.5 / real'(cfg[1].gain), 1, 1.0);
+    start_loop_port(1, cfg[1], LOOP_SHORT, lock, real'(ideal) * LOW_LEVEL / real'(cfg[1].gain), 1, 1.0);
     seen_clamp = 0;
     seen_free = 0;
     for (int i = 0; i < 16 && (seen_clamp == 0 || seen_free == 0); i++) begin

@@ -303,6 +303,13 @@ their 12 tests (660 s) and the step, bring-up and long-run tests.
   data mode and the MSE of the PAM-16 port). The three full-length runs took
   67 to 109 minutes of CPU each, with seed 1 only and before two checkers
   were made cheaper.
+* With `SEED=2`, `make top-clipdata` fails (seed 1 passes). After eight
+  clipped blocks in data mode the MSE from block 256 after the burst is
+  3.28 dB above that of a twin port without the burst, against 1 dB, and it
+  first comes within 1 dB at block 525. Only the clipped blocks lose their
+  gradient, so the blocks after them adapt the equalizer on the clipped
+  samples still in its delay line. The datapath document gives no recovery
+  figure for a clipping burst yet, and the test uses 256 blocks.
   The MSE tolerance of 3 dB around the datapath formula and the drift limit of
   1 dB between 4,096-block means are the testbench's own.
 * Layout (`make pnr`) covers only part of the engine, and `make pnr-check`
