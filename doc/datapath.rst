@@ -355,7 +355,7 @@ FILL        blocks of the port since enable, saturating at 33 (0 means block 0)
 SEQ         block number modulo 16
 MOD3        block number modulo 3, selects the decision group
 GEAR_OFS    gear offset for this block
-CLIP        the block holds a full-scale receive sample
+CLIP        the block clips (a full-scale sample in it or in one of the six before it)
 =========== ===================================================================
 
 Feedback state
@@ -718,8 +718,10 @@ afe_sat_port       6
 loop_flag_valid    1       loops,    a block's loop update raised a flag, with the loop state write
                            out_mon
 loop_flag_port     6
-loop_flag_lock     1                 the window refused the block's phase command (LOCK flag)
-loop_flag_sat      1                 the AGC clamped the block's g' (SAT flag)
+loop_flag_lock     1                 the window refused the block's phase command (LOCK flag),
+                                     zero without loop_flag_valid
+loop_flag_sat      1                 the AGC clamped the block's g' (SAT flag), zero without
+                                     loop_flag_valid
 fe_valid           1       mon,      far-end decision of a block, exactly CEC_FE_LAT (12)
                            fb        cycles after the block's z_valid
 fe_phase           1                 feedback phase of the block (z_phase)
@@ -855,7 +857,14 @@ samples of the bus. The history, the filters and the slicer all see r_comp.
 A block is clipped when one of its samples is at full scale on the bus
 (r_raw = 32767 or -32768) or when the sat clamps one of its samples, that is
 when rnd(r_raw * C[n], 14) lies outside -32768 to 32767. A value that lands on
-full scale without a clamp does not count. Both cases have exactly the same
+full scale without a clamp does not count. A block is also clipped when any
+of the port's CEC_CLIP_HOLD (6) blocks before it was clipped by one of its own
+samples, because the equalizer windows (up to Nff - 1 = 47 samples) and the
+feedback decisions of those blocks still hold the clipped samples. The blocks
+are counted in block order, dropped blocks included, and the hold restarts
+at zero when the port is enabled. A held block does not start a hold of its
+own, so the hold ends six blocks after the last block with a clipped sample.
+Every case has exactly the same
 effect: the ready event and the descriptor carry CLIP, the port's CLIP flag is
 set, TUSER bit 4 is set on every beat of the block, the block's feedback-state
 marks carry CLIP, and the block gives no gradient and no loop update. A clamp
@@ -1176,12 +1185,39 @@ loops, so REF must leave room for the precursor taps. We use REF = 3.
 Bring-up
 ~~~~~~~~
 
-Software brings a port up in three steps. The equalizer learns first, at
-whatever phase the AFE has, with the timing loop off. The canceller is then
+Software brings a port up in four steps. A level step first sets the AFE
+gain so that the receive samples have room to rise. The equalizer then learns,
+at whatever phase the AFE has, with the timing loop off. The canceller is
 trained through that equalizer with the far end silent, and the port goes to
 data mode with every filter adapting and both loops on. No phase step comes
 between training and data mode, because the lock is the phase at which the
 equalizer was learned.
+
+The compensation scales every sample back to the AFE gain at enable, so the
+AFE gain loop cannot make room once the filters are learned. Step 0 makes it
+before anything is learned. With both transmitters on, the port runs in data
+mode with every filter frozen and only the AFE gain loop on:
+
+============ ===================================================================
+Setting      0. Level step
+============ ===================================================================
+line         far end on, own transmitter on
+mode         data
+MODE         freeze ec, ff and fb
+LOOP         AFE_GAIN_ON, RAW_LOW = 0, RAW_HIGH = 11, PLL_ON and AGC_ON clear
+length       until the gain step count of AFE_GAIN is unchanged for 256 blocks
+then         commit mode off, wait until STOPPING clears, enable for step 1
+============ ===================================================================
+
+The AFE steps down by 1.5 dB after every block whose raw peak is 11 or more
+(0.6875 of full scale), apart from the two blocks of hold-off after each step,
+and never steps up. The enable of step 1 restarts n at zero, so the lower AFE
+gain becomes the reference of the compensation. Software takes p(0) and Pf of
+step 1 at that gain, where every step down has divided p(0) by 2^(1/4).
+
+The cursor C that step 1 writes to f(REF) is 2^22 (1.0) when the estimate
+256 (M-1) / p(0) is at most 2^16, and 2^23 - 1 (almost 2.0) above it, which
+halves the g that the port needs (Range of g below). GAIN follows the cursor.
 
 ============ ============================== ================================ ================================
 Setting      1. Equalizer acquisition       2. Echo training                 3. Data mode
@@ -1191,13 +1227,14 @@ line         far end on, own transmitter    far end silent, own transmitter  bot
 mode         data                           echo training                    data
 TAPS         Nec at least the echo span     same                             same
              plus Nff - 1
-pool         f(REF) = 2^22, other           equalizer and feedback taps as   as left by step 2
-             equalizer and feedback taps 0  step 1 left them
+pool         f(REF) = C, other equalizer    equalizer and feedback taps as   as left by step 2
+             and feedback taps 0            step 1 left them
 MODE         REF = 3, HOLD, freeze ec       REF = 3, HOLD, freeze ff and fb  REF = 3, HOLD, no freeze
 STEP         ff start = final = Sf, fb      ec 2 to 7 (reset values)         ff Sf + 4, fb Sb + 4, ec 7 + G
              start = final = Sb
 GEAR         interval 0, leakage 0          interval 1024                    interval 1024
-GAIN         estimate of 256 (M-1) / p(0)   256                              g read from LIVE_GAIN
+GAIN         estimate of 2^30 (M-1) /       256                              g read from LIVE_GAIN
+             (p(0) C)
 LOOP         AGC_ON, AGC_STEP Sa            AGC_ON, PLL_ON, KP = 4 + 2P,     same as step 2
                                             KI = 31, THRESH = 11
 MON          as the port needs              RES_AVG = 6                      as the port needs
@@ -1256,25 +1293,51 @@ residual echo in data mode         44 to 51 dB below the echo at PAM-4, and at P
                                    the timing loop open)
 ================================== ===================================================
 
-The level steps keep every receive sample below full scale only when the
-samples peak below about 0.7 of full scale before the step. A port nearer full
-scale clips after a 3 dB rise, its clipped blocks give no gradient and no loop
-update, and their own errors stay in the MSE for as long as the level stays
-up. The test loops put echo and far end together at a peak of 0.9 of full
-scale, and on the 300 m loop at PAM-4 about 6% of the blocks clip after the
-rise (1,240 to 1,248 of 20,480). The table's figure for that case comes from
-the first 4,096-block mean within 1 dB, while the mean over the last 10,240
-blocks of the run stays 1.6 dB above the level before the step.
+The table's runs leave out step 0 of the bring-up. Without it a port whose
+samples peak near full scale clips after a 3 dB rise, its clipped blocks and
+the six held after each give no gradient and no loop update, and their own
+errors stay in the MSE for as long as the level stays up. The test loops put
+echo and far end together at a peak of 0.9 of full scale, and on the 300 m loop
+at PAM-4 about 6% of the blocks hold a clipped sample after the rise (1,240 to
+1,248 of 20,480 with ``--clip-hold=0``), so with the hold 7,176 to 7,213 blocks
+(35%) are clipped. The table's figure for that case comes from the first
+4,096-block mean within 1 dB, while the mean over the last 10,240 blocks of the
+run stays 1.7 to 1.8 dB above the level before the step. AFE_GAIN_ON in step 3
+does not help, because the compensation scales every sample back to the gain at
+enable, where it lies past full scale as before (``loop_run --afe-gain=0,15``
+clips 7,213 blocks with 8 feedback taps, as many as without it), so AFE_GAIN_ON
+stays off in step 3.
 
-AFE_GAIN_ON does not help such a port. It steps the AFE down twice after the
-rise, so the bus no longer clips, but the compensation scales every sample
-back to the gain at enable, where it lies past full scale as before, and the
-clamp marks the block CLIP. With AFE_GAIN_ON, RAW_LOW = 0 and RAW_HIGH = 15 in
-step 3 (``loop_run --afe-gain=0,15``, 300 m loop, PAM-4, 8 feedback taps) the
-run clips 1,244 blocks against 1,240 without, and the MSE over the last
-10,240 blocks stays 1.1 dB above the level before the step (1.6 dB without).
-A port must therefore leave 3 dB of headroom at enable, which the bring-up
-table does not yet do, and AFE_GAIN_ON stays off in step 3.
+Step 0 removes the clipping. ``make loop-run LOOP_LIST=level`` runs the level
+steps of 3 dB on all five loops at PAM-4, 8, 16 and 32 with 0, 8 and 16
+feedback taps, with and without step 0, where the runs with step 0 see the
+same symbols and noise from step 1 on. Only the 300 m loop clips, and only
+after the rise:
+
+========= ================ ============= ================ ============== ==========
+PAM       Clipped blocks   With step 0   MSE, without     With step 0    AFE steps
+          without step 0                 step 0
+========= ================ ============= ================ ============== ==========
+PAM-4     7,176 to 7,213   none          +1.7 to +1.8 dB  +0.6 to +0.9   -2
+PAM-8     1,836            none          +0.5             +0.3 to +0.4   -1
+PAM-16    556 to 564       none          +1.1 to +1.2     +1.0 to +1.1   -1
+PAM-32    231 to 245       none          +1.1 to +1.2     +1.1 to +1.2   -1
+========= ================ ============= ================ ============== ==========
+
+The MSE columns compare the last 10,240 blocks after the rise with the last
+10,240 blocks before it, and the AFE steps are those of step 0. At PAM-16 the
+dB left is the slow PAM-16 recovery, and PAM-32 makes decision errors with or
+without step 0. Step 0 also steps the 6 km loop down (two steps at PAM-4, one
+at PAM-8 to PAM-32) and leaves the other loops where they are, where every
+figure is the same as without it. It ends after 256 to 355 blocks.
+
+Over the 20,480 blocks of steady data mode after step 0 the largest receive
+sample was 0.73 of full scale (300 m loop at PAM-8, and 3.5 km loop at PAM-4
+where step 0 made no step), 2.8 dB below full scale, and after the rise 0.93.
+Without step 0 it was 0.90, and 1.0 after the rise. A window of blocks sees
+the rare peaks of echo and far end together less often the higher the PAM
+order, so step 0 cannot promise 3 dB. With 64 blocks in place of 256 the 6 km
+loop at PAM-8 made no step and later peaked at 0.85 of full scale.
 
 On the 3.5 km and 6 km loops at PAM-4 the 4,096-block MSE means of steady
 data mode vary by up to 3.1 dB, so whether one window after a drop of 3 dB
@@ -1358,10 +1421,238 @@ there was no decision error at PAM-4 on all five loops or at PAM-16 on the
 300 m and 1,200 m loops, and the lock and the figures above are shown for those
 cases only. PAM-16 on the 3.5 km and 6 km loops makes 2 to 6% decision errors,
 PAM-16 on the 2 km loop and PAM-32 on every loop make 2% to 80%, and their phase
-and MSE figures mean little. On the 2 km loop at PAM-32 g also sits at its
-clamp of 2^18 - 1, and an AFE gain step cannot help because the compensation
-scales the samples back. Writing the cursor f(REF) as 2^23 - 1 (almost 2.0)
-in step 1 would halve the g that a port needs, which was not run.
+and MSE figures mean little. PAM orders by loop and SNR below gives the cases
+with step 0 and the cursor rule, and with the noise raised.
+
+Range of g
+~~~~~~~~~~
+
+g brings the far-end cursor at the slicer to one level, so it grows with
+M - 1, with the loss of the loop and with every AFE step of step 0. With the
+unit cursor the 2 km loop at PAM-32 needs about 285,000, past the clamp of
+2^18 - 1 = 262,143, and g sat at the clamp from the end of step 1, which left
+the slicer input about 3 dB below the levels (design review L-17). The cursor
+C = 2^23 - 1 of the bring-up halves every g. It leaves the decisions alone:
+``make loop-run LOOP_LIST=gain`` runs every loop, PAM order and feedback
+length with both cursors. Of the 57 cases where g stayed off the clamp, 54
+gave the same decision errors at both cursors and the other three came within
+12%, because GAIN rounds differently. With the bring-up rule g keeps its 18
+bits:
+
+========= ======= ============ ========= ========= ===========
+Loop      PAM     C            Estimate  g         Margin
+========= ======= ============ ========= ========= ===========
+300 m     4       2^22         2,084     2,223     41.4 dB
+300 m     8       2^22         4,090     4,389     35.5 dB
+300 m     16      2^22         8,764     9,393     28.9 dB
+300 m     32      2^22         18,114    19,507    22.6 dB
+1,200 m   4       2^22         4,250     5,842     33.0 dB
+1,200 m   8       2^22         9,916     13,685    25.7 dB
+1,200 m   16      2^22         21,250    29,050    19.1 dB
+1,200 m   32      2^22         43,916    60,434    12.8 dB
+2 km      4       2^22         15,491    27,199    19.7 dB
+2 km      8       2^22         36,147    63,682    12.3 dB
+2 km      16      2^23 - 1     77,460    71,672    11.3 dB
+2 km      32      2^23 - 1     160,083   142,470   5.3 dB
+3.5 km    4       2^22         11,153    14,341    25.2 dB
+3.5 km    8       2^22         26,023    34,225    17.7 dB
+3.5 km    16      2^22         55,766    73,087    11.1 dB
+3.5 km    32      2^23 - 1     115,249   76,062    10.8 dB
+6 km      4       2^22         9,850     11,785    26.9 dB
+6 km      8       2^22         19,329    23,306    21.0 dB
+6 km      16      2^22         41,420    49,585    14.5 dB
+6 km      32      2^23 - 1     85,601    51,817    14.1 dB
+========= ======= ============ ========= ========= ===========
+
+The estimate is 256 (M - 1) / p(0) with the unit cursor, at the AFE gain of
+step 0, and g is the largest value in step 1 and data mode over 0, 8 and 16
+feedback taps. The margin is 20 log10 of the clamp over g. g ends 1.1 to 1.9
+times the estimate for the unit cursor, because the equalizer's precursor taps
+lower the cursor that the slicer sees. The threshold of 2^16 therefore keeps g
+below about 121,000 with the unit cursor, and the larger cursor serves
+estimates up to about 280,000.
+
+The larger cursor doubles what is in full scale at the equalizer's output,
+that is z and the echo estimate, and with them the echo taps, which the
+canceller learns through the equalizer. gz, y, e and the feedback taps are in
+slicer levels and stay where they were, because g halves. The largest
+magnitudes over the same runs, in acquisition, training and data mode:
+
+================================ ========== ========= ============ ==========
+Value                            Limit      C = 2^22  C = 2^23 - 1 Margin
+================================ ========== ========= ============ ==========
+z (Q3.20)                        8          0.53      1.07         17.5 dB
+echo estimate (Q3.20)            8          0.44      0.87         19.2 dB
+echo tap word (Q0.23)            1          0.21      0.42         7.6 dB
+equalizer taps other than f(REF) 2          0.53      1.05         5.6 dB
+sum of equalizer tap magnitudes  8          2.73      5.46         3.3 dB
+y (Q7.16, levels)                128        52.3      52.3         7.8 dB
+gz (levels)                      128        55.8      55.8         7.2 dB
+feedback taps                    2          0.36      0.36         14.9 dB
+================================ ========== ========= ============ ==========
+
+The sum of the equalizer tap magnitudes bounds the equalizer's part of z for
+any samples, so z cannot reach its limit through the equalizer on these loops
+even with every sample at full scale. Widening g by one bit (UQ11.8, clamp
+2^19 - 1) would give the 2 km loop at PAM-32 the same 5.3 dB with the unit
+cursor, but it changes GAIN, LIVE_GAIN, the loop state and the gain multiply,
+where the cursor rule changes only the bring-up. At PAM-32 on the 2 km loop
+the decisions stay wrong with either cursor (69% to 80% of them). The
+bit-exact model and the RTL have not been run with C = 2^23 - 1.
+
+Clipping burst in data mode
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A burst of clipped samples does most of its harm after it ends. The blocks
+that follow it are clean, but their equalizer windows (Nff - 1 = 23 symbols at
+Nff = 24) and feedback decisions still hold the burst, so their errors are
+tens to thousands of level². The engine therefore holds the CLIP mark for the
+six blocks after a block with a clipped sample (AFE gain compensation), and
+those blocks give no gradient, no loop update and no phase command. Six covers
+ceil((Nff - 1) / 8) for every Nff up to 48, because the AFE interface does not
+know the port's Nff. A port with a short equalizer gives up a few more blocks
+of gradient than it needs (design review L-33).
+
+After a clipping burst in data mode the MSE is back within 1 dB within 128
+blocks of the burst's end, with no decision error after the held blocks. This
+holds at PAM-4 on the 300 m, 1,200 m and 2 km loops and at PAM-8 on the 300 m
+and 1,200 m loops, for a port brought up as above (step 0 included). The runs
+below came back within 73 blocks on these loops, and the figure leaves room
+for the 16-block mean's own wander, which took up to 70 blocks on the 1,200 m
+loop with no burst at all.
+
+``loop_run --burst=N,6`` adds twice full scale, with a random sign, to every
+sample of N blocks after 20,480 blocks of data mode, so every sample of the
+burst clips. ``make loop-run LOOP_LIST=burst`` runs bursts of 1 and 8 blocks
+on every loop, PAM order and feedback length, with and without step 0, once
+with the hold and once without it (``--clip-hold=0``). The recovery counts
+blocks from the end of the burst to the first block from which the mean MSE of
+the next 16 blocks is within 1 dB of the mean of the 4,096 blocks before the
+burst. The decision errors are counted against the far-end symbols up to 20,480
+blocks from the start of the burst, and those before it over the 20,480 blocks
+of steady data mode. With step 0, seed 1, 0, 8 and 16 feedback taps and both
+burst lengths the runs gave:
+
+========= ======= ============== ========== ==================== ==================
+Loop      PAM     Recovery       Errors in  Errors after the     Errors before
+                  (blocks)       the held   held blocks          the burst
+                                 blocks
+========= ======= ============== ========== ==================== ==================
+300 m     PAM-4   1              2 to 3     none                 none
+300 m     PAM-8   1              2 to 3     none                 none
+300 m     PAM-16  1 to 80        3 to 4     0 or 1               none
+300 m     PAM-32  1              4          1,420 to 1,504       1,769 to 1,865
+1,200 m   PAM-4   2 to 38        3 to 5     none                 none
+1,200 m   PAM-8   2              3 to 9     none                 none
+1,200 m   PAM-16  3 to 94        8 to 11    0 or 1               none
+1,200 m   PAM-32  1 to 2         23 to 34   58,478 to 63,621     61,337 to 66,920
+2 km      PAM-4   3              9 to 15    none                 none
+2 km      PAM-8   3 to 73        15 to 18   21 to 53             40 to 81
+2 km      PAM-16  3              31 to 36   70,397 to 83,732     77,673 to 98,057
+2 km      PAM-32  3 to 10        40 to 42   117,531 to 124,114   124,841 to 130,830
+3.5 km    PAM-4   3              5 to 12    none                 none
+3.5 km    PAM-8   1 to 2         11 to 13   3 to 10              2 to 15
+3.5 km    PAM-16  1 to 2         12 to 18   3,859 to 5,560       5,902 to 9,397
+3.5 km    PAM-32  1 to 21        30 to 36   66,979 to 107,248    76,334 to 116,763
+6 km      PAM-4   1 to 48        3 to 6     none                 none
+6 km      PAM-8   1 to 2         3 to 5     none                 0 or 1
+6 km      PAM-16  1 to 1,077     5 to 11    1,713 to 2,930       6,996 to 10,906
+6 km      PAM-32  1 to 2         5 to 32    60,270 to 66,453     73,454 to 80,168
+========= ======= ============== ========== ==================== ==================
+
+At PAM-4 the decision errors after the burst all fall in the first three held
+blocks, most of them in the first. Where steady data mode already makes
+errors, the port makes about as many after the burst as before it, and its
+recovery means little. PAM-8 on the 6 km loop met the figure, but its steady
+data mode makes an error in some runs, so the figure leaves it out. PAM-16 on
+the 300 m and 1,200 m loops came back within 94 blocks, and 2 of its 12 runs
+made one decision error, 4,733 and 9,355 blocks after the burst.
+
+The list also runs PAM-4 on every loop with seeds 1 to 4, each run once more
+with the burst off (``--burst=N,off``), which draws the same symbols and noise
+and adds nothing. The recovery of that run shows how long the 16-block mean
+takes to come within 1 dB when nothing has happened. Over 0, 8 and 16 feedback
+taps and both burst lengths (24 runs a loop):
+
+========= ============== ============== =============================
+Loop      Recovery       Burst off      Errors after the held blocks
+========= ============== ============== =============================
+300 m     1 to 14        0              none
+1,200 m   2 to 38        0 to 70        none
+2 km      2 to 3         0              none
+3.5 km    2 to 424       0 to 423       none
+6 km      1 to 462       0 to 471       none
+========= ============== ============== =============================
+
+On the 3.5 km and 6 km loops the 16-block MSE wanders by more than 1 dB on
+its own (their 4,096-block means of steady data mode already vary by up to
+3.1 dB), and 4 of the 24 runs on each loop took 182 to 462 blocks, as long as
+the same runs with the burst off, give or take 55 blocks. The figure therefore
+leaves these loops out, although no run on them made a decision error after
+the held blocks. On the 1,200 m loop the runs with the burst off took 64 and
+70 blocks in 2 of 24 runs, so a test of the figure on that loop should look at
+the run with the burst off when it misses.
+
+Without the hold (``--clip-hold=0``) the blocks after the burst adapt all
+three filters and update the AGC and the timing loop once each. Where g is
+large the AGC's shift is small, and one such block on the 2 km loop at PAM-4
+pulled g from 22,000 to 6,400. The decisions then went wrong, and the timing
+loop made 15 phase steps in the next 128 blocks. At PAM-4, with step 0, seed 1,
+over 0, 8 and 16 feedback taps and bursts of 1 and 8 blocks:
+
+========= =============================== ==================================
+Loop      Recovery                        Decision errors after the burst
+========= =============================== ==================================
+300 m     17 to 124 blocks                2 to 3, all in its first block
+1,200 m   646 to 2,582 blocks             4 to 5, all in its first 3 blocks
+2 km      8,101 to 20,361 blocks, or not  15,168 to 117,655 of 163,840
+          within 20,480 (3 of 6 runs)
+3.5 km    1,628 to 2,735 blocks, or not   923 to 106,390
+          (the three 8-block bursts)
+6 km      919 to 2,259 blocks             1,732 to 2,958
+========= =============================== ==================================
+
+PAM-8 on the 2 km and 3.5 km loops lost its decisions too, and PAM-16 on the
+1,200 m loop took up to 11,819 blocks. Holding only the loops, or only the
+gradients, was not enough (on the 2 km loop the lock was lost, or took 1,105
+blocks and 1,840 errors).
+
+PAM orders by loop and SNR
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make loop-run LOOP_LIST=snr`` brings every loop up at every PAM order with
+step 0 and the cursor rule, at an SNR of 25, 30, 35 and 40 dB and at the
+default noise 70 dB below the echo, which is an SNR of 81.0, 74.9, 61.2, 60.3
+and 57.9 dB on the five loops. SNR is the far-end power over the noise power
+at the AFE. The table gives the lowest SNR from which no run made a decision
+error in the 163,328 symbols of steady data mode, for 0, 8 and 16 feedback
+taps alike unless the cell says otherwise. None means errors at every SNR
+run.
+
+========= ====================== ====================== ================== ========
+Loop      PAM-4                  PAM-8                  PAM-16             PAM-32
+========= ====================== ====================== ================== ========
+300 m     25 dB                  30 dB                  default (40 dB     none
+                                                        with 8 feedback
+                                                        taps)
+1,200 m   25 dB (30 dB without   35 dB                  default            none
+          feedback taps)
+2 km      30 dB (40 dB without   none                   none               none
+          feedback taps)
+3.5 km    25 dB (30 dB without   none                   none               none
+          feedback taps)
+6 km      25 dB                  35 dB with 16          none               none
+                                 feedback taps, none
+                                 with 0 or 8
+========= ====================== ====================== ================== ========
+
+At the default noise PAM-8 makes 40 to 81 errors on the 2 km loop, 2 to 15 on
+the 3.5 km loop and 0 or 1 on the 6 km loop, and PAM-16 on the 300 m loop
+makes 0 or 1 at 40 dB. PAM-16 on the three long loops and PAM-32 on every loop
+make errors in 1% to 96% of the symbols at every SNR. At an SNR of 25 dB the
+phase ran to the end of the plant's range at PAM-8 to PAM-32 on the 2 km loop
+and at PAM-16 and PAM-32 on the 6 km loop, and at 30 dB at PAM-32 on the 6 km
+loop.
 
 Phase steps and the echo path
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1422,7 +1713,8 @@ raw peak leaves the block buffer    t0 + 1
 loop_gain_valid to the feedback     t0 + 2, with fbs_valid
 unit
 block's last beat                   fbs_done_valid - 1 in the feedback unit
-loop state write, command request   last beat + 8
+loop state write, command request,  last beat + 8
+loop flags
 post_done_valid                     fbs_done_valid + CEC_POST_LAT (14)
 =================================== =============================================
 
