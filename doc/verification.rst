@@ -210,7 +210,7 @@ default), the sweep test takes ``+rounds=N`` random rounds after its corner
 rounds and ``+round_cycles=N`` for every round (1 and 100,000 by default),
 the echo test takes ``+symbols=N`` (10,000 by default), and the clipping test
 takes ``+clip_lead=N`` data-mode blocks before the burst and ``+clip_tail=N``
-blocks after it (512 and 384 by default) and prints the MSE of every
+blocks after it (512 and 256 by default) and prints the MSE of every
 128-block window of both ports.
 
 ============= ==========================================================================
@@ -420,14 +420,14 @@ clipdata      2 ports brought up as in longrun on the same line with the same sy
               noise, started in the same frame and stepped in the same block, so that they
               stay exact twins (every beat equal before the burst). After 512 data-mode
               blocks the far end of port 0 is 8 times as loud for 8 blocks, which must
-              clip exactly those blocks, set TUSER bit 4 on all their beats and
-              PORT_STATUS.CLIP, and nothing else. The MSE of port 0 over the 128 blocks
-              from block 256 after the burst must lie within 1 dB of the twin's over the
-              same blocks, both from the model's errors and from the mean of the MSE
-              status words read after every block, and from the first 128-block window
-              within 1 dB on port 0 must make no decision error against the far-end
-              symbols. Port 1 stands for the level before the burst because 128-block
-              means of steady data mode spread by several dB (see Clipping burst below)
+              clip exactly those blocks on the bus, and TUSER bit 4 must be set on every
+              beat of them and of the 6 held blocks after them and on no other beat, with
+              PORT_STATUS.CLIP clear before the burst and set after it. The MSE of port 0
+              over the 128 blocks from block 128 after the burst must lie within 1 dB of
+              the twin's over the same blocks, both from the model's errors and from the
+              mean of the MSE status words read after every block, and port 0 must make
+              no decision error against the far-end symbols after the held blocks. The
+              twin stands for the level before the burst (see Clipping burst below)
 freezeall     8 ports in data mode with adaptation on, port p with the freeze bits p, so
               every combination runs. Beats and the pool must match the model, every
               word of a frozen filter and every padding word must keep its loaded value,
@@ -439,47 +439,41 @@ Clipping burst
 
 ``make top-clipdata`` compares the port that clips with a twin rather than
 with its own level before the burst, because the 128-block MSE means of
-steady data mode move by several dB from one window to the next. With
-``+clip_tail=3072`` and seed 2 the twin's means ranged from -23.04 to -30.97
-dB over the 3,072 blocks after the burst. The twin gets the same symbols, so
-its window holds the same noise and the same far-end pattern as the port's
-and the difference is the burst's own effect. Every phase command that one
-of the two ports makes and the other does not also moves their difference,
-by up to about 2 dB for a few hundred blocks.
+steady data mode move by several dB from one window to the next. With seed 1
+the twin's means ranged from -24.91 to -29.63 dB over the 768 blocks around
+the burst. The twin gets the same symbols, so its window holds the same noise
+and the same far-end pattern as the port's, and the difference is the burst's
+own effect. A phase command that one of the two ports makes and the other
+does not also moves their difference, by up to about 2 dB for a few hundred
+blocks.
 
-The test checks the window from block 256 after the burst, which is the
-figure N of the test (``CLIP_RECOVERY_BLOCKS``). The datapath document gives
-no recovery figure for a clipping burst yet. The runs gave:
+The test checks the window from block 128 after the burst, the recovery
+figure of the datapath document (Clipping burst in data mode), which it holds
+as ``CLIP_RECOVERY_BLOCKS``. The runs gave:
 
 ================================== ================ ================
 Figure                             Seed 1           Seed 2
 ================================== ================ ================
-largest equalizer tap change       -55.8 dB         -42.4 dB
+largest equalizer tap change       -96.5 dB         -101.6 dB
 within 4 blocks after the burst,
 of the largest equalizer tap
-the same for the feedback taps     -53.1 dB         -38.9 dB
-the same for the echo taps         -65.7 dB         -52.6 dB
-residual echo below the echo in    41.8 dB (50.6)   29.1 dB (54.9)
+the same for the feedback taps     -82.3 dB         -82.5 dB
+the same for the echo taps         -90.8 dB         -96.8 dB
+residual echo below the echo in    51.3 dB (50.6)   54.9 dB (54.9)
 the first 128 blocks (twin)
-MSE over blocks 256 to 383 above   -1.26 dB         3.28 dB
+MSE over blocks 128 to 255 above   -0.16 dB         0.07 dB
 the twin
-the same from the status words     below 1 dB       3.50 dB
-first 128-block mean within 1 dB   block 1          block 525
-of the twin (status words)         (block 67)       (block 542)
-decision errors after the burst    4, in block 0    2, in block 0
-result                             pass             fail
+first 128-block mean within 1 dB   block 1          block 1
+of the twin (status words)         (block 0)        (block 0)
+decision errors in the held blocks 4                2
+decision errors after them         none             none
 ================================== ================ ================
 
-The seed 2 figures of the last two rows come from the run with
-``+clip_tail=3072``, whose first 384 blocks after the burst equal those of
-the test. Its residual echo was still 4 to 5 dB above the twin's 2,000
-blocks after the burst. Only the clipped blocks lose their gradient. The
-next three blocks still update the equalizer from a delay line that holds
-the clipped samples (Nff = 24 reaches 23 symbols back), and the first of
-them updates the feedback taps from the burst's decisions, so a burst can
-move the equalizer by as much as the seed 2 run shows. The canceller was
-trained through the old equalizer and follows the change only at its
-data-mode step.
+The first block after the burst still decides on the burst's samples in its
+equalizer window, so its errors are large (15.9 dB level² on seed 2), and
+the testbench's first window within 1 dB therefore starts one block after the
+burst. The status words leave that block out, because the hold marks it
+clipped.
 
 Unit and model tests
 ~~~~~~~~~~~~~~~~~~~~

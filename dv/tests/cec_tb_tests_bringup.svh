@@ -651,7 +651,8 @@
   localparam real CLIP_FAREND_LEVEL = 8.0;
   localparam int CLIP_LEAD_BLOCKS = 512;
   localparam int CLIP_WINDOW = 128;
-  localparam int CLIP_RECOVERY_BLOCKS = 256;
+  localparam int CLIP_RECOVERY_BLOCKS = 128;
+  localparam int CLIP_HOLD = int'(`CEC_CLIP_HOLD);
   localparam real CLIP_RETURN_DB = 1.0;
   localparam int CLIP_STREAM = 700;
 
@@ -763,8 +764,8 @@
   endtask
 
   // clipdata: two ports brought up as in the long run, with the same line and symbols. In steady data mode the
-  // far end of port 0 is eight times too loud for eight blocks, which clips every one of them, and port 1 shows
-  // the level that port 0 would have held without the burst.
+  // far end of port 0 is eight times too loud for eight blocks, which clips every one of them and holds the
+  // mark on the six after them, and port 1 shows the level that port 0 would have held without the burst.
   task test_clipdata();
     int data_start;
     int burst;
@@ -857,7 +858,8 @@
     finish_traffic();
     for (int p = 0; p < 2; p++) loop_status_compare(p);
 
-    // The twins agree up to the burst, and only the burst blocks clip and carry TUSER bit 4 on every beat
+    // The twins agree up to the burst. Only the burst blocks clip on the bus, and they and the held blocks after
+    // them carry TUSER bit 4 on every beat.
     twin_differ = 0;
     for (int b = 0; b < burst; b++)
       if (loops.trace[0][b].seen_data != loops.trace[1][b].seen_data ||
@@ -869,16 +871,18 @@
     for (int p = 0; p < 2; p++)
       for (int b = data_start; b <= last; b++) begin
         bit in_burst;
+        bit marked;
         in_burst = (p == 0 && b >= burst && b < burst_end);
+        marked = (p == 0 && b >= burst && b < burst_end + CLIP_HOLD);
         if (loops.trace[p][b].bus_clip) clipped++;
         if (loops.trace[p][b].bus_clip != in_burst) marks_wrong++;
-        for (int s = 0; s < 8; s++) if (loops.trace[p][b].seen_user[s][4] != in_burst) marks_wrong++;
+        for (int s = 0; s < 8; s++) if (loops.trace[p][b].seen_user[s][4] != marked) marks_wrong++;
       end
     check(clipped == CLIP_BURST_BLOCKS, "stimulus", $sformatf(
           "%0d blocks clipped on the bus in data mode, want the %0d of the burst", clipped, CLIP_BURST_BLOCKS));
     check(marks_wrong == 0, "clip-data", $sformatf(
-          "%0d blocks or beats whose clip mark differs from the burst (blocks %0d to %0d of port 0)", marks_wrong,
-          burst, burst_end - 1));
+          "%0d blocks or beats whose clip mark differs from the burst and its hold (blocks %0d to %0d of port 0)",
+          marks_wrong, burst, burst_end + CLIP_HOLD - 1));
     check(flag_read[0] && flag_read[1] && !flag_seen[0] && flag_seen[1], "clip-data", $sformatf(
           "PORT_STATUS.CLIP %0d before the burst, %0d after", flag_seen[0], flag_seen[1]));
     check(sb_drops[0] == 0 && sb_drops[1] == 0, "clip-data", $sformatf("%0d and %0d overruns", sb_drops[0],
@@ -924,12 +928,12 @@
           "MSE status word %.2f dB above the twin's from block %0d after the burst", excess_read_db,
           CLIP_RECOVERY_BLOCKS));
 
-    // Decisions against the far end before the burst, and once the MSE is back
+    // Decisions against the far end before the burst, and after the held blocks
     decision_errors(0, data_start + converge_blocks, burst - 1, errors_before, symbols_before);
-    from = (back >= 0 && back <= burst_end + CLIP_RECOVERY_BLOCKS) ? back : burst_end + CLIP_RECOVERY_BLOCKS;
+    from = burst_end + CLIP_HOLD;
     decision_errors(0, burst_end, from - 1, errors_between, symbols_between);
     decision_errors(0, from, last, errors_after, symbols_after);
-    $display("clipdata: %0d decision errors in %0d symbols before the burst, %0d in the %0d blocks after it, %0d in %0d symbols from block %0d after it",
+    $display("clipdata: %0d decision errors in %0d symbols before the burst, %0d in the %0d held blocks after it, %0d in %0d symbols from block %0d after it",
              errors_before, symbols_before, errors_between, from - burst_end, errors_after, symbols_after,
              from - burst_end);
     check(symbols_before > 0 && errors_before == 0, "stimulus", $sformatf(

@@ -120,6 +120,7 @@ and verification documents describe them.
 | Phase step of 4 late or early, PAM-4 | PHASE_POS means back within one step by block 1,024 | within one step from block 1,024 to 2,047 on both ports (-5.00 to -4.00 and 4.00 to 4.61) | `make top-loopstep` |
 | Phase step of 4 late or early after 20,480 data blocks, PAM-4, 2 ports | PHASE_POS means back within one step by block 1,024, MSE within 1 dB from block 2,816 | within one step from block 1,024 (means -4.00 to -3.00 and 4.00 to 5.00, around locks at -3 and 4); MSE -27.03 dB before and -27.46 dB after, -27.29 dB and -27.02 dB; every beat bit-exact | `make loopstep-full` |
 | Far-end level step of -3 dB and +3 dB after 20,480 data blocks, PAM-4 | MSE within 1 dB from block 1,536 | -28.77 dB before and -29.62 dB after (-3 dB step); -27.43 dB before and -25.85 dB after on the 300 m loop (+3 dB step, 1.58 dB, misses, 509 blocks clipped); every beat bit-exact | `make loopstep-full` |
+| Clipping burst in data mode, 8 blocks at PAM-4 on the 1,200 m loop, against a twin port without the burst | MSE back within 1 dB within 128 blocks, no decision error after the held blocks | within 1 dB from block 1 after the burst on seeds 1 and 2 (-0.16 and +0.07 dB over blocks 128 to 255), no decision error after the held blocks, every beat bit-exact | `make top-clipdata` |
 
 The residual echo z is not visible at the engine's ports, so the RTL echo figure
 is computed from the model's z for each block. It stands because every output
@@ -307,13 +308,6 @@ their 12 tests (660 s) and the step, bring-up and long-run tests.
   data mode and the MSE of the PAM-16 port). The three full-length runs took
   67 to 109 minutes of CPU each, with seed 1 only and before two checkers
   were made cheaper.
-* With `SEED=2`, `make top-clipdata` fails (seed 1 passes). After eight
-  clipped blocks in data mode the MSE from block 256 after the burst is
-  3.28 dB above that of a twin port without the burst, against 1 dB, and it
-  first comes within 1 dB at block 525. Only the clipped blocks lose their
-  gradient, so the blocks after them adapt the equalizer on the clipped
-  samples still in its delay line. The datapath document gives no recovery
-  figure for a clipping burst yet, and the test uses 256 blocks.
   The MSE tolerance of 3 dB around the datapath formula and the drift limit of
   1 dB between 4,096-block means are the testbench's own.
 * A clipping burst in data mode could cost a port its decisions (design
@@ -323,9 +317,10 @@ their 12 tests (660 s) and the step, bring-up and long-run tests.
   loop checks of the testbench follow it. In the double model every PAM-4 run
   on the 300 m, 1,200 m and 2 km loops came back within 1 dB within 38 blocks,
   with no decision error after the held blocks (`make loop-run
-  LOOP_LIST=burst`). The RTL does not hold the mark yet, so the top-level
-  tests that see a clipped block will differ from the model in TUSER bit 4
-  until it does. They have not been run against the new model.
+  LOOP_LIST=burst`). The RTL holds the mark too, and `make top-clipdata`
+  checks it in data mode bit-exact against the model. The other top-level
+  tests that see a clipped block (clip, irq, loopclamp, looptrain, loopstep)
+  have not been run against the held mark.
 * Layout (`make pnr`) covers only part of the engine, and `make pnr-check`
   fails. On the current RTL the feedback state unit passes with the 0.5 ns
   hold margin of the macro units. Its first run at 0.2 ns had missed hold at
