@@ -1350,6 +1350,8 @@ class cec_tb_tests extends cec_tb_env;
       "loopcool": test_loopcool();
       "loopstat": test_loopstat();
       "looplock": test_looplock();
+      "lockwin": test_lockwin();
+      "gainclamp": test_gainclamp();
       "loopdrop": test_loopdrop();
       "loopclamp": test_loopclamp();
       "sweep": test_sweep();
@@ -1360,6 +1362,7 @@ class cec_tb_tests extends cec_tb_env;
       "bringup": test_bringup();
       "longrun": test_longrun();
       "loopstep": test_loopstep();
+      "clipdata": test_clipdata();
       "freezeall": test_freezeall();
       default: begin
         $display("FAIL %s seed %0d: no such test", name, seed);
