@@ -17,6 +17,8 @@ module cec_loops (
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [     `CEC_DESC_W-1:0] slot_desc,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                        slot_rd_valid,
+    input  wire [     `CEC_PORT_W-1:0] slot_rd_port,
     input  wire [  `CEC_BB_PEAK_W-1:0] bb_rd_peak,
     input  wire                        beat_valid,
     input  wire [     `CEC_BEAT_W-1:0] beat_data,
@@ -113,10 +115,14 @@ module cec_loops (
   localparam BEAT_PORT = 22;
   localparam BEAT_LAST = 28;
 
-  // Loop state RAM
+  // Loop state RAM. Every pin of the RAM is driven straight from a flop, so
+  // the read address is registered a cycle ahead of the read and the write
+  // comes from the output registers of the update stages.
   wire               slot_read = slot_valid && !slot_desc[`CEC_DESC_HIST_ONLY];
-  wire               stat_go;
-  reg  [ PORT_W-1:0] stat_go_port;
+  wire               stat_load;
+  wire [ PORT_W-1:0] stat_load_port;
+  reg                read_en_reg;
+  reg  [ PORT_W-1:0] read_port_reg;
   reg                state_wr_en;
   reg  [ PORT_W-1:0] state_wr_port;
   reg  [STATE_W-1:0] state_wr_data;
@@ -132,10 +138,28 @@ module cec_loops (
       .wr_addr(state_wr_port),
       .wr_data(state_wr_data),
       .wr_mask({STATE_W{1'b1}}),
-      .rd_en  (slot_read || stat_go),
-      .rd_addr(slot_read ? slot_desc[`CEC_DESC_PORT] : stat_go_port),
+      .rd_en  (read_en_reg),
+      .rd_addr(read_port_reg),
       .rd_data(state_rd_data)
   );
+
+  // Read address
+  // The scheduler requests a normal slot's read in its decision cycle, before
+  // the re-check, so a request may come without a slot. It changes nothing but
+  // the RAM output, which the slot takes at t0 + 1. A status read takes the
+  // register in any cycle without a request.
+  always @(posedge clk) begin
+    if (rst) begin
+      read_en_reg <= 1'b0;
+    end else begin
+      read_en_reg <= slot_rd_valid || stat_load;
+    end
+    if (slot_rd_valid) begin
+      read_port_reg <= slot_rd_port;
+    end else if (stat_load) begin
+      read_port_reg <= stat_load_port;
+    end
+  end
 
   // Restart bits and drop counts. A dropped block 0 leaves the loop state of
   // the previous run in the RAM, so the port's next normal slot must not read
@@ -593,34 +617,35 @@ module cec_loops (
   assign post_done_valid = post_valid_reg[POST_LAT-1];
   assign post_done_port  = post_port_reg[POST_LAT-1];
 
-  // Status reads. A read that meets a slot's state read waits one cycle,
-  // which is always free because slots are at least two cycles apart.
+  // Status reads. A request that meets the scheduler's slot request waits one
+  // cycle, which is always free because the scheduler never requests in two
+  // cycles running. The answer comes three cycles after the request, or four
+  // after the wait.
   wire stat_lock_word = stat_rd_word == `CEC_LOOP_STAT_LOCK;
   wire stat_mine = stat_rd_valid && (stat_rd_word <= `CEC_LOOP_STAT_ACC || stat_lock_word);
 
   reg stat_wait_reg;
   reg [PORT_W-1:0] stat_port_reg;
   reg [WORD_W-1:0] stat_word_reg;
+  reg stat_addr_reg;
   reg stat_read_reg;
-  reg [WORD_W-1:0] stat_read_word_reg;
   reg stat_read_seen_reg;
   reg [PORTS-1:0] port_seen_reg;
 
-  assign stat_go = (stat_mine || stat_wait_reg) && !slot_read;
-
-  always @(*) begin
-    stat_go_port = stat_wait_reg ? stat_port_reg : stat_rd_port;
-  end
+  assign stat_load = (stat_mine || stat_wait_reg) && !slot_rd_valid;
+  assign stat_load_port = stat_wait_reg ? stat_port_reg : stat_rd_port;
 
   always @(posedge clk) begin
     if (rst) begin
       stat_wait_reg <= 1'b0;
+      stat_addr_reg <= 1'b0;
       stat_read_reg <= 1'b0;
       stat_rd_ack   <= 1'b0;
       port_seen_reg <= {PORTS{1'b0}};
     end else begin
-      stat_wait_reg <= (stat_mine || stat_wait_reg) && slot_read;
-      stat_read_reg <= stat_go;
+      stat_wait_reg <= (stat_mine || stat_wait_reg) && slot_rd_valid;
+      stat_addr_reg <= stat_load;
+      stat_read_reg <= stat_addr_reg;
       stat_rd_ack   <= stat_read_reg;
       if (state_wr_en) begin
         port_seen_reg[state_wr_port] <= 1'b1;
@@ -630,9 +655,8 @@ module cec_loops (
       stat_port_reg <= stat_rd_port;
       stat_word_reg <= stat_rd_word;
     end
-    if (stat_go) begin
-      stat_read_word_reg <= stat_wait_reg ? stat_word_reg : stat_rd_word;
-      stat_read_seen_reg <= port_seen_reg[stat_go_port];
+    if (stat_addr_reg) begin
+      stat_read_seen_reg <= port_seen_reg[read_port_reg];
     end
   end
 
@@ -640,7 +664,7 @@ module cec_loops (
 
   always @(*) begin
     stat_value = {DATA_W{1'b0}};
-    case (stat_read_word_reg)
+    case (stat_word_reg)
       `CEC_LOOP_STAT_LIVE_GAIN: stat_value[G_W-1:0] = state_rd_data[`CEC_LOOP_ST_G];
       `CEC_LOOP_STAT_AFE_GAIN: begin
         stat_value[N_W-1:0] = state_rd_data[`CEC_LOOP_ST_N];

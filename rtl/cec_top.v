@@ -143,9 +143,11 @@ module cec_top (
   wire [`CEC_SYMS-1:0] z_sat;
   wire [6:0] lane_count;
 
-  // Feedback state
+  // State read request, to the feedback state and the loops
   wire slot_rd_valid;
   wire [PORT_W-1:0] slot_rd_port;
+
+  // Feedback state
   wire fbs_valid;
   wire fbs_phase;
   wire [`CEC_FBS_W-1:0] fbs_data;
@@ -485,6 +487,8 @@ module cec_top (
       .rst            (rst),
       .slot_valid     (slot_valid),
       .slot_desc      (slot_desc),
+      .slot_rd_valid  (slot_rd_valid),
+      .slot_rd_port   (slot_rd_port),
       .bb_rd_peak     (bb_rd_data[`CEC_BB_PEAK]),
       .beat_valid     (beat_valid),
       .beat_data      (beat_data),

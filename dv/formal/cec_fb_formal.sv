@@ -206,6 +206,8 @@ module cec_fb_formal (
       .rst            (rst),
       .slot_valid     (slot_valid),
       .slot_desc      (slot_desc),
+      .slot_rd_valid  (issue && !slot_request_hist),
+      .slot_rd_port   ({{(PORT_W - 2) {1'b0}}, slot_request_port}),
       .bb_rd_peak     (bb_rd_peak),
       .beat_valid     (beat_valid),
       .beat_data      (beat_data),

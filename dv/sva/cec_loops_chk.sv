@@ -10,6 +10,8 @@ module cec_loops_chk (
     input logic                       slot_read,
     input logic                       hist_job,
     input logic [    `CEC_PORT_W-1:0] slot_port,
+    input logic                       slot_rd_valid,
+    input logic [    `CEC_PORT_W-1:0] slot_rd_port,
     input logic                       slot_train,
     input logic [    `CEC_GAIN_W-1:0] slot_gain,
     input logic                       loop_gain_valid,
@@ -188,17 +190,34 @@ module cec_loops_chk (
   a_one_command :
   assert property (@(posedge clk) disable iff (rst) cmd_req_valid |-> !requested[cmd_req_port]);
 
-  // Status answers are pulses within four cycles, with zero data otherwise.
-  // Only the words of the loops open a request here.
+  // The scheduler requests every normal slot's state read in the cycle
+  // before the slot, for the same port, and never in two cycles running
+  a_slot_requested :
+  assert property (@(posedge clk) disable iff (rst)
+      slot_read |-> $past(slot_rd_valid) && $past(slot_rd_port) == slot_port);
+  a_request_spacing :
+  assert property (@(posedge clk) disable iff (rst) slot_rd_valid |-> !$past(slot_rd_valid));
+
+  // Status answers are pulses three cycles after the request, or four when
+  // the request meets a slot request, with zero data otherwise. Only the
+  // words of the loops open a request here.
   a_stat_quiet :
   assert property (@(posedge clk) disable iff (rst) !stat_rd_ack |-> stat_rd_data == '0);
   a_stat_one_open :
   assert property (@(posedge clk) disable iff (rst) stat_rd_valid && loop_word |-> !stat_open);
+  a_stat_answer_open :
+  assert property (@(posedge clk) disable iff (rst) stat_rd_ack |-> stat_open);
+  a_stat_answer :
+  assert property (@(posedge clk) disable iff (rst)
+      stat_rd_valid && loop_word && !slot_rd_valid |-> ##3 stat_rd_ack);
+  a_stat_answer_late :
+  assert property (@(posedge clk) disable iff (rst)
+      stat_rd_valid && loop_word && slot_rd_valid |-> ##4 stat_rd_ack);
   a_stat_bound :
   assert property (@(posedge clk) disable iff (rst) stat_rd_ack |-> $past(
-      stat_rd_valid, 2
-  ) || $past(
       stat_rd_valid, 3
+  ) || $past(
+      stat_rd_valid, 4
   ));
 
   // Window and centre of each block, carried beside the four update stages
@@ -284,6 +303,8 @@ bind cec_loops cec_loops_chk u_loops_chk (
     .slot_read      (slot_read),
     .hist_job       (hist_job),
     .slot_port      (slot_desc[`CEC_DESC_PORT]),
+    .slot_rd_valid  (slot_rd_valid),
+    .slot_rd_port   (slot_rd_port),
     .slot_train     (slot_desc[`CEC_CFG_MODE] == `CEC_MODE_TRAIN),
     .slot_gain      (slot_desc[`CEC_CFG_GAIN]),
     .loop_gain_valid(loop_gain_valid),

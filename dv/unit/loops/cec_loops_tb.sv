@@ -11,11 +11,17 @@ module cec_loops_tb;
   localparam int DIRECTED_PAIRS = 30;
   localparam int WATCHDOG = (BLOCKS + 2 * SATURATION_BLOCKS + 2 * DIRECTED_PAIRS) * 80 + 1000;
 
+  // Status answer after the request, from the datapath document (Unit timing)
+  localparam int STAT_LATENCY = 3;
+  localparam int STAT_LATENCY_WAIT = 4;
+
   // DUT
   logic clk = 1'b0;
   logic rst;
   logic slot_valid;
   logic [`CEC_DESC_W-1:0] slot_desc;
+  logic slot_rd_valid;
+  logic [`CEC_PORT_W-1:0] slot_rd_port;
   logic [`CEC_BB_PEAK_W-1:0] bb_rd_peak;
   logic beat_valid;
   logic [`CEC_BEAT_W-1:0] beat_data;
@@ -49,6 +55,8 @@ module cec_loops_tb;
       .rst            (rst),
       .slot_valid     (slot_valid),
       .slot_desc      (slot_desc),
+      .slot_rd_valid  (slot_rd_valid),
+      .slot_rd_port   (slot_rd_port),
       .bb_rd_peak     (bb_rd_peak),
       .beat_valid     (beat_valid),
       .beat_data      (beat_data),
@@ -494,33 +502,105 @@ module cec_loops_tb;
     end
   end
 
-  // Status read of one word, compared with the reference
-  task automatic read_status(input int port, input int word);
-    int cycles = 0;
-    logic [31:0] expected;
+  // Status words of the reference
+  function automatic logic [31:0] status_word(input int port, input int word);
     state_t s = ref_state[port];
-    @(negedge clk);
+    if (!s.seen) return 32'h0;
+    case (word)
+      0: return 32'(s.g);
+      1: return {16'(s.gain_steps), 12'h000, 4'(s.n)};
+      2: return {16'(s.phase_steps), 16'(s.pos)};
+      3: return 32'(s.integ);
+      4: return 32'(s.acc);
+      default: return {30'h0, s.clamp, s.at_edge};
+    endcase
+  endfunction
+
+  // One of the words that the loops answer
+  function automatic int random_word();
+    int word = $urandom_range(0, 5);
+    return word == 5 ? `CEC_LOOP_STAT_LOCK : word;
+  endfunction
+
+  // Status answers due, each checked in exactly its cycle by the monitor
+  // below
+  typedef struct {
+    int due;
+    int port;
+    int word;
+    logic [31:0] data;
+  } answer_t;
+
+  answer_t answer_queue[$];
+  int cycle = 0;
+
+  // Raises a status request in the current cycle; the caller drops it
+  task automatic status_request(input int port, input int word, input int latency);
     stat_rd_valid = 1'b1;
     stat_rd_port  = 6'(port);
     stat_rd_word  = 4'(word);
+    answer_queue.push_back('{cycle + latency, port, word, status_word(port, word)});
+  endtask
+
+  task automatic wait_answers();
+    while (answer_queue.size() > 0) @(negedge clk);
+  endtask
+
+  always @(negedge clk) begin : answer_monitor
+    answer_t answer;
+    if (!rst && stat_rd_ack) begin
+      check(answer_queue.size() > 0 && answer_queue[0].due == cycle, $sformatf(
+            "status answer at cycle %0d, due at %0d",
+            cycle,
+            answer_queue.size() > 0 ? answer_queue[0].due : -1
+            ));
+      if (answer_queue.size() > 0) begin
+        answer = answer_queue.pop_front();
+        check(stat_rd_data == answer.data, $sformatf(
+              "port %0d word %0d read %h, expected %h",
+              answer.port,
+              answer.word,
+              stat_rd_data,
+              answer.data
+              ));
+      end
+    end else if (!rst && answer_queue.size() > 0 && cycle >= answer_queue[0].due) begin
+      answer = answer_queue.pop_front();
+      check(1'b0, $sformatf(
+            "port %0d word %0d not answered at cycle %0d", answer.port, answer.word, answer.due));
+    end
+  end
+
+  // Status read of one word with no slot request near it
+  task automatic read_status(input int port, input int word);
+    @(negedge clk);
+    status_request(port, word, STAT_LATENCY);
     @(negedge clk);
     stat_rd_valid = 1'b0;
-    while (!stat_rd_ack && cycles < 4) begin
+    wait_answers();
+  endtask
+
+  // Status read next to a scheduler request that no slot follows, as after a
+  // refused pick, one cycle before it (offset -1), in its cycle (0) or one
+  // cycle after it (1). Only the request in the same cycle delays the answer.
+  task automatic read_near_request(input int port, input int word, input int offset);
+    int other = $urandom_range(0, PORTS - 1);
+    @(negedge clk);
+    if (offset < 0) begin
+      slot_rd_valid = 1'b1;
+      slot_rd_port  = 6'(other);
       @(negedge clk);
-      cycles++;
+      slot_rd_valid = 1'b0;
     end
-    check(stat_rd_ack, "no status answer");
-    case (word)
-      0: expected = 32'(s.g);
-      1: expected = {16'(s.gain_steps), 12'h000, 4'(s.n)};
-      2: expected = {16'(s.phase_steps), 16'(s.pos)};
-      3: expected = 32'(s.integ);
-      4: expected = 32'(s.acc);
-      default: expected = {30'h0, s.clamp, s.at_edge};
-    endcase
-    if (!s.seen) expected = 32'h0;
-    check(stat_rd_data == expected, $sformatf(
-          "port %0d word %0d read %h, expected %h", port, word, stat_rd_data, expected));
+    status_request(port, word, offset == 0 ? STAT_LATENCY_WAIT : STAT_LATENCY);
+    slot_rd_valid = offset == 0;
+    slot_rd_port  = 6'(other);
+    @(negedge clk);
+    stat_rd_valid = 1'b0;
+    slot_rd_valid = offset > 0;
+    @(negedge clk);
+    slot_rd_valid = 1'b0;
+    wait_answers();
   endtask
 
   // A status word that another unit keeps gets no answer here
@@ -541,6 +621,7 @@ module cec_loops_tb;
   task automatic run_pair(input block_t first, input block_t second);
     block_t b[2];
     int gain_used[2];
+    int stat_slot = $urandom_range(0, 3);
     b[0] = first;
     b[1] = second;
     for (int i = 0; i < 2; i++) begin
@@ -561,7 +642,17 @@ module cec_loops_tb;
         @(negedge clk);
         slot_valid = 1'b0;
       end
+      // State read request in the cycle before the slot, now and then met by
+      // a status read
+      if (i == 0 && b[i].dropped_count == 0) @(negedge clk);
+      slot_rd_valid = 1'b1;
+      slot_rd_port  = 6'(b[i].port);
+      if (stat_slot == i) begin
+        status_request($urandom_range(0, PORTS - 1), random_word(), STAT_LATENCY_WAIT);
+      end
       @(negedge clk);
+      slot_rd_valid = 1'b0;
+      stat_rd_valid = 1'b0;
       slot_valid = 1'b1;
       slot_desc = descriptor(b[i]);
       b[i].drops_before = drop_count[b[i].port];
@@ -585,6 +676,14 @@ module cec_loops_tb;
     fbs_done_port = 6'(PORTS + 1);
     @(negedge clk);
     fbs_done_valid = 1'b0;
+
+    // A request that no slot follows
+    if ($urandom_range(0, 3) == 0) begin
+      slot_rd_valid = 1'b1;
+      slot_rd_port  = 6'($urandom_range(0, PORTS - 1));
+      @(negedge clk);
+      slot_rd_valid = 1'b0;
+    end
     repeat ($urandom_range(2, 8)) @(negedge clk);
 
     for (int step = 0; step < 16; step++) begin
@@ -798,7 +897,6 @@ module cec_loops_tb;
 
   // Post-done delay
   int done_times[$];
-  int cycle = 0;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (!rst && fbs_done_valid) done_times.push_back(cycle);
@@ -821,6 +919,8 @@ module cec_loops_tb;
     rst = 1'b1;
     slot_valid = 1'b0;
     slot_desc = '0;
+    slot_rd_valid = 1'b0;
+    slot_rd_port = '0;
     bb_rd_peak = '0;
     beat_valid = 1'b0;
     beat_data = '0;
@@ -859,12 +959,18 @@ module cec_loops_tb;
         read_status(port_a, `CEC_LOOP_STAT_LOCK);
         read_silent(port_b, $urandom_range(0, 1) ? $urandom_range(5, 8) : $urandom_range(10, 15));
       end
+      if (pair % 8 == 4) begin
+        for (int offset = -1; offset <= 1; offset++) begin
+          read_near_request($urandom_range(0, PORTS - 1), random_word(), offset);
+        end
+      end
     end
     repeat (20) @(negedge clk);
 
     check(expected_gain_queue.size() == 0, "gains not delivered");
     check(expected_cmd_queue.size() == 0, "commands not requested");
     check(expected_flag_queue.size() == 0, "loop flags not raised");
+    check(answer_queue.size() == 0, "status reads not answered");
     $display(
         "loops: %0d checks, %0d commands (%0d later, %0d earlier, %0d up, %0d down), %0d AGC changes, %0d gain steps held off, %0d restarts, %0d runs of 16 or more drops",
         checks, commands_seen, steps_later, steps_earlier, steps_up, steps_down, agc_changes,
