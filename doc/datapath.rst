@@ -214,8 +214,8 @@ history-only pick samples them  -4
 configuration read address      -3
 configuration word from control -1 (CFG_RD_LAT = 2 after the address)
 issue decision and re-check     -1
-feedback-state read request     -1
-descriptor, feedback-state read 0
+state read request              -1
+descriptor, state reads         0
 block buffer read (hist store)  0, or -1 for a history-only job
 row c read address              c, or 4j and 4j+1 at D = 1
 row c and its windows at lanes  read cycle + ROW_LAT (3)
@@ -252,7 +252,9 @@ re-check. A refused pick leaves a read whose data is never taken, because
 ``fbs_valid`` follows only an issued slot. Block exits and history-only jobs
 pass through a write register too, so the state RAM is written in the cycle
 of ``fbs_done_valid``, and no RAM pin of the store is driven from an input
-port. The data still leaves at cycle 2.
+port. The data still leaves at cycle 2. The loops unit takes the same request
+for its loop state RAM, which it reads at the end of cycle 0 as well, and a
+history-only job has no request because neither unit reads state for it.
 
 Array pipeline
 --------------
@@ -657,8 +659,8 @@ block buffer read         hist_store   afe_if      bb_rd_en, bb_rd_port, bb_rd_b
                                                    held until the next read
 history-only job read     sched        hist_store  job_rd_valid, job_rd_port, job_rd_buf, in the cycle
                                                    before the job's slot_valid
-slot state read           sched        fb_state    slot_rd_valid, slot_rd_port, in the cycle before
-                                                   a normal slot's slot_valid
+slot state read           sched        fb_state,   slot_rd_valid, slot_rd_port, in the cycle before
+                                       loops       a normal slot's slot_valid
 port run state            ctrl         afe_if,     port_run[47:0], port_gen[47:0]
                                        sched
 port stop                 ctrl         afe_if,     stop_valid, stop_port
@@ -731,7 +733,7 @@ stat_rd_valid      1       ctrl,     status read of the block at 0x2000 + 0x40 p
                            mon
 stat_rd_port       6
 stat_rd_word       4                 word index, byte offset / 4
-stat_rd_ack        1       loops,    answer for words 0 to 4 and 9, two or three cycles later
+stat_rd_ack        1       loops,    answer for words 0 to 4 and 9, three or four cycles later
                            ctrl
 stat_rd_data       32                word value with stat_rd_ack, zero otherwise
 ================== ======= ========= ==========================================================
@@ -1642,6 +1644,7 @@ Relative to the slot's first cycle t0, and to the feedback unit's
 =================================== =============================================
 Event                               Cycle
 =================================== =============================================
+loop state read request             t0 - 1 (``slot_rd_valid``)
 loop state read                     t0 (normal slots)
 restart bit set                     t0 (history-only job with FILL = 0)
 raw peak leaves the block buffer    t0 + 1
@@ -1653,8 +1656,14 @@ loop flags
 post_done_valid                     fbs_done_valid + CEC_POST_LAT (14)
 =================================== =============================================
 
-A status read is answered two or three cycles after ``stat_rd_valid``, three
-when it meets a slot's state read. It returns the state written by the port's
+Every pin of the loop state RAM is driven from a register of the unit. The
+read address register is loaded from the scheduler's request (``slot_rd_valid``,
+``slot_rd_port``) at t0 - 1 and from a status read in any other cycle, and the
+write comes straight from the output registers of the update stages. A status
+read is therefore answered three cycles after ``stat_rd_valid``, or four when
+``slot_rd_valid`` comes in the same cycle. The scheduler requests only in its
+decision cycles, which are never adjacent, so the answer is never later than
+``CEC_STAT_ANSWER_MAX``. It returns the state written by the port's
 last block, and zero for a port that has not finished a block since reset.
 After an enable the words keep the previous run's values until the first block
 of the new run has written its state, even when that block starts afresh.

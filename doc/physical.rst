@@ -680,10 +680,11 @@ it now takes one symbol and is placed eight times.
 Timing fixes
 ------------
 
-The fixes below keep every latency at the engine's ports, and no timing
-exception was added. The only exception in the flow is the false path from
-``rst`` in the timing script before layout, because the reset net is only
-buffered at placement. The feedback figures come from
+The fixes below keep every latency at the engine's ports except that of a
+status read of a loop word, which takes one cycle more and stays within
+``CEC_STAT_ANSWER_MAX``. No timing exception was added. The only exception in
+the flow is the false path from ``rst`` in the timing script before layout,
+because the reset net is only buffered at placement. The feedback figures come from
 ``make synth UNIT=cec_fb_phase`` with a report of the worst path into each
 stage's registers after rebuffering.
 
@@ -739,6 +740,14 @@ stage's registers after rebuffering.
        registers the address. Block exits and history-only jobs go through a
        write register, and ``fbs_done_valid`` now marks the write itself.
        ``fbs_valid`` stays at t0 + 2.
+     - every state macro pin driven from a flop of the unit
+   * - ``slot_desc`` and the status read into the loop state macros (read
+       address and enable through two multiplexers)
+     - The loops unit registers its read address from the same request, and
+       from a status read in a cycle without one. A status read is answered
+       three cycles after the request instead of two, or four instead of three
+       when it meets a request. The writes already came from the output
+       registers of the update stages. ``loop_gain_valid`` stays at t0 + 2.
      - every state macro pin driven from a flop of the unit
 
 Layout
@@ -1163,17 +1172,14 @@ cec_adapt       96,909   not run, see below
 cec_ff_array    146,667  in part, see below
 =============== ======== ================================================================
 
-The history store and the loops unit have the same kind of port path as the
-feedback state unit had. The history store addresses its line macros at
-cycle 0 from ``slot_valid`` and a 48-way select on the descriptor's port, and
-the loops unit addresses its state macros from ``slot_desc`` and from the
-status read of control, each through two multiplexers. The AFE interface
-addresses its block buffer from ``bb_rd_port`` and ``bb_rd_buf`` through an
-adder, and gates the buffer's write enable with ``stop_valid``. Whether these
-miss was not measured. The loops unit's slot read can take the scheduler's
-``slot_rd_valid`` as the feedback state unit does, while its status read and
-the block buffer read would need a read a cycle earlier from control and from
-the history store.
+The history store has the same kind of port path as the feedback state unit
+had. It addresses its line macros at cycle 0 from ``slot_valid`` and a 48-way
+select on the descriptor's port. The AFE interface addresses its block buffer
+from ``bb_rd_port`` and ``bb_rd_buf`` through an adder, and gates the
+buffer's write enable with ``stop_valid``. Whether these miss was not
+measured. The block buffer read would need a read a cycle earlier from the
+history store. The loops unit had such a path too and now registers its read
+address (see Timing fixes).
 
 The scheduler was 3% over the limit until its block counters moved into a
 table (see Per-port state), and it now fits the limit whole. Its cell count

@@ -418,7 +418,9 @@ unit-loops              loops unit against a reference of the loop arithmetic: r
                         drops (runs of 16 to 20 among them), re-enables with block 0
                         dropped, the THRESH = 31 case, the phase window at both edges and
                         with a centre that wraps d, the AGC clamp at both ends of g, the
-                        LOCK and SAT flags, the post-done delay and status reads
+                        LOCK and SAT flags, the post-done delay, state read requests with
+                        and without a slot, and status reads checked in their answer
+                        cycle, alone and one cycle before, in and after a request
 unit-sched              see Scheduler at the admission limit
 unit-mon                see Monitor unit testbench
 unit-afe_if             see AFE interface block assembly
