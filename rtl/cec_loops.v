@@ -115,9 +115,9 @@ module cec_loops (
   localparam BEAT_PORT = 22;
   localparam BEAT_LAST = 28;
 
-  // Loop state RAM. Every pin of the RAM is driven straight from a flop, so
-  // the read address is registered a cycle ahead of the read and the write
-  // comes from the output registers of the update stages.
+  // Loop state RAM. The read address is registered a cycle ahead of the read
+  // and the write comes from the output registers of the update stages, to
+  // keep every RAM pin driven straight from a flop.
   wire               slot_read = slot_valid && !slot_desc[`CEC_DESC_HIST_ONLY];
   wire               stat_load;
   wire [ PORT_W-1:0] stat_load_port;
@@ -651,6 +651,8 @@ module cec_loops (
         port_seen_reg[state_wr_port] <= 1'b1;
       end
     end
+    // Control keeps one status read open at a time, so the word is held
+    // here until the answer.
     if (stat_mine) begin
       stat_port_reg <= stat_rd_port;
       stat_word_reg <= stat_rd_word;
