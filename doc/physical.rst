@@ -236,7 +236,7 @@ macros are more than half its area.
 
 Per-unit slack is not given by this run. The unit runs that gave it
 (``make synth UNIT=<unit>``) were made on older RTL and have not been
-repeated.
+repeated, except for the loops unit (see Timing fixes).
 
 Per-port state
 --------------
@@ -748,7 +748,11 @@ stage's registers after rebuffering.
        three cycles after the request instead of two, or four instead of three
        when it meets a request. The writes already came from the output
        registers of the update stages. ``loop_gain_valid`` stays at t0 + 2.
-     - every state macro pin driven from a flop of the unit
+     - every read and write pin of the state macros driven from a flop of
+       the unit. Worst setup slack +4.32 ns as synthesized, from the
+       descriptor's port through the restart bit select, and +4.48 ns
+       rebuffered, from a state macro into a queue entry
+       (``make synth UNIT=cec_loops``, RTL of commit 2e54cd2)
 
 Layout
 ------
