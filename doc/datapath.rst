@@ -938,16 +938,16 @@ FAREND. Such a block is called an update block below.
 .. code-block:: text
 
    PI filter (update block and PLL_ON):
-     I' = sat(I + rnd(m, KI), 32)
-     A1 = sat(A + rnd(m, KP) + I', 32)
+     I1 = sat(I + rnd(m, KI), 32)
+     A1 = sat(A + rnd(m, KP) + I1, 32)
      d  = (pos - CENTER) mod 2^16, as a signed 16-bit value
      if A1 >=  2^THRESH:
-       if WINDOW > 0 and d >= WINDOW:  refused,                  A' = A1 - H
-       else:                           phase command 01 (later), A' = A1 - H
+       if WINDOW > 0 and d >= WINDOW:  refused,   A' = A1 - H, I' = min(I1, 0)
+       else:                           command 01 (later),   A' = A1 - H, I' = I1
      elif A1 <= -2^THRESH:
-       if WINDOW > 0 and d <= -WINDOW: refused,                  A' = A1 + H
-       else:                           phase command 11 (earlier), A' = A1 + H
-     else:                             no phase command,         A' = A1
+       if WINDOW > 0 and d <= -WINDOW: refused,   A' = A1 + H, I' = max(I1, 0)
+       else:                           command 11 (earlier), A' = A1 + H, I' = I1
+     else:                             no phase command,     A' = A1,     I' = I1
      where H = 2^(THRESH-1), or 1 at THRESH = 0
    otherwise I' = I, A' = A and no phase command.
    EDGE' = 1 if refused, 0 if a phase command is sent, EDGE otherwise.
@@ -976,7 +976,10 @@ clipping. It never steps the gain up.
 
 A refused command takes H out of A exactly as a sent one does, so the
 accumulator never winds up against the window edge, and a loop pinned there
-refuses again each time A crosses the threshold. Every refusal sets the
+refuses again each time A crosses the threshold. A refusal also clears the
+part of the integrator that pushes past the edge, because with KI below 31 the
+integrator would otherwise keep growing while the loop is held and never
+unwind once the lock comes back (design review L-27). Every refusal sets the
 port's LOCK flag through ``loop_flag_lock``, and every AGC update that clamps
 sets SAT through ``loop_flag_sat``. As an example, take CENTER = 0 and
 WINDOW = 3 with the phase position at 3. A later command is refused (d = 3),
