@@ -14,6 +14,7 @@ module cec_coef_store_tb;
   localparam int CLEAR_CYCLES = `CEC_BANK_DEPTH;
   localparam int POOL_WAIT_MAX = 600;  // Interface, APB4: pool access under full load
   localparam int POOL_WAIT_MIN = 3;  // bank access a cycle after the request, answer two later
+  localparam int GAP_WAIT = 512;  // Datapath, Coefficient banks: wait before a gap request
   localparam int RING = 128;
   localparam int WATCHDOG = 400_000;
   localparam int NORMAL_SLOTS = 4000;
@@ -141,6 +142,8 @@ module cec_coef_store_tb;
   int gap_acks = 0;
   int gaps_served = 0;
   int gap_pending_acks = 0;
+  int gap_rises = 0;
+  int blocked_waits = 0;
   int pool_wait_worst = 0;
   int pool_wait_least = 1 << 30;
   int back_to_back = 0;
@@ -196,6 +199,8 @@ module cec_coef_store_tb;
   int                          pool_start = 0;
   int                          gap_ack_cycle = -100;
   bit                          gap_with_request = 1'b0;
+  bit                          pool_blocked = 1'b0;
+  bit                          gap_req_before = 1'b0;
 
   task automatic forget_traffic();
     for (int i = 0; i < RING; i++) begin
@@ -407,6 +412,24 @@ module cec_coef_store_tb;
     end
   endtask
 
+  // Bank of the waiting access used by this cycle's row read or write-back
+  function automatic bit pool_bank_busy();
+    int bank;
+    int offset;
+    bit busy;
+    bank = pool_addr % `CEC_NUM_BANKS;
+    busy = 1'b0;
+    if (exp_cycle[cycle%RING] == cycle) begin
+      offset = bank - int'(exp_addr[cycle%RING]) % `CEC_NUM_BANKS;
+      busy   = offset >= 0 && offset < ROW_WORDS;
+    end
+    if (wb_valid) begin
+      offset = bank - int'(wb_addr) % `CEC_NUM_BANKS;
+      if (offset >= 0 && offset < ROW_WORDS && wb_mask[offset]) busy = 1'b1;
+    end
+    return busy;
+  endfunction
+
   // Drive inputs in the second half of each cycle
   always @(negedge clk) begin
     int slot;
@@ -482,6 +505,7 @@ module cec_coef_store_tb;
   always @(posedge clk) begin
     int slot;
     int waited;
+    int wait_start;
     bit expected;
     total_cycles++;
     if (total_cycles > WATCHDOG) begin
@@ -563,6 +587,32 @@ module cec_coef_store_tb;
         end
       end
 
+      // Gap request timing
+      // An access made during the clear starts its wait when the clear ends. One whose
+      // bank is read or written back in every cycle of its wait has not been served after
+      // GAP_WAIT cycles, so the request must rise in exactly the next cycle. Any other rise
+      // of the request is an error, because only one access waits at a time.
+      wait_start = (pool_start > CLEAR_CYCLES) ? pool_start : CLEAR_CYCLES;
+      if (pool_active && cycle >= wait_start && cycle < wait_start + GAP_WAIT) begin
+        pool_blocked = (cycle == wait_start || pool_blocked) && pool_bank_busy();
+      end
+      if (pool_active && cycle == wait_start + GAP_WAIT && pool_blocked) begin
+        blocked_waits++;
+        check(gap_req && !gap_req_before, $sformatf(
+              "gap request %0d (before %0d) after access to %0d waited %0d cycles on a busy bank",
+              gap_req,
+              gap_req_before,
+              pool_addr,
+              GAP_WAIT
+              ));
+      end
+      if (gap_req && !gap_req_before) begin
+        gap_rises++;
+        check(pool_active && cycle == wait_start + GAP_WAIT, $sformatf(
+              "gap request rose with access %0d waiting %0d cycles", pool_active, cycle - wait_start
+              ));
+      end
+
       // Pool response
       if (pool_resp_valid) begin
         check(pool_active, "pool response without a request");
@@ -591,6 +641,7 @@ module cec_coef_store_tb;
       end
     end
 
+    gap_req_before = !rst && gap_req;
     cycle = rst ? 0 : cycle + 1;
   end
 
@@ -705,6 +756,8 @@ module cec_coef_store_tb;
     check(pool_wait_least == POOL_WAIT_MIN, $sformatf(
           "fastest pool access took %0d cycles", pool_wait_least));
     check(back_to_back > 0, "pool request raised in the cycle after a response");
+    check(blocked_waits > 0, $sformatf(
+          "%0d accesses waited %0d cycles on a busy bank", blocked_waits, GAP_WAIT));
 
     $display(
         "coef_store: %0d slots (decimation codes %0d/%0d/%0d/%0d), %0d history-only jobs, %0d rows",
@@ -713,6 +766,8 @@ module cec_coef_store_tb;
     $display(
         "coef_store: %0d pool reads, %0d pool writes, worst wait %0d cycles, fastest %0d, %0d back to back, %0d gaps (%0d served)",
         pool_reads, pool_writes, pool_wait_worst, pool_wait_least, back_to_back, gap_acks, gaps_served);
+    $display("coef_store: %0d gap requests raised, %0d after a wait on a busy bank", gap_rises,
+             blocked_waits);
     $display("coef_store: %0d resets, %0d cycles", resets, total_cycles);
     $display("coef_store: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "coef_store unit test failed");
