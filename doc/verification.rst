@@ -409,7 +409,10 @@ unit-coef_store         row sequencer and coefficient store against the testbenc
                         random bank contents with a pool access from the first cycle, every
                         bank busy so that accesses need forced gaps, and a reset in
                         mid-traffic; pool requests also come in the cycle right after a
-                        response, and the fastest access must take exactly 3 cycles
+                        response, and the fastest access must take exactly 3 cycles. An
+                        access whose bank is read or written back in each of the 512
+                        cycles from its arrival must see the gap request rise in the next
+                        cycle, and the request must not rise at any other point of a wait
 syn-unit-coef_store     the same testbench on the synthesis RAM wrappers and macro models
 unit-adapt              adaptation unit against the update formula of the arithmetic section:
                         back-to-back slots on alternating phases with random descriptors,
@@ -636,6 +639,15 @@ be listed in ``dv/mutants/survivors.txt`` or waived in
 run fails. ``run --search`` tries every test that contains the row's file,
 shortest first, and ``--update`` writes the first test that kills the row into
 its test column.
+
+M41 clears the pool-access wait counter to all ones instead of zero, so a
+waiting access starts from the wrapped value and its gap request rises in the
+513th cycle of the wait instead of the 512th. The coefficient store testbench
+tracks the bank of each access against its own row reads and write-backs. When
+the bank was busy in every cycle from the arrival on, it requires the request
+to rise exactly 512 cycles after the arrival. With M41 applied,
+``python3 scripts/mutants.py run --only M41`` reported the row killed by
+unit-coef_store, which failed at the first access that waited under full load.
 
 The scheduler testbench has a directed case for M04. A port at PERIOD 2056
 sees its next block about 20 cycles before the waiting block's deadline, and

@@ -195,7 +195,7 @@ Verification figures, from the runs named:
 | Branch coverage of every RTL module | at least 90% | 91.7% (cec_ctrl_div) to 100% | `make coverage` |
 | Cover points of the test plan | every point hit | 64 of 64 | `make coverage` |
 | SymbiYosys proofs | every task passes | 12 of 12 (three are cover runs of the harnesses): bank steering, pool access bound, frozen and padding words, regions apart, beat order and credits unbounded; scheduler order, earliest deadline and deadlines, one block per port in the feedback unit and loops queue, and the utilization sum bounded | `make formal` |
-| Mutants | every live row killed, proved equivalent or waived | of 51 rows (deliberate test bugs on copies), 36 live (18 in control logic): 29 killed, 5 proved equivalent, 2 waived (M41, M42), no survivor; 14 lines gone and 1 row that does not build | `make mutants` |
+| Mutants | every live row killed, proved equivalent or waived | of 51 rows (deliberate test bugs on copies), 36 live (18 in control logic): 30 killed, 5 proved equivalent, 1 waived (M42), no survivor; 14 lines gone and 1 row that does not build | `make mutants`, and M41 since then with `python3 scripts/mutants.py run --only M41` |
 
 ## Documents
 
