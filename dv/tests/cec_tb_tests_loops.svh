@@ -361,6 +361,7 @@
     int low;
     int high;
     int differ;
+    int common;
     int taken_window_off[$];
     int taken_reset[$];
     bit [31:0] word;
@@ -520,6 +521,17 @@
         differ++;
     taken_list(3, taken_window_off);
     taken_list(4, taken_reset);
+
+    // The twins stop a few blocks apart, so only the blocks both ran are compared
+    common = 8 * ((loops.trace[3].size() < loops.trace[4].size()) ? loops.trace[3].size() : loops.trace[4].size());
+    while (taken_window_off.size() > 0 && taken_window_off[taken_window_off.size() - 2] >= common) begin
+      void'(taken_window_off.pop_back());
+      void'(taken_window_off.pop_back());
+    end
+    while (taken_reset.size() > 0 && taken_reset[taken_reset.size() - 2] >= common) begin
+      void'(taken_reset.pop_back());
+      void'(taken_reset.pop_back());
+    end
     $display("lockwin: ports 3 and 4 ran %0d and %0d blocks, %0d differ, %0d and %0d commands taken",
              loops.trace[3].size(), loops.trace[4].size(), differ, taken_window_off.size() / 2, taken_reset.size() / 2);
     check(loops.trace[3].size() > 100 && loops.trace[4].size() > 100 && differ == 0, "lock-window-off", $sformatf(
