@@ -199,7 +199,10 @@ step through it), symbol -1 and the gain hold-off after runs of 1 to 33
 dropped blocks, the hysteresis of the phase accumulator after a command, the
 phase window (refusals later and earlier at the edge, a command back towards
 CENTER, the offset from CENTER taken modulo 2^16 on both sides of the wrap,
-WINDOW = 0, and EDGE and the LOCK flag block by block), the AGC's CLAMP at both
+WINDOW = 0, and EDGE and the LOCK flag block by block), the integrator at the
+window edge in both models (refused later commands with I1 positive and
+negative, refused earlier ones with I1 negative and positive, and sent
+commands that keep I1), the AGC's CLAMP at both
 ends of g, on 2^18 - 1 exactly and with AGC_ON clear, a new run clearing EDGE
 and CLAMP (also after a dropped block 0), and the equalizer taps that REF and
 HOLD keep in each mode. The double model's hold is checked on three of the
@@ -208,7 +211,7 @@ Six small random cases then run both models side by side for
 400 blocks, and the z difference over the second half must stay 30 dB below the
 receive power. In data mode the decisions must agree on 99% of the symbols.
 
-The last run of ``make model-test`` gave 881 passed and 0 failed.
+The last run of ``make model-test`` gave 971 passed and 0 failed.
 
 Echo training run
 -----------------

@@ -144,6 +144,8 @@ static void loops(struct cec_double_port *p, int clip, double gain, const int de
         if (!p->refused) {
           p->command |= later ? 1 : 3;
           p->phase_pos += later ? 1 : -1;
+        } else {
+          p->integ = later ? fmin(p->integ, 0.0) : fmax(p->integ, 0.0);
         }
         p->edge = p->refused;
       }

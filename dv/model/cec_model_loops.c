@@ -253,13 +253,15 @@ int cec_loops_block(int port, long long block, int mode, int pam_code, int clipp
     l->integ = sat_loop(l->integ + rnd(mm, LOOP_KI(w)));
     l->acc = sat_loop(l->acc + rnd(mm, LOOP_KP(w)) + l->integ);
     /* A command takes half the threshold out of A (1 at THRESH = 0), so a step back needs 1.5 times it.
-       A command refused at the window edge takes it out as well. */
+       A command refused at the window edge takes it out as well, and it also drops the part of I that
+       pushes past the edge, or I would keep growing while the loop is held there. */
     if (l->acc >= threshold || l->acc <= -threshold) {
       int later = l->acc >= threshold;
       int offset = signed16(l->phase_pos - LOCK_CENTER(l->lock_word));
       int refused = window > 0 && (later ? offset >= window : offset <= -window);
       l->acc += later ? -(threshold - (threshold >> 1)) : threshold - (threshold >> 1);
       if (refused) {
+        if (later ? l->integ > 0 : l->integ < 0) l->integ = 0;
         l->edge = 1;
         flags |= CEC_MODEL_FLAG_LOCK;
       } else {

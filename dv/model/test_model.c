@@ -781,6 +781,93 @@ static void test_lock_window(void) {
   check_int(cec_model_lock_status(17), 0, "afresh clears EDGE (block 1 after a dropped block 0)");
 }
 
+/* Integrator at the window edge. KP = 31 (no proportional term), KI = 0 (I adds m), THRESH = 10, CENTER 0
+   and WINDOW 1, with the plain (m = 896 first, then 1024) and alternating (m = -1024) blocks of the window
+   case. So I1 = I + m, A1 = A + I1, and every command or refusal takes 512 out of A. A refused later command
+   keeps I1 only when it is negative, and a refused earlier one only when it is positive. */
+
+struct integ_step {
+  int plain;
+  int integ;
+  int acc;
+  int command;
+  int phase_word;
+  int lock_flag;
+};
+
+static const struct integ_step integ_edge[9] = {
+    {1, 896, 896, 0, 0, 0},           /* A1 = 896, no command */
+    {1, 1920, 2304, 1, 0x10001, 0},   /* A1 = 2816, later sent at d = 0, I1 kept */
+    {0, 0, 2688, 0, 0x10001, 1},      /* I1 = 896, A1 = 3200, later refused at d = 1, I' = min(896, 0) */
+    {0, -1024, 1152, 0, 0x10001, 1},  /* A1 = 1664, later refused, I' = min(-1024, 0) */
+    {0, -2048, -896, 0, 0x10001, 0},  /* A1 = -896, no command */
+    {0, -3072, -3456, 3, 0x20000, 0}, /* A1 = -3968, earlier sent at d = 1 */
+    {0, -4096, -7040, 3, 0x3ffff, 0}, /* A1 = -7552, earlier sent at d = 0, I1 kept */
+    {1, 0, -9600, 0, 0x3ffff, 1},     /* I1 = -3072, A1 = -10112, earlier refused at d = -1, I' = max(-3072, 0) */
+    {1, 1024, -8064, 0, 0x3ffff, 1}}; /* A1 = -8576, earlier refused, I' = max(1024, 0) */
+
+#define INTEG_EDGE_LOOP (LOOP_PLL_ON | 31 | (10 << 15))
+
+static void test_lock_integ(void) {
+  const int zero[8] = {0};
+  const int plain[8] = {16384, 16384, 16384, 16384, 16384, 16384, 16384, 16384};
+  const int alternate[8] = {-16384, 16384, -16384, 16384, -16384, 16384, -16384, 16384};
+  int dec[8], soft[8], user[8], status[5];
+  struct cec_double_port *dbl = calloc(1, sizeof(*dbl));
+  struct cec_double_config cfg;
+  double dbl_soft[8];
+  char what[96];
+  int k;
+
+  cec_model_init();
+  lock_setup(22, INTEG_EDGE_LOOP, LOCK_WORD(1, 0), 256);
+  for (k = 0; k < 9; k++) {
+    const struct integ_step *step = &integ_edge[k];
+    cec_model_clear_flags(22, CEC_MODEL_FLAG_LOCK);
+    cec_model_block(22, step->plain ? plain : alternate, zero, dec, soft, user);
+    cec_model_loop_status(22, status);
+    snprintf(what, sizeof(what), "window integrator block %d: I", k);
+    check_int(status[3], step->integ, what);
+    snprintf(what, sizeof(what), "window integrator block %d: A", k);
+    check_int(status[4], step->acc, what);
+    snprintf(what, sizeof(what), "window integrator block %d: phase command", k);
+    check_int(cec_model_loop_command(22) & 3, step->command, what);
+    snprintf(what, sizeof(what), "window integrator block %d: PHASE_POS", k);
+    check_int(status[2], step->phase_word, what);
+    snprintf(what, sizeof(what), "window integrator block %d: LOCK flag", k);
+    check_int(cec_model_flags(22), step->lock_flag ? CEC_MODEL_FLAG_LOCK : 0, what);
+  }
+
+  /* The double model gives the same I exactly. Its A also takes m 2^-31 a block, which KP = 31 rounds
+     away in the bit-exact model. */
+  memset(&cfg, 0, sizeof(cfg));
+  cfg.nec = 16;
+  cfg.nff = 8;
+  cfg.mode = MODE_DATA;
+  cfg.freeze = FREEZE_EC | FREEZE_FF | FREEZE_FB;
+  cfg.gain = 256;
+  cfg.loop = INTEG_EDGE_LOOP;
+  cfg.lock = LOCK_WORD(1, 0);
+  cec_double_reset(dbl);
+  dbl->ff[0] = 1.0;
+  cec_double_configure(dbl, &cfg);
+  for (k = 0; k < 9; k++) {
+    const struct integ_step *step = &integ_edge[k];
+    cec_double_block(dbl, step->plain ? plain : alternate, zero, dec, dbl_soft);
+    snprintf(what, sizeof(what), "double model window integrator block %d: I", k);
+    check(dbl->integ == step->integ, what);
+    snprintf(what, sizeof(what), "double model window integrator block %d: A", k);
+    check(fabs(dbl->acc - step->acc) < 0.01, what);
+    snprintf(what, sizeof(what), "double model window integrator block %d: phase command", k);
+    check_int(dbl->command & 3, step->command, what);
+    snprintf(what, sizeof(what), "double model window integrator block %d: PHASE_POS", k);
+    check_int(dbl->phase_pos & 0xffff, step->phase_word & 0xffff, what);
+    snprintf(what, sizeof(what), "double model window integrator block %d: refused", k);
+    check_int(dbl->refused, step->lock_flag, what);
+  }
+  free(dbl);
+}
+
 /* CLAMP of the AGC, AGC_STEP = 0, PAM-4 (reference 512 per symbol). Zero samples give soft 0 and
    a = 4096. A sample of 16384 gives z = 2^19, and at g = 2048 y = 4 levels (soft 1024) and a = -4096. At
    g = 1 it gives soft 1 and a = 4088. A sample of 128 at g = 2^18 - 1 gives z = 4096, y = 2^18 - 1 (soft
@@ -1158,6 +1245,7 @@ int main(void) {
   test_loop_drops();
   test_loop_hysteresis();
   test_lock_window();
+  test_lock_integ();
   test_agc_clamp();
   test_held_taps();
   test_clip_hold();
