@@ -554,13 +554,22 @@ it. A fix marked open is named but not yet made.
        stopped. The text's claim that A never winds up holds only at
        KI = 31, where the same case is back at position 0 by block 4,446.
      - low
-     - Open. A refused later command leaves I' = min(I', 0) and a refused
-       earlier one I' = max(I', 0), so the integrator never pushes past the
-       edge. The same case is then back at 0 by block 4,722 with no refusal
-       after the lock returns. Holding I only in the refusing blocks is not
-       enough (I still reached 898 and the loop stayed at the edge).
-     - not covered; a directed ``make unit-loops`` case with KI below 31,
-       pinned at the edge and then pushed back
+     - A refused later command stores I' = min(I1, 0) and a refused earlier
+       one I' = max(I1, 0), where I1 = sat(I + rnd(m, KI), 32) is the value
+       that A1 still adds, so the integrator never pushes past the edge. The
+       same case is then back at 0 by block 4,722 with no refusal after the
+       lock returns. After that it steps between 0 and 1, one command every
+       1,029 blocks, because rnd(m, 11) is zero within ten steps of the lock
+       and keeps the I = 3 left by the last refusal. The same run without a
+       window ends stepping between 2 and 3, so this comes from KI and not
+       from the window. Holding I only in the refusing blocks is not enough
+       (I still reached 898 and the loop stayed at the edge).
+     - ``make model-test`` (a refused later command with I1 positive and
+       negative, a refused earlier one with I1 negative and positive, and sent
+       commands, in both models); ``make unit-loops`` (the same cases against
+       the model). The worked case was run on both models with the linear
+       detector in a harness outside the project, because ``loop_run`` has no
+       KI option.
    * - L-28
      - The interface suggests a WINDOW of a few steps, while the data-mode
        figures ask the loop to follow a phase step of four. With WINDOW = 3
