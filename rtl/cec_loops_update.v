@@ -273,7 +273,8 @@ module cec_loops_update (
       {{(ACC_W + 2 - M_W) {s2_m_p_reg[M_W-1]}}, s2_m_p_reg} +
       {{2{s2_integ_reg[ACC_W-1]}}, s2_integ_reg};
 
-  // Window edges. WINDOW = 0 refuses nothing.
+  // Window edges. WINDOW = 0 refuses nothing. The sign of I1 for the
+  // integrator clear is taken here, which keeps it off the threshold compare.
   wire [COUNT_W-1:0] window_wide = {{(COUNT_W - WINDOW_W) {1'b0}}, s2_window_reg};
   wire window_on = s2_window_reg != {WINDOW_W{1'b0}};
   wire at_late_edge = window_on && $signed(s2_distance_reg) >= $signed(window_wide);
@@ -299,6 +300,8 @@ module cec_loops_update (
   reg [SEQ_W-1:0] s3_gain_seq_reg;
   reg s3_late_edge_reg;
   reg s3_early_edge_reg;
+  reg s3_late_clear_reg;
+  reg s3_early_clear_reg;
   reg s3_edge_reg;
   reg s3_clamp_reg;
   reg s3_clamped_reg;
@@ -331,6 +334,8 @@ module cec_loops_update (
     s3_gain_seq_reg    <= s2_gain_seq_reg;
     s3_late_edge_reg   <= at_late_edge;
     s3_early_edge_reg  <= at_early_edge;
+    s3_late_clear_reg  <= at_late_edge && !s2_integ_reg[ACC_W-1];
+    s3_early_clear_reg <= at_early_edge && s2_integ_reg[ACC_W-1];
     s3_edge_reg        <= s2_edge_reg;
     s3_clamp_reg       <= s2_clamp_reg;
     s3_clamped_reg     <= s2_clamped_reg;
@@ -356,6 +361,7 @@ module cec_loops_update (
       s3_n_reg != N_MAX;
 
   reg [ACC_W-1:0] acc_next;
+  reg [ACC_W-1:0] integ_next;
   reg [COUNT_W-1:0] pos_next;
   reg [N_W-1:0] n_next;
   reg [CMD_W-1:0] phase_cmd;
@@ -363,16 +369,20 @@ module cec_loops_update (
   reg refused;
 
   // A command that the window refuses still takes its share out of A, so A
-  // does not wind up against the window edge.
+  // does not wind up against the window edge. It also drops an I1 that pushes
+  // past that edge, because with KI below 31 the integrator would otherwise
+  // grow while the loop is held and keep it there once the lock returns.
   always @(*) begin
-    acc_next  = s3_acc_reg;
-    pos_next  = s3_pos_reg;
-    phase_cmd = `CEC_LOOP_CMD_NONE;
-    refused   = 1'b0;
+    acc_next   = s3_acc_reg;
+    integ_next = s3_integ_reg;
+    pos_next   = s3_pos_reg;
+    phase_cmd  = `CEC_LOOP_CMD_NONE;
+    refused    = 1'b0;
     if (step_later) begin
       acc_next = acc_lowered[ACC_W-1:0];
       if (s3_late_edge_reg) begin
         refused = 1'b1;
+        if (s3_late_clear_reg) integ_next = {ACC_W{1'b0}};
       end else begin
         pos_next  = s3_pos_reg + 1'b1;
         phase_cmd = `CEC_LOOP_CMD_UP;
@@ -381,6 +391,7 @@ module cec_loops_update (
       acc_next = acc_raised[ACC_W-1:0];
       if (s3_early_edge_reg) begin
         refused = 1'b1;
+        if (s3_early_clear_reg) integ_next = {ACC_W{1'b0}};
       end else begin
         pos_next  = s3_pos_reg - 1'b1;
         phase_cmd = `CEC_LOOP_CMD_DOWN;
@@ -408,7 +419,7 @@ module cec_loops_update (
 
   always @(posedge clk) begin
     out_g <= s3_g_reg;
-    out_integ <= s3_integ_reg;
+    out_integ <= integ_next;
     out_acc <= acc_next;
     out_n <= n_next;
     out_pos <= pos_next;

@@ -361,6 +361,114 @@ bind cec_loops cec_loops_chk u_loops_chk (
     })
 );
 
+// Integrator of the update stages against the PI filter, recomputed from the
+// stage inputs
+module cec_loops_update_chk (
+    input logic                          clk,
+    input logic                          rst,
+    input logic                          in_valid,
+    input logic [     `CEC_LOOP_M_W-1:0] in_m,
+    input logic [    `CEC_LOOPREG_W-1:0] in_loop,
+    input logic                          in_data,
+    input logic                          in_clip,
+    input logic                          in_farend,
+    input logic [   `CEC_LOOP_ACC_W-1:0] in_integ,
+    input logic [ `CEC_LOOP_COUNT_W-1:0] in_pos,
+    input logic [`CEC_LOOP_WINDOW_W-1:0] in_window,
+    input logic [ `CEC_LOOP_COUNT_W-1:0] in_center,
+    input logic                          out_valid,
+    input logic [   `CEC_LOOP_ACC_W-1:0] out_integ,
+    input logic                          out_refused
+);
+
+  localparam int UPDATE_LAT = 4;
+  localparam longint ACC_MAX = 64'sd2147483647;
+  localparam longint ACC_MIN = -64'sd2147483648;
+
+  function automatic longint rnd(input longint value, input int shift);
+    if (shift == 0) return value;
+    return (value + (64'sd1 <<< (shift - 1))) >>> shift;
+  endfunction
+
+  // I1 of the block, and the edge it stands at
+  wire pll = in_data && !in_clip && !in_farend && in_loop[`CEC_LOOPREG_PLL_ON];
+  wire signed [`CEC_LOOP_COUNT_W-1:0] distance = in_pos - in_center;
+  wire signed [`CEC_LOOP_COUNT_W-1:0] limit = `CEC_LOOP_COUNT_W'(in_window);
+  wire late_edge = in_window != '0 && distance >= limit;
+  wire early_edge = in_window != '0 && distance <= -limit;
+  longint integ_sum;
+  longint integ1;
+
+  always_comb begin
+    integ_sum = longint'($signed(in_integ)) +
+        rnd(longint'($signed(in_m)), int'(in_loop[`CEC_LOOPREG_KI]));
+    if (!pll) integ1 = longint'($signed(in_integ));
+    else if (integ_sum > ACC_MAX) integ1 = ACC_MAX;
+    else if (integ_sum < ACC_MIN) integ1 = ACC_MIN;
+    else integ1 = integ_sum;
+  end
+
+  logic   [UPDATE_LAT-1:0] valid_pipe;
+  logic   [UPDATE_LAT-1:0] late_pipe;
+  logic   [UPDATE_LAT-1:0] early_pipe;
+  longint                  integ1_pipe[UPDATE_LAT];
+
+  always_ff @(posedge clk) begin
+    if (rst) valid_pipe <= '0;
+    else valid_pipe <= {valid_pipe[UPDATE_LAT-2:0], in_valid};
+    late_pipe      <= {late_pipe[UPDATE_LAT-2:0], late_edge};
+    early_pipe     <= {early_pipe[UPDATE_LAT-2:0], early_edge};
+    integ1_pipe[0] <= integ1;
+    for (int stage = 1; stage < UPDATE_LAT; stage++) integ1_pipe[stage] <= integ1_pipe[stage-1];
+  end
+
+  wire signed [`CEC_LOOP_ACC_W-1:0] written = out_integ;
+  wire signed [63:0] integ1_out = integ1_pipe[UPDATE_LAT-1];
+  wire at_late = late_pipe[UPDATE_LAT-1];
+  wire at_early = early_pipe[UPDATE_LAT-1];
+
+  a_update_pipe :
+  assert property (@(posedge clk) disable iff (rst) out_valid == valid_pipe[UPDATE_LAT-1]);
+
+  // A sent command, or none, stores I1. A refusal keeps only the part of I1
+  // that pulls back from its edge.
+  a_integ_kept :
+  assert property (@(posedge clk) disable iff (rst)
+      out_valid && !out_refused |-> longint'(written) == integ1_out)
+  else $error("I' %0d, expected I1 = %0d", written, integ1_out);
+  a_integ_refused_later :
+  assert property (@(posedge clk) disable iff (rst)
+      out_valid && out_refused && at_late |->
+      longint'(written) == (integ1_out < 0 ? integ1_out : 0))
+  else $error("I' %0d after a refused later command, expected min(%0d, 0)", written, integ1_out);
+  a_integ_refused_earlier :
+  assert property (@(posedge clk) disable iff (rst)
+      out_valid && out_refused && at_early |->
+      longint'(written) == (integ1_out > 0 ? integ1_out : 0))
+  else $error("I' %0d after a refused earlier command, expected max(%0d, 0)", written, integ1_out);
+  a_refused_at_edge :
+  assert property (@(posedge clk) disable iff (rst) out_valid && out_refused |-> at_late || at_early);
+
+endmodule
+
+bind cec_loops_update cec_loops_update_chk u_update_chk (
+    .clk        (clk),
+    .rst        (rst),
+    .in_valid   (in_valid),
+    .in_m       (in_m),
+    .in_loop    (in_loop),
+    .in_data    (in_data),
+    .in_clip    (in_clip),
+    .in_farend  (in_farend),
+    .in_integ   (in_integ),
+    .in_pos     (in_pos),
+    .in_window  (in_window),
+    .in_center  (in_center),
+    .out_valid  (out_valid),
+    .out_integ  (out_integ),
+    .out_refused(out_refused)
+);
+
 // Links of the loops unit at the top level
 module cec_loops_link_chk (
     input logic                   clk,

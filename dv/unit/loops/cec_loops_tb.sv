@@ -8,8 +8,11 @@ module cec_loops_tb;
   localparam int PORTS = 6;
   localparam int BLOCKS = 3000;
   localparam int SATURATION_BLOCKS = 240;
-  localparam int DIRECTED_PAIRS = 30;
-  localparam int WATCHDOG = (BLOCKS + 2 * SATURATION_BLOCKS + 2 * DIRECTED_PAIRS) * 80 + 1000;
+  localparam int DIRECTED_PAIRS = 45;
+  localparam int PINNED_BLOCKS = 4000;
+  localparam int RELEASE_BLOCKS = 1000;
+  localparam int WATCHDOG =
+      (BLOCKS + 2 * (SATURATION_BLOCKS + DIRECTED_PAIRS + PINNED_BLOCKS + RELEASE_BLOCKS)) * 80 + 1000;
 
   // Status answer after the request, from the datapath document (Unit timing)
   localparam int STAT_LATENCY = 3;
@@ -146,11 +149,19 @@ module cec_loops_tb;
   int refusals_later = 0;
   int refusals_earlier = 0;
   int edge_clears = 0;
+  int integ_cleared_later = 0;
+  int integ_kept_later = 0;
+  int integ_cleared_earlier = 0;
+  int integ_kept_earlier = 0;
   int clamps_low = 0;
   int clamps_high = 0;
   int clamp_clears = 0;
   int flags_seen = 0;
   bit restart_pending[PORTS];
+  // I1 of each port's last block, and its phase step: +1 or -1 sent, +2 or
+  // -2 refused, 0 none
+  longint last_integ1[PORTS];
+  int last_step[PORTS];
   int drop_count[PORTS];
   int expected_gain_queue[$];
   int expected_cmd_queue[$];
@@ -210,6 +221,7 @@ module cec_loops_tb;
     int raw_high = b.loop[`CEC_LOOPREG_RAW_HIGH];
     longint threshold = 64'sd1 <<< thresh;
     longint acc1;
+    longint integ1;
     longint gain_sum;
     int distance;
     bit refused = 1'b0;
@@ -249,29 +261,49 @@ module cec_loops_tb;
     // A training block keeps the loop state's g
     if (b.data) s.g = gain_used;
     update = b.data && !b.clip && !b.farend;
+    last_integ1[b.port] = s.integ;
+    last_step[b.port] = 0;
     if (update && b.loop[`CEC_LOOPREG_PLL_ON]) begin
-      s.integ = sat32(s.integ + rnd(m, ki));
-      acc1 = sat32(s.acc + rnd(m, kp) + s.integ);
+      integ1 = sat32(s.integ + rnd(m, ki));
+      acc1 = sat32(s.acc + rnd(m, kp) + integ1);
       distance = shortint'(s.pos - b.center);
+      s.integ = integ1;
+      last_integ1[b.port] = integ1;
       if (acc1 >= threshold) begin
         acc1 -= threshold - (threshold >>> 1);
         if (b.window > 0 && distance >= b.window) begin
           refused = 1'b1;
           refusals_later++;
+          last_step[b.port] = 2;
+          if (integ1 > 0) begin
+            s.integ = 0;
+            integ_cleared_later++;
+          end else if (integ1 < 0) begin
+            integ_kept_later++;
+          end
         end else begin
           phase_cmd = 1;
           s.pos++;
           steps_later++;
+          last_step[b.port] = 1;
         end
       end else if (acc1 <= -threshold) begin
         acc1 += threshold - (threshold >>> 1);
         if (b.window > 0 && distance <= -b.window) begin
           refused = 1'b1;
           refusals_earlier++;
+          last_step[b.port] = -2;
+          if (integ1 < 0) begin
+            s.integ = 0;
+            integ_cleared_earlier++;
+          end else if (integ1 > 0) begin
+            integ_kept_earlier++;
+          end
         end else begin
           phase_cmd = 3;
           s.pos--;
           steps_earlier++;
+          last_step[b.port] = -1;
         end
       end
       s.acc = acc1;
@@ -829,6 +861,146 @@ module cec_loops_tb;
     check(edge_clears > clears_before, "no command back towards the centre cleared EDGE");
   endtask
 
+  // Integrator after a threshold crossing, one case per port and round. Four
+  // blocks at KP = 31 and THRESH = 30 move I up or down with no command, and
+  // a fifth at KP = 0 and THRESH = 11 crosses the threshold from position 0.
+  // WINDOW is 1, so CENTER -1 puts the loop at the later edge, 1 at the
+  // earlier edge and 0 inside the window.
+  task automatic run_integ_clear();
+    localparam int ROUNDS = 3;
+    localparam int BUILD = 4;
+    // Round by port: direction of the build and of the crossing, CENTER,
+    // expected step and whether I1 is cleared
+    bit build_later[ROUNDS][2] = '{'{1, 0}, '{0, 1}, '{1, 0}};
+    bit crossing_later[ROUNDS][2] = '{'{1, 1}, '{0, 0}, '{1, 0}};
+    int center[ROUNDS][2] = '{'{-1, -1}, '{1, 1}, '{0, 0}};
+    int want_step[ROUNDS][2] = '{'{2, 2}, '{-2, -2}, '{1, -1}};
+    bit want_clear[ROUNDS][2] = '{'{1, 0}, '{1, 0}, '{0, 0}};
+    bit [30:0] build = '0;
+    bit [30:0] crossing = '0;
+    build[`CEC_LOOPREG_KP] = 5'd31;
+    build[`CEC_LOOPREG_KI] = 5'd16;
+    build[`CEC_LOOPREG_THRESH] = 5'd30;
+    build[`CEC_LOOPREG_PLL_ON] = 1'b1;
+    crossing[`CEC_LOOPREG_KP] = 5'd0;
+    crossing[`CEC_LOOPREG_KI] = 5'd16;
+    crossing[`CEC_LOOPREG_THRESH] = 5'd11;
+    crossing[`CEC_LOOPREG_PLL_ON] = 1'b1;
+    for (int round = 0; round < ROUNDS; round++) begin
+      for (int k = 0; k <= BUILD; k++) begin
+        block_t b[2];
+        for (int p = 0; p < 2; p++) begin
+          if (k < BUILD) b[p] = steered_block(p, p, k, build, build_later[round][p], 0, 0);
+          else
+            b[p] = steered_block(p, p, k, crossing, crossing_later[round][p], 1, center[round][p]);
+        end
+        run_pair(b[0], b[1]);
+      end
+      for (int p = 0; p < 2; p++) begin
+        // I1 pushes the way of the crossing when the build went that way
+        bit push = crossing_later[round][p] ? last_integ1[p] > 0 : last_integ1[p] < 0;
+        longint want_integ = want_clear[round][p] ? 0 : last_integ1[p];
+        read_status(p, `CEC_LOOP_STAT_INTEG);
+        read_status(p, `CEC_LOOP_STAT_LOCK);
+        check(last_step[p] == want_step[round][p], $sformatf(
+              "round %0d port %0d: step %0d, want %0d", round, p, last_step[p], want_step[round][p]
+              ));
+        check(last_integ1[p] != 0 && push == (build_later[round][p] == crossing_later[round][p]),
+              $sformatf("round %0d port %0d: I1 %0d has the wrong sign", round, p, last_integ1[p]));
+        check(ref_state[p].integ == want_integ, $sformatf(
+              "round %0d port %0d: I' %0d, want %0d", round, p, ref_state[p].integ, want_integ));
+      end
+    end
+    for (int p = 0; p < 2; p++) begin
+      next_seq[p]   = BUILD + 1;
+      fill_count[p] = BUILD + 1;
+    end
+  endtask
+
+  // Block with a given m. Every decision is 1 and the last soft value is 256,
+  // so the first symbol adds nothing, and soft(s) = 256 - e(s) adds e(s) for
+  // s = 0 to 6.
+  function automatic block_t detector_block(input int port, input int phase, input int number,
+                                            input bit [30:0] loop, input int window,
+                                            input int center, input int m);
+    block_t b = directed_block(port, phase, number, loop);
+    b.window = window;
+    b.center = center;
+    for (int i = 0; i < 8; i++) begin
+      b.decisions[i]   = 1;
+      b.soft_values[i] = i < 7 ? 256 - (m / 7 + (i == 6 ? m % 7 : 0)) : 256;
+    end
+    return b;
+  endfunction
+
+  // The worked case of the design review (L-27) in closed loop: KP = 4,
+  // KI = 11, THRESH = 11, WINDOW = 2 and CENTER = 0, with m = 95 (lock - p)
+  // at the position p that the AFE took three blocks earlier. The lock of
+  // port 0 is 20 steps late and that of port 1 20 steps early, so both loops
+  // are pinned at an edge, and then both locks return to 0. Each loop must
+  // come back to 0 with no refusal after the release.
+  task automatic run_pinned();
+    localparam int KD = 95;
+    localparam int DELAY = 3;
+    bit [30:0] loop = '0;
+    int lock[2] = '{20, -20};
+    int position[2][$];
+    int refused_pinned[2] = '{0, 0};
+    int refused_released[2] = '{0, 0};
+    int returned[2] = '{-1, -1};
+    longint integ_peak[2] = '{0, 0};
+    bit at_edge[2] = '{0, 0};
+    loop[`CEC_LOOPREG_KP] = 5'd4;
+    loop[`CEC_LOOPREG_KI] = 5'd11;
+    loop[`CEC_LOOPREG_THRESH] = 5'd11;
+    loop[`CEC_LOOPREG_PLL_ON] = 1'b1;
+    for (int k = 0; k < PINNED_BLOCKS + RELEASE_BLOCKS; k++) begin
+      block_t b[2];
+      if (k == PINNED_BLOCKS) lock = '{0, 0};
+      for (int p = 0; p < 2; p++) begin
+        int applied = k >= DELAY ? position[p][k-DELAY] : 0;
+        b[p] = detector_block(p, p, k, loop, 2, 0, KD * (lock[p] - applied));
+      end
+      run_pair(b[0], b[1]);
+      for (int p = 0; p < 2; p++) begin
+        position[p].push_back(signed_position(p));
+        if (abs_int(last_step[p]) == 2) begin
+          if (k < PINNED_BLOCKS) refused_pinned[p]++;
+          else refused_released[p]++;
+        end
+        if (k < PINNED_BLOCKS) begin
+          if (signed_position(p) == (p == 0 ? 2 : -2)) at_edge[p] = 1'b1;
+          if (ref_state[p].integ > integ_peak[p] || -ref_state[p].integ > integ_peak[p]) begin
+            integ_peak[p] = ref_state[p].integ < 0 ? -ref_state[p].integ : ref_state[p].integ;
+          end
+        end else if (returned[p] < 0 && signed_position(p) == 0) begin
+          returned[p] = k;
+        end
+      end
+      if (k % 256 == 255 || k == PINNED_BLOCKS - 1) begin
+        for (int p = 0; p < 2; p++) begin
+          read_status(p, `CEC_LOOP_STAT_PHASE_POS);
+          read_status(p, `CEC_LOOP_STAT_INTEG);
+          read_status(p, `CEC_LOOP_STAT_ACC);
+        end
+      end
+    end
+    for (int p = 0; p < 2; p++) begin
+      $display(
+          "loops: pinned port %0d, %0d refusals in %0d blocks, largest |I| %0d, back at 0 in block %0d, %0d refusals after the release",
+          p, refused_pinned[p], PINNED_BLOCKS, integ_peak[p], returned[p], refused_released[p]);
+      check(at_edge[p] && refused_pinned[p] > 0, $sformatf("port %0d was not pinned at its edge", p
+            ));
+      check(returned[p] >= 0 && signed_position(p) == 0, $sformatf(
+            "port %0d did not come back to 0 after the release, position %0d", p, signed_position(p)
+            ));
+      check(refused_released[p] == 0, $sformatf(
+            "port %0d refused %0d commands after the release", p, refused_released[p]));
+      next_seq[p]   = (PINNED_BLOCKS + RELEASE_BLOCKS) % 16;
+      fill_count[p] = 33;
+    end
+  endtask
+
   // Block whose AGC sum a is given, with the phase loop off. The soft values
   // share 8 x 2^(P+9) - a between them, the last one taking the remainder.
   function automatic block_t level_block(input int port, input int phase, input int number,
@@ -949,6 +1121,8 @@ module cec_loops_tb;
     run_saturation();
     run_window();
     run_clamp();
+    run_integ_clear();
+    run_pinned();
 
     for (int pair = 0; pair < BLOCKS / 2; pair++) begin
       port_a = $urandom_range(0, PORTS - 1);
@@ -984,6 +1158,9 @@ module cec_loops_tb;
         "loops: %0d flags, %0d refused later, %0d refused earlier, %0d EDGE clears, %0d clamps low, %0d clamps high, %0d CLAMP clears",
         flags_seen, refusals_later, refusals_earlier, edge_clears, clamps_low, clamps_high,
         clamp_clears);
+    $display(
+        "loops: I1 at a refusal cleared %0d and kept %0d times at the later edge, cleared %0d and kept %0d times at the earlier edge",
+        integ_cleared_later, integ_kept_later, integ_cleared_earlier, integ_kept_earlier);
     if (errors == 0) $display("PASS loops seed %0d: %0d checks", seed, checks);
     else $fatal(1, "FAIL loops seed %0d: %0d of %0d checks failed", seed, errors, checks);
     $finish;
