@@ -71,6 +71,7 @@ struct options {
   int fb_track;
   int leak;
   int ec_extra;
+  int echo_trace;
   int raw_low;
   int raw_high;
   int trace;
@@ -87,6 +88,7 @@ struct stage {
   double echo[MAX_WINDOWS];
   double residual[MAX_WINDOWS];
   double detector[MAX_WINDOWS];
+  int commands[MAX_WINDOWS];
   int phase_commands;
   int clipped_blocks;
   int gain_commands;
@@ -181,6 +183,23 @@ static int loop_word(const struct options *o, int pll) {
   return o->kp | (31 << 5) | (o->agc_step << 10) | (o->thresh << 15) | (pll << 28) | (1 << 29);
 }
 
+/* Power of the change of the echo through the equalizer that one phase step makes, against that echo */
+static double step_change_db(const struct cec_double_port *port, int phase, int step) {
+  double before[ECHO_TAPS + CEC_DOUBLE_NFF_MAX] = {0.0}, after[ECHO_TAPS + CEC_DOUBLE_NFF_MAX] = {0.0};
+  double echo = 0.0, change = 0.0;
+  int i, j;
+  for (i = 0; i < port->cfg.nff; i++)
+    for (j = 0; j < ECHO_TAPS; j++) {
+      before[i + j] += port->ff[i] * fine(echo_fine, j, phase);
+      after[i + j] += port->ff[i] * fine(echo_fine, j, phase + step);
+    }
+  for (i = 0; i < ECHO_TAPS + CEC_DOUBLE_NFF_MAX; i++) {
+    echo += before[i] * before[i];
+    change += (after[i] - before[i]) * (after[i] - before[i]);
+  }
+  return 10.0 * log10(change / echo);
+}
+
 /* Runs blocks and keeps the figures of every window of WINDOW blocks */
 static void run_stage(struct cec_double_port *port, struct plant *pl, const struct options *o, int blocks,
                       const char *name, struct stage *st) {
@@ -191,27 +210,30 @@ static void run_stage(struct cec_double_port *port, struct plant *pl, const stru
   memset(st, 0, sizeof(*st));
   for (b = 0; b < blocks; b++) {
     int rx[8], tx[8], dec[8];
-    double soft[8];
+    double soft[8], ff[CEC_DOUBLE_NFF_MAX];
     int w = (int)(b / WINDOW);
     int s, i;
 
     take_command(pl, pl->pending[port->block % (CMD_DELAY + 1)]);
     pl->pending[port->block % (CMD_DELAY + 1)] = 0;
     for (s = 0; s < 8; s++) rx[s] = make_symbol(pl, &tx[s]);
+    memcpy(ff, port->ff, sizeof(ff));
     cec_double_block(port, rx, tx, dec, soft);
     pl->pending[(port->block - 1 + CMD_DELAY) % (CMD_DELAY + 1)] = port->command;
     if (port->command & 3) st->phase_commands++;
+    if ((port->command & 3) && w < MAX_WINDOWS) st->commands[w]++;
     if (port->command & 12) st->gain_commands++;
     if (port->mark_clipped) st->clipped_blocks++;
     if (w >= MAX_WINDOWS) continue;
 
-    /* Error, precursor detector and residual echo, the echo seen through the equalizer at the gain at enable */
+    /* Error, precursor detector and residual echo. Echo and residual are both taken through the equalizer
+       taps that filtered the block, at the gain at enable, as the bring-up test measures them. */
     for (s = 0; s < 8; s++) {
       long long n = pl->sent - 8 + s;
       double through = 0.0;
       double comp = pow(2.0, -port->rx_n / 4.0);
-      for (i = 0; i < port->cfg.nff && i <= n && i < HIST; i++) through += port->ff[i] * pl->echo_hist[(n - i) % HIST];
-      st->echo[w] += pow(pl->echo_hist[n % HIST] * comp, 2);
+      for (i = 0; i < port->cfg.nff && i <= n && i < HIST; i++) through += ff[i] * pl->echo_hist[(n - i) % HIST];
+      st->echo[w] += pow(through * comp, 2);
       st->residual[w] += pow(through * comp - port->last_est[s], 2);
       if (port->cfg.mode == MODE_DATA) st->mse[w] += pow(soft[s] - dec[s], 2) / (8.0 * WINDOW);
       /* The decision of symbol n is the far-end symbol of n - 2 - REF: the far-end cursor is tap 2 of the
@@ -260,6 +282,33 @@ static void report(const char *name, const struct stage *st, int first) {
          mean_of(st->mse, first, st->windows), mean_of(st->mse, first, st->windows) * MSE_UNIT,
          mean_of(st->detector, first, st->windows), residual > 0.0 ? 10.0 * log10(echo / residual) : 999.0,
          st->phase_commands, st->gain_commands, st->clipped_blocks);
+}
+
+/* Residual echo below the echo over windows first to last - 1 */
+static double echo_db(const struct stage *st, int first, int last) {
+  double echo = 0.0, residual = 0.0;
+  int w;
+  for (w = first; w < last && w < st->windows; w++) {
+    echo += st->echo[w];
+    residual += st->residual[w];
+  }
+  return residual > 0.0 ? 10.0 * log10(echo / residual) : 999.0;
+}
+
+/* The lowest residual echo of any three consecutive windows, the span that the bring-up test measures */
+static double worst_echo_db(const struct stage *st) {
+  double worst = 999.0;
+  int w;
+  for (w = 0; w + 3 <= st->windows; w++)
+    if (echo_db(st, w, w + 3) < worst) worst = echo_db(st, w, w + 3);
+  return worst;
+}
+
+static void echo_trace(const char *name, const struct stage *st) {
+  int w;
+  for (w = 0; w < st->windows; w++)
+    printf("  %-7s window %3d: residual echo %6.2f dB, %d phase commands\n", name, w, echo_db(st, w, w + 1),
+           st->commands[w]);
 }
 
 /* First block from which every window of 256 blocks has its phase within one step of the reference, and the
@@ -336,6 +385,7 @@ int main(int argc, char **argv) {
     else if (!strncmp(a, "--fb-track=", 11)) o.fb_track = atoi(a + 11);
     else if (!strncmp(a, "--leak=", 7)) o.leak = atoi(a + 7);
     else if (!strncmp(a, "--ec-extra=", 11)) o.ec_extra = atoi(a + 11);
+    else if (!strncmp(a, "--echo-trace", 12)) o.echo_trace = 1;
     else if (!strncmp(a, "--afe-gain=", 11)) {
       if (sscanf(a + 11, "%d,%d", &o.raw_low, &o.raw_high) != 2 || o.raw_high < 1 || o.raw_high > 15) {
         fprintf(stderr, "loop_run: --afe-gain takes RAW_LOW,RAW_HIGH with RAW_HIGH 1 to 15\n");
@@ -441,12 +491,19 @@ int main(int argc, char **argv) {
   if (o.raw_high > 0) cfg.loop |= (1 << 30) | ((o.raw_low & 15) << 20) | ((o.raw_high & 15) << 24);
   cec_double_configure(port, &cfg);
   pl.farend_on = 1;
-  printf("data mode: GAIN %d, echo step %d\n", cfg.gain, cfg.ec_final);
+  printf("data mode: GAIN %d, echo step %d, one phase step moves the echo through the equalizer by %.2f dB "
+         "(later) and %.2f dB (earlier)\n",
+         cfg.gain, cfg.ec_final, step_change_db(port, pl.phase, 1), step_change_db(port, pl.phase, -1));
   run_stage(port, &pl, &o, 8 * WINDOW, "enter", st);
   report("enter", st, 0);
+  if (o.echo_trace) echo_trace("enter", st);
+  printf("enter    residual echo %.2f dB below the echo over blocks 256 to 1023\n", echo_db(st, 1, 4));
   run_stage(port, &pl, &o, o.data_blocks, "data", st);
   report("data", st, 0);
   report("data", st, st->windows / 2);
+  if (o.echo_trace) echo_trace("data", st);
+  printf("data     residual echo %.2f dB below the echo, lowest over 768 blocks %.2f dB\n", echo_db(st, 0, st->windows),
+         worst_echo_db(st));
   {
     double low = 1e300, high = 0.0;
     int w;
