@@ -47,6 +47,7 @@ void cec_double_configure(struct cec_double_port *port, const struct cec_double_
     port->drops = 0;
     port->gain_valid = 0;
     port->command = 0;
+    port->last_phase = 0;
     port->block = 0;
     port->cfg_first = 0;
     port->gear = 0;
@@ -155,6 +156,7 @@ static void loops(struct cec_double_port *p, int clip, double gain, const int de
     }
   }
   p->command |= gain_cmd << 2;
+  p->last_phase = (p->command & 3) == 1 ? 1 : (p->command & 3) == 3 ? -1 : 0;
   if (gain_cmd) {
     p->gain_seq = seq;
     p->gain_valid = 1;
@@ -187,7 +189,9 @@ static int held_tap(const struct cec_double_config *c, int i) {
 
 static double leaked(double coef, int leak) { return leak == 0 ? coef : coef - ldexp(coef, -leak); }
 
-static void adapt(struct cec_double_port *p, int no_grad) {
+static double ec_at(const double *ec, int nec, int i) { return i < 0 || i >= nec ? 0.0 : ec[i]; }
+
+static void adapt(struct cec_double_port *p, int no_grad, int follow) {
   const struct cec_double_config *c = &p->cfg;
   long long n_prev = 8 * (p->block - 1);
   int decim = 1 << c->decim_code;
@@ -199,10 +203,13 @@ static void adapt(struct cec_double_port *p, int no_grad) {
   if (no_grad) ec_mu = ff_mu = fb_mu = 0.0;
 
   if (!(c->freeze & FREEZE_EC)) {
+    double old[CEC_DOUBLE_NEC_MAX];
+    memcpy(old, p->ec, sizeof(old));
     for (i = 0; i < c->nec; i++) {
       double grad = 0.0;
       for (s = 0; s < SYMS; s += decim) grad += p->err[s] * tx_at(p, n_prev + s - i);
-      p->ec[i] = leaked(p->ec[i], c->leak) + ec_mu * grad;
+      p->ec[i] = leaked(old[i], c->leak) + ec_mu * grad +
+                 follow * (ec_at(old, c->nec, i + 1) - ec_at(old, c->nec, i - 1)) / 128.0;
     }
   }
 
@@ -228,6 +235,7 @@ void cec_double_block(struct cec_double_port *p, const int rx[8], const int tx[8
   const struct cec_double_config *c = &p->cfg;
   long long n0 = 8 * p->block;
   int no_grad = p->block == 0 || p->cfg_first || p->mark_dropped || p->mark_clipped;
+  int follow = (unsigned)c->loop >> 31 ? p->last_phase : 0;
   double gain = c->mode == MODE_DATA && ((c->loop >> 29) & 1) ? p->gain : c->gain;
   int clip = append_block(p, rx, tx);
   double err[SYMS];
@@ -253,7 +261,7 @@ void cec_double_block(struct cec_double_port *p, const int rx[8], const int tx[8
     p->dec_hist[n & HIST_MASK] = d;
   }
 
-  adapt(p, no_grad);
+  adapt(p, no_grad, follow);
 
   memcpy(p->err, err, sizeof(err));
   p->mark_dropped = 0;

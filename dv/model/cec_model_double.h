@@ -75,6 +75,7 @@ struct cec_double_port {
   int gain_seq;
   int gain_valid;
   int command;
+  int last_phase;
 };
 
 /* Clears everything, coefficients included */

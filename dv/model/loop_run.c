@@ -30,6 +30,7 @@ static double farend_fine[FAREND_FINE];
 struct plant {
   int pam_code;
   int phase;
+  int echo_offset;
   int afe_gain;
   double level;
   double echo_level;
@@ -61,6 +62,7 @@ struct options {
   int train_blocks;
   int data_blocks;
   int step_phase;
+  int line_step;
   double step_db;
   int kp;
   int thresh;
@@ -72,6 +74,7 @@ struct options {
   int leak;
   int ec_extra;
   int echo_trace;
+  int echo_follow;
   int raw_low;
   int raw_high;
   int trace;
@@ -151,7 +154,7 @@ static int make_symbol(struct plant *pl, int *tx) {
 
   *tx = pl->tx_on ? 2 * (int)(next_random() % levels) - (levels - 1) : 0;
   pl->tx_hist[n % HIST] = *tx;
-  for (i = 0; i < ECHO_TAPS && i <= n; i++) echo += fine(echo_fine, i, pl->phase) * pl->tx_hist[(n - i) % HIST];
+  for (i = 0; i < ECHO_TAPS && i <= n; i++) echo += fine(echo_fine, i, pl->phase + pl->echo_offset) * pl->tx_hist[(n - i) % HIST];
   if (pl->farend_on) {
     for (i = FAREND_TAPS - 1; i > 0; i--) pl->farend_hist[i] = pl->farend_hist[i - 1];
     pl->farend_hist[0] = 2 * (int)(next_random() % levels) - (levels - 1);
@@ -358,6 +361,7 @@ int main(int argc, char **argv) {
   o.ff_track = -1;
   o.fb_track = -1;
   o.leak = 0;
+  o.echo_follow = 1;
   o.seed = 1;
   for (i = 1; i < argc; i++) {
     const char *a = argv[i];
@@ -375,6 +379,7 @@ int main(int argc, char **argv) {
     else if (!strncmp(a, "--train=", 8)) o.train_blocks = atoi(a + 8);
     else if (!strncmp(a, "--data=", 7)) o.data_blocks = atoi(a + 7);
     else if (!strncmp(a, "--step-phase=", 13)) o.step_phase = atoi(a + 13);
+    else if (!strcmp(a, "--line-step")) o.line_step = 1;
     else if (!strncmp(a, "--step-db=", 10)) o.step_db = atof(a + 10);
     else if (!strncmp(a, "--kp=", 5)) o.kp = atoi(a + 5);
     else if (!strncmp(a, "--thresh=", 9)) o.thresh = atoi(a + 9);
@@ -386,6 +391,7 @@ int main(int argc, char **argv) {
     else if (!strncmp(a, "--leak=", 7)) o.leak = atoi(a + 7);
     else if (!strncmp(a, "--ec-extra=", 11)) o.ec_extra = atoi(a + 11);
     else if (!strncmp(a, "--echo-trace", 12)) o.echo_trace = 1;
+    else if (!strcmp(a, "--no-echo-follow")) o.echo_follow = 0;
     else if (!strncmp(a, "--afe-gain=", 11)) {
       if (sscanf(a + 11, "%d,%d", &o.raw_low, &o.raw_high) != 2 || o.raw_high < 1 || o.raw_high > 15) {
         fprintf(stderr, "loop_run: --afe-gain takes RAW_LOW,RAW_HIGH with RAW_HIGH 1 to 15\n");
@@ -489,6 +495,7 @@ int main(int argc, char **argv) {
   cfg.fb_final = o.fb_track;
   cfg.ec_start = cfg.ec_final = 7 + (int)lround(log2(port->gain / 256.0)) + o.ec_extra;
   if (o.raw_high > 0) cfg.loop |= (1 << 30) | ((o.raw_low & 15) << 20) | ((o.raw_high & 15) << 24);
+  if (o.echo_follow) cfg.loop = (int)((unsigned)cfg.loop | 0x80000000u);
   cec_double_configure(port, &cfg);
   pl.farend_on = 1;
   printf("data mode: GAIN %d, echo step %d, one phase step moves the echo through the equalizer by %.2f dB "
@@ -518,11 +525,14 @@ int main(int argc, char **argv) {
   mse_ref = mean_of(st->mse, st->windows - 16, st->windows);
 
   if (o.step_phase != 0 || o.step_db != 0.0) {
+    /* A step of the line moves the far-end signal only, a step of the AFE's sampling phase moves the echo too */
     pl.phase += o.step_phase;
+    if (o.line_step) pl.echo_offset -= o.step_phase;
     pl.level *= pow(10.0, o.step_db / 20.0);
     run_stage(port, &pl, &o, o.data_blocks, "step", st);
     report("step", st, 0);
     report("step", st, st->windows / 2);
+    if (o.echo_trace) echo_trace("step", st);
     settle_blocks(st, phase_ref, mse_ref, &phase_block, &mse_block);
     printf("step of %+d phase steps and %+.1f dB: phase within one step from block %d, MSE of the next 4096 blocks within 1 dB from block %d\n",
            o.step_phase, o.step_db, phase_block, mse_block);

@@ -708,6 +708,144 @@ static void test_held_taps(void) {
   hold_case(2, 1, 1, ref_and_before, "HOLD and PLL_ON keep the taps up to the reference");
 }
 
+/* Echo taps that follow a phase command. The hysteresis sequence makes a later command in block 1 and an earlier one
+   in block 4. With zero transmit levels the echo gradient is zero, so the echo words change only by the move
+   w(i) + rnd(c (w(i+1) - w(i-1)), 7) of the next slot, with w(-1) = w(16) = 0 and c = +1 later, -1 earlier. */
+
+#define LOOP_ECHO_FOLLOW (1u << 31)
+#define FOLLOW_PORT 15
+#define FOLLOW_BASE 1024
+#define FOLLOW_TAPS 16
+
+static const int follow_words[FOLLOW_TAPS] = {100,     64,   -50,  0, 192, 7, -192, 3,
+                                              8388600, 1000, 9880, 0, 0,   0, 128,  -1000};
+
+/* After the later command: 100 + rnd(64, 7) = 101 (tie rounds up), 64 + rnd(-150, 7) = 63, -50 + rnd(-64, 7) = -50
+   (tie rounds up to 0), 0 + rnd(242, 7) = 2, 7 + rnd(-384, 7) = 4, 3 + rnd(8388792, 7) = 65540, 8388600 + rnd(997, 7)
+   clamps at 8388607, 1000 + rnd(-8378720, 7) = -64459, 9880 + rnd(-1000, 7) = 9872, 0 + rnd(-9880, 7) = -77,
+   0 + rnd(128, 7) = 1, 128 + rnd(-1000, 7) = 120 and -1000 + rnd(-128, 7) = -1001 */
+static const int follow_later[FOLLOW_TAPS] = {101,     63,     -50,  2,   192, 4, -192, 65540,
+                                              8388607, -64459, 9872, -77, 0,   1, 120,  -1001};
+
+/* The earlier command then applies c = -1 to those words, for example 63 + rnd(-(-50 - 101), 7) = 64,
+   -192 + rnd(-(65540 - 4), 7) = -704, 9872 + rnd(-(-77 + 64459), 7) = 9369 and 0 + rnd(-(1 + 77), 7) = -1,
+   while h8 clamps again (8388607 + rnd(129999, 7)) */
+static const int follow_earlier[FOLLOW_TAPS] = {101,     64,   -50,  0, 192, 7, -704, 3,
+                                                8388607, 1000, 9369, 0, -1,  0, 128,  -1000};
+
+static int follow_address(int tap) { return FOLLOW_BASE + 8 * (tap / 6) + tap % 6; }
+
+/* 16 echo and 8 equalizer taps at FOLLOW_BASE, equalizer and feedback frozen */
+static void follow_configure(int mode) {
+  cec_model_configure(FOLLOW_PORT, 1536, FOLLOW_TAPS, 8, 0, FOLLOW_BASE, mode, 0, 1, 6, 2, 7, 14, 18, 10, 14, 1024, 0,
+                      256);
+}
+
+static void follow_setup(unsigned loop_word) {
+  int offset, tap;
+  for (offset = 0; offset < 32; offset++) cec_model_pool_write(FOLLOW_BASE + offset, 0);
+  cec_model_pool_write(FOLLOW_BASE + 6, UNIT_CURSOR);
+  for (tap = 0; tap < FOLLOW_TAPS; tap++) cec_model_pool_write(follow_address(tap), word24(follow_words[tap]));
+  follow_configure(0);
+  cec_model_loop_config(FOLLOW_PORT, (int)loop_word);
+  follow_configure(MODE_DATA);
+}
+
+static void follow_words_read(int words[FOLLOW_TAPS]) {
+  int tap;
+  for (tap = 0; tap < FOLLOW_TAPS; tap++) words[tap] = (cec_model_pool_read(follow_address(tap)) ^ 0x800000) - 0x800000;
+}
+
+static void test_echo_follow(void) {
+  const int zero[8] = {0};
+  int plain[8] = {16384, 16384, 16384, 16384, 16384, 16384, 16384, 16384};
+  int alternate[8] = {-16384, 16384, -16384, 16384, -16384, 16384, -16384, 16384};
+  const int *input[6] = {plain, plain, alternate, alternate, alternate, alternate};
+  const unsigned loop_word = LOOP_PLL_ON | (31 << 5) | (10 << 15);
+  int dec[8], soft[8], user[8], words[FOLLOW_TAPS];
+  struct cec_double_port *dbl = calloc(1, sizeof(*dbl));
+  struct cec_double_config cfg;
+  double before[FOLLOW_TAPS];
+  int k, tap, ok;
+
+  /* later command in block 1, applied by slot 2, earlier command in block 4, applied by slot 5 */
+  cec_model_init();
+  follow_setup(loop_word | LOOP_ECHO_FOLLOW);
+  for (k = 0; k < 6; k++) {
+    cec_model_block(FOLLOW_PORT, input[k], zero, dec, soft, user);
+    follow_words_read(words);
+    if (k == 1) check_array(words, follow_words, FOLLOW_TAPS, "echo follow: no move before the slot after the command");
+    if (k == 2) check_array(words, follow_later, FOLLOW_TAPS, "echo follow: slot 2 after a later command");
+    if (k == 4) check_array(words, follow_later, FOLLOW_TAPS, "echo follow: slots 3 and 4 without a command");
+    if (k == 5) check_array(words, follow_earlier, FOLLOW_TAPS, "echo follow: slot 5 after an earlier command");
+    if (k == 1) check_int(cec_model_loop_command(FOLLOW_PORT), 1, "echo follow: block 1 steps later");
+    if (k == 4) check_int(cec_model_loop_command(FOLLOW_PORT), 3, "echo follow: block 4 steps earlier");
+  }
+  check_int(cec_model_flags(FOLLOW_PORT) & CEC_MODEL_FLAG_SAT, CEC_MODEL_FLAG_SAT,
+            "echo follow: the clamp of h8 sets SAT");
+
+  /* ECHO_FOLLOW clear: the same commands move nothing */
+  cec_model_init();
+  follow_setup(loop_word);
+  for (k = 0; k < 6; k++) cec_model_block(FOLLOW_PORT, input[k], zero, dec, soft, user);
+  follow_words_read(words);
+  check_array(words, follow_words, FOLLOW_TAPS, "echo follow: nothing moves with ECHO_FOLLOW clear");
+
+  /* A dropped block 2 leaves the words, and slot 3, the next normal slot, applies the later command */
+  cec_model_init();
+  follow_setup(loop_word | LOOP_ECHO_FOLLOW);
+  cec_model_block(FOLLOW_PORT, plain, zero, dec, soft, user);
+  cec_model_block(FOLLOW_PORT, plain, zero, dec, soft, user);
+  cec_model_drop(FOLLOW_PORT, plain, zero);
+  follow_words_read(words);
+  check_array(words, follow_words, FOLLOW_TAPS, "echo follow: a history-only job moves nothing");
+  cec_model_block(FOLLOW_PORT, alternate, zero, dec, soft, user);
+  follow_words_read(words);
+  check_array(words, follow_later, FOLLOW_TAPS, "echo follow: the next normal slot after a drop");
+
+  /* A run that starts afresh ignores the command of the run before */
+  cec_model_init();
+  follow_setup(loop_word | LOOP_ECHO_FOLLOW);
+  cec_model_block(FOLLOW_PORT, plain, zero, dec, soft, user);
+  cec_model_block(FOLLOW_PORT, plain, zero, dec, soft, user);
+  follow_configure(0);
+  follow_configure(MODE_DATA);
+  cec_model_block(FOLLOW_PORT, alternate, zero, dec, soft, user);
+  follow_words_read(words);
+  check_array(words, follow_words, FOLLOW_TAPS, "echo follow: none in block 0 of a new run");
+
+  /* Double model: the slot after the later command adds (h(i+1) - h(i-1)) / 128 exactly */
+  memset(&cfg, 0, sizeof(cfg));
+  cfg.nec = FOLLOW_TAPS;
+  cfg.nff = 8;
+  cfg.mode = MODE_DATA;
+  cfg.decim_code = 1;
+  cfg.freeze = FREEZE_FF | FREEZE_FB;
+  cfg.ec_start = 2;
+  cfg.ec_final = 7;
+  cfg.gear_interval = 1024;
+  cfg.gain = 256;
+  cfg.loop = (int)(loop_word | LOOP_ECHO_FOLLOW);
+  cec_double_reset(dbl);
+  dbl->ff[0] = 1.0;
+  for (tap = 0; tap < FOLLOW_TAPS; tap++) dbl->ec[tap] = follow_words[tap] / 8388608.0;
+  cec_double_configure(dbl, &cfg);
+  for (k = 0; k < 3; k++) {
+    double dsoft[8];
+    if (k == 2) memcpy(before, dbl->ec, sizeof(before));
+    cec_double_block(dbl, input[k], zero, dec, dsoft);
+    if (k == 1) check_int(dbl->command & 3, 1, "echo follow: the double model's block 1 steps later");
+  }
+  ok = 1;
+  for (tap = 0; tap < FOLLOW_TAPS; tap++) {
+    double next = tap + 1 < FOLLOW_TAPS ? before[tap + 1] : 0.0;
+    double previous = tap > 0 ? before[tap - 1] : 0.0;
+    if (fabs(dbl->ec[tap] - (before[tap] + (next - previous) / 128.0)) > 1e-15) ok = 0;
+  }
+  check(ok, "echo follow: the double model's slot 2 moves each tap by the central difference over 128");
+  free(dbl);
+}
+
 /* Bit-exact against double on small random cases */
 
 static unsigned long long rng_state;
@@ -864,6 +1002,7 @@ int main(void) {
   test_loop_drops();
   test_loop_hysteresis();
   test_held_taps();
+  test_echo_follow();
   test_random_consistency();
 
   printf("%d passed, %d failed\n", passed, failed);
