@@ -91,8 +91,9 @@ on a clamp of the compensation, and a clamp also sets the saturation flag.
 After the slicer it runs the precursor detector and PI filter, the AGC
 against the mean level 2^(P+9) and the AFE gain step with its hold-off of two
 blocks, and it stores the block's command. The adaptation asks it which
-equalizer taps MODE.REF and MODE.HOLD keep in the block, and a dropped block
-raises the port's drop count there.
+equalizer taps MODE.REF and MODE.HOLD keep in the block and, with LOOP.ECHO_FOLLOW,
+which way the phase command of the port's last processed block moves the echo
+taps. A dropped block raises the port's drop count there.
 
 ================================ ======================================================
 Function                         Use
@@ -146,7 +147,9 @@ Its loops follow the same rules in real numbers: the receive path divides by
 the AFE gain exactly, a block clips when a scaled sample would pass full scale
 (nothing is clamped), and the detector, the AGC and the gain steps with their
 hold-off and drop count use the same shifts and thresholds. Its configuration
-carries REF and HOLD and holds the same equalizer taps.
+carries REF and HOLD and holds the same equalizer taps, and with LOOP bit 31
+(ECHO_FOLLOW) the slot after a phase command adds (h(i+1) - h(i-1)) / 128 to
+each echo tap, unrounded.
 
 ================================ ======================================================
 Function                         Use
@@ -173,13 +176,15 @@ a feedback tap in data mode, saturation flags, the gear offset and the monitors
 (block powers, rounding and clamping of the averages, the far-end mark on both
 sides of its threshold, clipped and restarting blocks, and the convergence
 count and flag), symbol -1 and the gain hold-off after runs of 1 to 33
-dropped blocks, the hysteresis of the phase accumulator after a command, and
-the equalizer taps that REF and HOLD keep in each mode.
+dropped blocks, the hysteresis of the phase accumulator after a command, the
+equalizer taps that REF and HOLD keep in each mode, and the echo words that
+ECHO_FOLLOW moves after a later and an earlier command (ties, the clamp, the
+taps at both ends, a drop before the move and a fresh start), in both models.
 Six small random cases then run both models side by side for
 400 blocks, and the z difference over the second half must stay 30 dB below the
 receive power. In data mode the decisions must agree on 99% of the symbols.
 
-The last run of ``make model-test`` gave 667 passed and 0 failed.
+The last run of ``make model-test`` gave 800 passed and 0 failed.
 
 Echo training run
 -----------------
@@ -282,26 +287,34 @@ document: equalizer acquisition with the timing loop off for 8,192 blocks,
 echo training for 7,680 blocks (180 more than the bring-up asks for), and data
 mode for 20,480 blocks, after which
 a phase or level step is applied and followed for 20,480 more. It prints the
-phase, the MSE, the mean detector output, the echo reduction through the
-equalizer, the numbers of phase and gain commands and of clipped blocks, and
-the decision errors against the far-end symbols of each stage, and how many blocks
-after the step the phase and the MSE came back. The run covers the five loops,
-PAM-4, 16 and 32, 0, 8 and 16 feedback taps and four steps. The data-mode
-figures of the datapath document come from it. The Mueller-Muller forms that
+phase, the MSE, the mean detector output, the residual echo below the echo
+(both taken through the equalizer taps that filtered each block, as the
+bring-up test takes them), the numbers of phase and gain commands and of
+clipped blocks, and the decision errors against the far-end symbols of each
+stage, and how many blocks after the step the phase and the MSE came back. For
+data mode it also prints the change of the echo that one phase step makes, the
+residual echo over blocks 256 to 1023 (the bring-up test's window) and the
+lowest residual echo of any 768 blocks. The run covers the five loops, PAM-4,
+16 and 32, 0, 8 and 16 feedback taps and four steps, and then phase steps of
+the line at PAM-4 with 8 feedback taps. It takes about 1.5 minutes on one
+core. The data-mode figures of the datapath document come from it. The Mueller-Muller forms that
 the datapath document compares were run with the same harness on earlier
 versions of the double model, which are not kept.
-The run sets the steps from the constellation and the loop's level as the
-bring-up table does, and exits nonzero when the phase leaves the plant's range
+The run sets the steps from the constellation and the loop's level, and
+ECHO_FOLLOW in data mode, as the bring-up table does, and exits nonzero when the phase leaves the plant's range
 of one symbol either way. ``loop_run`` also takes one loop file and options such
 as ``--pam``, ``--nfb``, ``--snr``, ``--thresh``, ``--step-phase``,
-``--step-db``, ``--open`` (timing loop off in data mode), ``--afe-gain=LOW,HIGH``
-(AFE_GAIN_ON with RAW_LOW and RAW_HIGH in data mode), ``--seed`` and
-``--trace``.
+``--step-db``, ``--line-step`` (the phase step moves the far-end signal and not
+the echo), ``--open`` (timing loop off in data mode), ``--no-echo-follow``
+(ECHO_FOLLOW clear in data mode), ``--ec-extra`` (added to the data-mode echo
+step), ``--afe-gain=LOW,HIGH`` (AFE_GAIN_ON with RAW_LOW and RAW_HIGH in data
+mode), ``--seed``, ``--trace`` and ``--echo-trace`` (residual echo and phase
+commands of every 256-block window).
 
 The MSE figure after a step is the first block from which the mean over the
 next 4,096 blocks is at most 1 dB above the mean of the 4,096 blocks before
 the step. It does not check that the MSE stays there, and on the longer loops
-the 4,096-block means of steady data mode already vary by up to 3 dB.
+the 4,096-block means of steady data mode already vary by up to 2.6 dB.
 
 Options
 ~~~~~~~
