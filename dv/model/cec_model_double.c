@@ -107,7 +107,7 @@ static int append_block(struct cec_double_port *p, const int rx[8], const int tx
 /* Same rules as the bit-exact loops: precursor error and PI filter, AGC against the mean level, AFE step from the
    raw peak with the hold-off of two blocks */
 static void loops(struct cec_double_port *p, int clip, double gain, const int dec[8], const double soft[8]) {
-  int w = p->cfg.loop;
+  unsigned w = (unsigned)p->cfg.loop;
   int seq = (int)(p->block & 15);
   double prev_soft = p->have_last && p->drops == 0 ? p->last_soft : 0.0;
   int prev_dec = p->have_last && p->drops == 0 ? p->last_dec : 0;
@@ -144,11 +144,11 @@ static void loops(struct cec_double_port *p, int clip, double gain, const int de
       p->gain = fmin(fmax(gain + ldexp(level, -((w >> 10) & 31)), 1.0), 262143.0);
     }
     if (!held_off && ((w >> 30) & 1)) {
-      if (p->peak >= ((w >> 24) & 15) && p->n > -8) {
+      if (p->peak >= (int)((w >> 24) & 15) && p->n > -8) {
         gain_cmd = 3;
         p->n--;
         p->rx_delta[(p->block + 3) & 3]--;
-      } else if (!clip && p->peak < ((w >> 20) & 15) && p->n < 7) {
+      } else if (!clip && p->peak < (int)((w >> 20) & 15) && p->n < 7) {
         gain_cmd = 1;
         p->n++;
         p->rx_delta[(p->block + 3) & 3]++;
@@ -184,7 +184,7 @@ static void end_block(struct cec_double_port *p) {
 /* The reference tap REF keeps its word in data mode with HOLD, and with PLL_ON so do the taps before it */
 static int held_tap(const struct cec_double_config *c, int i) {
   if (!c->hold || c->mode != MODE_DATA) return 0;
-  return i == c->ref || (i < c->ref && ((c->loop >> 28) & 1));
+  return i == c->ref || (i < c->ref && (((unsigned)c->loop >> 28) & 1));
 }
 
 static double leaked(double coef, int leak) { return leak == 0 ? coef : coef - ldexp(coef, -leak); }
@@ -236,7 +236,7 @@ void cec_double_block(struct cec_double_port *p, const int rx[8], const int tx[8
   long long n0 = 8 * p->block;
   int no_grad = p->block == 0 || p->cfg_first || p->mark_dropped || p->mark_clipped;
   int follow = (unsigned)c->loop >> 31 ? p->last_phase : 0;
-  double gain = c->mode == MODE_DATA && ((c->loop >> 29) & 1) ? p->gain : c->gain;
+  double gain = c->mode == MODE_DATA && (((unsigned)c->loop >> 29) & 1) ? p->gain : c->gain;
   int clip = append_block(p, rx, tx);
   double err[SYMS];
   int s, i, j;

@@ -26,15 +26,15 @@
 
 /* LOOP register fields */
 #define LOOP_KP(w) ((w) & 31)
-#define LOOP_KI(w) (((w) >> 5) & 31)
-#define LOOP_AGC_STEP(w) (((w) >> 10) & 31)
-#define LOOP_THRESH(w) (((w) >> 15) & 31)
-#define LOOP_RAW_LOW(w) (((w) >> 20) & 15)
-#define LOOP_RAW_HIGH(w) (((w) >> 24) & 15)
-#define LOOP_PLL_ON(w) (((w) >> 28) & 1)
-#define LOOP_AGC_ON(w) (((w) >> 29) & 1)
-#define LOOP_AFE_GAIN_ON(w) (((w) >> 30) & 1)
-#define LOOP_ECHO_FOLLOW(w) (((unsigned)(w) >> 31) & 1)
+#define LOOP_KI(w) ((int)(((unsigned)(w) >> 5) & 31))
+#define LOOP_AGC_STEP(w) ((int)(((unsigned)(w) >> 10) & 31))
+#define LOOP_THRESH(w) ((int)(((unsigned)(w) >> 15) & 31))
+#define LOOP_RAW_LOW(w) ((int)(((unsigned)(w) >> 20) & 15))
+#define LOOP_RAW_HIGH(w) ((int)(((unsigned)(w) >> 24) & 15))
+#define LOOP_PLL_ON(w) ((int)(((unsigned)(w) >> 28) & 1))
+#define LOOP_AGC_ON(w) ((int)(((unsigned)(w) >> 29) & 1))
+#define LOOP_AFE_GAIN_ON(w) ((int)(((unsigned)(w) >> 30) & 1))
+#define LOOP_ECHO_FOLLOW(w) ((int)(((unsigned)(w) >> 31) & 1))
 
 /* Command codes at the pins */
 #define STEP_UP 1
