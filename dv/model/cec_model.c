@@ -23,7 +23,6 @@
 #define EC_DROP 4
 #define FF_DROP 6
 #define FB_DROP 6
-#define FOLLOW_ROUND 7
 #define ACC_W 40
 #define Z_W 24
 #define FF_ROUND 11
@@ -158,8 +157,7 @@ int cec_model_slice(long long y, int pam_code) {
   return (int)q;
 }
 
-/* One word update, with the move of an echo tap after a phase command added in the same clamp */
-static int lms_word(int word, long long grad, int step, int leak, int sign, int no_grad, long long move, int *sat) {
+int cec_model_lms_word(int word, long long grad, int step, int leak, int sign, int no_grad, int *sat) {
   long long coef = sign_extend(word, COEF_W);
   long long delta = no_grad ? 0 : cec_model_rnd_even(grad, step);
   long long leak_term = leak == 0 ? 0 : asr(coef, leak);
@@ -167,13 +165,9 @@ static int lms_word(int word, long long grad, int step, int leak, int sign, int 
   long long next;
 
   check_acc(grad, "gradient sum exceeds 40 bits");
-  next = cec_model_sat(coef - leak_term + sign * delta + move, COEF_W, &clamped);
+  next = cec_model_sat(coef - leak_term + sign * delta, COEF_W, &clamped);
   *sat = clamped;
   return (int)next;
-}
-
-int cec_model_lms_word(int word, long long grad, int step, int leak, int sign, int no_grad, int *sat) {
-  return lms_word(word, grad, step, leak, sign, no_grad, 0, sat);
 }
 
 /* Row format */
@@ -338,10 +332,7 @@ void cec_model_configure(int port, int period, int nec, int nff, int nfb, int ba
 
 static int step_of(int start, int final, int gear) { return start + gear < final ? start + gear : final; }
 
-/* Echo tap i as read in the slot, zero outside the filter */
-static long long ec_word(const long long *words, int nec, int i) { return i < 0 || i >= nec ? 0 : words[i]; }
-
-static void adapt(struct port_state *p, int no_grad, int follow) {
+static void adapt(struct port_state *p, int no_grad) {
   long long n_prev = 8 * (p->block - 1);
   int decim = 1 << p->decim_code;
   /* Echo taps adapt on levels scaled to +-1, which adds P + 1 to their shift. */
@@ -351,17 +342,11 @@ static void adapt(struct port_state *p, int no_grad, int follow) {
   int i, s, sat;
 
   if (!(p->freeze & FREEZE_EC)) {
-    long long words[NEC_MAX];
-    for (i = 0; i < p->nec; i++) words[i] = coef_at(p->ec_addr[i]);
     for (i = 0; i < p->nec; i++) {
       long long grad = 0;
-      long long move = 0;
       for (s = 0; s < SYMS; s += decim) grad += (long long)p->err[s] * hist_at(p->tx_hist, n_prev + s - i);
-      /* A phase command moves every echo tap by 1/64 symbol, the central difference over 128 */
-      if (follow != 0)
-        move = cec_model_rnd(follow * (ec_word(words, p->nec, i + 1) - ec_word(words, p->nec, i - 1)), FOLLOW_ROUND);
       pool[p->ec_addr[i]] =
-          lms_word(pool[p->ec_addr[i]], grad, ec_step, p->leak, 1, no_grad, move, &sat) & 0xffffff;
+          cec_model_lms_word(pool[p->ec_addr[i]], grad, ec_step, p->leak, 1, no_grad, &sat) & 0xffffff;
       if (sat) p->flags |= CEC_MODEL_FLAG_SAT;
     }
   }
@@ -395,7 +380,6 @@ void cec_model_block(int port, const int rx[8], const int tx[8], int dec[8], int
   int eg[SYMS];
   int rx_comp[SYMS];
   int gain = cec_loops_gain(port, p->mode, p->gain);
-  int follow = cec_loops_echo_follow(port);
 
   if (!p->enabled) fail("block for a port that is off", port);
   n0 = 8 * p->block;
@@ -442,7 +426,7 @@ void cec_model_block(int port, const int rx[8], const int tx[8], int dec[8], int
   p->flags |= cec_model_mon_block(port, restart, p->mode, clip, p->last_z, p->last_est, eg, &farend);
 
   /* Update only after all eight symbols are filtered, so block k sees the words as slot k-1 left them. */
-  adapt(p, no_grad, follow);
+  adapt(p, no_grad);
 
   /* feedback state of this block */
   memcpy(p->err, eg, sizeof(eg));

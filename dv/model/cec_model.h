@@ -72,7 +72,6 @@ void cec_loops_block(int port, long long block, int mode, int pam_code, int clip
                      int config_gain, const int soft[8], const int dec[8]);
 void cec_loops_drop(int port);
 int cec_loops_held_tap(int port, int mode, int index);
-int cec_loops_echo_follow(int port);
 int cec_loops_comp_coef(int n);
 
 #ifdef __cplusplus

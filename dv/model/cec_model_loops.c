@@ -34,7 +34,6 @@
 #define LOOP_PLL_ON(w) ((int)(((unsigned)(w) >> 28) & 1))
 #define LOOP_AGC_ON(w) ((int)(((unsigned)(w) >> 29) & 1))
 #define LOOP_AFE_GAIN_ON(w) ((int)(((unsigned)(w) >> 30) & 1))
-#define LOOP_ECHO_FOLLOW(w) ((int)(((unsigned)(w) >> 31) & 1))
 
 /* Command codes at the pins */
 #define STEP_UP 1
@@ -64,9 +63,6 @@ struct loop_state {
   int last_dec;
   int gain_seq;
   int gain_valid;
-
-  /* phase command of the last block, +1 later, -1 earlier, 0 none */
-  int last_phase;
 
   /* history-only jobs since the last block that reached the loops, saturating */
   int drops;
@@ -117,7 +113,7 @@ void cec_loops_enable(int port) {
   l->command = 0;
 }
 
-void cec_model_loop_config(int port, int loop_word) { loop_get(port)->loop_word = loop_word; }
+void cec_model_loop_config(int port, int loop_word) { loop_get(port)->loop_word = loop_word & 0x7fffffff; }
 
 void cec_model_ref_config(int port, int ref, int hold) {
   struct loop_state *l = loop_get(port);
@@ -145,13 +141,6 @@ int cec_loops_gain(int port, int mode, int config_gain) {
 }
 
 int cec_model_loop_command(int port) { return loop_get(port)->command; }
-
-/* Direction in which the slot moves the echo taps with ECHO_FOLLOW: the phase command of the port's last
-   processed block, none when the block starts afresh */
-int cec_loops_echo_follow(int port) {
-  struct loop_state *l = loop_get(port);
-  return LOOP_ECHO_FOLLOW(l->loop_word) && !l->restart ? l->last_phase : 0;
-}
 
 int cec_model_rx_gain(int port) { return loop_get(port)->rx_n; }
 
@@ -291,7 +280,6 @@ void cec_loops_block(int port, long long block, int mode, int pam_code, int clip
   }
 
   if (phase_cmd) l->phase_steps = (l->phase_steps + 1) & COUNT_MASK;
-  l->last_phase = phase_cmd == STEP_UP ? 1 : phase_cmd == STEP_DOWN ? -1 : 0;
   if (gain_cmd) {
     l->gain_steps = (l->gain_steps + 1) & COUNT_MASK;
     l->rx_delta[(block + GAIN_DELAY) % (GAIN_DELAY + 1)] += gain_cmd == STEP_UP ? 1 : -1;
