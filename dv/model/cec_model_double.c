@@ -208,8 +208,8 @@ static void adapt(struct cec_double_port *p, int no_grad, int follow) {
     for (i = 0; i < c->nec; i++) {
       double grad = 0.0;
       for (s = 0; s < SYMS; s += decim) grad += p->err[s] * tx_at(p, n_prev + s - i);
-      p->ec[i] = leaked(old[i], c->leak) + ec_mu * grad +
-                 follow * (ec_at(old, c->nec, i + 1) - ec_at(old, c->nec, i - 1)) / 128.0;
+      p->ec[i] = leaked(old[i], c->leak) + ec_mu * grad;
+      if (follow != 0) p->ec[i] += follow * (ec_at(old, c->nec, i + 1) - ec_at(old, c->nec, i - 1)) / 128.0;
     }
   }
 
@@ -235,7 +235,7 @@ void cec_double_block(struct cec_double_port *p, const int rx[8], const int tx[8
   const struct cec_double_config *c = &p->cfg;
   long long n0 = 8 * p->block;
   int no_grad = p->block == 0 || p->cfg_first || p->mark_dropped || p->mark_clipped;
-  int follow = (unsigned)c->loop >> 31 ? p->last_phase : 0;
+  int follow = c->echo_follow ? p->last_phase : 0;
   double gain = c->mode == MODE_DATA && (((unsigned)c->loop >> 29) & 1) ? p->gain : c->gain;
   int clip = append_block(p, rx, tx);
   double err[SYMS];

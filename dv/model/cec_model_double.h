@@ -32,6 +32,10 @@ struct cec_double_config {
   int loop;
   int ref;
   int hold;
+
+  /* Not a register field. A trial in this model only: the update after each phase command also moves every
+     echo tap by c (h(i+1) - h(i-1)) / 128, c = +1 later and -1 earlier. */
+  int echo_follow;
 };
 
 /* Coefficients in real units: echo taps in full scale per level, equalizer

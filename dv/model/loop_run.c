@@ -361,7 +361,6 @@ int main(int argc, char **argv) {
   o.ff_track = -1;
   o.fb_track = -1;
   o.leak = 0;
-  o.echo_follow = 1;
   o.seed = 1;
   for (i = 1; i < argc; i++) {
     const char *a = argv[i];
@@ -391,7 +390,7 @@ int main(int argc, char **argv) {
     else if (!strncmp(a, "--leak=", 7)) o.leak = atoi(a + 7);
     else if (!strncmp(a, "--ec-extra=", 11)) o.ec_extra = atoi(a + 11);
     else if (!strncmp(a, "--echo-trace", 12)) o.echo_trace = 1;
-    else if (!strcmp(a, "--no-echo-follow")) o.echo_follow = 0;
+    else if (!strcmp(a, "--echo-follow")) o.echo_follow = 1;
     else if (!strncmp(a, "--afe-gain=", 11)) {
       if (sscanf(a + 11, "%d,%d", &o.raw_low, &o.raw_high) != 2 || o.raw_high < 1 || o.raw_high > 15) {
         fprintf(stderr, "loop_run: --afe-gain takes RAW_LOW,RAW_HIGH with RAW_HIGH 1 to 15\n");
@@ -495,9 +494,10 @@ int main(int argc, char **argv) {
   cfg.fb_final = o.fb_track;
   cfg.ec_start = cfg.ec_final = 7 + (int)lround(log2(port->gain / 256.0)) + o.ec_extra;
   if (o.raw_high > 0) cfg.loop |= (1 << 30) | ((o.raw_low & 15) << 20) | ((o.raw_high & 15) << 24);
-  if (o.echo_follow) cfg.loop = (int)((unsigned)cfg.loop | 0x80000000u);
+  cfg.echo_follow = o.echo_follow;
   cec_double_configure(port, &cfg);
   pl.farend_on = 1;
+  if (o.echo_follow) printf("data mode: echo taps follow the phase commands (trial, not in the engine)\n");
   printf("data mode: GAIN %d, echo step %d, one phase step moves the echo through the equalizer by %.2f dB "
          "(later) and %.2f dB (earlier)\n",
          cfg.gain, cfg.ec_final, step_change_db(port, pl.phase, 1), step_change_db(port, pl.phase, -1));
