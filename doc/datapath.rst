@@ -153,15 +153,14 @@ The slot of block k updates each word with the errors of block k-1:
    G        = sum over kept s of eg(s) * v(8(k-1) + s - i)
    delta    = rnde(G, shift)
    leak     = (leakage == 0) ? 0 : (c >> leakage)
-   c'       = sat(c - leak + sign * delta + move, 24)
+   c'       = sat(c - leak + sign * delta, 24)
 
 Here v is x for an echo tap, r for an equalizer tap and the stored decision d
 for a feedback tap b_j (with i = j), and sign is +1 for echo and feedback taps
 and -1 for equalizer taps. The delta is zero, and leakage still applies, in the
 first slot after enable, in the first slot under a new configuration, and when
-block k-1 was dropped, clipped or marked far-end. The move is zero except for
-echo taps after a phase command with ECHO_FOLLOW set (see Echo taps across a
-phase step). A frozen filter's words and padding words are not written.
+block k-1 was dropped, clipped or marked far-end. A frozen filter's words and
+padding words are not written.
 
 The update rounds ties to even because, once the gear has reached a fine
 step, most updates of a converged filter are a fraction of one word LSB and a
@@ -1172,7 +1171,7 @@ STEP         ff start = final = Sf, fb      ec 2 to 7 (reset values)         ff 
              start = final = Sb
 GEAR         interval 0, leakage 0          interval 1024                    interval 1024
 GAIN         estimate of 256 (M-1) / p(0)   256                              g read from LIVE_GAIN
-LOOP         AGC_ON, AGC_STEP Sa            AGC_ON, PLL_ON, KP = 4 + 2P,     same as step 2, and ECHO_FOLLOW
+LOOP         AGC_ON, AGC_STEP Sa            AGC_ON, PLL_ON, KP = 4 + 2P,     same as step 2
                                             KI = 31, THRESH = 11
 MON          as the port needs              RES_AVG = 6                      as the port needs
 length       8,192 blocks                   60,000 symbols (7,500 blocks)    from then on
@@ -1203,8 +1202,9 @@ phase figures count PHASE_POS in 256-block means, and the MSE figures compare
 the mean over the next 4,096 blocks with the mean over the 4,096 blocks before
 the step. The residual echo is taken as the bring-up test takes it, with the
 echo and the residual both passed through the equalizer taps that filtered
-each block. The run took the echo at the AFE before, which read up to 3.7 dB
-higher (1,200 m loop).
+each block. The cases that ``make loop-run`` runs with ``--echo-follow`` are a
+trial of the double model (see Residual echo after phase commands) and give
+none of the figures below.
 
 ================================== ===================================================
 Figure                             Value
@@ -1213,16 +1213,15 @@ steady data mode                   PHASE_POS stays within one step of the phase 
                                    end of step 1 (two adjacent values) for 20,480
                                    blocks, with at most one command per 500 blocks
                                    on average
-phase step of 4 late or early,     back within one step by block 1,024 on all five
-PAM-4                              loops, and the MSE within 1 dB from block 2,816
-                                   on the 300 m and 1,200 m loops and on the 2 km
-                                   loop with feedback taps (6,144 blocks without,
-                                   6,400 blocks or more on the 3.5 km and 6 km loops,
-                                   see Echo taps across a phase step)
-phase step of 4 of the line,       back within one step by block 256 on all five
-PAM-4, 8 feedback taps             loops, the MSE within 1 dB from block 256 on the
-                                   300 m and 1,200 m loops and from 2,048 to 9,728 on
-                                   the others
+phase step of 4 late or early,     back within one step by block 1,024, and the MSE
+PAM-4                              within 1 dB from block 2,816, on all five loops
+                                   (not met on the 6 km loop without feedback taps,
+                                   see below)
+phase step of 4 of the line (far   back within one step by block 256 on four loops
+end only), PAM-4, 8 feedback taps  and by block 2,304 (early) and 5,120 (late) on
+                                   the 3.5 km loop, and the MSE within 1 dB from
+                                   block 256 (300 m), 768 (1,200 m) and 3,072 to
+                                   10,240 on the other three loops
 phase step of 4, PAM-16            back within one step by block 768 and the MSE
                                    within 1 dB from block 9,472 on the 300 m and
                                    1,200 m loops
@@ -1230,12 +1229,12 @@ far-end level step of 3 dB         MSE within 1 dB from block 1,536 at PAM-4 on 
                                    five loops, up or down, and after a rise at PAM-16
                                    from block 16,128 on the 300 m and 1,200 m loops
                                    (not met after a rise on the 300 m loop, or after
-                                   a drop on the 3.5 km loop, see below)
-residual echo in data mode         41.6 to 51.0 dB below the echo over 20,480 blocks
+                                   a drop on the 3.5 km and 6 km loops, see below)
+residual echo in data mode         40.1 to 45.7 dB below the echo over 20,480 blocks
                                    at PAM-4, and at PAM-16 on the 300 m and 1,200 m
-                                   loops, and 35.0 dB or more over any 768 blocks,
-                                   set by the phase commands (61 dB on the 6 km loop
-                                   at PAM-16 with the timing loop open)
+                                   loops, and 33.3 to 41.2 dB over the lowest 768
+                                   blocks, set by the phase commands (see Residual
+                                   echo after phase commands)
 ================================== ===================================================
 
 The level steps keep every receive sample below full scale only when the
@@ -1244,7 +1243,7 @@ scale clips after a 3 dB rise, its clipped blocks give no gradient and no loop
 update, and their own errors stay in the MSE for as long as the level stays
 up. The test loops put echo and far end together at a peak of 0.9 of full
 scale, and on the 300 m loop at PAM-4 about 6% of the blocks clip after the
-rise (1,243 to 1,249 of 20,480). The table's figure for that case comes from
+rise (1,240 to 1,248 of 20,480). The table's figure for that case comes from
 the first 4,096-block mean within 1 dB, while the mean over the last 10,240
 blocks of the run stays 1.6 dB above the level before the step.
 
@@ -1253,17 +1252,16 @@ rise, so the bus no longer clips, but the compensation scales every sample
 back to the gain at enable, where it lies past full scale as before, and the
 clamp marks the block CLIP. With AFE_GAIN_ON, RAW_LOW = 0 and RAW_HIGH = 15 in
 step 3 (``loop_run --afe-gain=0,15``, 300 m loop, PAM-4, 8 feedback taps) the
-run clips 1,246 blocks against 1,243 without, and the MSE over the last
+run clips 1,244 blocks against 1,240 without, and the MSE over the last
 10,240 blocks stays 1.1 dB above the level before the step (1.6 dB without).
 A port must therefore leave 3 dB of headroom at enable, which the bring-up
 table does not yet do, and AFE_GAIN_ON stays off in step 3.
 
-On the 3.5 km loop at PAM-4 the 4,096-block MSE means of steady data mode vary
-by up to 2.6 dB, so whether one window after a drop of 3 dB lies within 1 dB
-is largely chance. Over seeds 1 to 4 (``loop_run --seed``) the drop met the
-1,536-block figure in 5 of 12 runs on the 3.5 km loop and in all 12 on the
-6 km loop. Without ECHO_FOLLOW it met it in 10 of those 24 runs, and in 12 of
-24 before the hysteresis of the timing loop was added.
+On the 3.5 km and 6 km loops at PAM-4 the 4,096-block MSE means of steady
+data mode vary by up to 3.1 dB, so whether one window after a drop of 3 dB
+lies within 1 dB is largely chance. Over seeds 1 to 4 (``loop_run --seed``)
+the drop met the 1,536-block figure in 10 of 24 runs on those two loops, and
+in 12 of 24 before the hysteresis of the timing loop was added.
 
 We take the slow PAM-16 recovery to be the canceller's. A phase step changes
 the echo path seen through the equalizer, and at PAM-16 the residual echo that
@@ -1287,16 +1285,11 @@ over the 20,480 blocks of steady data mode:
 Loop        PAM-4             PAM-16
 =========== ================= =================
 300 m       3.7e-4            3.4e-4 to 3.5e-4
-1,200 m     2.4e-4 to 2.8e-4  2.3e-4 to 2.6e-4
-2 km        2.1e-3 to 3.3e-3  (no lock)
-3.5 km      5.8e-4 to 7.2e-4  (decision errors)
-6 km        4.8e-4 to 5.1e-4  (decision errors)
+1,200 m     2.5e-4 to 2.9e-4  2.4e-4 to 2.6e-4
+2 km        2.4e-3 to 3.6e-3  (no lock)
+3.5 km      8.0e-4 to 9.4e-4  (decision errors)
+6 km        8.4e-4 to 9.9e-4  (decision errors)
 =========== ================= =================
-
-Without ECHO_FOLLOW the same runs gave 2.5e-4 to 2.9e-4 (PAM-4) and 2.4e-4 to
-2.6e-4 (PAM-16) on the 1,200 m loop, 2.4e-3 to 3.6e-3 on the 2 km loop, 8.0e-4
-to 9.4e-4 on the 3.5 km loop, 8.4e-4 to 9.9e-4 on the 6 km loop and the
-table's values on the 300 m loop.
 
 On the 1,200 m loop with 8 feedback taps and the noise raised, the model gave:
 
@@ -1308,25 +1301,24 @@ PAM-16    (no lock)    (no lock)    1.4e7        5.6e6        2.8e6
 ========= ============ ============ ============ ============ ============
 
 Over 20,480 blocks of steady data mode the MSE averaged over 4,096 blocks stays
-within 2.6 dB (PAM-4, 1.7 dB on all but the 3.5 km loop) and 1.8 dB (PAM-16,
-300 m and 1,200 m) of its lowest value, against 3.1 and 1.8 dB without
-ECHO_FOLLOW. The hysteresis of the timing loop raised these spreads from 1.7
-and 1.6 dB, because the loop now stays longer on each of the two steps either
-side of the lock, so fewer visits fall in one window.
+within 3.1 dB (PAM-4, 1.8 dB on all but the 3.5 km loop) and 1.8 dB (PAM-16,
+300 m and 1,200 m) of its lowest value. The hysteresis of the timing loop
+raised these spreads from 1.7 and 1.6 dB, because the loop now stays longer on
+each of the two steps either side of the lock, so fewer visits fall in one
+window.
 
-Every phase command moves the echo path seen through the equalizer (see Echo
-taps across a phase step). At THRESH = 11
+Every phase command moves the echo path seen through the equalizer, and the
+residual echo comes back only as fast as the canceller adapts. At THRESH = 11
 steady data mode makes 2 to 26 commands per 20,480 blocks at PAM-4 and 5 to 16
 at PAM-16 on the 300 m and 1,200 m loops, as the loop steps between the two
 phases either side of the lock. Before the hysteresis it made 2 to 38 and 6 to
 26, and on the 1,200 m loop at an SNR of 25 dB it made 43, more than the
 figure allows (28 with the hysteresis). The rate is highest when the lock lies half way
 between two steps, where the detector's mean on either step is half its gain
-Kd. On the 3.5 km loop the data-mode MSE is three to four times that of
-step 1 and on the 6 km loop about twice (three to six times without
-ECHO_FOLLOW). On the 6 km loop at PAM-16 the difference comes from the
-commands: the MSE is 0.048 to 0.054 level² with the loop running, 0.13 to 0.14
-without ECHO_FOLLOW and 0.023 to 0.024 with the loop open (``loop_run
+Kd. On the 3.5 km and 6 km loops the data-mode MSE is three to six times that
+of step 1, and on the 6 km loop at PAM-16 most of the difference comes from
+the commands: the MSE is 0.13 to 0.14 level² with the loop running (0.13 to
+0.15 before the hysteresis) and 0.023 to 0.024 with it open (``loop_run
 --open``). A larger THRESH sends fewer commands but slows the return from a
 phase step as much. At THRESH = 12 a step of four at PAM-4 took up to 1,792
 blocks to come back within one step, and at PAM-16 on the 300 m and 1,200 m
@@ -1337,18 +1329,16 @@ On the 6 km loop at PAM-4 the detector has a second zero four to five steps
 late, past which it drives the phase further late. A step of four late leaves
 the loop four or five steps from its lock, depending on which of its two steps
 it was on, and it then either comes back or runs to the end of the phase
-range. In ``make loop-run`` the case without feedback taps came back within
-one step by block 512. Over seeds 1 to 6 (``loop_run --seed``) it ran away in
-2 of 6 runs, and it took 1,280 and 1,536 blocks to come back in two more.
-Without ECHO_FOLLOW it ran away in 3 of 6 runs, both with and without the
-hysteresis.
+range. In ``make loop-run`` the case without feedback taps ran away, which
+fails the list. Over
+seeds 1 to 6 (``loop_run --seed``) it did not come back in 3 of 6 runs, both
+with and without the hysteresis.
 
 The lock needs decisions that are right. ``loop_run`` counts the decisions of
 data mode against the far-end symbols. In 163,328 symbols of steady data mode
 there was no decision error at PAM-4 on all five loops or at PAM-16 on the
 300 m and 1,200 m loops, and the lock and the figures above are shown for those
-cases only. PAM-16 on the 3.5 km and 6 km loops makes 0.8 to 1.5% and 0.04 to
-0.17% decision errors (2 to 6% without ECHO_FOLLOW),
+cases only. PAM-16 on the 3.5 km and 6 km loops makes 2 to 6% decision errors,
 PAM-16 on the 2 km loop and PAM-32 on every loop make 2% to 80%, and their phase
 and MSE figures mean little. On the 2 km loop at PAM-32 g also sits at its
 clamp of 2^18 - 1, and an AFE gain step cannot help because the compensation
@@ -1365,103 +1355,97 @@ For an echo whose energy lies below half the symbol rate the change is at most
 pi/64 of the path, so one step can raise the residual echo of a canceller at
 60 dB to about 26 dB below the echo until the data-mode adaptation has
 followed. The bring-up above therefore makes no phase step between training
-and data mode. In data mode the steps are rare (at most about one per 800
-blocks at THRESH = 11), and ECHO_FOLLOW moves the echo taps with each of them
-(below). A port whose echo filter is frozen in data mode keeps PLL_ON clear.
+and data mode, and in data mode the steps are rare (at most about one per 800
+blocks at THRESH = 11) and the canceller adapts through them (see below). A
+port whose echo filter is frozen in data mode keeps PLL_ON clear.
 
-Echo taps across a phase step
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Residual echo after phase commands
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 In data mode the timing loop steps between the two phases either side of its
-lock, and on the test loops one step changes the echo seen through the
-equalizer by 30 to 38 dB below that echo (``loop_run`` prints the figure of
-each case). At its data-mode step 7 + G the canceller takes thousands of blocks
-to learn such a change. With the timing loop open and one lasting step, the
-residual echo on the 1,200 m loop at PAM-4 was 37.7 dB below the echo over the
-first 256 blocks, 46.8 dB after 2,048 blocks and 50.6 dB after 4,096
-(``loop_run --open --step-phase=1 --no-echo-follow --echo-trace``). The loop
-usually steps back after 400 to 2,000 blocks, so without help the residual
-echo of data mode is set by the commands, and a window of the bring-up test
-that holds a command can read below 40 dB.
+lock, and each step moves the echo that the canceller has learned. On the test
+loops one step changes the echo seen through the equalizer by 30 to 38 dB
+below that echo (``make loop-run`` prints it for every case). At its data-mode
+step 7 + G the canceller takes thousands of blocks to learn the change again.
+With the timing loop open and one lasting step on the 1,200 m loop at PAM-4,
+the residual echo was 37.7 dB below the echo over the first 256 blocks,
+46.8 dB after 2,048 blocks and 50.6 dB after 4,096 (``loop_run --open
+--step-phase=1 --echo-trace``). The residual echo of data mode is therefore
+set by the commands. With the timing loop open it is 61 dB on the 6 km loop at
+PAM-16 (``loop_run --open``), and with the loop running it is 40.1 to 45.7 dB
+over 20,480 blocks and as low as 33.3 dB over 768 blocks (``make loop-run``,
+Data-mode figures). A window of the bring-up test that holds a command can
+therefore read below 40 dB, as two ports of ``make bringup-full`` do (design
+review L-34). How far it falls depends on the loop and on where the command
+lies in the window.
 
-A larger echo step after each command does not help. In data mode the echo
-gradient carries the whole slicer error, so every shift of the step raises the
-canceller's own floor by about 2 dB (43.0 dB instead of 48.7 dB on that loop
-with the step three shifts larger and the timing loop open). We tried a restart
-of the gear offset at each command in the double model, with the echo step 1
-to 3 shifts larger for 64 to 256 blocks, and did not keep it. In the mean of
-12 runs per loop it gained at most 2.2 dB in the lowest 768 blocks (6 km
-loop), lost 1.5 dB there on the 1,200 m loop, and lost up to 2.1 dB over
-20,480 blocks on the 300 m and 1,200 m loops.
+These figures take both the echo and the residual through the equalizer taps
+that filtered each block, as the bring-up test does. The canceller subtracts
+its estimate from the equalizer's output, so this is the echo that it has to
+cancel. Taking the echo at the AFE against the same residual reads 0.6 to
+5.5 dB more echo reduction in the same cases.
 
-With ECHO_FOLLOW (LOOP bit 31) the taps move with the command instead.
-Sampling 1/64 symbol later changes echo tap h(i) by 1/64 of the slope of the
-echo response there, and (h(i+1) - h(i-1)) / 2 estimates that slope from the
-symbol-spaced taps. The normal slot of block k adds to every echo word
+A larger echo step does not help. In data mode the echo gradient carries the
+whole slicer error, so every shift of extra step raises the canceller's own
+floor. With the timing loop open on the 1,200 m loop at PAM-4, the residual
+echo over 20,480 blocks was 48.7 dB at the step 7 + G, and 47.5, 45.6 and
+43.0 dB with the step one, two and three shifts larger (``loop_run --open
+--ec-extra=-1`` to ``-3``). We also tried a short return to a larger step
+through the gear counter after each command, in a version of the double model
+that is not kept, with the step 1 to 3 shifts larger for 64 to 256 blocks. In
+the mean of 12 runs per loop it gained at most 2.2 dB in the lowest 768 blocks
+(6 km loop), lost 1.5 dB there on the 1,200 m loop, and lost up to 2.1 dB over
+20,480 blocks on the 300 m and 1,200 m loops. The faster learning is lost to
+the higher floor.
 
-.. code-block:: text
+The remedy that works is to move the echo taps with each command. Sampling
+1/64 symbol later changes echo tap h(i) by about 1/64 of the slope of the echo
+response there, and (h(i+1) - h(i-1)) / 2 estimates that slope from the
+symbol-spaced taps. With ``loop_run --echo-follow`` the double model adds
+c (h(i+1) - h(i-1)) / 128 to every echo tap in the update after a command,
+with c = +1 after a later command and -1 after an earlier one. The engine does
+not have this rule. It would need a LOOP bit and a wider configuration word,
+the phase part of each block's command kept in the loop state for the
+adaptation unit, and the difference of neighbouring echo words in the
+adaptation unit.
 
-   move(i) = rnd(c * (h(i+1) - h(i-1)), 7)
+Over seeds 1 to 4 with 0, 8 and 16 feedback taps (``loop_run --seed=1`` to 4,
+with and without ``--echo-follow``), the residual echo of 20,480 blocks of
+data mode was, in dB below the echo:
 
-   c = +1  the port's last processed block before block k made a later
-           phase command
-   c = -1  it made an earlier one
-   c =  0  it made none, or block k starts afresh, or the slot's configuration
-           has ECHO_FOLLOW clear
+========== ===== ============== ============== ============== ==============
+Loop       PAM   lowest 768     lowest 768     20,480 blocks  20,480 blocks
+                 blocks         blocks, trial                 trial
+========== ===== ============== ============== ============== ==============
+300 m      4     35.2 to 36.9   37.3 to 39.0   42.1 to 45.7   43.5 to 46.3
+300 m      16    36.0 to 45.5   38.0 to 45.5   43.0 to 46.5   44.1 to 46.5
+1,200 m    4     39.7 to 41.2   43.9 to 45.8   43.5 to 45.4   46.8 to 48.5
+1,200 m    16    39.9 to 41.2   43.0 to 46.5   41.8 to 48.9   45.6 to 51.3
+2 km       4     37.4 to 44.0   39.1 to 41.2   40.3 to 46.6   41.9 to 47.3
+3.5 km     4     33.3 to 36.3   35.1 to 38.3   39.4 to 42.3   41.1 to 44.4
+6 km       4     38.5 to 39.7   43.2 to 45.6   42.9 to 45.6   47.5 to 51.0
+========== ===== ============== ============== ============== ==============
 
-where h are the echo words as the slot reads them, h(-1) = h(Nec) = 0 whatever
-the neighbouring words hold, and the move enters each echo word's update
-(Arithmetic), also in a slot that applies no gradient. For example, after a
-later command h(3) = 0 between h(2) = -50 and h(4) = 192 gains rnd(242, 7) = 2,
-and h(2) = -50 between 64 and 0 gains rnd(-64, 7) = 0.
+Run by run, the trial gained about 2 dB in the lowest 768 blocks on the 300 m
+and 3.5 km loops (nothing in the runs without a command), 3 to 6 dB on the
+1,200 m and 6 km loops, and between a loss of 4.3 dB and a gain of 2.9 dB on
+the 2 km loop, where the runs part once their commands differ. It leaves the
+300 m and 3.5 km loops and some runs of the 2 km loop below 40 dB. No run made
+a decision error. The MSE fell by 1.0 to 1.6 dB on the 3.5 km loop and 2.4 to
+3.0 dB on the 6 km loop, and changed by less than 0.6 dB elsewhere.
 
-The last processed block before block k is usually block k-1. A command of
-block j therefore moves the words that filter block j+2, one block before the
-AFE samples at the new phase from block j+3. A history-only job writes no
-words, so after dropped blocks the next normal slot makes the move. A frozen
-echo filter writes nothing and loses it. Training slots follow the same rule,
-which covers the commands of the last data-mode blocks that reach the AFE in
-training. The loop state keeps the phase part of the block's command (two
-bits) for the next normal slot, and the adaptation unit forms each move from
-the row's own words, word 5 of the row before and word 0 of the row after,
-which is read one or three cycles later and reaches the lanes well before the
-row's write-back.
-
-Over seeds 1 to 4 with 0, 8 and 16 feedback taps (``loop_run --seed``, with
-and without ``--no-echo-follow``), the residual echo in data mode was, in dB
-below the echo:
-
-========== ====== =============== =============== =============== ===============
-Loop       PAM    20,480 blocks,  20,480 blocks,  lowest 768      lowest 768
-                  without         with            blocks, without blocks, with
-========== ====== =============== =============== =============== ===============
-300 m      4      42.1 to 45.7    43.5 to 46.2    35.2 to 36.9    37.3 to 39.0
-300 m      16     43.0 to 46.5    44.1 to 46.5    36.0 to 45.5    38.0 to 45.5
-1,200 m    4      43.5 to 45.4    46.8 to 48.5    39.7 to 41.2    43.9 to 45.8
-1,200 m    16     41.8 to 48.9    45.5 to 51.3    39.9 to 41.2    43.0 to 46.5
-2 km       4      40.3 to 46.6    41.9 to 47.3    37.4 to 44.0    39.0 to 41.2
-3.5 km     4      39.4 to 42.3    41.1 to 44.4    33.3 to 36.3    35.0 to 38.3
-6 km       4      42.9 to 45.6    47.5 to 51.0    38.5 to 39.6    43.2 to 45.5
-========== ====== =============== =============== =============== ===============
-
-No run made a decision error, the command counts hardly changed, the MSE of
-the 300 m and 1,200 m loops changed by less than 0.1 dB, and it fell by 1.3 dB
-on the 3.5 km loop and 2.7 dB on the 6 km loop. The central difference leaves
-part of the change, because the symbol-spaced echo is not band-limited. A
-longer differentiator did worse on the 1,200 m and 2 km loops in the double
-model, and a move of 3/4 of the difference instead of 1/2 gained up to 1.9 dB
-more on the 6 km loop, which we did not adopt.
-
-The rule assumes that the echo moves only with the port's own commands. A
-phase step of the line moves the far-end signal alone, and the commands that
-bring the phase back then move the echo, which the taps follow. A step of the
-AFE's sampling phase that no command caused moves the echo once, and the
-commands that bring the phase back then move the taps away from an echo that
-returns by itself. After such a step of four, the MSE of the 3.5 km and 6 km
-loops at PAM-4 takes 6,400 blocks or more to come back within 1 dB, against
-at most 2,560 without ECHO_FOLLOW where the phase came back (``make
-loop-run``). The AFE moves its phase only on command, so we take the step of
-the line as the case that matters.
+The trial has a cost. It assumes that the echo moves only with the port's own
+commands. After a step of four of the sampling phase that no command made, the
+commands that bring the phase back move the taps away from an echo that
+returns by itself. In ``make loop-run`` at PAM-4 the MSE then came back within
+1 dB from block 2,048 to 6,144 on the 2 km loop and from block 6,400 or later
+on the 3.5 km and 6 km loops (not within the run in three of the twelve
+cases), against at most 2,560 blocks without the trial where the
+phase came back. After a step of the line, which moves the far-end signal
+alone, the trial brought the phase back within one step by block 256 on all
+five loops (5,120 blocks on the 3.5 km loop without it), and the MSE came back
+from block 0 to 9,728 against 256 to 10,240. Until that trade-off is settled
+the engine is built without the rule.
 
 Timing loop acquisition
 ~~~~~~~~~~~~~~~~~~~~~~~

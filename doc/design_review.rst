@@ -7,7 +7,8 @@ Cases DR-1 to DR-9 come from that review and R-1 to R-6 from a second reading
 of the plan. The review of the timing and gain loops specification gave L-1 to
 L-12, the change of the timing detector and the drop count gave L-13 to L-16,
 a review of that change gave L-17 to L-19, and the full-length data-mode runs
-gave L-20 to L-24. The move of the scheduler's block counters into a table
+gave L-20 to L-24. L-34 comes from the cause of the residual-echo miss of the
+full-length bring-up. The move of the scheduler's block counters into a table
 and the feedback-state read requested a cycle ahead were reviewed against the
 RTL in the same way, which gave A-1 and A-2, where no fault was found. Each
 row gives the failing case, its severity, the fix now in the design or the
@@ -502,6 +503,27 @@ named but not yet made.
      - ``loop_run`` with ``--seed=1`` to 6 on ``loop_g06_long.txt``
        (``--step-phase=4``) and seeds 1 to 4 on ``loop_g05_long.txt`` and
        ``loop_g06_long.txt`` (``--step-db=-3``), double model
+   * - L-34
+     - The full-length bring-up, where two ports end data mode with their
+       residual echo 38.70 dB (PAM-4, one phase command) and 37.62 dB
+       (PAM-16, two commands) below the echo, against 40 dB. Each command
+       moves the echo seen through the equalizer by 30 to 38 dB below that
+       echo, and at the data-mode step 7 + G the canceller takes thousands
+       of blocks to learn it again. In the double model the lowest 768
+       blocks of data mode read 33.3 to 41.2 dB.
+     - medium
+     - Open. A larger echo step raises the canceller's floor by about 2 dB
+       per shift and does not help. Moving the echo taps by
+       c (h(i+1) - h(i-1)) / 128 after each command gained about 2 dB in the
+       lowest 768 blocks on the 300 m and 3.5 km loops and 3 to 6 dB on the
+       1,200 m and 6 km loops in the double model, but left the 300 m and
+       3.5 km loops below 40 dB, and after a phase step that no command made
+       the MSE took 6,400 blocks or more to come back on the 3.5 km and 6 km
+       loops against at most 2,560. The engine does not have it (datapath
+       document, Residual echo after phase commands).
+     - ``make bringup-full`` (fails, listed); ``make loop-run`` (double
+       model, five loops, with the trial in its ``--echo-follow`` cases);
+       ``loop_run --seed=1`` to 4 with and without ``--echo-follow``
    * - A-1
      - The scheduler's block counters sit in a 48 x 34 table that is written
        in the cycle after the issue decision. A stop of the port one, two,

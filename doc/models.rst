@@ -91,9 +91,8 @@ on a clamp of the compensation, and a clamp also sets the saturation flag.
 After the slicer it runs the precursor detector and PI filter, the AGC
 against the mean level 2^(P+9) and the AFE gain step with its hold-off of two
 blocks, and it stores the block's command. The adaptation asks it which
-equalizer taps MODE.REF and MODE.HOLD keep in the block and, with LOOP.ECHO_FOLLOW,
-which way the phase command of the port's last processed block moves the echo
-taps. A dropped block raises the port's drop count there.
+equalizer taps MODE.REF and MODE.HOLD keep in the block, and a dropped block
+raises the port's drop count there.
 
 ================================ ======================================================
 Function                         Use
@@ -147,9 +146,15 @@ Its loops follow the same rules in real numbers: the receive path divides by
 the AFE gain exactly, a block clips when a scaled sample would pass full scale
 (nothing is clamped), and the detector, the AGC and the gain steps with their
 hold-off and drop count use the same shifts and thresholds. Its configuration
-carries REF and HOLD and holds the same equalizer taps, and with LOOP bit 31
-(ECHO_FOLLOW) the slot after a phase command adds (h(i+1) - h(i-1)) / 128 to
-each echo tap, unrounded.
+carries REF and HOLD and holds the same equalizer taps.
+
+The configuration also has ``echo_follow``, which is no register field and
+which the engine does not have. It is a trial of moving the echo taps with the
+timing loop: with it set, the update after a phase command adds
+c (h(i+1) - h(i-1)) / 128 to every echo tap, with c = +1 after a later command
+and -1 after an earlier one. It is zero in every run but ``loop_run
+--echo-follow``, and the datapath document gives its results (Residual echo
+after phase commands).
 
 ================================ ======================================================
 Function                         Use
@@ -176,15 +181,13 @@ a feedback tap in data mode, saturation flags, the gear offset and the monitors
 (block powers, rounding and clamping of the averages, the far-end mark on both
 sides of its threshold, clipped and restarting blocks, and the convergence
 count and flag), symbol -1 and the gain hold-off after runs of 1 to 33
-dropped blocks, the hysteresis of the phase accumulator after a command, the
-equalizer taps that REF and HOLD keep in each mode, and the echo words that
-ECHO_FOLLOW moves after a later and an earlier command (ties, the clamp, the
-taps at both ends, a drop before the move and a fresh start), in both models.
+dropped blocks, the hysteresis of the phase accumulator after a command, and
+the equalizer taps that REF and HOLD keep in each mode.
 Six small random cases then run both models side by side for
 400 blocks, and the z difference over the second half must stay 30 dB below the
 receive power. In data mode the decisions must agree on 99% of the symbols.
 
-The last run of ``make model-test`` gave 800 passed and 0 failed.
+The last run of ``make model-test`` gave 667 passed and 0 failed.
 
 Echo training run
 -----------------
@@ -294,27 +297,35 @@ clipped blocks, and the decision errors against the far-end symbols of each
 stage, and how many blocks after the step the phase and the MSE came back. For
 data mode it also prints the change of the echo that one phase step makes, the
 residual echo over blocks 256 to 1023 (the bring-up test's window) and the
-lowest residual echo of any 768 blocks. The run covers the five loops, PAM-4,
-16 and 32, 0, 8 and 16 feedback taps and four steps, and then phase steps of
-the line at PAM-4 with 8 feedback taps. It takes about 1.5 minutes on one
-core. The data-mode figures of the datapath document come from it. The Mueller-Muller forms that
-the datapath document compares were run with the same harness on earlier
-versions of the double model, which are not kept.
-The run sets the steps from the constellation and the loop's level, and
-ECHO_FOLLOW in data mode, as the bring-up table does, and exits nonzero when the phase leaves the plant's range
-of one symbol either way. ``loop_run`` also takes one loop file and options such
-as ``--pam``, ``--nfb``, ``--snr``, ``--thresh``, ``--step-phase``,
-``--step-db``, ``--line-step`` (the phase step moves the far-end signal and not
-the echo), ``--open`` (timing loop off in data mode), ``--no-echo-follow``
-(ECHO_FOLLOW clear in data mode), ``--ec-extra`` (added to the data-mode echo
-step), ``--afe-gain=LOW,HIGH`` (AFE_GAIN_ON with RAW_LOW and RAW_HIGH in data
-mode), ``--seed``, ``--trace`` and ``--echo-trace`` (residual echo and phase
-commands of every 256-block window).
+lowest residual echo of any 768 blocks.
+
+The list covers the five loops, PAM-4, 16 and 32, 0, 8 and 16 feedback taps
+and four steps, then phase steps of the line at PAM-4 with 8 feedback taps,
+and last the trial of ``--echo-follow`` at PAM-4 (phase steps with 0, 8 and 16
+feedback taps and steps of the line). The data-mode figures of the datapath
+document come from the cases without ``--echo-follow``. The whole list takes
+about 1.5 minutes on one core. The Mueller-Muller forms that the datapath
+document compares were run with the same harness on earlier versions of the
+double model, which are not kept.
+
+The run sets the steps from the constellation and the loop's level as the
+bring-up table does, and exits nonzero when the phase leaves the plant's range
+of one symbol either way. ``make loop-run`` then fails and names the case at
+the end of its output. The 6 km case at PAM-4 without feedback taps and a
+phase step of four late does so (datapath document, Data-mode figures).
+``loop_run`` also takes one loop file and options such as ``--pam``,
+``--nfb``, ``--snr``, ``--thresh``, ``--step-phase``, ``--step-db``,
+``--line-step`` (the phase step moves the far-end signal and not the echo),
+``--open`` (timing loop off in data mode), ``--ec-extra`` (added to the
+data-mode echo step shift), ``--echo-follow`` (the trial above, in data mode),
+``--afe-gain=LOW,HIGH`` (AFE_GAIN_ON with RAW_LOW and RAW_HIGH in data mode),
+``--seed``, ``--trace`` and ``--echo-trace`` (residual echo and phase commands
+of every 256-block window).
 
 The MSE figure after a step is the first block from which the mean over the
 next 4,096 blocks is at most 1 dB above the mean of the 4,096 blocks before
 the step. It does not check that the MSE stays there, and on the longer loops
-the 4,096-block means of steady data mode already vary by up to 2.6 dB.
+the 4,096-block means of steady data mode already vary by up to 3 dB.
 
 Options
 ~~~~~~~

@@ -266,32 +266,31 @@ their 12 tests (660 s) and the step, bring-up and long-run tests.
   sits at its clamp (design review L-17, open). The loop still steps between
   the two phases either side of its lock, less often since a command keeps
   half the threshold in the accumulator (2 to 26 commands per 20,480 blocks at
-  PAM-4 in `make loop-run`, 2 to 38 before). Each command moves the echo path
-  by 30 to 38 dB below the echo, and the residual echo of data mode in the
-  model is 41.6 to 51.0 dB below the echo over 20,480 blocks but down to 35.0
-  dB over 768 blocks, with the echo taps following each command
-  (LOOP.ECHO_FOLLOW, below). On the 6 km loop at PAM-16 the data-mode MSE is
-  0.048 to 0.054 level² (0.13 to 0.14 without ECHO_FOLLOW) against 0.024 with
-  the loop open. The longer stays on each phase widen the spread of the
-  4,096-block MSE means, to 2.6 dB on the 3.5 km loop. At PAM-16 the MSE takes
-  up to 16,000 blocks to come back within 1 dB after a phase or level step.
+  PAM-4 in `make loop-run`, 2 to 38 before). Each command moves the echo path,
+  so on the 6 km loop at PAM-16 the data-mode MSE is 0.13 to 0.14 level²
+  against 0.024 with the loop open. The longer stays on each phase widen the
+  spread of the 4,096-block MSE means, to 3.1 dB on the 3.5 km loop. At PAM-16
+  the MSE takes up to 16,000 blocks to come back within 1 dB after a phase or
+  level step.
 * The step figures on the long loops depend on the seed (design review L-24).
-  On the 6 km loop at PAM-4 a phase step of four late ran away in 2 of 6
-  seeds of `loop_run` (3 of 6 without ECHO_FOLLOW). A drop of 3 dB met the
-  1,536-block MSE figure on the 3.5 km and 6 km loops in 17 of 24 runs (10 of
-  24 without). With ECHO_FOLLOW a step of four of the AFE's sampling phase
-  leaves the MSE of the 3.5 km and 6 km loops more than 1 dB up for 6,400
-  blocks or more, against the 2,816 of the datapath document's figure,
-  because the commands that bring the phase back move the taps away from an
-  echo that returns by itself. A step of the line, which moves only the
-  far-end signal, comes back within one step by block 256 on all five loops.
-* LOOP.ECHO_FOLLOW (datapath document, Echo taps across a phase step, LOOP
-  bit 31) is in both C models and in the bring-up table but not yet in the
-  RTL, the register map, the register header or the testbench, so the RTL
-  bring-up tests run without it and the residual-echo miss of `make
-  bringup-full` stands. In `loop_run` over seeds 1 to 4 that test's window
-  (data blocks 256 to 1023) read 38.9 dB at worst on the 1,200 m loop at
-  PAM-16 without the rule and 42.7 dB with it.
+  On the 6 km loop at PAM-4 a phase step of four late did not come back in 3
+  of 6 seeds of `loop_run`, before and after the hysteresis, and in `make
+  loop-run` the case without feedback taps runs away, which fails that
+  target (its only failing case). A drop of 3 dB met the 1,536-block MSE
+  figure on the 3.5 km and 6 km loops in 10 of 24 runs.
+* The residual echo of data mode falls below 40 dB after phase commands
+  (design review L-34). `make bringup-full` reads 38.70 and 37.62 dB on the
+  two ports that made one and two commands in data mode. Each command moves
+  the echo seen through the equalizer by 30 to 38 dB below the echo, and at
+  its data-mode step the canceller takes thousands of blocks to learn it
+  again. In `make loop-run` the residual echo is 40.1 to 45.7 dB below the
+  echo over 20,480 blocks but 33.3 to 41.2 dB over the lowest 768 blocks. A
+  larger echo step raises the canceller's own floor and does not help. Moving
+  the echo taps with each command gained about 2 to 6 dB in the lowest 768
+  blocks in the double model (`loop_run --echo-follow`), but it left the 300 m and 3.5 km loops
+  below 40 dB and slowed the MSE's return after a phase step that no command
+  made, so the engine does not have it (datapath document, Residual echo
+  after phase commands).
 * The hysteresis makes a fast timing loop wander around an exact lock (design
   review L-21). At the acquisition settings of `make top-loopphase` (KP 3,
   THRESH 8) the same test run for 1,024 blocks (`+loop_blocks=1024`) left the
