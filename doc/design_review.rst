@@ -9,12 +9,13 @@ L-12, the change of the timing detector and the drop count gave L-13 to L-16,
 a review of that change gave L-17 to L-19, and the full-length data-mode runs
 gave L-20 to L-24. A review of the phase window and of a level step
 proposed for the bring-up gave L-25 to L-32, and the closed-loop runs of the
-level step and of a clipping burst gave L-33. The move of the scheduler's
-block counters into a table and the feedback-state read requested a cycle
-ahead were reviewed against the RTL in the same way, which gave A-1 and A-2,
-where no fault was found. Each row gives the failing case, its severity, the
-fix now in the design or the reason for none, and the test or run that covers
-it. A fix marked open is named but not yet made.
+level step and of a clipping burst gave L-33. The search for the cause of the
+residual-echo miss of the full-length bring-up gave L-34. The move of the
+scheduler's block counters into a table and the feedback-state read requested
+a cycle ahead were reviewed against the RTL in the same way, which gave A-1
+and A-2, where no fault was found. Each row gives the failing case, its
+severity, the fix now in the design or the reason for none, and the test or
+run that covers it. A fix marked open is named but not yet made.
 
 .. list-table::
    :header-rows: 1
@@ -665,6 +666,27 @@ it. A fix marked open is named but not yet made.
      - ``make loop-run LOOP_LIST=burst`` (double model); ``make
        unit-afe_if`` (hold cases); ``make top-clipdata`` (a burst in data
        mode, bit-exact)
+   * - L-34
+     - The full-length bring-up, where two ports end data mode with their
+       residual echo 38.70 dB (PAM-4, one phase command) and 37.62 dB
+       (PAM-16, two commands) below the echo, against 40 dB. Each command
+       moves the echo seen through the equalizer by 30 to 38 dB below that
+       echo, and at the data-mode step 7 + G the canceller takes thousands
+       of blocks to learn it again. In the double model the lowest 768
+       blocks of data mode read 33.3 to 41.2 dB.
+     - medium
+     - Open. A larger echo step raises the canceller's floor by about 2 dB
+       per shift and does not help. Moving the echo taps by
+       c (h(i+1) - h(i-1)) / 128 after each command gained about 2 dB in the
+       lowest 768 blocks on the 300 m and 3.5 km loops and 3 to 6 dB on the
+       1,200 m and 6 km loops in the double model, but left the 300 m and
+       3.5 km loops below 40 dB, and after a phase step that no command made
+       the MSE took 6,400 blocks or more to come back on the 3.5 km and 6 km
+       loops against at most 2,560. The engine does not have it (datapath
+       document, Residual echo after phase commands).
+     - ``make bringup-full`` (fails, listed); ``make loop-run`` (double
+       model, five loops, with the trial in its ``--echo-follow`` cases);
+       ``loop_run --seed=1`` to 4 with and without ``--echo-follow``
    * - A-1
      - The scheduler's block counters sit in a 48 x 34 table that is written
        in the cycle after the issue decision. A stop of the port one, two,

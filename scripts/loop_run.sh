@@ -1,49 +1,55 @@
-#!/bin/sh
+#!/bin/bash
 # Closed-loop runs of the double model through the bring-up, one line per case
-set -e
+set -o pipefail
 run=$1
 list=${2:-steps}
-status=0
+failed=()
 
-# Phase window cases: a step of four late on the 6 km loop without and with a
-# window of 3, and the same step past the window on the 300 m loop
-if [ "$list" = window ]; then
-  for nfb in 0 8 16; do
-    for seed in 1 2 3 4 5 6; do
-      for window in 0 3; do
-        echo "== g06_long PAM code 0 Nfb $nfb seed $seed window $window"
-        rc=0
-        out=$("$run" dv/tests/cases/loop_g06_long.txt --pam=0 --nfb="$nfb" --noise-db=70 --thresh=11 \
-          --step-phase=4 --seed="$seed" --window="$window") || rc=$?
-        printf '%s\n' "$out" | grep -E '^(data|step) +LOCK|^step of|^final' || status=1
-        if [ "$rc" != 0 ]; then
-          echo "phase left the plant's range"
-          [ "$window" = 0 ] || status=1
-        fi
-      done
-    done
-  done
-  for nfb in 0 8 16; do
-    echo "== g04_short PAM code 0 Nfb $nfb window 3"
-    rc=0
-    out=$("$run" dv/tests/cases/loop_g04_short.txt --pam=0 --nfb="$nfb" --noise-db=70 --thresh=11 \
-      --step-phase=4 --window=3) || rc=$?
-    printf '%s\n' "$out" | grep -E '^(data|step) +LOCK|^step of|^final' || status=1
-    [ "$rc" = 0 ] || { echo "phase left the plant's range"; status=1; }
-    printf '%s\n' "$out" | grep -Eq '^step +LOCK: [1-9]' || { echo "no refusal counted after the step"; status=1; }
-  done
-  exit $status
-fi
+# loop_run exits nonzero when the phase leaves the plant's range, so its status, not grep's, decides the case.
 one() {
-  loop=$1
+  local loop=$1
   shift
   echo "== $loop $*"
-  "$run" "dv/tests/cases/loop_$loop.txt" --thresh=11 "$@" | grep -v '^  ' || status=1
+  "$run" "dv/tests/cases/loop_$loop.txt" --thresh=11 "$@" | grep -v '^  ' || failed+=("$loop $*")
+}
+
+# A window-0 run may leave the range, which is what the window is there to stop, so this list checks the status
+# of each run itself.
+window_case() {
+  local loop=$1 expect_refusal=$2 out rc=0 ok=1
+  shift 2
+  echo "== $loop $*"
+  out=$("$run" "dv/tests/cases/loop_$loop.txt" --pam=0 --noise-db=70 --thresh=11 --step-phase=4 "$@") || rc=$?
+  printf '%s\n' "$out" | grep -E '^(data|step) +LOCK|^step of|^final' || ok=0
+  if [ "$rc" != 0 ]; then
+    echo "phase left the plant's range"
+    case " $* " in *" --window=0 "*) ;; *) ok=0 ;; esac
+  fi
+  if [ "$expect_refusal" = 1 ] && ! printf '%s\n' "$out" | grep -Eq '^step +LOCK: [1-9]'; then
+    echo "no refusal counted after the step"
+    ok=0
+  fi
+  [ "$ok" = 1 ] || failed+=("$loop $*")
+}
+
+# Without the CLIP hold a burst can drive the phase out of the range (design review L-33). These runs show that
+# fault, so leaving the range is reported and does not fail the list.
+unheld() {
+  local loop=$1 status
+  shift
+  echo "== $loop $*"
+  "$run" "dv/tests/cases/loop_$loop.txt" --thresh=11 "$@" | grep -v '^  '
+  status=("${PIPESTATUS[@]}")
+  [ "${status[0]}" = 1 ] && echo "phase left the plant's range"
+  if [ "${status[0]}" -gt 1 ] || [ "${status[1]}" != 0 ]; then
+    failed+=("$loop $*")
+  fi
 }
 
 loops="g04_short g05_medium g04_long g05_long g06_long"
 case $list in
 steps)
+  # The engine as built
   for loop in $loops; do
     for pam in 0 2 3; do
       for nfb in 0 8 16; do
@@ -52,6 +58,39 @@ steps)
         done
       done
     done
+  done
+
+  # Phase steps of the line, which move the far-end signal and not the echo
+  for loop in $loops; do
+    for step in 4 -4; do
+      one "$loop" --pam=0 --nfb=8 --noise-db=70 --step-phase="$step" --line-step
+    done
+  done
+
+  # Echo taps that follow the phase commands, a trial in the double model only
+  for loop in $loops; do
+    for nfb in 0 8 16; do
+      for step in 4 -4; do
+        one "$loop" --pam=0 --nfb="$nfb" --noise-db=70 --step-phase="$step" --echo-follow
+      done
+    done
+    for step in 4 -4; do
+      one "$loop" --pam=0 --nfb=8 --noise-db=70 --step-phase="$step" --line-step --echo-follow
+    done
+  done
+  ;;
+window)
+  # A step of four late on the 6 km loop without and with a window of 3, and the same step past the window on
+  # the 300 m loop
+  for nfb in 0 8 16; do
+    for seed in 1 2 3 4 5 6; do
+      for window in 0 3; do
+        window_case g06_long 0 --nfb="$nfb" --seed="$seed" --window="$window"
+      done
+    done
+  done
+  for nfb in 0 8 16; do
+    window_case g04_short 1 --nfb="$nfb" --window=3
   done
   ;;
 level)
@@ -73,14 +112,14 @@ burst)
       for nfb in 0 8 16; do
         for burst in --burst=1,6 --burst=8,6; do
           for level in 0 11,256; do
-            for hold in 0 6; do
-              one "$loop" --pam="$pam" --nfb="$nfb" --noise-db=70 --level="$level" --clip-hold="$hold" "$burst"
-            done
+            unheld "$loop" --pam="$pam" --nfb="$nfb" --noise-db=70 --level="$level" --clip-hold=0 "$burst"
+            one "$loop" --pam="$pam" --nfb="$nfb" --noise-db=70 --level="$level" --clip-hold=6 "$burst"
           done
         done
       done
     done
   done
+
   # PAM-4 over four seeds, and each run again with the burst off as its reference without clipping
   for loop in $loops; do
     for seed in 1 2 3 4; do
@@ -120,4 +159,10 @@ snr)
   exit 2
   ;;
 esac
-exit $status
+
+if [ ${#failed[@]} -gt 0 ]; then
+  echo "loop_run.sh $list: ${#failed[@]} cases failed:"
+  printf '  %s\n' "${failed[@]}"
+  exit 1
+fi
+echo "loop_run.sh $list: all cases passed"

@@ -53,6 +53,7 @@ void cec_double_configure(struct cec_double_port *port, const struct cec_double_
     port->edge = 0;
     port->clamp = 0;
     port->refused = 0;
+    port->last_phase = 0;
     port->block = 0;
     port->cfg_first = 0;
     port->gear = 0;
@@ -113,7 +114,7 @@ static int append_block(struct cec_double_port *p, const int rx[8], const int tx
 /* Same rules as the bit-exact loops: precursor error and PI filter with the phase window, AGC against the mean
    level, AFE step from the raw peak with the hold-off of two blocks */
 static void loops(struct cec_double_port *p, int clip, double gain, const int dec[8], const double soft[8]) {
-  int w = p->cfg.loop;
+  unsigned w = (unsigned)p->cfg.loop;
   int seq = (int)(p->block & 15);
   double prev_soft = p->have_last && p->drops == 0 ? p->last_soft : 0.0;
   int prev_dec = p->have_last && p->drops == 0 ? p->last_dec : 0;
@@ -138,7 +139,7 @@ static void loops(struct cec_double_port *p, int clip, double gain, const int de
       if (p->acc >= threshold || p->acc <= -threshold) {
         int later = p->acc >= threshold;
         int window = p->cfg.lock & 63;
-        int offset = (((p->phase_pos - (p->cfg.lock >> 16)) & 0xffff) ^ 0x8000) - 0x8000;
+        int offset = (((p->phase_pos - (int)(((unsigned)p->cfg.lock >> 16) & 0xffff)) & 0xffff) ^ 0x8000) - 0x8000;
         p->refused = window > 0 && (later ? offset >= window : offset <= -window);
         p->acc += later ? -share : share;
         if (!p->refused) {
@@ -157,11 +158,11 @@ static void loops(struct cec_double_port *p, int clip, double gain, const int de
       p->gain = fmin(fmax(next, 1.0), 262143.0);
     }
     if (!held_off && ((w >> 30) & 1)) {
-      if (p->peak >= ((w >> 24) & 15) && p->n > -8) {
+      if (p->peak >= (int)((w >> 24) & 15) && p->n > -8) {
         gain_cmd = 3;
         p->n--;
         p->rx_delta[(p->block + 3) & 3]--;
-      } else if (!clip && p->peak < ((w >> 20) & 15) && p->n < 7) {
+      } else if (!clip && p->peak < (int)((w >> 20) & 15) && p->n < 7) {
         gain_cmd = 1;
         p->n++;
         p->rx_delta[(p->block + 3) & 3]++;
@@ -169,6 +170,7 @@ static void loops(struct cec_double_port *p, int clip, double gain, const int de
     }
   }
   p->command |= gain_cmd << 2;
+  p->last_phase = (p->command & 3) == 1 ? 1 : (p->command & 3) == 3 ? -1 : 0;
   if (gain_cmd) {
     p->gain_seq = seq;
     p->gain_valid = 1;
@@ -204,12 +206,14 @@ static void end_block(struct cec_double_port *p) {
 /* The reference tap REF keeps its word in data mode with HOLD, and with PLL_ON so do the taps before it */
 static int held_tap(const struct cec_double_config *c, int i) {
   if (!c->hold || c->mode != MODE_DATA) return 0;
-  return i == c->ref || (i < c->ref && ((c->loop >> 28) & 1));
+  return i == c->ref || (i < c->ref && (((unsigned)c->loop >> 28) & 1));
 }
 
 static double leaked(double coef, int leak) { return leak == 0 ? coef : coef - ldexp(coef, -leak); }
 
-static void adapt(struct cec_double_port *p, int no_grad) {
+static double ec_at(const double *ec, int nec, int i) { return i < 0 || i >= nec ? 0.0 : ec[i]; }
+
+static void adapt(struct cec_double_port *p, int no_grad, int follow) {
   const struct cec_double_config *c = &p->cfg;
   long long n_prev = 8 * (p->block - 1);
   int decim = 1 << c->decim_code;
@@ -221,10 +225,13 @@ static void adapt(struct cec_double_port *p, int no_grad) {
   if (no_grad) ec_mu = ff_mu = fb_mu = 0.0;
 
   if (!(c->freeze & FREEZE_EC)) {
+    double old[CEC_DOUBLE_NEC_MAX];
+    memcpy(old, p->ec, sizeof(old));
     for (i = 0; i < c->nec; i++) {
       double grad = 0.0;
       for (s = 0; s < SYMS; s += decim) grad += p->err[s] * tx_at(p, n_prev + s - i);
-      p->ec[i] = leaked(p->ec[i], c->leak) + ec_mu * grad;
+      p->ec[i] = leaked(old[i], c->leak) + ec_mu * grad;
+      if (follow != 0) p->ec[i] += follow * (ec_at(old, c->nec, i + 1) - ec_at(old, c->nec, i - 1)) / 128.0;
     }
   }
 
@@ -250,7 +257,8 @@ void cec_double_block(struct cec_double_port *p, const int rx[8], const int tx[8
   const struct cec_double_config *c = &p->cfg;
   long long n0 = 8 * p->block;
   int no_grad = p->block == 0 || p->cfg_first || p->mark_dropped || p->mark_clipped;
-  double gain = c->mode == MODE_DATA && ((c->loop >> 29) & 1) ? p->gain : c->gain;
+  int follow = c->echo_follow ? p->last_phase : 0;
+  double gain = c->mode == MODE_DATA && (((unsigned)c->loop >> 29) & 1) ? p->gain : c->gain;
   int clip = hold_clip(p, append_block(p, rx, tx));
   double err[SYMS];
   int s, i, j;
@@ -275,7 +283,7 @@ void cec_double_block(struct cec_double_port *p, const int rx[8], const int tx[8
     p->dec_hist[n & HIST_MASK] = d;
   }
 
-  adapt(p, no_grad);
+  adapt(p, no_grad, follow);
 
   memcpy(p->err, err, sizeof(err));
   p->mark_dropped = 0;

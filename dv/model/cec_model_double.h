@@ -34,6 +34,10 @@ struct cec_double_config {
   int lock;
   int ref;
   int hold;
+
+  /* Not a register field. A trial in this model only: the update after each phase command also moves every
+     echo tap by c (h(i+1) - h(i-1)) / 128, c = +1 later and -1 earlier. */
+  int echo_follow;
 };
 
 /* Coefficients in real units: echo taps in full scale per level, equalizer
@@ -82,6 +86,7 @@ struct cec_double_port {
   int gain_seq;
   int gain_valid;
   int command;
+  int last_phase;
 
   /* LOCK_STATUS bits, and whether the window refused the last block's phase command */
   int edge;

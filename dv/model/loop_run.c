@@ -33,6 +33,7 @@ static double farend_fine[FAREND_FINE];
 struct plant {
   int pam_code;
   int phase;
+  int echo_offset;
   int afe_gain;
   double level;
   double echo_level;
@@ -67,6 +68,7 @@ struct options {
   int train_blocks;
   int data_blocks;
   int step_phase;
+  int line_step;
   double step_db;
   int kp;
   int thresh;
@@ -77,6 +79,8 @@ struct options {
   int fb_track;
   int leak;
   int ec_extra;
+  int echo_trace;
+  int echo_follow;
   int raw_low;
   int raw_high;
   int window;
@@ -101,6 +105,7 @@ struct stage {
   double echo[MAX_WINDOWS];
   double residual[MAX_WINDOWS];
   double detector[MAX_WINDOWS];
+  int commands[MAX_WINDOWS];
   int phase_commands;
   int clipped_blocks;
   int gain_commands;
@@ -180,7 +185,7 @@ static int make_symbol(struct plant *pl, int *tx) {
 
   *tx = pl->tx_on ? 2 * (int)(next_random() % levels) - (levels - 1) : 0;
   pl->tx_hist[n % HIST] = *tx;
-  for (i = 0; i < ECHO_TAPS && i <= n; i++) echo += fine(echo_fine, i, pl->phase) * pl->tx_hist[(n - i) % HIST];
+  for (i = 0; i < ECHO_TAPS && i <= n; i++) echo += fine(echo_fine, i, pl->phase + pl->echo_offset) * pl->tx_hist[(n - i) % HIST];
   if (pl->farend_on) {
     for (i = FAREND_TAPS - 1; i > 0; i--) pl->farend_hist[i] = pl->farend_hist[i - 1];
     pl->farend_hist[0] = 2 * (int)(next_random() % levels) - (levels - 1);
@@ -257,6 +262,23 @@ static void track_ranges(const struct cec_double_port *port, const struct option
   if (ff_sum > st->ff_sum_max) st->ff_sum_max = ff_sum;
 }
 
+/* Power of the change of the echo through the equalizer that one phase step makes, against that echo */
+static double step_change_db(const struct cec_double_port *port, int phase, int step) {
+  double before[ECHO_TAPS + CEC_DOUBLE_NFF_MAX] = {0.0}, after[ECHO_TAPS + CEC_DOUBLE_NFF_MAX] = {0.0};
+  double echo = 0.0, change = 0.0;
+  int i, j;
+  for (i = 0; i < port->cfg.nff; i++)
+    for (j = 0; j < ECHO_TAPS; j++) {
+      before[i + j] += port->ff[i] * fine(echo_fine, j, phase);
+      after[i + j] += port->ff[i] * fine(echo_fine, j, phase + step);
+    }
+  for (i = 0; i < ECHO_TAPS + CEC_DOUBLE_NFF_MAX; i++) {
+    echo += before[i] * before[i];
+    change += (after[i] - before[i]) * (after[i] - before[i]);
+  }
+  return 10.0 * log10(change / echo);
+}
+
 /* Runs blocks and keeps the figures of every window of WINDOW blocks */
 static void run_stage(struct cec_double_port *port, struct plant *pl, const struct options *o, int blocks,
                       const char *name, struct stage *st) {
@@ -268,14 +290,16 @@ static void run_stage(struct cec_double_port *port, struct plant *pl, const stru
   st->window = port->cfg.lock & 63;
   for (b = 0; b < blocks; b++) {
     int tx[8], dec[8];
-    double soft[8];
+    double soft[8], ff[CEC_DOUBLE_NFF_MAX];
     int w = (int)(b / WINDOW);
-    int agc = port->cfg.mode == MODE_DATA && ((port->cfg.loop >> 29) & 1);
+    int agc = port->cfg.mode == MODE_DATA && (((unsigned)port->cfg.loop >> 29) & 1);
     double gain = agc ? port->gain : port->cfg.gain;
     int s, i;
 
+    memcpy(ff, port->ff, sizeof(ff));
     run_block(port, pl, tx, dec, soft);
     if (port->command & 3) st->phase_commands++;
+    if ((port->command & 3) && w < MAX_WINDOWS) st->commands[w]++;
     if (port->command & 12) st->gain_commands++;
     if (port->mark_clipped) st->clipped_blocks++;
     if (port->refused) st->refused++;
@@ -286,13 +310,14 @@ static void run_stage(struct cec_double_port *port, struct plant *pl, const stru
     }
     if (w >= MAX_WINDOWS) continue;
 
-    /* Error, precursor detector and residual echo, the echo seen through the equalizer at the gain at enable */
+    /* Error, precursor detector and residual echo. Echo and residual are both taken through the equalizer
+       taps that filtered the block, at the gain at enable, as the bring-up test measures them. */
     for (s = 0; s < 8; s++) {
       long long n = pl->sent - 8 + s;
       double through = 0.0;
       double comp = pow(2.0, -port->rx_n / 4.0);
-      for (i = 0; i < port->cfg.nff && i <= n && i < HIST; i++) through += port->ff[i] * pl->echo_hist[(n - i) % HIST];
-      st->echo[w] += pow(pl->echo_hist[n % HIST] * comp, 2);
+      for (i = 0; i < port->cfg.nff && i <= n && i < HIST; i++) through += ff[i] * pl->echo_hist[(n - i) % HIST];
+      st->echo[w] += pow(through * comp, 2);
       st->residual[w] += pow(through * comp - port->last_est[s], 2);
       if (port->cfg.mode == MODE_DATA) {
         st->mse[w] += pow(soft[s] - dec[s], 2) / (8.0 * WINDOW);
@@ -348,6 +373,33 @@ static void report(const char *name, const struct stage *st, int first) {
          st->phase_commands, st->gain_commands, st->clipped_blocks);
   if (st->window > 0 && first == 0)
     printf("%-8s LOCK: %d phase commands refused at the window edge\n", name, st->refused);
+}
+
+/* Residual echo below the echo over windows first to last - 1 */
+static double echo_db(const struct stage *st, int first, int last) {
+  double echo = 0.0, residual = 0.0;
+  int w;
+  for (w = first; w < last && w < st->windows; w++) {
+    echo += st->echo[w];
+    residual += st->residual[w];
+  }
+  return residual > 0.0 ? 10.0 * log10(echo / residual) : 999.0;
+}
+
+/* The lowest residual echo of any three consecutive windows, the span that the bring-up test measures */
+static double worst_echo_db(const struct stage *st) {
+  double worst = 999.0;
+  int w;
+  for (w = 0; w + 3 <= st->windows; w++)
+    if (echo_db(st, w, w + 3) < worst) worst = echo_db(st, w, w + 3);
+  return worst;
+}
+
+static void echo_trace(const char *name, const struct stage *st) {
+  int w;
+  for (w = 0; w < st->windows; w++)
+    printf("  %-7s window %3d: residual echo %6.2f dB, %d phase commands\n", name, w, echo_db(st, w, w + 1),
+           st->commands[w]);
 }
 
 /* First block from which every window of 256 blocks has its phase within one step of the reference, and the
@@ -501,6 +553,7 @@ int main(int argc, char **argv) {
     else if (!strncmp(a, "--train=", 8)) o.train_blocks = atoi(a + 8);
     else if (!strncmp(a, "--data=", 7)) o.data_blocks = atoi(a + 7);
     else if (!strncmp(a, "--step-phase=", 13)) o.step_phase = atoi(a + 13);
+    else if (!strcmp(a, "--line-step")) o.line_step = 1;
     else if (!strncmp(a, "--step-db=", 10)) o.step_db = atof(a + 10);
     else if (!strncmp(a, "--kp=", 5)) o.kp = atoi(a + 5);
     else if (!strncmp(a, "--thresh=", 9)) o.thresh = atoi(a + 9);
@@ -511,6 +564,8 @@ int main(int argc, char **argv) {
     else if (!strncmp(a, "--fb-track=", 11)) o.fb_track = atoi(a + 11);
     else if (!strncmp(a, "--leak=", 7)) o.leak = atoi(a + 7);
     else if (!strncmp(a, "--ec-extra=", 11)) o.ec_extra = atoi(a + 11);
+    else if (!strncmp(a, "--echo-trace", 12)) o.echo_trace = 1;
+    else if (!strcmp(a, "--echo-follow")) o.echo_follow = 1;
     else if (!strncmp(a, "--afe-gain=", 11)) {
       if (sscanf(a + 11, "%d,%d", &o.raw_low, &o.raw_high) != 2 || o.raw_high < 1 || o.raw_high > 15) {
         fprintf(stderr, "loop_run: --afe-gain takes RAW_LOW,RAW_HIGH with RAW_HIGH 1 to 15\n");
@@ -680,15 +735,24 @@ int main(int argc, char **argv) {
   cfg.fb_final = o.fb_track;
   cfg.ec_start = cfg.ec_final = 7 + (int)lround(log2(port->gain / 256.0)) + o.ec_extra;
   if (o.raw_high > 0) cfg.loop |= (1 << 30) | ((o.raw_low & 15) << 20) | ((o.raw_high & 15) << 24);
+  cfg.echo_follow = o.echo_follow;
   cec_double_configure(port, &cfg);
   pl.farend_on = 1;
-  printf("data mode: GAIN %d, echo step %d\n", cfg.gain, cfg.ec_final);
+  if (o.echo_follow) printf("data mode: echo taps follow the phase commands (trial, not in the engine)\n");
+  printf("data mode: GAIN %d, echo step %d, one phase step moves the echo through the equalizer by %.2f dB "
+         "(later) and %.2f dB (earlier)\n",
+         cfg.gain, cfg.ec_final, step_change_db(port, pl.phase, 1), step_change_db(port, pl.phase, -1));
   run_stage(port, &pl, &o, 8 * WINDOW, "enter", st);
   report("enter", st, 0);
+  if (o.echo_trace) echo_trace("enter", st);
+  printf("enter    residual echo %.2f dB below the echo over blocks 256 to 1023\n", echo_db(st, 1, 4));
   pl.peak = 0;
   run_stage(port, &pl, &o, o.data_blocks, "data", st);
   report("data", st, 0);
   report("data", st, st->windows / 2);
+  if (o.echo_trace) echo_trace("data", st);
+  printf("data     residual echo %.2f dB below the echo, lowest over 768 blocks %.2f dB\n", echo_db(st, 0, st->windows),
+         worst_echo_db(st));
   {
     double low = 1e300, high = 0.0;
     int w;
@@ -724,14 +788,18 @@ int main(int argc, char **argv) {
     pl.burst_amp = o.burst_off ? 0.0 : pow(10.0, o.burst_db / 20.0);
     run_stage(port, &pl, &o, o.data_blocks, "burst", st);
     report("burst", st, 0);
+    if (o.echo_trace) echo_trace("burst", st);
     report_burst(st, &o, mse_ref);
   } else if (o.step_phase != 0 || o.step_db != 0.0) {
+    /* A step of the line moves the far-end signal only, a step of the AFE's sampling phase moves the echo too */
     pl.phase += o.step_phase;
+    if (o.line_step) pl.echo_offset -= o.step_phase;
     pl.level *= pow(10.0, o.step_db / 20.0);
     pl.peak = 0;
     run_stage(port, &pl, &o, o.data_blocks, "step", st);
     report("step", st, 0);
     report("step", st, st->windows / 2);
+    if (o.echo_trace) echo_trace("step", st);
     print_ranges("step", st);
     printf("step     largest receive sample %.3f of full scale\n", pl.peak / ADC_FULL);
     printf("step MSE over the last %d blocks %+.2f dB from the same blocks before the step\n",
