@@ -1271,7 +1271,11 @@ echo, and the settings above. Each figure holds for all three feedback lengths. 
 applied after 20,480 blocks of data mode and followed for 20,480 more. The
 phase figures count PHASE_POS in 256-block means, and the MSE figures compare
 the mean over the next 4,096 blocks with the mean over the 4,096 blocks before
-the step.
+the step. The residual echo is taken as the bring-up test takes it, with the
+echo and the residual both passed through the equalizer taps that filtered
+each block. The cases that ``make loop-run`` runs with ``--echo-follow`` are a
+trial of the double model (see Residual echo after phase commands) and give
+none of the figures below.
 
 ================================== ===================================================
 Figure                             Value
@@ -1284,6 +1288,11 @@ phase step of 4 late or early,     back within one step by block 1,024, and the 
 PAM-4                              within 1 dB from block 2,816, on all five loops
                                    (not met on the 6 km loop without feedback taps,
                                    see below)
+phase step of 4 of the line (far   back within one step by block 256 on four loops
+end only), PAM-4, 8 feedback taps  and by block 2,304 (early) and 5,120 (late) on
+                                   the 3.5 km loop, and the MSE within 1 dB from
+                                   block 256 (300 m), 768 (1,200 m) and 3,072 to
+                                   10,240 on the other three loops
 phase step of 4, PAM-16            back within one step by block 768 and the MSE
                                    within 1 dB from block 9,472 on the 300 m and
                                    1,200 m loops
@@ -1292,12 +1301,11 @@ far-end level step of 3 dB         MSE within 1 dB from block 1,536 at PAM-4 on 
                                    from block 16,128 on the 300 m and 1,200 m loops
                                    (not met after a rise on the 300 m loop, or after
                                    a drop on the 3.5 km and 6 km loops, see below)
-residual echo in data mode         44 to 51 dB below the echo at PAM-4, and at PAM-16
-                                   on the 300 m and 1,200 m loops,
-                                   set mostly by the echo-path changes of the phase
-                                   commands, which the canceller follows at the echo
-                                   step 7 + G (62 dB on the 6 km loop at PAM-16 with
-                                   the timing loop open)
+residual echo in data mode         40.1 to 45.7 dB below the echo over 20,480 blocks
+                                   at PAM-4, and at PAM-16 on the 300 m and 1,200 m
+                                   loops, and 33.3 to 41.2 dB over the lowest 768
+                                   blocks, set by the phase commands (see Residual
+                                   echo after phase commands)
 ================================== ===================================================
 
 The table's runs leave out step 0 of the bring-up. Without it a port whose
@@ -1418,7 +1426,8 @@ On the 6 km loop at PAM-4 the detector has a second zero four to five steps
 late, past which it drives the phase further late. A step of four late leaves
 the loop four or five steps from its lock, depending on which of its two steps
 it was on, and it then either comes back or runs to the end of the phase
-range. In ``make loop-run`` the case without feedback taps ran away. Over
+range. In ``make loop-run`` the case without feedback taps ran away, which
+fails the list. Over
 seeds 1 to 6 (``loop_run --seed``) it did not come back in 3 of 6 runs, both
 with and without the hysteresis.
 
@@ -1659,7 +1668,7 @@ makes 0 or 1 at 40 dB. PAM-16 on the three long loops and PAM-32 on every loop
 make errors in 1% to 96% of the symbols at every SNR. At an SNR of 25 dB the
 phase ran to the end of the plant's range at PAM-8 to PAM-32 on the 2 km loop
 and at PAM-16 and PAM-32 on the 6 km loop, and at 30 dB at PAM-32 on the 6 km
-loop.
+loop, which fails the list.
 
 Phase steps and the echo path
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1672,8 +1681,96 @@ pi/64 of the path, so one step can raise the residual echo of a canceller at
 60 dB to about 26 dB below the echo until the data-mode adaptation has
 followed. The bring-up above therefore makes no phase step between training
 and data mode, and in data mode the steps are rare (at most about one per 800
-blocks at THRESH = 11) and the canceller adapts through them. A port whose echo
-filter is frozen in data mode keeps PLL_ON clear.
+blocks at THRESH = 11) and the canceller adapts through them (see below). A
+port whose echo filter is frozen in data mode keeps PLL_ON clear.
+
+Residual echo after phase commands
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In data mode the timing loop steps between the two phases either side of its
+lock, and each step moves the echo that the canceller has learned. On the test
+loops one step changes the echo seen through the equalizer by 30 to 38 dB
+below that echo (``make loop-run`` prints it for every case). At its data-mode
+step 7 + G the canceller takes thousands of blocks to learn the change again.
+With the timing loop open and one lasting step on the 1,200 m loop at PAM-4,
+the residual echo was 37.7 dB below the echo over the first 256 blocks,
+46.8 dB after 2,048 blocks and 50.6 dB after 4,096 (``loop_run --open
+--step-phase=1 --echo-trace``). The residual echo of data mode is therefore
+set by the commands. With the timing loop open it is 61 dB on the 6 km loop at
+PAM-16 (``loop_run --open``), and with the loop running it is 40.1 to 45.7 dB
+over 20,480 blocks and as low as 33.3 dB over 768 blocks (``make loop-run``,
+Data-mode figures). A window of the bring-up test that holds a command can
+therefore read below 40 dB, as two ports of ``make bringup-full`` do (design
+review L-34). How far it falls depends on the loop and on where the command
+lies in the window.
+
+These figures take both the echo and the residual through the equalizer taps
+that filtered each block, as the bring-up test does. The canceller subtracts
+its estimate from the equalizer's output, so this is the echo that it has to
+cancel. Taking the echo at the AFE against the same residual reads 0.6 to
+5.5 dB more echo reduction in the same cases.
+
+A larger echo step does not help. In data mode the echo gradient carries the
+whole slicer error, so every shift of extra step raises the canceller's own
+floor. With the timing loop open on the 1,200 m loop at PAM-4, the residual
+echo over 20,480 blocks was 48.7 dB at the step 7 + G, and 47.5, 45.6 and
+43.0 dB with the step one, two and three shifts larger (``loop_run --open
+--ec-extra=-1`` to ``-3``). We also tried a short return to a larger step
+through the gear counter after each command, in a version of the double model
+that is not kept, with the step 1 to 3 shifts larger for 64 to 256 blocks. In
+the mean of 12 runs per loop it gained at most 2.2 dB in the lowest 768 blocks
+(6 km loop), lost 1.5 dB there on the 1,200 m loop, and lost up to 2.1 dB over
+20,480 blocks on the 300 m and 1,200 m loops. The faster learning is lost to
+the higher floor.
+
+The remedy that works is to move the echo taps with each command. Sampling
+1/64 symbol later changes echo tap h(i) by about 1/64 of the slope of the echo
+response there, and (h(i+1) - h(i-1)) / 2 estimates that slope from the
+symbol-spaced taps. With ``loop_run --echo-follow`` the double model adds
+c (h(i+1) - h(i-1)) / 128 to every echo tap in the update after a command,
+with c = +1 after a later command and -1 after an earlier one. The engine does
+not have this rule. It would need a LOOP bit and a wider configuration word,
+the phase part of each block's command kept in the loop state for the
+adaptation unit, and the difference of neighbouring echo words in the
+adaptation unit.
+
+Over seeds 1 to 4 with 0, 8 and 16 feedback taps (``loop_run --seed=1`` to 4,
+with and without ``--echo-follow``), the residual echo of 20,480 blocks of
+data mode was, in dB below the echo:
+
+========== ===== ============== ============== ============== ==============
+Loop       PAM   lowest 768     lowest 768     20,480 blocks  20,480 blocks
+                 blocks         blocks, trial                 trial
+========== ===== ============== ============== ============== ==============
+300 m      4     35.2 to 36.9   37.3 to 39.0   42.1 to 45.7   43.5 to 46.3
+300 m      16    36.0 to 45.5   38.0 to 45.5   43.0 to 46.5   44.1 to 46.5
+1,200 m    4     39.7 to 41.2   43.9 to 45.8   43.5 to 45.4   46.8 to 48.5
+1,200 m    16    39.9 to 41.2   43.0 to 46.5   41.8 to 48.9   45.6 to 51.3
+2 km       4     37.4 to 44.0   39.1 to 41.2   40.3 to 46.6   41.9 to 47.3
+3.5 km     4     33.3 to 36.3   35.1 to 38.3   39.4 to 42.3   41.1 to 44.4
+6 km       4     38.5 to 39.7   43.2 to 45.6   42.9 to 45.6   47.5 to 51.0
+========== ===== ============== ============== ============== ==============
+
+Run by run, the trial gained about 2 dB in the lowest 768 blocks on the 300 m
+and 3.5 km loops (nothing in the runs without a command), 3 to 6 dB on the
+1,200 m and 6 km loops, and between a loss of 4.3 dB and a gain of 2.9 dB on
+the 2 km loop, where the runs part once their commands differ. It leaves the
+300 m and 3.5 km loops and some runs of the 2 km loop below 40 dB. No run made
+a decision error. The MSE fell by 1.0 to 1.6 dB on the 3.5 km loop and 2.4 to
+3.0 dB on the 6 km loop, and changed by less than 0.6 dB elsewhere.
+
+The trial has a cost. It assumes that the echo moves only with the port's own
+commands. After a step of four of the sampling phase that no command made, the
+commands that bring the phase back move the taps away from an echo that
+returns by itself. In ``make loop-run`` at PAM-4 the MSE then came back within
+1 dB from block 2,048 to 6,144 on the 2 km loop and from block 6,400 or later
+on the 3.5 km and 6 km loops (not within the run in three of the twelve
+cases), against at most 2,560 blocks without the trial where the
+phase came back. After a step of the line, which moves the far-end signal
+alone, the trial brought the phase back within one step by block 256 on all
+five loops (5,120 blocks on the 3.5 km loop without it), and the MSE came back
+from block 0 to 9,728 against 256 to 10,240. Until that trade-off is settled
+the engine is built without the rule.
 
 Timing loop acquisition
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -167,6 +167,14 @@ carries REF and HOLD and holds the same equalizer taps, and the LOCK word, whose
 window it applies as the bit-exact model does. It keeps EDGE and CLAMP, and
 ``refused`` marks a block whose phase command the window refused.
 
+The configuration also has ``echo_follow``, which is no register field and
+which the engine does not have. It is a trial of moving the echo taps with the
+timing loop: with it set, the update after a phase command adds
+c (h(i+1) - h(i-1)) / 128 to every echo tap, with c = +1 after a later command
+and -1 after an earlier one. It is zero in every run but ``loop_run
+--echo-follow``, and the datapath document gives its results (Residual echo
+after phase commands).
+
 ================================ ======================================================
 Function                         Use
 ================================ ======================================================
@@ -314,25 +322,44 @@ document: equalizer acquisition with the timing loop off for 8,192 blocks,
 echo training for 7,680 blocks (180 more than the bring-up asks for), and data
 mode for 20,480 blocks, after which
 a phase or level step is applied and followed for 20,480 more. It prints the
-phase, the MSE, the mean detector output, the echo reduction through the
-equalizer, the numbers of phase and gain commands and of clipped blocks, and
-the decision errors against the far-end symbols of each stage, and how many blocks
-after the step the phase and the MSE came back. The run covers the five loops,
-PAM-4, 16 and 32, 0, 8 and 16 feedback taps and four steps. The data-mode
-figures of the datapath document come from it. The Mueller-Muller forms that
-the datapath document compares were run with the same harness on earlier
-versions of the double model, which are not kept.
+phase, the MSE, the mean detector output, the residual echo below the echo
+(both taken through the equalizer taps that filtered each block, as the
+bring-up test takes them), the numbers of phase and gain commands and of
+clipped blocks, and the decision errors against the far-end symbols of each
+stage, and how many blocks after the step the phase and the MSE came back. For
+data mode it also prints the change of the echo that one phase step makes, the
+residual echo over blocks 256 to 1023 (the bring-up test's window) and the
+lowest residual echo of any 768 blocks.
+
+The default list, ``steps``, covers the five loops, PAM-4, 16 and 32, 0, 8
+and 16 feedback taps and four steps, then phase steps of the line at PAM-4
+with 8 feedback taps, and last the trial of ``--echo-follow`` at PAM-4 (phase
+steps with 0, 8 and 16 feedback taps and steps of the line). That makes 230
+cases and takes about 1.5 minutes on one core. The data-mode figures of the
+datapath document come from the cases without ``--echo-follow``. The
+Mueller-Muller forms that the datapath document compares were run with the
+same harness on earlier versions of the double model, which are not kept.
+
 The run sets the steps from the constellation and the loop's level as the
 bring-up table does, and exits nonzero when the phase leaves the plant's range
-of one symbol either way. It also prints the largest magnitudes of z, the echo
+of one symbol either way. A case that does so fails its list, and the list
+names it at the end of its output. In ``steps`` the 6 km case at PAM-4 without
+feedback taps and a phase step of four late does so (datapath document,
+Data-mode figures). The ``window`` list makes an exception of its runs without
+a window and ``burst`` of its runs without the CLIP hold, because those runs
+are there to show the phase leaving the range, and they print it instead. The
+run also prints the largest magnitudes of z, the echo
 estimate, gz, y and the taps in each stage, and the g that the port needs.
 ``loop_run`` also takes one loop file and options such as ``--pam``,
 ``--nfb``, ``--snr``, ``--thresh``, ``--step-phase``, ``--step-db``,
-``--open`` (timing loop off in data mode), ``--afe-gain=LOW,HIGH``
-(AFE_GAIN_ON with RAW_LOW and RAW_HIGH in data mode), ``--window=W`` (LOCK
-with WINDOW = W from step 2 on, and CENTER the phase position at the end of
-step 1), ``--seed`` and ``--trace``. With a window each data-mode stage also
-prints how many phase commands it refused.
+``--line-step`` (the phase step moves the far-end signal and not the echo),
+``--open`` (timing loop off in data mode), ``--ec-extra`` (added to the
+data-mode echo step shift), ``--echo-follow`` (the trial above, in data mode),
+``--afe-gain=LOW,HIGH`` (AFE_GAIN_ON with RAW_LOW and RAW_HIGH in data mode),
+``--window=W`` (LOCK with WINDOW = W from step 2 on, and CENTER the phase
+position at the end of step 1), ``--seed``, ``--trace`` and ``--echo-trace``
+(residual echo and phase commands of every 256-block window). With a window
+each data-mode stage also prints how many phase commands it refused.
 
 The default run leaves out step 0 of the bring-up and uses the unit cursor, so
 the datapath document's data-mode table keeps its figures. These options add
@@ -356,15 +383,14 @@ Option                   Effect
                          given, and 0 for no hold
 ======================== =====================================================
 
-``make loop-run`` takes a list in ``LOOP_LIST``. The default list, ``steps``,
-is the run described above (180 cases, three minutes on one core). ``level``
-runs the level steps of 3 dB at PAM-4 to PAM-32 without step 0 and with 64 and
-256 quiet blocks, ``burst`` runs bursts of 1 and 8 blocks without step 0 and
-with it, with the hold and with ``--clip-hold=0``, and adds PAM-4 on every
-loop with seeds 1 to 4, with the burst on and off. ``gain`` runs every case
-without a step at both cursors, and ``snr`` runs every case with step 0 and the
-cursor rule at SNRs of 25 to 40 dB and at the default noise. They take half a
-minute (``gain``) to four minutes (``burst``) each.
+``make loop-run`` takes another list in ``LOOP_LIST``. ``level`` runs the
+level steps of 3 dB at PAM-4 to PAM-32 without step 0 and with 64 and 256
+quiet blocks, ``burst`` runs bursts of 1 and 8 blocks without step 0 and with
+it, with the hold and with ``--clip-hold=0``, and adds PAM-4 on every loop
+with seeds 1 to 4, with the burst on and off. ``gain`` runs every case without
+a step at both cursors, and ``snr`` runs every case with step 0 and the cursor
+rule at SNRs of 25 to 40 dB and at the default noise. They take half a minute
+(``gain``) to four minutes (``burst``) each.
 
 The MSE figure after a step is the first block from which the mean over the
 next 4,096 blocks is at most 1 dB above the mean of the 4,096 blocks before

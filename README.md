@@ -278,8 +278,22 @@ their 12 tests (660 s) and the step, bring-up and long-run tests.
 * The step figures on the long loops depend on the seed (design review L-24).
   On the 6 km loop at PAM-4 a phase step of four late did not come back in 3
   of 6 seeds of `loop_run`, before and after the hysteresis, and in `make
-  loop-run` the case without feedback taps runs away. A drop of 3 dB met the
-  1,536-block MSE figure on the 3.5 km and 6 km loops in 10 of 24 runs.
+  loop-run` the case without feedback taps runs away, which fails that
+  target (its only failing case). A drop of 3 dB met the 1,536-block MSE
+  figure on the 3.5 km and 6 km loops in 10 of 24 runs.
+* The residual echo of data mode falls below 40 dB after phase commands
+  (design review L-34). `make bringup-full` reads 38.70 and 37.62 dB on the
+  two ports that made one and two commands in data mode. Each command moves
+  the echo seen through the equalizer by 30 to 38 dB below the echo, and at
+  its data-mode step the canceller takes thousands of blocks to learn it
+  again. In `make loop-run` the residual echo is 40.1 to 45.7 dB below the
+  echo over 20,480 blocks but 33.3 to 41.2 dB over the lowest 768 blocks. A
+  larger echo step raises the canceller's own floor and does not help. Moving
+  the echo taps with each command gained about 2 to 6 dB in the lowest 768
+  blocks in the double model (`loop_run --echo-follow`), but it left the 300 m and 3.5 km loops
+  below 40 dB and slowed the MSE's return after a phase step that no command
+  made, so the engine does not have it (datapath document, Residual echo
+  after phase commands).
 * The hysteresis makes a fast timing loop wander around an exact lock (design
   review L-21). At the acquisition settings of `make top-loopphase` (KP 3,
   THRESH 8) the same test run for 1,024 blocks (`+loop_blocks=1024`) left the
