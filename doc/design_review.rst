@@ -516,12 +516,12 @@ run that covers it. A fix marked open is named but not yet made.
        used. LOCK at 0x2C answers with PSLVERR as an unmapped address,
        LOCK_STATUS reads zero, and the register header has neither.
      - high
-     - Open. The window's RTL (shadow register, loops, flag, interrupt bit
-       and status word), the model and the register header land with the
-       defines, or the defines wait for them. With the wider defines
-       ``make elab``, ``make regs-test``, ``make unit-loops`` and the
-       top-level tests smoke, loopstat and irq still pass.
-     - ``make lint``; ``make regs-test`` once the header has the new fields
+     - The window's RTL (shadow register, loops, flag, interrupt bit and
+       status word), both C models and the register header land together
+       with the defines.
+     - ``make lint``; ``make regs-test``; ``make top-commit`` (LOCK read,
+       written and carried in the descriptor); ``make top-lockwin`` and
+       ``make top-looplock``
    * - L-26
      - A port ran with CENTER = 6 and WINDOW = 2 and is brought up again
        with the same LOCK, which the bring-up never writes. The phase
@@ -535,11 +535,11 @@ run that covers it. A fix marked open is named but not yet made.
        further from the lock. A window committed while the position lies
        outside it acts in the same way.
      - medium
-     - Open. The interface should say that CENTER counts in the phase
-       position of the current run, which restarts at every enable. The
-       bring-up writes LOCK = 0 before an enable and sets it in data mode
-       from PHASE_POS of the new run. Control could also refuse an enable
-       with WINDOW not zero as RANGE, which makes the rule checkable.
+     - The interface states that CENTER counts in the phase position of the
+       current run, which restarts at every enable, so software commits an
+       enable with LOCK = 0 and sets LOCK in data mode from PHASE_POS of the
+       new run. Control does not refuse an enable with WINDOW set, so the
+       rule is software's.
      - not covered; a ``make unit-loops`` case that starts a run at d = -6
        (earlier commands refused and LOCK set, later ones sent) and a
        top-level stop and re-enable with the old LOCK
@@ -580,11 +580,11 @@ run that covers it. A fix marked open is named but not yet made.
        and LOCK set about every 170 blocks (1.4 ms at 1 Mbaud) on a line that
        has not lost its lock.
      - low
-     - Open. The interface gives the figure: WINDOW at least 5 (the step of
-       four plus one step of dither) wherever the data-mode phase figures
-       must hold.
-     - not covered; ``loop_run`` has no window. With one, the cases
-       ``--step-phase=4`` and ``-4`` at WINDOW = 5 should refuse nothing.
+     - The interface gives the figure: WINDOW at least 5 (the step of four
+       plus one step of dither) wherever the data-mode phase figures must
+       hold.
+     - not covered; ``make loop-window`` runs WINDOW = 3 only, where the
+       refusals are intended
    * - L-29
      - The level step proposed ahead of step 1 runs data mode with every
        filter frozen, AFE_GAIN_ON, RAW_LOW = 0 and RAW_HIGH = 11, and moves on

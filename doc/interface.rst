@@ -338,10 +338,14 @@ would take the phase position (PHASE_POS bits 15:0) further from CENTER than
 WINDOW steps is not sent. The refusal sets the port's LOCK flag and the EDGE
 bit of the LOCK_STATUS word, and the next phase command that is sent clears
 EDGE. Commands towards CENTER are always sent, except an earlier command
-32,768 steps from CENTER, which the 16-bit distance counts as past the window. Software that has acquired the
-phase writes CENTER from PHASE_POS and a WINDOW of a few steps, so a loop that
-loses the lock stops at the window edge and raises the interrupt instead of
-running away.
+32,768 steps from CENTER, which the 16-bit distance counts as past the window.
+Software that has acquired the phase writes CENTER from PHASE_POS and a WINDOW
+of at least five steps, so that the loop can still follow a phase step of four
+of the line, and a loop that loses the lock stops at the window edge and
+raises the interrupt instead of running away. CENTER counts in the phase
+position of the current run, which restarts at zero at every enable, so an
+enable is committed with LOCK at zero and LOCK is set again once the new run
+is in data mode.
 
 MON configures the monitors. MSE_AVG is the averaging shift of the MSE, and
 RES_AVG that of the residual and echo-estimate powers in echo training. A block
