@@ -50,7 +50,13 @@ is Verilog-2005 for one 96 MHz clock on IHP SG13G2.
   and gain loops (AGC of the digital gain against the mean level,
   AFE gain steps of 1.5 dB chosen from the raw peak), commands in the port's
   own TDM slot, and compensation of every receive sample back to the gain at
-  enable. Loops are held in echo training.
+  enable. Loops are held in echo training. A per-port phase window (LOCK)
+  stops a timing loop that loses its lock at the window edge, with a LOCK
+  flag and interrupt, and an AGC that reaches the end of its gain range sets
+  SAT. Both show in a LOCK_STATUS word.
+* A clipped block keeps its CLIP mark for the six blocks after it, whose
+  equalizer windows still hold the clipped samples, so a clipping burst in
+  data mode adapts nothing and moves no loop.
 * Monitors per port: MSE, residual echo and echo estimate power, a far-end
   detector that stops the echo gradient of marked blocks, and a convergence
   flag. Sticky flags with maskable interrupts for overrun, saturation, clip,
@@ -84,6 +90,7 @@ make lint elab test coverage formal mutants
 | `make top-NAME`, `make unit-NAME` | one top-level or unit test (`SEED=N` selects the seed) |
 | `make echo`, `make echo-rtl` | the C-level echo-training run of both models, and the RTL echo test for the full 60,000 symbols |
 | `make loop-run` | the closed-loop runs of the double-precision model behind the datapath document's loop figures (`LOOP_LIST=level`, `burst`, `gain` or `snr` for the level step, clipping burst, range of g and SNR tables) |
+| `make loop-window` | the phase window runs of the double-precision model (a phase step of four on the 6 km loop at seeds 1 to 6, and a step past the window on the 300 m loop) |
 | `make bringup-full`, `make longrun-full`, `make loopstep-full` | the bring-up, long-run and step tests at the datapath document's lengths, outside CI |
 | `make synth` | synthesis and pre-layout timing of one unit or the whole engine |
 | `make pnr`, `make pnr-check` | layout of one unit or a list of units, and the check of every layout run's reports |
@@ -132,14 +139,16 @@ power words being only 12 to 856 counts.
 The whole engine is synthesized with its hierarchy kept by
 `SYNTH_HIERARCHICAL=1 make synth UNIT=cec_top`, which also times it before
 placement (data pins only, ideal clock, slow corner). The figures below come
-from that target on commit 1b8faf9, the RTL of this release, and the
-gate-level runs used its netlist. Against the previous run, on the RTL at the
-start of this release, the engine has 92,331 fewer cells and the worst slack
-as synthesized went from -83.30 ns to +1.88 ns. Nearly all of it is the
-feed-forward array, now split into lane groups and summing modules, which has
-93,274 fewer buffers and no longer a flop that drives 3,468 pins. The
-scheduler has 10,588 fewer cells since its block counters moved into a table,
-and a wider shadow configuration added a 64th macro. The physical design
+from that target on commit 1b8faf9, the RTL before this release's changes, and
+the gate-level runs used its netlist. The engine has not been synthesized
+whole since. This release adds the LOCK register, six flags and a LOCK_STATUS
+word (the active configuration grows from 207 to 229 bits, which the RAM
+wrapper builds from eight macros instead of seven), the CLIP hold in the AFE interface (146 flops), a
+registered pool request in the coefficient store, a registered read address
+in the loops unit and the integrator clear of the window. Against the run
+before 1b8faf9 the engine had 92,331 fewer cells and the worst slack as
+synthesized went from -83.30 ns to +1.88 ns, nearly all of it from the
+feed-forward array, now split into lane groups and summing modules. The physical design
 document gives the setup, the per-unit shares and the changes.
 
 | Figure | Measured | Make target |
@@ -178,12 +187,14 @@ every run and prints the commit it was made from. What has been laid out:
 | cec_fb_state | whole with its 10 macros | current | routed, no DRC violation, setup +0.713 ns slow, hold +0.221 ns fast and +0.377 ns slow (pass) |
 | cec_ff_array | `cec_ff_sum`, one of its eight summing modules | current | routed, no DRC violation, setup +1.095 ns slow, hold +0.191 ns fast (below the 0.2 ns margin) |
 | cec_row_seq | whole | current | routed, no DRC violation, setup +0.716 ns slow, hold +0.194 ns fast and +0.390 ns slow (pass) |
-| cec_coef_store | whole with its 16 macros | current | not finished, stopped in detailed routing (+0.323 ns setup after global routing) |
+| cec_coef_store | whole with its 16 macros | current, with the registered pool request | not finished (the first attempt stopped in global routing on the router error GRT-0183, heap underflow during 3D maze routing; the second, at a placement density of 0.58, was still running) |
+| cec_coef_store | whole with its 16 macros | before the registered pool request (commit 3ebf38a) | routed, no DRC violation, setup -0.480 ns slow (misses), hold +0.314 ns fast and +0.457 ns slow. The worst path ran from the input `pool_req_addr` through five hold delay cells (about 4 ns) and the bank select into a bank's `A_REN`, which the registered pool request removes. An earlier run of this RTL was stopped in detailed routing |
 | cec_coef_store | whole with its 16 macros | before the descriptor grew by seven bits | routed, no DRC violation, setup +0.424 ns slow, hold +0.059 ns fast |
-| cec_afe_if | the whole unit was started | current | not finished, stopped in detailed routing |
+| cec_afe_if | the whole unit was started | before the CLIP hold | not finished, stopped in detailed routing |
 | cec_fb_slicer | `cec_fb_capture` was started twice | current | not finished, the first run stopped in detailed routing, the second in antenna repair after detailed routing reached no violation |
 | cec_sched | whole, after its block counters moved into a table | current | not finished in two runs, both stopped in detailed routing (+0.14 ns setup and +0.20 ns hold after global routing) |
-| cec_out_mon | nothing | | not run, for lack of machine time |
+| cec_out_mon | whole | current (commit da54bdd) | routed, no DRC violation, setup +1.504 ns slow, hold +0.197 ns fast and +0.474 ns slow (pass), 21,429 cells, 49 minutes |
+| cec_hist_store | whole with its 6 macros | current (commit 3ebf38a, the unit unchanged since) | not finished, still in detailed routing |
 | cec_mon | `cec_mon_phase` was started | current | not finished, stopped in synthesis |
 | cec_ctrl | `cec_ctrl_div` alone, at its default 24-bit numerator (25 in the unit) | current | routed, no DRC violation, setup +4.709 ns slow, hold +0.202 ns fast (pass) |
 | every other unit | nothing | | not run, see the physical design document |
