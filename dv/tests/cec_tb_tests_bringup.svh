@@ -1,9 +1,10 @@
 // Bring-up, long data-mode and step tests on the plant's loops, included in the body of cec_tb_tests
 
   localparam int BRINGUP_MAX = 4;
-  localparam int STAGE_EQUALIZER = 0;
-  localparam int STAGE_TRAIN = 1;
-  localparam int STAGE_DATA = 2;
+  localparam int STAGE_LEVEL = 0;
+  localparam int STAGE_EQUALIZER = 1;
+  localparam int STAGE_TRAIN = 2;
+  localparam int STAGE_DATA = 3;
 
   // Figures of Datapath, "Bring-up" and "Data-mode figures"
   localparam int REFERENCE_TAP = 3;
@@ -20,20 +21,26 @@
   localparam real STEP_RETURN_DB = 1.0;
   localparam real RESIDUAL_ECHO_MIN_DB = 40.0;
   localparam real EQUALIZER_RESIDUAL_G05 = 3.0e-4;
+  localparam int LEVEL_RAW_HIGH = 11;
+  localparam int LEVEL_QUIET_BLOCKS = 64;
 
   // Our own figures, where the specification gives none
   localparam real MSE_MARGIN_DB = 3.0;
   localparam real MSE_DRIFT_DB = 1.0;
   localparam int DRIFT_WINDOW = 4096;
   localparam int MSE_WINDOW = 256;
+  localparam int LEVEL_TIMEOUT_BLOCKS = 512;
 
   // Ports under bring-up, numbered from 0
   int bring_loop[BRINGUP_MAX];
   int bring_delay[BRINGUP_MAX];
   int bring_phase_end[BRINGUP_MAX];
   cec_cfg_t bring_cfg[BRINGUP_MAX];
-  int bring_stage_block[BRINGUP_MAX][3];
+  int bring_stage_block[BRINGUP_MAX][4];
   int bring_live_gain[BRINGUP_MAX];
+  int bring_phase_start[BRINGUP_MAX];
+  int bring_afe_steps[BRINGUP_MAX];
+  bit bring_failed[BRINGUP_MAX];
 
   localparam int LOOP_MEDIUM = 2;
   localparam int LOOP_SIX_KM = 4;
@@ -79,10 +86,15 @@
     return clamp_shift(round_log2($pow(2.0, real'(pam + 18)) / real'(gain)));
   endfunction
 
+  // The far-end power at the AFE includes the gain steps of step 0
   function int equalizer_shift(int port, int gain, int nff);
     real power;
-    power = (plant.farend_rms(port) / 32768.0) * (plant.farend_rms(port) / 32768.0);
+    power = (afe_level(port) * plant.farend_rms(port) / 32768.0) * (afe_level(port) * plant.farend_rms(port) / 32768.0);
     return clamp_shift(round_log2($pow(2.0, 9.0) * 16.0 * power * real'(gain) * real'(nff) / 256.0));
+  endfunction
+
+  function real afe_level(int port);
+    return $pow(2.0, real'(plant.afe_gain[port]) / 4.0);
   endfunction
 
   function int feedback_shift(int pam);
@@ -105,6 +117,15 @@
     cfg.gain = gain;
     cfg.loop = loop_word(0, 31, agc_shift(pam, gain), 0, 0, 15, 0, 1, 0);
     cfg.mon = mon_word(4, 4, 0, 0, 0);
+    return cfg;
+  endfunction
+
+  // Step 0: data mode with every filter frozen and only the AFE gain loop on, which never steps up
+  function cec_cfg_t level_cfg(cec_cfg_t from);
+    cec_cfg_t cfg;
+    cfg = from;
+    cfg.freeze = (1 << `CEC_FREEZE_EC) | (1 << `CEC_FREEZE_FF) | (1 << `CEC_FREEZE_FB);
+    cfg.loop = loop_word(0, 31, 0, 0, 0, LEVEL_RAW_HIGH, 0, 0, 1);
     return cfg;
   endfunction
 
@@ -198,6 +219,10 @@
     int est[8];
     real echo;
     real residual;
+    if (block == 0) begin
+      seen_echo[port].delete();
+      seen_residual[port].delete();
+    end
     check(seen_echo[port].size() == block, "testbench", $sformatf("port %0d block %0d measured out of order",
           port, block));
     echo = 0.0;
@@ -310,8 +335,7 @@
     int reason;
     int block;
     commit(index, cfg, reason);
-    check(reason == REASON_NONE, "bringup", $sformatf("port %0d step %0d refused with %0d", index, stage + 1,
-          reason));
+    check(reason == REASON_NONE, "bringup", $sformatf("port %0d step %0d refused with %0d", index, stage, reason));
     block = sb_events_block(index);
     plant.port_switch(index, sb_epoch_start(index) + 8 * block, silent, farend);
     bring_stage_block[index][stage] = block;
@@ -326,27 +350,110 @@
     for (int p = 0; p < count; p++) run_blocks(p, blocks - (sb_blocks[p] - base[p]), watchdog_limit);
   endtask
 
-  // Step 1: data mode, own transmitter silent, far end on, the equalizer learning with the loops off
-  task bring_enable(input int index, input int loop_id, input int period, input int pam, input int nfb,
-                    input int base, input int at_phase);
+  // Step 0: data mode with both ends on, every filter frozen and the AFE gain loop stepping down
+  task bring_level(input int index, input int loop_id, input int period, input int pam, input int nfb,
+                   input int base, input int at_phase);
     cec_cfg_t cfg;
-    int gain;
     bring_loop[index] = loop_id;
     bring_delay[index] = farend_cursor(loop_id) + REFERENCE_TAP;
+    bring_phase_start[index] = at_phase;
+    bring_failed[index] = 0;
     plant.port_setup(index, loop_id, 1, bring_noise(loop_id, pam), 1.0);
     plant.port_phase(index, at_phase);
     plant.pam[index] = pam;
-    plant.tx_silent[index] = 1;
-    gain = ideal_gain(loop_id, at_phase, pam, 1.0);
-    cfg = equalizer_cfg(index, period, pam, nfb, base, gain);
+    plant.tx_silent[index] = 0;
+    cfg = equalizer_cfg(index, period, pam, nfb, base, ideal_gain(loop_id, at_phase, pam, 1.0));
     bring_cfg[index] = cfg;
     load_reference_cursor(cfg);
     ff_locate(index, cfg);
+    enable_port(index, level_cfg(cfg));
+    bring_stage_block[index][STAGE_LEVEL] = 0;
+  endtask
+
+  // Step 0 ends once AFE_GAIN's count of gain steps has stood still for 64 block periods, counted from
+  // the enable or from the last change seen. The AFE then holds the gain that step 1 starts from.
+  task level_wait(input int count);
+    int steps[BRINGUP_MAX];
+    longint quiet_since[BRINGUP_MAX];
+    longint started[BRINGUP_MAX];
+    bit done[BRINGUP_MAX];
+    bit [31:0] word;
+    int left;
+    int block_cycles;
+    block_cycles = bring_cfg[0].period / 2;
+    for (int p = 0; p < count; p++) begin
+      read_status_word(p, 'h04, word);
+      steps[p] = int'(word[31:16]);
+      quiet_since[p] = vif.cycle;
+      started[p] = vif.cycle;
+      done[p] = 0;
+    end
+    left = count;
+    while (left > 0) begin
+      run_cycles(block_cycles);
+      for (int p = 0; p < count; p++) begin
+        if (done[p]) continue;
+        read_status_word(p, 'h04, word);
+        if (int'(word[31:16]) != steps[p]) begin
+          steps[p] = int'(word[31:16]);
+          quiet_since[p] = vif.cycle;
+        end else if (vif.cycle - quiet_since[p] >= longint'(LEVEL_QUIET_BLOCKS) * bring_cfg[p].period / 2) begin
+          bring_afe_steps[p] = int'($signed(word[3:0]));
+          done[p] = 1;
+          left--;
+          level_done(p, (vif.cycle - started[p]) * 2 / bring_cfg[p].period);
+        end else if (vif.cycle - started[p] >= longint'(LEVEL_TIMEOUT_BLOCKS) * bring_cfg[p].period / 2) begin
+          check(0, "bringup", $sformatf("port %0d step 0: %0d gain steps and still stepping after %0d blocks", p,
+                steps[p], LEVEL_TIMEOUT_BLOCKS));
+          bring_failed[p] = 1;
+          done[p] = 1;
+          left--;
+          disable_port(p);
+          settle(p);
+        end
+      end
+    end
+  endtask
+
+  // Stop, then step 1: data mode, own transmitter silent, far end on, the equalizer learning with the loops
+  // off. The enable makes the AFE's new gain the compensation's reference.
+  task level_done(input int index, input longint blocks);
+    cec_cfg_t cfg;
+    int gain;
+    int peak;
+    int since;
+    since = 0;
+    foreach (loops.trace[index][b]) if (loops.trace[index][b].code[3:2] != 0) since = b + 1;
+    peak = 0;
+    for (int n = max2(sb_epoch_start(index), plant.rx_log[index].size() - 8 * LEVEL_QUIET_BLOCKS);
+         n < plant.rx_log[index].size(); n++)
+      peak = max2(peak, (plant.rx_log[index][n] < 0) ? -plant.rx_log[index][n] : plant.rx_log[index][n]);
+    disable_port(index);
+    settle(index);
+    check(bring_afe_steps[index] == plant.afe_gain[index], "bringup", $sformatf(
+          "port %0d step 0: AFE_GAIN reads %0d steps, the AFE took %0d", index, bring_afe_steps[index],
+          plant.afe_gain[index]));
+    $display("[%0d] bringup: port %0d level set after %0d blocks, AFE gain %0d steps, last gain step in block %0d of %0d, peak %0d in the last %0d blocks",
+             vif.cycle, index, blocks, bring_afe_steps[index], since, loops.trace[index].size(), peak,
+             LEVEL_QUIET_BLOCKS);
+
+    plant.tx_silent[index] = 1;
+    gain = int'(real'(ideal_gain(bring_loop[index], bring_phase_start[index], bring_cfg[index].pam, 1.0)) /
+                afe_level(index));
+    cfg = equalizer_cfg(index, bring_cfg[index].period, bring_cfg[index].pam, bring_cfg[index].nfb,
+                        bring_cfg[index].base, gain);
+    bring_cfg[index] = cfg;
     enable_port(index, cfg);
     bring_stage_block[index][STAGE_EQUALIZER] = 0;
     $display("[%0d] bringup: port %0d loop %0d PAM-%0d Nfb %0d at phase %0d, far-end SNR %.1f dB, GAIN %0d, ff step %0d, fb step %0d, AGC step %0d",
-             vif.cycle, index, loop_id, 4 << pam, nfb, at_phase, farend_snr_db(index), gain, cfg.ff_start,
-             cfg.fb_start, agc_shift(pam, gain));
+             vif.cycle, index, bring_loop[index], 4 << cfg.pam, cfg.nfb, bring_phase_start[index],
+             farend_snr_db(index), gain, cfg.ff_start, cfg.fb_start, agc_shift(cfg.pam, gain));
+  endtask
+
+  // Step 1 runs equalizer_blocks blocks on every port, counted from the port's enable
+  task equalizer_fixed(input int count);
+    for (int p = 0; p < count; p++)
+      if (!bring_failed[p]) run_blocks(p, equalizer_blocks - loops.trace[p].size(), watchdog_limit);
   endtask
 
   // Step 2 runs train_blocks blocks on every port, counted from the port's first training block
@@ -380,10 +487,11 @@
     bit [31:0] word;
     region = base;
     for (int p = 0; p < count; p++) begin
-      bring_enable(p, loop_id[p], period, pam[p], nfb[p], region, at_phase[p]);
+      bring_level(p, loop_id[p], period, pam[p], nfb[p], region, at_phase[p]);
       region += cfg_reserve(bring_cfg[p]);
     end
-    run_stage(count, equalizer_blocks);
+    level_wait(count);
+    equalizer_fixed(count);
 
     // Echo training with the far end silent
     for (int p = 0; p < count; p++) begin
@@ -612,6 +720,7 @@
       int at;
       int want;
       int after;
+      int clipped;
       real before_db;
       real after_db;
       real low;
@@ -631,8 +740,11 @@
       $display("loopstep: port %0d %s at block %0d: MSE %.2f dB in the %0d blocks before, %.2f dB in the %0d from block %0d after, PHASE_POS means %.2f to %.2f from block %0d after (lock at %0d)",
                p, what, at, before_db, step_window, after_db, step_window, after, low, high, STEP_PHASE_BLOCKS,
                want);
-      $display("loopstep: port %0d %s: residual echo %.2f dB below the echo before, %.2f dB after", p, what,
-               bring_echo_db(p, at - step_window, at - 1), bring_echo_db(p, at + after, at + after + step_window - 1));
+      clipped = 0;
+      for (int b = at; b < loops.trace[p].size(); b++) if (loops.trace[p][b].clipped) clipped++;
+      $display("loopstep: port %0d %s: residual echo %.2f dB below the echo before, %.2f dB after, %0d of %0d blocks clipped from the step on",
+               p, what, bring_echo_db(p, at - step_window, at - 1), bring_echo_db(p, at + after, at + after +
+               step_window - 1), clipped, loops.trace[p].size() - at);
       // The short run steps after 768 data-mode blocks, before the MSE has settled, so only the full run
       // compares the MSE around the step
       if (full_length)
