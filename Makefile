@@ -40,7 +40,7 @@ MODEL_SRC := dv/model/cec_model.c dv/model/cec_model_loops.c dv/model/cec_model_
 	dv/model/cec_model_double.c
 
 .PHONY: all lint elab test coverage model-test model-test-build echo echo-build echo-default echo-256 loop-run regs-test \
-	regs-test-build tb-build echo-rtl bringup-full longrun-full loopstep-full synth loops mutants mutants-draw equiv clean syn-unit-coef_store \
+	regs-test-build tb-build echo-rtl bringup-full longrun-full loopstep-full bringup-seeds synth loops mutants mutants-draw equiv clean syn-unit-coef_store \
 	syn-unit-coef_store-build syn-tb-build formal netlist-fresh netlist-smoke netlist-engine netlist-engine-build netlist-xcheck \
 	netlist-xcheck-build netlist-xcheck-fault pnr pnr-check
 
@@ -207,6 +207,26 @@ BRINGUP_FULL := bringup longrun loopstep
 $(addsuffix -full,$(BRINGUP_FULL)): %-full: tb-build
 	@mkdir -p $(COV_DIR)
 	$(BUILD)/top/cec_tb +test=$* +full +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED) $(COV_FILE)
+
+# The full-length bring-up at seeds 1 to 4, two seeds at a time, one log per seed in $(BUILD)/seeds
+BRINGUP_SEEDS ?= 1 2 3 4
+BRINGUP_SEED_JOBS ?= 2
+
+bringup-seeds: tb-build
+	@mkdir -p $(BUILD)/seeds
+	@$(MAKE) --no-print-directory -j $(BRINGUP_SEED_JOBS) $(addprefix bringup-seed-,$(BRINGUP_SEEDS)); \
+	status=0; \
+	for seed in $(BRINGUP_SEEDS); do \
+	  line=$$(grep -h -e "^PASS" -e "^FAIL" $(BUILD)/seeds/bringup-full-seed$$seed.log | tail -n 1); \
+	  echo "bringup-seeds: seed $$seed: $${line:-no result, see $(BUILD)/seeds/bringup-full-seed$$seed.log}"; \
+	  case "$$line" in PASS*) ;; *) status=1 ;; esac; \
+	done; \
+	exit $$status
+
+bringup-seed-%: tb-build
+	@mkdir -p $(BUILD)/seeds $(COV_DIR)
+	-$(BUILD)/top/cec_tb +test=bringup +full +seed=$* +verilator+rand+reset+2 +verilator+seed+$* \
+		+verilator+coverage+file+$(COV_DIR)/bringup-full-seed$*.dat > $(BUILD)/seeds/bringup-full-seed$*.log 2>&1
 
 # Synthesis and pre-layout timing of one unit
 UNIT ?= cec_top

@@ -1328,6 +1328,7 @@ class cec_tb_tests extends cec_tb_env;
       "farend": test_farend();
       "irq": test_irq();
       "bringup": test_bringup();
+      "bringuppam": test_bringuppam();
       "longrun": test_longrun();
       "loopstep": test_loopstep();
       "freezeall": test_freezeall();

@@ -21,15 +21,22 @@
   localparam real STEP_RETURN_DB = 1.0;
   localparam real RESIDUAL_ECHO_MIN_DB = 40.0;
   localparam real EQUALIZER_RESIDUAL_G05 = 3.0e-4;
+
+  // Steps and time-outs of Interface, "Bring-up"
   localparam int LEVEL_RAW_HIGH = 11;
   localparam int LEVEL_QUIET_BLOCKS = 64;
+  localparam int LEVEL_TIMEOUT_BLOCKS = 512;
+  localparam int CONV_RUN_BLOCKS = 256;
+  localparam int EQUALIZER_TIMEOUT_BLOCKS = 16384;
+  localparam real TRAIN_MARGIN_DB = 3.0;
+  localparam int TRAIN_READS = 16;
+  localparam int TRAIN_TIMEOUT_BLOCKS = 15000;
 
   // Our own figures, where the specification gives none
   localparam real MSE_MARGIN_DB = 3.0;
   localparam real MSE_DRIFT_DB = 1.0;
   localparam int DRIFT_WINDOW = 4096;
   localparam int MSE_WINDOW = 256;
-  localparam int LEVEL_TIMEOUT_BLOCKS = 512;
 
   // Ports under bring-up, numbered from 0
   int bring_loop[BRINGUP_MAX];
@@ -42,21 +49,29 @@
   int bring_afe_steps[BRINGUP_MAX];
   bit bring_failed[BRINGUP_MAX];
 
+  // Where each port is in the bring-up, as software tracks it
+  int bring_step[BRINGUP_MAX];
+  longint bring_step_cycle[BRINGUP_MAX];
+  int bring_gain_count[BRINGUP_MAX];
+  longint bring_quiet_cycle[BRINGUP_MAX];
+  int bring_reads[BRINGUP_MAX];
+
   localparam int LOOP_MEDIUM = 2;
   localparam int LOOP_SIX_KM = 4;
 
-  // Block counts, shorter than the specification's by default to keep the tests of make test short
-  int equalizer_blocks = 2048;
-  int train_blocks = 2048;
+  // Least lengths of steps 1 and 2, which only the full runs set, and data-mode block counts, shorter
+  // than the specification's by default to keep the tests of make test short
+  int equalizer_blocks = 0;
+  int train_blocks = 0;
   int data_blocks = 1024;
   int converge_blocks = 256;
   int step_window = 512;
   bit full_length = 0;
 
-  function void bring_counts(int short_equalizer = 2048, int short_train = 2048);
+  function void bring_counts();
     full_length = $test$plusargs("full");
-    equalizer_blocks = full_length ? 8192 : short_equalizer;
-    train_blocks = full_length ? TRAIN_SYMBOLS / 8 : short_train;
+    equalizer_blocks = full_length ? 8192 : 0;
+    train_blocks = full_length ? TRAIN_SYMBOLS / 8 : 0;
     if (full_length) step_window = 4096;
     void'($value$plusargs("equalizer_blocks=%d", equalizer_blocks));
     void'($value$plusargs("train_blocks=%d", train_blocks));
@@ -101,6 +116,29 @@
     return 4 + 2 * pam;
   endfunction
 
+  // Largest F of Datapath, "Data-mode figures" on each test loop (300 m, 2 km, 1,200 m, 3.5 km, 6 km)
+  function real loop_residual(int loop_id);
+    case (loop_id)
+      0: return 3.7e-4;
+      1: return 3.6e-3;
+      2: return 2.9e-4;
+      3: return 9.4e-4;
+      default: return 9.9e-4;
+    endcase
+  endfunction
+
+  function real mse_formula(int port, int pam);
+    int levels;
+    levels = 4 << pam;
+    return 67108864.0 * real'(levels * levels - 1) / 3.0 * (2.5 * $pow(10.0, -farend_snr_db(port) / 10.0) +
+                                                          loop_residual(bring_loop[port]));
+  endfunction
+
+  // CONV threshold 1.5 to 4.5 dB above the formula
+  function int conv_exponent(int port, int pam);
+    return round_log2(mse_formula(port, pam)) + 1;
+  endfunction
+
   function cec_cfg_t equalizer_cfg(int port, int period, int pam, int nfb, int base, int gain);
     cec_cfg_t cfg;
     int ff_step;
@@ -116,7 +154,7 @@
     cfg.leak = 0;
     cfg.gain = gain;
     cfg.loop = loop_word(0, 31, agc_shift(pam, gain), 0, 0, 15, 0, 1, 0);
-    cfg.mon = mon_word(4, 4, 0, 0, 0);
+    cfg.mon = mon_word(4, 4, 0, CONV_RUN_BLOCKS, conv_exponent(port, pam));
     return cfg;
   endfunction
 
@@ -126,6 +164,7 @@
     cfg = from;
     cfg.freeze = (1 << `CEC_FREEZE_EC) | (1 << `CEC_FREEZE_FF) | (1 << `CEC_FREEZE_FB);
     cfg.loop = loop_word(0, 31, 0, 0, 0, LEVEL_RAW_HIGH, 0, 0, 1);
+    cfg.mon = mon_word(4, 4, 0, 0, 0);
     return cfg;
   endfunction
 
@@ -347,7 +386,8 @@
   task run_stage(input int count, input int blocks);
     int base[BRINGUP_MAX];
     for (int p = 0; p < count; p++) base[p] = sb_blocks[p];
-    for (int p = 0; p < count; p++) run_blocks(p, blocks - (sb_blocks[p] - base[p]), watchdog_limit);
+    for (int p = 0; p < count; p++)
+      if (!bring_failed[p]) run_blocks(p, blocks - (sb_blocks[p] - base[p]), watchdog_limit);
   endtask
 
   // Step 0: data mode with both ends on, every filter frozen and the AFE gain loop stepping down
@@ -370,58 +410,50 @@
     bring_stage_block[index][STAGE_LEVEL] = 0;
   endtask
 
-  // Step 0 ends once AFE_GAIN's count of gain steps has stood still for 64 block periods, counted from
-  // the enable or from the last change seen. The AFE then holds the gain that step 1 starts from.
-  task level_wait(input int count);
-    int steps[BRINGUP_MAX];
-    longint quiet_since[BRINGUP_MAX];
-    longint started[BRINGUP_MAX];
-    bit done[BRINGUP_MAX];
+  function longint step_blocks(int port);
+    return (vif.cycle - bring_step_cycle[port]) * 2 / longint'(bring_cfg[port].period);
+  endfunction
+
+  function void step_start(int port, int step);
+    bring_step[port] = step;
+    bring_step_cycle[port] = vif.cycle;
+    bring_reads[port] = 0;
+  endfunction
+
+  // A step past its time-out marks the port failed and switches it off
+  task step_timeout(input int port, input int limit, input string what);
+    if (step_blocks(port) < limit) return;
+    check(0, "bringup", $sformatf("port %0d step %0d ended by its time-out of %0d blocks: %s", port,
+          bring_step[port], limit, what));
+    bring_failed[port] = 1;
+    disable_port(port);
+    settle(port);
+  endtask
+
+  // Step 0 ends once AFE_GAIN's count of gain steps has stood still for 64 block periods
+  task level_poll(input int port);
     bit [31:0] word;
-    int left;
-    int block_cycles;
-    block_cycles = bring_cfg[0].period / 2;
-    for (int p = 0; p < count; p++) begin
-      read_status_word(p, 'h04, word);
-      steps[p] = int'(word[31:16]);
-      quiet_since[p] = vif.cycle;
-      started[p] = vif.cycle;
-      done[p] = 0;
-    end
-    left = count;
-    while (left > 0) begin
-      run_cycles(block_cycles);
-      for (int p = 0; p < count; p++) begin
-        if (done[p]) continue;
-        read_status_word(p, 'h04, word);
-        if (int'(word[31:16]) != steps[p]) begin
-          steps[p] = int'(word[31:16]);
-          quiet_since[p] = vif.cycle;
-        end else if (vif.cycle - quiet_since[p] >= longint'(LEVEL_QUIET_BLOCKS) * bring_cfg[p].period / 2) begin
-          bring_afe_steps[p] = int'($signed(word[3:0]));
-          done[p] = 1;
-          left--;
-          level_done(p, (vif.cycle - started[p]) * 2 / bring_cfg[p].period);
-        end else if (vif.cycle - started[p] >= longint'(LEVEL_TIMEOUT_BLOCKS) * bring_cfg[p].period / 2) begin
-          check(0, "bringup", $sformatf("port %0d step 0: %0d gain steps and still stepping after %0d blocks", p,
-                steps[p], LEVEL_TIMEOUT_BLOCKS));
-          bring_failed[p] = 1;
-          done[p] = 1;
-          left--;
-          disable_port(p);
-          settle(p);
-        end
-      end
-    end
+    read_status_word(port, 'h04, word);
+    if (int'(word[31:16]) != bring_gain_count[port]) begin
+      bring_gain_count[port] = int'(word[31:16]);
+      bring_quiet_cycle[port] = vif.cycle;
+    end else if ((vif.cycle - bring_quiet_cycle[port]) * 2 >= longint'(LEVEL_QUIET_BLOCKS) * bring_cfg[port].period)
+    begin
+      bring_afe_steps[port] = int'($signed(word[3:0]));
+      level_done(port);
+    end else step_timeout(port, LEVEL_TIMEOUT_BLOCKS, $sformatf("%0d gain steps and still stepping",
+                          bring_gain_count[port]));
   endtask
 
   // Stop, then step 1: data mode, own transmitter silent, far end on, the equalizer learning with the loops
   // off. The enable makes the AFE's new gain the compensation's reference.
-  task level_done(input int index, input longint blocks);
+  task level_done(input int index);
     cec_cfg_t cfg;
     int gain;
     int peak;
     int since;
+    longint blocks;
+    blocks = step_blocks(index);
     since = 0;
     foreach (loops.trace[index][b]) if (loops.trace[index][b].code[3:2] != 0) since = b + 1;
     peak = 0;
@@ -433,7 +465,7 @@
     check(bring_afe_steps[index] == plant.afe_gain[index], "bringup", $sformatf(
           "port %0d step 0: AFE_GAIN reads %0d steps, the AFE took %0d", index, bring_afe_steps[index],
           plant.afe_gain[index]));
-    $display("[%0d] bringup: port %0d level set after %0d blocks, AFE gain %0d steps, last gain step in block %0d of %0d, peak %0d in the last %0d blocks",
+    $display("[%0d] bringup: port %0d level set after %0d blocks, AFE gain %0d steps, last gain step before block %0d of %0d, peak %0d in the last %0d blocks",
              vif.cycle, index, blocks, bring_afe_steps[index], since, loops.trace[index].size(), peak,
              LEVEL_QUIET_BLOCKS);
 
@@ -445,21 +477,52 @@
     bring_cfg[index] = cfg;
     enable_port(index, cfg);
     bring_stage_block[index][STAGE_EQUALIZER] = 0;
-    $display("[%0d] bringup: port %0d loop %0d PAM-%0d Nfb %0d at phase %0d, far-end SNR %.1f dB, GAIN %0d, ff step %0d, fb step %0d, AGC step %0d",
+    step_start(index, STAGE_EQUALIZER);
+    $display("[%0d] bringup: port %0d loop %0d PAM-%0d Nfb %0d at phase %0d, far-end SNR %.1f dB, GAIN %0d, ff step %0d, fb step %0d, AGC step %0d, CONV below 2^%0d (formula %.0f)",
              vif.cycle, index, bring_loop[index], 4 << cfg.pam, cfg.nfb, bring_phase_start[index],
-             farend_snr_db(index), gain, cfg.ff_start, cfg.fb_start, agc_shift(cfg.pam, gain));
+             farend_snr_db(index), gain, cfg.ff_start, cfg.fb_start, agc_shift(cfg.pam, gain),
+             conv_exponent(index, cfg.pam), mse_formula(index, cfg.pam));
   endtask
 
-  // Step 1 runs equalizer_blocks blocks on every port, counted from the port's enable
-  task equalizer_fixed(input int count);
-    for (int p = 0; p < count; p++)
-      if (!bring_failed[p]) run_blocks(p, equalizer_blocks - loops.trace[p].size(), watchdog_limit);
+  // Step 1 ends with the CONV flag, and in the full runs not before equalizer_blocks blocks
+  task equalizer_poll(input int port);
+    bit [31:0] word;
+    apb_read(port_reg(port, PREG_STATUS), word);
+    if (plant.follow_model) word = 32'(cec_model_flags(port));
+    if (word[`CEC_FLAG_CONV] && step_blocks(port) >= equalizer_blocks) begin
+      bring_phase_end[port] = loops.phase_position(port, loops.trace[port].size() - 1);
+      $display("[%0d] bringup: port %0d equalizer learned after %0d blocks, MSE %.2f dB over the last %0d blocks, PHASE_POS %0d",
+               vif.cycle, port, step_blocks(port), mse_db(port, loops.trace[port].size() - MSE_WINDOW,
+               loops.trace[port].size() - 1), MSE_WINDOW, bring_phase_end[port]);
+
+      // Echo training with the far end silent
+      bring_stage(port, STAGE_TRAIN, train_cfg(bring_cfg[port]), 0, 0);
+      step_start(port, STAGE_TRAIN);
+    end else step_timeout(port, EQUALIZER_TIMEOUT_BLOCKS, "no CONV");
   endtask
 
-  // Step 2 runs train_blocks blocks on every port, counted from the port's first training block
-  task train_fixed(input int count);
-    for (int p = 0; p < count; p++)
-      run_blocks(p, bring_stage_block[p][STAGE_TRAIN] + train_blocks - loops.trace[p].size(), watchdog_limit);
+  // Step 2 ends once TRAIN_READS reads in a row, one a block period, show the echo reduction with its
+  // margin, and in the full runs not before train_blocks blocks
+  task train_poll(input int port);
+    real reduction;
+    bit [31:0] residual;
+    bit [31:0] estimate;
+    bit [31:0] word;
+    apb_echo_db(port, reduction, residual, estimate);
+    if (reduction >= ECHO_TARGET_DB + TRAIN_MARGIN_DB) bring_reads[port]++;
+    else bring_reads[port] = 0;
+    if (bring_reads[port] >= TRAIN_READS && step_blocks(port) >= train_blocks) begin
+      train_check(port);
+
+      // Data mode with every filter adapting and both loops on, from the gain that the AGC reached
+      read_status_word(port, 'h00, word);
+      bring_live_gain[port] = int'(word[17:0]);
+      bring_stage(port, STAGE_DATA, data_cfg(bring_cfg[port], bring_cfg[port].ff_start, bring_live_gain[port]), 0,
+                  1);
+      step_start(port, STAGE_DATA);
+      $display("[%0d] bringup: port %0d data mode from block %0d with g %0d", vif.cycle, port,
+               bring_stage_block[port][STAGE_DATA], bring_live_gain[port]);
+    end else step_timeout(port, TRAIN_TIMEOUT_BLOCKS, $sformatf("echo reduction %.2f dB over APB", reduction));
   endtask
 
   // Training checks, read before the commit to data mode restarts the monitors
@@ -480,41 +543,42 @@
           apb_db));
   endtask
 
-  // Runs the three steps on ports 0 to count - 1
+  // Runs ports 0 to count - 1 through steps 0 to 3. Every port moves on by itself, on what it shows over
+  // APB, polled once a block period.
   task bring_up(input int count, input int period, input int loop_id[BRINGUP_MAX], input int pam[BRINGUP_MAX],
                 input int nfb[BRINGUP_MAX], input int at_phase[BRINGUP_MAX], input int base);
     int region;
+    int left;
     bit [31:0] word;
     region = base;
     for (int p = 0; p < count; p++) begin
       bring_level(p, loop_id[p], period, pam[p], nfb[p], region, at_phase[p]);
       region += cfg_reserve(bring_cfg[p]);
+      read_status_word(p, 'h04, word);
+      bring_gain_count[p] = int'(word[31:16]);
+      bring_quiet_cycle[p] = vif.cycle;
+      step_start(p, STAGE_LEVEL);
     end
-    level_wait(count);
-    equalizer_fixed(count);
-
-    // Echo training with the far end silent
-    for (int p = 0; p < count; p++) begin
-      bring_phase_end[p] = loops.phase_position(p, loops.trace[p].size() - 1);
-      $display("bringup: port %0d equalizer learned, MSE %.2f dB over the last %0d blocks, PHASE_POS %0d", p,
-               mse_db(p, loops.trace[p].size() - MSE_WINDOW, loops.trace[p].size() - 1), MSE_WINDOW,
-               bring_phase_end[p]);
-      bring_stage(p, STAGE_TRAIN, train_cfg(bring_cfg[p]), 0, 0);
-    end
-    train_fixed(count);
-    for (int p = 0; p < count; p++) train_check(p);
-
-    // Data mode with every filter adapting and both loops on, from the gain that the AGC reached
-    for (int p = 0; p < count; p++) begin
-      int equalizer_step;
-      read_status_word(p, 'h00, word);
-      bring_live_gain[p] = int'(word[17:0]);
-      equalizer_step = bring_cfg[p].ff_start;
-      bring_stage(p, STAGE_DATA, data_cfg(bring_cfg[p], equalizer_step, bring_live_gain[p]), 0, 1);
-      $display("bringup: port %0d data mode from block %0d with g %0d", p, bring_stage_block[p][STAGE_DATA],
-               bring_live_gain[p]);
-    end
+    do begin
+      run_cycles(period / 2);
+      left = 0;
+      for (int p = 0; p < count; p++) begin
+        if (bring_failed[p] || bring_step[p] == STAGE_DATA) continue;
+        case (bring_step[p])
+          STAGE_LEVEL: level_poll(p);
+          STAGE_EQUALIZER: equalizer_poll(p);
+          default: train_poll(p);
+        endcase
+        if (!bring_failed[p] && bring_step[p] != STAGE_DATA) left++;
+      end
+    end while (left > 0);
   endtask
+
+  // Cycles that the bring-up can take at the longest, every step up to its time-out, and tail_blocks after
+  function longint bring_watchdog(int period, int tail_blocks);
+    return longint'(LEVEL_TIMEOUT_BLOCKS + EQUALIZER_TIMEOUT_BLOCKS + TRAIN_TIMEOUT_BLOCKS + tail_blocks) * period /
+        2 * 11 / 10 + 2_000_000;
+  endfunction
 
   // PHASE_POS in 256-block means over a block range, as the figures count it
   function void phase_means(int port, int first, int last, output real low, output real high);
@@ -595,38 +659,64 @@
     end
   endtask
 
-  // bringup: four ports brought up from reset among 44 reference ports. The full-length run takes PAM-16
-  // on the 1,200 m loop for the last port, whose equalizer needs the specification's 8,192 blocks in step 1.
+  // Ports brought up from reset among reference ports on the rest of the engine, all at PERIOD 1536
+  task bring_up_among_reference(input string name, input int count, input int loop_id[BRINGUP_MAX],
+                                input int pam[BRINGUP_MAX], input int nfb[BRINGUP_MAX],
+                                input int at_phase[BRINGUP_MAX], input bit formula[BRINGUP_MAX]);
+    int position;
+    watchdog_limit = bring_watchdog(1536, data_blocks);
+    wait_ready();
+    mon_check = 1;
+    sink_ready_percent = 90;
+    start_reference(count, 0);
+    bring_up(count, 1536, loop_id, pam, nfb, at_phase, (NUM_PORTS - count) * 112);
+    run_stage(count, data_blocks);
+    for (int p = 0; p < count; p++) begin
+      if (bring_failed[p]) continue;
+      apb_phase(p, position);
+      $display("%s: port %0d PHASE_POS %0d read over APB", name, p, position);
+      check(position >= bring_phase_end[p] - 1 && position <= bring_phase_end[p] + 1, "phase", $sformatf(
+            "port %0d: PHASE_POS %0d over APB, %0d at the end of step 1", p, position, bring_phase_end[p]));
+    end
+    finish_traffic();
+    for (int p = 0; p < count; p++) begin
+      if (!bring_failed[p]) data_check(p, name, formula[p]);
+      loop_status_compare(p);
+    end
+    check(sb_total_drops == 0, name, $sformatf("%0d overruns", sb_total_drops));
+  endtask
+
+  // bringup: four ports among 44 reference ports. The full-length run takes PAM-16 on the 1,200 m loop for
+  // the last port, whose equalizer is the slowest to learn.
   task test_bringup();
     int loop_id[BRINGUP_MAX];
     int pam[BRINGUP_MAX];
     int nfb[BRINGUP_MAX];
     int at_phase[BRINGUP_MAX];
-    int position;
+    bit formula[BRINGUP_MAX];
     bring_counts();
-    watchdog_limit = longint'(equalizer_blocks + train_blocks + data_blocks) * 800 + 2_000_000;
-    wait_ready();
-    mon_check = 1;
-    sink_ready_percent = 90;
     loop_id = '{LOOP_MEDIUM, LOOP_SHORT, LOOP_SIX_KM, full_length ? LOOP_MEDIUM : LOOP_SHORT};
     pam = '{0, 2, 0, full_length ? 2 : 0};
     nfb = '{8, 16, 16, 8};
     at_phase = '{0, 3, -2, 5};
-    start_reference(BRINGUP_MAX, 0);
-    bring_up(BRINGUP_MAX, 1536, loop_id, pam, nfb, at_phase, 44 * 112);
-    run_stage(BRINGUP_MAX, data_blocks);
-    for (int p = 0; p < BRINGUP_MAX; p++) begin
-      apb_phase(p, position);
-      $display("bringup: port %0d PHASE_POS %0d read over APB", p, position);
-      check(position >= bring_phase_end[p] - 1 && position <= bring_phase_end[p] + 1, "phase", $sformatf(
-            "port %0d: PHASE_POS %0d over APB, %0d at the end of step 1", p, position, bring_phase_end[p]));
-    end
-    finish_traffic();
-    for (int p = 0; p < BRINGUP_MAX; p++) begin
-      data_check(p, "bringup", loop_id[p] == LOOP_MEDIUM && nfb[p] == 8);
-      loop_status_compare(p);
-    end
-    check(sb_total_drops == 0, "bringup", $sformatf("%0d overruns", sb_total_drops));
+    for (int p = 0; p < BRINGUP_MAX; p++) formula[p] = loop_id[p] == LOOP_MEDIUM && nfb[p] == 8;
+    bring_up_among_reference("bringup", BRINGUP_MAX, loop_id, pam, nfb, at_phase, formula);
+  endtask
+
+  // bringuppam: PAM-8 and PAM-32 on the 300 m loop among 46 reference ports
+  task test_bringuppam();
+    int loop_id[BRINGUP_MAX];
+    int pam[BRINGUP_MAX];
+    int nfb[BRINGUP_MAX];
+    int at_phase[BRINGUP_MAX];
+    bit formula[BRINGUP_MAX];
+    bring_counts();
+    loop_id = '{LOOP_SHORT, LOOP_SHORT, 0, 0};
+    pam = '{1, 3, 0, 0};
+    nfb = '{16, 16, 0, 0};
+    at_phase = '{2, -1, 0, 0};
+    formula = '{0, 0, 0, 0};
+    bring_up_among_reference("bringuppam", 2, loop_id, pam, nfb, at_phase, formula);
   endtask
 
   // longrun: one port through bring-up and then data_blocks blocks of data mode
@@ -640,9 +730,9 @@
     real reference_db;
     real worst_db;
     int windows;
-    bring_counts(1024, 1536);
+    bring_counts();
     if (!$test$plusargs("data_blocks=")) data_blocks = full_length ? 20480 : 2048;
-    watchdog_limit = longint'(equalizer_blocks + train_blocks + data_blocks) * 600 + 2_000_000;
+    watchdog_limit = bring_watchdog(1024, data_blocks);
     wait_ready();
     mon_check = 1;
     sink_ready_percent = 90;
@@ -691,12 +781,12 @@
     real level_db[BRINGUP_MAX];
     int step_block[BRINGUP_MAX];
     int stretch;
-    bring_counts(1024, 1536);
+    bring_counts();
 
     // The short run checks the phase over four means after block 1,024 and prints the MSE of the last window
     stretch = full_length ? STEP_PHASE_MSE_BLOCKS + step_window : STEP_PHASE_BLOCKS + 2 * step_window;
     if (!$test$plusargs("data_blocks=")) data_blocks = full_length ? 20480 : converge_blocks + step_window;
-    watchdog_limit = longint'(equalizer_blocks + train_blocks + data_blocks + stretch) * 600 + 2_000_000;
+    watchdog_limit = bring_watchdog(1024, data_blocks + stretch);
     wait_ready();
     mon_check = 1;
     sink_ready_percent = 90;
