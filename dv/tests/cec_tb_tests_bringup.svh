@@ -484,12 +484,13 @@
              conv_exponent(index, cfg.pam), mse_formula(index, cfg.pam));
   endtask
 
-  // Step 1 ends with the CONV flag, and in the full runs not before equalizer_blocks blocks
+  // Step 1 ends once the count of the CONV word has reached CONV_BLOCKS, and in the full runs not before
+  // equalizer_blocks blocks. The count rather than the sticky CONV flag is read, because the flag may have
+  // been set long before a least length ends.
   task equalizer_poll(input int port);
     bit [31:0] word;
-    apb_read(port_reg(port, PREG_STATUS), word);
-    if (plant.follow_model) word = 32'(cec_model_flags(port));
-    if (word[`CEC_FLAG_CONV] && step_blocks(port) >= equalizer_blocks) begin
+    read_status_word(port, 'h20, word);
+    if (int'(word[27:16]) >= CONV_RUN_BLOCKS && step_blocks(port) >= equalizer_blocks) begin
       bring_phase_end[port] = loops.phase_position(port, loops.trace[port].size() - 1);
       $display("[%0d] bringup: port %0d equalizer learned after %0d blocks, MSE %.2f dB over the last %0d blocks, PHASE_POS %0d",
                vif.cycle, port, step_blocks(port), mse_db(port, loops.trace[port].size() - MSE_WINDOW,
@@ -498,7 +499,7 @@
       // Echo training with the far end silent
       bring_stage(port, STAGE_TRAIN, train_cfg(bring_cfg[port]), 0, 0);
       step_start(port, STAGE_TRAIN);
-    end else step_timeout(port, EQUALIZER_TIMEOUT_BLOCKS, "no CONV");
+    end else step_timeout(port, EQUALIZER_TIMEOUT_BLOCKS, $sformatf("CONV count %0d", word[27:16]));
   endtask
 
   // Step 2 ends once TRAIN_READS reads in a row, one a block period, show the echo reduction with its
