@@ -1149,45 +1149,49 @@ loops, so REF must leave room for the precursor taps. We use REF = 3.
 Bring-up
 ~~~~~~~~
 
-Software brings a port up in three steps. The equalizer learns first, at
-whatever phase the AFE has, with the timing loop off. The canceller is then
+Software brings a port up in four steps. Step 0 lowers the AFE gain until
+the receive samples keep 3 dB of headroom. The equalizer then learns, at
+whatever phase the AFE has, with the timing loop off. The canceller is
 trained through that equalizer with the far end silent, and the port goes to
 data mode with every filter adapting and both loops on. No phase step comes
 between training and data mode, because the lock is the phase at which the
 equalizer was learned.
 
-============ ============================== ================================ ================================
-Setting      1. Equalizer acquisition       2. Echo training                 3. Data mode
-============ ============================== ================================ ================================
-line         far end on, own transmitter    far end silent, own transmitter  both on
-             silent                         on
-mode         data                           echo training                    data
-TAPS         Nec at least the echo span     same                             same
-             plus Nff - 1
-pool         f(REF) = 2^22, other           equalizer and feedback taps as   as left by step 2
-             equalizer and feedback taps 0  step 1 left them
-MODE         REF = 3, HOLD, freeze ec       REF = 3, HOLD, freeze ff and fb  REF = 3, HOLD, no freeze
-STEP         ff start = final = Sf, fb      ec 2 to 7 (reset values)         ff Sf + 4, fb Sb + 4, ec 7 + G
-             start = final = Sb
-GEAR         interval 0, leakage 0          interval 1024                    interval 1024
-GAIN         estimate of 256 (M-1) / p(0)   256                              g read from LIVE_GAIN
-LOOP         AGC_ON, AGC_STEP Sa            AGC_ON, PLL_ON, KP = 4 + 2P,     same as step 2
-                                            KI = 31, THRESH = 11
-MON          as the port needs              RES_AVG = 6                      as the port needs
-length       8,192 blocks                   60,000 symbols (7,500 blocks)    from then on
-============ ============================== ================================ ================================
+============ ====================== ============================== ================================ ================================
+Setting      0. Level               1. Equalizer acquisition       2. Echo training                 3. Data mode
+============ ====================== ============================== ================================ ================================
+line         both on                far end on, own transmitter    far end silent, own transmitter  both on
+                                    silent                         on
+mode         data                   data                           echo training                    data
+TAPS         Nec at least the echo  same                           same                             same
+             span plus Nff - 1
+pool         f(REF) = 2^22, other   as step 0 left it              equalizer and feedback taps as   as left by step 2
+             equalizer and                                         step 1 left them
+             feedback taps 0
+MODE         REF = 3, HOLD, freeze  REF = 3, HOLD, freeze ec       REF = 3, HOLD, freeze ff and fb  REF = 3, HOLD, no freeze
+             ec, ff and fb
+STEP         as step 1              ff start = final = Sf, fb      ec 2 to 7 (reset values)         ff Sf + 4, fb Sb + 4, ec 7 + G
+                                    start = final = Sb
+GEAR         as step 1              interval 0, leakage 0          interval 1024                    interval 1024
+GAIN         as step 1              estimate of 256 (M-1) / p(0)   256                              g read from LIVE_GAIN
+LOOP         AFE_GAIN_ON,           AGC_ON, AGC_STEP Sa            AGC_ON, PLL_ON, KP = 4 + 2P,     same as step 2
+             RAW_LOW = 0,                                          KI = 31, THRESH = 11
+             RAW_HIGH = 11
+MON          as the port needs      CONV_BLOCKS and CONV_EXP of    RES_AVG = 6                      as the port needs
+                                    the interface document
+============ ====================== ============================== ================================ ================================
 
 Here P is the PAM code, G = round(log2(g / 256)) and Sa = round(log2(2^(P+18) / GAIN)).
 Sf = round(9 + log2(16 Pf g Nff / 256)), where Pf is the far-end power at the
-AFE in full scale squared, and Sb = 4 + 2P. Step 1 holds the gear at zero so that
-step 2 starts its own gear shift. Step 2 always runs its full 60,000 symbols,
-and software reads the echo reduction (10 log10 of EST_POWER over RES_POWER)
-at its end, where it must be at least 60 dB. Stopping at the first reading of
-60 dB leaves no margin, because RES_POWER averages only a few tens of blocks
-of a figure that is still falling. In step 2 the loops are held by the mode, so
-PLL_ON takes effect from step 3. The echo step of step 3 is raised by G because
-the slicer error is g times larger than in training, where g is 256. Without it
-the canceller diverged in every PAM-16 and PAM-32 run of the double model.
+AFE in full scale squared, and Sb = 4 + 2P. Step 0 ends with a stop and a new
+enable, so the gain that the AFE reached in it becomes the reference of the
+compensation, and p(0) and Pf are those at that gain. Step 1 holds the gear at
+zero so that step 2 starts its own gear shift. The interface document gives
+the condition that ends each step and its time-out (Bring-up). In step 2 the
+loops are held by the mode, so PLL_ON takes effect from step 3. The echo step
+of step 3 is raised by G because the slicer error is g times larger than in
+training, where g is 256. Without it the canceller diverged in every PAM-16
+and PAM-32 run of the double model.
 
 Data-mode figures
 ~~~~~~~~~~~~~~~~~
@@ -1246,8 +1250,12 @@ clamp marks the block CLIP. With AFE_GAIN_ON, RAW_LOW = 0 and RAW_HIGH = 15 in
 step 3 (``loop_run --afe-gain=0,15``, 300 m loop, PAM-4, 8 feedback taps) the
 run clips 1,244 blocks against 1,240 without, and the MSE over the last
 10,240 blocks stays 1.1 dB above the level before the step (1.6 dB without).
-A port must therefore leave 3 dB of headroom at enable, which the bring-up
-table does not yet do, and AFE_GAIN_ON stays off in step 3.
+A port must therefore leave 3 dB of headroom at enable, which step 0 of the
+bring-up gives it, and AFE_GAIN_ON stays off in step 3. The runs of ``make
+loop-run`` start at the AFE's reset gain, without step 0. In ``make
+loopstep-full``, where step 0 sets the AFE of the 300 m port two steps down,
+no block clips after the rise, but the MSE over the 4,096 blocks from block
+1,536 is still 1.42 dB above its level before the step.
 
 On the 3.5 km and 6 km loops at PAM-4 the 4,096-block MSE means of steady
 data mode vary by up to 3.1 dB, so whether one window after a drop of 3 dB

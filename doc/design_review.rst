@@ -479,14 +479,16 @@ named but not yet made.
        mark the block CLIP as before (1,244 clipped blocks against 1,240 with
        ``loop_run --afe-gain=0,15``).
      - medium
-     - Open. The datapath document gives the level-step figures only for a
-       port whose samples peak below about 0.7 of full scale, which the
-       bring-up does not yet arrange. Either the bring-up sets the AFE so that
-       the port leaves 3 dB of headroom at enable, or the compensation follows
-       the AFE with the stored echo and equalizer taps rescaled.
-     - ``make loopstep-full`` (fails); ``loop_run
+     - Fixed for the clipping by step 0 of the bring-up (interface document,
+       Bring-up). With both ends on, the AFE steps down while a block's raw
+       peak reaches 0.6875 of full scale, and the port is then enabled again,
+       so it keeps 3 dB of headroom at the new reference. The hardware is
+       unchanged. The step then clips no block, but its MSE still misses the
+       1 dB figure (+1.42 dB), which stays open.
+     - ``make loopstep-full`` (0 of 6,916 blocks clipped after the step,
+       fails on the MSE); ``make top-loopstep`` (no block clipped); ``loop_run
        dv/tests/cases/loop_g04_short.txt --pam=0 --nfb=8 --noise-db=70
-       --thresh=11 --step-db=3 --afe-gain=0,15``
+       --thresh=11 --step-db=3 --afe-gain=0,15`` (without step 0)
    * - L-24
      - The step figures of ``make loop-run`` on the 6 km and 3.5 km loops
        depend on the seed. On the 6 km loop at PAM-4 the detector has a second

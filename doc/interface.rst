@@ -228,13 +228,63 @@ training, so after a switch from training to data they still show the end of
 training. Clipped and dropped blocks are left out of every figure, and
 far-end blocks out of the training powers.
 
-A typical bring-up trains the echo canceller with the far end silent and
-reads the echo reduction as 10 log10(EST_POWER / RES_POWER), which should
-pass 60 dB before the port is switched to data mode. With FE_RATIO set, far-end
+The bring-up below trains the echo canceller with the far end silent and
+reads the echo reduction as 10 log10(EST_POWER / RES_POWER) before the port
+is switched to data mode. With FE_RATIO set, far-end
 start-up during training sets FAREND and stops the echo adaptation on every
 marked block, so software can wait or restart training. In data mode, CONV
 tells software without polling that the slicer error has stayed below
 2^CONV_EXP (in units of 2^-26 level²) for CONV_BLOCKS blocks in a row.
+
+Bring-up
+--------
+
+Software brings a port up in four steps and moves it from one step to the
+next on what it reads over APB, so a slow port takes longer rather than
+entering data mode unlearned. The datapath document gives the register
+values of every step (Timing and gain loops, Bring-up). Every step except
+data mode has a time-out, counted in block periods (PERIOD / 2 cycles) from the
+commit that started it. A port that reaches its time-out has failed, and
+software switches it off.
+
+=========================== ===================================== ================================================== ========
+Step                        Line                                  Ends when                                          Time-out
+=========================== ===================================== ================================================== ========
+0. Level                    own transmitter and far end on        the gain-step count of AFE_GAIN has not changed       512
+                                                                  for 64 block periods
+1. Equalizer acquisition    far end on, own transmitter silent    the count in the CONV status word has reached      16,384
+                                                                  CONV_BLOCKS
+2. Echo training            own transmitter on, far end silent    10 log10(EST_POWER / RES_POWER) is at least 63 dB  15,000
+                                                                  in 16 reads in a row, one every block period
+3. Data mode                both on
+=========================== ===================================== ================================================== ========
+
+Step 0 sets the AFE gain so that the receive samples keep 3 dB of headroom.
+The port runs in data mode with every filter frozen and only the AFE gain
+loop on, with RAW_LOW = 0 and RAW_HIGH = 11. The AFE therefore steps its gain
+down while a block's raw peak is 11 or more (0.6875 of full scale) and never
+steps it up. Once the count stands still, software commits mode off, waits
+for PORT_STATUS.STOPPING to clear and enables the port again for step 1. That
+enable starts n at zero, so the AFE's new gain becomes the reference of the
+gain compensation and the filters learn at it. Without step 0, a port whose
+echo and far end peak near full scale clips after a far-end rise of 3 dB, and
+the AFE gain loop cannot remove those clips later, because the compensation
+scales every sample back to the gain at enable (see TDM bus).
+
+Steps 1 to 3 follow each other by commits of the running port. For step 1,
+MON sets CONV_BLOCKS = 256 and CONV_EXP = round(log2(MSE)) + 1, where MSE is
+the level that the datapath document gives for steady data mode (Data-mode
+figures), so that the threshold lies 1.5 to 4.5 dB above it. For example,
+PAM-4 on a loop with F = 2.9e-4 and a far-end SNR of 75 dB gives MSE =
+97,300, CONV_EXP = 18 and a threshold of 262,144. Software reads the count
+rather than the sticky CONV flag, because the count shows that the MSE
+average is below the threshold now, while the flag may have been set long
+before. The flag can still serve as the interrupt that starts the polling.
+
+Step 2 runs with RES_AVG = 6. It asks for a 3 dB margin over the 60 dB
+target and for 16 reads in a row because RES_POWER then averages only 64
+blocks of a figure that is still falling, and at 60 dB it holds only tens of
+counts (about 0.3 dB per count).
 
 Registers
 ---------

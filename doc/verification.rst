@@ -181,26 +181,30 @@ while reset is taken.
 Tests
 -----
 
-Every test is run by ``make test``. The three bring-up tests shorten the first
-two steps of the bring-up, where the specification asks for 8,192 blocks of
-equalizer acquisition and 60,000 symbols (7,500 blocks) of echo training, so
-that each takes a few minutes of CPU (425 s for ``make top-bringup`` on a
-loaded machine):
+Every test but bringuppam is run by ``make test``. The bring-up tests move
+each port on when the condition of its step holds (Interface, "Bring-up"), so
+their bring-up lasts as long as their ports need. In ``make test`` they apply
+only those conditions and shorten data mode, so that each takes a few minutes
+of CPU (213 s for ``make top-bringup``). ``make bringup-full``, ``make
+longrun-full`` and ``make loopstep-full`` run them outside CI with data mode at
+the datapath document's lengths, and there steps 1 and 2 also last at least
+the specification's 8,192 blocks of equalizer acquisition and 60,000 symbols
+(7,500 blocks) of echo training. ``make bringup-seeds`` runs ``make
+bringup-full`` at seeds 1 to 4, two at a time, with one log per seed in
+``build/seeds``.
 
-============= ================ ===============
-Test          Step 1 (blocks)  Step 2 (blocks)
-============= ================ ===============
-bringup       2,048            2,048
-longrun       1,024            1,536
-loopstep      1,024            1,536
-============= ================ ===============
+============= ================================ ================================
+Test          Data mode in ``make test``       Data mode in the full run
+============= ================================ ================================
+bringup       1,024 blocks                     1,024 blocks
+longrun       2,048 blocks                     20,480 blocks
+loopstep      768 blocks before the steps and  20,480 blocks before the steps
+              2,048 after                      and 6,912 after
+============= ================================ ================================
 
-The long-run and step tests check data mode, so they take shorter steps, after
-which their ports still end training above 60 dB. ``make bringup-full``, ``make longrun-full``
-and ``make loopstep-full`` run all three at the specification's lengths outside
-CI (67 to 109 minutes of CPU each, measured before two checkers were made
-cheaper). Any length can be set with
-``+equalizer_blocks=N`` and ``+train_blocks=N``. The smoke test takes ``+freeze=N`` to
+The counts start once the last port of the test has entered data mode. The
+minimum lengths of steps 1 and 2 can be set with ``+equalizer_blocks=N`` and
+``+train_blocks=N``. The smoke test takes ``+freeze=N`` to
 choose which filters adapt (7, all frozen, by default), the random test
 takes ``+rounds=N`` and ``+round_cycles=N`` (3 rounds of 120,000 cycles by
 default), the sweep test takes ``+rounds=N`` random rounds after its corner
@@ -350,32 +354,40 @@ irq           OVERRUN, SAT, CLIP, FAREND and CONV each raised on its own port (1
               write of one to its own bit clearing it. COMMIT is not cleared by a zero
               and is cleared by a one
 bringup       4 ports brought up from reset among 44 reference ports at PERIOD 1536, in the
-              three steps of Datapath, "Bring-up", with the settings of its table worked
-              out from the plant: PAM-4 on the 1,200 m loop with 8 feedback taps, PAM-16
-              on the 300 m loop with 16, PAM-4 on the 6 km loop with 16 and PAM-4 on the
-              300 m loop with 8 (PAM-16 on the 1,200 m loop in the full run). Step 2 runs
-              its fixed length with RES_AVG = 6, and at its end EST_POWER over
-              RES_POWER read over APB and the testbench's own measure over the last
-              64 training blocks must both be at least 60 dB. In data mode, from
-              block 256 on, every decision must equal the far-end symbol sent five
-              symbols earlier (line cursor plus REF), the
-              256-block means of PHASE_POS must stay within one step of the value at the
-              end of step 1, the residual echo must be at least 40 dB below the echo,
-              and on the 1,200 m port with 8 feedback taps the MSE must lie within 3 dB
-              of the specification's formula
-longrun       1 port at PAM-4 on the 1,200 m loop at PERIOD 1024 through the same steps
+              four steps of Interface, "Bring-up", with the settings of Datapath,
+              "Bring-up", worked out from the plant: PAM-4 on the 1,200 m loop with 8
+              feedback taps, PAM-16 on the 300 m loop with 16, PAM-4 on the 6 km loop
+              with 16 and PAM-4 on the 300 m loop with 8 (PAM-16 on the 1,200 m loop in
+              the full run). The testbench polls every port once a block period and
+              moves it on when its step's condition holds, and a step that reaches its
+              time-out fails the test. At the end of step 0 AFE_GAIN must read the gain
+              steps that the AFE took. At the end of step 2 EST_POWER over RES_POWER
+              read over APB and the testbench's own measure over the last 64 training
+              blocks must both be at least 60 dB. In data mode, from block 256 on,
+              every decision must equal the far-end symbol sent five symbols earlier
+              (line cursor plus REF), the 256-block means of PHASE_POS must stay within
+              one step of the value at the end of step 1, with at most one phase
+              command per 500 blocks, the residual echo must be at least 40 dB below
+              the echo, and on the 1,200 m port with 8 feedback taps the MSE must lie
+              within 3 dB of the specification's formula. Data mode runs until the last
+              port has had 1,024 blocks of it
+bringuppam    PAM-8 and PAM-32 on the 300 m loop with 16 feedback taps, brought up among
+              46 reference ports with the steps and checks of bringup (no MSE check).
+              It runs with ``make top-bringuppam`` and not in ``make test``, whose CI
+              budget has no room for another bring-up
+longrun       1 port at PAM-4 on the 1,200 m loop at PERIOD 1024 through the same four steps
               and then 2,048 data-mode blocks with the data-mode checks of bringup. The
               full run adds 20,480 data-mode blocks and requires the MSE of every
               4,096-block window after convergence to stay within 1 dB of the first
 loopstep      4 ports at PAM-4 (1,200 m and 300 m, 8 and 16 feedback taps) through the same
-              steps. In data mode the plant's sampling phase moves by 4 steps on two
+              four steps. In data mode the plant's sampling phase moves by 4 steps on two
               ports (late, early) and the far-end level by 3 dB on the other two (down,
               up). The 256-block means of PHASE_POS must be back within one step of the
               lock from block 1,024 after the step. The full run steps after 20,480
               data-mode blocks and also requires the MSE over the 4,096 blocks from block
               2,816 (phase) or 1,536 (level) after the step to lie within 1 dB of the
-              4,096 blocks before it. The short run steps after 768 data-mode blocks,
-              before the MSE has settled, checks PHASE_POS from block 1,024 to 2,047
+              4,096 blocks before it. The short run steps once every port has had 768
+              data-mode blocks, before the MSE has settled, checks PHASE_POS from block 1,024 to 2,047
               after the step and only prints the MSE of the 512 blocks before the step
               and of the last 512
 freezeall     8 ports in data mode with adaptation on, port p with the freeze bits p, so

@@ -59,7 +59,7 @@
   localparam int LOOP_MEDIUM = 2;
   localparam int LOOP_SIX_KM = 4;
 
-  // Least lengths of steps 1 and 2, which only the full runs set, and data-mode block counts, shorter
+  // Minimum lengths of steps 1 and 2, which only the full runs set, and data-mode block counts, shorter
   // than the specification's by default to keep the tests of make test short
   int equalizer_blocks = 0;
   int train_blocks = 0;
@@ -103,8 +103,10 @@
 
   // The far-end power at the AFE includes the gain steps of step 0
   function int equalizer_shift(int port, int gain, int nff);
+    real rms;
     real power;
-    power = (afe_level(port) * plant.farend_rms(port) / 32768.0) * (afe_level(port) * plant.farend_rms(port) / 32768.0);
+    rms = afe_level(port) * plant.farend_rms(port) / 32768.0;
+    power = rms * rms;
     return clamp_shift(round_log2($pow(2.0, 9.0) * 16.0 * power * real'(gain) * real'(nff) / 256.0));
   endfunction
 
@@ -486,7 +488,7 @@
 
   // Step 1 ends once the count of the CONV word has reached CONV_BLOCKS, and in the full runs not before
   // equalizer_blocks blocks. The count rather than the sticky CONV flag is read, because the flag may have
-  // been set long before a least length ends.
+  // been set long before a minimum length ends.
   task equalizer_poll(input int port);
     bit [31:0] word;
     read_status_word(port, 'h20, word);

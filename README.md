@@ -85,6 +85,8 @@ make lint elab test coverage formal mutants
 | `make echo`, `make echo-rtl` | the C-level echo-training run of both models, and the RTL echo test for the full 60,000 symbols |
 | `make loop-run` | the closed-loop runs of the double-precision model behind the datapath document's loop figures |
 | `make bringup-full`, `make longrun-full`, `make loopstep-full` | the bring-up, long-run and step tests at the datapath document's lengths, outside CI |
+| `make bringup-seeds` | `make bringup-full` at seeds 1 to 4, two at a time, with one log per seed in `build/seeds`, outside CI |
+| `make top-bringuppam` | the bring-up of a PAM-8 and a PAM-32 port on the 300 m loop among 46 reference ports, outside CI |
 | `make synth` | synthesis and pre-layout timing of one unit or the whole engine |
 | `make pnr`, `make pnr-check` | layout of one unit or a list of units, and the check of every layout run's reports |
 | `make netlist-smoke`, `make netlist-engine` | the top-level smoke test with each unit of the synthesized netlist in the RTL top (`NETLIST_JOBS=2` runs two units at a time), and with the whole engine's netlist (which needs more than 12 GB to build) |
@@ -108,18 +110,20 @@ and verification documents describe them.
 | Parameter sweep, 64 corners and random values between them | every beat bit-exact | all corners in four admitted rounds plus a random round, every beat bit-exact | `make top-sweep` |
 | Timing loop, 8 phase steps early or late | settled within one step by block 64 | within one step from block 13 (late) and 15 (early) | `make top-loopphase` |
 | AGC from a 6 dB level error, AFE step compensated | residual echo within 1 dB of before the step | +0.07 dB (step down), +1.29 dB (steps up, misses) | `make top-loopagc` |
-| Bring-up from reset among 44 reference ports at PERIOD 1536, 4 ports (PAM-4 and PAM-16, 8 and 16 feedback taps), echo training | at least 60 dB over APB and by the testbench after 2,048 blocks (shortened from 7,500) | 64.71 to 68.49 dB over APB and 71.03 to 78.67 dB by the testbench after 2,048 to 2,055 blocks; every beat of the 48 ports bit-exact | `make top-bringup` |
-| Bring-up, decisions against the far-end symbols from data-mode block 256 | no error | none in 6,152 to 6,208 symbols per port | `make top-bringup` |
-| Bring-up, PHASE_POS in data mode, 256-block means | within one step of the end of step 1 | 0 on all 4 ports, no phase command in about 1,030 blocks | `make top-bringup` |
-| Bring-up, MSE of PAM-4 on the 1,200 m loop with 8 feedback taps | within 2 dB of 2^26 E[q²] (2.5 x 10^(-SNR/10) + F) = 100,691, the datapath document's level for steady data mode (the test allows 3 dB at its shortened length) | 177,834 (+2.47 dB, misses 2 dB); 1.49e6, 67,414 and 267,509 on the other ports, which the test does not check against the formula | `make top-bringup` |
-| Bring-up at full length (8,192 blocks of step 1 and 7,500 of echo training), the same 4 ports | echo training at least 60 dB, no decision error, MSE within 2 dB of the formula, residual echo in data mode 40 to 50 dB below the echo | 63.23 to 68.78 dB over APB and 69.51 to 83.50 dB by the testbench; no error in 6,152 to 6,208 symbols per port; MSE 109,948 on the PAM-4 1,200 m port (+0.38 dB) and +3.81 dB on the PAM-16 port with 8 feedback taps (misses); residual echo 49.36 and 50.91 dB on two ports (no phase command and one in data mode), 38.70 and 37.62 dB on the other two (one and two commands, misses); every beat bit-exact | `make bringup-full` |
-| Residual echo in data mode (design review L-8) | 40 to 50 dB below the echo | 50.9 to 60.6 dB in bring-up, 43.4 dB in the long run; at full length 37.62 to 50.91 dB in bring-up (misses on two ports) and 42.12 dB in the long run | `make top-bringup`, `make top-longrun`, `make bringup-full`, `make longrun-full` |
-| Echo training in the long-run and step tests, 5 ports PAM-4 on the 300 m and 1,200 m loops, 1,536 blocks | at least 60 dB over APB and by the testbench | 64.02 to 68.58 dB over APB, 70.96 to 76.22 dB by the testbench | `make top-longrun`, `make top-loopstep` |
-| Data mode after bring-up, 1 port PAM-4 on the 1,200 m loop, 2,048 blocks | no decision error, PHASE_POS means within one step | none in 14,336 symbols, means -1.00 to 0, 2 commands, MSE 179,772 (+2.5 dB over the formula's 100,691, misses 2 dB, within the test's 3 dB) | `make top-longrun` |
-| Data mode for 20,480 blocks after bring-up, 1 port PAM-4 on the 1,200 m loop | no decision error, PHASE_POS 256-block means within one step, at most one phase command per 500 blocks on average, 4,096-block MSE means within 1 dB (our figure) | no error in 161,792 symbols, means 0.00 to 1.00, 30 phase commands, MSE 83,996 (0.78 dB under the formula's 100,691), largest change of the 4,096-block MSE means 0.78 dB, residual echo 42.12 dB below the echo, echo training 64.47 dB over APB and 71.40 dB by the testbench, every beat bit-exact | `make longrun-full` |
-| Phase step of 4 late or early, PAM-4 | PHASE_POS means back within one step by block 1,024 | within one step from block 1,024 to 2,047 on both ports (-5.00 to -4.00 and 4.00 to 4.61) | `make top-loopstep` |
-| Phase step of 4 late or early after 20,480 data blocks, PAM-4, 2 ports | PHASE_POS means back within one step by block 1,024, MSE within 1 dB from block 2,816 | within one step from block 1,024 (means -4.00 to -3.00 and 4.00 to 5.00, around locks at -3 and 4); MSE -27.03 dB before and -27.46 dB after, -27.29 dB and -27.02 dB; every beat bit-exact | `make loopstep-full` |
-| Far-end level step of -3 dB and +3 dB after 20,480 data blocks, PAM-4 | MSE within 1 dB from block 1,536 | -28.77 dB before and -29.62 dB after (-3 dB step); -27.43 dB before and -25.85 dB after on the 300 m loop (+3 dB step, 1.58 dB, misses, 509 blocks clipped); every beat bit-exact | `make loopstep-full` |
+| Bring-up step 0, AFE gain with both ends on, 4 ports | AFE_GAIN reads the steps the AFE took, and no sample of the last 64 blocks reaches 22,528 (raw peak 11) | 0, -1, -1 and -2 steps after 64 to 106 blocks, largest samples 16,387 to 20,689 (seed 1); 0, -1, -1 and -2 steps after 64 to 82 blocks (seed 2) | `make top-bringup` |
+| Bring-up from reset among 44 reference ports at PERIOD 1536, 4 ports (PAM-4 and PAM-16, 8 and 16 feedback taps), echo training | at least 60 dB over APB and by the testbench at the end of step 2, which ends at 63 dB over APB | 63.35 to 63.97 dB over APB and 70.91 to 75.18 dB by the testbench after 1,089 to 1,168 blocks (seed 1), 63.54 to 63.84 dB and 70.85 to 74.91 dB (seed 2); every beat of the 48 ports bit-exact | `make top-bringup` |
+| Bring-up, decisions against the far-end symbols from data-mode block 256 | no error | none in 6,144 to 21,216 symbols per port (seed 1) and 6,152 to 23,992 (seed 2) | `make top-bringup` |
+| Bring-up, PHASE_POS in data mode, 256-block means | within one step of the end of step 1, at most one phase command per 500 blocks | means -1.00 to 0.00 on all 4 ports, 0 to 3 phase commands in 1,024 to 3,255 data blocks (seeds 1 and 2) | `make top-bringup` |
+| Bring-up, MSE of PAM-4 on the 1,200 m loop with 8 feedback taps | within 2 dB of 2^26 E[q²] (2.5 x 10^(-SNR/10) + F) = 100,691, the datapath document's level for steady data mode (the test allows 3 dB at its shortened length) | 110,264 (+0.40 dB, seed 1) and 153,018 (+1.82 dB, seed 2); 1.56e6, 679,740 and 90,270 on the other ports at seed 1, which the test does not check against the formula | `make top-bringup` |
+| Bring-up of PAM-8 and PAM-32 on the 300 m loop with 16 feedback taps among 46 reference ports | no decision error from data-mode block 256, every beat bit-exact | PAM-8 none in 38,704 symbols; PAM-32 136 errors in 6,144 symbols (misses); every beat bit-exact | `make top-bringuppam` |
+| Bring-up at full length (steps 1 and 2 at least 8,192 and 7,500 blocks and then until their conditions), the same ports with PAM-16 on the 1,200 m loop in place of the PAM-4 300 m port, seeds 1 to 4 | echo training at least 60 dB, no decision error, MSE within 2 dB of the formula (the test allows 3 dB), residual echo in data mode 40 to 50 dB below the echo | step 1 ended after 8,192 to 8,733 blocks, echo training 63.09 to 69.03 dB over APB and 68.65 to 83.26 dB by the testbench; seeds 1 and 3 pass; the PAM-16 1,200 m port ends 4.15 dB above the formula at seed 2 (misses) and makes 2 decision errors in 6,192 symbols at seed 4 (misses), and is +0.30 to +1.88 dB at the other seeds; the PAM-4 1,200 m port is -1.47 to +0.11 dB; no other decision error; every beat bit-exact | `make bringup-seeds` |
+| Residual echo in data mode (design review L-8) | 40 to 50 dB below the echo | 41.07 to 52.04 dB in bring-up (seed 1, 40.95 to 50.63 dB at seed 2), 43.13 dB in the long run; at full length 41.02 to 63.15 dB in bring-up (seeds 1 to 4), and 42.12 dB in the long run before step 0 and the advance conditions | `make top-bringup`, `make top-longrun`, `make bringup-seeds`, `make longrun-full` |
+| Echo training in the long-run and step tests, 5 ports PAM-4 on the 300 m and 1,200 m loops, until 63 dB over APB | at least 60 dB over APB and by the testbench | 63.08 to 63.96 dB over APB and 70.02 to 74.69 dB by the testbench after 1,118 to 1,166 blocks | `make top-longrun`, `make top-loopstep` |
+| Data mode after bring-up, 1 port PAM-4 on the 1,200 m loop, 2,048 blocks | no decision error, PHASE_POS means within one step | none in 14,336 symbols, means -1.00 to 0.00, 2 commands, MSE 59,604 (2.28 dB under the formula's 100,691) | `make top-longrun` |
+| Data mode for 20,480 blocks after bring-up, 1 port PAM-4 on the 1,200 m loop, run before step 0 and the advance conditions | no decision error, PHASE_POS 256-block means within one step, at most one phase command per 500 blocks on average, 4,096-block MSE means within 1 dB (our figure) | no error in 161,792 symbols, means 0.00 to 1.00, 30 phase commands, MSE 83,996 (0.78 dB under the formula's 100,691), largest change of the 4,096-block MSE means 0.78 dB, residual echo 42.12 dB below the echo, echo training 64.47 dB over APB and 71.40 dB by the testbench, every beat bit-exact | `make longrun-full` |
+| Phase step of 4 late or early, PAM-4 | PHASE_POS means back within one step by block 1,024 | within one step from block 1,024 to 2,047 on both ports (-4.00 and 4.00, around locks at -5 and 4) | `make top-loopstep` |
+| Phase step of 4 late or early after 20,480 data blocks, PAM-4, 2 ports | PHASE_POS means back within one step by block 1,024, MSE within 1 dB from block 2,816 | within one step from block 1,024 (means -5.00 to -4.00 and 4.00, around locks at -4 and 4); MSE -28.50 dB before and -28.37 dB after, -28.59 dB and -27.82 dB; every beat bit-exact | `make loopstep-full` |
+| Far-end level step of -3 dB and +3 dB after 20,480 data blocks, PAM-4 | MSE within 1 dB from block 1,536 | -29.78 dB before and -31.54 dB after on the 1,200 m loop (-3 dB step, 1.76 dB, misses); -29.59 dB before and -28.17 dB after on the 300 m loop (+3 dB step, 1.42 dB, misses), where step 0 had set the AFE two steps down and no block clipped (509 clipped without step 0); every beat bit-exact | `make loopstep-full` |
 
 The residual echo z is not visible at the engine's ports, so the RTL echo figure
 is computed from the model's z for each block. It stands because every output
@@ -249,13 +253,17 @@ their 12 tests (660 s) and the step, bring-up and long-run tests.
   1.05 dB from the double-precision model, against 1 dB. Two roundings of the
   update were tried (a dither was worse, round half to even is kept). With the
   noise 75 dB down the 256-tap gap is 0.73 to 1.69 dB.
-* With `SEED=2`, `make top-bringup` fails (seed 1, which `make test` runs,
-  passes). The PAM-16 port on the 300 m loop ends the shortened first step
-  (2,048 blocks instead of 8,192) with its equalizer not yet learned (MSE
-  -4.70 dB), and in data mode it makes 8 decision errors in 6,184 symbols, its
-  PHASE_POS moves to -2 and its residual echo is only 29.24 dB below the echo.
-  Every beat matched the model. `make bringup-full` has been run with seed 1
-  only, so this port has not been run with the full-length step 1.
+* `make top-bringuppam`, which is not part of `make test`, fails and is
+  listed in `dv/known_failures.txt`. The PAM-32 port on the 300 m loop makes
+  136 decision errors in 6,144 data-mode symbols (2.2%), while the PAM-8 port
+  makes none in 38,704. Every beat matched the model. The double-precision
+  model makes 1.4 to 1.6% errors in the same case (`loop_run
+  dv/tests/cases/loop_g04_short.txt --pam=3 --nfb=16 --noise-db=70
+  --thresh=11`, seeds 1 to 3), also with 8 feedback taps, 48 equalizer taps
+  or the timing loop open, so the errors come from the equalizer's residual
+  at the slicer (about 0.11 level²) and not from the noise. The datapath
+  document gives no setting at which PAM-32 decisions are right (design
+  review L-19), and no data-mode figure for PAM-8.
 * The timing loop locks where the first precursor at the slicer is zero, and
   the lock is unique only with the equalizer's cursor and precursor taps held
   (MODE.REF and HOLD). The data-mode figures of the datapath document come
@@ -284,25 +292,30 @@ their 12 tests (660 s) and the step, bring-up and long-run tests.
   settings, outside the test suite, reached two steps from the lock at an SNR
   of 25 or 30 dB. The test itself runs 256 blocks and passes. The bring-up's
   data-mode settings have 16 times less loop gain and stayed on two adjacent phases in every case.
-* The RTL bring-up tests run at shortened lengths in `make test` (listed in
-  the verification document). With 1,024 blocks of equalizer acquisition the
-  long run's and the bring-up's data-mode MSE end about 2.5 dB above the
-  formula, over the 2 dB of the datapath document for steady data mode and
-  within the tests' own 3 dB, and in the step test the port stepped down by 3 dB shows its
-  residual echo 39.63 dB below the echo before the step, which that test
-  prints but does not check.
-* At full length `make loopstep-full` fails on the +3 dB far-end step on the
-  300 m loop, whose MSE ends 1.58 dB above its level before the step (2.63 dB
-  before the hysteresis of the timing loop). That step clips 509 blocks at
-  full scale, because the plant scales echo plus far end to a 0.9 peak, above
-  the 0.7 that the datapath document's level-step figures assume. Turning the
-  AFE gain loop on in data mode does not help, because the compensation
-  clamps the samples at the gain at enable (design review L-23). The phase
-  steps and the -3 dB step pass, and `make longrun-full` passes. `make
-  bringup-full` fails as its row above gives (residual echo of two ports in
-  data mode and the MSE of the PAM-16 port). The three full-length runs took
-  67 to 109 minutes of CPU each, with seed 1 only and before two checkers
-  were made cheaper.
+* In `make test` the bring-up tests end each step on its condition alone and
+  run data mode for 768 to 2,048 blocks (verification document, Tests). Echo
+  training then ends near 63 dB over APB after about 1,100 blocks, and the
+  ports that reach data mode first spend longer in it, with up to three
+  phase commands. Each command moves the echo path, so the residual echo of
+  those ports ends 40.95 to 45.54 dB below the echo (`make top-bringup`,
+  seeds 1 and 2), close to the 40 dB that the test checks, against 50.63 to
+  52.04 dB on the ports without a command.
+* At full length `make loopstep-full` fails on both far-end level steps. Step
+  0 of the bring-up sets the AFE of the 300 m port two steps down, so the +3
+  dB step no longer clips (0 of 6,916 blocks, 509 without step 0), but the MSE
+  over the 4,096 blocks from block 1,536 after the step is still 1.42 dB above
+  the 4,096 blocks before it. After the -3 dB step on the 1,200 m loop, whose
+  AFE gain step 0 leaves alone, the MSE is 1.76 dB below its level before the
+  step (0.85 dB before step 0 was added). The MSE thus follows the far-end
+  level by about half its change in both directions, which clipping cannot
+  explain, and which would fit a misadjustment of the equalizer and feedback
+  filter that grows with the signal power under fixed step shifts. We have
+  not separated that cause. The phase steps pass. `make longrun-full` passed
+  before step 0 and the advance conditions were added and has not been run
+  since. At seeds 1 to 4 `make bringup-seeds` passes seeds 1 and 3 and fails seeds 2
+  and 4 on the PAM-16 port of the 1,200 m loop, as its row above gives. One
+  full-length run takes 14 to 18 minutes of CPU (855 s for `make
+  bringup-full` at seed 1, 1,062 s for `make loopstep-full`).
   The MSE tolerance of 3 dB around the datapath formula and the drift limit of
   1 dB between 4,096-block means are the testbench's own.
 * Layout (`make pnr`) covers only part of the engine, and `make pnr-check`
