@@ -1244,21 +1244,23 @@ GAIN         estimate of 2^30 (M-1) /       256                              g r
              (p(0) C)
 LOOP         AGC_ON, AGC_STEP Sa            AGC_ON, PLL_ON, KP = 4 + 2P,     same as step 2
                                             KI = 31, THRESH = 11
-MON          as the port needs              RES_AVG = 6                      as the port needs
-length       8,192 blocks                   60,000 symbols (7,500 blocks)    from then on
+MON          CONV_BLOCKS and CONV_EXP of    RES_AVG = 6                      as the port needs
+             the interface document
+length       until CONV, at least 8,192     until 63 dB over APB, at least   from then on
+             blocks                         60,000 symbols (7,500 blocks)
 ============ ============================== ================================ ================================
 
 Here P is the PAM code, G = round(log2(g / 256)) and Sa = round(log2(2^(P+18) / GAIN)).
 Sf = round(9 + log2(16 Pf g Nff / 256)), where Pf is the far-end power at the
-AFE in full scale squared, and Sb = 4 + 2P. Step 1 holds the gear at zero so that
-step 2 starts its own gear shift. Step 2 always runs its full 60,000 symbols,
-and software reads the echo reduction (10 log10 of EST_POWER over RES_POWER)
-at its end, where it must be at least 60 dB. Stopping at the first reading of
-60 dB leaves no margin, because RES_POWER averages only a few tens of blocks
-of a figure that is still falling. In step 2 the loops are held by the mode, so
-PLL_ON takes effect from step 3. The echo step of step 3 is raised by G because
-the slicer error is g times larger than in training, where g is 256. Without it
-the canceller diverged in every PAM-16 and PAM-32 run of the double model.
+AFE in full scale squared, and Sb = 4 + 2P. Step 0 ends with a stop and a new
+enable, so the gain that the AFE reached in it becomes the reference of the
+compensation, and p(0) and Pf are those at that gain. Step 1 holds the gear at
+zero so that step 2 starts its own gear shift. The interface document gives
+the condition that ends each step and its time-out (Bring-up). In step 2 the
+loops are held by the mode, so PLL_ON takes effect from step 3. The echo step
+of step 3 is raised by G because the slicer error is g times larger than in
+training, where g is 256. Without it the canceller diverged in every PAM-16
+and PAM-32 run of the double model.
 
 Data-mode figures
 ~~~~~~~~~~~~~~~~~
@@ -1329,30 +1331,6 @@ feedback taps, with and without step 0, where the runs with step 0 see the
 same symbols and noise from step 1 on. Only the 300 m loop clips, and only
 after the rise:
 
-========= ================ ============= ================ ============== ==========
-PAM       Clipped blocks   With step 0   MSE, without     With step 0    AFE steps
-          without step 0                 step 0
-========= ================ ============= ================ ============== ==========
-PAM-4     7,176 to 7,213   none          +1.7 to +1.8 dB  +0.6 to +0.9   -2
-PAM-8     1,836            none          +0.5             +0.3 to +0.4   -1
-PAM-16    556 to 564       none          +1.1 to +1.2     +1.0 to +1.1   -1
-PAM-32    231 to 245       none          +1.1 to +1.2     +1.1 to +1.2   -1
-========= ================ ============= ================ ============== ==========
-
-The MSE columns compare the last 10,240 blocks after the rise with the last
-10,240 blocks before it, and the AFE steps are those of step 0. At PAM-16 the
-dB left is the slow PAM-16 recovery, and PAM-32 makes decision errors with or
-without step 0. Step 0 also steps the 6 km loop down (two steps at PAM-4, one
-at PAM-8 to PAM-32) and leaves the other loops where they are, where every
-figure is the same as without it. It ends after 256 to 355 blocks.
-
-Over the 20,480 blocks of steady data mode after step 0 the largest receive
-sample was 0.73 of full scale (300 m loop at PAM-8, and 3.5 km loop at PAM-4
-where step 0 made no step), 2.8 dB below full scale, and after the rise 0.93.
-Without step 0 it was 0.90, and 1.0 after the rise. A window of blocks sees
-the rare peaks of echo and far end together less often the higher the PAM
-order, so step 0 cannot promise 3 dB. With 64 blocks in place of 256 the 6 km
-loop at PAM-8 made no step and later peaked at 0.85 of full scale.
 
 On the 3.5 km and 6 km loops at PAM-4 the 4,096-block MSE means of steady
 data mode vary by up to 3.1 dB, so whether one window after a drop of 3 dB

@@ -483,14 +483,17 @@ run that covers it. A fix marked open is named but not yet made.
        mark the block CLIP as before (1,244 clipped blocks against 1,240 with
        ``loop_run --afe-gain=0,15``).
      - medium
-     - Bring-up rule: step 0 steps the AFE down (RAW_HIGH = 11) with every
-       filter frozen until 256 blocks pass without a gain command, and the
-       port is enabled again, so the lower gain becomes the reference. No
-       block clips after the rise, and the MSE of the last 10,240 blocks ends
-       0.6 to 0.9 dB above its level before (1.5 to 1.7 dB without step 0).
-       The RTL bring-up tests do not run step 0 yet.
+     - Fixed for the clipping by step 0 of the bring-up (interface document,
+       Bring-up). With both ends on, the AFE steps down while a block's raw
+       peak reaches 0.6875 of full scale, until 256 blocks pass without a gain
+       command, and the port is then enabled again, so the lower gain becomes
+       the reference of the compensation. The hardware is unchanged. In the
+       double model no block clips after the rise, and the MSE of the last
+       10,240 blocks ends 0.6 to 0.9 dB above its level before (1.5 to 1.7 dB
+       without step 0).
      - ``make loop-run LOOP_LIST=level`` (double model); ``make
-       loopstep-full`` (fails, without step 0)
+       loopstep-full`` (no block clipped after the step; its MSE figures are
+       in the README); ``make top-loopstep``
    * - L-24
      - The step figures of ``make loop-run`` on the 6 km and 3.5 km loops
        depend on the seed. On the 6 km loop at PAM-4 the detector has a second

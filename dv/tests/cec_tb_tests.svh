@@ -1360,6 +1360,7 @@ class cec_tb_tests extends cec_tb_env;
       "farend": test_farend();
       "irq": test_irq();
       "bringup": test_bringup();
+      "bringuppam": test_bringuppam();
       "longrun": test_longrun();
       "loopstep": test_loopstep();
       "clipdata": test_clipdata();

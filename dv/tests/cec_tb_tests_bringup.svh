@@ -1,9 +1,10 @@
 // Bring-up, long data-mode and step tests on the plant's loops, included in the body of cec_tb_tests
 
   localparam int BRINGUP_MAX = 4;
-  localparam int STAGE_EQUALIZER = 0;
-  localparam int STAGE_TRAIN = 1;
-  localparam int STAGE_DATA = 2;
+  localparam int STAGE_LEVEL = 0;
+  localparam int STAGE_EQUALIZER = 1;
+  localparam int STAGE_TRAIN = 2;
+  localparam int STAGE_DATA = 3;
 
   // Figures of Datapath, "Bring-up" and "Data-mode figures"
   localparam int REFERENCE_TAP = 3;
@@ -21,6 +22,16 @@
   localparam real RESIDUAL_ECHO_MIN_DB = 40.0;
   localparam real EQUALIZER_RESIDUAL_G05 = 3.0e-4;
 
+  // Steps and time-outs of Interface, "Bring-up"
+  localparam int LEVEL_RAW_HIGH = 11;
+  localparam int LEVEL_QUIET_BLOCKS = 256;
+  localparam int LEVEL_TIMEOUT_BLOCKS = 1024;
+  localparam int CONV_RUN_BLOCKS = 256;
+  localparam int EQUALIZER_TIMEOUT_BLOCKS = 16384;
+  localparam real TRAIN_MARGIN_DB = 3.0;
+  localparam int TRAIN_READS = 16;
+  localparam int TRAIN_TIMEOUT_BLOCKS = 15000;
+
   // Our own figures, where the specification gives none
   localparam real MSE_MARGIN_DB = 3.0;
   localparam real MSE_DRIFT_DB = 1.0;
@@ -32,24 +43,35 @@
   int bring_delay[BRINGUP_MAX];
   int bring_phase_end[BRINGUP_MAX];
   cec_cfg_t bring_cfg[BRINGUP_MAX];
-  int bring_stage_block[BRINGUP_MAX][3];
+  int bring_stage_block[BRINGUP_MAX][4];
   int bring_live_gain[BRINGUP_MAX];
+  int bring_phase_start[BRINGUP_MAX];
+  int bring_afe_steps[BRINGUP_MAX];
+  bit bring_failed[BRINGUP_MAX];
+
+  // Where each port is in the bring-up, as software tracks it
+  int bring_step[BRINGUP_MAX];
+  longint bring_step_cycle[BRINGUP_MAX];
+  int bring_gain_count[BRINGUP_MAX];
+  longint bring_quiet_cycle[BRINGUP_MAX];
+  int bring_reads[BRINGUP_MAX];
 
   localparam int LOOP_MEDIUM = 2;
   localparam int LOOP_SIX_KM = 4;
 
-  // Block counts, shorter than the specification's by default to keep the tests of make test short
-  int equalizer_blocks = 2048;
-  int train_blocks = 2048;
+  // Minimum lengths of steps 1 and 2, which only the full runs set, and data-mode block counts, shorter
+  // than the specification's by default to keep the tests of make test short
+  int equalizer_blocks = 0;
+  int train_blocks = 0;
   int data_blocks = 1024;
   int converge_blocks = 256;
   int step_window = 512;
   bit full_length = 0;
 
-  function void bring_counts(int short_equalizer = 2048, int short_train = 2048);
+  function void bring_counts();
     full_length = $test$plusargs("full");
-    equalizer_blocks = full_length ? 8192 : short_equalizer;
-    train_blocks = full_length ? TRAIN_SYMBOLS / 8 : short_train;
+    equalizer_blocks = full_length ? 8192 : 0;
+    train_blocks = full_length ? TRAIN_SYMBOLS / 8 : 0;
     if (full_length) step_window = 4096;
     void'($value$plusargs("equalizer_blocks=%d", equalizer_blocks));
     void'($value$plusargs("train_blocks=%d", train_blocks));
@@ -79,14 +101,44 @@
     return clamp_shift(round_log2($pow(2.0, real'(pam + 18)) / real'(gain)));
   endfunction
 
+  // The far-end power at the AFE includes the gain steps of step 0
   function int equalizer_shift(int port, int gain, int nff);
+    real rms;
     real power;
-    power = (plant.farend_rms(port) / 32768.0) * (plant.farend_rms(port) / 32768.0);
+    rms = afe_level(port) * plant.farend_rms(port) / 32768.0;
+    power = rms * rms;
     return clamp_shift(round_log2($pow(2.0, 9.0) * 16.0 * power * real'(gain) * real'(nff) / 256.0));
+  endfunction
+
+  function real afe_level(int port);
+    return $pow(2.0, real'(plant.afe_gain[port]) / 4.0);
   endfunction
 
   function int feedback_shift(int pam);
     return 4 + 2 * pam;
+  endfunction
+
+  // Largest F of Datapath, "Data-mode figures" on each test loop (300 m, 2 km, 1,200 m, 3.5 km, 6 km)
+  function real loop_residual(int loop_id);
+    case (loop_id)
+      0: return 3.7e-4;
+      1: return 3.6e-3;
+      2: return 2.9e-4;
+      3: return 9.4e-4;
+      default: return 9.9e-4;
+    endcase
+  endfunction
+
+  function real mse_formula(int port, int pam);
+    int levels;
+    levels = 4 << pam;
+    return 67108864.0 * real'(levels * levels - 1) / 3.0 * (2.5 * $pow(10.0, -farend_snr_db(port) / 10.0) +
+                                                          loop_residual(bring_loop[port]));
+  endfunction
+
+  // CONV threshold 1.5 to 4.5 dB above the formula
+  function int conv_exponent(int port, int pam);
+    return round_log2(mse_formula(port, pam)) + 1;
   endfunction
 
   function cec_cfg_t equalizer_cfg(int port, int period, int pam, int nfb, int base, int gain);
@@ -104,6 +156,16 @@
     cfg.leak = 0;
     cfg.gain = gain;
     cfg.loop = loop_word(0, 31, agc_shift(pam, gain), 0, 0, 15, 0, 1, 0);
+    cfg.mon = mon_word(4, 4, 0, CONV_RUN_BLOCKS, conv_exponent(port, pam));
+    return cfg;
+  endfunction
+
+  // Step 0: data mode with every filter frozen and only the AFE gain loop on, which never steps up
+  function cec_cfg_t level_cfg(cec_cfg_t from);
+    cec_cfg_t cfg;
+    cfg = from;
+    cfg.freeze = (1 << `CEC_FREEZE_EC) | (1 << `CEC_FREEZE_FF) | (1 << `CEC_FREEZE_FB);
+    cfg.loop = loop_word(0, 31, 0, 0, 0, LEVEL_RAW_HIGH, 0, 0, 1);
     cfg.mon = mon_word(4, 4, 0, 0, 0);
     return cfg;
   endfunction
@@ -198,6 +260,10 @@
     int est[8];
     real echo;
     real residual;
+    if (block == 0) begin
+      seen_echo[port].delete();
+      seen_residual[port].delete();
+    end
     check(seen_echo[port].size() == block, "testbench", $sformatf("port %0d block %0d measured out of order",
           port, block));
     echo = 0.0;
@@ -311,8 +377,7 @@
     int reason;
     int block;
     commit(index, cfg, reason);
-    check(reason == REASON_NONE, "bringup", $sformatf("port %0d step %0d refused with %0d", index, stage + 1,
-          reason));
+    check(reason == REASON_NONE, "bringup", $sformatf("port %0d step %0d refused with %0d", index, stage, reason));
     block = sb_events_block(index);
     plant.port_switch(index, sb_epoch_start(index) + 8 * block, silent, farend);
     bring_stage_block[index][stage] = block;
@@ -324,10 +389,32 @@
   task run_stage(input int count, input int blocks);
     int base[BRINGUP_MAX];
     for (int p = 0; p < count; p++) base[p] = sb_blocks[p];
-    for (int p = 0; p < count; p++) run_blocks(p, blocks - (sb_blocks[p] - base[p]), watchdog_limit);
+    for (int p = 0; p < count; p++)
+      if (!bring_failed[p]) run_blocks(p, blocks - (sb_blocks[p] - base[p]), watchdog_limit);
   endtask
 
-  // Step 1: data mode, own transmitter silent, far end on, the equalizer learning with the loops off
+  // Step 0: data mode with both ends on, every filter frozen and the AFE gain loop stepping down
+  task bring_level(input int index, input int loop_id, input int period, input int pam, input int nfb,
+                   input int base, input int at_phase);
+    cec_cfg_t cfg;
+    bring_loop[index] = loop_id;
+    bring_delay[index] = farend_cursor(loop_id) + REFERENCE_TAP;
+    bring_phase_start[index] = at_phase;
+    bring_failed[index] = 0;
+    plant.port_setup(index, loop_id, 1, bring_noise(loop_id, pam), 1.0);
+    plant.port_phase(index, at_phase);
+    plant.pam[index] = pam;
+    plant.tx_silent[index] = 0;
+    cfg = equalizer_cfg(index, period, pam, nfb, base, ideal_gain(loop_id, at_phase, pam, 1.0));
+    bring_cfg[index] = cfg;
+    load_reference_cursor(cfg);
+    ff_locate(index, cfg);
+    enable_port(index, level_cfg(cfg));
+    bring_stage_block[index][STAGE_LEVEL] = 0;
+  endtask
+
+  // Step 1 straight from the enable, without the level step, for the twin ports of clipdata. Their 1,200 m
+  // loop peaks below RAW_HIGH, so the level step would leave the AFE gain where it is.
   task bring_enable(input int index, input int loop_id, input int period, input int pam, input int nfb,
                     input int base, input int at_phase, input bit start_afe = 1);
     cec_cfg_t cfg;
@@ -350,10 +437,122 @@
              cfg.fb_start, agc_shift(pam, gain));
   endtask
 
-  // Step 2 runs train_blocks blocks on every port, counted from the port's first training block
-  task train_fixed(input int count);
-    for (int p = 0; p < count; p++)
-      run_blocks(p, bring_stage_block[p][STAGE_TRAIN] + train_blocks - loops.trace[p].size(), watchdog_limit);
+  function longint step_blocks(int port);
+    return (vif.cycle - bring_step_cycle[port]) * 2 / longint'(bring_cfg[port].period);
+  endfunction
+
+  function void step_start(int port, int step);
+    bring_step[port] = step;
+    bring_step_cycle[port] = vif.cycle;
+    bring_reads[port] = 0;
+  endfunction
+
+  // A step past its time-out marks the port failed and switches it off
+  task step_timeout(input int port, input int limit, input string what);
+    if (step_blocks(port) < limit) return;
+    check(0, "bringup", $sformatf("port %0d step %0d ended by its time-out of %0d blocks: %s", port,
+          bring_step[port], limit, what));
+    bring_failed[port] = 1;
+    disable_port(port);
+    settle(port);
+  endtask
+
+  // Step 0 ends once AFE_GAIN's count of gain steps has stood still for LEVEL_QUIET_BLOCKS block periods
+  task level_poll(input int port);
+    bit [31:0] word;
+    read_status_word(port, 'h04, word);
+    if (int'(word[31:16]) != bring_gain_count[port]) begin
+      bring_gain_count[port] = int'(word[31:16]);
+      bring_quiet_cycle[port] = vif.cycle;
+    end else if ((vif.cycle - bring_quiet_cycle[port]) * 2 >= longint'(LEVEL_QUIET_BLOCKS) * bring_cfg[port].period)
+    begin
+      bring_afe_steps[port] = int'($signed(word[3:0]));
+      level_done(port);
+    end else step_timeout(port, LEVEL_TIMEOUT_BLOCKS, $sformatf("%0d gain steps and still stepping",
+                          bring_gain_count[port]));
+  endtask
+
+  // Stop, then step 1: data mode, own transmitter silent, far end on, the equalizer learning with the loops
+  // off. The enable makes the AFE's new gain the compensation's reference.
+  task level_done(input int index);
+    cec_cfg_t cfg;
+    int gain;
+    int peak;
+    int since;
+    longint blocks;
+    blocks = step_blocks(index);
+    since = 0;
+    foreach (loops.trace[index][b]) if (loops.trace[index][b].code[3:2] != 0) since = b + 1;
+    peak = 0;
+    for (int n = max2(sb_epoch_start(index), plant.rx_log[index].size() - 8 * LEVEL_QUIET_BLOCKS);
+         n < plant.rx_log[index].size(); n++)
+      peak = max2(peak, (plant.rx_log[index][n] < 0) ? -plant.rx_log[index][n] : plant.rx_log[index][n]);
+    disable_port(index);
+    settle(index);
+    check(bring_afe_steps[index] == plant.afe_gain[index], "bringup", $sformatf(
+          "port %0d step 0: AFE_GAIN reads %0d steps, the AFE took %0d", index, bring_afe_steps[index],
+          plant.afe_gain[index]));
+    check(bring_afe_steps[index] > -8, "bringup", $sformatf(
+          "port %0d step 0 ended at the AFE gain limit, so it may still clip", index));
+    $display("[%0d] bringup: port %0d level set after %0d blocks, AFE gain %0d steps, last gain step before block %0d of %0d, peak %0d in the last %0d blocks",
+             vif.cycle, index, blocks, bring_afe_steps[index], since, loops.trace[index].size(), peak,
+             LEVEL_QUIET_BLOCKS);
+
+    plant.tx_silent[index] = 1;
+    gain = int'(real'(ideal_gain(bring_loop[index], bring_phase_start[index], bring_cfg[index].pam, 1.0)) /
+                afe_level(index));
+    cfg = equalizer_cfg(index, bring_cfg[index].period, bring_cfg[index].pam, bring_cfg[index].nfb,
+                        bring_cfg[index].base, gain);
+    bring_cfg[index] = cfg;
+    enable_port(index, cfg);
+    bring_stage_block[index][STAGE_EQUALIZER] = 0;
+    step_start(index, STAGE_EQUALIZER);
+    $display("[%0d] bringup: port %0d loop %0d PAM-%0d Nfb %0d at phase %0d, far-end SNR %.1f dB, GAIN %0d, ff step %0d, fb step %0d, AGC step %0d, CONV below 2^%0d (formula %.0f)",
+             vif.cycle, index, bring_loop[index], 4 << cfg.pam, cfg.nfb, bring_phase_start[index],
+             farend_snr_db(index), gain, cfg.ff_start, cfg.fb_start, agc_shift(cfg.pam, gain),
+             conv_exponent(index, cfg.pam), mse_formula(index, cfg.pam));
+  endtask
+
+  // Step 1 ends once the count of the CONV word has reached CONV_BLOCKS, and in the full runs not before
+  // equalizer_blocks blocks. The count rather than the sticky CONV flag is read, because the flag may have
+  // been set long before a minimum length ends.
+  task equalizer_poll(input int port);
+    bit [31:0] word;
+    read_status_word(port, 'h20, word);
+    if (int'(word[27:16]) >= CONV_RUN_BLOCKS && step_blocks(port) >= equalizer_blocks) begin
+      bring_phase_end[port] = loops.phase_position(port, loops.trace[port].size() - 1);
+      $display("[%0d] bringup: port %0d equalizer learned after %0d blocks, MSE %.2f dB over the last %0d blocks, PHASE_POS %0d",
+               vif.cycle, port, step_blocks(port), mse_db(port, loops.trace[port].size() - MSE_WINDOW,
+               loops.trace[port].size() - 1), MSE_WINDOW, bring_phase_end[port]);
+
+      // Echo training with the far end silent
+      bring_stage(port, STAGE_TRAIN, train_cfg(bring_cfg[port]), 0, 0);
+      step_start(port, STAGE_TRAIN);
+    end else step_timeout(port, EQUALIZER_TIMEOUT_BLOCKS, $sformatf("CONV count %0d", word[27:16]));
+  endtask
+
+  // Step 2 ends once TRAIN_READS reads in a row, one a block period, show the echo reduction with its
+  // margin, and in the full runs not before train_blocks blocks
+  task train_poll(input int port);
+    real reduction;
+    bit [31:0] residual;
+    bit [31:0] estimate;
+    bit [31:0] word;
+    apb_echo_db(port, reduction, residual, estimate);
+    if (reduction >= ECHO_TARGET_DB + TRAIN_MARGIN_DB) bring_reads[port]++;
+    else bring_reads[port] = 0;
+    if (bring_reads[port] >= TRAIN_READS && step_blocks(port) >= train_blocks) begin
+      train_check(port);
+
+      // Data mode with every filter adapting and both loops on, from the gain that the AGC reached
+      read_status_word(port, 'h00, word);
+      bring_live_gain[port] = int'(word[17:0]);
+      bring_stage(port, STAGE_DATA, data_cfg(bring_cfg[port], bring_cfg[port].ff_start, bring_live_gain[port]), 0,
+                  1);
+      step_start(port, STAGE_DATA);
+      $display("[%0d] bringup: port %0d data mode from block %0d with g %0d", vif.cycle, port,
+               bring_stage_block[port][STAGE_DATA], bring_live_gain[port]);
+    end else step_timeout(port, TRAIN_TIMEOUT_BLOCKS, $sformatf("echo reduction %.2f dB over APB", reduction));
   endtask
 
   // Training checks, read before the commit to data mode restarts the monitors
@@ -374,40 +573,42 @@
           apb_db));
   endtask
 
-  // Runs the three steps on ports 0 to count - 1
+  // Runs ports 0 to count - 1 through steps 0 to 3. Every port moves on by itself, on what it shows over
+  // APB, polled once a block period.
   task bring_up(input int count, input int period, input int loop_id[BRINGUP_MAX], input int pam[BRINGUP_MAX],
                 input int nfb[BRINGUP_MAX], input int at_phase[BRINGUP_MAX], input int base);
     int region;
+    int left;
     bit [31:0] word;
     region = base;
     for (int p = 0; p < count; p++) begin
-      bring_enable(p, loop_id[p], period, pam[p], nfb[p], region, at_phase[p]);
+      bring_level(p, loop_id[p], period, pam[p], nfb[p], region, at_phase[p]);
       region += cfg_reserve(bring_cfg[p]);
+      read_status_word(p, 'h04, word);
+      bring_gain_count[p] = int'(word[31:16]);
+      bring_quiet_cycle[p] = vif.cycle;
+      step_start(p, STAGE_LEVEL);
     end
-    run_stage(count, equalizer_blocks);
-
-    // Echo training with the far end silent
-    for (int p = 0; p < count; p++) begin
-      bring_phase_end[p] = loops.phase_position(p, loops.trace[p].size() - 1);
-      $display("bringup: port %0d equalizer learned, MSE %.2f dB over the last %0d blocks, PHASE_POS %0d", p,
-               mse_db(p, loops.trace[p].size() - MSE_WINDOW, loops.trace[p].size() - 1), MSE_WINDOW,
-               bring_phase_end[p]);
-      bring_stage(p, STAGE_TRAIN, train_cfg(bring_cfg[p]), 0, 0);
-    end
-    train_fixed(count);
-    for (int p = 0; p < count; p++) train_check(p);
-
-    // Data mode with every filter adapting and both loops on, from the gain that the AGC reached
-    for (int p = 0; p < count; p++) begin
-      int equalizer_step;
-      read_status_word(p, 'h00, word);
-      bring_live_gain[p] = int'(word[17:0]);
-      equalizer_step = bring_cfg[p].ff_start;
-      bring_stage(p, STAGE_DATA, data_cfg(bring_cfg[p], equalizer_step, bring_live_gain[p]), 0, 1);
-      $display("bringup: port %0d data mode from block %0d with g %0d", p, bring_stage_block[p][STAGE_DATA],
-               bring_live_gain[p]);
-    end
+    do begin
+      run_cycles(period / 2);
+      left = 0;
+      for (int p = 0; p < count; p++) begin
+        if (bring_failed[p] || bring_step[p] == STAGE_DATA) continue;
+        case (bring_step[p])
+          STAGE_LEVEL: level_poll(p);
+          STAGE_EQUALIZER: equalizer_poll(p);
+          default: train_poll(p);
+        endcase
+        if (!bring_failed[p] && bring_step[p] != STAGE_DATA) left++;
+      end
+    end while (left > 0);
   endtask
+
+  // Cycles that the bring-up can take at the longest, every step up to its time-out, and tail_blocks after
+  function longint bring_watchdog(int period, int tail_blocks);
+    return longint'(LEVEL_TIMEOUT_BLOCKS + EQUALIZER_TIMEOUT_BLOCKS + TRAIN_TIMEOUT_BLOCKS + tail_blocks) * period /
+        2 * 11 / 10 + 2_000_000;
+  endfunction
 
   // PHASE_POS in 256-block means over a block range, as the figures count it
   function void phase_means(int port, int first, int last, output real low, output real high);
@@ -488,38 +689,64 @@
     end
   endtask
 
-  // bringup: four ports brought up from reset among 44 reference ports. The full-length run takes PAM-16
-  // on the 1,200 m loop for the last port, whose equalizer needs the specification's 8,192 blocks in step 1.
+  // Ports brought up from reset among reference ports on the rest of the engine, all at PERIOD 1536
+  task bring_up_among_reference(input string name, input int count, input int loop_id[BRINGUP_MAX],
+                                input int pam[BRINGUP_MAX], input int nfb[BRINGUP_MAX],
+                                input int at_phase[BRINGUP_MAX], input bit formula[BRINGUP_MAX]);
+    int position;
+    watchdog_limit = bring_watchdog(1536, data_blocks);
+    wait_ready();
+    mon_check = 1;
+    sink_ready_percent = 90;
+    start_reference(count, 0);
+    bring_up(count, 1536, loop_id, pam, nfb, at_phase, (NUM_PORTS - count) * 112);
+    run_stage(count, data_blocks);
+    for (int p = 0; p < count; p++) begin
+      if (bring_failed[p]) continue;
+      apb_phase(p, position);
+      $display("%s: port %0d PHASE_POS %0d read over APB", name, p, position);
+      check(position >= bring_phase_end[p] - 1 && position <= bring_phase_end[p] + 1, "phase", $sformatf(
+            "port %0d: PHASE_POS %0d over APB, %0d at the end of step 1", p, position, bring_phase_end[p]));
+    end
+    finish_traffic();
+    for (int p = 0; p < count; p++) begin
+      if (!bring_failed[p]) data_check(p, name, formula[p]);
+      loop_status_compare(p);
+    end
+    check(sb_total_drops == 0, name, $sformatf("%0d overruns", sb_total_drops));
+  endtask
+
+  // bringup: four ports among 44 reference ports. The full-length run takes PAM-16 on the 1,200 m loop for
+  // the last port, whose equalizer is the slowest to learn.
   task test_bringup();
     int loop_id[BRINGUP_MAX];
     int pam[BRINGUP_MAX];
     int nfb[BRINGUP_MAX];
     int at_phase[BRINGUP_MAX];
-    int position;
+    bit formula[BRINGUP_MAX];
     bring_counts();
-    watchdog_limit = longint'(equalizer_blocks + train_blocks + data_blocks) * 800 + 2_000_000;
-    wait_ready();
-    mon_check = 1;
-    sink_ready_percent = 90;
     loop_id = '{LOOP_MEDIUM, LOOP_SHORT, LOOP_SIX_KM, full_length ? LOOP_MEDIUM : LOOP_SHORT};
     pam = '{0, 2, 0, full_length ? 2 : 0};
     nfb = '{8, 16, 16, 8};
     at_phase = '{0, 3, -2, 5};
-    start_reference(BRINGUP_MAX, 0);
-    bring_up(BRINGUP_MAX, 1536, loop_id, pam, nfb, at_phase, 44 * 112);
-    run_stage(BRINGUP_MAX, data_blocks);
-    for (int p = 0; p < BRINGUP_MAX; p++) begin
-      apb_phase(p, position);
-      $display("bringup: port %0d PHASE_POS %0d read over APB", p, position);
-      check(position >= bring_phase_end[p] - 1 && position <= bring_phase_end[p] + 1, "phase", $sformatf(
-            "port %0d: PHASE_POS %0d over APB, %0d at the end of step 1", p, position, bring_phase_end[p]));
-    end
-    finish_traffic();
-    for (int p = 0; p < BRINGUP_MAX; p++) begin
-      data_check(p, "bringup", loop_id[p] == LOOP_MEDIUM && nfb[p] == 8);
-      loop_status_compare(p);
-    end
-    check(sb_total_drops == 0, "bringup", $sformatf("%0d overruns", sb_total_drops));
+    for (int p = 0; p < BRINGUP_MAX; p++) formula[p] = loop_id[p] == LOOP_MEDIUM && nfb[p] == 8;
+    bring_up_among_reference("bringup", BRINGUP_MAX, loop_id, pam, nfb, at_phase, formula);
+  endtask
+
+  // bringuppam: PAM-8 and PAM-32 on the 300 m loop among 46 reference ports
+  task test_bringuppam();
+    int loop_id[BRINGUP_MAX];
+    int pam[BRINGUP_MAX];
+    int nfb[BRINGUP_MAX];
+    int at_phase[BRINGUP_MAX];
+    bit formula[BRINGUP_MAX];
+    bring_counts();
+    loop_id = '{LOOP_SHORT, LOOP_SHORT, 0, 0};
+    pam = '{1, 3, 0, 0};
+    nfb = '{16, 16, 0, 0};
+    at_phase = '{2, -1, 0, 0};
+    formula = '{0, 0, 0, 0};
+    bring_up_among_reference("bringuppam", 2, loop_id, pam, nfb, at_phase, formula);
   endtask
 
   // longrun: one port through bring-up and then data_blocks blocks of data mode
@@ -533,9 +760,9 @@
     real reference_db;
     real worst_db;
     int windows;
-    bring_counts(1024, 1536);
+    bring_counts();
     if (!$test$plusargs("data_blocks=")) data_blocks = full_length ? 20480 : 2048;
-    watchdog_limit = longint'(equalizer_blocks + train_blocks + data_blocks) * 600 + 2_000_000;
+    watchdog_limit = bring_watchdog(1024, data_blocks);
     wait_ready();
     mon_check = 1;
     sink_ready_percent = 90;
@@ -584,12 +811,12 @@
     real level_db[BRINGUP_MAX];
     int step_block[BRINGUP_MAX];
     int stretch;
-    bring_counts(1024, 1536);
+    bring_counts();
 
     // The short run checks the phase over four means after block 1,024 and prints the MSE of the last window
     stretch = full_length ? STEP_PHASE_MSE_BLOCKS + step_window : STEP_PHASE_BLOCKS + 2 * step_window;
     if (!$test$plusargs("data_blocks=")) data_blocks = full_length ? 20480 : converge_blocks + step_window;
-    watchdog_limit = longint'(equalizer_blocks + train_blocks + data_blocks + stretch) * 600 + 2_000_000;
+    watchdog_limit = bring_watchdog(1024, data_blocks + stretch);
     wait_ready();
     mon_check = 1;
     sink_ready_percent = 90;
@@ -613,6 +840,7 @@
       int at;
       int want;
       int after;
+      int clipped;
       real before_db;
       real after_db;
       real low;
@@ -632,8 +860,11 @@
       $display("loopstep: port %0d %s at block %0d: MSE %.2f dB in the %0d blocks before, %.2f dB in the %0d from block %0d after, PHASE_POS means %.2f to %.2f from block %0d after (lock at %0d)",
                p, what, at, before_db, step_window, after_db, step_window, after, low, high, STEP_PHASE_BLOCKS,
                want);
-      $display("loopstep: port %0d %s: residual echo %.2f dB below the echo before, %.2f dB after", p, what,
-               bring_echo_db(p, at - step_window, at - 1), bring_echo_db(p, at + after, at + after + step_window - 1));
+      clipped = 0;
+      for (int b = at; b < loops.trace[p].size(); b++) if (loops.trace[p][b].clipped) clipped++;
+      $display("loopstep: port %0d %s: residual echo %.2f dB below the echo before, %.2f dB after, %0d of %0d blocks clipped from the step on",
+               p, what, bring_echo_db(p, at - step_window, at - 1), bring_echo_db(p, at + after, at + after +
+               step_window - 1), clipped, loops.trace[p].size() - at);
       // The short run steps after 768 data-mode blocks, before the MSE has settled, so only the full run
       // compares the MSE around the step
       if (full_length)
