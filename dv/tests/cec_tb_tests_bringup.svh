@@ -68,10 +68,12 @@
   int step_window = 512;
   bit full_length = 0;
 
-  function void bring_counts();
+  // Steps 1 and 2 end on their conditions, and only the twin ports of clipdata, which must change step in the
+  // same block, run them for fixed lengths
+  function void bring_counts(int short_equalizer = 0, int short_train = 0);
     full_length = $test$plusargs("full");
-    equalizer_blocks = full_length ? 8192 : 0;
-    train_blocks = full_length ? TRAIN_SYMBOLS / 8 : 0;
+    equalizer_blocks = full_length ? 8192 : short_equalizer;
+    train_blocks = full_length ? TRAIN_SYMBOLS / 8 : short_train;
     if (full_length) step_window = 4096;
     void'($value$plusargs("equalizer_blocks=%d", equalizer_blocks));
     void'($value$plusargs("train_blocks=%d", train_blocks));
@@ -963,6 +965,11 @@
       bring_cfg[p] = cfg[p];
     end
     for (int p = 0; p < 2; p++) settle(p);
+  endtask
+
+  task train_fixed(input int count);
+    for (int p = 0; p < count; p++)
+      run_blocks(p, bring_stage_block[p][STAGE_TRAIN] + train_blocks - loops.trace[p].size(), watchdog_limit);
   endtask
 
   // The long run's bring-up on two ports with the same line, symbols and noise, started in the same frame
