@@ -489,6 +489,9 @@
     for (int n = max2(sb_epoch_start(index), plant.rx_log[index].size() - 8 * LEVEL_QUIET_BLOCKS);
          n < plant.rx_log[index].size(); n++)
       peak = max2(peak, (plant.rx_log[index][n] < 0) ? -plant.rx_log[index][n] : plant.rx_log[index][n]);
+
+    // Mode off just after a block start, so that no block starts while the commit is evaluated
+    wait_block_start(index);
     disable_port(index);
     settle(index);
     check(bring_afe_steps[index] == plant.afe_gain[index], "bringup", $sformatf(
