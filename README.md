@@ -197,7 +197,7 @@ every run and prints the commit it was made from. What has been laid out:
 | cec_fb_slicer | `cec_fb_capture` was started twice | current | not finished, the first run stopped in detailed routing, the second in antenna repair after detailed routing reached no violation |
 | cec_sched | whole, after its block counters moved into a table | current | not finished in two runs, both stopped in detailed routing (+0.14 ns setup and +0.20 ns hold after global routing) |
 | cec_out_mon | whole | current (commit da54bdd) | routed, no DRC violation, setup +1.504 ns slow, hold +0.197 ns fast and +0.474 ns slow (pass), 21,429 cells, 49 minutes |
-| cec_hist_store | whole with its 6 macros | current (commit 3ebf38a, the unit unchanged since) | not finished, still in detailed routing |
+| cec_hist_store | whole with its 6 macros | current (commit 3ebf38a, the unit unchanged since) | routed, no DRC violation, setup -4.281 ns slow (misses), hold +0.273 ns fast and +0.479 ns slow, 30,694 cells, 156 minutes. The worst path runs from the receive line macro's read data (6.57 ns access) through three gates, one of them a weak cell driving 0.35 pF with a 5.2 ns slew, and three multiplexers into the window register `win_rx` |
 | cec_mon | `cec_mon_phase` was started | current | not finished, stopped in synthesis |
 | cec_ctrl | `cec_ctrl_div` alone, at its default 24-bit numerator (25 in the unit) | current | routed, no DRC violation, setup +4.709 ns slow, hold +0.202 ns fast (pass) |
 | every other unit | nothing | | not run, see the physical design document |
@@ -357,28 +357,41 @@ their 12 tests (660 s) and the step, bring-up and long-run tests.
   tests that see a clipped block (clip, irq, loopclamp, looptrain, loopstep)
   have not been run against the held mark.
 * Layout (`make pnr`) covers only part of the engine, and `make pnr-check`
-  fails. On the current RTL the feedback state unit passes with the 0.5 ns
-  hold margin of the macro units. Its first run at 0.2 ns had missed hold at
-  the slow corner by 0.124 ns, because the extracted clock tree is faster
-  than the global-route estimate on which hold is repaired. The AFE interface's run was
-  stopped in detailed routing, after global routing left 0.07 ns of setup
-  slack on `bb_rd_data`, which leaves the unit straight from the block
-  buffer macro. The row sequencer passes. The coefficient store's run on the
-  current RTL was stopped in detailed routing, after global routing left
-  0.323 ns of setup slack and no overflow. The history store and loops unit
-  have no layout of the current RTL, and the history store, loops
-  unit and AFE interface still drive macro pins from input ports. Of the
-  units above 40,000 cells only `cec_ff_sum` has been laid out. Both runs
-  of `cec_fb_capture` were stopped unfinished, the second after 134 minutes
-  in antenna repair, once detailed routing had reached no violation. Its hold
+  fails. On the current RTL the feedback state unit, the row sequencer and
+  the output unit pass, the output unit with 0.197 ns of hold slack at the
+  fast corner, which is positive but below the 0.2 ns that hold repair aims
+  at. The coefficient store's second run on the RTL before its registered
+  pool request routed with no DRC violation but missed setup by 0.480 ns,
+  from the input `pool_req_addr` through about 4 ns of hold delay cells and
+  the bank select into a bank enable. The store now registers the pool
+  request. Its first run on that RTL stopped in global routing on the
+  router's own error GRT-0183 (heap underflow during 3D maze routing, a
+  known fault of this OpenROAD version), and its second, at a placement
+  density of 0.58 in place of 0.60, stopped there with an overflow of 8.
+  A third, with `-allow_congestion` so that detailed routing clears that
+  overflow, is given in the layout table above.
+  The history store's first run routed with no DRC violation but missed
+  setup by 4.281 ns from the receive line macro's read data into the window
+  register, a path that selects among the macro's words before any register
+  and that the resizer left with a weak driver on a long net. The plan has
+  RAM outputs registered before they fan out, and this read is not. It has
+  not been fixed or run again.
+  The AFE interface's run (before its CLIP hold) was stopped in detailed
+  routing, after global routing left 0.07 ns of setup slack on
+  `bb_rd_data`, which leaves the unit straight from the block buffer macro.
+  The loops unit now reads its state RAM from registers only, but has no
+  layout. The AFE interface still drives macro pins from input ports. Of the
+  units above 40,000 cells only `cec_ff_sum` has been laid out. Both runs of
+  `cec_fb_capture` were stopped unfinished, the second after 134 minutes in
+  antenna repair, once detailed routing had reached no violation. Its hold
   repair added 1,212 buffers, many of them on input ports whose minimum delay
-  does not include the clock tree. The scheduler now fits whole (33,602 cells
-  in its layout run), but both of its runs were stopped in detailed routing,
-  the second after global routing had left +0.14 ns of setup slack on the
-  input `per_rd_data`. The output unit has not been laid out, and the run of
-  `cec_mon_phase` was stopped in synthesis.
-  The other submodules named in the physical design document were not run. No KLayout DRC or LVS
-  and no IR-drop analysis were run.
+  does not include the clock tree, as in the coefficient store. The
+  scheduler fits whole (33,602 cells in its layout run), but both of its runs
+  were stopped in detailed routing, the second after global routing had left
+  +0.14 ns of setup slack on the input `per_rd_data`. The run of
+  `cec_mon_phase` was stopped in synthesis. The other submodules named in the
+  physical design document were not run. No KLayout DRC or LVS and no IR-drop
+  analysis were run.
 * The gate-level runs on the netlist of the current RTL (commit 1b8faf9) are
   not complete. `make netlist-xcheck` passes on it and
   `make netlist-xcheck-fault` catches its deliberate test bug, but
