@@ -120,9 +120,14 @@ regs-test: regs-test-build
 # Unit testbenches: dv/unit/<name>/files.f, top module cec_<name>_tb
 UNIT_DEPS := $(wildcard rtl/*.v rtl/*.vh dv/sva/*.sv dv/unit/*/* dv/coverage/*.vlt)
 
+# The scheduler testbench keeps its loops rolled. It inlines its cycle task at a
+# dozen calls, and with every 48-port loop unrolled the C++ takes several times
+# longer to compile than the rolled build takes to compile and run.
+UNIT_VTB_sched := --unroll-count 4
+
 $(BUILD)/unit-%/built: $(UNIT_DEPS)
 	@mkdir -p $(@D)
-	$(VTB) -Mdir $(@D) --top-module cec_$*_tb -f dv/unit/$*/files.f
+	$(VTB) $(UNIT_VTB_$*) -Mdir $(@D) --top-module cec_$*_tb -f dv/unit/$*/files.f
 	@touch $@
 
 unit-%-build: $(BUILD)/unit-%/built

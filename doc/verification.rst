@@ -530,6 +530,12 @@ compiled once for all builds. A test whose build fails, that crashes or that
 runs past 30 minutes counts as failed. A test listed in ``dv/known_failures.txt`` (make target and
 reason) still runs, and its failure is reported without failing the run.
 
+The scheduler testbench is built with its loops rolled (``--unroll-count 4``),
+as in the mutant runs described below. Its coverage build took 111 s of CPU
+rolled against 377 s unrolled, and its run 54 s against 44 s, with the same
+output and byte-identical coverage data (``make unit-sched-build`` and ``make
+unit-sched`` on the current sources, one at a time on the shared machine).
+
 Continuous integration
 ~~~~~~~~~~~~~~~~~~~~~~
 
