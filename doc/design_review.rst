@@ -602,15 +602,17 @@ run that covers it. A fix marked open is named but not yet made.
        of 0.9 often (0.83 at the 10^-3 quantile) and PAM-32 seldom (0.73), so
        the higher orders stop too early.
      - medium
-     - Open. The rule waits for 1,024 blocks without a gain command. In the
-       same harness (100 runs a case) no case then stopped at n = 0 and the
-       3 dB rise clipped no block at PAM-4, 16 or 32. On the other four loops the 64-block rule
-       already clipped none. The claim becomes no clipping after a 3 dB
-       far-end rise on the test loops, because at n = -1 the PAM-4 peak is
-       0.75 of full scale and the PAM-16 and PAM-32 peaks 0.71 to 0.73.
-     - not covered; ``loop_run`` needs the level step ahead of step 1, then
-       ``make loopstep-full`` and the level steps of ``make loop-run`` at
-       PAM-4, 16 and 32
+     - The rule waits for 256 blocks without a gain command, and the claim
+       is no clipping after a 3 dB far-end rise on the test loops, not 3 dB
+       of headroom. In this review's harness 1,024 blocks (100 runs a case)
+       never stopped at n = 0 and clipped no block after the rise. In the
+       double model 256 blocks clipped no block after the rise on any loop
+       or PAM order at seed 1, with the largest data-mode sample at 0.73 of
+       full scale, and 64 blocks left the 6 km loop at PAM-8 at 0.85. 256
+       blocks have not been run over many seeds, so a rare early stop is not
+       excluded.
+     - ``make loop-run LOOP_LIST=level`` (64 and 256 blocks, seed 1); ``make
+       loopstep-full`` (the RTL bring-up with 256 blocks)
    * - L-30
      - The level step measures whatever reaches the AFE. With the far end
        not yet sending, the echo of the 300 m loop peaks at 0.29 of full
@@ -621,10 +623,11 @@ run that covers it. A fix marked open is named but not yet made.
        because no status word shows the receive level in data mode
        (RES_POWER and EST_POWER run only in echo training).
      - medium
-     - Open. The bring-up starts the level step only once the line's
-       start-up has the far end sending at its data-mode level. In RTL, a
-       status field with the largest raw peak since the last read would
-       show this case and those of L-29 and L-31.
+     - Open. The interface states that software starts the level step only
+       once the far end sends. No status word shows the receive level in
+       data mode, so the rule cannot be checked by software. A status field
+       with the largest raw peak since the last read would show this case
+       and those of L-29 and L-31.
      - not covered; a ``loop_run`` level step with the far end off
    * - L-31
      - A signal at 3.0 of full scale at n = 0. The AFE steps down every third
@@ -634,14 +637,13 @@ run that covers it. A fix marked open is named but not yet made.
        AFE whose own range ends before eight steps keeps clipping on the bus
        through the quiet blocks, and the rule moves on in the same way.
      - low
-     - Open. The level step has settled only when AFE_GAIN shows n above -8
-       and CLIP, cleared when the quiet blocks start, is still clear at
-       their end. At n = -8 software enables the level step again, which
-       restarts n at zero and allows eight more steps, and with CLIP set it
-       reports the port. CLIP and SAT from the level step are cleared
-       before step 1.
-     - not covered; a top-level case with a raw level well past full scale
-       through the level step
+     - In part. The interface makes a level step that ends at n = -8 a
+       failed port, and the testbench checks n above -8 at its end. The CLIP
+       flag is not part of the rule, because the blocks just before and
+       after each step clip and set it, and the rule would need its clear
+       timed against the command delay and the six-block hold.
+     - the check of n in the bring-up of ``make top-bringup``,
+       ``make top-longrun`` and ``make top-loopstep``; no case reaches n = -8
    * - L-32
      - The level step ends with mode off, so the port's load and region are
        released when STOPPING clears, and the enable of step 1 is evaluated
@@ -652,10 +654,10 @@ run that covers it. A fix marked open is named but not yet made.
        as LOAD. A region given away in that gap is refused as OVERLAP in the
        same way.
      - low
-     - Open. The rule states that the restart gives up the port's load and
-       region, so no other port is committed between the mode-off commit
-       and the enable, or a refused enable waits for capacity. A commit that
-       restarts n without a stop would close the gap, at the cost of RTL.
+     - The interface states that the restart gives up the port's load and
+       region, so no other port is committed between the mode-off commit and
+       the enable. A commit that restarts n without a stop would close the
+       gap, at the cost of RTL, and was not made.
      - ``make top-commit`` covers the LOAD and OVERLAP refusals; no test runs
        the restart of the level step
    * - L-33
