@@ -185,7 +185,7 @@ Every test but bringuppam is run by ``make test``. The bring-up tests move
 each port on when the condition of its step holds (Interface, "Bring-up"), so
 their bring-up lasts as long as their ports need. In ``make test`` they apply
 only those conditions and shorten data mode, so that each takes a few minutes
-of CPU (213 s for ``make top-bringup``). ``make bringup-full``, ``make
+of CPU (200 s for ``make top-bringup``). ``make bringup-full``, ``make
 longrun-full`` and ``make loopstep-full`` run them outside CI with data mode at
 the datapath document's lengths, and there steps 1 and 2 also last at least
 the specification's 8,192 blocks of equalizer acquisition and 60,000 symbols
