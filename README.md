@@ -190,7 +190,7 @@ every run and prints the commit it was made from. What has been laid out:
 | cec_fb_state | whole with its 10 macros | current | routed, no DRC violation, setup +0.713 ns slow, hold +0.221 ns fast and +0.377 ns slow (pass) |
 | cec_ff_array | `cec_ff_sum`, one of its eight summing modules | current | routed, no DRC violation, setup +1.095 ns slow, hold +0.191 ns fast (below the 0.2 ns margin) |
 | cec_row_seq | whole | current | routed, no DRC violation, setup +0.716 ns slow, hold +0.194 ns fast and +0.390 ns slow (pass) |
-| cec_coef_store | whole with its 16 macros | current, with the registered pool request | not finished (the first attempt stopped in global routing on the router error GRT-0183, heap underflow during 3D maze routing; the second, at a placement density of 0.58, was still running) |
+| cec_coef_store | whole with its 16 macros | current, with the registered pool request | not finished in three attempts, each stopped in global routing: the router's own error GRT-0183 (heap underflow during 3D maze routing) at the usual placement density of 0.60, an overflow of 8 at 0.58, and at 0.58 with `-allow_congestion` the error GRT-0232 (congestion too high) in the global route after repair |
 | cec_coef_store | whole with its 16 macros | before the registered pool request (commit 3ebf38a) | routed, no DRC violation, setup -0.480 ns slow (misses), hold +0.314 ns fast and +0.457 ns slow. The worst path ran from the input `pool_req_addr` through five hold delay cells (about 4 ns) and the bank select into a bank's `A_REN`, which the registered pool request removes. An earlier run of this RTL was stopped in detailed routing |
 | cec_coef_store | whole with its 16 macros | before the descriptor grew by seven bits | routed, no DRC violation, setup +0.424 ns slow, hold +0.059 ns fast |
 | cec_afe_if | the whole unit was started | before the CLIP hold | not finished, stopped in detailed routing |
@@ -368,10 +368,12 @@ their 12 tests (660 s) and the step, bring-up and long-run tests.
   the bank select into a bank enable. The store now registers the pool
   request. Its first run on that RTL stopped in global routing on the
   router's own error GRT-0183 (heap underflow during 3D maze routing, a
-  known fault of this OpenROAD version), and its second, at a placement
-  density of 0.58 in place of 0.60, stopped there with an overflow of 8.
-  A third, with `-allow_congestion` so that detailed routing clears that
-  overflow, is given in the layout table above.
+  known fault of this OpenROAD version), its second, at a placement
+  density of 0.58 in place of 0.60, stopped there with an overflow of 8,
+  and its third, which let that overflow through to detailed routing, stopped
+  on GRT-0232 (congestion too high) in the global route that follows timing
+  repair. So the registered pool request has no layout, and the unit is a
+  miss whose best figure is the -0.480 ns of the run before it.
   The history store's first run routed with no DRC violation but missed
   setup by 4.281 ns from the receive line macro's read data into the window
   register, a path that selects among the macro's words before any register
