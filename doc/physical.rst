@@ -896,6 +896,58 @@ store at 10 to 13 on eight, the scheduler at 10 to 16 on eight and
      - 0
      - 60
      - pass
+   * - cec_out_mon
+     - whole
+     - da54bdd
+     - 21,429
+     - 0.38
+     - 45%
+     - 1.504
+     - 0.197
+     - 0.474
+     - 0
+     - 0
+     - 49
+     - pass, hold fast below the 0.2 ns margin
+   * - cec_coef_store
+     - whole, 16 macros
+     - 861cc1b
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - 8 to 24 each
+     - not finished in three attempts, each stopped in global routing (GRT-0183 at a density of 0.60, an overflow of 8 at 0.58, and GRT-0232 at 0.58 with ``-allow_congestion``)
+   * - cec_coef_store
+     - whole, 16 macros
+     - 3ebf38a
+     - 11,923
+     - 1.44
+     - 47%
+     - -0.480
+     - 0.314
+     - 0.457
+     - 0
+     - 0
+     - 62
+     - miss, setup at the slow corner from the input ``pool_req_addr`` into a bank enable, which the registered pool request of 861cc1b removes
+   * - cec_hist_store
+     - whole, 6 macros
+     - 3ebf38a
+     - 30,694
+     - 1.40
+     - 74%
+     - -4.281
+     - 0.273
+     - 0.479
+     - 0
+     - 0
+     - 156
+     - miss, setup at the slow corner from the receive line macro into ``win_rx``
    * - cec_coef_store
      - whole, 16 macros
      - 1b8faf9
