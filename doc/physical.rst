@@ -1231,10 +1231,10 @@ the scheduler's, which is that of its layout run.
 Unit            Cells    State
 =============== ======== ================================================================
 cec_afe_if      12,165   not finished, see AFE interface above
-cec_coef_store  4,006    not finished, see Coefficient store above
-cec_hist_store  17,365   not run
+cec_coef_store  4,006    missed setup before the registered pool request, not finished in
+                         three attempts since (table above)
+cec_hist_store  17,365   missed setup by 4.281 ns in its first run (table above)
 cec_loops       14,492   not run
-cec_out_mon     21,750   not run, the scheduler's run took the machine time
 cec_sched       33,602   whole, not finished in two runs, see below
 cec_mon         55,079   ``cec_mon_phase`` stopped in synthesis, the others not run (its
                          submodules are ``cec_mon_phase``, ``cec_mon_power`` and
