@@ -129,8 +129,8 @@ and verification documents describe them.
 | Data mode after bring-up, 1 port PAM-4 on the 1,200 m loop, 2,048 blocks | no decision error, PHASE_POS means within one step | none in 14,336 symbols, means -1.00 to 0.00, 2 commands, MSE 106,344 (0.24 dB over the formula's 100,691) | `make top-longrun` |
 | Data mode for 20,480 blocks after bring-up, 1 port PAM-4 on the 1,200 m loop, run before step 0 and the advance conditions | no decision error, PHASE_POS 256-block means within one step, at most one phase command per 500 blocks on average, 4,096-block MSE means within 1 dB (our figure) | no error in 161,792 symbols, means 0.00 to 1.00, 30 phase commands, MSE 83,996 (0.78 dB under the formula's 100,691), largest change of the 4,096-block MSE means 0.78 dB, residual echo 42.12 dB below the echo, echo training 64.47 dB over APB and 71.40 dB by the testbench, every beat bit-exact | `make longrun-full` |
 | Phase step of 4 late or early, PAM-4 | PHASE_POS means back within one step by block 1,024 | within one step from block 1,024 to 2,047 on both ports (-4.28 to -4.00 and 4.00, around locks at -4 and 4) | `make top-loopstep` |
-| Phase step of 4 late or early after 20,480 data blocks, PAM-4, 2 ports | PHASE_POS means back within one step by block 1,024, MSE within 1 dB from block 2,816 | within one step from block 1,024 (means -5.00 to -4.00 and 4.00, around locks at -4 and 4); MSE -28.50 dB before and -28.37 dB after, -28.59 dB and -27.82 dB; every beat bit-exact | `make loopstep-full` |
-| Far-end level step of -3 dB and +3 dB after 20,480 data blocks, PAM-4 | MSE within 1 dB from block 1,536 | -29.78 dB before and -31.54 dB after on the 1,200 m loop (-3 dB step, 1.76 dB, misses); -29.59 dB before and -28.17 dB after on the 300 m loop (+3 dB step, 1.42 dB, misses), where step 0 had set the AFE two steps down and no block clipped (509 clipped without step 0); every beat bit-exact | `make loopstep-full` |
+| Phase step of 4 late or early after 20,480 data blocks, PAM-4, 2 ports | PHASE_POS means back within one step by block 1,024, MSE within 1 dB from block 2,816 | within one step from block 1,024 (means -4.79 to -4.00 and 4.00, around locks at -4 and 4); MSE -28.16 dB before and -28.27 dB after, -29.40 dB and -28.54 dB; every beat bit-exact | `make loopstep-full` |
+| Far-end level step of -3 dB and +3 dB after 20,480 data blocks, PAM-4 | MSE within 1 dB from block 1,536 | -30.08 dB before and -31.36 dB after on the 1,200 m loop (-3 dB step, 1.28 dB, misses); -29.61 dB before and -28.10 dB after on the 300 m loop (+3 dB step, 1.51 dB, misses), where step 0 had set the AFE two steps down and no block clipped (509 clipped without step 0); every beat bit-exact | `make loopstep-full` |
 
 The residual echo z is not visible at the engine's ports, so the RTL echo figure
 is computed from the model's z for each block. It stands because every output
@@ -329,22 +329,28 @@ their 12 tests (660 s) and the step, bring-up and long-run tests.
   52.04 dB on the ports without a command. In `make top-loopstep` the two
   ports of the level steps show their residual echo 39.17 and 38.74 dB below
   the echo after the step, which that test prints but does not check.
-* At full length `make loopstep-full` fails on both far-end level steps. Step
-  0 of the bring-up sets the AFE of the 300 m port two steps down, so the +3
-  dB step no longer clips (0 of 6,916 blocks, 509 without step 0), but the MSE
-  over the 4,096 blocks from block 1,536 after the step is still 1.42 dB above
-  the 4,096 blocks before it. After the -3 dB step on the 1,200 m loop, whose
-  AFE gain step 0 leaves alone, the MSE is 1.76 dB below its level before the
-  step (0.85 dB before step 0 was added). The MSE thus follows the far-end
-  level by about half its change in both directions, which clipping cannot
-  explain, and which would fit a misadjustment of the equalizer and feedback
-  filter that grows with the signal power under fixed step shifts. We have
-  not separated that cause. The phase steps pass. `make longrun-full` passed
-  before step 0 and the advance conditions were added and has not been run
-  since. At seeds 1 to 4 `make bringup-seeds` passes seeds 1 and 3 and fails seeds 2
-  and 4 on the PAM-16 port of the 1,200 m loop, as its row above gives. One
-  full-length run takes 14 to 18 minutes of CPU (855 s for `make
-  bringup-full` at seed 1, 1,062 s for `make loopstep-full`).
+* At full length `make loopstep-full` fails on both far-end level steps, a
+  miss listed after two attempts at the figure. Step 0 of the bring-up sets
+  the AFE of the 300 m port two steps down, so the +3 dB step no longer clips
+  (0 of 6,916 blocks, 509 without step 0), but on this release's RTL and
+  bring-up the MSE over the 4,096 blocks from block 1,536 after the step is
+  1.51 dB above the 4,096 blocks before it. After the -3 dB step on the
+  1,200 m loop, whose AFE gain step 0 leaves alone, the MSE is 1.28 dB below
+  its level before the step. The best figures of the other runs this release
+  made were +0.89 dB after the rise (with a 64-block level step, which passes
+  that step) and -1.26 dB after the drop (0.85 dB before step 0 was added).
+  The MSE thus follows the far-end level by about half its change in both
+  directions, which clipping cannot explain, and which would fit a
+  misadjustment of the equalizer and feedback filter that grows with the
+  signal power under fixed step shifts. We have not separated that cause, and
+  the 4,096-block means of steady data mode move by up to 1.8 dB on their own.
+  The phase steps pass. `make longrun-full` passed before step 0 and the
+  advance conditions were added and has not been run since. At seeds 1 to 4
+  `make bringup-seeds` passed seeds 1 and 3 and failed seeds 2 and 4 on the
+  PAM-16 port of the 1,200 m loop, as its row above gives, with the 64-block
+  level step on the RTL before this release's changes. One full-length run
+  takes 14 to 18 minutes of CPU (855 s for `make bringup-full` at seed 1,
+  1,062 s for `make loopstep-full`).
   The MSE tolerance of 3 dB around the datapath formula and the drift limit of
   1 dB between 4,096-block means are the testbench's own.
 * A clipping burst in data mode could cost a port its decisions (design
