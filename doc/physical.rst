@@ -896,6 +896,19 @@ store at 10 to 13 on eight, the scheduler at 10 to 16 on eight and
      - 0
      - 60
      - pass
+   * - cec_ff_array
+     - ``cec_ff_lane_group`` at the echo parameters (one of 6)
+     - da54bdd
+     - 9,733
+     - 0.12
+     - 43%
+     - 3.789
+     - 0.192
+     - 0.469
+     - 0
+     - 0
+     - 26
+     - pass, hold fast below the 0.2 ns margin
    * - cec_out_mon
      - whole
      - da54bdd
@@ -1314,9 +1327,9 @@ same parameters.
      - Left out by the split
    * - cec_ff_array
      - ``cec_ff_sum`` (pass)
-     - ``cec_ff_lane_group`` at the equalizer parameters (about 28,000 cells)
-       and at the echo parameters (about 9,100 cells), not run for lack of
-       machine time
+     - ``cec_ff_lane_group`` at the equalizer parameters (about 28,000 cells),
+       not run for lack of machine time; at the echo parameters it passes
+       (table above)
      - the control pipeline, the enable copies, the PAM code per phase and the
        lane count of ``cec_ff_array``
    * - cec_fb_slicer
