@@ -1326,7 +1326,8 @@ same parameters.
      - Not laid out yet
      - Left out by the split
    * - cec_ff_array
-     - ``cec_ff_sum`` (pass)
+     - ``cec_ff_sum`` (pass), ``cec_ff_lane_group`` at the echo parameters
+       (pass)
      - ``cec_ff_lane_group`` at the equalizer parameters (about 28,000 cells),
        not run for lack of machine time; at the echo parameters it passes
        (table above)

@@ -366,8 +366,8 @@ their 12 tests (660 s) and the step, bring-up and long-run tests.
   tests that see a clipped block (clip, irq, loopclamp, looptrain, loopstep)
   have not been run against the held mark.
 * Layout (`make pnr`) covers only part of the engine, and `make pnr-check`
-  fails. On the current RTL the feedback state unit, the row sequencer and
-  the output unit pass, the output unit with 0.197 ns of hold slack at the
+  fails. On the current RTL the feedback state unit, the row sequencer, the
+  output unit and an echo lane group of the array pass, the output unit with 0.197 ns of hold slack at the
   fast corner, which is positive but below the 0.2 ns that hold repair aims
   at. The coefficient store's second run on the RTL before its registered
   pool request routed with no DRC violation but missed setup by 0.480 ns,
@@ -392,7 +392,8 @@ their 12 tests (660 s) and the step, bring-up and long-run tests.
   `bb_rd_data`, which leaves the unit straight from the block buffer macro.
   The loops unit now reads its state RAM from registers only, but has no
   layout. The AFE interface still drives macro pins from input ports. Of the
-  units above 40,000 cells only `cec_ff_sum` has been laid out. Both runs of
+  units above 40,000 cells only `cec_ff_sum` and an echo
+  lane group of the array have been laid out. Both runs of
   `cec_fb_capture` were stopped unfinished, the second after 134 minutes in
   antenna repair, once detailed routing had reached no violation. Its hold
   repair added 1,212 buffers, many of them on input ports whose minimum delay
