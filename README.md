@@ -207,11 +207,11 @@ Verification figures, from the runs named:
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Line coverage of every RTL module | at least 90% | 94.6% (cec_afe_if) to 100%, six points excluded with reasons | `make coverage` |
+| Line coverage of every RTL module | at least 90% | 94.9% (cec_afe_if) to 100%, six points excluded with reasons | `make coverage` |
 | Branch coverage of every RTL module | at least 90% | 91.7% (cec_ctrl_div) to 100% | `make coverage` |
-| Cover points of the test plan | every point hit | 64 of 64 | `make coverage` |
+| Cover points of the test plan | every point hit | 68 of 68 | `make coverage` |
 | SymbiYosys proofs | every task passes | 12 of 12 (three are cover runs of the harnesses): bank steering, pool access bound, frozen and padding words, regions apart, beat order and credits unbounded; scheduler order, earliest deadline and deadlines, one block per port in the feedback unit and loops queue, and the utilization sum bounded | `make formal` |
-| Mutants | every live row killed, proved equivalent or waived | of 51 rows (deliberate test bugs on copies), 36 live (18 in control logic): 30 killed, 5 proved equivalent, 1 waived (M42), no survivor; 14 lines gone and 1 row that does not build | `make mutants`, and M41 since then with `python3 scripts/mutants.py run --only M41` |
+| Mutants | every live row killed, proved equivalent or waived | of 51 rows (deliberate test bugs on copies), 36 live (18 in control logic): 30 killed, 5 proved equivalent, 1 waived (M42), no survivor; 14 lines gone and 1 row that does not build | `make mutants` |
 
 ## Documents
 
@@ -234,23 +234,26 @@ elaboration side by side, `make test` alone, and then coverage, the SymbiYosys
 tasks, the equivalence proofs and the mutants side by side. It aims at 30
 minutes and must stay within 60 minutes on two cores.
 
-We measured it on a clean clone of this release (before its last changes to
-the documents), with an empty HOME, as two runs side by side on 2026-12-21
-from 07:44 UTC: one pinned to two cores (`taskset -c 6,7 .ci/run`) and one
-on the machine's other six (`taskset -c 0-5 .ci/run`). Nothing else ran on
-the machine. Both passed.
+The last measurement of this release ran on a clean clone of its tree
+before its last changes to the documents (commit 608fb4a), with an empty HOME,
+on an eight-core machine that was also running two layout runs and a
+full-length step test. It passed. The two-core figures below are those of the
+release before it, on the tree before this release's tests were added, and
+were not measured again.
 
-| Step | Two cores | Six cores | Result |
+| Step | This release, shared 8 cores | Previous release, 2 cores | Result of this release |
 |---|---|---|---|
-| `make lint`, `make elab` | 0.3 min | 0.2 min | pass |
-| `make test` | 27.2 min (52 min of CPU) | 9.8 min (47 min of CPU) | 42 passed, 0 failed, 2 known failures |
-| `make coverage`, `make formal`, `make mutants` (with `make equiv`) | 32.8 min | 14.5 min | coverage passed, 12 of 12 SymbiYosys tasks passed, 5 equivalence proofs passed, 29 mutants killed |
-| Whole run, with the check of installed tools | 60.4 min | 24.5 min | pass |
+| `make lint`, `make elab` | 0.2 min | 0.3 min | pass |
+| `make test` | 10.5 min (28 min of CPU) | 27.2 min (52 min of CPU) | 46 passed, 0 failed, 2 known failures |
+| `make coverage`, `make formal`, `make mutants` (with `make equiv`) | 13.6 min | 32.8 min | coverage passed, 12 of 12 SymbiYosys tasks passed, 5 equivalence proofs passed, 30 mutants killed, 1 waived |
+| Whole run | 24.3 min | 60.4 min | pass |
 
-On two cores the run is 0.4 minutes over its 60-minute limit, and on six it
-is within the 30-minute aim. The longest single jobs on two cores were the
-scheduler's earliest-deadline proof (1,185 s), the mutants' baseline run of
-their 12 tests (660 s) and the step, bring-up and long-run tests.
+The CPU time of `make test` fell from 52 to 28 minutes, mostly because the
+bring-up tests now end each step on its condition, so CI on two cores is
+expected to be within its limit, but that was not measured. The longest
+single jobs in this run were the scheduler's earliest-deadline proof (815 s),
+the bring-up test (476 s) and the other proofs of the scheduler and the
+feedback unit.
 
 ## Known issues
 
