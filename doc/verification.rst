@@ -1313,6 +1313,7 @@ cec_ctrl_chk       c_accepted            commit accepted                        
                    c_refused_blocking    commit refused as BLOCKING                             commit, review, sweep
                    c_refused_busy        commit refused as BUSY                                 commit, disable, review
                    c_refused_clearing    commit refused as CLEARING                             commit, reset
+                   c_lock_window         commit with a LOCK window set                          commit, lockwin, looplock
 cec_fb_slicer_chk  c_phase0_alone        phase 0 running 16 cycles with phase 1 empty           backpressure, clip, commit and 26 more
                    c_phase1_alone        phase 1 running 16 cycles with phase 0 empty           backpressure, clip, commit and 26 more
                    c_phases_paired       both phases running                                    backpressure, echo, freeze and 10 more
@@ -1354,6 +1355,9 @@ cec_invariants_chk c_hist_only           history-only job                       
 cec_out_mon_chk    c_credit_zero         no credit for another block (credit_ok low)            backpressure, clip, commit and 27 more
                    c_farend_mark         far-end mark of a training block                       farend, irq
                    c_conv                CONV event                                             irq
+                   c_loop_lock           LOCK event of the loops unit                           lockwin, looplock, unit-sched
+                   c_loop_sat            SAT event of the loops unit (AGC clamp)                gainclamp, looplock, unit-sched
+                   c_lock_set_clear      LOCK set and cleared in the same cycle                 unit-sched
 cec_sched_chk      c_overrun_hist_job    overrun issued as a history-only job                   backpressure, freeze, irq and 3 more
                    c_forced_gap          forced pool gap                                        unit-sched
                    c_credit_wait         ready block held back by the output credits            backpressure, freeze, irq and 3 more
