@@ -1367,7 +1367,7 @@ cec_sched_chk      c_overrun_hist_job    overrun issued as a history-only job   
 Results
 ~~~~~~~
 
-``make coverage`` after ``make test`` (seed 1), in the two-core run of
+``make coverage`` after ``make test`` (seed 1), in the last run of
 ``.ci/run`` described under Continuous integration, gave these figures, with the exclusions
 above. Every cover point in the table above was hit. The data of
 ``top-loopagc`` is missing from them, because that known failure ends on
@@ -1381,11 +1381,11 @@ cec_adapt_exit    18/18   100.0% 10/10    100.0%
 cec_adapt_grad    11/11   100.0% 2/2      100.0%
 cec_adapt_lane    11/11   100.0% 10/10    100.0%
 cec_adapt_source  80/80   100.0% 64/64    100.0%
-cec_afe_if        87/92   94.6%  43/44    97.7%
-cec_coef_store    36/36   100.0% 34/34    100.0%
+cec_afe_if        94/99   94.9%  47/48    97.9%
+cec_coef_store    38/38   100.0% 40/40    100.0%
 cec_ctrl          none           none
 cec_ctrl_admit    95/97   97.9%  97/98    99.0%
-cec_ctrl_apb      158/158 100.0% 43/44    97.7%
+cec_ctrl_apb      181/181 100.0% 45/46    97.8%
 cec_ctrl_div      7/7     100.0% 11/12    91.7%
 cec_ctrl_tree     1/1     100.0% 8/8      100.0%
 cec_fb_capture    46/46   100.0% 36/36    100.0%
@@ -1396,13 +1396,13 @@ cec_ff_array      20/20   100.0% 16/16    100.0%
 cec_ff_lane_group 3/3     100.0% 6/6      100.0%
 cec_ff_sum        51/51   100.0% 10/10    100.0%
 cec_hist_store    37/37   100.0% 96/96    100.0%
-cec_loops         104/104 100.0% 80/82    97.6%
-cec_loops_update  111/111 100.0% 24/24    100.0%
+cec_loops         112/112 100.0% 84/84    100.0%
+cec_loops_update  133/133 100.0% 34/34    100.0%
 cec_mon           22/22   100.0% 24/24    100.0%
 cec_mon_phase     20/20   100.0% 43/44    97.7%
 cec_mon_power     16/16   100.0% 20/20    100.0%
 cec_mon_square    6/6     100.0% 0/0      100.0%
-cec_out_mon       25/25   100.0% 20/20    100.0%
+cec_out_mon       26/26   100.0% 20/20    100.0%
 cec_ram_1p        1/1     100.0% 4/4      100.0%
 cec_ram_2p        2/2     100.0% 4/4      100.0%
 cec_row_seq       18/18   100.0% 38/38    100.0%
