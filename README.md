@@ -407,6 +407,14 @@ feedback unit.
   `cec_mon_phase` was stopped in synthesis. The other submodules named in the
   physical design document were not run. No KLayout DRC or LVS and no IR-drop
   analysis were run.
+* `loop_run` reads past its arrays when `--train` is below 2,048 blocks or
+  `--data` below 4,096 blocks, and then stops on a segmentation fault. Every
+  make target runs it at the default lengths, so no figure depends on it.
+* `make top-looplock` and `make top-lockwin` overlap, both stopping ports at
+  a window edge after acquisition. The bring-up and step tests do not check
+  that g stays off its clamp block by block (design review L-17); they run
+  with the unit cursor, which the double model shows is enough on the 300 m
+  and 1,200 m loops.
 * The gate-level runs on the netlist of the current RTL (commit 1b8faf9) are
   not complete. `make netlist-xcheck` passes on it and
   `make netlist-xcheck-fault` catches its deliberate test bug, but
