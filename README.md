@@ -415,7 +415,7 @@ feedback unit.
   that g stays off its clamp block by block (design review L-17); they run
   with the unit cursor, which the double model shows is enough on the 300 m
   and 1,200 m loops.
-* The gate-level runs on the netlist of the current RTL (commit 1b8faf9) are
+* The gate-level runs on the netlist of commit 1b8faf9, before this release's RTL changes, are
   not complete. `make netlist-xcheck` passes on it and
   `make netlist-xcheck-fault` catches its deliberate test bug, but
   `make netlist-smoke`, one unit at a time and largest first, had passed
