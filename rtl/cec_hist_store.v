@@ -432,11 +432,22 @@ module cec_hist_store (
   // returns and only lands in its ring slot a cycle later. The slot tag stops
   // a word read by the next slot from standing in for the last rows of the
   // slot before.
+  //
+  // The RAM output has most of the cycle gone when it arrives, so the window
+  // is cut twice: once from the registered words, with a bypassed word left
+  // zero, and once from the RAM output alone, repeated in every word. A mask
+  // cut the same way marks the bits that come from the bypassed word, and the
+  // RAM output then passes one multiplexer, a gate and an OR to the window
+  // register. Every select comes from a register.
   // verilator lint_off UNUSEDSIGNAL
   // A window never starts on the first symbol of a block, so the cut leaves
   // the span's ends unused.
   wire [TX_SPAN*`CEC_TX_WORD_W-1:0] tx_span;
   wire [RX_SPAN*`CEC_RX_WORD_W-1:0] rx_span;
+  wire [TX_SPAN*`CEC_TX_WORD_W-1:0] tx_span_mask;
+  wire [RX_SPAN*`CEC_RX_WORD_W-1:0] rx_span_mask;
+  wire [TX_SPAN*`CEC_TX_WORD_W-1:0] tx_span_ram = {TX_SPAN{tx_rdata}};
+  wire [RX_SPAN*`CEC_RX_WORD_W-1:0] rx_span_ram = {RX_SPAN{rx_rdata}};
   // verilator lint_on UNUSEDSIGNAL
 
   genvar word;
@@ -447,8 +458,10 @@ module cec_hist_store (
       wire own = block_dist == {DIST_W{1'b0}};
       wire bypass = tx_return_reg && tx_return_tag_reg == row_c_tag_reg
           && tx_return_dist_reg == block_dist;
+      wire from_ram = !own && bypass && !tx_return_zero_reg;
       assign tx_span[word*`CEC_TX_WORD_W+:`CEC_TX_WORD_W] = own ? block_tx :
-          bypass ? tx_return : tx_ring_reg[block_dist[TX_RING_W-1:0]];
+          bypass ? {`CEC_TX_WORD_W{1'b0}} : tx_ring_reg[block_dist[TX_RING_W-1:0]];
+      assign tx_span_mask[word*`CEC_TX_WORD_W+:`CEC_TX_WORD_W] = {`CEC_TX_WORD_W{from_ram}};
     end
     for (word = 0; word < RX_SPAN; word = word + 1) begin : g_rx_span
       localparam [DIST_W-1:0] AGE = word;
@@ -456,29 +469,51 @@ module cec_hist_store (
       wire own = block_dist == {DIST_W{1'b0}};
       wire bypass = rx_return_reg && rx_return_tag_reg == row_c_tag_reg
           && rx_return_dist_reg == block_dist;
+      wire from_ram = !own && bypass && !rx_return_zero_reg;
       assign rx_span[word*`CEC_RX_WORD_W+:`CEC_RX_WORD_W] = own ? block_rx :
-          bypass ? rx_return : rx_ring_reg[block_dist[RX_RING_W-1:0]];
+          bypass ? {`CEC_RX_WORD_W{1'b0}} : rx_ring_reg[block_dist[RX_RING_W-1:0]];
+      assign rx_span_mask[word*`CEC_RX_WORD_W+:`CEC_RX_WORD_W] = {`CEC_RX_WORD_W{from_ram}};
     end
   endgenerate
 
   // Window cut, the first symbol sits at (3 + 2c) mod 8 and (7 - 2c) mod 8
-  reg [TX_COMB*`CEC_TX_W-1:0] tx_comb;
-  reg [RX_COMB*`CEC_RX_W-1:0] rx_comb;
+  // verilator lint_off UNUSEDSIGNAL
+  // The cut leaves the span's ends unused, as above.
+  function [TX_COMB*`CEC_TX_W-1:0] tx_cut;
+    input [1:0] row;
+    input [TX_SPAN*`CEC_TX_WORD_W-1:0] span;
+    begin
+      case (row)
+        2'd0: tx_cut = span[3*`CEC_TX_W+:TX_COMB*`CEC_TX_W];
+        2'd1: tx_cut = span[5*`CEC_TX_W+:TX_COMB*`CEC_TX_W];
+        2'd2: tx_cut = span[7*`CEC_TX_W+:TX_COMB*`CEC_TX_W];
+        default: tx_cut = span[1*`CEC_TX_W+:TX_COMB*`CEC_TX_W];
+      endcase
+    end
+  endfunction
 
-  always @(*) begin
-    case (row_c_reg[1:0])
-      2'd0: tx_comb = tx_span[3*`CEC_TX_W+:TX_COMB*`CEC_TX_W];
-      2'd1: tx_comb = tx_span[5*`CEC_TX_W+:TX_COMB*`CEC_TX_W];
-      2'd2: tx_comb = tx_span[7*`CEC_TX_W+:TX_COMB*`CEC_TX_W];
-      default: tx_comb = tx_span[1*`CEC_TX_W+:TX_COMB*`CEC_TX_W];
-    endcase
-    case (row_c_reg[1:0])
-      2'd0: rx_comb = rx_span[7*`CEC_RX_W+:RX_COMB*`CEC_RX_W];
-      2'd1: rx_comb = rx_span[5*`CEC_RX_W+:RX_COMB*`CEC_RX_W];
-      2'd2: rx_comb = rx_span[3*`CEC_RX_W+:RX_COMB*`CEC_RX_W];
-      default: rx_comb = rx_span[1*`CEC_RX_W+:RX_COMB*`CEC_RX_W];
-    endcase
-  end
+  function [RX_COMB*`CEC_RX_W-1:0] rx_cut;
+    input [1:0] row;
+    input [RX_SPAN*`CEC_RX_WORD_W-1:0] span;
+    begin
+      case (row)
+        2'd0: rx_cut = span[7*`CEC_RX_W+:RX_COMB*`CEC_RX_W];
+        2'd1: rx_cut = span[5*`CEC_RX_W+:RX_COMB*`CEC_RX_W];
+        2'd2: rx_cut = span[3*`CEC_RX_W+:RX_COMB*`CEC_RX_W];
+        default: rx_cut = span[1*`CEC_RX_W+:RX_COMB*`CEC_RX_W];
+      endcase
+    end
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  wire [TX_COMB*`CEC_TX_W-1:0] tx_cut_words = tx_cut(row_c_reg[1:0], tx_span);
+  wire [TX_COMB*`CEC_TX_W-1:0] tx_cut_mask = tx_cut(row_c_reg[1:0], tx_span_mask);
+  wire [TX_COMB*`CEC_TX_W-1:0] tx_cut_ram = tx_cut(row_c_reg[1:0], tx_span_ram);
+  wire [RX_COMB*`CEC_RX_W-1:0] rx_cut_words = rx_cut(row_c_reg[1:0], rx_span);
+  wire [RX_COMB*`CEC_RX_W-1:0] rx_cut_mask = rx_cut(row_c_reg[1:0], rx_span_mask);
+  wire [RX_COMB*`CEC_RX_W-1:0] rx_cut_ram = rx_cut(row_c_reg[1:0], rx_span_ram);
+  wire [TX_COMB*`CEC_TX_W-1:0] tx_comb = tx_cut_words | (tx_cut_mask & tx_cut_ram);
+  wire [RX_COMB*`CEC_RX_W-1:0] rx_comb = rx_cut_words | (rx_cut_mask & rx_cut_ram);
 
   always @(posedge clk) begin
     if (row_c_valid_reg) begin
