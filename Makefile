@@ -124,7 +124,7 @@ regs-test: regs-test-build
 	$(BUILD)/regs/Vcec_regs_tb $(COV_FILE)
 
 # Unit testbenches: dv/unit/<name>/files.f, top module cec_<name>_tb
-UNIT_DEPS := $(wildcard rtl/*.v rtl/*.vh dv/sva/*.sv dv/unit/*/* dv/coverage/*.vlt)
+UNIT_DEPS := $(wildcard rtl/*.v rtl/*.vh dv/sva/*.sv dv/unit/*/* dv/coverage/*.vlt) dv/model/cec_model_loops.c dv/model/cec_model.h
 
 # The scheduler testbench keeps its loops rolled. It inlines its cycle task at a
 # dozen calls, and with every 48-port loop unrolled the C++ takes several times

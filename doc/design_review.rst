@@ -543,9 +543,18 @@ run that covers it. A fix marked open is named but not yet made.
        enable with LOCK = 0 and sets LOCK in data mode from PHASE_POS of the
        new run. Control does not refuse an enable with WINDOW set, so the
        rule is software's.
-     - not covered; a ``make unit-loops`` case that starts a run at d = -6
-       (earlier commands refused and LOCK set, later ones sent) and a
-       top-level stop and re-enable with the old LOCK
+     - ``make unit-loops`` (a run started with CENTER = 6 and WINDOW = 2
+       from position 0, so d = -6: earlier commands refused with LOCK up to
+       position 4, later ones sent up to position 8, every block also
+       through the loop part of the bit-exact model, and the same blocks
+       with WINDOW = 0 sending the earlier commands); ``make top-relock``
+       (ports stopped after acquiring six steps later and enabled again with
+       their old LOCK, every beat against the model: the port whose AFE then
+       samples three steps late refuses earlier commands in 152 of 160
+       blocks and its AFE takes none, the port three steps early takes four
+       later commands, one past its lock, and refuses the earlier command
+       back in 89 of 160 blocks, and a port enabled with LOCK = 0 comes back
+       to its lock with no refusal, seed 1)
    * - L-27
      - KP = 4, KI = 11, THRESH = 11, WINDOW = 2 and CENTER = 0, worked with a
        linear detector (Kd = 95) and the three-block command delay. The
@@ -586,8 +595,15 @@ run that covers it. A fix marked open is named but not yet made.
      - The interface gives the figure: WINDOW at least 5 (the step of four
        plus one step of dither) wherever the data-mode phase figures must
        hold.
-     - not covered; ``make loop-window`` runs WINDOW = 3 only, where the
-       refusals are intended
+     - ``make loop-run LOOP_LIST=window5`` (double model, seed 1): with
+       WINDOW = 5 a step of four late or early on the five loops with 0, 8
+       and 16 feedback taps met both phase-step figures in each of the 29
+       cases that met them without a window, with no refusal in data mode
+       before or after the step. The 6 km loop without feedback taps, which
+       runs away after a step late without a window, stayed in range with
+       43 refusals and was back within one step only from block 10,752, so
+       it meets neither figure in either run. ``make loop-window`` runs
+       WINDOW = 3, where the refusals are intended
    * - L-29
      - The level step proposed ahead of step 1 runs data mode with every
        filter frozen, AFE_GAIN_ON, RAW_LOW = 0 and RAW_HIGH = 11, and moves on
@@ -628,7 +644,14 @@ run that covers it. A fix marked open is named but not yet made.
        data mode, so the rule cannot be checked by software. A status field
        with the largest raw peak since the last read would show this case
        and those of L-29 and L-31.
-     - not covered; a ``loop_run`` level step with the far end off
+     - ``make loop-run LOOP_LIST=silent`` (double model, 300 m loop,
+       PAM-4 to PAM-32, 8 feedback taps, seed 1). With the far end silent
+       the level step makes no gain command at any PAM order (echo peak
+       0.24 to 0.29 of full scale), and a far-end rise of 3 dB in data
+       mode then puts a clipped sample into 1,240, 275, 81 and 34 of 20,480
+       blocks (PAM-4 to PAM-32, without the CLIP hold), so 7,213, 1,836,
+       563 and 238 blocks are clipped with the hold. With both ends on the
+       step takes one or two gain steps and no block clips after the rise
    * - L-31
      - A signal at 3.0 of full scale at n = 0. The AFE steps down every third
        block, and at n = -8 (a quarter of the gain) the raw peak is 0.75 of
@@ -658,8 +681,14 @@ run that covers it. A fix marked open is named but not yet made.
        region, so no other port is committed between the mode-off commit and
        the enable. A commit that restarts n without a stop would close the
        gap, at the cost of RTL, and was not made.
-     - ``make top-commit`` covers the LOAD and OVERLAP refusals; no test runs
-       the restart of the level step
+     - ``make top-levelgap`` (the case above with port 0 as A and port 1 as
+       B: B refused as LOAD while A runs its level step, B accepted once
+       STOPPING has cleared and A's enable for step 1 then refused as LOAD,
+       the gap taken again by B on A's region, so that A is refused as
+       OVERLAP ahead of LOAD, and by a change of a reference port to a load
+       of 3,584, so that A is refused as LOAD, and last the restart with
+       nothing in between accepted, every beat against the model);
+       ``make top-commit`` covers the LOAD and OVERLAP refusals on their own
    * - L-33
      - A clipping burst of 1 or 8 blocks in data mode. The burst's blocks are
        clipped, but the next three are not, although their equalizer windows

@@ -381,6 +381,8 @@ Option                   Effect
                          the same symbols and noise, as a reference run.
 ``--clip-hold=H``        length of the CLIP hold, 6 (the engine's) unless
                          given, and 0 for no hold
+``--level-far-end-off``  the far end silent during step 0, as for a port
+                         whose far end has not started (design review L-30)
 ======================== =====================================================
 
 ``make loop-run`` takes another list in ``LOOP_LIST``. ``level`` runs the
@@ -391,6 +393,19 @@ with seeds 1 to 4, with the burst on and off. ``gain`` runs every case without
 a step at both cursors, and ``snr`` runs every case with step 0 and the cursor
 rule at SNRs of 25 to 40 dB and at the default noise. They take half a minute
 (``gain``) to four minutes (``burst``) each.
+
+``window5`` runs the phase steps of four late and early at PAM-4 on every loop
+with 0, 8 and 16 feedback taps, once with a window of 5 and once without one.
+A case fails when the run with the window misses a phase-step figure of the
+datapath document (back within one step by block 1,024, the MSE within 1 dB
+from block 2,816) that the run without it meets. ``silent`` runs step 0 with
+256 quiet blocks on the 300 m loop at PAM-4 to PAM-32 with 8 feedback taps,
+once with both ends on and once with ``--level-far-end-off``, each with and
+without the CLIP hold, and then a far-end rise of 3 dB. It fails when a block
+clips after the rise of a run with both ends on, or when step 0 with the far
+end silent makes a gain command, which the echo alone never asks for on that
+loop. The runs with the far end silent show what the rise then does to a port
+(design review L-30). Both lists take under a minute.
 
 The MSE figure after a step is the first block from which the mean over the
 next 4,096 blocks is at most 1 dB above the mean of the 4,096 blocks before

@@ -32,6 +32,7 @@ dv/tests/cec_tb_tests_mon.svh     far-end start-up and interrupt tests
 dv/tests/cec_tb_tests_loops.svh   timing and gain loop tests
 dv/tests/cec_tb_tests_cov.svh     tests added for coverage closure
 dv/tests/cec_tb_tests_bringup.svh bring-up, long data-mode run, phase and level steps, clipping burst
+dv/tests/cec_tb_tests_review.svh  a restart with the old phase window, commits in the gap of the level step
 dv/sva/cec_invariants_chk.sv      invariants of the engine, bound to ``cec_top``
 dv/gen/loops.py                   loop responses for the plant
 ================================= =================================================================
@@ -368,6 +369,17 @@ loopdrop      a port whose loops moved n, the phase and the integrator is stoppe
               block starts afresh: exactly 7 gain steps up to the clamp, and the status
               words read GAIN, n 7 with 7 steps, and zero phase, integrator and
               accumulator, and LOCK_STATUS as the model has it (design review L-2)
+relock        3 ports acquire as in loopphase from six steps early with no window, and
+              ports 0 and 1 then commit WINDOW 2 around the PHASE_POS read over APB.
+              All three are stopped, the AFE then samples three steps late (ports 0 and
+              2) or early (port 1), and they are enabled again, ports 0 and 1 with that
+              LOCK still committed and port 2 with LOCK zero (design review L-26).
+              PHASE_POS must restart within one step of zero. Port 0 must refuse
+              earlier commands (EDGE and LOCK) with its AFE taking none, port 1 must
+              take the later commands to within one step of its lock, no command that
+              the AFE takes may move away from CENTER outside the window, and port 2
+              must be back within one step of its lock by block 64 with no refusal.
+              Status words and flags are compared with the model
 loopclamp     a signal at 1.5 of full scale makes the AFE step down until the bus is
               clean, after which the compensation clamps. Clamped blocks must carry
               TUSER bit 4, and CLIP and SAT must be set (L-4)
@@ -391,6 +403,16 @@ evalcommit    a COMMIT write back to back with the COMMIT of an accepted enable,
               by a COMMIT_STATUS read that still shows the first evaluation. Both second
               writes must get PSLVERR, the first results must be as predicted, and the
               second port must stay off until its own later commit
+levelgap      46 reference ports (LOAD 54,970), one of them with traffic, and ports 0 and
+              1 at PERIOD 1024 with L = 20 (u = 2,560), port 0 in the level step (design
+              review L-32). Port 1's enable is refused as LOAD while port 0 runs. Port 0
+              then commits mode off and waits for STOPPING to clear, port 1 is enabled in
+              that gap, and port 0's enable for step 1 must be refused as LOAD. The same
+              gap is then taken by port 1's enable on port 0's region, after which port
+              0 must be refused as OVERLAP, ahead of LOAD, and by a change of reference
+              port 2 to PERIOD 1024 at decimation code 0 (u = 3,584), after which it must
+              be refused as LOAD. Last the restart with nothing committed in between is
+              accepted. LOAD and PORT_STATUS are read after each step
 farend        2 ports in echo training from zero echo taps with FE_RATIO 4 and RES_AVG 3.
               After 150 blocks the far end starts on one port in the middle of a block.
               Its blocks are marked, the region read at a pause and again after 20
@@ -531,8 +553,11 @@ unit-loops              loops unit against a reference of the loop arithmetic: r
                         dropped, the THRESH = 31 case, the phase window at both edges and
                         with a centre that wraps d, the AGC clamp at both ends of g, the
                         LOCK and SAT flags, the post-done delay, state read requests with
-                        and without a slot, and status reads checked in their answer
-                        cycle, alone and one cycle before, in and after a request
+                        and without a slot, status reads checked in their answer
+                        cycle, alone and one cycle before, in and after a request, and a
+                        run started from position 0 with CENTER 6 and WINDOW 2 and the
+                        same blocks with WINDOW 0, each block also checked against the loop
+                        part of the bit-exact model (design review L-26)
 unit-sched              see Scheduler at the admission limit
 unit-mon                see Monitor unit testbench
 unit-afe_if             see AFE interface block assembly

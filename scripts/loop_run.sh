@@ -46,6 +46,65 @@ unheld() {
   fi
 }
 
+# A phase step of four with WINDOW 5 against the same case without a window. The window case fails when it
+# misses a data-mode figure (back within one step by block 1,024, MSE within 1 dB from block 2,816) that the
+# case without a window meets.
+wide_window() {
+  local loop=$1 out rc window phase mse refused
+  local -A back
+  shift
+  for window in 0 5; do
+    echo "== $loop $* --window=$window"
+    rc=0
+    out=$("$run" "dv/tests/cases/loop_$loop.txt" --pam=0 --noise-db=70 --thresh=11 --window=$window "$@") || rc=$?
+    printf '%s\n' "$out" | grep -E '^(data|step) +LOCK|^step of|^final'
+    phase=$(printf '%s\n' "$out" | sed -n 's/^step of .*phase within one step from block \(-\?[0-9]*\),.*/\1/p')
+    mse=$(printf '%s\n' "$out" | sed -n 's/^step of .*within 1 dB from block \(-\?[0-9]*\)$/\1/p')
+    refused=$(printf '%s\n' "$out" | sed -n 's/^step \+LOCK: \([0-9]*\) .*/\1/p')
+    if [ -z "$phase" ] || [ -z "$mse" ] || { [ "$window" = 5 ] && [ -z "$refused" ]; }; then
+      echo "no step figures in the output"
+      failed+=("$loop $* --window=$window")
+      continue
+    fi
+    [ "$rc" != 0 ] && echo "phase left the plant's range"
+    back[$window]=$(( rc == 0 && phase >= 0 && phase <= 1024 ? 1 : 0 ))$(( rc == 0 && mse >= 0 && mse <= 2816 ? 1 : 0 ))
+    echo "figures met (phase, MSE): ${back[$window]}${refused:+, $refused refused after the step}"
+  done
+  if { [ "${back[0]:0:1}" = 1 ] && [ "${back[5]:0:1}" != 1 ]; } || { [ "${back[0]:1:1}" = 1 ] && [ "${back[5]:1:1}" != 1 ]; }; then
+    failed+=("$loop $* --window=5")
+  fi
+}
+
+# The level step with the far end silent (design review L-30), beside the same step with both ends on, then a
+# far-end rise of 3 dB in data mode. With both ends on no block may clip after the rise. With the far end off
+# the 300 m loop's echo alone stays below RAW_HIGH, so the step must make no gain command. The clipped blocks
+# after the rise are printed, once with the CLIP hold and once without it, which counts only the blocks with a
+# clipped sample of their own.
+silent_level() {
+  local loop=$1 out steps clipped level hold
+  shift
+  for level in "" --level-far-end-off; do
+    for hold in 6 0; do
+      echo "== $loop $* --level=11,256 $level --clip-hold=$hold --step-db=3"
+      out=$("$run" "dv/tests/cases/loop_$loop.txt" --noise-db=70 --thresh=11 --level=11,256 $level \
+        --clip-hold=$hold --step-db=3 "$@") || { failed+=("$loop $* $level --clip-hold=$hold"); continue; }
+      printf '%s\n' "$out" | grep -E '^level|^step +(blocks +0 |largest receive)|^final'
+      steps=$(printf '%s\n' "$out" | sed -n 's/^level .* blocks, \([0-9]*\) gain steps down.*/\1/p')
+      clipped=$(printf '%s\n' "$out" | sed -n 's/^step \+blocks \+0 to .* \([0-9]*\) clipped blocks$/\1/p')
+      if [ -z "$steps" ] || [ -z "$clipped" ]; then
+        echo "no level or step figures in the output"
+        failed+=("$loop $* $level --clip-hold=$hold")
+      elif [ -z "$level" ] && [ "$clipped" != 0 ]; then
+        echo "blocks clipped after the rise with both ends on in the level step"
+        failed+=("$loop $* --clip-hold=$hold")
+      elif [ -n "$level" ] && [ "$loop" = g04_short ] && [ "$steps" != 0 ]; then
+        echo "gain steps in the level step with the far end silent"
+        failed+=("$loop $* $level --clip-hold=$hold")
+      fi
+    done
+  done
+}
+
 loops="g04_short g05_medium g04_long g05_long g06_long"
 case $list in
 steps)
@@ -91,6 +150,21 @@ window)
   done
   for nfb in 0 8 16; do
     window_case g04_short 1 --nfb="$nfb" --window=3
+  done
+  ;;
+window5)
+  # A step of four late and early with WINDOW 5 on every loop (design review L-28)
+  for loop in $loops; do
+    for nfb in 0 8 16; do
+      for step in 4 -4; do
+        wide_window "$loop" --nfb="$nfb" --step-phase="$step"
+      done
+    done
+  done
+  ;;
+silent)
+  for pam in 0 1 2 3; do
+    silent_level g04_short --pam="$pam" --nfb=8
   done
   ;;
 level)

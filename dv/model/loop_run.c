@@ -86,6 +86,7 @@ struct options {
   int window;
   int level_high;
   int level_quiet;
+  int level_far_end_off;
   int burst_blocks;
   double burst_db;
   int burst_off;
@@ -487,7 +488,7 @@ static int level_step(struct cec_double_port *port, struct plant *pl, const stru
   cfg.gear_interval = 0;
   cfg.loop = (1 << 30) | ((o->level_high & 15) << 24);
   cec_double_configure(port, &cfg);
-  pl->farend_on = 1;
+  pl->farend_on = !o->level_far_end_off;
   pl->tx_on = 1;
   pl->peak = 0;
   while (quiet < o->level_quiet && blocks < LEVEL_BLOCKS_MAX) {
@@ -580,6 +581,7 @@ int main(int argc, char **argv) {
         return 2;
       }
     }
+    else if (!strcmp(a, "--level-far-end-off")) o.level_far_end_off = 1;
     else if (!strncmp(a, "--burst=", 8)) {
       char level[16] = "";
       if (sscanf(a + 8, "%d,%15s", &o.burst_blocks, level) < 1 || o.burst_blocks < 1 ||
@@ -661,9 +663,9 @@ int main(int argc, char **argv) {
     before.peak = pl.peak;
     pl = before;
     rng_state = rng_before;
-    printf("level    RAW_HIGH %d: %d blocks, %d gain steps down, AFE gain %+d, peak after the last step %.3f of full "
+    printf("level    RAW_HIGH %d, far end %s: %d blocks, %d gain steps down, AFE gain %+d, peak after the last step %.3f of full "
            "scale\n",
-           o.level_high, blocks, commands, pl.afe_gain, pl.peak / ADC_FULL);
+           o.level_high, o.level_far_end_off ? "off" : "on", blocks, commands, pl.afe_gain, pl.peak / ADC_FULL);
   }
 
   /* Settings that scale with the constellation, the loop's level, the AFE gain and the cursor. The automatic

@@ -1325,6 +1325,7 @@ class cec_tb_tests extends cec_tb_env;
   `include "cec_tb_tests_mon.svh"
   `include "cec_tb_tests_bringup.svh"
   `include "cec_tb_tests_cov.svh"
+  `include "cec_tb_tests_review.svh"
 
   task run_test(input string name);
     case (name)
@@ -1365,6 +1366,8 @@ class cec_tb_tests extends cec_tb_env;
       "loopstep": test_loopstep();
       "clipdata": test_clipdata();
       "freezeall": test_freezeall();
+      "relock": test_relock();
+      "levelgap": test_levelgap();
       default: begin
         $display("FAIL %s seed %0d: no such test", name, seed);
         $fatal(1, "unknown test");

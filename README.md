@@ -89,7 +89,7 @@ make lint elab test coverage formal mutants
 | `make mutants` | the eqy proofs of the equivalent mutants (`make equiv`), then the one-line RTL mutants of the units listed for CI, each against its test |
 | `make top-NAME`, `make unit-NAME` | one top-level or unit test (`SEED=N` selects the seed) |
 | `make echo`, `make echo-rtl` | the C-level echo-training run of both models, and the RTL echo test for the full 60,000 symbols |
-| `make loop-run` | the closed-loop runs of the double-precision model behind the datapath document's loop figures (`LOOP_LIST=level`, `burst`, `gain` or `snr` for the level step, clipping burst, range of g and SNR tables) |
+| `make loop-run` | the closed-loop runs of the double-precision model behind the datapath document's loop figures (`LOOP_LIST=level`, `burst`, `gain` or `snr` for the level step, clipping burst, range of g and SNR tables, `window5` for a phase step under a window of 5, `silent` for the level step with the far end silent) |
 | `make loop-window` | the phase window runs of the double-precision model (a phase step of four on the 6 km loop at seeds 1 to 6, and a step past the window on the 300 m loop) |
 | `make bringup-full`, `make longrun-full`, `make loopstep-full` | the bring-up, long-run and step tests at the datapath document's lengths, outside CI |
 | `make bringup-seeds` | `make bringup-full` at seeds 1 to 4, two at a time, with one log per seed in `build/seeds`, outside CI |
