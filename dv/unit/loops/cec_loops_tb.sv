@@ -1001,6 +1001,157 @@ module cec_loops_tb;
     end
   endtask
 
+  // Loop part of the bit-exact C model, which the restart case also checks
+  import "DPI-C" function void cec_loops_init();
+  import "DPI-C" function void cec_loops_enable(input int port);
+  import "DPI-C" function void cec_model_loop_config(
+    input int port,
+    input int loop_word
+  );
+  import "DPI-C" function void cec_model_lock_config(
+    input int port,
+    input int lock_word
+  );
+  import "DPI-C" function int cec_loops_gain(
+    input int port,
+    input int mode,
+    input int config_gain
+  );
+  import "DPI-C" function int cec_loops_block(
+    input int port,
+    input longint block,
+    input int mode,
+    input int pam_code,
+    input int clipped,
+    input int farend,
+    input int gain,
+    input int config_gain,
+    input int soft_values[8],
+    input int decisions[8]
+  );
+  import "DPI-C" function int cec_model_loop_command(input int port);
+  import "DPI-C" function void cec_model_loop_status(
+    input  int port,
+    output int status[5]
+  );
+  import "DPI-C" function int cec_model_lock_status(input int port);
+
+  // The model's command, LOCK flag and status words after block b, against the reference
+  task automatic model_compare(input block_t b, input int number);
+    int status[5];
+    int flags;
+    int want_phase;
+    flags = cec_loops_block(
+        b.port,
+        number,
+        `CEC_MODE_DATA,
+        b.pam,
+        b.clip,
+        b.farend,
+        cec_loops_gain(
+            b.port, `CEC_MODE_DATA, b.gain
+        ),
+        b.gain,
+        b.soft_values,
+        b.decisions
+    );
+    want_phase = last_step[b.port] == 1 ? 1 : last_step[b.port] == -1 ? 3 : 0;
+    check(cec_model_loop_command(b.port) == want_phase, $sformatf(
+          "port %0d block %0d: model command %0d, reference phase step %0d",
+          b.port,
+          number,
+          cec_model_loop_command(
+              b.port
+          ),
+          last_step[b.port]
+          ));
+    check(((flags & 32) != 0) == (last_step[b.port] == 2 || last_step[b.port] == -2), $sformatf(
+          "port %0d block %0d: model flags %0d, reference phase step %0d",
+          b.port,
+          number,
+          flags,
+          last_step[b.port]
+          ));
+    cec_model_loop_status(b.port, status);
+    for (int w = 0; w < 5; w++)
+      check(32'(status[w]) == status_word(b.port, w), $sformatf(
+            "port %0d block %0d: model status word %0d %h, reference %h",
+            b.port,
+            number,
+            w,
+            status[w],
+            status_word(
+                b.port, w
+            )
+            ));
+    check(32'(cec_model_lock_status(b.port)) == status_word(b.port, `CEC_LOOP_STAT_LOCK), $sformatf(
+          "port %0d block %0d: model LOCK_STATUS %0d", b.port, number, cec_model_lock_status(b.port)
+          ));
+  endtask
+
+  // A run started with the LOCK of an earlier one (design review L-26). Port 2
+  // has CENTER = 6 and WINDOW = 2, and its position restarts at 0 with block 0,
+  // so d = -6. Earlier commands are refused up to position 4 and later ones
+  // sent below position 8. Port 3 takes the same blocks with WINDOW = 0.
+  task automatic run_restart_window();
+    string steps = "----++++++++++-----";
+    bit [30:0] loop = '0;
+    int lowest[2] = '{0, 0};
+    int highest[2] = '{0, 0};
+    int refused_at_zero = 0;
+    int refusals[2] = '{0, 0};
+    int misplaced = 0;
+    loop[`CEC_LOOPREG_KP] = 5'd23;
+    loop[`CEC_LOOPREG_KI] = 5'd31;
+    loop[`CEC_LOOPREG_PLL_ON] = 1'b1;
+    cec_loops_init();
+    for (int p = 2; p < 4; p++) begin
+      cec_loops_enable(p);
+      cec_model_loop_config(p, int'(loop));
+      cec_model_lock_config(p, p == 2 ? (6 << 16) | 2 : 6 << 16);
+    end
+    for (int k = 0; k < steps.len(); k++) begin
+      block_t b[2];
+      int start_position[2];
+      for (int i = 0; i < 2; i++) begin
+        b[i] = steered_block(2 + i, i, k, loop, steps[k] == "+", i == 0 ? 2 : 0, 6);
+        start_position[i] = k == 0 ? 0 : signed_position(2 + i);
+      end
+      run_pair(b[0], b[1]);
+      for (int i = 0; i < 2; i++) begin
+        int step = last_step[2+i];
+        model_compare(b[i], k);
+        read_status(2 + i, `CEC_LOOP_STAT_PHASE_POS);
+        read_status(2 + i, `CEC_LOOP_STAT_LOCK);
+        if (step == 2 || step == -2) refusals[i]++;
+        if (i == 0 && step == -2 && start_position[i] == 0) refused_at_zero++;
+        // Refused exactly where d = pos - CENTER reaches -WINDOW or WINDOW
+        if (i == 0 && (step == -2 && start_position[i] > 4 || step == -1 && start_position[i] <= 4 ||
+                       step == 2 && start_position[i] < 8 || step == 1 && start_position[i] >= 8))
+          misplaced++;
+        if (signed_position(2 + i) < lowest[i]) lowest[i] = signed_position(2 + i);
+        if (signed_position(2 + i) > highest[i]) highest[i] = signed_position(2 + i);
+      end
+    end
+    $display(
+        "loops: restart at d = -6, port 2 from %0d to %0d with %0d refusals (%0d at position 0), port 3 from %0d to %0d with %0d",
+        lowest[0], highest[0], refusals[0], refused_at_zero, lowest[1], highest[1], refusals[1]);
+    check(refused_at_zero > 0 && lowest[0] == 0 && highest[0] == 8, $sformatf(
+          "port 2 moved from %0d to %0d with %0d refusals at position 0, want 0 to 8 and some",
+          lowest[0],
+          highest[0],
+          refused_at_zero
+          ));
+    check(misplaced == 0, $sformatf(
+          "port 2: %0d commands refused or sent on the wrong side of the edge", misplaced));
+    check(refusals[1] == 0 && lowest[1] < 0, $sformatf(
+          "port 3 with WINDOW 0: %0d refusals, lowest position %0d", refusals[1], lowest[1]));
+    for (int p = 2; p < 4; p++) begin
+      next_seq[p]   = steps.len() % 16;
+      fill_count[p] = steps.len();
+    end
+  endtask
+
   // Block whose AGC sum a is given, with the phase loop off. The soft values
   // share 8 x 2^(P+9) - a between them, the last one taking the remainder.
   function automatic block_t level_block(input int port, input int phase, input int number,
@@ -1139,6 +1290,7 @@ module cec_loops_tb;
         end
       end
     end
+    run_restart_window();
     repeat (20) @(negedge clk);
 
     check(expected_gain_queue.size() == 0, "gains not delivered");
