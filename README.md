@@ -469,6 +469,20 @@ feedback unit.
 * The unit testbenches of the loops and the monitors check against references
   written by the designers of those units. The top-level tests, which use the
   C model written from the specification alone, are the independent check.
+  The loops testbench's restart case (design review L-26) also runs each of
+  its blocks through the loop part of the bit-exact model.
+* The testbench's admission rules take an enable as landed at once, while the
+  engine keeps it pending until block 0 is issued or dropped, as the interface
+  specifies. A second commit to an enabled port that has not yet sent a block
+  is therefore BUSY in the engine but predicted as accepted. `make
+  top-levelgap` gives its changed reference port traffic for this reason.
+* A level step run while the far end is still silent makes no gain command on
+  the 300 m loop, and a far-end rise of 3 dB in data mode then clips again
+  (1,240 of 20,480 blocks with a clipped sample at PAM-4, 34 at PAM-32, in
+  `make loop-run LOOP_LIST=silent`). The interface has software start the
+  level step only once the far end sends, but no status word shows the
+  receive level in data mode, so software cannot check it (design review
+  L-30, open).
 * The AFE interface keeps its per-port assembly and command state (1,008 bits)
   in flops, because two writers can update a port in one cycle and a stop
   clears a port at once.
