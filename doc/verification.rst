@@ -630,11 +630,17 @@ Row   Top            How it is proved
 ===== ============== =========================================================
 M07   cec_out_mon    one partition, SAT k-induction (k up to 5)
 M17   cec_hist_store one partition, SAT k-induction (k up to 5)
-M47   cec_mon_square one partition, SAT k-induction (k up to 5)
+M47   cec_mon_square one partition, abc pdr (unbounded)
 M01   cec_afe_if     memories mapped to flops, one partition per output, SAT
                      k-induction (k up to 5)
 M05   cec_sched_port in the scheduler's context, abc pdr (unbounded)
 ===== ============== =========================================================
+
+M47 was first proved by SAT induction, which took 60 s of CPU for its one
+partition (``make equiv-M47``). abc pdr proves the same partition in 2 s, and
+a copy of the gate with the cross product shifted one place too little fails
+it. On M01, M07 and M17 pdr took 7 to 15 times as long as SAT induction, so
+they keep it.
 
 M11's line left the scheduler's pick tree when the tree was given empty
 nodes for the small sizes of the formal proofs, so the row counts as gone and

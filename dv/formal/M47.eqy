@@ -10,6 +10,7 @@ prep -top cec_mon_square
 [collect *]
 group *
 
-[strategy sat]
-use sat
-depth 5
+# abc pdr closes this partition in seconds, where SAT induction takes about a minute
+[strategy pdr]
+use sby
+engine abc pdr
