@@ -10,14 +10,12 @@ RTL_F := rtl/cec.f
 TOP := cec_top
 CFLAGS_MODEL := -O2 -std=c99 -Wall -Wextra -Werror -Idv/model
 
-# Testbench builds: warnings stay visible, assertions and timing on.
-# The mutant run passes a lighter VTB_OPT and VTB_SPLIT and no VTB_COV.
+# Testbench builds: warnings stay visible, assertions and timing on
 VTB_OPT ?= -O1
-VTB_SPLIT ?=
 VTB_COV ?= --coverage-line --coverage-user dv/coverage/cec_cov.vlt
 # The C++ of run-once code is compiled at -O0, because gcc at -O1 takes more than
 # eight minutes on the single function that registers the coverage points.
-VTB := verilator --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style $(VTB_COV) $(VTB_SPLIT) \
+VTB := verilator --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style $(VTB_COV) \
 	+incdir+rtl +incdir+dv/model -CFLAGS "-I$(CURDIR)/dv/model -I$(CURDIR)/sw" \
 	-MAKEFLAGS "OPT_FAST=$(VTB_OPT) OPT_GLOBAL=$(VTB_OPT) OPT_SLOW=-O0"
 
@@ -117,6 +115,11 @@ regs-test: regs-test-build
 	@mkdir -p $(COV_DIR)
 	$(BUILD)/regs/Vcec_regs_tb $(COV_FILE)
 
+# The mutant runs rebuild the unit and top-level testbenches of make test after a
+# one-line change. These builds are split into small files and never grouped, so
+# that a rebuild compiles only the changed pieces again through ccache.
+VTB_SPLIT := --output-split 3000 --output-split-cfuncs 3000 --output-groups 0
+
 # Unit testbenches: dv/unit/<name>/files.f, top module cec_<name>_tb
 UNIT_DEPS := $(wildcard rtl/*.v rtl/*.vh dv/sva/*.sv dv/unit/*/* dv/coverage/*.vlt)
 
@@ -127,7 +130,7 @@ UNIT_VTB_sched := --unroll-count 4
 
 $(BUILD)/unit-%/built: $(UNIT_DEPS)
 	@mkdir -p $(@D)
-	$(VTB) $(UNIT_VTB_$*) -Mdir $(@D) --top-module cec_$*_tb -f dv/unit/$*/files.f
+	$(VTB) $(VTB_SPLIT) $(UNIT_VTB_$*) -Mdir $(@D) --top-module cec_$*_tb -f dv/unit/$*/files.f
 	@touch $@
 
 unit-%-build: $(BUILD)/unit-%/built
@@ -176,7 +179,7 @@ TB_DEPS := $(wildcard rtl/*.v rtl/*.vh dv/tb/* dv/tests/*.svh dv/sva/*.sv dv/mod
 
 $(BUILD)/top/cec_tb: $(TB_DEPS)
 	@mkdir -p $(BUILD)/top
-	$(VTB) --x-assign unique --x-initial unique --timescale 1ns/1ps -Idv/tb -Idv/tests \
+	$(VTB) $(VTB_SPLIT) --x-assign unique --x-initial unique --timescale 1ns/1ps -Idv/tb -Idv/tests \
 		--top-module cec_tb_top -f $(RTL_F) $(TB_SRC) -Mdir $(BUILD)/top -o cec_tb
 
 tb-build: $(BUILD)/top/cec_tb

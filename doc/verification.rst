@@ -583,22 +583,20 @@ row's test. The test is stopped at its first line that starts with ``FAIL``,
 printed with the row. Every testbench prints such a line only on its way to a
 failing exit (a failed check, an assertion or the cycle watchdog), so the
 outcome is the one the whole run would give. The scheduler testbench, for
-example, no longer runs its remaining cases once one has failed. Mutant
-builds split the C++ per function and compile through ccache, so only the
-pieces of the changed module are compiled again (a top-level mutant build took
-16 s against 56 s for a clean build). They also keep loops rolled
-(``--unroll-count 4``). Verilator inlines the scheduler testbench's cycle task
-at each of a dozen calls, and with every 48-port loop unrolled its C++ came to
-46 MB and took 541 s of CPU to compile with coverage, against 10 MB and 158 s
-rolled, while its run took 551 s instead of 316 s. The coverage data of the
-two runs were identical. The top-level testbench ran top-random in the same
-time either way. The C++ stays
-at ``-O1``. A top-level build at ``-O0`` saves little once the cache is warm,
-and its random test with M21 applied had not finished after ten minutes on a
-loaded machine, against 53 s for the clean test at ``-O1``. Before
-the rows, every test in use is built and run on the clean tree (a pass from
-``make test`` on unchanged sources is reused), and a test that fails there
-kills nothing. A row counts as killed only when its test fails. A build error
+example, no longer runs its remaining cases once one has failed. A mutant is
+built exactly as ``make test`` builds the testbench, with coverage. The unit and
+top-level testbenches are split into small files (``VTB_SPLIT``) and compiled
+through ccache, so a rebuild compiles only the pieces of the changed module
+again, and the scheduler testbench keeps its loops rolled (see Running the
+tests), because Verilator inlines its cycle task at each of a dozen calls and
+with every 48-port loop unrolled its C++ came to 46 MB against 10 MB rolled.
+The C++ stays at ``-O1``. A top-level build at ``-O0`` saves little once the
+cache is warm, and its random test with M21 applied had not finished after ten
+minutes on a loaded machine, against 53 s for the clean test at ``-O1``. Before
+the rows, every test in use is built on the clean tree, which after ``make
+test`` costs only the Verilator runs and the links, and run there unless
+``make test`` passed it on unchanged sources. A test that fails there kills
+nothing. A row counts as killed only when its test fails. A build error
 and a wall-clock time-out are reported as such and never count as kills, and
 the cycle watchdog of a testbench is an ordinary test failure. A survivor must
 be listed in ``dv/mutants/survivors.txt`` or waived in
@@ -606,6 +604,16 @@ be listed in ``dv/mutants/survivors.txt`` or waived in
 run fails. ``run --search`` tries every test that contains the row's file,
 shortest first, and ``--update`` writes the first test that kills the row into
 its test column.
+
+The mutants were built without coverage until they took over the builds of
+``make test``. We compared both ways with ``python3 scripts/mutants.py run --ci
+--workers 2`` on two copies of the tree after the testbench builds of ``make
+test``, side by side on the shared machine, with the commit test's
+IRQ_ENABLE check at the seven bits of the current register in both copies. The
+run took 815 s of CPU with builds of its own, of which the clean builds took
+255 s, and 607 s with those of ``make test``, with the same result on every
+row. The split makes the builds of the top-level testbench and of the five unit
+testbenches that rows use 87 s of CPU longer (350 s against 263 s).
 
 The scheduler testbench has a directed case for M04. A port at PERIOD 2056
 sees its next block about 20 cycles before the waiting block's deadline, and
@@ -1261,8 +1269,7 @@ before ``cec_cov.vlt`` was added.
 Verilator registers every coverage point in one function. At ``-O1`` gcc had
 not compiled that file after more than 8 minutes of CPU time, when we stopped
 it, and at ``-O0`` it takes 18 s. The testbench builds therefore compile run-once code at
-``-O0`` (``OPT_SLOW``) and the rest at ``VTB_OPT``. The mutant run builds
-without counters (``VTB_COV=``). At ``-O2`` the top-level build took 616 s of
+``-O0`` (``OPT_SLOW``) and the rest at ``VTB_OPT``. At ``-O2`` the top-level build took 616 s of
 CPU against 225 s at ``-O1`` and ran top-random 5% faster (158 s against
 166 s), which does not repay the build, so the tests stay at ``-O1``.
 

@@ -33,16 +33,6 @@ KEYS = ["id", "unit", "class", "file", "line", "operator", "old", "new", "test"]
 # taken more than half an hour for the top-level build.
 BUILD_TIMEOUT = 3600
 
-# Mutant builds differ from the clean build in one module, so the C++ is split
-# per function and cached, and only the changed pieces are compiled again.
-# They need no coverage counters. Loops stay rolled, because the scheduler
-# testbench inlines its cycle task at every call with each 48-port loop
-# unrolled, which takes three times the compile time that the slower run costs.
-LIGHT_BUILD = [
-    "VTB_SPLIT=--output-split 3000 --output-split-cfuncs 3000 --output-groups 0 --unroll-count 4",
-    "VTB_COV=",
-]
-
 # Every testbench prints such a line only on its way to a failing exit (a check
 # that failed, an assertion, the cycle watchdog), so a mutant's test is stopped
 # at the first one instead of running to its end.
@@ -323,8 +313,12 @@ def make_env():
     return env
 
 
+# Mutants are built exactly as make test builds them, coverage included. The
+# testbenches are split into small files, so ccache holds every piece that a
+# one-line change leaves alone, and a pass of make test is a pass of the same
+# build as the rows use.
 def make_command(targets, extra=()):
-    return ["make", "--no-print-directory", "JOBS=1", *LIGHT_BUILD, *extra, *targets]
+    return ["make", "--no-print-directory", "JOBS=1", *extra, *targets]
 
 
 def make(tree, targets, timeout, extra=()):
