@@ -78,9 +78,11 @@ Pool word A lives in bank A mod 16 at bank address A >> 4. Row c of a region is
 entirely in banks 0 to 7 (c even) or 8 to 15 (c odd). A row is written back
 exactly WB_DELAY = 13 cycles after it was read. Because WB_DELAY is odd, a
 write-back never uses the half that is read in the same cycle. A pool access
-from APB is served in the first cycle in which its bank is neither read nor
-written. If it has waited 512 cycles, the store raises a gap request and the
-scheduler leaves the next two cycles free of row reads before the next slot.
+from APB is registered in the store and served in the first cycle after its
+arrival in which its bank is neither read nor written, so with an idle bank
+the response comes 3 cycles after the request. If it has waited 512 cycles,
+counting its arrival cycle, the store raises a gap request and the scheduler
+leaves the next two cycles free of row reads before the next slot.
 
 After reset the store writes zero to all 384 addresses of every bank, all banks
 in parallel, and raises clear-done after the last write. Commits and pool
@@ -214,8 +216,8 @@ history-only pick samples them  -4
 configuration read address      -3
 configuration word from control -1 (CFG_RD_LAT = 2 after the address)
 issue decision and re-check     -1
-feedback-state read request     -1
-descriptor, feedback-state read 0
+state read request              -1
+descriptor, state reads         0
 block buffer read (hist store)  0, or -1 for a history-only job
 row c read address              c, or 4j and 4j+1 at D = 1
 row c and its windows at lanes  read cycle + ROW_LAT (3)
@@ -252,7 +254,9 @@ re-check. A refused pick leaves a read whose data is never taken, because
 ``fbs_valid`` follows only an issued slot. Block exits and history-only jobs
 pass through a write register too, so the state RAM is written in the cycle
 of ``fbs_done_valid``, and no RAM pin of the store is driven from an input
-port. The data still leaves at cycle 2.
+port. The data still leaves at cycle 2. The loops unit takes the same request
+for its loop state RAM, which it reads at the end of cycle 0 as well, and a
+history-only job has no request because neither unit reads state for it.
 
 Array pipeline
 --------------
@@ -355,7 +359,7 @@ FILL        blocks of the port since enable, saturating at 33 (0 means block 0)
 SEQ         block number modulo 16
 MOD3        block number modulo 3, selects the decision group
 GEAR_OFS    gear offset for this block
-CLIP        the block holds a full-scale receive sample
+CLIP        the block clips (a full-scale sample in it or in one of the six before it)
 =========== ===================================================================
 
 Feedback state
@@ -657,8 +661,8 @@ block buffer read         hist_store   afe_if      bb_rd_en, bb_rd_port, bb_rd_b
                                                    held until the next read
 history-only job read     sched        hist_store  job_rd_valid, job_rd_port, job_rd_buf, in the cycle
                                                    before the job's slot_valid
-slot state read           sched        fb_state    slot_rd_valid, slot_rd_port, in the cycle before
-                                                   a normal slot's slot_valid
+slot state read           sched        fb_state,   slot_rd_valid, slot_rd_port, in the cycle before
+                                       loops       a normal slot's slot_valid
 port run state            ctrl         afe_if,     port_run[47:0], port_gen[47:0]
                                        sched
 port stop                 ctrl         afe_if,     stop_valid, stop_port
@@ -731,7 +735,7 @@ stat_rd_valid      1       ctrl,     status read of the block at 0x2000 + 0x40 p
                            mon
 stat_rd_port       6
 stat_rd_word       4                 word index, byte offset / 4
-stat_rd_ack        1       loops,    answer for words 0 to 4 and 9, two or three cycles later
+stat_rd_ack        1       loops,    answer for words 0 to 4 and 9, three or four cycles later
                            ctrl
 stat_rd_data       32                word value with stat_rd_ack, zero otherwise
 ================== ======= ========= ==========================================================
@@ -857,7 +861,14 @@ samples of the bus. The history, the filters and the slicer all see r_comp.
 A block is clipped when one of its samples is at full scale on the bus
 (r_raw = 32767 or -32768) or when the sat clamps one of its samples, that is
 when rnd(r_raw * C[n], 14) lies outside -32768 to 32767. A value that lands on
-full scale without a clamp does not count. Both cases have exactly the same
+full scale without a clamp does not count. A block is also clipped when any
+of the port's CEC_CLIP_HOLD (6) blocks before it was clipped by one of its own
+samples, because the equalizer windows (up to Nff - 1 = 47 samples) and the
+feedback decisions of those blocks still hold the clipped samples. The blocks
+are counted in block order, dropped blocks included, and the hold restarts
+at zero when the port is enabled. A held block does not start a hold of its
+own, so the hold ends six blocks after the last block with a clipped sample.
+Every case has exactly the same
 effect: the ready event and the descriptor carry CLIP, the port's CLIP flag is
 set, TUSER bit 4 is set on every beat of the block, the block's feedback-state
 marks carry CLIP, and the block gives no gradient and no loop update. A clamp
@@ -927,16 +938,16 @@ FAREND. Such a block is called an update block below.
 .. code-block:: text
 
    PI filter (update block and PLL_ON):
-     I' = sat(I + rnd(m, KI), 32)
-     A1 = sat(A + rnd(m, KP) + I', 32)
+     I1 = sat(I + rnd(m, KI), 32)
+     A1 = sat(A + rnd(m, KP) + I1, 32)
      d  = (pos - CENTER) mod 2^16, as a signed 16-bit value
      if A1 >=  2^THRESH:
-       if WINDOW > 0 and d >= WINDOW:  refused,                  A' = A1 - H
-       else:                           phase command 01 (later), A' = A1 - H
+       if WINDOW > 0 and d >= WINDOW:  refused,   A' = A1 - H, I' = min(I1, 0)
+       else:                           command 01 (later),   A' = A1 - H, I' = I1
      elif A1 <= -2^THRESH:
-       if WINDOW > 0 and d <= -WINDOW: refused,                  A' = A1 + H
-       else:                           phase command 11 (earlier), A' = A1 + H
-     else:                             no phase command,         A' = A1
+       if WINDOW > 0 and d <= -WINDOW: refused,   A' = A1 + H, I' = max(I1, 0)
+       else:                           command 11 (earlier), A' = A1 + H, I' = I1
+     else:                             no phase command,     A' = A1,     I' = I1
      where H = 2^(THRESH-1), or 1 at THRESH = 0
    otherwise I' = I, A' = A and no phase command.
    EDGE' = 1 if refused, 0 if a phase command is sent, EDGE otherwise.
@@ -965,7 +976,10 @@ clipping. It never steps the gain up.
 
 A refused command takes H out of A exactly as a sent one does, so the
 accumulator never winds up against the window edge, and a loop pinned there
-refuses again each time A crosses the threshold. Every refusal sets the
+refuses again each time A crosses the threshold. A refusal also clears the
+part of the integrator that pushes past the edge, because with KI below 31 the
+integrator would otherwise keep growing while the loop is held and never
+unwind once the lock comes back (design review L-27). Every refusal sets the
 port's LOCK flag through ``loop_flag_lock``, and every AGC update that clamps
 sets SAT through ``loop_flag_sat``. As an example, take CENTER = 0 and
 WINDOW = 3 with the phase position at 3. A later command is refused (d = 3),
@@ -1178,12 +1192,39 @@ loops, so REF must leave room for the precursor taps. We use REF = 3.
 Bring-up
 ~~~~~~~~
 
-Software brings a port up in three steps. The equalizer learns first, at
-whatever phase the AFE has, with the timing loop off. The canceller is then
+Software brings a port up in four steps. A level step first sets the AFE
+gain so that the receive samples have room to rise. The equalizer then learns,
+at whatever phase the AFE has, with the timing loop off. The canceller is
 trained through that equalizer with the far end silent, and the port goes to
 data mode with every filter adapting and both loops on. No phase step comes
 between training and data mode, because the lock is the phase at which the
 equalizer was learned.
+
+The compensation scales every sample back to the AFE gain at enable, so the
+AFE gain loop cannot make room once the filters are learned. Step 0 makes it
+before anything is learned. With both transmitters on, the port runs in data
+mode with every filter frozen and only the AFE gain loop on:
+
+============ ===================================================================
+Setting      0. Level step
+============ ===================================================================
+line         far end on, own transmitter on
+mode         data
+MODE         freeze ec, ff and fb
+LOOP         AFE_GAIN_ON, RAW_LOW = 0, RAW_HIGH = 11, PLL_ON and AGC_ON clear
+length       until the gain step count of AFE_GAIN is unchanged for 256 blocks
+then         commit mode off, wait until STOPPING clears, enable for step 1
+============ ===================================================================
+
+The AFE steps down by 1.5 dB after every block whose raw peak is 11 or more
+(0.6875 of full scale), apart from the two blocks of hold-off after each step,
+and never steps up. The enable of step 1 restarts n at zero, so the lower AFE
+gain becomes the reference of the compensation. Software takes p(0) and Pf of
+step 1 at that gain, where every step down has divided p(0) by 2^(1/4).
+
+The cursor C that step 1 writes to f(REF) is 2^22 (1.0) when the estimate
+256 (M-1) / p(0) is at most 2^16, and 2^23 - 1 (almost 2.0) above it, which
+halves the g that the port needs (Range of g below). GAIN follows the cursor.
 
 ============ ============================== ================================ ================================
 Setting      1. Equalizer acquisition       2. Echo training                 3. Data mode
@@ -1193,30 +1234,33 @@ line         far end on, own transmitter    far end silent, own transmitter  bot
 mode         data                           echo training                    data
 TAPS         Nec at least the echo span     same                             same
              plus Nff - 1
-pool         f(REF) = 2^22, other           equalizer and feedback taps as   as left by step 2
-             equalizer and feedback taps 0  step 1 left them
+pool         f(REF) = C, other equalizer    equalizer and feedback taps as   as left by step 2
+             and feedback taps 0            step 1 left them
 MODE         REF = 3, HOLD, freeze ec       REF = 3, HOLD, freeze ff and fb  REF = 3, HOLD, no freeze
 STEP         ff start = final = Sf, fb      ec 2 to 7 (reset values)         ff Sf + 4, fb Sb + 4, ec 7 + G
              start = final = Sb
 GEAR         interval 0, leakage 0          interval 1024                    interval 1024
-GAIN         estimate of 256 (M-1) / p(0)   256                              g read from LIVE_GAIN
+GAIN         estimate of 2^30 (M-1) /       256                              g read from LIVE_GAIN
+             (p(0) C)
 LOOP         AGC_ON, AGC_STEP Sa            AGC_ON, PLL_ON, KP = 4 + 2P,     same as step 2
                                             KI = 31, THRESH = 11
-MON          as the port needs              RES_AVG = 6                      as the port needs
-length       8,192 blocks                   60,000 symbols (7,500 blocks)    from then on
+MON          CONV_BLOCKS and CONV_EXP of    RES_AVG = 6                      as the port needs
+             the interface document
+length       until CONV, at least 8,192     until 63 dB over APB, at least   from then on
+             blocks                         60,000 symbols (7,500 blocks)
 ============ ============================== ================================ ================================
 
 Here P is the PAM code, G = round(log2(g / 256)) and Sa = round(log2(2^(P+18) / GAIN)).
 Sf = round(9 + log2(16 Pf g Nff / 256)), where Pf is the far-end power at the
-AFE in full scale squared, and Sb = 4 + 2P. Step 1 holds the gear at zero so that
-step 2 starts its own gear shift. Step 2 always runs its full 60,000 symbols,
-and software reads the echo reduction (10 log10 of EST_POWER over RES_POWER)
-at its end, where it must be at least 60 dB. Stopping at the first reading of
-60 dB leaves no margin, because RES_POWER averages only a few tens of blocks
-of a figure that is still falling. In step 2 the loops are held by the mode, so
-PLL_ON takes effect from step 3. The echo step of step 3 is raised by G because
-the slicer error is g times larger than in training, where g is 256. Without it
-the canceller diverged in every PAM-16 and PAM-32 run of the double model.
+AFE in full scale squared, and Sb = 4 + 2P. Step 0 ends with a stop and a new
+enable, so the gain that the AFE reached in it becomes the reference of the
+compensation, and p(0) and Pf are those at that gain. Step 1 holds the gear at
+zero so that step 2 starts its own gear shift. The interface document gives
+the condition that ends each step and its time-out (Bring-up). In step 2 the
+loops are held by the mode, so PLL_ON takes effect from step 3. The echo step
+of step 3 is raised by G because the slicer error is g times larger than in
+training, where g is 256. Without it the canceller diverged in every PAM-16
+and PAM-32 run of the double model.
 
 Data-mode figures
 ~~~~~~~~~~~~~~~~~
@@ -1229,7 +1273,11 @@ echo, and the settings above. Each figure holds for all three feedback lengths. 
 applied after 20,480 blocks of data mode and followed for 20,480 more. The
 phase figures count PHASE_POS in 256-block means, and the MSE figures compare
 the mean over the next 4,096 blocks with the mean over the 4,096 blocks before
-the step.
+the step. The residual echo is taken as the bring-up test takes it, with the
+echo and the residual both passed through the equalizer taps that filtered
+each block. The cases that ``make loop-run`` runs with ``--echo-follow`` are a
+trial of the double model (see Residual echo after phase commands) and give
+none of the figures below.
 
 ================================== ===================================================
 Figure                             Value
@@ -1242,6 +1290,11 @@ phase step of 4 late or early,     back within one step by block 1,024, and the 
 PAM-4                              within 1 dB from block 2,816, on all five loops
                                    (not met on the 6 km loop without feedback taps,
                                    see below)
+phase step of 4 of the line (far   back within one step by block 256 on four loops
+end only), PAM-4, 8 feedback taps  and by block 2,304 (early) and 5,120 (late) on
+                                   the 3.5 km loop, and the MSE within 1 dB from
+                                   block 256 (300 m), 768 (1,200 m) and 3,072 to
+                                   10,240 on the other three loops
 phase step of 4, PAM-16            back within one step by block 768 and the MSE
                                    within 1 dB from block 9,472 on the 300 m and
                                    1,200 m loops
@@ -1250,33 +1303,34 @@ far-end level step of 3 dB         MSE within 1 dB from block 1,536 at PAM-4 on 
                                    from block 16,128 on the 300 m and 1,200 m loops
                                    (not met after a rise on the 300 m loop, or after
                                    a drop on the 3.5 km and 6 km loops, see below)
-residual echo in data mode         44 to 51 dB below the echo at PAM-4, and at PAM-16
-                                   on the 300 m and 1,200 m loops,
-                                   set mostly by the echo-path changes of the phase
-                                   commands, which the canceller follows at the echo
-                                   step 7 + G (62 dB on the 6 km loop at PAM-16 with
-                                   the timing loop open)
+residual echo in data mode         40.1 to 45.7 dB below the echo over 20,480 blocks
+                                   at PAM-4, and at PAM-16 on the 300 m and 1,200 m
+                                   loops, and 33.3 to 41.2 dB over the lowest 768
+                                   blocks, set by the phase commands (see Residual
+                                   echo after phase commands)
 ================================== ===================================================
 
-The level steps keep every receive sample below full scale only when the
-samples peak below about 0.7 of full scale before the step. A port nearer full
-scale clips after a 3 dB rise, its clipped blocks give no gradient and no loop
-update, and their own errors stay in the MSE for as long as the level stays
-up. The test loops put echo and far end together at a peak of 0.9 of full
-scale, and on the 300 m loop at PAM-4 about 6% of the blocks clip after the
-rise (1,240 to 1,248 of 20,480). The table's figure for that case comes from
-the first 4,096-block mean within 1 dB, while the mean over the last 10,240
-blocks of the run stays 1.6 dB above the level before the step.
+The table's runs leave out step 0 of the bring-up. Without it a port whose
+samples peak near full scale clips after a 3 dB rise, its clipped blocks and
+the six held after each give no gradient and no loop update, and their own
+errors stay in the MSE for as long as the level stays up. The test loops put
+echo and far end together at a peak of 0.9 of full scale, and on the 300 m loop
+at PAM-4 about 6% of the blocks hold a clipped sample after the rise (1,240 to
+1,248 of 20,480 with ``--clip-hold=0``), so with the hold 7,176 to 7,213 blocks
+(35%) are clipped. The table's figure for that case comes from the first
+4,096-block mean within 1 dB, while the mean over the last 10,240 blocks of the
+run stays 1.7 to 1.8 dB above the level before the step. AFE_GAIN_ON in step 3
+does not help, because the compensation scales every sample back to the gain at
+enable, where it lies past full scale as before (``loop_run --afe-gain=0,15``
+clips 7,213 blocks with 8 feedback taps, as many as without it), so AFE_GAIN_ON
+stays off in step 3.
 
-AFE_GAIN_ON does not help such a port. It steps the AFE down twice after the
-rise, so the bus no longer clips, but the compensation scales every sample
-back to the gain at enable, where it lies past full scale as before, and the
-clamp marks the block CLIP. With AFE_GAIN_ON, RAW_LOW = 0 and RAW_HIGH = 15 in
-step 3 (``loop_run --afe-gain=0,15``, 300 m loop, PAM-4, 8 feedback taps) the
-run clips 1,244 blocks against 1,240 without, and the MSE over the last
-10,240 blocks stays 1.1 dB above the level before the step (1.6 dB without).
-A port must therefore leave 3 dB of headroom at enable, which the bring-up
-table does not yet do, and AFE_GAIN_ON stays off in step 3.
+Step 0 removes the clipping. ``make loop-run LOOP_LIST=level`` runs the level
+steps of 3 dB on all five loops at PAM-4, 8, 16 and 32 with 0, 8 and 16
+feedback taps, with and without step 0, where the runs with step 0 see the
+same symbols and noise from step 1 on. Only the 300 m loop clips, and only
+after the rise:
+
 
 On the 3.5 km and 6 km loops at PAM-4 the 4,096-block MSE means of steady
 data mode vary by up to 3.1 dB, so whether one window after a drop of 3 dB
@@ -1350,7 +1404,8 @@ On the 6 km loop at PAM-4 the detector has a second zero four to five steps
 late, past which it drives the phase further late. A step of four late leaves
 the loop four or five steps from its lock, depending on which of its two steps
 it was on, and it then either comes back or runs to the end of the phase
-range. In ``make loop-run`` the case without feedback taps ran away. Over
+range. In ``make loop-run`` the case without feedback taps ran away, which
+fails the list. Over
 seeds 1 to 6 (``loop_run --seed``) it did not come back in 3 of 6 runs, both
 with and without the hysteresis.
 
@@ -1360,10 +1415,238 @@ there was no decision error at PAM-4 on all five loops or at PAM-16 on the
 300 m and 1,200 m loops, and the lock and the figures above are shown for those
 cases only. PAM-16 on the 3.5 km and 6 km loops makes 2 to 6% decision errors,
 PAM-16 on the 2 km loop and PAM-32 on every loop make 2% to 80%, and their phase
-and MSE figures mean little. On the 2 km loop at PAM-32 g also sits at its
-clamp of 2^18 - 1, and an AFE gain step cannot help because the compensation
-scales the samples back. Writing the cursor f(REF) as 2^23 - 1 (almost 2.0)
-in step 1 would halve the g that a port needs, which was not run.
+and MSE figures mean little. PAM orders by loop and SNR below gives the cases
+with step 0 and the cursor rule, and with the noise raised.
+
+Range of g
+~~~~~~~~~~
+
+g brings the far-end cursor at the slicer to one level, so it grows with
+M - 1, with the loss of the loop and with every AFE step of step 0. With the
+unit cursor the 2 km loop at PAM-32 needs about 285,000, past the clamp of
+2^18 - 1 = 262,143, and g sat at the clamp from the end of step 1, which left
+the slicer input about 3 dB below the levels (design review L-17). The cursor
+C = 2^23 - 1 of the bring-up halves every g. It leaves the decisions alone:
+``make loop-run LOOP_LIST=gain`` runs every loop, PAM order and feedback
+length with both cursors. Of the 57 cases where g stayed off the clamp, 54
+gave the same decision errors at both cursors and the other three came within
+12%, because GAIN rounds differently. With the bring-up rule g keeps its 18
+bits:
+
+========= ======= ============ ========= ========= ===========
+Loop      PAM     C            Estimate  g         Margin
+========= ======= ============ ========= ========= ===========
+300 m     4       2^22         2,084     2,223     41.4 dB
+300 m     8       2^22         4,090     4,389     35.5 dB
+300 m     16      2^22         8,764     9,393     28.9 dB
+300 m     32      2^22         18,114    19,507    22.6 dB
+1,200 m   4       2^22         4,250     5,842     33.0 dB
+1,200 m   8       2^22         9,916     13,685    25.7 dB
+1,200 m   16      2^22         21,250    29,050    19.1 dB
+1,200 m   32      2^22         43,916    60,434    12.8 dB
+2 km      4       2^22         15,491    27,199    19.7 dB
+2 km      8       2^22         36,147    63,682    12.3 dB
+2 km      16      2^23 - 1     77,460    71,672    11.3 dB
+2 km      32      2^23 - 1     160,083   142,470   5.3 dB
+3.5 km    4       2^22         11,153    14,341    25.2 dB
+3.5 km    8       2^22         26,023    34,225    17.7 dB
+3.5 km    16      2^22         55,766    73,087    11.1 dB
+3.5 km    32      2^23 - 1     115,249   76,062    10.8 dB
+6 km      4       2^22         9,850     11,785    26.9 dB
+6 km      8       2^22         19,329    23,306    21.0 dB
+6 km      16      2^22         41,420    49,585    14.5 dB
+6 km      32      2^23 - 1     85,601    51,817    14.1 dB
+========= ======= ============ ========= ========= ===========
+
+The estimate is 256 (M - 1) / p(0) with the unit cursor, at the AFE gain of
+step 0, and g is the largest value in step 1 and data mode over 0, 8 and 16
+feedback taps. The margin is 20 log10 of the clamp over g. g ends 1.1 to 1.9
+times the estimate for the unit cursor, because the equalizer's precursor taps
+lower the cursor that the slicer sees. The threshold of 2^16 therefore keeps g
+below about 121,000 with the unit cursor, and the larger cursor serves
+estimates up to about 280,000.
+
+The larger cursor doubles what is in full scale at the equalizer's output,
+that is z and the echo estimate, and with them the echo taps, which the
+canceller learns through the equalizer. gz, y, e and the feedback taps are in
+slicer levels and stay where they were, because g halves. The largest
+magnitudes over the same runs, in acquisition, training and data mode:
+
+================================ ========== ========= ============ ==========
+Value                            Limit      C = 2^22  C = 2^23 - 1 Margin
+================================ ========== ========= ============ ==========
+z (Q3.20)                        8          0.53      1.07         17.5 dB
+echo estimate (Q3.20)            8          0.44      0.87         19.2 dB
+echo tap word (Q0.23)            1          0.21      0.42         7.6 dB
+equalizer taps other than f(REF) 2          0.53      1.05         5.6 dB
+sum of equalizer tap magnitudes  8          2.73      5.46         3.3 dB
+y (Q7.16, levels)                128        52.3      52.3         7.8 dB
+gz (levels)                      128        55.8      55.8         7.2 dB
+feedback taps                    2          0.36      0.36         14.9 dB
+================================ ========== ========= ============ ==========
+
+The sum of the equalizer tap magnitudes bounds the equalizer's part of z for
+any samples, so z cannot reach its limit through the equalizer on these loops
+even with every sample at full scale. Widening g by one bit (UQ11.8, clamp
+2^19 - 1) would give the 2 km loop at PAM-32 the same 5.3 dB with the unit
+cursor, but it changes GAIN, LIVE_GAIN, the loop state and the gain multiply,
+where the cursor rule changes only the bring-up. At PAM-32 on the 2 km loop
+the decisions stay wrong with either cursor (69% to 80% of them). The
+bit-exact model and the RTL have not been run with C = 2^23 - 1.
+
+Clipping burst in data mode
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A burst of clipped samples does most of its harm after it ends. The blocks
+that follow it are clean, but their equalizer windows (Nff - 1 = 23 symbols at
+Nff = 24) and feedback decisions still hold the burst, so their errors are
+tens to thousands of level². The engine therefore holds the CLIP mark for the
+six blocks after a block with a clipped sample (AFE gain compensation), and
+those blocks give no gradient, no loop update and no phase command. Six covers
+ceil((Nff - 1) / 8) for every Nff up to 48, because the AFE interface does not
+know the port's Nff. A port with a short equalizer gives up a few more blocks
+of gradient than it needs (design review L-33).
+
+After a clipping burst in data mode the MSE is back within 1 dB within 128
+blocks of the burst's end, with no decision error after the held blocks. This
+holds at PAM-4 on the 300 m, 1,200 m and 2 km loops and at PAM-8 on the 300 m
+and 1,200 m loops, for a port brought up as above (step 0 included). The runs
+below came back within 73 blocks on these loops, and the figure leaves room
+for the 16-block mean's own wander, which took up to 70 blocks on the 1,200 m
+loop with no burst at all.
+
+``loop_run --burst=N,6`` adds twice full scale, with a random sign, to every
+sample of N blocks after 20,480 blocks of data mode, so every sample of the
+burst clips. ``make loop-run LOOP_LIST=burst`` runs bursts of 1 and 8 blocks
+on every loop, PAM order and feedback length, with and without step 0, once
+with the hold and once without it (``--clip-hold=0``). The recovery counts
+blocks from the end of the burst to the first block from which the mean MSE of
+the next 16 blocks is within 1 dB of the mean of the 4,096 blocks before the
+burst. The decision errors are counted against the far-end symbols up to 20,480
+blocks from the start of the burst, and those before it over the 20,480 blocks
+of steady data mode. With step 0, seed 1, 0, 8 and 16 feedback taps and both
+burst lengths the runs gave:
+
+========= ======= ============== ========== ==================== ==================
+Loop      PAM     Recovery       Errors in  Errors after the     Errors before
+                  (blocks)       the held   held blocks          the burst
+                                 blocks
+========= ======= ============== ========== ==================== ==================
+300 m     PAM-4   1              2 to 3     none                 none
+300 m     PAM-8   1              2 to 3     none                 none
+300 m     PAM-16  1 to 80        3 to 4     0 or 1               none
+300 m     PAM-32  1              4          1,420 to 1,504       1,769 to 1,865
+1,200 m   PAM-4   2 to 38        3 to 5     none                 none
+1,200 m   PAM-8   2              3 to 9     none                 none
+1,200 m   PAM-16  3 to 94        8 to 11    0 or 1               none
+1,200 m   PAM-32  1 to 2         23 to 34   58,478 to 63,621     61,337 to 66,920
+2 km      PAM-4   3              9 to 15    none                 none
+2 km      PAM-8   3 to 73        15 to 18   21 to 53             40 to 81
+2 km      PAM-16  3              31 to 36   70,397 to 83,732     77,673 to 98,057
+2 km      PAM-32  3 to 10        40 to 42   117,531 to 124,114   124,841 to 130,830
+3.5 km    PAM-4   3              5 to 12    none                 none
+3.5 km    PAM-8   1 to 2         11 to 13   3 to 10              2 to 15
+3.5 km    PAM-16  1 to 2         12 to 18   3,859 to 5,560       5,902 to 9,397
+3.5 km    PAM-32  1 to 21        30 to 36   66,979 to 107,248    76,334 to 116,763
+6 km      PAM-4   1 to 48        3 to 6     none                 none
+6 km      PAM-8   1 to 2         3 to 5     none                 0 or 1
+6 km      PAM-16  1 to 1,077     5 to 11    1,713 to 2,930       6,996 to 10,906
+6 km      PAM-32  1 to 2         5 to 32    60,270 to 66,453     73,454 to 80,168
+========= ======= ============== ========== ==================== ==================
+
+At PAM-4 the decision errors after the burst all fall in the first three held
+blocks, most of them in the first. Where steady data mode already makes
+errors, the port makes about as many after the burst as before it, and its
+recovery means little. PAM-8 on the 6 km loop met the figure, but its steady
+data mode makes an error in some runs, so the figure leaves it out. PAM-16 on
+the 300 m and 1,200 m loops came back within 94 blocks, and 2 of its 12 runs
+made one decision error, 4,733 and 9,355 blocks after the burst.
+
+The list also runs PAM-4 on every loop with seeds 1 to 4, each run once more
+with the burst off (``--burst=N,off``), which draws the same symbols and noise
+and adds nothing. The recovery of that run shows how long the 16-block mean
+takes to come within 1 dB when nothing has happened. Over 0, 8 and 16 feedback
+taps and both burst lengths (24 runs a loop):
+
+========= ============== ============== =============================
+Loop      Recovery       Burst off      Errors after the held blocks
+========= ============== ============== =============================
+300 m     1 to 14        0              none
+1,200 m   2 to 38        0 to 70        none
+2 km      2 to 3         0              none
+3.5 km    2 to 424       0 to 423       none
+6 km      1 to 462       0 to 471       none
+========= ============== ============== =============================
+
+On the 3.5 km and 6 km loops the 16-block MSE wanders by more than 1 dB on
+its own (their 4,096-block means of steady data mode already vary by up to
+3.1 dB), and 4 of the 24 runs on each loop took 182 to 462 blocks, as long as
+the same runs with the burst off, give or take 55 blocks. The figure therefore
+leaves these loops out, although no run on them made a decision error after
+the held blocks. On the 1,200 m loop the runs with the burst off took 64 and
+70 blocks in 2 of 24 runs, so a test of the figure on that loop should look at
+the run with the burst off when it misses.
+
+Without the hold (``--clip-hold=0``) the blocks after the burst adapt all
+three filters and update the AGC and the timing loop once each. Where g is
+large the AGC's shift is small, and one such block on the 2 km loop at PAM-4
+pulled g from 22,000 to 6,400. The decisions then went wrong, and the timing
+loop made 15 phase steps in the next 128 blocks. At PAM-4, with step 0, seed 1,
+over 0, 8 and 16 feedback taps and bursts of 1 and 8 blocks:
+
+========= =============================== ==================================
+Loop      Recovery                        Decision errors after the burst
+========= =============================== ==================================
+300 m     17 to 124 blocks                2 to 3, all in its first block
+1,200 m   646 to 2,582 blocks             4 to 5, all in its first 3 blocks
+2 km      8,101 to 20,361 blocks, or not  15,168 to 117,655 of 163,840
+          within 20,480 (3 of 6 runs)
+3.5 km    1,628 to 2,735 blocks, or not   923 to 106,390
+          (the three 8-block bursts)
+6 km      919 to 2,259 blocks             1,732 to 2,958
+========= =============================== ==================================
+
+PAM-8 on the 2 km and 3.5 km loops lost its decisions too, and PAM-16 on the
+1,200 m loop took up to 11,819 blocks. Holding only the loops, or only the
+gradients, was not enough (on the 2 km loop the lock was lost, or took 1,105
+blocks and 1,840 errors).
+
+PAM orders by loop and SNR
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make loop-run LOOP_LIST=snr`` brings every loop up at every PAM order with
+step 0 and the cursor rule, at an SNR of 25, 30, 35 and 40 dB and at the
+default noise 70 dB below the echo, which is an SNR of 81.0, 74.9, 61.2, 60.3
+and 57.9 dB on the five loops. SNR is the far-end power over the noise power
+at the AFE. The table gives the lowest SNR from which no run made a decision
+error in the 163,328 symbols of steady data mode, for 0, 8 and 16 feedback
+taps alike unless the cell says otherwise. None means errors at every SNR
+run.
+
+========= ====================== ====================== ================== ========
+Loop      PAM-4                  PAM-8                  PAM-16             PAM-32
+========= ====================== ====================== ================== ========
+300 m     25 dB                  30 dB                  default (40 dB     none
+                                                        with 8 feedback
+                                                        taps)
+1,200 m   25 dB (30 dB without   35 dB                  default            none
+          feedback taps)
+2 km      30 dB (40 dB without   none                   none               none
+          feedback taps)
+3.5 km    25 dB (30 dB without   none                   none               none
+          feedback taps)
+6 km      25 dB                  35 dB with 16          none               none
+                                 feedback taps, none
+                                 with 0 or 8
+========= ====================== ====================== ================== ========
+
+At the default noise PAM-8 makes 40 to 81 errors on the 2 km loop, 2 to 15 on
+the 3.5 km loop and 0 or 1 on the 6 km loop, and PAM-16 on the 300 m loop
+makes 0 or 1 at 40 dB. PAM-16 on the three long loops and PAM-32 on every loop
+make errors in 1% to 96% of the symbols at every SNR. At an SNR of 25 dB the
+phase ran to the end of the plant's range at PAM-8 to PAM-32 on the 2 km loop
+and at PAM-16 and PAM-32 on the 6 km loop, and at 30 dB at PAM-32 on the 6 km
+loop, which fails the list.
 
 Phase steps and the echo path
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1376,8 +1659,96 @@ pi/64 of the path, so one step can raise the residual echo of a canceller at
 60 dB to about 26 dB below the echo until the data-mode adaptation has
 followed. The bring-up above therefore makes no phase step between training
 and data mode, and in data mode the steps are rare (at most about one per 800
-blocks at THRESH = 11) and the canceller adapts through them. A port whose echo
-filter is frozen in data mode keeps PLL_ON clear.
+blocks at THRESH = 11) and the canceller adapts through them (see below). A
+port whose echo filter is frozen in data mode keeps PLL_ON clear.
+
+Residual echo after phase commands
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In data mode the timing loop steps between the two phases either side of its
+lock, and each step moves the echo that the canceller has learned. On the test
+loops one step changes the echo seen through the equalizer by 30 to 38 dB
+below that echo (``make loop-run`` prints it for every case). At its data-mode
+step 7 + G the canceller takes thousands of blocks to learn the change again.
+With the timing loop open and one lasting step on the 1,200 m loop at PAM-4,
+the residual echo was 37.7 dB below the echo over the first 256 blocks,
+46.8 dB after 2,048 blocks and 50.6 dB after 4,096 (``loop_run --open
+--step-phase=1 --echo-trace``). The residual echo of data mode is therefore
+set by the commands. With the timing loop open it is 61 dB on the 6 km loop at
+PAM-16 (``loop_run --open``), and with the loop running it is 40.1 to 45.7 dB
+over 20,480 blocks and as low as 33.3 dB over 768 blocks (``make loop-run``,
+Data-mode figures). A window of the bring-up test that holds a command can
+therefore read below 40 dB, as two ports of ``make bringup-full`` do (design
+review L-34). How far it falls depends on the loop and on where the command
+lies in the window.
+
+These figures take both the echo and the residual through the equalizer taps
+that filtered each block, as the bring-up test does. The canceller subtracts
+its estimate from the equalizer's output, so this is the echo that it has to
+cancel. Taking the echo at the AFE against the same residual reads 0.6 to
+5.5 dB more echo reduction in the same cases.
+
+A larger echo step does not help. In data mode the echo gradient carries the
+whole slicer error, so every shift of extra step raises the canceller's own
+floor. With the timing loop open on the 1,200 m loop at PAM-4, the residual
+echo over 20,480 blocks was 48.7 dB at the step 7 + G, and 47.5, 45.6 and
+43.0 dB with the step one, two and three shifts larger (``loop_run --open
+--ec-extra=-1`` to ``-3``). We also tried a short return to a larger step
+through the gear counter after each command, in a version of the double model
+that is not kept, with the step 1 to 3 shifts larger for 64 to 256 blocks. In
+the mean of 12 runs per loop it gained at most 2.2 dB in the lowest 768 blocks
+(6 km loop), lost 1.5 dB there on the 1,200 m loop, and lost up to 2.1 dB over
+20,480 blocks on the 300 m and 1,200 m loops. The faster learning is lost to
+the higher floor.
+
+The remedy that works is to move the echo taps with each command. Sampling
+1/64 symbol later changes echo tap h(i) by about 1/64 of the slope of the echo
+response there, and (h(i+1) - h(i-1)) / 2 estimates that slope from the
+symbol-spaced taps. With ``loop_run --echo-follow`` the double model adds
+c (h(i+1) - h(i-1)) / 128 to every echo tap in the update after a command,
+with c = +1 after a later command and -1 after an earlier one. The engine does
+not have this rule. It would need a LOOP bit and a wider configuration word,
+the phase part of each block's command kept in the loop state for the
+adaptation unit, and the difference of neighbouring echo words in the
+adaptation unit.
+
+Over seeds 1 to 4 with 0, 8 and 16 feedback taps (``loop_run --seed=1`` to 4,
+with and without ``--echo-follow``), the residual echo of 20,480 blocks of
+data mode was, in dB below the echo:
+
+========== ===== ============== ============== ============== ==============
+Loop       PAM   lowest 768     lowest 768     20,480 blocks  20,480 blocks
+                 blocks         blocks, trial                 trial
+========== ===== ============== ============== ============== ==============
+300 m      4     35.2 to 36.9   37.3 to 39.0   42.1 to 45.7   43.5 to 46.3
+300 m      16    36.0 to 45.5   38.0 to 45.5   43.0 to 46.5   44.1 to 46.5
+1,200 m    4     39.7 to 41.2   43.9 to 45.8   43.5 to 45.4   46.8 to 48.5
+1,200 m    16    39.9 to 41.2   43.0 to 46.5   41.8 to 48.9   45.6 to 51.3
+2 km       4     37.4 to 44.0   39.1 to 41.2   40.3 to 46.6   41.9 to 47.3
+3.5 km     4     33.3 to 36.3   35.1 to 38.3   39.4 to 42.3   41.1 to 44.4
+6 km       4     38.5 to 39.7   43.2 to 45.6   42.9 to 45.6   47.5 to 51.0
+========== ===== ============== ============== ============== ==============
+
+Run by run, the trial gained about 2 dB in the lowest 768 blocks on the 300 m
+and 3.5 km loops (nothing in the runs without a command), 3 to 6 dB on the
+1,200 m and 6 km loops, and between a loss of 4.3 dB and a gain of 2.9 dB on
+the 2 km loop, where the runs part once their commands differ. It leaves the
+300 m and 3.5 km loops and some runs of the 2 km loop below 40 dB. No run made
+a decision error. The MSE fell by 1.0 to 1.6 dB on the 3.5 km loop and 2.4 to
+3.0 dB on the 6 km loop, and changed by less than 0.6 dB elsewhere.
+
+The trial has a cost. It assumes that the echo moves only with the port's own
+commands. After a step of four of the sampling phase that no command made, the
+commands that bring the phase back move the taps away from an echo that
+returns by itself. In ``make loop-run`` at PAM-4 the MSE then came back within
+1 dB from block 2,048 to 6,144 on the 2 km loop and from block 6,400 or later
+on the 3.5 km and 6 km loops (not within the run in three of the twelve
+cases), against at most 2,560 blocks without the trial where the
+phase came back. After a step of the line, which moves the far-end signal
+alone, the trial brought the phase back within one step by block 256 on all
+five loops (5,120 blocks on the 3.5 km loop without it), and the MSE came back
+from block 0 to 9,728 against 256 to 10,240. Until that trade-off is settled
+the engine is built without the rule.
 
 Timing loop acquisition
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1418,6 +1789,7 @@ Relative to the slot's first cycle t0, and to the feedback unit's
 =================================== =============================================
 Event                               Cycle
 =================================== =============================================
+loop state read request             t0 - 1 (``slot_rd_valid``)
 loop state read                     t0 (normal slots)
 restart bit set                     t0 (history-only job with FILL = 0)
 raw peak leaves the block buffer    t0 + 1
@@ -1429,8 +1801,14 @@ loop flags
 post_done_valid                     fbs_done_valid + CEC_POST_LAT (14)
 =================================== =============================================
 
-A status read is answered two or three cycles after ``stat_rd_valid``, three
-when it meets a slot's state read. It returns the state written by the port's
+Every pin of the loop state RAM is driven from a register of the unit. The
+read address register is loaded from the scheduler's request (``slot_rd_valid``,
+``slot_rd_port``) at t0 - 1 and from a status read in any other cycle, and the
+write comes straight from the output registers of the update stages. A status
+read is therefore answered three cycles after ``stat_rd_valid``, or four when
+``slot_rd_valid`` comes in the same cycle. The scheduler requests only in its
+decision cycles, which are never adjacent, so the answer is never later than
+``CEC_STAT_ANSWER_MAX``. It returns the state written by the port's
 last block, and zero for a port that has not finished a block since reset.
 After an enable the words keep the previous run's values until the first block
 of the new run has written its state, even when that block starts afresh.

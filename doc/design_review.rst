@@ -7,12 +7,15 @@ Cases DR-1 to DR-9 come from that review and R-1 to R-6 from a second reading
 of the plan. The review of the timing and gain loops specification gave L-1 to
 L-12, the change of the timing detector and the drop count gave L-13 to L-16,
 a review of that change gave L-17 to L-19, and the full-length data-mode runs
-gave L-20 to L-24. The move of the scheduler's block counters into a table
-and the feedback-state read requested a cycle ahead were reviewed against the
-RTL in the same way, which gave A-1 and A-2, where no fault was found. Each
-row gives the failing case, its severity, the fix now in the design or the
-reason for none, and the test or run that covers it. A fix marked open is
-named but not yet made.
+gave L-20 to L-24. A review of the phase window and of a level step
+proposed for the bring-up gave L-25 to L-32, and the closed-loop runs of the
+level step and of a clipping burst gave L-33. The search for the cause of the
+residual-echo miss of the full-length bring-up gave L-34. The move of the
+scheduler's block counters into a table and the feedback-state read requested
+a cycle ahead were reviewed against the RTL in the same way, which gave A-1
+and A-2, where no fault was found. Each row gives the failing case, its
+severity, the fix now in the design or the reason for none, and the test or
+run that covers it. A fix marked open is named but not yet made.
 
 .. list-table::
    :header-rows: 1
@@ -381,13 +384,14 @@ named but not yet made.
        receive samples are scaled back to the gain at enable. At PAM-16 on
        the same loop g sits near 133,000, not the 77,000 given under L-16.
      - medium
-     - Open. Either the bring-up raises the cursor f(REF) towards its limit
-       of 2^23 - 1 and lowers GAIN by the same factor when the estimate of
-       GAIN exceeds about 2^16, which needs the echo-tap and z ranges checked
-       for the larger echo seen through the equalizer, or g is widened.
-     - ``loop_run dv/tests/cases/loop_g04_long.txt --pam=3 --nfb=8
-       --noise-db=70 --thresh=11 --step-db=-3 --trace=4096`` (double model).
-       No test checks g against its clamp.
+     - Bring-up rule: step 1 writes f(REF) = 2^23 - 1 and halves GAIN when
+       the estimate of GAIN with the unit cursor exceeds 2^16. The 2 km loop
+       at PAM-32 then needs at most 142,470, 5.3 dB under the clamp, and z,
+       the echo estimate, the echo taps and the equalizer taps stay 5.6 dB or
+       more inside their formats. The hardware is unchanged.
+     - ``make loop-run LOOP_LIST=gain`` (every loop and PAM order at both
+       cursors, double model). The bit-exact model and the RTL have not run
+       the larger cursor, and no test checks g against its clamp.
    * - L-18
      - The step figures of ``make loop-run`` judge recovery by the MSE of the
        soft value against the port's own decision, and that MSE can fall when
@@ -479,14 +483,17 @@ named but not yet made.
        mark the block CLIP as before (1,244 clipped blocks against 1,240 with
        ``loop_run --afe-gain=0,15``).
      - medium
-     - Open. The datapath document gives the level-step figures only for a
-       port whose samples peak below about 0.7 of full scale, which the
-       bring-up does not yet arrange. Either the bring-up sets the AFE so that
-       the port leaves 3 dB of headroom at enable, or the compensation follows
-       the AFE with the stored echo and equalizer taps rescaled.
-     - ``make loopstep-full`` (fails); ``loop_run
-       dv/tests/cases/loop_g04_short.txt --pam=0 --nfb=8 --noise-db=70
-       --thresh=11 --step-db=3 --afe-gain=0,15``
+     - Fixed for the clipping by step 0 of the bring-up (interface document,
+       Bring-up). With both ends on, the AFE steps down while a block's raw
+       peak reaches 0.6875 of full scale, until 256 blocks pass without a gain
+       command, and the port is then enabled again, so the lower gain becomes
+       the reference of the compensation. The hardware is unchanged. In the
+       double model no block clips after the rise, and the MSE of the last
+       10,240 blocks ends 0.6 to 0.9 dB above its level before (1.5 to 1.7 dB
+       without step 0).
+     - ``make loop-run LOOP_LIST=level`` (double model); ``make
+       loopstep-full`` (no block clipped after the step; its MSE figures are
+       in the README); ``make top-loopstep``
    * - L-24
      - The step figures of ``make loop-run`` on the 6 km and 3.5 km loops
        depend on the seed. On the 6 km loop at PAM-4 the detector has a second
@@ -502,6 +509,198 @@ named but not yet made.
      - ``loop_run`` with ``--seed=1`` to 6 on ``loop_g06_long.txt``
        (``--step-phase=4``) and seeds 1 to 4 on ``loop_g05_long.txt`` and
        ``loop_g06_long.txt`` (``--step-db=-3``), double model
+   * - L-25
+     - The phase window is specified in the documents and in ``cec_defs.vh``,
+       but the RTL does not have it yet. The wider defines make ``make lint``
+       fail on five Verilator warnings that the previous state did not give.
+       In ``cec_ctrl_apb.v`` the shadow reset word has 194 bits for 216, the
+       flag enables 5 for 6 and the IRQ_ENABLE read 6 for 7, and in
+       ``cec_loops.v`` loop state bits 161 and 162 are neither driven nor
+       used. LOCK at 0x2C answers with PSLVERR as an unmapped address,
+       LOCK_STATUS reads zero, and the register header has neither.
+     - high
+     - The window's RTL (shadow register, loops, flag, interrupt bit and
+       status word), both C models and the register header land together
+       with the defines.
+     - ``make lint``; ``make regs-test``; ``make top-commit`` (LOCK read,
+       written and carried in the descriptor); ``make top-lockwin`` and
+       ``make top-looplock``
+   * - L-26
+     - A port ran with CENTER = 6 and WINDOW = 2 and is brought up again
+       with the same LOCK, which the bring-up never writes. The phase
+       position restarts at zero at the enable, where the bring-up puts the
+       lock, so d = -6. Every earlier command is refused up to position 4
+       and every later one is sent below position 8. With the lock half a step early of
+       position 0 (m = -Kd/2, rnd(-47, 4) = -3 a block at Kd = 95), the loop
+       stays half a step late and refuses an earlier command about every
+       340 blocks, each setting LOCK. A later step of the normal dither is
+       sent and can never be taken back, so noise only moves the phase
+       further from the lock. A window committed while the position lies
+       outside it acts in the same way.
+     - medium
+     - The interface states that CENTER counts in the phase position of the
+       current run, which restarts at every enable, so software commits an
+       enable with LOCK = 0 and sets LOCK in data mode from PHASE_POS of the
+       new run. Control does not refuse an enable with WINDOW set, so the
+       rule is software's.
+     - not covered; a ``make unit-loops`` case that starts a run at d = -6
+       (earlier commands refused and LOCK set, later ones sent) and a
+       top-level stop and re-enable with the old LOCK
+   * - L-27
+     - KP = 4, KI = 11, THRESH = 11, WINDOW = 2 and CENTER = 0, worked with a
+       linear detector (Kd = 95) and the three-block command delay. The
+       lock runs 20 steps late for 4,000 blocks, the runaway that the
+       window is there to stop. The loop halts at position 2, where
+       m = 1,710 and rnd(1,710, 11) = 1, so I climbs to 4,000 while A loses
+       only H at each refusal. The lock then returns to 0. At position 2,
+       m = -190 and rnd(-190, 11) = 0, so I never falls, A grows by 2,964 a
+       block, and every block refuses a later command until the port is
+       stopped. The text's claim that A never winds up holds only at
+       KI = 31, where the same case is back at position 0 by block 4,446.
+     - low
+     - A refused later command stores I' = min(I1, 0) and a refused earlier
+       one I' = max(I1, 0), where I1 = sat(I + rnd(m, KI), 32) is the value
+       that A1 still adds, so the integrator never pushes past the edge. The
+       same case is then back at 0 by block 4,722 with no refusal after the
+       lock returns. After that it steps between 0 and 1, one command every
+       1,029 blocks, because rnd(m, 11) is zero within ten steps of the lock
+       and keeps the I = 3 left by the last refusal. The same run without a
+       window ends stepping between 2 and 3, so this comes from KI and not
+       from the window. Holding I only in the refusing blocks is not enough
+       (I still reached 898 and the loop stayed at the edge).
+     - ``make model-test`` (a refused later command with I1 positive and
+       negative, a refused earlier one with I1 negative and positive, and sent
+       commands, in both models); ``make unit-loops`` (the same cases against
+       the model). The worked case was run on both models with the linear
+       detector in a harness outside the project, because ``loop_run`` has no
+       KI option.
+   * - L-28
+     - The interface suggests a WINDOW of a few steps, while the data-mode
+       figures ask the loop to follow a phase step of four. With WINDOW = 3
+       and CENTER at the lock, a step of four late stops the loop at
+       CENTER - 3, one step late of the new lock. There m is about -Kd and
+       rnd(-95, 4) = -6 a block, so an earlier command is refused
+       and LOCK set about every 170 blocks (1.4 ms at 1 Mbaud) on a line that
+       has not lost its lock.
+     - low
+     - The interface gives the figure: WINDOW at least 5 (the step of four
+       plus one step of dither) wherever the data-mode phase figures must
+       hold.
+     - not covered; ``make loop-window`` runs WINDOW = 3 only, where the
+       refusals are intended
+   * - L-29
+     - The level step proposed ahead of step 1 runs data mode with every
+       filter frozen, AFE_GAIN_ON, RAW_LOW = 0 and RAW_HIGH = 11, and moves on
+       after 64 blocks without a gain command, to leave 3 dB between the peak
+       and full scale. 64 blocks are 512 samples, which give a quantile and
+       not the peak. The rule was run on the plant of ``loop_run`` in NumPy (a
+       harness that is not part of the project, 400 runs a case). On the
+       300 m loop it stopped at n = 0 in 21 runs at PAM-16 and 59 at PAM-32,
+       where the signal peaks at 0.87 and 0.85 of full scale over 1.6
+       million samples (1.3 and 1.5 dB of headroom), and a far-end rise of
+       3 dB then clips 0.41% and 0.17% of the blocks. PAM-4 reaches its peak
+       of 0.9 often (0.83 at the 10^-3 quantile) and PAM-32 seldom (0.73), so
+       the higher orders stop too early.
+     - medium
+     - The rule waits for 256 blocks without a gain command, and the claim
+       is no clipping after a 3 dB far-end rise on the test loops, not 3 dB
+       of headroom. In this review's harness 1,024 blocks (100 runs a case)
+       never stopped at n = 0 and clipped no block after the rise. In the
+       double model 256 blocks clipped no block after the rise on any loop
+       or PAM order at seed 1, with the largest data-mode sample at 0.73 of
+       full scale, and 64 blocks left the 6 km loop at PAM-8 at 0.85. 256
+       blocks have not been run over many seeds, so a rare early stop is not
+       excluded.
+     - ``make loop-run LOOP_LIST=level`` (64 and 256 blocks, seed 1); ``make
+       loopstep-full`` (the RTL bring-up with 256 blocks)
+   * - L-30
+     - The level step measures whatever reaches the AFE. With the far end
+       not yet sending, the echo of the 300 m loop peaks at 0.29 of full
+       scale, and the rule makes no gain command (100 of 100 runs at PAM-4
+       and PAM-32 in the harness of L-29). Data mode then sees echo and far
+       end at n = 0, where a rise of 3 dB clips 6.1% of the blocks, the case
+       of L-23 unchanged. Software cannot check that the far end was on,
+       because no status word shows the receive level in data mode
+       (RES_POWER and EST_POWER run only in echo training).
+     - medium
+     - Open. The interface states that software starts the level step only
+       once the far end sends. No status word shows the receive level in
+       data mode, so the rule cannot be checked by software. A status field
+       with the largest raw peak since the last read would show this case
+       and those of L-29 and L-31.
+     - not covered; a ``loop_run`` level step with the far end off
+   * - L-31
+     - A signal at 3.0 of full scale at n = 0. The AFE steps down every third
+       block, and at n = -8 (a quarter of the gain) the raw peak is 0.75 of
+       full scale (peak 12). A step needs n above -8, so no command follows,
+       64 quiet blocks pass and step 1 starts with 2.5 dB of headroom. An
+       AFE whose own range ends before eight steps keeps clipping on the bus
+       through the quiet blocks, and the rule moves on in the same way.
+     - low
+     - In part. The interface makes a level step that ends at n = -8 a
+       failed port, and the testbench checks n above -8 at its end. The CLIP
+       flag is not part of the rule, because the blocks just before and
+       after each step clip and set it, and the rule would need its clear
+       timed against the command delay and the six-block hold.
+     - the check of n in the bring-up of ``make top-bringup``,
+       ``make top-longrun`` and ``make top-loopstep``; no case reaches n = -8
+   * - L-32
+     - The level step ends with mode off, so the port's load and region are
+       released when STOPPING clears, and the enable of step 1 is evaluated
+       afresh. Take 46 ports at the reference load (U = 54,970) and ports A
+       and B at PERIOD 1024 with L = 20 (u = 2,560). B's enable is refused
+       as LOAD while A runs (60,090 against 58,982). Retried while A
+       restarts, it is accepted, and A's enable for step 1 is then refused
+       as LOAD. A region given away in that gap is refused as OVERLAP in the
+       same way.
+     - low
+     - The interface states that the restart gives up the port's load and
+       region, so no other port is committed between the mode-off commit and
+       the enable. A commit that restarts n without a stop would close the
+       gap, at the cost of RTL, and was not made.
+     - ``make top-commit`` covers the LOAD and OVERLAP refusals; no test runs
+       the restart of the level step
+   * - L-33
+     - A clipping burst of 1 or 8 blocks in data mode. The burst's blocks are
+       clipped, but the next three are not, although their equalizer windows
+       and feedback decisions still hold it. Their errors adapt all three
+       filters and update the AGC and the timing loop once each. On the 2 km
+       loop at PAM-4 one such block took g from 22,000 to 6,400, and the port
+       made 15,168 to 117,655 decision errors after the burst and in 3 of 6
+       runs had not recovered 20,480 blocks later. The 3.5 km loop lost its
+       decisions after every 8-block burst, and the 1,200 m and 6 km loops
+       took 646 to 2,582 blocks to come back within 1 dB.
+     - high
+     - The AFE interface holds the CLIP mark for the six blocks after a
+       block with a clipped sample, which covers the equalizer window of any
+       Nff, so those blocks give no gradient and no loop update. With the
+       hold the MSE is back within 1 dB within 128 blocks at PAM-4 on the
+       300 m, 1,200 m and 2 km loops and at PAM-8 on the 300 m and 1,200 m
+       loops, with no decision error after the held blocks.
+     - ``make loop-run LOOP_LIST=burst`` (double model); ``make
+       unit-afe_if`` (hold cases); ``make top-clipdata`` (a burst in data
+       mode, bit-exact)
+   * - L-34
+     - The full-length bring-up, where two ports end data mode with their
+       residual echo 38.70 dB (PAM-4, one phase command) and 37.62 dB
+       (PAM-16, two commands) below the echo, against 40 dB. Each command
+       moves the echo seen through the equalizer by 30 to 38 dB below that
+       echo, and at the data-mode step 7 + G the canceller takes thousands
+       of blocks to learn it again. In the double model the lowest 768
+       blocks of data mode read 33.3 to 41.2 dB.
+     - medium
+     - Open. A larger echo step raises the canceller's floor by about 2 dB
+       per shift and does not help. Moving the echo taps by
+       c (h(i+1) - h(i-1)) / 128 after each command gained about 2 dB in the
+       lowest 768 blocks on the 300 m and 3.5 km loops and 3 to 6 dB on the
+       1,200 m and 6 km loops in the double model, but left the 300 m and
+       3.5 km loops below 40 dB, and after a phase step that no command made
+       the MSE took 6,400 blocks or more to come back on the 3.5 km and 6 km
+       loops against at most 2,560. The engine does not have it (datapath
+       document, Residual echo after phase commands).
+     - ``make bringup-full`` (fails, listed); ``make loop-run`` (double
+       model, five loops, with the trial in its ``--echo-follow`` cases);
+       ``loop_run --seed=1`` to 4 with and without ``--echo-follow``
    * - A-1
      - The scheduler's block counters sit in a 48 x 34 table that is written
        in the cycle after the issue decision. A stop of the port one, two,

@@ -78,8 +78,11 @@ Symbols of a port are numbered from 0 at enable, and block k holds symbols 8k to
 8k+7. A block is ready in the cycle its eighth symbol arrives, and its deadline
 is the ready cycle plus PERIOD / 2 cycles (eight symbol periods, rounded down).
 A block clips when any of its samples is 32767 or -32768 on the bus, or when
-the gain compensation below clamps any of its samples. A clipped block sets
-the port's CLIP flag whether it is processed or dropped.
+the gain compensation below clamps any of its samples. A block also counts as
+clipped when one of the port's six blocks before it clipped that way, because
+the filters of those blocks still hold the clipped samples (datapath document,
+AFE gain compensation). A clipped block sets the port's CLIP flag whether it
+is processed or dropped.
 
 Commands for the AFE leave in the port's own slot. A command has a phase part
 (01 samples later by 1/64 of the port's symbol period, 11 earlier) and a gain
@@ -171,7 +174,7 @@ TDATA        31:22    zero
 TDEST        5:0      port
 TLAST                 symbol 7 of the block
 TUSER        3:0      block number modulo 16, counting dropped blocks
-TUSER        4        the block clipped
+TUSER        4        the block clipped, or one of the six before it
 TUSER        5        a value of this symbol saturated (z, echo estimate, gz, y, e, eg or soft)
 TUSER        6        the block ran in echo training
 TUSER        7        zero
@@ -206,7 +209,8 @@ OVERRUN   a block of the port is dropped at its deadline
 SAT       a value of a processed block saturates (any of those flagged in
           TUSER bit 5, a coefficient or leakage update, the gain
           compensation of a receive sample, or the AGC's clamp of g)
-CLIP      a block holds a full-scale receive sample, processed or dropped
+CLIP      a block clips (a full-scale receive sample in it or in one of the six
+          blocks before it), processed or dropped
 FAREND    an echo-training block is marked far-end
 CONV      the convergence count of the port reaches CONV_BLOCKS
 LOCK      the phase window refuses a phase command of the port
@@ -229,13 +233,70 @@ training, so after a switch from training to data they still show the end of
 training. Clipped and dropped blocks are left out of every figure, and
 far-end blocks out of the training powers.
 
-A typical bring-up trains the echo canceller with the far end silent and
-reads the echo reduction as 10 log10(EST_POWER / RES_POWER), which should
-pass 60 dB before the port is switched to data mode. With FE_RATIO set, far-end
+The bring-up below trains the echo canceller with the far end silent and
+reads the echo reduction as 10 log10(EST_POWER / RES_POWER) before the port
+is switched to data mode. With FE_RATIO set, far-end
 start-up during training sets FAREND and stops the echo adaptation on every
 marked block, so software can wait or restart training. In data mode, CONV
 tells software without polling that the slicer error has stayed below
 2^CONV_EXP (in units of 2^-26 level²) for CONV_BLOCKS blocks in a row.
+
+Bring-up
+--------
+
+Software brings a port up in four steps and moves it from one step to the
+next on what it reads over APB, so a slow port takes longer rather than
+entering data mode unlearned. The datapath document gives the register
+values of every step (Timing and gain loops, Bring-up). Every step except
+data mode has a time-out, counted in block periods (PERIOD / 2 cycles) from the
+commit that started it. A port that reaches its time-out has failed, and
+software switches it off.
+
+=========================== ===================================== ================================================== ========
+Step                        Line                                  Ends when                                          Time-out
+=========================== ===================================== ================================================== ========
+0. Level                    own transmitter and far end on        the gain-step count of AFE_GAIN has not changed    1,024
+                                                                  for 256 block periods, with n above -8
+1. Equalizer acquisition    far end on, own transmitter silent    the count in the CONV status word has reached      16,384
+                                                                  CONV_BLOCKS
+2. Echo training            own transmitter on, far end silent    10 log10(EST_POWER / RES_POWER) is at least 63 dB  15,000
+                                                                  in 16 reads in a row, one every block period
+3. Data mode                both on
+=========================== ===================================== ================================================== ========
+
+Step 0 sets the AFE gain so that the receive samples have room to rise.
+The port runs in data mode with every filter frozen and only the AFE gain
+loop on, with RAW_LOW = 0 and RAW_HIGH = 11. The AFE therefore steps its gain
+down while a block's raw peak is 11 or more (0.6875 of full scale) and never
+steps it up. Once the count stands still, software commits mode off, waits
+for PORT_STATUS.STOPPING to clear and enables the port again for step 1. That
+enable starts n at zero, so the AFE's new gain becomes the reference of the
+gain compensation and the filters learn at it. Without step 0, a port whose
+echo and far end peak near full scale clips after a far-end rise of 3 dB, and
+the AFE gain loop cannot remove those clips later, because the compensation
+scales every sample back to the gain at enable (see TDM bus). On the test
+loops of the datapath document no sample clips after a far-end rise of 3 dB
+once step 0 has run, and the largest sample in data mode was 0.73 of full
+scale. A quieter window than 256 blocks sees the rare peaks of echo and far
+end together too seldom, most at the higher PAM orders. Step 0 needs both
+ends on, so software starts it only once the far end sends, and a port whose
+AFE gain ends at n = -8 may still be clipping and has failed. The restart between step 0 and step 1 gives up the
+port's load and region, so no other port is committed in between.
+
+Steps 1 to 3 follow each other by commits of the running port. For step 1,
+MON sets CONV_BLOCKS = 256 and CONV_EXP = round(log2(MSE)) + 1, where MSE is
+the level that the datapath document gives for steady data mode (Data-mode
+figures), so that the threshold lies 1.5 to 4.5 dB above it. For example,
+PAM-4 on a loop with F = 2.9e-4 and a far-end SNR of 75 dB gives MSE =
+97,300, CONV_EXP = 18 and a threshold of 262,144. Software reads the count
+rather than the sticky CONV flag, because the count shows that the MSE
+average is below the threshold now, while the flag may have been set long
+before. The flag can still serve as the interrupt that starts the polling.
+
+Step 2 runs with RES_AVG = 6. It asks for a 3 dB margin over the 60 dB
+target and for 16 reads in a row because RES_POWER then averages only 64
+blocks of a figure that is still falling, and at 60 dB it holds only tens of
+counts (about 0.3 dB per count).
 
 Registers
 ---------
@@ -334,10 +395,14 @@ would take the phase position (PHASE_POS bits 15:0) further from CENTER than
 WINDOW steps is not sent. The refusal sets the port's LOCK flag and the EDGE
 bit of the LOCK_STATUS word, and the next phase command that is sent clears
 EDGE. Commands towards CENTER are always sent, except an earlier command
-32,768 steps from CENTER, which the 16-bit distance counts as past the window. Software that has acquired the
-phase writes CENTER from PHASE_POS and a WINDOW of a few steps, so a loop that
-loses the lock stops at the window edge and raises the interrupt instead of
-running away.
+32,768 steps from CENTER, which the 16-bit distance counts as past the window.
+Software that has acquired the phase writes CENTER from PHASE_POS and a WINDOW
+of at least five steps, so that the loop can still follow a phase step of four
+of the line, and a loop that loses the lock stops at the window edge and
+raises the interrupt instead of running away. CENTER counts in the phase
+position of the current run, which restarts at zero at every enable, so an
+enable is committed with LOCK at zero and LOCK is set again once the new run
+is in data mode.
 
 MON configures the monitors. MSE_AVG is the averaging shift of the MSE, and
 RES_AVG that of the residual and echo-estimate powers in echo training. A block

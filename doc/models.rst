@@ -41,12 +41,13 @@ Function                         Use
                                  bytes of its eight beats
 ``cec_model_drop``               one dropped block (history-only job)
 ``cec_model_flags``              sticky flags: bit 0 overrun, bit 1 saturation, bit 2 clip,
-                                 bit 3 far-end, bit 4 convergence
+                                 bit 3 far-end, bit 4 convergence, bit 5 lock
 ``cec_model_clear_flags``        clears the flags given in ``mask``
 ``cec_model_last_z``             z and echo estimate of the last block, Q3.20
 ``cec_model_lms_word``           one coefficient update, for lane tests
 ``cec_model_mon_configure``      the MON word of a configuration, applied with it
-``cec_model_mon_status``         a monitor status word by its byte offset (0x14 to 0x3C)
+``cec_model_mon_status``         a status word by its byte offset (0x14 to 0x3C), with
+                                 LOCK_STATUS (0x24) taken from the loops
 ``cec_model_mon_marks``          far-end marked blocks of the port so far, for tests
 ================================ ======================================================
 
@@ -68,12 +69,21 @@ A dropped block enters the history, stores zero decisions and errors with the
 dropped mark, counts for the block number and the gear offset, sets the overrun
 flag and leaves the pool alone.
 
+The CLIP hold is kept as a count of blocks still to be held. A block with a
+clipped sample of its own sets it to six, and any other block is clipped while
+the count is above zero and counts it down. Dropped blocks take part exactly
+as processed ones do, an enable clears the count with the rest of the port, and
+a new configuration keeps it. A held block is clipped in every respect, so it
+carries TUSER bit 4, sets the clip flag, marks the next slot for no gradient,
+passes CLIP to the loops and the monitors, and may step the AFE gain down but
+not up.
+
 The model also fixes a few points that the specification leaves open:
 
 * A clamped echo estimate sets both the port's saturation flag and the beat's
   saturation bit.
-* A block that holds a full-scale sample sets the clip flag whether it is
-  processed or dropped.
+* A dropped block that is clipped, by its own samples or by the hold, carries
+  CLIP in its marks beside the dropped mark.
 * The gear offset is kept as a count of blocks since the last step, and it steps
   when the count reaches the interval. A new configuration with a shorter
   interval therefore steps at the next block boundary if the count already
@@ -88,9 +98,11 @@ twice. Before filtering it scales the bus samples back to the gain at enable
 with the AFE gain position that the port's earlier commands have reached, and
 takes the block's raw peak and clip. A block clips on a full-scale bus sample or
 on a clamp of the compensation, and a clamp also sets the saturation flag.
-After the slicer it runs the precursor detector and PI filter, the AGC
-against the mean level 2^(P+9) and the AFE gain step with its hold-off of two
-blocks, and it stores the block's command. The adaptation asks it which
+After the slicer it runs the precursor detector and PI filter with the phase
+window, the AGC against the mean level 2^(P+9) and the AFE gain step with its
+hold-off of two blocks, and it stores the block's command. It returns the flags
+of the block, LOCK for a refused phase command and SAT for a clamp of g, and
+keeps EDGE and CLAMP in the loop state for LOCK_STATUS. The adaptation asks it which
 equalizer taps MODE.REF and MODE.HOLD keep in the block, and a dropped block
 raises the port's drop count there.
 
@@ -98,10 +110,12 @@ raises the port's drop count there.
 Function                         Use
 ================================ ======================================================
 ``cec_model_loop_config``        LOOP register word of the port's configuration
+``cec_model_lock_config``        LOCK register word (WINDOW and CENTER), applied with it
 ``cec_model_ref_config``         REF and HOLD of the port's MODE register, applied with it
 ``cec_model_loop_command``       command of the last block, bits 1:0 phase and 3:2 gain
 ``cec_model_rx_gain``            AFE gain position n that compensated the last block
 ``cec_model_loop_status``        status words LIVE_GAIN to LOOP_ACC
+``cec_model_lock_status``        status word LOCK_STATUS
 ================================ ======================================================
 
 An enable marks the port's loop state for a fresh start and clears the
@@ -138,7 +152,10 @@ The double model simulates one port in its own structure
 echo taps in full scale per level, equalizer taps as plain gains with a unit
 cursor of 1.0, feedback taps in levels per level. It takes the same 16-bit
 receive codes and transmit levels as the bit-exact model, and it has the same
-rules for enable, new configuration, drops and clipped blocks. Each update adds
+rules for enable, new configuration, drops and clipped blocks, the CLIP hold
+included. The hold length is the port's ``clip_hold``, which
+``cec_double_reset`` sets to ``CEC_DOUBLE_CLIP_HOLD`` (6), and a caller can
+change it after the reset (0 gives no hold). Each update adds
 2^-step times the gradient, scaled by the same power of two that the stored word
 formats imply, so both models run with the same steps.
 
@@ -146,12 +163,23 @@ Its loops follow the same rules in real numbers: the receive path divides by
 the AFE gain exactly, a block clips when a scaled sample would pass full scale
 (nothing is clamped), and the detector, the AGC and the gain steps with their
 hold-off and drop count use the same shifts and thresholds. Its configuration
-carries REF and HOLD and holds the same equalizer taps.
+carries REF and HOLD and holds the same equalizer taps, and the LOCK word, whose
+window it applies as the bit-exact model does. It keeps EDGE and CLAMP, and
+``refused`` marks a block whose phase command the window refused.
+
+The configuration also has ``echo_follow``, which is no register field and
+which the engine does not have. It is a trial of moving the echo taps with the
+timing loop: with it set, the update after a phase command adds
+c (h(i+1) - h(i-1)) / 128 to every echo tap, with c = +1 after a later command
+and -1 after an earlier one. It is zero in every run but ``loop_run
+--echo-follow``, and the datapath document gives its results (Residual echo
+after phase commands).
 
 ================================ ======================================================
 Function                         Use
 ================================ ======================================================
-``cec_double_reset``             clears the port, coefficients included
+``cec_double_reset``             clears the port, coefficients included, and sets the
+                                 hold length to six
 ``cec_double_configure``         same rules as ``cec_model_configure``
 ``cec_double_block``             one block: decisions and soft values, with z and the
                                  estimate left in ``last_z`` and ``last_est``
@@ -172,14 +200,26 @@ uses the previous block's errors), the slots that apply no gradient, re-enable,
 a feedback tap in data mode, saturation flags, the gear offset and the monitors
 (block powers, rounding and clamping of the averages, the far-end mark on both
 sides of its threshold, clipped and restarting blocks, and the convergence
-count and flag), symbol -1 and the gain hold-off after runs of 1 to 33
-dropped blocks, the hysteresis of the phase accumulator after a command, and
-the equalizer taps that REF and HOLD keep in each mode.
+count and flag), the CLIP hold (a clipped block and eight clean ones, a second
+clip three blocks on, a clean and a clipped dropped block, an enable and a new
+configuration inside the hold, and the AGC, the MSE average and the AFE gain
+step through it), symbol -1 and the gain hold-off after runs of 1 to 33
+dropped blocks, the hysteresis of the phase accumulator after a command, the
+phase window (refusals later and earlier at the edge, a command back towards
+CENTER, the offset from CENTER taken modulo 2^16 on both sides of the wrap,
+WINDOW = 0, and EDGE and the LOCK flag block by block), the integrator at the
+window edge in both models (refused later commands with I1 positive and
+negative, refused earlier ones with I1 negative and positive, and sent
+commands that keep I1), the AGC's CLAMP at both
+ends of g, on 2^18 - 1 exactly and with AGC_ON clear, a new run clearing EDGE
+and CLAMP (also after a dropped block 0), and the equalizer taps that REF and
+HOLD keep in each mode. The double model's hold is checked on three of the
+same sequences and at length 0.
 Six small random cases then run both models side by side for
 400 blocks, and the z difference over the second half must stay 30 dB below the
 receive power. In data mode the decisions must agree on 99% of the symbols.
 
-The last run of ``make model-test`` gave 667 passed and 0 failed.
+The last run of ``make model-test`` gave 971 passed and 0 failed.
 
 Echo training run
 -----------------
@@ -282,26 +322,129 @@ document: equalizer acquisition with the timing loop off for 8,192 blocks,
 echo training for 7,680 blocks (180 more than the bring-up asks for), and data
 mode for 20,480 blocks, after which
 a phase or level step is applied and followed for 20,480 more. It prints the
-phase, the MSE, the mean detector output, the echo reduction through the
-equalizer, the numbers of phase and gain commands and of clipped blocks, and
-the decision errors against the far-end symbols of each stage, and how many blocks
-after the step the phase and the MSE came back. The run covers the five loops,
-PAM-4, 16 and 32, 0, 8 and 16 feedback taps and four steps. The data-mode
-figures of the datapath document come from it. The Mueller-Muller forms that
-the datapath document compares were run with the same harness on earlier
-versions of the double model, which are not kept.
+phase, the MSE, the mean detector output, the residual echo below the echo
+(both taken through the equalizer taps that filtered each block, as the
+bring-up test takes them), the numbers of phase and gain commands and of
+clipped blocks, and the decision errors against the far-end symbols of each
+stage, and how many blocks after the step the phase and the MSE came back. For
+data mode it also prints the change of the echo that one phase step makes, the
+residual echo over blocks 256 to 1023 (the bring-up test's window) and the
+lowest residual echo of any 768 blocks.
+
+The default list, ``steps``, covers the five loops, PAM-4, 16 and 32, 0, 8
+and 16 feedback taps and four steps, then phase steps of the line at PAM-4
+with 8 feedback taps, and last the trial of ``--echo-follow`` at PAM-4 (phase
+steps with 0, 8 and 16 feedback taps and steps of the line). That makes 230
+cases and takes about 1.5 minutes on one core. The data-mode figures of the
+datapath document come from the cases without ``--echo-follow``. The
+Mueller-Muller forms that the datapath document compares were run with the
+same harness on earlier versions of the double model, which are not kept.
+
 The run sets the steps from the constellation and the loop's level as the
 bring-up table does, and exits nonzero when the phase leaves the plant's range
-of one symbol either way. ``loop_run`` also takes one loop file and options such
-as ``--pam``, ``--nfb``, ``--snr``, ``--thresh``, ``--step-phase``,
-``--step-db``, ``--open`` (timing loop off in data mode), ``--afe-gain=LOW,HIGH``
-(AFE_GAIN_ON with RAW_LOW and RAW_HIGH in data mode), ``--seed`` and
-``--trace``.
+of one symbol either way. A case that does so fails its list, and the list
+names it at the end of its output. In ``steps`` the 6 km case at PAM-4 without
+feedback taps and a phase step of four late does so (datapath document,
+Data-mode figures). The ``window`` list makes an exception of its runs without
+a window and ``burst`` of its runs without the CLIP hold, because those runs
+are there to show the phase leaving the range, and they print it instead. The
+run also prints the largest magnitudes of z, the echo
+estimate, gz, y and the taps in each stage, and the g that the port needs.
+``loop_run`` also takes one loop file and options such as ``--pam``,
+``--nfb``, ``--snr``, ``--thresh``, ``--step-phase``, ``--step-db``,
+``--line-step`` (the phase step moves the far-end signal and not the echo),
+``--open`` (timing loop off in data mode), ``--ec-extra`` (added to the
+data-mode echo step shift), ``--echo-follow`` (the trial above, in data mode),
+``--afe-gain=LOW,HIGH`` (AFE_GAIN_ON with RAW_LOW and RAW_HIGH in data mode),
+``--window=W`` (LOCK with WINDOW = W from step 2 on, and CENTER the phase
+position at the end of step 1), ``--seed``, ``--trace`` and ``--echo-trace``
+(residual echo and phase commands of every 256-block window). With a window
+each data-mode stage also prints how many phase commands it refused.
+
+The default run leaves out step 0 of the bring-up and uses the unit cursor, so
+the datapath document's data-mode table keeps its figures. These options add
+the rest:
+
+======================== =====================================================
+Option                   Effect
+======================== =====================================================
+``--level=HIGH[,QUIET]`` step 0 with RAW_HIGH = HIGH, ended after QUIET blocks
+                         (64 unless given) without a gain command. The later
+                         stages see the same symbols and noise as without it.
+``--cursor=WORD``        f(REF) of step 1, with GAIN scaled to match, or
+                         ``auto`` for the bring-up rule (2^23 - 1 above an
+                         estimate of 2^16)
+``--burst=N[,DB]``       N blocks with DB over full scale (6 unless given)
+                         added after 20,480 data blocks, in place of a step,
+                         and the recovery of the MSE and the decision errors
+                         after them. ``--burst=N,off`` adds nothing but keeps
+                         the same symbols and noise, as a reference run.
+``--clip-hold=H``        length of the CLIP hold, 6 (the engine's) unless
+                         given, and 0 for no hold
+======================== =====================================================
+
+``make loop-run`` takes another list in ``LOOP_LIST``. ``level`` runs the
+level steps of 3 dB at PAM-4 to PAM-32 without step 0 and with 64 and 256
+quiet blocks, ``burst`` runs bursts of 1 and 8 blocks without step 0 and with
+it, with the hold and with ``--clip-hold=0``, and adds PAM-4 on every loop
+with seeds 1 to 4, with the burst on and off. ``gain`` runs every case without
+a step at both cursors, and ``snr`` runs every case with step 0 and the cursor
+rule at SNRs of 25 to 40 dB and at the default noise. They take half a minute
+(``gain``) to four minutes (``burst``) each.
 
 The MSE figure after a step is the first block from which the mean over the
 next 4,096 blocks is at most 1 dB above the mean of the 4,096 blocks before
 the step. It does not check that the MSE stays there, and on the longer loops
 the 4,096-block means of steady data mode already vary by up to 3 dB.
+
+Phase window run
+~~~~~~~~~~~~~~~~
+
+``make loop-window`` (outside CI) runs the phase step of four late on the 6 km
+loop at PAM-4 with 0, 8 and 16 feedback taps and seeds 1 to 6, once without a
+window and once with a window of 3 steps. It also runs the same step on the
+300 m loop with a window of 3, which the step passes. It fails when a run with
+a window leaves the plant's range, or when a 300 m run counts no refusal. The
+whole list takes about a minute on one core.
+
+In step 1 the timing loop is off, so CENTER is 0 in every run. Without a
+window the loop that comes back settles 4 or 5 steps early of CENTER, so a
+window of 3 cannot hold the whole step. Every run with the window ended with
+PHASE_POS at -3 and the AFE at +1, one step late of its phase in step 1, after
+85 to 175 refusals in the 20,480 blocks after the step. "Back" below is the
+runner's figure, the first block from which the phase stays within one step
+of its mean before the step. Runs that ended one step late of a mean below
+zero do not meet it.
+
+===== ===== =================================== ===================== =========
+Nfb   Seed  No window                           Window 3              Refused
+===== ===== =================================== ===================== =========
+0     1     ran away (76 range errors)          not back              136
+0     2     back by block 1,024                 back by block 1,024   128
+0     3     back by block 1,024                 back by block 1,024   120
+0     4     ran away (79 range errors)          back by block 9,728   85
+0     5     ran away (90 range errors)          not back              148
+0     6     back by block 512                   back by block 512     113
+8     1     back by block 256                   back by block 256     174
+8     2     back by block 512                   back by block 512     123
+8     3     back by block 768                   back by block 768     116
+8     4     back by block 256                   back by block 256     111
+8     5     back by block 512                   not back              174
+8     6     back by block 256                   back by block 256     106
+16    1     back by block 256                   not back              175
+16    2     back by block 512                   back by block 512     122
+16    3     back by block 512                   back by block 512     117
+16    4     back by block 768                   back by block 768     110
+16    5     back by block 512                   not back              174
+16    6     back by block 512                   back by block 512     106
+===== ===== =================================== ===================== =========
+
+In the three runs that ran away without a window, the window first stopped the
+loop at the late edge (PHASE_POS +3, the AFE seven steps late), where it
+refused later commands for about 6,500 to 9,500 blocks. The loop then turned
+and ran to the early edge (``--trace=512``). On the 300 m loop the step past
+the window left PHASE_POS at -3 with 117, 114 and 115 refusals for 0, 8 and 16
+feedback taps.
 
 Options
 ~~~~~~~

@@ -102,8 +102,8 @@ coefficient bank (each of 16)  384 x 24      RM_IHPSG13_1P_512x32_c2_bm_bist  1
 transmit history line          1,584 x 48    RM_IHPSG13_1P_512x64_c2_bm_bist  4
 receive history line           336 x 128     RM_IHPSG13_1P_512x64_c2_bm_bist  2
 block buffer                   144 x 192     RM_IHPSG13_2P_256x32_c2_bm_bist  6
-active configuration           96 x 207      RM_IHPSG13_2P_256x32_c2_bm_bist  7
-shadow configuration           48 x 194      RM_IHPSG13_2P_256x32_c2_bm_bist  7
+active configuration           96 x 229      RM_IHPSG13_2P_256x32_c2_bm_bist  8
+shadow configuration           48 x 216      RM_IHPSG13_2P_256x32_c2_bm_bist  7
 feedback state                 48 x 307      RM_IHPSG13_2P_256x32_c2_bm_bist  10
 control port table             48 x 56       flip-flops                       
 control excess table           48 x 17       flip-flops                       
@@ -236,7 +236,7 @@ macros are more than half its area.
 
 Per-unit slack is not given by this run. The unit runs that gave it
 (``make synth UNIT=<unit>``) were made on older RTL and have not been
-repeated.
+repeated, except for the loops unit (see Timing fixes).
 
 Per-port state
 --------------
@@ -286,7 +286,7 @@ read.
      - one port, but cleared for all ports by reset, in registers
    * - cec_out_mon
      - sticky flags
-     - 5
+     - 6
      - the interrupt and the port status, all ports at once, in registers
    * - cec_out_mon
      - overrun counter
@@ -294,12 +294,12 @@ read.
      - the OVERRUNS register and its own increment, one port, in registers
    * - cec_ctrl
      - shadow configuration
-     - 194
+     - 216
      - APB and commit, one port, in the shadow RAM (7 macros)
    * - cec_ctrl
      - active configuration, two copies
-     - 2 x 207
-     - the scheduler's pick, one entry, in the active RAM (7 macros)
+     - 2 x 229
+     - the scheduler's pick, one entry, in the active RAM (8 macros)
    * - cec_ctrl
      - port table (region, load, taps) and excess table
      - 56 + 17
@@ -680,10 +680,12 @@ it now takes one symbol and is placed eight times.
 Timing fixes
 ------------
 
-The fixes below keep every latency at the engine's ports, and no timing
-exception was added. The only exception in the flow is the false path from
-``rst`` in the timing script before layout, because the reset net is only
-buffered at placement. The feedback figures come from
+The fixes below keep every latency at the engine's ports except that of a
+pool access whose bank is idle and a status read of a loop word, each of which
+takes one cycle more, the status read staying within ``CEC_STAT_ANSWER_MAX``.
+No timing exception was added. The only exception in the flow is the false
+path from ``rst`` in the timing script before layout, because the reset net is
+only buffered at placement. The feedback figures come from
 ``make synth UNIT=cec_fb_phase`` with a report of the worst path into each
 stage's registers after rebuffering.
 
@@ -740,6 +742,25 @@ stage's registers after rebuffering.
        write register, and ``fbs_done_valid`` now marks the write itself.
        ``fbs_valid`` stays at t0 + 2.
      - every state macro pin driven from a flop of the unit
+   * - ``pool_req_addr`` into the enables of the coefficient banks through
+       the bank select, -0.480 ns at the slow corner in the layout
+     - The store registers the pool request and decides the serve from the
+       copy. The copy is dropped in the response cycle, because control
+       holds the request through it, and the arrival cycle counts toward the
+       gap timeout, so the bound of the access does not move.
+     - every bank pin driven from a flop of the unit
+   * - ``slot_desc`` and the status read into the loop state macros (read
+       address and enable through two multiplexers)
+     - The loops unit registers its read address from the same request, and
+       from a status read in a cycle without one. A status read is answered
+       three cycles after the request instead of two, or four instead of three
+       when it meets a request. The writes already came from the output
+       registers of the update stages. ``loop_gain_valid`` stays at t0 + 2.
+     - every read and write pin of the state macros driven from a flop of
+       the unit. Worst setup slack +4.32 ns as synthesized, from the
+       descriptor's port through the restart bit select, and +4.48 ns
+       rebuffered, from a state macro into a queue entry
+       (``make synth UNIT=cec_loops``, RTL of commit 2e54cd2)
 
 Layout
 ------
@@ -875,6 +896,71 @@ store at 10 to 13 on eight, the scheduler at 10 to 16 on eight and
      - 0
      - 60
      - pass
+   * - cec_ff_array
+     - ``cec_ff_lane_group`` at the echo parameters (one of 6)
+     - da54bdd
+     - 9,733
+     - 0.12
+     - 43%
+     - 3.789
+     - 0.192
+     - 0.469
+     - 0
+     - 0
+     - 26
+     - pass, hold fast below the 0.2 ns margin
+   * - cec_out_mon
+     - whole
+     - da54bdd
+     - 21,429
+     - 0.38
+     - 45%
+     - 1.504
+     - 0.197
+     - 0.474
+     - 0
+     - 0
+     - 49
+     - pass, hold fast below the 0.2 ns margin
+   * - cec_coef_store
+     - whole, 16 macros
+     - 861cc1b
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - 8 to 24 each
+     - not finished in three attempts, each stopped in global routing (GRT-0183 at a density of 0.60, an overflow of 8 at 0.58, and GRT-0232 at 0.58 with ``-allow_congestion``)
+   * - cec_coef_store
+     - whole, 16 macros
+     - 3ebf38a
+     - 11,923
+     - 1.44
+     - 47%
+     - -0.480
+     - 0.314
+     - 0.457
+     - 0
+     - 0
+     - 62
+     - miss, setup at the slow corner from the input ``pool_req_addr`` into a bank enable, which the registered pool request of 861cc1b removes
+   * - cec_hist_store
+     - whole, 6 macros
+     - 3ebf38a
+     - 30,694
+     - 1.40
+     - 74%
+     - -4.281
+     - 0.273
+     - 0.479
+     - 0
+     - 0
+     - 156
+     - miss, setup at the slow corner from the receive line macro into ``win_rx``
    * - cec_coef_store
      - whole, 16 macros
      - 1b8faf9
@@ -1121,6 +1207,16 @@ slack at the slow corner and 0.28 ns at the fast corner against the same
 estimate. A like loss here would leave about 0.2 ns at both corners, but
 that was not measured.
 
+A later run, also with the 0.5 ns margin, routed with no DRC violation and
+met hold, but missed setup at the slow corner by 0.480 ns. The path came
+from the input ``pool_req_addr[1]`` (3.125 ns of input delay), through five
+hold delay cells of about 4 ns in all and the bank select, to ``A_REN`` of
+bank 15. Hold repair put those cells there because the input's minimum delay
+of 0.1 ns arrives before the clock tree reaches the macros. The pool request
+is now registered in the store (see Timing fixes). The row reads and
+write-backs were already registered on the way in, so no bank pin is driven
+from a port any more. The fixed RTL has not been laid out yet.
+
 AFE interface
 ^^^^^^^^^^^^^
 
@@ -1148,10 +1244,10 @@ the scheduler's, which is that of its layout run.
 Unit            Cells    State
 =============== ======== ================================================================
 cec_afe_if      12,165   not finished, see AFE interface above
-cec_coef_store  4,006    not finished, see Coefficient store above
-cec_hist_store  17,365   not run
+cec_coef_store  4,006    missed setup before the registered pool request, not finished in
+                         three attempts since (table above)
+cec_hist_store  17,365   missed setup by 4.281 ns in its first run (table above)
 cec_loops       14,492   not run
-cec_out_mon     21,750   not run, the scheduler's run took the machine time
 cec_sched       33,602   whole, not finished in two runs, see below
 cec_mon         55,079   ``cec_mon_phase`` stopped in synthesis, the others not run (its
                          submodules are ``cec_mon_phase``, ``cec_mon_power`` and
@@ -1163,17 +1259,14 @@ cec_adapt       96,909   not run, see below
 cec_ff_array    146,667  in part, see below
 =============== ======== ================================================================
 
-The history store and the loops unit have the same kind of port path as the
-feedback state unit had. The history store addresses its line macros at
-cycle 0 from ``slot_valid`` and a 48-way select on the descriptor's port, and
-the loops unit addresses its state macros from ``slot_desc`` and from the
-status read of control, each through two multiplexers. The AFE interface
-addresses its block buffer from ``bb_rd_port`` and ``bb_rd_buf`` through an
-adder, and gates the buffer's write enable with ``stop_valid``. Whether these
-miss was not measured. The loops unit's slot read can take the scheduler's
-``slot_rd_valid`` as the feedback state unit does, while its status read and
-the block buffer read would need a read a cycle earlier from control and from
-the history store.
+The history store has the same kind of port path as the feedback state unit
+had. It addresses its line macros at cycle 0 from ``slot_valid`` and a 48-way
+select on the descriptor's port. The AFE interface addresses its block buffer
+from ``bb_rd_port`` and ``bb_rd_buf`` through an adder, and gates the
+buffer's write enable with ``stop_valid``. Whether these miss was not
+measured. The block buffer read would need a read a cycle earlier from the
+history store. The loops unit had such a path too and now registers its read
+address (see Timing fixes).
 
 The scheduler was 3% over the limit until its block counters moved into a
 table (see Per-port state), and it now fits the limit whole. Its cell count
@@ -1233,10 +1326,11 @@ same parameters.
      - Not laid out yet
      - Left out by the split
    * - cec_ff_array
-     - ``cec_ff_sum`` (pass)
-     - ``cec_ff_lane_group`` at the equalizer parameters (about 28,000 cells)
-       and at the echo parameters (about 9,100 cells), not run for lack of
-       machine time
+     - ``cec_ff_sum`` (pass), ``cec_ff_lane_group`` at the echo parameters
+       (pass)
+     - ``cec_ff_lane_group`` at the equalizer parameters (about 28,000 cells),
+       not run for lack of machine time; at the echo parameters it passes
+       (table above)
      - the control pipeline, the enable copies, the PAM code per phase and the
        lane count of ``cec_ff_array``
    * - cec_fb_slicer

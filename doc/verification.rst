@@ -31,7 +31,7 @@ dv/tests/cec_tb_tests_sweep.svh   parameter sweep, freeze and write, COMMIT duri
 dv/tests/cec_tb_tests_mon.svh     far-end start-up and interrupt tests
 dv/tests/cec_tb_tests_loops.svh   timing and gain loop tests
 dv/tests/cec_tb_tests_cov.svh     tests added for coverage closure
-dv/tests/cec_tb_tests_bringup.svh bring-up, long data-mode run and phase and level steps
+dv/tests/cec_tb_tests_bringup.svh bring-up, long data-mode run, phase and level steps, clipping burst
 dv/sva/cec_invariants_chk.sv      invariants of the engine, bound to ``cec_top``
 dv/gen/loops.py                   loop responses for the plant
 ================================= =================================================================
@@ -120,7 +120,7 @@ count must equal the port's OVERRUNS register at the end. The model is then run
 on the block with ``cec_model_block``, and decision, soft value, TUSER and
 TLAST must match for all eight beats. At the end of a test the plant stops and
 the output drains. Every block that was complete but never delivered then
-counts as a drop, and OVERRUNS, the five sticky flags of every port and all
+counts as a drop, and OVERRUNS, the six sticky flags of every port and all
 6144 pool words (read over the APB window) are compared with the model.
 IRQ_STATUS, IRQ_PORTS_LO and IRQ_PORTS_HI and the ``irq`` pin are then
 compared with what the model's flags and the IRQ_ENABLE read back give.
@@ -132,8 +132,10 @@ The model keeps each port's monitor state as the datapath document specifies
 it and marks far-end blocks itself, so a marked block's missing gradient is
 part of every bit-exact comparison. The MON register is written with the rest
 of the shadow configuration and reaches the model with the configuration at
-its block boundary. The testbench writes MON only when a test sets it, so
-tests that leave the monitors at their reset value never access it.
+its block boundary. The testbench writes MON, LOOP and LOCK only when a test
+changes them, so tests that leave them at their reset value never access them.
+Word 0x24 (LOCK_STATUS) is kept by the loops, and the model returns it among
+the monitor words.
 
 Status words are compared only while the port has no block in flight, because
 the model runs a block when its beats arrive and so lags the engine. Tests that
@@ -181,31 +183,53 @@ while reset is taken.
 Tests
 -----
 
-Every test is run by ``make test``. The three bring-up tests shorten the first
-two steps of the bring-up, where the specification asks for 8,192 blocks of
-equalizer acquisition and 60,000 symbols (7,500 blocks) of echo training, so
-that each takes a few minutes of CPU (425 s for ``make top-bringup`` on a
-loaded machine):
-
-============= ================ ===============
 Test          Step 1 (blocks)  Step 2 (blocks)
 ============= ================ ===============
 bringup       2,048            2,048
 longrun       1,024            1,536
 loopstep      1,024            1,536
+clipdata      1,024            1,536
 ============= ================ ===============
 
-The long-run and step tests check data mode, so they take shorter steps, after
+The long-run, step and clipping tests check data mode, so they take shorter steps, after
 which their ports still end training above 60 dB. ``make bringup-full``, ``make longrun-full``
 and ``make loopstep-full`` run all three at the specification's lengths outside
 CI (67 to 109 minutes of CPU each, measured before two checkers were made
 cheaper). Any length can be set with
 ``+equalizer_blocks=N`` and ``+train_blocks=N``. The smoke test takes ``+freeze=N`` to
+=======
+Every test but bringuppam is run by ``make test``. The bring-up tests move
+each port on when the condition of its step holds (Interface, "Bring-up"), so
+their bring-up lasts as long as their ports need. In ``make test`` they apply
+only those conditions and shorten data mode, so that each takes a few minutes
+of CPU (200 s for ``make top-bringup``). ``make bringup-full``, ``make
+longrun-full`` and ``make loopstep-full`` run them outside CI with data mode at
+the datapath document's lengths, and there steps 1 and 2 also last at least
+the specification's 8,192 blocks of equalizer acquisition and 60,000 symbols
+(7,500 blocks) of echo training. ``make bringup-seeds`` runs ``make
+bringup-full`` at seeds 1 to 4, two at a time, with one log per seed in
+``build/seeds``.
+
+============= ================================ ================================
+Test          Data mode in ``make test``       Data mode in the full run
+============= ================================ ================================
+bringup       1,024 blocks                     1,024 blocks
+longrun       2,048 blocks                     20,480 blocks
+loopstep      768 blocks before the steps and  20,480 blocks before the steps
+              2,048 after                      and 6,912 after
+============= ================================ ================================
+
+The counts start once the last port of the test has entered data mode. The
+minimum lengths of steps 1 and 2 can be set with ``+equalizer_blocks=N`` and
+``+train_blocks=N``. The smoke test takes ``+freeze=N`` to
 choose which filters adapt (7, all frozen, by default), the random test
 takes ``+rounds=N`` and ``+round_cycles=N`` (3 rounds of 120,000 cycles by
 default), the sweep test takes ``+rounds=N`` random rounds after its corner
-rounds and ``+round_cycles=N`` for every round (1 and 100,000 by default), and
-the echo test takes ``+symbols=N`` (10,000 by default).
+rounds and ``+round_cycles=N`` for every round (1 and 100,000 by default),
+the echo test takes ``+symbols=N`` (10,000 by default), and the clipping test
+takes ``+clip_lead=N`` data-mode blocks before the burst and ``+clip_tail=N``
+blocks after it (512 and 256 by default) and prints the MSE of every
+128-block window of both ports.
 
 ============= ==========================================================================
 Test          Stimulus and checks
@@ -234,12 +258,12 @@ commit        every refusal reason with its code: CLEARING right after reset, RA
               (DR-4), LOAD with 47 reference ports and a long fast port, BLOCKING with
               the DR-8 set, a 32 kbaud port of R = 43 among fast ports up to the load
               limit accepted, BUSY while a change is pending and while stopping, and
-              mode off accepted with out-of-range fields. It also reads and writes LOOP
-              and MON (reset value, stored bits, no effect on the other shadow words),
-              checks that both reach the slot descriptor after a commit, reads all 16
-              words of a status block (no PSLVERR, unserved words zero, answer within
-              ANSWER_MAX + 3 cycles), writes one (ignored), reads the block of port 48
-              (PSLVERR) and reads back IRQ_ENABLE bit 5
+              mode off accepted with out-of-range fields. It also reads and writes LOOP,
+              MON and LOCK (reset value, stored bits, no effect on the other shadow
+              words), checks that all three reach the slot descriptor after a commit,
+              reads all 16 words of a status block (no PSLVERR, unserved words zero,
+              answer within ANSWER_MAX + 3 cycles), writes one (ignored), reads the
+              block of port 48 (PSLVERR) and reads back IRQ_ENABLE bits 0 to 6
 odd           5 ports of different rates, lengths and modes, 70% sink ready
 reset         reset in mid-traffic with an APB access held open: outputs low during
               reset, an ID read set up in the first cycle after reset completes after
@@ -305,13 +329,45 @@ loopload      the reference load with all three loops on every port: no overruns
 loopcool      one 1.5 Mbaud port alone and then among 31 more with sink stalls that hold
               its blocks to just before the deadline: its beats and commands must not
               change
-loopstat      the five loop status words of 2 ports over APB against the model, and
-              words 9 to 15 and an unused port reading zero
+loopstat      the six loop status words (0 to 4 and LOCK_STATUS) of 2 ports over APB
+              against the model, and words 10 to 15 and an unused port reading zero
+looplock      acquisition as in loopphase with the phase window set: a port eight steps
+              late under WINDOW 3 around CENTER 0 and one eight steps early under
+              WINDOW 5 around CENTER -2 must stop at the window edge (PHASE_POS -3 and
+              3), with the AFE never moved past it, EDGE and the LOCK flag set, and a
+              third port with GAIN 200,000 and AGC_STEP 0 makes the AGC clamp g (CLAMP
+              and SAT). Status words, flags and commands are compared with the model,
+              and LOCK alone enabled in IRQ_ENABLE must raise irq until it is cleared
+lockwin       5 ports as in loopphase, paused twice so that the engine's words and flags
+              can be compared with the model. Ports 0 and 1 start eight steps late and
+              early under WINDOW 3 around CENTER 0 and port 2 starts late and outside
+              WINDOW 2 around CENTER -4. At the first pause PHASE_POS must sit at the
+              window edge (-3, 3, -6) with EDGE and LOCK set, IRQ_STATUS bit 6 set,
+              ``irq`` low until IRQ_ENABLE bit 6 is set, then high with IRQ_PORTS_LO
+              naming ports 0 to 2, and LOCK of port 2 must survive ones written to the
+              other flags and clear with a one to bit 5. The line of ports 0 and 1 then
+              moves eight steps towards CENTER, and at the second pause their loops must
+              have sent a command back inside the window, which clears EDGE while LOCK
+              stays set until it is cleared, and port 2 must have set LOCK again.
+              Every phase command that the AFE took must keep the window or move towards
+              CENTER. Port 3 has WINDOW 0 and CENTER -5, and its beats and commands must
+              equal those of port 4, which gets the same symbols with LOCK at its reset
+              value. The test also checks the reset value of LOCK on ports 0 and 47, its
+              fields (0xFFFF003F after writing ones), that a LOCK write leaves LOOP, MON
+              and GAIN as they were, and LOCK_STATUS of a port never enabled
+gainclamp     the AGC at both ends of g with the filters frozen and the own transmitter
+              silent. Port 0 starts at GAIN 2^18 - 1 - 3,072 with AGC_STEP 4 on a silent
+              line: after block 0 CLAMP and SAT are clear, after 24 more blocks g reads
+              2^18 - 1 with CLAMP and SAT set, and once SAT is cleared a far end 2.5 times
+              too loud for that g must pull g down with CLAMP and SAT clear. Port 1
+              starts at GAIN 4,000 on a level that needs about 1,300, with AGC_STEP 0, and is paused after
+              every block until CLAMP has been read set (with g = 1 and SAT) and then
+              clear. No beat may carry TUSER bit 5, so SAT comes from the clamp alone
 loopdrop      a port whose loops moved n, the phase and the integrator is stopped and
               enabled again under a stalled sink, so that block 0 is dropped. The next
               block starts afresh: exactly 7 gain steps up to the clamp, and the status
               words read GAIN, n 7 with 7 steps, and zero phase, integrator and
-              accumulator (design review L-2)
+              accumulator, and LOCK_STATUS as the model has it (design review L-2)
 loopclamp     a signal at 1.5 of full scale makes the AFE step down until the bus is
               clean, after which the compensation clamps. Clamped blocks must carry
               TUSER bit 4, and CLIP and SAT must be set (L-4)
@@ -350,39 +406,100 @@ irq           OVERRUN, SAT, CLIP, FAREND and CONV each raised on its own port (1
               write of one to its own bit clearing it. COMMIT is not cleared by a zero
               and is cleared by a one
 bringup       4 ports brought up from reset among 44 reference ports at PERIOD 1536, in the
-              three steps of Datapath, "Bring-up", with the settings of its table worked
-              out from the plant: PAM-4 on the 1,200 m loop with 8 feedback taps, PAM-16
-              on the 300 m loop with 16, PAM-4 on the 6 km loop with 16 and PAM-4 on the
-              300 m loop with 8 (PAM-16 on the 1,200 m loop in the full run). Step 2 runs
-              its fixed length with RES_AVG = 6, and at its end EST_POWER over
-              RES_POWER read over APB and the testbench's own measure over the last
-              64 training blocks must both be at least 60 dB. In data mode, from
-              block 256 on, every decision must equal the far-end symbol sent five
-              symbols earlier (line cursor plus REF), the
-              256-block means of PHASE_POS must stay within one step of the value at the
-              end of step 1, the residual echo must be at least 40 dB below the echo,
-              and on the 1,200 m port with 8 feedback taps the MSE must lie within 3 dB
-              of the specification's formula
-longrun       1 port at PAM-4 on the 1,200 m loop at PERIOD 1024 through the same steps
+              four steps of Interface, "Bring-up", with the settings of Datapath,
+              "Bring-up", worked out from the plant: PAM-4 on the 1,200 m loop with 8
+              feedback taps, PAM-16 on the 300 m loop with 16, PAM-4 on the 6 km loop
+              with 16 and PAM-4 on the 300 m loop with 8 (PAM-16 on the 1,200 m loop in
+              the full run). The testbench polls every port once a block period and
+              moves it on when its step's condition holds, and a step that reaches its
+              time-out fails the test. At the end of step 0 AFE_GAIN must read the gain
+              steps that the AFE took. At the end of step 2 EST_POWER over RES_POWER
+              read over APB and the testbench's own measure over the last 64 training
+              blocks must both be at least 60 dB. In data mode, from block 256 on,
+              every decision must equal the far-end symbol sent five symbols earlier
+              (line cursor plus REF), the 256-block means of PHASE_POS must stay within
+              one step of the value at the end of step 1, with at most one phase
+              command per 500 blocks, the residual echo must be at least 40 dB below
+              the echo, and on the 1,200 m port with 8 feedback taps the MSE must lie
+              within 3 dB of the specification's formula. Data mode runs until the last
+              port has had 1,024 blocks of it
+bringuppam    PAM-8 and PAM-32 on the 300 m loop with 16 feedback taps, brought up among
+              46 reference ports with the steps and checks of bringup (no MSE check).
+              It runs with ``make top-bringuppam`` and not in ``make test``, whose CI
+              budget has no room for another bring-up
+longrun       1 port at PAM-4 on the 1,200 m loop at PERIOD 1024 through the same four steps
               and then 2,048 data-mode blocks with the data-mode checks of bringup. The
               full run adds 20,480 data-mode blocks and requires the MSE of every
               4,096-block window after convergence to stay within 1 dB of the first
 loopstep      4 ports at PAM-4 (1,200 m and 300 m, 8 and 16 feedback taps) through the same
-              steps. In data mode the plant's sampling phase moves by 4 steps on two
+              four steps. In data mode the plant's sampling phase moves by 4 steps on two
               ports (late, early) and the far-end level by 3 dB on the other two (down,
               up). The 256-block means of PHASE_POS must be back within one step of the
               lock from block 1,024 after the step. The full run steps after 20,480
               data-mode blocks and also requires the MSE over the 4,096 blocks from block
               2,816 (phase) or 1,536 (level) after the step to lie within 1 dB of the
-              4,096 blocks before it. The short run steps after 768 data-mode blocks,
-              before the MSE has settled, checks PHASE_POS from block 1,024 to 2,047
+              4,096 blocks before it. The short run steps once every port has had 768
+              data-mode blocks, before the MSE has settled, checks PHASE_POS from block 1,024 to 2,047
               after the step and only prints the MSE of the 512 blocks before the step
               and of the last 512
+clipdata      2 ports brought up as in longrun on the same line with the same symbols and
+              noise, started in the same frame and stepped in the same block, so that they
+              stay exact twins (every beat equal before the burst). After 512 data-mode
+              blocks the far end of port 0 is 8 times as loud for 8 blocks, which must
+              clip exactly those blocks on the bus, and TUSER bit 4 must be set on every
+              beat of them and of the 6 held blocks after them and on no other beat, with
+              PORT_STATUS.CLIP clear before the burst and set after it. The MSE of port 0
+              over the 128 blocks from block 128 after the burst must lie within 1 dB of
+              the twin's over the same blocks, both from the model's errors and from the
+              mean of the MSE status words read after every block, and port 0 must make
+              no decision error against the far-end symbols after the held blocks. The
+              twin stands for the level before the burst (see Clipping burst below)
 freezeall     8 ports in data mode with adaptation on, port p with the freeze bits p, so
               every combination runs. Beats and the pool must match the model, every
               word of a frozen filter and every padding word must keep its loaded value,
               and the echo taps of each port whose canceller adapts must move
 ============= ==========================================================================
+
+Clipping burst
+~~~~~~~~~~~~~~
+
+``make top-clipdata`` compares the port that clips with a twin rather than
+with its own level before the burst, because the 128-block MSE means of
+steady data mode move by several dB from one window to the next. With seed 1
+the twin's means ranged from -24.91 to -29.63 dB over the 768 blocks around
+the burst. The twin gets the same symbols, so its window holds the same noise
+and the same far-end pattern as the port's, and the difference is the burst's
+own effect. A phase command that one of the two ports makes and the other
+does not also moves their difference, by up to about 2 dB for a few hundred
+blocks.
+
+The test checks the window from block 128 after the burst, the recovery
+figure of the datapath document (Clipping burst in data mode), which it holds
+as ``CLIP_RECOVERY_BLOCKS``. The runs gave:
+
+================================== ================ ================
+Figure                             Seed 1           Seed 2
+================================== ================ ================
+largest equalizer tap change       -96.5 dB         -101.6 dB
+within 4 blocks after the burst,
+of the largest equalizer tap
+the same for the feedback taps     -82.3 dB         -82.5 dB
+the same for the echo taps         -90.8 dB         -96.8 dB
+residual echo below the echo in    51.3 dB (50.6)   54.9 dB (54.9)
+the first 128 blocks (twin)
+MSE over blocks 128 to 255 above   -0.16 dB         0.07 dB
+the twin
+first 128-block mean within 1 dB   block 1          block 1
+of the twin (status words)         (block 0)        (block 0)
+decision errors in the held blocks 4                2
+decision errors after them         none             none
+================================== ================ ================
+
+The first block after the burst still decides on the burst's samples in its
+equalizer window, so its errors are large (15.9 dB level² on seed 2), and
+the testbench's first window within 1 dB therefore starts one block after the
+burst. The status words leave that block out, because the hold marks it
+clipped.
 
 Unit and model tests
 ~~~~~~~~~~~~~~~~~~~~
@@ -399,7 +516,11 @@ unit-coef_store         row sequencer and coefficient store against the testbenc
                         code, random lengths and row counts, pool traffic, the clear over
                         random bank contents with a pool access from the first cycle, every
                         bank busy so that accesses need forced gaps, and a reset in
-                        mid-traffic
+                        mid-traffic; pool requests also come in the cycle right after a
+                        response, and the fastest access must take exactly 3 cycles. An
+                        access whose bank is read or written back in each of the 512
+                        cycles from its arrival must see the gap request rise in the next
+                        cycle, and the request must not rise at any other point of a wait
 syn-unit-coef_store     the same testbench on the synthesis RAM wrappers and macro models
 unit-adapt              adaptation unit against the update formula of the arithmetic section:
                         back-to-back slots on alternating phases with random descriptors,
@@ -409,7 +530,9 @@ unit-loops              loops unit against a reference of the loop arithmetic: r
                         drops (runs of 16 to 20 among them), re-enables with block 0
                         dropped, the THRESH = 31 case, the phase window at both edges and
                         with a centre that wraps d, the AGC clamp at both ends of g, the
-                        LOCK and SAT flags, the post-done delay and status reads
+                        LOCK and SAT flags, the post-done delay, state read requests with
+                        and without a slot, and status reads checked in their answer
+                        cycle, alone and one cycle before, in and after a request
 unit-sched              see Scheduler at the admission limit
 unit-mon                see Monitor unit testbench
 unit-afe_if             see AFE interface block assembly
@@ -436,13 +559,39 @@ AFE interface block assembly
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``make unit-afe_if`` (``dv/unit/afe_if``) runs ``cec_afe_if`` alone in Icarus,
-because a four-state simulator shows two drivers of one net as X. Two ports
-(0 and 29) each send six blocks of random samples and levels, and block 3 of
-port 0 holds a sample of -32768. Every ready event is checked for its port and
-clip bit, the block is read back from the block buffer, and the whole
-192-bit word (eight symbols, raw peak and the zero upper bits) must equal the
-word built from the stimulus. The run also fails on an unknown control output,
-on any command, and unless exactly six blocks of each port were read.
+because a four-state simulator shows two drivers of one net as X. The
+testbench keeps its own model of each port: the gain position n, the
+compensated samples, the block word, the clip of each block and the pending
+commands. It checks every ready event in the cycle AFE_RDY_LAT after the
+eighth strobe (port, buffer, generation bit and clip bit), reads the block
+back and compares the whole 192-bit word, and checks every saturation event
+and the command lines in every cycle.
+
+Four ports run directed cases, and their clip bits are also compared with a
+fixed sequence:
+
+============ ===================================================================
+Port         Case
+============ ===================================================================
+0            one block with a full-scale sample, then eight clean blocks (the
+             next six are marked, the seventh is not)
+29           full-scale samples in blocks 1 and 4, the second on the eighth
+             symbol, so the hold restarts from block 4 and ends after block 10
+47           a gain step down for block 0, so n = -1 from block 3, then samples
+             that the compensation clamps in blocks 4 (eighth symbol) and 12.
+             Block 3 holds 27554, which lands on 32767 without a clamp and
+             does not clip
+13           a stop inside a hold and a re-enable (the new run is clean), and a
+             stop two cycles after an eighth strobe, which cancels that ready
+             event. Full-scale strobes while the port is off are ignored
+============ ===================================================================
+
+Eight more ports take a symbol every one to three frames with random samples,
+full-scale samples, clamps, gain and phase commands within the loops' rules,
+generation bits and stops, some of them one to four cycles after an eighth
+strobe. The run fails unless it saw held blocks, the end of a hold, a clip
+inside a hold, a clamp-only clip, a stop inside a hold and a cancelled ready
+event. The seed is 7 unless ``+seed=N`` is given.
 
 Scheduler at the admission limit
 --------------------------------
@@ -605,6 +754,15 @@ run fails. ``run --search`` tries every test that contains the row's file,
 shortest first, and ``--update`` writes the first test that kills the row into
 its test column.
 
+M41 clears the pool-access wait counter to all ones instead of zero, so a
+waiting access starts from the wrapped value and its gap request rises in the
+513th cycle of the wait instead of the 512th. The coefficient store testbench
+tracks the bank of each access against its own row reads and write-backs. When
+the bank was busy in every cycle from the arrival on, it requires the request
+to rise exactly 512 cycles after the arrival. With M41 applied,
+``python3 scripts/mutants.py run --only M41`` reported the row killed by
+unit-coef_store, which failed at the first access that waited under full load.
+
 The mutants were built without coverage until they took over the builds of
 ``make test``. We compared both ways with ``python3 scripts/mutants.py run --ci
 --workers 2`` on two copies of the tree after the testbench builds of ``make
@@ -665,9 +823,8 @@ M15 runs the block-buffer mask loop one lane too far, so the ninth lane drives
 the mask bits of the raw-peak field beside their real driver. Verilator keeps
 one of the two values, so no Verilator test sees it. ``make unit-afe_if`` runs
 the AFE interface alone in Icarus, whose four-state nets turn the conflict
-into X. It assembles six blocks on each of two ports, one of them clipped, and
-compares every block-buffer word with the word built from the stimulus, which
-fails on the X in the peak field.
+into X. It compares every block-buffer word with the word of its own model,
+which fails on the X in the peak field.
 
 M05 sets the due flag of the empty second queue entry after a pop. At the
 port's own outputs that is visible, because ``head_due`` can differ while the
@@ -936,7 +1093,9 @@ The properties, each with the name it has in the table below:
   are read on the parity of their bank half.
 * Pool bound. A pool access is answered within G + Lmax + 4 cycles of its
   request, where G is the gap timeout and Lmax the longest slot. That is 36
-  cycles at this size and 602 at full size.
+  cycles at this size and 602 at full size. The store registers the request
+  before it reaches a bank, and the bound counts from the cycle in which the
+  request is first valid at the store's port.
 * Frozen and padding words. After the clear, a bank word is written only by a
   pool write to it or by a write-back whose row read gave it the kind of a
   filter that is not frozen in that slot. The kinds are the row sequencer's,
@@ -956,9 +1115,9 @@ The properties, each with the name it has in the table below:
 =========================== ================== =========== ================= ========
 Property                    File               Engine      Depth             Time
 =========================== ================== =========== ================= ========
-Bank steering               coef_store_meet    abc pdr     unbounded         45 s
-Pool bound                  coef_store_pool    k-induction unbounded, k = 24 21 s
-Frozen and padding words    coef_store_keep    k-induction unbounded, k = 16 16 s
+Bank steering               coef_store_meet    abc pdr     unbounded         44 s
+Pool bound                  coef_store_pool    k-induction unbounded, k = 24 175 s
+Frozen and padding words    coef_store_keep    k-induction unbounded, k = 16 7 s
 Regions apart               admit_region       k-induction unbounded, k = 16 84 s
 Load sum                    admit_load         BMC         30 cycles         270 s
 Beat order and credits      out_mon            k-induction unbounded, k = 12 5 s
@@ -996,7 +1155,7 @@ left, a full FIFO and a tracked beat leaving a full FIFO.
 
 As a check of the harnesses, copies of the RTL with a planted fault were run
 through the proof they should break. These are deliberate test bugs, applied
-to copies under ``build/`` only, and none of them passed:
+to copies of the tree only, and none of them passed:
 
 ================ ============================================== =============== ===================
 Copy of          Fault                                          Proof           Result
@@ -1004,6 +1163,8 @@ Copy of          Fault                                          Proof           
 cec_coef_store   write-back steered to the other bank half      coef_store_meet pdr fails
 cec_coef_store   write-back writes all eight words of its half  coef_store_keep induction step fails
 cec_coef_store   gap requested one cycle later                  coef_store_pool induction step fails
+cec_coef_store   arrival cycle of a pool request not counted    coef_store_pool base case fails (wait
+                 toward the gap timeout                                         counter, step 8)
 cec_out_mon      credit_ok with room for seven beats            out_mon         induction step fails
 cec_out_mon      output stage refilled from the RAM on a pop    out_mon         induction step fails
 cec_ctrl_admit   overlap test misses a one-unit overlap         admit_region    induction step fails
@@ -1045,7 +1206,17 @@ The bound of the pool access follows from the store alone. The request waits
 G cycles before it asks for a gap, a slot of up to Lmax cycles may start in
 that cycle, the gap frees every bank once in its two cycles, and the response
 comes two cycles after the bank access. At full size the same sum is 512 + 86
-+ 4 = 602 cycles from request to response. It is an upper bound and not shown
++ 4 = 602 cycles from request to response.
+
+Registering the request did not move this bound. The copy is valid from the
+second cycle of the request, while the banks are freed by a gap no earlier
+than G cycles after it, so a request served in a gap is served in the same
+cycle as before. The store counts the arrival cycle toward the gap timeout
+for this reason, and the copy of the RTL in the table above that leaves the
+arrival cycle out fails the proof. An access whose bank is idle takes one
+cycle more than before (3 cycles from request to response), and a request
+whose bank was idle only in its arrival cycle now waits for the next idle
+cycle or the gap. It is an upper bound and not shown
 to be reached: the longest slots run at decimation code 0, whose row reads
 leave bank cycles free, and a cover of the bound was not reached within 48
 cycles at the small size. The proof therefore neither confirms nor refutes the
@@ -1059,8 +1230,11 @@ divider, whose quotients the commit test compares with the testbench's own
 admission arithmetic.
 
 Times are wall-clock seconds of ``sby -f`` on the shared build machine with
-at most two proofs running. The cover runs took 21 s (store), 22 s
-(admission) and 3 s (output).
+at most two proofs running. The cover runs took 25 s (store), 22 s
+(admission) and 3 s (output). The store's four runs were repeated on the RTL
+with the registered pool request, at a load average of about 15 on eight
+cores with up to three of them at once, and the pool bound took 175 s
+against 21 s before. How much of that is the load was not measured.
 
 Coverage
 --------
@@ -1153,6 +1327,7 @@ cec_ctrl_chk       c_accepted            commit accepted                        
                    c_refused_blocking    commit refused as BLOCKING                             commit, review, sweep
                    c_refused_busy        commit refused as BUSY                                 commit, disable, review
                    c_refused_clearing    commit refused as CLEARING                             commit, reset
+                   c_lock_window         commit with a LOCK window set                          commit, lockwin, looplock
 cec_fb_slicer_chk  c_phase0_alone        phase 0 running 16 cycles with phase 1 empty           backpressure, clip, commit and 26 more
                    c_phase1_alone        phase 1 running 16 cycles with phase 0 empty           backpressure, clip, commit and 26 more
                    c_phases_paired       both phases running                                    backpressure, echo, freeze and 10 more
@@ -1194,6 +1369,9 @@ cec_invariants_chk c_hist_only           history-only job                       
 cec_out_mon_chk    c_credit_zero         no credit for another block (credit_ok low)            backpressure, clip, commit and 27 more
                    c_farend_mark         far-end mark of a training block                       farend, irq
                    c_conv                CONV event                                             irq
+                   c_loop_lock           LOCK event of the loops unit                           lockwin, looplock, unit-sched
+                   c_loop_sat            SAT event of the loops unit (AGC clamp)                gainclamp, looplock, unit-sched
+                   c_lock_set_clear      LOCK set and cleared in the same cycle                 unit-sched
 cec_sched_chk      c_overrun_hist_job    overrun issued as a history-only job                   backpressure, freeze, irq and 3 more
                    c_forced_gap          forced pool gap                                        unit-sched
                    c_credit_wait         ready block held back by the output credits            backpressure, freeze, irq and 3 more
@@ -1203,7 +1381,7 @@ cec_sched_chk      c_overrun_hist_job    overrun issued as a history-only job   
 Results
 ~~~~~~~
 
-``make coverage`` after ``make test`` (seed 1), in the two-core run of
+``make coverage`` after ``make test`` (seed 1), in the last run of
 ``.ci/run`` described under Continuous integration, gave these figures, with the exclusions
 above. Every cover point in the table above was hit. The data of
 ``top-loopagc`` is missing from them, because that known failure ends on
@@ -1217,11 +1395,11 @@ cec_adapt_exit    18/18   100.0% 10/10    100.0%
 cec_adapt_grad    11/11   100.0% 2/2      100.0%
 cec_adapt_lane    11/11   100.0% 10/10    100.0%
 cec_adapt_source  80/80   100.0% 64/64    100.0%
-cec_afe_if        87/92   94.6%  43/44    97.7%
-cec_coef_store    36/36   100.0% 34/34    100.0%
+cec_afe_if        94/99   94.9%  47/48    97.9%
+cec_coef_store    38/38   100.0% 40/40    100.0%
 cec_ctrl          none           none
 cec_ctrl_admit    95/97   97.9%  97/98    99.0%
-cec_ctrl_apb      158/158 100.0% 43/44    97.7%
+cec_ctrl_apb      181/181 100.0% 45/46    97.8%
 cec_ctrl_div      7/7     100.0% 11/12    91.7%
 cec_ctrl_tree     1/1     100.0% 8/8      100.0%
 cec_fb_capture    46/46   100.0% 36/36    100.0%
@@ -1232,13 +1410,13 @@ cec_ff_array      20/20   100.0% 16/16    100.0%
 cec_ff_lane_group 3/3     100.0% 6/6      100.0%
 cec_ff_sum        51/51   100.0% 10/10    100.0%
 cec_hist_store    37/37   100.0% 96/96    100.0%
-cec_loops         104/104 100.0% 80/82    97.6%
-cec_loops_update  111/111 100.0% 24/24    100.0%
+cec_loops         112/112 100.0% 84/84    100.0%
+cec_loops_update  133/133 100.0% 34/34    100.0%
 cec_mon           22/22   100.0% 24/24    100.0%
 cec_mon_phase     20/20   100.0% 43/44    97.7%
 cec_mon_power     16/16   100.0% 20/20    100.0%
 cec_mon_square    6/6     100.0% 0/0      100.0%
-cec_out_mon       25/25   100.0% 20/20    100.0%
+cec_out_mon       26/26   100.0% 20/20    100.0%
 cec_ram_1p        1/1     100.0% 4/4      100.0%
 cec_ram_2p        2/2     100.0% 4/4      100.0%
 cec_row_seq       18/18   100.0% 38/38    100.0%
@@ -1311,7 +1489,8 @@ The plant applies the AFE commands that it takes from the command lines. The
 loop checks compare every command taken with the model's command for that
 symbol, check that gain steps of a port are at least 24 symbols apart (the
 hold-off of two blocks), and work out each block's clip from the bus samples
-and the AFE's gain position since the enable, against TUSER bit 4. The residual
+and the AFE's gain position since the enable, with the hold of six blocks
+counted over dropped blocks too, against TUSER bit 4. The residual
 echo of the loop tests is the plant's echo, scaled by the compensation, minus
 the model's echo estimate. The figure with sample rounding uses the
 compensated bus sample minus the plant's far-end and noise part instead. With

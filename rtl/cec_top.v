@@ -143,9 +143,11 @@ module cec_top (
   wire [`CEC_SYMS-1:0] z_sat;
   wire [6:0] lane_count;
 
-  // Feedback state
+  // State read request, to the feedback state and the loops
   wire slot_rd_valid;
   wire [PORT_W-1:0] slot_rd_port;
+
+  // Feedback state
   wire fbs_valid;
   wire fbs_phase;
   wire [`CEC_FBS_W-1:0] fbs_data;
@@ -187,6 +189,10 @@ module cec_top (
   wire [`CEC_LOOP_CMD_W-1:0] cmd_req_gain;
   wire afe_sat_valid;
   wire [PORT_W-1:0] afe_sat_port;
+  wire loop_flag_valid;
+  wire [PORT_W-1:0] loop_flag_port;
+  wire loop_flag_lock;
+  wire loop_flag_sat;
 
   // Monitors
   wire fe_valid;
@@ -485,6 +491,8 @@ module cec_top (
       .rst            (rst),
       .slot_valid     (slot_valid),
       .slot_desc      (slot_desc),
+      .slot_rd_valid  (slot_rd_valid),
+      .slot_rd_port   (slot_rd_port),
       .bb_rd_peak     (bb_rd_data[`CEC_BB_PEAK]),
       .beat_valid     (beat_valid),
       .beat_data      (beat_data),
@@ -506,6 +514,10 @@ module cec_top (
       .cmd_req_gain   (cmd_req_gain),
       .post_done_valid(post_done_valid),
       .post_done_port (post_done_port),
+      .loop_flag_valid(loop_flag_valid),
+      .loop_flag_port (loop_flag_port),
+      .loop_flag_lock (loop_flag_lock),
+      .loop_flag_sat  (loop_flag_sat),
       .stat_rd_ack    (loop_stat_rd_ack),
       .stat_rd_data   (loop_stat_rd_data)
   );
@@ -556,6 +568,10 @@ module cec_top (
       .farend_port    (farend_port),
       .conv_valid     (conv_valid),
       .conv_port      (conv_port),
+      .loop_flag_valid(loop_flag_valid),
+      .loop_flag_port (loop_flag_port),
+      .loop_flag_lock (loop_flag_lock),
+      .loop_flag_sat  (loop_flag_sat),
       .slot_valid     (slot_valid),
       .slot_desc      (slot_desc),
       .flag_clr_valid (flag_clr_valid),

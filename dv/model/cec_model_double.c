@@ -25,7 +25,10 @@
 #define FF_SCALE_LOG2 9
 #define FB_SCALE_LOG2 (-6)
 
-void cec_double_reset(struct cec_double_port *port) { memset(port, 0, sizeof(*port)); }
+void cec_double_reset(struct cec_double_port *port) {
+  memset(port, 0, sizeof(*port));
+  port->clip_hold = CEC_DOUBLE_CLIP_HOLD;
+}
 
 void cec_double_configure(struct cec_double_port *port, const struct cec_double_config *cfg) {
   if (cfg->mode == MODE_OFF) {
@@ -47,6 +50,10 @@ void cec_double_configure(struct cec_double_port *port, const struct cec_double_
     port->drops = 0;
     port->gain_valid = 0;
     port->command = 0;
+    port->edge = 0;
+    port->clamp = 0;
+    port->refused = 0;
+    port->last_phase = 0;
     port->block = 0;
     port->cfg_first = 0;
     port->gear = 0;
@@ -57,6 +64,7 @@ void cec_double_configure(struct cec_double_port *port, const struct cec_double_
     memset(port->err, 0, sizeof(port->err));
     port->mark_dropped = 0;
     port->mark_clipped = 0;
+    port->hold_left = 0;
   } else {
     port->cfg_first = 1;
   }
@@ -103,10 +111,10 @@ static int append_block(struct cec_double_port *p, const int rx[8], const int tx
   return clip;
 }
 
-/* Same rules as the bit-exact loops: precursor error and PI filter, AGC against the mean level, AFE step from the
-   raw peak with the hold-off of two blocks */
+/* Same rules as the bit-exact loops: precursor error and PI filter with the phase window, AGC against the mean
+   level, AFE step from the raw peak with the hold-off of two blocks */
 static void loops(struct cec_double_port *p, int clip, double gain, const int dec[8], const double soft[8]) {
-  int w = p->cfg.loop;
+  unsigned w = (unsigned)p->cfg.loop;
   int seq = (int)(p->block & 15);
   double prev_soft = p->have_last && p->drops == 0 ? p->last_soft : 0.0;
   int prev_dec = p->have_last && p->drops == 0 ? p->last_dec : 0;
@@ -115,6 +123,7 @@ static void loops(struct cec_double_port *p, int clip, double gain, const int de
   int s;
 
   p->command = 0;
+  p->refused = 0;
   if (p->cfg.mode == MODE_DATA) {
     p->gain = gain;
     if (!clip && ((w >> 28) & 1)) {
@@ -127,27 +136,35 @@ static void loops(struct cec_double_port *p, int clip, double gain, const int de
       }
       p->integ += ldexp(mm, -((w >> 5) & 31));
       p->acc += ldexp(mm, -(w & 31)) + p->integ;
-      if (p->acc >= threshold) {
-        p->command |= 1;
-        p->acc -= share;
-        p->phase_pos++;
-      } else if (p->acc <= -threshold) {
-        p->command |= 3;
-        p->acc += share;
-        p->phase_pos--;
+      if (p->acc >= threshold || p->acc <= -threshold) {
+        int later = p->acc >= threshold;
+        int window = p->cfg.lock & 63;
+        int offset = (((p->phase_pos - (int)(((unsigned)p->cfg.lock >> 16) & 0xffff)) & 0xffff) ^ 0x8000) - 0x8000;
+        p->refused = window > 0 && (later ? offset >= window : offset <= -window);
+        p->acc += later ? -share : share;
+        if (!p->refused) {
+          p->command |= later ? 1 : 3;
+          p->phase_pos += later ? 1 : -1;
+        } else {
+          p->integ = later ? fmin(p->integ, 0.0) : fmax(p->integ, 0.0);
+        }
+        p->edge = p->refused;
       }
     }
     if (!clip && ((w >> 29) & 1)) {
       double level = 0.0;
+      double next;
       for (s = 0; s < SYMS; s++) level += 256.0 * (ldexp(1.0, p->cfg.pam_code + 1) - fabs(soft[s]));
-      p->gain = fmin(fmax(gain + ldexp(level, -((w >> 10) & 31)), 1.0), 262143.0);
+      next = gain + ldexp(level, -((w >> 10) & 31));
+      p->clamp = next < 1.0 || next > 262143.0;
+      p->gain = fmin(fmax(next, 1.0), 262143.0);
     }
     if (!held_off && ((w >> 30) & 1)) {
-      if (p->peak >= ((w >> 24) & 15) && p->n > -8) {
+      if (p->peak >= (int)((w >> 24) & 15) && p->n > -8) {
         gain_cmd = 3;
         p->n--;
         p->rx_delta[(p->block + 3) & 3]--;
-      } else if (!clip && p->peak < ((w >> 20) & 15) && p->n < 7) {
+      } else if (!clip && p->peak < (int)((w >> 20) & 15) && p->n < 7) {
         gain_cmd = 1;
         p->n++;
         p->rx_delta[(p->block + 3) & 3]++;
@@ -155,6 +172,7 @@ static void loops(struct cec_double_port *p, int clip, double gain, const int de
     }
   }
   p->command |= gain_cmd << 2;
+  p->last_phase = (p->command & 3) == 1 ? 1 : (p->command & 3) == 3 ? -1 : 0;
   if (gain_cmd) {
     p->gain_seq = seq;
     p->gain_valid = 1;
@@ -165,6 +183,14 @@ static void loops(struct cec_double_port *p, int clip, double gain, const int de
   p->drops = 0;
   p->last_soft = soft[SYMS - 1];
   p->last_dec = dec[SYMS - 1];
+}
+
+/* A block with a clipped sample of its own starts the hold, and a held block counts down without starting one */
+static int hold_clip(struct cec_double_port *p, int own_clip) {
+  int held = p->hold_left > 0;
+  if (own_clip) p->hold_left = p->clip_hold;
+  else if (held) p->hold_left--;
+  return own_clip || held;
 }
 
 static void end_block(struct cec_double_port *p) {
@@ -182,12 +208,14 @@ static void end_block(struct cec_double_port *p) {
 /* The reference tap REF keeps its word in data mode with HOLD, and with PLL_ON so do the taps before it */
 static int held_tap(const struct cec_double_config *c, int i) {
   if (!c->hold || c->mode != MODE_DATA) return 0;
-  return i == c->ref || (i < c->ref && ((c->loop >> 28) & 1));
+  return i == c->ref || (i < c->ref && (((unsigned)c->loop >> 28) & 1));
 }
 
 static double leaked(double coef, int leak) { return leak == 0 ? coef : coef - ldexp(coef, -leak); }
 
-static void adapt(struct cec_double_port *p, int no_grad) {
+static double ec_at(const double *ec, int nec, int i) { return i < 0 || i >= nec ? 0.0 : ec[i]; }
+
+static void adapt(struct cec_double_port *p, int no_grad, int follow) {
   const struct cec_double_config *c = &p->cfg;
   long long n_prev = 8 * (p->block - 1);
   int decim = 1 << c->decim_code;
@@ -199,10 +227,13 @@ static void adapt(struct cec_double_port *p, int no_grad) {
   if (no_grad) ec_mu = ff_mu = fb_mu = 0.0;
 
   if (!(c->freeze & FREEZE_EC)) {
+    double old[CEC_DOUBLE_NEC_MAX];
+    memcpy(old, p->ec, sizeof(old));
     for (i = 0; i < c->nec; i++) {
       double grad = 0.0;
       for (s = 0; s < SYMS; s += decim) grad += p->err[s] * tx_at(p, n_prev + s - i);
-      p->ec[i] = leaked(p->ec[i], c->leak) + ec_mu * grad;
+      p->ec[i] = leaked(old[i], c->leak) + ec_mu * grad;
+      if (follow != 0) p->ec[i] += follow * (ec_at(old, c->nec, i + 1) - ec_at(old, c->nec, i - 1)) / 128.0;
     }
   }
 
@@ -228,8 +259,9 @@ void cec_double_block(struct cec_double_port *p, const int rx[8], const int tx[8
   const struct cec_double_config *c = &p->cfg;
   long long n0 = 8 * p->block;
   int no_grad = p->block == 0 || p->cfg_first || p->mark_dropped || p->mark_clipped;
-  double gain = c->mode == MODE_DATA && ((c->loop >> 29) & 1) ? p->gain : c->gain;
-  int clip = append_block(p, rx, tx);
+  int follow = c->echo_follow ? p->last_phase : 0;
+  double gain = c->mode == MODE_DATA && (((unsigned)c->loop >> 29) & 1) ? p->gain : c->gain;
+  int clip = hold_clip(p, append_block(p, rx, tx));
   double err[SYMS];
   int s, i, j;
 
@@ -253,7 +285,7 @@ void cec_double_block(struct cec_double_port *p, const int rx[8], const int tx[8
     p->dec_hist[n & HIST_MASK] = d;
   }
 
-  adapt(p, no_grad);
+  adapt(p, no_grad, follow);
 
   memcpy(p->err, err, sizeof(err));
   p->mark_dropped = 0;
@@ -263,10 +295,10 @@ void cec_double_block(struct cec_double_port *p, const int rx[8], const int tx[8
 }
 
 void cec_double_drop(struct cec_double_port *p, const int rx[8], const int tx[8]) {
-  append_block(p, rx, tx);
+  int clip = hold_clip(p, append_block(p, rx, tx));
   if (p->drops < 3) p->drops++;
   memset(p->err, 0, sizeof(p->err));
   p->mark_dropped = 1;
-  p->mark_clipped = 0;
+  p->mark_clipped = clip;
   end_block(p);
 }

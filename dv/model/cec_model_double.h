@@ -10,6 +10,7 @@ extern "C" {
 #define CEC_DOUBLE_NFF_MAX 48
 #define CEC_DOUBLE_NFB_MAX 16
 #define CEC_DOUBLE_HIST_LEN 512
+#define CEC_DOUBLE_CLIP_HOLD 6
 
 /* Register fields as in the bit-exact model, steps as shift counts */
 struct cec_double_config {
@@ -30,8 +31,13 @@ struct cec_double_config {
   int leak;
   int gain;
   int loop;
+  int lock;
   int ref;
   int hold;
+
+  /* Not a register field. A trial in this model only: the update after each phase command also moves every
+     echo tap by c (h(i+1) - h(i-1)) / 128, c = +1 later and -1 earlier. */
+  int echo_follow;
 };
 
 /* Coefficients in real units: echo taps in full scale per level, equalizer
@@ -55,6 +61,11 @@ struct cec_double_port {
   int mark_dropped;
   int mark_clipped;
 
+  /* Blocks marked clipped after a block with a clipped sample (CEC_DOUBLE_CLIP_HOLD from the reset, 0 for none),
+     and how many of them are still to come */
+  int clip_hold;
+  int hold_left;
+
   double last_z[8];
   double last_est[8];
 
@@ -75,9 +86,15 @@ struct cec_double_port {
   int gain_seq;
   int gain_valid;
   int command;
+  int last_phase;
+
+  /* LOCK_STATUS bits, and whether the window refused the last block's phase command */
+  int edge;
+  int clamp;
+  int refused;
 };
 
-/* Clears everything, coefficients included */
+/* Clears everything, coefficients included, and sets the hold length to CEC_DOUBLE_CLIP_HOLD */
 void cec_double_reset(struct cec_double_port *port);
 
 /* Same rules as cec_model_configure: mode 0 turns the port off, enabling

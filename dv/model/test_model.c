@@ -396,7 +396,7 @@ static void test_no_gradient(void) {
   for (s = 0; s < 8; s++) check_int(user[s] & 16, 16, "clip bit on every beat of a clipped block");
   check_int(cec_model_flags(4), CEC_MODEL_FLAG_CLIP, "clipped block sets the clip flag");
   cec_model_block(4, zero, two_tap_tx1, dec, soft, user);
-  check_int(user[0] & 16, 0, "clip bit clear on the next block");
+  check_int(user[0] & 16, 16, "clip bit held on the next block");
   check_int(cec_model_pool_read(0), 0x100000, "no gradient after a clipped block");
   cec_model_clear_flags(4, CEC_MODEL_FLAG_CLIP);
   check_int(cec_model_flags(4), 0, "clip flag clears");
@@ -579,7 +579,7 @@ static void test_monitors(void) {
   check_array(conv_flags, want_conv_flags, 6, "CONV flag by block");
   check_array(conv_words, want_conv_words, 6, "CONV word by block");
   check_int(cec_model_mon_status(2, 0x18), 0, "data blocks leave the residual power");
-  check_int(cec_model_mon_status(2, 0x24), 0, "word 0x24 reads zero");
+  check_int(cec_model_mon_status(2, 0x28), 0, "word 0x28 reads zero");
 }
 
 /* Loops after runs of dropped blocks. Unit cursor, gain 1.0, PAM-4: a sample of 16384 gives y = 0.5 level
@@ -674,6 +674,250 @@ static void test_loop_hysteresis(void) {
   check_int(status[2] & 0xffff, 0, "hysteresis: PHASE_POS after one later and one earlier step");
 }
 
+/* Phase window, with the blocks of the hysteresis case: KP = 0, KI = 31, THRESH = 10, so a command takes 512
+   out of A. Plain blocks add 896 (first) or 1024 to A and alternating blocks take 1024 out. Each step lists
+   A, the phase command, PHASE_POS, LOCK_STATUS and the LOCK flag of one block, with d = (pos - CENTER) mod
+   2^16 before the block. */
+
+#define LOCK_WORD(window, center) (((window) & 63) | (((center) & 0xffff) << 16))
+
+struct lock_step {
+  int plain;
+  int acc;
+  int command;
+  int phase_word;
+  int lock_status;
+  int lock_flag;
+};
+
+static void lock_setup(int port, int loop_word, int lock_word, int gain) {
+  int offset;
+  for (offset = 0; offset < 32; offset++) cec_model_pool_write(1024 + offset, 0);
+  cec_model_pool_write(1024 + 6, UNIT_CURSOR);
+  cec_model_configure(port, 1536, 16, 8, 0, 1024, 0, 0, 1, 7, 2, 7, 14, 18, 10, 14, 1024, 0, gain);
+  cec_model_loop_config(port, loop_word);
+  cec_model_lock_config(port, lock_word);
+  cec_model_configure(port, 1536, 16, 8, 0, 1024, 2, 0, 1, 7, 2, 7, 14, 18, 10, 14, 1024, 0, gain);
+}
+
+static void lock_run(int port, int lock_word, const struct lock_step *steps, int count, const char *name) {
+  const int zero[8] = {0};
+  const int plain[8] = {16384, 16384, 16384, 16384, 16384, 16384, 16384, 16384};
+  const int alternate[8] = {-16384, 16384, -16384, 16384, -16384, 16384, -16384, 16384};
+  int dec[8], soft[8], user[8], status[5];
+  char what[96];
+  int k;
+
+  lock_setup(port, LOOP_PLL_ON | (31 << 5) | (10 << 15), lock_word, 256);
+  for (k = 0; k < count; k++) {
+    cec_model_clear_flags(port, CEC_MODEL_FLAG_LOCK);
+    cec_model_block(port, steps[k].plain ? plain : alternate, zero, dec, soft, user);
+    cec_model_loop_status(port, status);
+    snprintf(what, sizeof(what), "%s block %d: A", name, k);
+    check_int(status[4], steps[k].acc, what);
+    snprintf(what, sizeof(what), "%s block %d: phase command", name, k);
+    check_int(cec_model_loop_command(port) & 3, steps[k].command, what);
+    snprintf(what, sizeof(what), "%s block %d: PHASE_POS", name, k);
+    check_int(status[2], steps[k].phase_word, what);
+    snprintf(what, sizeof(what), "%s block %d: LOCK_STATUS", name, k);
+    check_int(cec_model_mon_status(port, 0x24), steps[k].lock_status, what);
+    snprintf(what, sizeof(what), "%s block %d: LOCK flag", name, k);
+    check_int(cec_model_flags(port), steps[k].lock_flag ? CEC_MODEL_FLAG_LOCK : 0, what);
+  }
+}
+
+static void test_lock_window(void) {
+  const int zero[8] = {0};
+  int dec[8], soft[8], user[8];
+
+  /* CENTER 0, WINDOW 1: the later step to 1 is sent, the next three later ones are refused with A still
+     taking 512 out, and the earlier step back to 0 is sent and clears EDGE. */
+  const struct lock_step later_edge[7] = {
+      {1, 896, 0, 0, 0, 0},          {1, 1408, 1, 0x10001, 0, 0},   {1, 1920, 0, 0x10001, 1, 1},
+      {1, 2432, 0, 0x10001, 1, 1},   {0, 896, 0, 0x10001, 1, 1},    {0, -128, 0, 0x10001, 1, 0},
+      {0, -640, 3, 0x20000, 0, 0}};
+
+  /* CENTER -1, WINDOW 2: three earlier steps are sent (d = 1, 0, -1) and the fourth is refused (d = -2) */
+  const struct lock_step earlier_edge[5] = {{0, -896, 0, 0, 0, 0},
+                                            {0, -1408, 3, 0x1ffff, 0, 0},
+                                            {0, -1920, 3, 0x2fffe, 0, 0},
+                                            {0, -2432, 3, 0x3fffd, 0, 0},
+                                            {0, -2944, 0, 0x3fffd, 1, 1}};
+
+  /* CENTER 0x8000, WINDOW 63: d = -32768 at position 0, so the later step is sent, and at position 1
+     d = -32767, so the earlier step is refused. A difference taken without the wrap would give +32768. */
+  const struct lock_step wrap_low[5] = {{1, 896, 0, 0, 0, 0},
+                                        {1, 1408, 1, 0x10001, 0, 0},
+                                        {0, 384, 0, 0x10001, 0, 0},
+                                        {0, -640, 0, 0x10001, 0, 0},
+                                        {0, -1152, 0, 0x10001, 1, 1}};
+
+  /* CENTER 0x8001, WINDOW 63: d = +32767 at position 0, so the later step is refused */
+  const struct lock_step wrap_high[2] = {{1, 896, 0, 0, 0, 0}, {1, 1408, 0, 0, 1, 1}};
+
+  /* WINDOW 0 sends every command whatever CENTER is */
+  const struct lock_step no_window[2] = {{1, 896, 0, 0, 0, 0}, {1, 1408, 1, 0x10001, 0, 0}};
+
+  cec_model_init();
+  lock_run(16, LOCK_WORD(1, 0), later_edge, 7, "window later edge");
+  lock_run(17, LOCK_WORD(2, -1), earlier_edge, 5, "window earlier edge");
+  lock_run(18, LOCK_WORD(63, 0x8000), wrap_low, 5, "window CENTER 0x8000");
+  lock_run(19, LOCK_WORD(63, 0x8001), wrap_high, 2, "window CENTER 0x8001");
+  lock_run(20, LOCK_WORD(0, 100), no_window, 2, "no window");
+  lock_run(21, 0xffc0 | LOCK_WORD(1, 0), later_edge, 7, "window with bits 15:6 set");
+
+  /* A new run starts with EDGE clear, also when its block 0 is dropped. The status word keeps the old
+     run's EDGE until the first block of the new run reaches the loops. */
+  cec_model_configure(16, 1536, 16, 8, 0, 1024, 0, 0, 1, 7, 2, 7, 14, 18, 10, 14, 1024, 0, 256);
+  cec_model_configure(16, 1536, 16, 8, 0, 1024, 2, 0, 1, 7, 2, 7, 14, 18, 10, 14, 1024, 0, 256);
+  check_int(cec_model_lock_status(17), 1, "EDGE of the earlier edge case");
+  cec_model_configure(17, 1536, 16, 8, 0, 1024, 0, 0, 1, 7, 2, 7, 14, 18, 10, 14, 1024, 0, 256);
+  cec_model_loop_config(17, 0);
+  cec_model_configure(17, 1536, 16, 8, 0, 1024, 2, 0, 1, 7, 2, 7, 14, 18, 10, 14, 1024, 0, 256);
+  check_int(cec_model_lock_status(17), 1, "EDGE kept over the enable");
+  cec_model_drop(17, zero, zero);
+  check_int(cec_model_lock_status(17), 1, "EDGE kept over a dropped block 0");
+  cec_model_block(17, zero, zero, dec, soft, user);
+  check_int(cec_model_lock_status(17), 0, "afresh clears EDGE (block 1 after a dropped block 0)");
+}
+
+/* Integrator at the window edge. KP = 31 (no proportional term), KI = 0 (I adds m), THRESH = 10, CENTER 0
+   and WINDOW 1, with the plain (m = 896 first, then 1024) and alternating (m = -1024) blocks of the window
+   case. So I1 = I + m, A1 = A + I1, and every command or refusal takes 512 out of A. A refused later command
+   keeps I1 only when it is negative, and a refused earlier one only when it is positive. */
+
+struct integ_step {
+  int plain;
+  int integ;
+  int acc;
+  int command;
+  int phase_word;
+  int lock_flag;
+};
+
+static const struct integ_step integ_edge[9] = {
+    {1, 896, 896, 0, 0, 0},           /* A1 = 896, no command */
+    {1, 1920, 2304, 1, 0x10001, 0},   /* A1 = 2816, later sent at d = 0, I1 kept */
+    {0, 0, 2688, 0, 0x10001, 1},      /* I1 = 896, A1 = 3200, later refused at d = 1, I' = min(896, 0) */
+    {0, -1024, 1152, 0, 0x10001, 1},  /* A1 = 1664, later refused, I' = min(-1024, 0) */
+    {0, -2048, -896, 0, 0x10001, 0},  /* A1 = -896, no command */
+    {0, -3072, -3456, 3, 0x20000, 0}, /* A1 = -3968, earlier sent at d = 1 */
+    {0, -4096, -7040, 3, 0x3ffff, 0}, /* A1 = -7552, earlier sent at d = 0, I1 kept */
+    {1, 0, -9600, 0, 0x3ffff, 1},     /* I1 = -3072, A1 = -10112, earlier refused at d = -1, I' = max(-3072, 0) */
+    {1, 1024, -8064, 0, 0x3ffff, 1}}; /* A1 = -8576, earlier refused, I' = max(1024, 0) */
+
+#define INTEG_EDGE_LOOP (LOOP_PLL_ON | 31 | (10 << 15))
+
+static void test_lock_integ(void) {
+  const int zero[8] = {0};
+  const int plain[8] = {16384, 16384, 16384, 16384, 16384, 16384, 16384, 16384};
+  const int alternate[8] = {-16384, 16384, -16384, 16384, -16384, 16384, -16384, 16384};
+  int dec[8], soft[8], user[8], status[5];
+  struct cec_double_port *dbl = calloc(1, sizeof(*dbl));
+  struct cec_double_config cfg;
+  double dbl_soft[8];
+  char what[96];
+  int k;
+
+  cec_model_init();
+  lock_setup(22, INTEG_EDGE_LOOP, LOCK_WORD(1, 0), 256);
+  for (k = 0; k < 9; k++) {
+    const struct integ_step *step = &integ_edge[k];
+    cec_model_clear_flags(22, CEC_MODEL_FLAG_LOCK);
+    cec_model_block(22, step->plain ? plain : alternate, zero, dec, soft, user);
+    cec_model_loop_status(22, status);
+    snprintf(what, sizeof(what), "window integrator block %d: I", k);
+    check_int(status[3], step->integ, what);
+    snprintf(what, sizeof(what), "window integrator block %d: A", k);
+    check_int(status[4], step->acc, what);
+    snprintf(what, sizeof(what), "window integrator block %d: phase command", k);
+    check_int(cec_model_loop_command(22) & 3, step->command, what);
+    snprintf(what, sizeof(what), "window integrator block %d: PHASE_POS", k);
+    check_int(status[2], step->phase_word, what);
+    snprintf(what, sizeof(what), "window integrator block %d: LOCK flag", k);
+    check_int(cec_model_flags(22), step->lock_flag ? CEC_MODEL_FLAG_LOCK : 0, what);
+  }
+
+  /* The double model gives the same I exactly. Its A also takes m 2^-31 a block, which KP = 31 rounds
+     away in the bit-exact model. */
+  memset(&cfg, 0, sizeof(cfg));
+  cfg.nec = 16;
+  cfg.nff = 8;
+  cfg.mode = MODE_DATA;
+  cfg.freeze = FREEZE_EC | FREEZE_FF | FREEZE_FB;
+  cfg.gain = 256;
+  cfg.loop = INTEG_EDGE_LOOP;
+  cfg.lock = LOCK_WORD(1, 0);
+  cec_double_reset(dbl);
+  dbl->ff[0] = 1.0;
+  cec_double_configure(dbl, &cfg);
+  for (k = 0; k < 9; k++) {
+    const struct integ_step *step = &integ_edge[k];
+    cec_double_block(dbl, step->plain ? plain : alternate, zero, dec, dbl_soft);
+    snprintf(what, sizeof(what), "double model window integrator block %d: I", k);
+    check(dbl->integ == step->integ, what);
+    snprintf(what, sizeof(what), "double model window integrator block %d: A", k);
+    check(fabs(dbl->acc - step->acc) < 0.01, what);
+    snprintf(what, sizeof(what), "double model window integrator block %d: phase command", k);
+    check_int(dbl->command & 3, step->command, what);
+    snprintf(what, sizeof(what), "double model window integrator block %d: PHASE_POS", k);
+    check_int(dbl->phase_pos & 0xffff, step->phase_word & 0xffff, what);
+    snprintf(what, sizeof(what), "double model window integrator block %d: refused", k);
+    check_int(dbl->refused, step->lock_flag, what);
+  }
+  free(dbl);
+}
+
+/* CLAMP of the AGC, AGC_STEP = 0, PAM-4 (reference 512 per symbol). Zero samples give soft 0 and
+   a = 4096. A sample of 16384 gives z = 2^19, and at g = 2048 y = 4 levels (soft 1024) and a = -4096. At
+   g = 1 it gives soft 1 and a = 4088. A sample of 128 at g = 2^18 - 1 gives z = 4096, y = 2^18 - 1 (soft
+   1024, q 3) and a = -4096. */
+
+#define LOOP_AGC_ON (1 << 29)
+
+static void clamp_block(int port, int sample, int want_gain, int want_clamp, int want_sat, const char *name) {
+  const int zero[8] = {0};
+  int rx[8], dec[8], soft[8], user[8], status[5], s;
+  char what[96];
+  for (s = 0; s < 8; s++) rx[s] = sample;
+  cec_model_clear_flags(port, CEC_MODEL_FLAG_SAT);
+  cec_model_block(port, rx, zero, dec, soft, user);
+  cec_model_loop_status(port, status);
+  snprintf(what, sizeof(what), "%s: LIVE_GAIN", name);
+  check_int(status[0], want_gain, what);
+  snprintf(what, sizeof(what), "%s: LOCK_STATUS", name);
+  check_int(cec_model_lock_status(port), want_clamp ? 2 : 0, what);
+  snprintf(what, sizeof(what), "%s: SAT flag", name);
+  check_int(cec_model_flags(port), want_sat ? CEC_MODEL_FLAG_SAT : 0, what);
+}
+
+static void test_agc_clamp(void) {
+  cec_model_init();
+
+  /* Low end: 2048 - 4096 clamps to 1, and 1 + 4088 is in range again */
+  lock_setup(22, LOOP_AGC_ON, 0, 2048);
+  clamp_block(22, 16384, 1, 1, 1, "AGC below 1");
+  clamp_block(22, 16384, 4089, 0, 0, "AGC back in range from 1");
+
+  /* High end: 262043 + 4096 clamps to 2^18 - 1 twice, 262143 - 4096 clears CLAMP, 258047 + 4096 lands
+     on 2^18 - 1 exactly without a clamp, and the next block clamps again */
+  lock_setup(23, LOOP_AGC_ON, 0, 262043);
+  clamp_block(23, 0, 262143, 1, 1, "AGC above 2^18 - 1");
+  clamp_block(23, 0, 262143, 1, 1, "AGC above 2^18 - 1 again");
+  clamp_block(23, 128, 258047, 0, 0, "AGC back in range from 2^18 - 1");
+  clamp_block(23, 0, 262143, 0, 0, "AGC on 2^18 - 1 exactly");
+  clamp_block(23, 0, 262143, 1, 1, "AGC above 2^18 - 1 a third time");
+
+  /* A data-mode block without AGC_ON keeps CLAMP, and the first block of a new run clears it */
+  cec_model_loop_config(23, 0);
+  cec_model_configure(23, 1536, 16, 8, 0, 1024, 2, 0, 1, 7, 2, 7, 14, 18, 10, 14, 1024, 0, 262043);
+  clamp_block(23, 0, 262043, 1, 0, "AGC off keeps CLAMP");
+  cec_model_configure(23, 1536, 16, 8, 0, 1024, 0, 0, 1, 7, 2, 7, 14, 18, 10, 14, 1024, 0, 300);
+  cec_model_configure(23, 1536, 16, 8, 0, 1024, 2, 0, 1, 7, 2, 7, 14, 18, 10, 14, 1024, 0, 300);
+  check_int(cec_model_lock_status(23), 2, "CLAMP kept over the enable");
+  clamp_block(23, 0, 300, 0, 0, "afresh clears CLAMP");
+}
+
 /* Held equalizer taps. REF = 1 with HOLD keeps f1 in data mode, and with PLL_ON f0 as well, while f2 and
    the taps after it adapt. Nothing is held in training or without HOLD. */
 
@@ -706,6 +950,143 @@ static void test_held_taps(void) {
   hold_case(1, 1, 1, none, "no tap held in echo training");
   hold_case(2, 1, 0, ref_only, "HOLD keeps the reference tap");
   hold_case(2, 1, 1, ref_and_before, "HOLD and PLL_ON keep the taps up to the reference");
+}
+
+/* CLIP hold. A sequence of blocks on the two-tap port: 'c' a block with a full-scale sample, '.' a clean block,
+   'D' and 'd' the same blocks dropped, 'r' a new configuration and 'e' an enable after the port is turned off.
+   Each block gives '1' when it sets the CLIP flag and '0' when not, and a processed block must carry the same
+   in TUSER bit 4 of every beat. */
+
+static void clip_sequence(int port, const char *events, const char *want, const char *what) {
+  const int zero[8] = {0};
+  int clipped_rx[8];
+  int dec[8], soft[8], user[8];
+  char got[64], label[160];
+  int count = 0, beats_agree = 1;
+  const char *e;
+  int s;
+
+  memcpy(clipped_rx, two_tap_rx0, sizeof(clipped_rx));
+  clipped_rx[2] = -32768;
+  cec_model_init();
+  two_tap_setup(port, 0, 4, 4, 0, 0);
+  for (e = events; *e; e++) {
+    int clip;
+    if (*e == 'r' || *e == 'e') {
+      if (*e == 'e') cec_model_configure(port, PERIOD, 16, 8, 0, 0, 0, 0, 0, 0, 4, 4, 14, 18, 10, 14, 0, 0, 256);
+      two_tap_setup(port, 0, 4, 4, 0, 0);
+      continue;
+    }
+    cec_model_clear_flags(port, CEC_MODEL_FLAG_CLIP);
+    if (*e == 'D' || *e == 'd') {
+      cec_model_drop(port, *e == 'D' ? clipped_rx : zero, two_tap_tx1);
+    } else {
+      cec_model_block(port, *e == 'c' ? clipped_rx : zero, *e == 'c' ? two_tap_tx0 : two_tap_tx1, dec, soft, user);
+    }
+    clip = (cec_model_flags(port) & CEC_MODEL_FLAG_CLIP) != 0;
+    if (*e == 'c' || *e == '.')
+      for (s = 0; s < 8; s++) beats_agree &= ((user[s] >> 4) & 1) == clip;
+    got[count++] = clip ? '1' : '0';
+  }
+  got[count] = 0;
+  snprintf(label, sizeof(label), "%s (%s gives %s, want %s)", what, events, got, want);
+  check(!strcmp(got, want), label);
+  snprintf(label, sizeof(label), "%s: TUSER bit 4 follows the CLIP flag", what);
+  check(beats_agree, label);
+}
+
+/* Block 7 of the first sequence has zero samples, tx1 and the unchanged words h0 = 2^20 and h1 = -2^19, so
+   eg = -4096 x(n) + 2048 x(n-1) = {10240, -10240, -2048, 6144, -14336, 18432, -10240, 6144} with x(-1) = -1
+   from block 6. Slot 8 applies G0 = sum eg x(n) = -163840 and G1 = sum eg x(n-1) = 131072 at step 4 + 1,
+   which gives h0 = 2^20 - 5120 and h1 = -2^19 + 4096. Any earlier gradient would have moved both words. */
+
+static void test_clip_hold(void) {
+  clip_sequence(4, "c........", "111111100", "a clipped block holds the next six");
+  check_int(cec_model_pool_read(0), 1048576 - 5120, "h0 after the first slot past the hold");
+  check_int(cec_model_pool_read(1), word24(-524288 + 4096), "h1 after the first slot past the hold");
+
+  clip_sequence(4, "c..c.......", "11111111110", "a second clip three blocks on restarts the hold");
+  clip_sequence(4, "c.d.....", "11111110", "a dropped block counts inside the hold");
+  clip_sequence(4, ".D.......", "011111110", "a dropped block with a clipped sample starts a hold");
+  clip_sequence(4, "c.e..", "1100", "an enable restarts the hold at zero");
+  clip_sequence(4, "c.r......", "11111110", "a new configuration keeps the hold");
+}
+
+/* Loops in the hold. Data mode, unit cursor, GAIN 256, AGC_ON with AGC_STEP 10, AFE_GAIN_ON with RAW_LOW 8
+   and RAW_HIGH 15. Block 0 has a full-scale sample (peak 15) and steps the AFE gain down. Blocks 1 to 7 are
+   +-100 (peak 0), compensated to +-119 from block 3 on, so soft = +-1, a = 8 (512 - 1) = 4088 and the AGC
+   adds rnd(4088, 10) = 4. Blocks 1 and 2 are held off. The hold keeps g at 256 and sends no step up until
+   block 7, which steps up and leaves g = 260. MSE_AVG 0 gives the power of block 7 alone,
+   8 x 65298^2 >> 9 = 66622325 with e = +-(2^16 - 238). */
+
+static void test_clip_hold_loops(void) {
+  const int zero[8] = {0};
+  int quiet[8] = {100, -100, 100, -100, 100, -100, 100, -100};
+  int full[8] = {32767, -100, 100, -100, 100, -100, 100, -100};
+  const int want_cmd[8] = {12, 0, 0, 0, 0, 0, 0, 4};
+  const int want_gain[8] = {256, 256, 256, 256, 256, 256, 256, 260};
+  const int want_mse[8] = {0, 0, 0, 0, 0, 0, 0, 66622325};
+  int got_cmd[8], got_gain[8], got_mse[8];
+  int dec[8], soft[8], user[8], status[5], k;
+
+  cec_model_init();
+  cec_model_mon_configure(24, mon_config(0, 0, 0, 0, 0));
+  loop_drop_setup(24, LOOP_AGC_ON | LOOP_AFE_GAIN_ON | (10 << 10) | (8 << 20) | (15 << 24));
+  for (k = 0; k < 8; k++) {
+    cec_model_block(24, k == 0 ? full : quiet, zero, dec, soft, user);
+    cec_model_loop_status(24, status);
+    got_cmd[k] = cec_model_loop_command(24);
+    got_gain[k] = status[0];
+    got_mse[k] = cec_model_mon_status(24, 0x14);
+  }
+  check_array(got_cmd, want_cmd, 8, "hold: AFE gain down on the clip, no step up in the hold");
+  check_array(got_gain, want_gain, 8, "hold: no AGC update in the hold");
+  check_array(got_mse, want_mse, 8, "hold: no MSE average in the hold");
+}
+
+/* The double model holds the same six blocks, drops included, and --clip-hold=0 of the runner gives the
+   old rule */
+
+static void double_hold_case(int hold, const char *events, const char *want, const char *what) {
+  const int zero[8] = {0};
+  int full[8] = {32767, 0, 0, 0, 0, 0, 0, 0};
+  struct cec_double_port *dbl = calloc(1, sizeof(*dbl));
+  struct cec_double_config cfg;
+  int dec[8];
+  double soft[8];
+  char got[64], label[160];
+  int count = 0;
+  const char *e;
+
+  memset(&cfg, 0, sizeof(cfg));
+  cfg.nec = 16;
+  cfg.nff = 8;
+  cfg.mode = MODE_TRAIN;
+  cfg.freeze = FREEZE_FF | FREEZE_FB;
+  cfg.ec_start = cfg.ec_final = 4;
+  cfg.gain = 256;
+  cec_double_reset(dbl);
+  if (hold >= 0) dbl->clip_hold = hold;
+  dbl->ff[0] = 1.0;
+  cec_double_configure(dbl, &cfg);
+  for (e = events; *e; e++) {
+    if (*e == 'D' || *e == 'd')
+      cec_double_drop(dbl, *e == 'D' ? full : zero, zero);
+    else
+      cec_double_block(dbl, *e == 'c' ? full : zero, zero, dec, soft);
+    got[count++] = dbl->mark_clipped ? '1' : '0';
+  }
+  got[count] = 0;
+  snprintf(label, sizeof(label), "double model: %s (%s gives %s, want %s)", what, events, got, want);
+  check(!strcmp(got, want), label);
+  free(dbl);
+}
+
+static void test_double_hold(void) {
+  double_hold_case(-1, "c.......", "11111110", "six held blocks by default");
+  double_hold_case(-1, "c.d.....", "11111110", "a dropped block counts inside the hold");
+  double_hold_case(-1, ".D.......", "011111110", "a dropped block with a clipped sample starts a hold");
+  double_hold_case(0, "c..", "100", "no hold at length 0");
 }
 
 /* Bit-exact against double on small random cases */
@@ -863,7 +1244,13 @@ int main(void) {
   test_monitors();
   test_loop_drops();
   test_loop_hysteresis();
+  test_lock_window();
+  test_lock_integ();
+  test_agc_clamp();
   test_held_taps();
+  test_clip_hold();
+  test_clip_hold_loops();
+  test_double_hold();
   test_random_consistency();
 
   printf("%d passed, %d failed\n", passed, failed);

@@ -1,9 +1,10 @@
 // Bring-up, long data-mode and step tests on the plant's loops, included in the body of cec_tb_tests
 
   localparam int BRINGUP_MAX = 4;
-  localparam int STAGE_EQUALIZER = 0;
-  localparam int STAGE_TRAIN = 1;
-  localparam int STAGE_DATA = 2;
+  localparam int STAGE_LEVEL = 0;
+  localparam int STAGE_EQUALIZER = 1;
+  localparam int STAGE_TRAIN = 2;
+  localparam int STAGE_DATA = 3;
 
   // Figures of Datapath, "Bring-up" and "Data-mode figures"
   localparam int REFERENCE_TAP = 3;
@@ -21,6 +22,16 @@
   localparam real RESIDUAL_ECHO_MIN_DB = 40.0;
   localparam real EQUALIZER_RESIDUAL_G05 = 3.0e-4;
 
+  // Steps and time-outs of Interface, "Bring-up"
+  localparam int LEVEL_RAW_HIGH = 11;
+  localparam int LEVEL_QUIET_BLOCKS = 256;
+  localparam int LEVEL_TIMEOUT_BLOCKS = 1024;
+  localparam int CONV_RUN_BLOCKS = 256;
+  localparam int EQUALIZER_TIMEOUT_BLOCKS = 16384;
+  localparam real TRAIN_MARGIN_DB = 3.0;
+  localparam int TRAIN_READS = 16;
+  localparam int TRAIN_TIMEOUT_BLOCKS = 15000;
+
   // Our own figures, where the specification gives none
   localparam real MSE_MARGIN_DB = 3.0;
   localparam real MSE_DRIFT_DB = 1.0;
@@ -32,21 +43,34 @@
   int bring_delay[BRINGUP_MAX];
   int bring_phase_end[BRINGUP_MAX];
   cec_cfg_t bring_cfg[BRINGUP_MAX];
-  int bring_stage_block[BRINGUP_MAX][3];
+  int bring_stage_block[BRINGUP_MAX][4];
   int bring_live_gain[BRINGUP_MAX];
+  int bring_phase_start[BRINGUP_MAX];
+  int bring_afe_steps[BRINGUP_MAX];
+  bit bring_failed[BRINGUP_MAX];
+
+  // Where each port is in the bring-up, as software tracks it
+  int bring_step[BRINGUP_MAX];
+  longint bring_step_cycle[BRINGUP_MAX];
+  int bring_gain_count[BRINGUP_MAX];
+  longint bring_quiet_cycle[BRINGUP_MAX];
+  int bring_reads[BRINGUP_MAX];
 
   localparam int LOOP_MEDIUM = 2;
   localparam int LOOP_SIX_KM = 4;
 
-  // Block counts, shorter than the specification's by default to keep the tests of make test short
-  int equalizer_blocks = 2048;
-  int train_blocks = 2048;
+  // Minimum lengths of steps 1 and 2, which only the full runs set, and data-mode block counts, shorter
+  // than the specification's by default to keep the tests of make test short
+  int equalizer_blocks = 0;
+  int train_blocks = 0;
   int data_blocks = 1024;
   int converge_blocks = 256;
   int step_window = 512;
   bit full_length = 0;
 
-  function void bring_counts(int short_equalizer = 2048, int short_train = 2048);
+  // Steps 1 and 2 end on their conditions, and only the twin ports of clipdata, which must change step in the
+  // same block, run them for fixed lengths
+  function void bring_counts(int short_equalizer = 0, int short_train = 0);
     full_length = $test$plusargs("full");
     equalizer_blocks = full_length ? 8192 : short_equalizer;
     train_blocks = full_length ? TRAIN_SYMBOLS / 8 : short_train;
@@ -79,14 +103,44 @@
     return clamp_shift(round_log2($pow(2.0, real'(pam + 18)) / real'(gain)));
   endfunction
 
+  // The far-end power at the AFE includes the gain steps of step 0
   function int equalizer_shift(int port, int gain, int nff);
+    real rms;
     real power;
-    power = (plant.farend_rms(port) / 32768.0) * (plant.farend_rms(port) / 32768.0);
+    rms = afe_level(port) * plant.farend_rms(port) / 32768.0;
+    power = rms * rms;
     return clamp_shift(round_log2($pow(2.0, 9.0) * 16.0 * power * real'(gain) * real'(nff) / 256.0));
+  endfunction
+
+  function real afe_level(int port);
+    return $pow(2.0, real'(plant.afe_gain[port]) / 4.0);
   endfunction
 
   function int feedback_shift(int pam);
     return 4 + 2 * pam;
+  endfunction
+
+  // Largest F of Datapath, "Data-mode figures" on each test loop (300 m, 2 km, 1,200 m, 3.5 km, 6 km)
+  function real loop_residual(int loop_id);
+    case (loop_id)
+      0: return 3.7e-4;
+      1: return 3.6e-3;
+      2: return 2.9e-4;
+      3: return 9.4e-4;
+      default: return 9.9e-4;
+    endcase
+  endfunction
+
+  function real mse_formula(int port, int pam);
+    int levels;
+    levels = 4 << pam;
+    return 67108864.0 * real'(levels * levels - 1) / 3.0 * (2.5 * $pow(10.0, -farend_snr_db(port) / 10.0) +
+                                                          loop_residual(bring_loop[port]));
+  endfunction
+
+  // CONV threshold 1.5 to 4.5 dB above the formula
+  function int conv_exponent(int port, int pam);
+    return round_log2(mse_formula(port, pam)) + 1;
   endfunction
 
   function cec_cfg_t equalizer_cfg(int port, int period, int pam, int nfb, int base, int gain);
@@ -104,6 +158,16 @@
     cfg.leak = 0;
     cfg.gain = gain;
     cfg.loop = loop_word(0, 31, agc_shift(pam, gain), 0, 0, 15, 0, 1, 0);
+    cfg.mon = mon_word(4, 4, 0, CONV_RUN_BLOCKS, conv_exponent(port, pam));
+    return cfg;
+  endfunction
+
+  // Step 0: data mode with every filter frozen and only the AFE gain loop on, which never steps up
+  function cec_cfg_t level_cfg(cec_cfg_t from);
+    cec_cfg_t cfg;
+    cfg = from;
+    cfg.freeze = (1 << `CEC_FREEZE_EC) | (1 << `CEC_FREEZE_FF) | (1 << `CEC_FREEZE_FB);
+    cfg.loop = loop_word(0, 31, 0, 0, 0, LEVEL_RAW_HIGH, 0, 0, 1);
     cfg.mon = mon_word(4, 4, 0, 0, 0);
     return cfg;
   endfunction
@@ -198,6 +262,10 @@
     int est[8];
     real echo;
     real residual;
+    if (block == 0) begin
+      seen_echo[port].delete();
+      seen_residual[port].delete();
+    end
     check(seen_echo[port].size() == block, "testbench", $sformatf("port %0d block %0d measured out of order",
           port, block));
     echo = 0.0;
@@ -303,6 +371,7 @@
     for (int w = 0; w < 5; w++)
       check(words[w] == status[w], "loop-status", $sformatf("port %0d status word %0d reads %08x, model %08x",
             port, w, words[w], status[w]));
+    lock_status_compare(port, "at the end");
   endtask
 
   // Commits a step of the sequence and switches the plant with the first block it applies to
@@ -310,8 +379,7 @@
     int reason;
     int block;
     commit(index, cfg, reason);
-    check(reason == REASON_NONE, "bringup", $sformatf("port %0d step %0d refused with %0d", index, stage + 1,
-          reason));
+    check(reason == REASON_NONE, "bringup", $sformatf("port %0d step %0d refused with %0d", index, stage, reason));
     block = sb_events_block(index);
     plant.port_switch(index, sb_epoch_start(index) + 8 * block, silent, farend);
     bring_stage_block[index][stage] = block;
@@ -323,12 +391,34 @@
   task run_stage(input int count, input int blocks);
     int base[BRINGUP_MAX];
     for (int p = 0; p < count; p++) base[p] = sb_blocks[p];
-    for (int p = 0; p < count; p++) run_blocks(p, blocks - (sb_blocks[p] - base[p]), watchdog_limit);
+    for (int p = 0; p < count; p++)
+      if (!bring_failed[p]) run_blocks(p, blocks - (sb_blocks[p] - base[p]), watchdog_limit);
   endtask
 
-  // Step 1: data mode, own transmitter silent, far end on, the equalizer learning with the loops off
+  // Step 0: data mode with both ends on, every filter frozen and the AFE gain loop stepping down
+  task bring_level(input int index, input int loop_id, input int period, input int pam, input int nfb,
+                   input int base, input int at_phase);
+    cec_cfg_t cfg;
+    bring_loop[index] = loop_id;
+    bring_delay[index] = farend_cursor(loop_id) + REFERENCE_TAP;
+    bring_phase_start[index] = at_phase;
+    bring_failed[index] = 0;
+    plant.port_setup(index, loop_id, 1, bring_noise(loop_id, pam), 1.0);
+    plant.port_phase(index, at_phase);
+    plant.pam[index] = pam;
+    plant.tx_silent[index] = 0;
+    cfg = equalizer_cfg(index, period, pam, nfb, base, ideal_gain(loop_id, at_phase, pam, 1.0));
+    bring_cfg[index] = cfg;
+    load_reference_cursor(cfg);
+    ff_locate(index, cfg);
+    enable_port(index, level_cfg(cfg));
+    bring_stage_block[index][STAGE_LEVEL] = 0;
+  endtask
+
+  // Step 1 straight from the enable, without the level step, for the twin ports of clipdata. Their 1,200 m
+  // loop peaks below RAW_HIGH, so the level step would leave the AFE gain where it is.
   task bring_enable(input int index, input int loop_id, input int period, input int pam, input int nfb,
-                    input int base, input int at_phase);
+                    input int base, input int at_phase, input bit start_afe = 1);
     cec_cfg_t cfg;
     int gain;
     bring_loop[index] = loop_id;
@@ -342,17 +432,132 @@
     bring_cfg[index] = cfg;
     load_reference_cursor(cfg);
     ff_locate(index, cfg);
-    enable_port(index, cfg);
+    enable_port(index, cfg, start_afe);
     bring_stage_block[index][STAGE_EQUALIZER] = 0;
     $display("[%0d] bringup: port %0d loop %0d PAM-%0d Nfb %0d at phase %0d, far-end SNR %.1f dB, GAIN %0d, ff step %0d, fb step %0d, AGC step %0d",
              vif.cycle, index, loop_id, 4 << pam, nfb, at_phase, farend_snr_db(index), gain, cfg.ff_start,
              cfg.fb_start, agc_shift(pam, gain));
   endtask
 
-  // Step 2 runs train_blocks blocks on every port, counted from the port's first training block
-  task train_fixed(input int count);
-    for (int p = 0; p < count; p++)
-      run_blocks(p, bring_stage_block[p][STAGE_TRAIN] + train_blocks - loops.trace[p].size(), watchdog_limit);
+  function longint step_blocks(int port);
+    return (vif.cycle - bring_step_cycle[port]) * 2 / longint'(bring_cfg[port].period);
+  endfunction
+
+  function void step_start(int port, int step);
+    bring_step[port] = step;
+    bring_step_cycle[port] = vif.cycle;
+    bring_reads[port] = 0;
+  endfunction
+
+  // A step past its time-out marks the port failed and switches it off
+  task step_timeout(input int port, input int limit, input string what);
+    if (step_blocks(port) < limit) return;
+    check(0, "bringup", $sformatf("port %0d step %0d ended by its time-out of %0d blocks: %s", port,
+          bring_step[port], limit, what));
+    bring_failed[port] = 1;
+    disable_port(port);
+    settle(port);
+  endtask
+
+  // Step 0 ends once AFE_GAIN's count of gain steps has stood still for LEVEL_QUIET_BLOCKS block periods
+  task level_poll(input int port);
+    bit [31:0] word;
+    read_status_word(port, 'h04, word);
+    if (int'(word[31:16]) != bring_gain_count[port]) begin
+      bring_gain_count[port] = int'(word[31:16]);
+      bring_quiet_cycle[port] = vif.cycle;
+    end else if ((vif.cycle - bring_quiet_cycle[port]) * 2 >= longint'(LEVEL_QUIET_BLOCKS) * bring_cfg[port].period)
+    begin
+      bring_afe_steps[port] = int'($signed(word[3:0]));
+      level_done(port);
+    end else step_timeout(port, LEVEL_TIMEOUT_BLOCKS, $sformatf("%0d gain steps and still stepping",
+                          bring_gain_count[port]));
+  endtask
+
+  // Stop, then step 1: data mode, own transmitter silent, far end on, the equalizer learning with the loops
+  // off. The enable makes the AFE's new gain the compensation's reference.
+  task level_done(input int index);
+    cec_cfg_t cfg;
+    int gain;
+    int peak;
+    int since;
+    longint blocks;
+    blocks = step_blocks(index);
+    since = 0;
+    foreach (loops.trace[index][b]) if (loops.trace[index][b].code[3:2] != 0) since = b + 1;
+    peak = 0;
+    for (int n = max2(sb_epoch_start(index), plant.rx_log[index].size() - 8 * LEVEL_QUIET_BLOCKS);
+         n < plant.rx_log[index].size(); n++)
+      peak = max2(peak, (plant.rx_log[index][n] < 0) ? -plant.rx_log[index][n] : plant.rx_log[index][n]);
+
+    // Mode off just after a block start, so that no block starts while the commit is evaluated
+    wait_block_start(index);
+    disable_port(index);
+    settle(index);
+    check(bring_afe_steps[index] == plant.afe_gain[index], "bringup", $sformatf(
+          "port %0d step 0: AFE_GAIN reads %0d steps, the AFE took %0d", index, bring_afe_steps[index],
+          plant.afe_gain[index]));
+    check(bring_afe_steps[index] > -8, "bringup", $sformatf(
+          "port %0d step 0 ended at the AFE gain limit, so it may still clip", index));
+    $display("[%0d] bringup: port %0d level set after %0d blocks, AFE gain %0d steps, last gain step before block %0d of %0d, peak %0d in the last %0d blocks",
+             vif.cycle, index, blocks, bring_afe_steps[index], since, loops.trace[index].size(), peak,
+             LEVEL_QUIET_BLOCKS);
+
+    plant.tx_silent[index] = 1;
+    gain = int'(real'(ideal_gain(bring_loop[index], bring_phase_start[index], bring_cfg[index].pam, 1.0)) /
+                afe_level(index));
+    cfg = equalizer_cfg(index, bring_cfg[index].period, bring_cfg[index].pam, bring_cfg[index].nfb,
+                        bring_cfg[index].base, gain);
+    bring_cfg[index] = cfg;
+    enable_port(index, cfg);
+    bring_stage_block[index][STAGE_EQUALIZER] = 0;
+    step_start(index, STAGE_EQUALIZER);
+    $display("[%0d] bringup: port %0d loop %0d PAM-%0d Nfb %0d at phase %0d, far-end SNR %.1f dB, GAIN %0d, ff step %0d, fb step %0d, AGC step %0d, CONV below 2^%0d (formula %.0f)",
+             vif.cycle, index, bring_loop[index], 4 << cfg.pam, cfg.nfb, bring_phase_start[index],
+             farend_snr_db(index), gain, cfg.ff_start, cfg.fb_start, agc_shift(cfg.pam, gain),
+             conv_exponent(index, cfg.pam), mse_formula(index, cfg.pam));
+  endtask
+
+  // Step 1 ends once the count of the CONV word has reached CONV_BLOCKS, and in the full runs not before
+  // equalizer_blocks blocks. The count rather than the sticky CONV flag is read, because the flag may have
+  // been set long before a minimum length ends.
+  task equalizer_poll(input int port);
+    bit [31:0] word;
+    read_status_word(port, 'h20, word);
+    if (int'(word[27:16]) >= CONV_RUN_BLOCKS && step_blocks(port) >= equalizer_blocks) begin
+      bring_phase_end[port] = loops.phase_position(port, loops.trace[port].size() - 1);
+      $display("[%0d] bringup: port %0d equalizer learned after %0d blocks, MSE %.2f dB over the last %0d blocks, PHASE_POS %0d",
+               vif.cycle, port, step_blocks(port), mse_db(port, loops.trace[port].size() - MSE_WINDOW,
+               loops.trace[port].size() - 1), MSE_WINDOW, bring_phase_end[port]);
+
+      // Echo training with the far end silent
+      bring_stage(port, STAGE_TRAIN, train_cfg(bring_cfg[port]), 0, 0);
+      step_start(port, STAGE_TRAIN);
+    end else step_timeout(port, EQUALIZER_TIMEOUT_BLOCKS, $sformatf("CONV count %0d", word[27:16]));
+  endtask
+
+  // Step 2 ends once TRAIN_READS reads in a row, one a block period, show the echo reduction with its
+  // margin, and in the full runs not before train_blocks blocks
+  task train_poll(input int port);
+    real reduction;
+    bit [31:0] residual;
+    bit [31:0] estimate;
+    bit [31:0] word;
+    apb_echo_db(port, reduction, residual, estimate);
+    if (reduction >= ECHO_TARGET_DB + TRAIN_MARGIN_DB) bring_reads[port]++;
+    else bring_reads[port] = 0;
+    if (bring_reads[port] >= TRAIN_READS && step_blocks(port) >= train_blocks) begin
+      train_check(port);
+
+      // Data mode with every filter adapting and both loops on, from the gain that the AGC reached
+      read_status_word(port, 'h00, word);
+      bring_live_gain[port] = int'(word[17:0]);
+      bring_stage(port, STAGE_DATA, data_cfg(bring_cfg[port], bring_cfg[port].ff_start, bring_live_gain[port]), 0,
+                  1);
+      step_start(port, STAGE_DATA);
+      $display("[%0d] bringup: port %0d data mode from block %0d with g %0d", vif.cycle, port,
+               bring_stage_block[port][STAGE_DATA], bring_live_gain[port]);
+    end else step_timeout(port, TRAIN_TIMEOUT_BLOCKS, $sformatf("echo reduction %.2f dB over APB", reduction));
   endtask
 
   // Training checks, read before the commit to data mode restarts the monitors
@@ -373,40 +578,42 @@
           apb_db));
   endtask
 
-  // Runs the three steps on ports 0 to count - 1
+  // Runs ports 0 to count - 1 through steps 0 to 3. Every port moves on by itself, on what it shows over
+  // APB, polled once a block period.
   task bring_up(input int count, input int period, input int loop_id[BRINGUP_MAX], input int pam[BRINGUP_MAX],
                 input int nfb[BRINGUP_MAX], input int at_phase[BRINGUP_MAX], input int base);
     int region;
+    int left;
     bit [31:0] word;
     region = base;
     for (int p = 0; p < count; p++) begin
-      bring_enable(p, loop_id[p], period, pam[p], nfb[p], region, at_phase[p]);
+      bring_level(p, loop_id[p], period, pam[p], nfb[p], region, at_phase[p]);
       region += cfg_reserve(bring_cfg[p]);
+      read_status_word(p, 'h04, word);
+      bring_gain_count[p] = int'(word[31:16]);
+      bring_quiet_cycle[p] = vif.cycle;
+      step_start(p, STAGE_LEVEL);
     end
-    run_stage(count, equalizer_blocks);
-
-    // Echo training with the far end silent
-    for (int p = 0; p < count; p++) begin
-      bring_phase_end[p] = loops.phase_position(p, loops.trace[p].size() - 1);
-      $display("bringup: port %0d equalizer learned, MSE %.2f dB over the last %0d blocks, PHASE_POS %0d", p,
-               mse_db(p, loops.trace[p].size() - MSE_WINDOW, loops.trace[p].size() - 1), MSE_WINDOW,
-               bring_phase_end[p]);
-      bring_stage(p, STAGE_TRAIN, train_cfg(bring_cfg[p]), 0, 0);
-    end
-    train_fixed(count);
-    for (int p = 0; p < count; p++) train_check(p);
-
-    // Data mode with every filter adapting and both loops on, from the gain that the AGC reached
-    for (int p = 0; p < count; p++) begin
-      int equalizer_step;
-      read_status_word(p, 'h00, word);
-      bring_live_gain[p] = int'(word[17:0]);
-      equalizer_step = bring_cfg[p].ff_start;
-      bring_stage(p, STAGE_DATA, data_cfg(bring_cfg[p], equalizer_step, bring_live_gain[p]), 0, 1);
-      $display("bringup: port %0d data mode from block %0d with g %0d", p, bring_stage_block[p][STAGE_DATA],
-               bring_live_gain[p]);
-    end
+    do begin
+      run_cycles(period / 2);
+      left = 0;
+      for (int p = 0; p < count; p++) begin
+        if (bring_failed[p] || bring_step[p] == STAGE_DATA) continue;
+        case (bring_step[p])
+          STAGE_LEVEL: level_poll(p);
+          STAGE_EQUALIZER: equalizer_poll(p);
+          default: train_poll(p);
+        endcase
+        if (!bring_failed[p] && bring_step[p] != STAGE_DATA) left++;
+      end
+    end while (left > 0);
   endtask
+
+  // Cycles that the bring-up can take at the longest, every step up to its time-out, and tail_blocks after
+  function longint bring_watchdog(int period, int tail_blocks);
+    return longint'(LEVEL_TIMEOUT_BLOCKS + EQUALIZER_TIMEOUT_BLOCKS + TRAIN_TIMEOUT_BLOCKS + tail_blocks) * period /
+        2 * 11 / 10 + 2_000_000;
+  endfunction
 
   // PHASE_POS in 256-block means over a block range, as the figures count it
   function void phase_means(int port, int first, int last, output real low, output real high);
@@ -487,38 +694,64 @@
     end
   endtask
 
-  // bringup: four ports brought up from reset among 44 reference ports. The full-length run takes PAM-16
-  // on the 1,200 m loop for the last port, whose equalizer needs the specification's 8,192 blocks in step 1.
+  // Ports brought up from reset among reference ports on the rest of the engine, all at PERIOD 1536
+  task bring_up_among_reference(input string name, input int count, input int loop_id[BRINGUP_MAX],
+                                input int pam[BRINGUP_MAX], input int nfb[BRINGUP_MAX],
+                                input int at_phase[BRINGUP_MAX], input bit formula[BRINGUP_MAX]);
+    int position;
+    watchdog_limit = bring_watchdog(1536, data_blocks);
+    wait_ready();
+    mon_check = 1;
+    sink_ready_percent = 90;
+    start_reference(count, 0);
+    bring_up(count, 1536, loop_id, pam, nfb, at_phase, (NUM_PORTS - count) * 112);
+    run_stage(count, data_blocks);
+    for (int p = 0; p < count; p++) begin
+      if (bring_failed[p]) continue;
+      apb_phase(p, position);
+      $display("%s: port %0d PHASE_POS %0d read over APB", name, p, position);
+      check(position >= bring_phase_end[p] - 1 && position <= bring_phase_end[p] + 1, "phase", $sformatf(
+            "port %0d: PHASE_POS %0d over APB, %0d at the end of step 1", p, position, bring_phase_end[p]));
+    end
+    finish_traffic();
+    for (int p = 0; p < count; p++) begin
+      if (!bring_failed[p]) data_check(p, name, formula[p]);
+      loop_status_compare(p);
+    end
+    check(sb_total_drops == 0, name, $sformatf("%0d overruns", sb_total_drops));
+  endtask
+
+  // bringup: four ports among 44 reference ports. The full-length run takes PAM-16 on the 1,200 m loop for
+  // the last port, whose equalizer is the slowest to learn.
   task test_bringup();
     int loop_id[BRINGUP_MAX];
     int pam[BRINGUP_MAX];
     int nfb[BRINGUP_MAX];
     int at_phase[BRINGUP_MAX];
-    int position;
+    bit formula[BRINGUP_MAX];
     bring_counts();
-    watchdog_limit = longint'(equalizer_blocks + train_blocks + data_blocks) * 800 + 2_000_000;
-    wait_ready();
-    mon_check = 1;
-    sink_ready_percent = 90;
     loop_id = '{LOOP_MEDIUM, LOOP_SHORT, LOOP_SIX_KM, full_length ? LOOP_MEDIUM : LOOP_SHORT};
     pam = '{0, 2, 0, full_length ? 2 : 0};
     nfb = '{8, 16, 16, 8};
     at_phase = '{0, 3, -2, 5};
-    start_reference(BRINGUP_MAX, 0);
-    bring_up(BRINGUP_MAX, 1536, loop_id, pam, nfb, at_phase, 44 * 112);
-    run_stage(BRINGUP_MAX, data_blocks);
-    for (int p = 0; p < BRINGUP_MAX; p++) begin
-      apb_phase(p, position);
-      $display("bringup: port %0d PHASE_POS %0d read over APB", p, position);
-      check(position >= bring_phase_end[p] - 1 && position <= bring_phase_end[p] + 1, "phase", $sformatf(
-            "port %0d: PHASE_POS %0d over APB, %0d at the end of step 1", p, position, bring_phase_end[p]));
-    end
-    finish_traffic();
-    for (int p = 0; p < BRINGUP_MAX; p++) begin
-      data_check(p, "bringup", loop_id[p] == LOOP_MEDIUM && nfb[p] == 8);
-      loop_status_compare(p);
-    end
-    check(sb_total_drops == 0, "bringup", $sformatf("%0d overruns", sb_total_drops));
+    for (int p = 0; p < BRINGUP_MAX; p++) formula[p] = loop_id[p] == LOOP_MEDIUM && nfb[p] == 8;
+    bring_up_among_reference("bringup", BRINGUP_MAX, loop_id, pam, nfb, at_phase, formula);
+  endtask
+
+  // bringuppam: PAM-8 and PAM-32 on the 300 m loop among 46 reference ports
+  task test_bringuppam();
+    int loop_id[BRINGUP_MAX];
+    int pam[BRINGUP_MAX];
+    int nfb[BRINGUP_MAX];
+    int at_phase[BRINGUP_MAX];
+    bit formula[BRINGUP_MAX];
+    bring_counts();
+    loop_id = '{LOOP_SHORT, LOOP_SHORT, 0, 0};
+    pam = '{1, 3, 0, 0};
+    nfb = '{16, 16, 0, 0};
+    at_phase = '{2, -1, 0, 0};
+    formula = '{0, 0, 0, 0};
+    bring_up_among_reference("bringuppam", 2, loop_id, pam, nfb, at_phase, formula);
   endtask
 
   // longrun: one port through bring-up and then data_blocks blocks of data mode
@@ -532,9 +765,9 @@
     real reference_db;
     real worst_db;
     int windows;
-    bring_counts(1024, 1536);
+    bring_counts();
     if (!$test$plusargs("data_blocks=")) data_blocks = full_length ? 20480 : 2048;
-    watchdog_limit = longint'(equalizer_blocks + train_blocks + data_blocks) * 600 + 2_000_000;
+    watchdog_limit = bring_watchdog(1024, data_blocks);
     wait_ready();
     mon_check = 1;
     sink_ready_percent = 90;
@@ -583,12 +816,12 @@
     real level_db[BRINGUP_MAX];
     int step_block[BRINGUP_MAX];
     int stretch;
-    bring_counts(1024, 1536);
+    bring_counts();
 
     // The short run checks the phase over four means after block 1,024 and prints the MSE of the last window
     stretch = full_length ? STEP_PHASE_MSE_BLOCKS + step_window : STEP_PHASE_BLOCKS + 2 * step_window;
     if (!$test$plusargs("data_blocks=")) data_blocks = full_length ? 20480 : converge_blocks + step_window;
-    watchdog_limit = longint'(equalizer_blocks + train_blocks + data_blocks + stretch) * 600 + 2_000_000;
+    watchdog_limit = bring_watchdog(1024, data_blocks + stretch);
     wait_ready();
     mon_check = 1;
     sink_ready_percent = 90;
@@ -612,6 +845,7 @@
       int at;
       int want;
       int after;
+      int clipped;
       real before_db;
       real after_db;
       real low;
@@ -631,8 +865,11 @@
       $display("loopstep: port %0d %s at block %0d: MSE %.2f dB in the %0d blocks before, %.2f dB in the %0d from block %0d after, PHASE_POS means %.2f to %.2f from block %0d after (lock at %0d)",
                p, what, at, before_db, step_window, after_db, step_window, after, low, high, STEP_PHASE_BLOCKS,
                want);
-      $display("loopstep: port %0d %s: residual echo %.2f dB below the echo before, %.2f dB after", p, what,
-               bring_echo_db(p, at - step_window, at - 1), bring_echo_db(p, at + after, at + after + step_window - 1));
+      clipped = 0;
+      for (int b = at; b < loops.trace[p].size(); b++) if (loops.trace[p][b].clipped) clipped++;
+      $display("loopstep: port %0d %s: residual echo %.2f dB below the echo before, %.2f dB after, %0d of %0d blocks clipped from the step on",
+               p, what, bring_echo_db(p, at - step_window, at - 1), bring_echo_db(p, at + after, at + after +
+               step_window - 1), clipped, loops.trace[p].size() - at);
       // The short run steps after 768 data-mode blocks, before the MSE has settled, so only the full run
       // compares the MSE around the step
       if (full_length)
@@ -643,4 +880,306 @@
             STEP_PHASE_BLOCKS, want));
       loop_status_compare(p);
     end
+  endtask
+
+  // Clipping burst in data mode
+  localparam int CLIP_BURST_BLOCKS = 8;
+  localparam real CLIP_FAREND_LEVEL = 8.0;
+  localparam int CLIP_LEAD_BLOCKS = 512;
+  localparam int CLIP_WINDOW = 128;
+  localparam int CLIP_RECOVERY_BLOCKS = 128;
+  localparam int CLIP_HOLD = int'(`CEC_CLIP_HOLD);
+  localparam real CLIP_RETURN_DB = 1.0;
+  localparam int CLIP_STREAM = 700;
+
+  // MSE status words of both ports, read over APB after each block, by the last block traced before the read
+  bit [31:0] clip_mse_read[2][int];
+
+  function real clip_read_db(int port, int first, int last, output int count);
+    real sum;
+    sum   = 0.0;
+    count = 0;
+    for (int b = first; b <= last; b++) begin
+      if (!clip_mse_read[port].exists(b)) continue;
+      sum += real'(clip_mse_read[port][b]);
+      count++;
+    end
+    return (count == 0) ? -999.0 : to_db(sum / real'(count) / 67108864.0);
+  endfunction
+
+  // MSE of port 0 over the window from block first less that of its twin, from the beats or the status reads
+  function real clip_excess_db(int first, bit from_reads);
+    int count;
+    if (from_reads)
+      return clip_read_db(0, first, first + CLIP_WINDOW - 1, count) - clip_read_db(1, first, first + CLIP_WINDOW - 1, count);
+    return mse_db(0, first, first + CLIP_WINDOW - 1) - mse_db(1, first, first + CLIP_WINDOW - 1);
+  endfunction
+
+  // First block whose window lies within the margin of the twin's, or -1
+  function int clip_return_block(int first, int last, bit from_reads);
+    for (int b = first; b + CLIP_WINDOW - 1 <= last; b++) if (clip_excess_db(b, from_reads) <= CLIP_RETURN_DB) return b;
+    return -1;
+  endfunction
+
+  // Region words of the model and the largest change of each kind, in dB of the kind's largest word
+  function void clip_region(cec_cfg_t cfg, output int words[8 * 43]);
+    for (int i = 0; i < 8 * 43; i++)
+      words[i] = (i < 8 * cfg_rows(cfg)) ? int'($signed(24'(cec_model_pool_read(cfg.base + i)))) : 0;
+  endfunction
+
+  function void clip_moved(cec_cfg_t cfg, int old_words[8 * 43], int new_words[8 * 43], output real moved[4]);
+    int kind[8 * 43];
+    real change[4];
+    real largest[4];
+    region_kinds(cfg, kind);
+    for (int k = 0; k < 4; k++) begin
+      change[k]  = 0.0;
+      largest[k] = 0.0;
+    end
+    for (int i = 0; i < 8 * cfg_rows(cfg); i++) begin
+      int k;
+      k = (kind[i] == 4) ? 2 : kind[i];
+      if (k < 1 || k > 3) continue;
+      if (magnitude(real'(new_words[i] - old_words[i])) > change[k])
+        change[k] = magnitude(real'(new_words[i] - old_words[i]));
+      if (magnitude(real'(old_words[i])) > largest[k]) largest[k] = magnitude(real'(old_words[i]));
+    end
+    for (int k = 0; k < 4; k++)
+      moved[k] = (change[k] <= 0.0 || largest[k] <= 0.0) ? -999.0 : 20.0 * $log10(change[k] / largest[k]);
+  endfunction
+
+  // Commits one step on both ports within the same block of each, so that they stay exact twins
+  task clip_stage(input int stage, input cec_cfg_t cfg[2], input bit silent, input bit farend);
+    int reason[2];
+    int block[2];
+    for (int p = 0; p < 2; p++) write_shadow(p, cfg[p]);
+    commit(0, cfg[0], reason[0], -1, 1, 1);
+    commit(1, cfg[1], reason[1], -1, 0, 1);
+    for (int p = 0; p < 2; p++) begin
+      check(reason[p] == REASON_NONE, "bringup", $sformatf("port %0d step %0d refused with %0d", p, stage + 1,
+            reason[p]));
+      block[p] = sb_events_block(p);
+    end
+    check(block[0] == block[1], "stimulus", $sformatf("step %0d starts with block %0d on port 0 and %0d on port 1",
+          stage + 1, block[0], block[1]));
+    for (int p = 0; p < 2; p++) begin
+      plant.port_switch(p, sb_epoch_start(p) + 8 * block[p], silent, farend);
+      bring_stage_block[p][stage] = block[p];
+      bring_cfg[p] = cfg[p];
+    end
+    for (int p = 0; p < 2; p++) settle(p);
+  endtask
+
+  task train_fixed(input int count);
+    for (int p = 0; p < count; p++)
+      run_blocks(p, bring_stage_block[p][STAGE_TRAIN] + train_blocks - loops.trace[p].size(), watchdog_limit);
+  endtask
+
+  // The long run's bring-up on two ports with the same line, symbols and noise, started in the same frame
+  task clip_bring_up();
+    cec_cfg_t cfg[2];
+    bit [31:0] word;
+    longint start;
+    for (int p = 0; p < 2; p++) begin
+      bring_enable(p, LOOP_MEDIUM, 1024, 0, 8, p * cfg_reserve(make_cfg(1024, ECHO_TAPS, 24, 8, 0, 2, 0, 1, 0)), 2, 0);
+      plant.port_reseed(p, CLIP_STREAM);
+    end
+    start = (vif.cycle / 48 + 2) * 48;
+    for (int p = 0; p < 2; p++) plant.port_start(p, 1024, 0, start);
+    run_stage(2, equalizer_blocks);
+
+    for (int p = 0; p < 2; p++) begin
+      bring_phase_end[p] = loops.phase_position(p, loops.trace[p].size() - 1);
+      cfg[p] = train_cfg(bring_cfg[p]);
+    end
+    clip_stage(STAGE_TRAIN, cfg, 0, 0);
+    train_fixed(2);
+    for (int p = 0; p < 2; p++) train_check(p);
+
+    for (int p = 0; p < 2; p++) begin
+      read_status_word(p, 'h00, word);
+      bring_live_gain[p] = int'(word[17:0]);
+      cfg[p] = data_cfg(bring_cfg[p], bring_cfg[p].ff_start, bring_live_gain[p]);
+    end
+    clip_stage(STAGE_DATA, cfg, 0, 1);
+  endtask
+
+  // clipdata: two ports brought up as in the long run, with the same line and symbols. In steady data mode the
+  // far end of port 0 is eight times too loud for eight blocks, which clips every one of them and holds the
+  // mark on the six after them, and port 1 shows the level that port 0 would have held without the burst.
+  task test_clipdata();
+    int data_start;
+    int burst;
+    int burst_end;
+    int lead;
+    int tail;
+    int last;
+    int at;
+    int words_before[8 * 43];
+    int words_after[8 * 43];
+    real moved[4];
+    bit restore_due;
+    bit flag_read[2];
+    bit flag_seen[2];
+    bit region_read[2];
+    bit [31:0] word;
+    int twin_differ;
+    int marks_wrong;
+    int clipped;
+    int count_first;
+    int count_second;
+    int errors_before;
+    int symbols_before;
+    int errors_between;
+    int symbols_between;
+    int errors_after;
+    int symbols_after;
+    int back;
+    int back_read;
+    int from;
+    real before_db;
+    real after_db;
+    real twin_db;
+    real excess_db;
+    real excess_read_db;
+    real peak_db;
+    bring_counts(1024, 1536);
+    lead = CLIP_LEAD_BLOCKS;
+    tail = CLIP_RECOVERY_BLOCKS + CLIP_WINDOW;
+    void'($value$plusargs("clip_lead=%d", lead));
+    void'($value$plusargs("clip_tail=%d", tail));
+    if (lead < converge_blocks + CLIP_WINDOW) lead = converge_blocks + CLIP_WINDOW;
+    if (tail < CLIP_RECOVERY_BLOCKS + CLIP_WINDOW) tail = CLIP_RECOVERY_BLOCKS + CLIP_WINDOW;
+    watchdog_limit = longint'(equalizer_blocks + train_blocks + lead + CLIP_BURST_BLOCKS + tail) * 600 + 2_000_000;
+    wait_ready();
+    mon_check = 1;
+    sink_ready_percent = 90;
+    clip_bring_up();
+    data_start = bring_stage_block[0][STAGE_DATA];
+    burst = data_start + lead;
+    burst_end = burst + CLIP_BURST_BLOCKS;
+    last = burst_end + tail - 1;
+    at = sb_start[0] + 8 * burst;
+    check(plant.sent[0] < at - 8, "testbench", "the burst was scheduled too late");
+    plant.port_step(0, at, 0, CLIP_FAREND_LEVEL);
+    restore_due = 1;
+    flag_read = '{0, 0};
+    flag_seen = '{0, 0};
+    region_read = '{0, 0};
+
+    // The plant holds one pending step, so the level goes back once the burst has started
+    while (loops.trace[0].size() <= last || loops.trace[1].size() <= last) begin
+      int seen[2];
+      seen = '{loops.trace[0].size(), loops.trace[1].size()};
+      while (loops.trace[0].size() == seen[0] && loops.trace[1].size() == seen[1]) begin
+        run_cycles(8);
+        if (restore_due && plant.sent[0] > at) begin
+          plant.port_step(0, at + 8 * CLIP_BURST_BLOCKS, 0, 1.0 / CLIP_FAREND_LEVEL);
+          restore_due = 0;
+        end
+      end
+      for (int p = 0; p < 2; p++) begin
+        if (loops.trace[p].size() == seen[p]) continue;
+        apb_read(status_addr(p, 'h14), word);
+        clip_mse_read[p][loops.trace[p].size()-1] = word;
+      end
+      for (int i = 0; i < 2; i++) begin
+        if (!region_read[i] && loops.trace[0].size() >= (i == 0 ? burst : burst_end + 4)) begin
+          if (i == 0) clip_region(bring_cfg[0], words_before);
+          else clip_region(bring_cfg[0], words_after);
+          region_read[i] = 1;
+        end
+        if (!flag_read[i] && loops.trace[0].size() >= (i == 0 ? burst - 8 : burst_end + 8)) begin
+          apb_read(port_reg(0, PREG_STATUS), word);
+          flag_seen[i] = word[`CEC_FLAG_CLIP];
+          flag_read[i] = 1;
+        end
+      end
+    end
+    finish_traffic();
+    for (int p = 0; p < 2; p++) loop_status_compare(p);
+
+    // The twins agree up to the burst. Only the burst blocks clip on the bus, and they and the held blocks after
+    // them carry TUSER bit 4 on every beat.
+    twin_differ = 0;
+    for (int b = 0; b < burst; b++)
+      if (loops.trace[0][b].seen_data != loops.trace[1][b].seen_data ||
+          loops.trace[0][b].seen_user != loops.trace[1][b].seen_user)
+        twin_differ++;
+    check(twin_differ == 0, "stimulus", $sformatf("%0d blocks of the two ports differ before the burst", twin_differ));
+    marks_wrong = 0;
+    clipped = 0;
+    for (int p = 0; p < 2; p++)
+      for (int b = data_start; b <= last; b++) begin
+        bit in_burst;
+        bit marked;
+        in_burst = (p == 0 && b >= burst && b < burst_end);
+        marked = (p == 0 && b >= burst && b < burst_end + CLIP_HOLD);
+        if (loops.trace[p][b].bus_clip) clipped++;
+        if (loops.trace[p][b].bus_clip != in_burst) marks_wrong++;
+        for (int s = 0; s < 8; s++) if (loops.trace[p][b].seen_user[s][4] != marked) marks_wrong++;
+      end
+    check(clipped == CLIP_BURST_BLOCKS, "stimulus", $sformatf(
+          "%0d blocks clipped on the bus in data mode, want the %0d of the burst", clipped, CLIP_BURST_BLOCKS));
+    check(marks_wrong == 0, "clip-data", $sformatf(
+          "%0d blocks or beats whose clip mark differs from the burst and its hold (blocks %0d to %0d of port 0)",
+          marks_wrong, burst, burst_end + CLIP_HOLD - 1));
+    check(flag_read[0] && flag_read[1] && !flag_seen[0] && flag_seen[1], "clip-data", $sformatf(
+          "PORT_STATUS.CLIP %0d before the burst, %0d after", flag_seen[0], flag_seen[1]));
+    check(sb_drops[0] == 0 && sb_drops[1] == 0, "clip-data", $sformatf("%0d and %0d overruns", sb_drops[0],
+          sb_drops[1]));
+
+    // MSE from block N after the burst against the twin, from the model's errors and from the status words
+    before_db = mse_db(0, burst - CLIP_WINDOW, burst - 1);
+    after_db = mse_db(0, burst_end + CLIP_RECOVERY_BLOCKS, burst_end + CLIP_RECOVERY_BLOCKS + CLIP_WINDOW - 1);
+    twin_db = mse_db(1, burst_end + CLIP_RECOVERY_BLOCKS, burst_end + CLIP_RECOVERY_BLOCKS + CLIP_WINDOW - 1);
+    excess_db = clip_excess_db(burst_end + CLIP_RECOVERY_BLOCKS, 0);
+    excess_read_db = clip_excess_db(burst_end + CLIP_RECOVERY_BLOCKS, 1);
+    void'(clip_read_db(0, burst_end + CLIP_RECOVERY_BLOCKS, burst_end + CLIP_RECOVERY_BLOCKS + CLIP_WINDOW - 1,
+                       count_first));
+    void'(clip_read_db(1, burst_end + CLIP_RECOVERY_BLOCKS, burst_end + CLIP_RECOVERY_BLOCKS + CLIP_WINDOW - 1,
+                       count_second));
+    back = clip_return_block(burst_end, last, 0);
+    back_read = clip_return_block(burst_end, last, 1);
+    peak_db = -999.0;
+    for (int b = burst_end; b <= last; b++) if (mse_db(0, b, b) > peak_db) peak_db = mse_db(0, b, b);
+    clip_moved(bring_cfg[0], words_before, words_after, moved);
+    $display("clipdata: data mode from block %0d, burst in blocks %0d to %0d with the far end x%.0f, %0d and %0d phase commands from the burst on, g %0d and %0d at the end (%0d before)",
+             data_start, burst, burst_end - 1, CLIP_FAREND_LEVEL, phase_commands(0, burst, last),
+             phase_commands(1, burst, last), loops.live_gain(0, last), loops.live_gain(1, last),
+             loops.live_gain(0, burst - 1));
+    $display("clipdata: largest tap change of port 0 from the burst to block 4 after it, relative to the largest tap: echo %.2f dB, equalizer %.2f dB, feedback %.2f dB",
+             moved[1], moved[2], moved[3]);
+    for (int b = burst_end - CLIP_WINDOW * ((burst_end - data_start) / CLIP_WINDOW); b + CLIP_WINDOW - 1 <= last;
+         b += CLIP_WINDOW)
+      $display("clipdata: blocks %0d to %0d from the burst's end: MSE %.2f dB (twin %.2f dB), residual echo %.2f dB below the echo (twin %.2f dB), PHASE_POS %0d (twin %0d)",
+               b - burst_end, b - burst_end + CLIP_WINDOW - 1, mse_db(0, b, b + CLIP_WINDOW - 1),
+               mse_db(1, b, b + CLIP_WINDOW - 1), bring_echo_db(0, b, b + CLIP_WINDOW - 1),
+               bring_echo_db(1, b, b + CLIP_WINDOW - 1), loops.phase_position(0, b + CLIP_WINDOW - 1),
+               loops.phase_position(1, b + CLIP_WINDOW - 1));
+    $display("clipdata: MSE %.2f dB before the burst, highest block after it %.2f dB, %.2f dB from block %0d after it against %.2f dB on the twin",
+             before_db, peak_db, after_db, CLIP_RECOVERY_BLOCKS, twin_db);
+    $display("clipdata: first %0d-block MSE mean within %.1f dB of the twin's from block %0d after the burst (status words from block %0d)",
+             CLIP_WINDOW, CLIP_RETURN_DB, (back < 0) ? -1 : back - burst_end, (back_read < 0) ? -1 : back_read - burst_end);
+    check(count_first >= CLIP_WINDOW / 2 && count_second >= CLIP_WINDOW / 2, "testbench", $sformatf(
+          "%0d and %0d status reads in the window", count_first, count_second));
+    check(excess_db <= CLIP_RETURN_DB, "clip-mse", $sformatf(
+          "MSE %.2f dB above the twin from block %0d after the burst", excess_db, CLIP_RECOVERY_BLOCKS));
+    check(excess_read_db <= CLIP_RETURN_DB, "clip-mse", $sformatf(
+          "MSE status word %.2f dB above the twin's from block %0d after the burst", excess_read_db,
+          CLIP_RECOVERY_BLOCKS));
+
+    // Decisions against the far end before the burst, and after the held blocks
+    decision_errors(0, data_start + converge_blocks, burst - 1, errors_before, symbols_before);
+    from = burst_end + CLIP_HOLD;
+    decision_errors(0, burst_end, from - 1, errors_between, symbols_between);
+    decision_errors(0, from, last, errors_after, symbols_after);
+    $display("clipdata: %0d decision errors in %0d symbols before the burst, %0d in the %0d held blocks after it, %0d in %0d symbols from block %0d after it",
+             errors_before, symbols_before, errors_between, from - burst_end, errors_after, symbols_after,
+             from - burst_end);
+    check(symbols_before > 0 && errors_before == 0, "stimulus", $sformatf(
+          "%0d decision errors in %0d symbols before the burst", errors_before, symbols_before));
+    check(symbols_after > 0 && errors_after == 0, "decisions", $sformatf(
+          "%0d decision errors in %0d symbols from block %0d after the burst", errors_after, symbols_after,
+          from - burst_end));
   endtask

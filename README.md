@@ -50,7 +50,13 @@ is Verilog-2005 for one 96 MHz clock on IHP SG13G2.
   and gain loops (AGC of the digital gain against the mean level,
   AFE gain steps of 1.5 dB chosen from the raw peak), commands in the port's
   own TDM slot, and compensation of every receive sample back to the gain at
-  enable. Loops are held in echo training.
+  enable. Loops are held in echo training. A per-port phase window (LOCK)
+  stops a timing loop that loses its lock at the window edge, with a LOCK
+  flag and interrupt, and an AGC that reaches the end of its gain range sets
+  SAT. Both show in a LOCK_STATUS word.
+* A clipped block keeps its CLIP mark for the six blocks after it, whose
+  equalizer windows still hold the clipped samples, so a clipping burst in
+  data mode adapts nothing and moves no loop.
 * Monitors per port: MSE, residual echo and echo estimate power, a far-end
   detector that stops the echo gradient of marked blocks, and a convergence
   flag. Sticky flags with maskable interrupts for overrun, saturation, clip,
@@ -83,8 +89,11 @@ make lint elab test coverage formal mutants
 | `make mutants` | the eqy proofs of the equivalent mutants (`make equiv`), then the one-line RTL mutants of the units listed for CI, each against its test |
 | `make top-NAME`, `make unit-NAME` | one top-level or unit test (`SEED=N` selects the seed) |
 | `make echo`, `make echo-rtl` | the C-level echo-training run of both models, and the RTL echo test for the full 60,000 symbols |
-| `make loop-run` | the closed-loop runs of the double-precision model behind the datapath document's loop figures |
+| `make loop-run` | the closed-loop runs of the double-precision model behind the datapath document's loop figures (`LOOP_LIST=level`, `burst`, `gain` or `snr` for the level step, clipping burst, range of g and SNR tables) |
+| `make loop-window` | the phase window runs of the double-precision model (a phase step of four on the 6 km loop at seeds 1 to 6, and a step past the window on the 300 m loop) |
 | `make bringup-full`, `make longrun-full`, `make loopstep-full` | the bring-up, long-run and step tests at the datapath document's lengths, outside CI |
+| `make bringup-seeds` | `make bringup-full` at seeds 1 to 4, two at a time, with one log per seed in `build/seeds`, outside CI |
+| `make top-bringuppam` | the bring-up of a PAM-8 and a PAM-32 port on the 300 m loop among 46 reference ports, outside CI |
 | `make synth` | synthesis and pre-layout timing of one unit or the whole engine |
 | `make pnr`, `make pnr-check` | layout of one unit or a list of units, and the check of every layout run's reports |
 | `make netlist-smoke`, `make netlist-engine` | the top-level smoke test with each unit of the synthesized netlist in the RTL top (`NETLIST_JOBS=2` runs two units at a time), and with the whole engine's netlist (which needs more than 12 GB to build) |
@@ -108,18 +117,20 @@ and verification documents describe them.
 | Parameter sweep, 64 corners and random values between them | every beat bit-exact | all corners in four admitted rounds plus a random round, every beat bit-exact | `make top-sweep` |
 | Timing loop, 8 phase steps early or late | settled within one step by block 64 | within one step from block 13 (late) and 15 (early) | `make top-loopphase` |
 | AGC from a 6 dB level error, AFE step compensated | residual echo within 1 dB of before the step | +0.07 dB (step down), +1.29 dB (steps up, misses) | `make top-loopagc` |
-| Bring-up from reset among 44 reference ports at PERIOD 1536, 4 ports (PAM-4 and PAM-16, 8 and 16 feedback taps), echo training | at least 60 dB over APB and by the testbench after 2,048 blocks (shortened from 7,500) | 64.71 to 68.49 dB over APB and 71.03 to 78.67 dB by the testbench after 2,048 to 2,055 blocks; every beat of the 48 ports bit-exact | `make top-bringup` |
-| Bring-up, decisions against the far-end symbols from data-mode block 256 | no error | none in 6,152 to 6,208 symbols per port | `make top-bringup` |
-| Bring-up, PHASE_POS in data mode, 256-block means | within one step of the end of step 1 | 0 on all 4 ports, no phase command in about 1,030 blocks | `make top-bringup` |
-| Bring-up, MSE of PAM-4 on the 1,200 m loop with 8 feedback taps | within 2 dB of 2^26 E[q²] (2.5 x 10^(-SNR/10) + F) = 100,691, the datapath document's level for steady data mode (the test allows 3 dB at its shortened length) | 177,834 (+2.47 dB, misses 2 dB); 1.49e6, 67,414 and 267,509 on the other ports, which the test does not check against the formula | `make top-bringup` |
-| Bring-up at full length (8,192 blocks of step 1 and 7,500 of echo training), the same 4 ports | echo training at least 60 dB, no decision error, MSE within 2 dB of the formula, residual echo in data mode 40 to 50 dB below the echo | 63.23 to 68.78 dB over APB and 69.51 to 83.50 dB by the testbench; no error in 6,152 to 6,208 symbols per port; MSE 109,948 on the PAM-4 1,200 m port (+0.38 dB) and +3.81 dB on the PAM-16 port with 8 feedback taps (misses); residual echo 49.36 and 50.91 dB on two ports (no phase command and one in data mode), 38.70 and 37.62 dB on the other two (one and two commands, misses); every beat bit-exact | `make bringup-full` |
-| Residual echo in data mode (design review L-8) | 40 to 50 dB below the echo | 50.9 to 60.6 dB in bring-up, 43.4 dB in the long run; at full length 37.62 to 50.91 dB in bring-up (misses on two ports) and 42.12 dB in the long run | `make top-bringup`, `make top-longrun`, `make bringup-full`, `make longrun-full` |
-| Echo training in the long-run and step tests, 5 ports PAM-4 on the 300 m and 1,200 m loops, 1,536 blocks | at least 60 dB over APB and by the testbench | 64.02 to 68.58 dB over APB, 70.96 to 76.22 dB by the testbench | `make top-longrun`, `make top-loopstep` |
-| Data mode after bring-up, 1 port PAM-4 on the 1,200 m loop, 2,048 blocks | no decision error, PHASE_POS means within one step | none in 14,336 symbols, means -1.00 to 0, 2 commands, MSE 179,772 (+2.5 dB over the formula's 100,691, misses 2 dB, within the test's 3 dB) | `make top-longrun` |
-| Data mode for 20,480 blocks after bring-up, 1 port PAM-4 on the 1,200 m loop | no decision error, PHASE_POS 256-block means within one step, at most one phase command per 500 blocks on average, 4,096-block MSE means within 1 dB (our figure) | no error in 161,792 symbols, means 0.00 to 1.00, 30 phase commands, MSE 83,996 (0.78 dB under the formula's 100,691), largest change of the 4,096-block MSE means 0.78 dB, residual echo 42.12 dB below the echo, echo training 64.47 dB over APB and 71.40 dB by the testbench, every beat bit-exact | `make longrun-full` |
-| Phase step of 4 late or early, PAM-4 | PHASE_POS means back within one step by block 1,024 | within one step from block 1,024 to 2,047 on both ports (-5.00 to -4.00 and 4.00 to 4.61) | `make top-loopstep` |
-| Phase step of 4 late or early after 20,480 data blocks, PAM-4, 2 ports | PHASE_POS means back within one step by block 1,024, MSE within 1 dB from block 2,816 | within one step from block 1,024 (means -4.00 to -3.00 and 4.00 to 5.00, around locks at -3 and 4); MSE -27.03 dB before and -27.46 dB after, -27.29 dB and -27.02 dB; every beat bit-exact | `make loopstep-full` |
-| Far-end level step of -3 dB and +3 dB after 20,480 data blocks, PAM-4 | MSE within 1 dB from block 1,536 | -28.77 dB before and -29.62 dB after (-3 dB step); -27.43 dB before and -25.85 dB after on the 300 m loop (+3 dB step, 1.58 dB, misses, 509 blocks clipped); every beat bit-exact | `make loopstep-full` |
+| Bring-up step 0, AFE gain with both ends on, 4 ports | AFE_GAIN reads the steps the AFE took, n above -8, and no sample of the last 256 blocks reaches 22,528 (raw peak 11) | 0, -1, -2 and -2 steps after 256 to 401 blocks, largest samples 17,330 to 22,361 (seed 1) | `make top-bringup` |
+| Bring-up from reset among 44 reference ports at PERIOD 1536, 4 ports (PAM-4 and PAM-16, 8 and 16 feedback taps), echo training | at least 60 dB over APB and by the testbench at the end of step 2, which ends at 63 dB over APB | 63.30 to 63.72 dB over APB and 70.90 to 75.24 dB by the testbench after 1,104 to 1,158 blocks (seed 1); every beat of the 48 ports bit-exact | `make top-bringup` |
+| Bring-up, decisions against the far-end symbols from data-mode block 256 | no error | none in 6,152 to 34,016 symbols per port (seed 1) | `make top-bringup` |
+| Bring-up, PHASE_POS in data mode, 256-block means | within one step of the end of step 1, at most one phase command per 500 blocks | means -1.00 to 0.00 on all 4 ports, 0 to 5 phase commands in 1,025 to 4,508 data blocks (seed 1) | `make top-bringup` |
+| Bring-up, MSE of PAM-4 on the 1,200 m loop with 8 feedback taps | within 2 dB of 2^26 E[q²] (2.5 x 10^(-SNR/10) + F) = 100,691, the datapath document's level for steady data mode (the test allows 3 dB at its shortened length) | 148,830 (+1.70 dB, seed 1); 1.11e6, 367,490 and 48,358 on the other ports, which the test does not check against the formula | `make top-bringup` |
+| Bring-up of PAM-8 and PAM-32 on the 300 m loop with 16 feedback taps among 46 reference ports | no decision error from data-mode block 256, every beat bit-exact | PAM-8 none in 38,640 symbols; PAM-32 136 errors in 6,144 symbols (misses); every beat bit-exact; measured with the 64-block level step on the RTL before this release's loop, store and CLIP changes | `make top-bringuppam` |
+| Bring-up at full length (steps 1 and 2 at least 8,192 and 7,500 blocks and then until their conditions), the same ports with PAM-16 on the 1,200 m loop in place of the PAM-4 300 m port, seeds 1 to 4 | echo training at least 60 dB, no decision error, MSE within 2 dB of the formula (the test allows 3 dB), residual echo in data mode 40 to 50 dB below the echo | step 1 ended after 8,192 to 8,733 blocks, echo training 63.09 to 69.03 dB over APB and 68.65 to 83.26 dB by the testbench; seeds 1 and 3 pass; the PAM-16 1,200 m port ends 4.15 dB above the formula at seed 2 (misses) and makes 2 decision errors in 6,192 symbols at seed 4 (misses), and is +0.30 to +1.88 dB at the other seeds; the PAM-4 1,200 m port is -1.47 to +0.11 dB; no other decision error; every beat bit-exact; measured with the 64-block level step on the RTL before this release's loop, store and CLIP changes | `make bringup-seeds` |
+| Residual echo in data mode (design review L-8) | 40 to 50 dB below the echo | 42.65 to 50.14 dB in bring-up and 43.45 dB in the long run (seed 1); at full length 41.02 to 63.15 dB in bring-up (seeds 1 to 4, with the 64-block level step on the RTL before this release's changes) and 42.12 dB in the long run before step 0 and the advance conditions | `make top-bringup`, `make top-longrun`, `make bringup-seeds`, `make longrun-full` |
+| Echo training in the long-run and step tests, 5 ports PAM-4 on the 300 m and 1,200 m loops, until 63 dB over APB | at least 60 dB over APB and by the testbench | 63.06 to 63.98 dB over APB and 70.37 to 75.26 dB by the testbench after 1,135 to 1,178 blocks | `make top-longrun`, `make top-loopstep` |
+| Data mode after bring-up, 1 port PAM-4 on the 1,200 m loop, 2,048 blocks | no decision error, PHASE_POS means within one step | none in 14,336 symbols, means -1.00 to 0.00, 2 commands, MSE 106,344 (0.24 dB over the formula's 100,691) | `make top-longrun` |
+| Data mode for 20,480 blocks after bring-up, 1 port PAM-4 on the 1,200 m loop, run before step 0 and the advance conditions | no decision error, PHASE_POS 256-block means within one step, at most one phase command per 500 blocks on average, 4,096-block MSE means within 1 dB (our figure) | no error in 161,792 symbols, means 0.00 to 1.00, 30 phase commands, MSE 83,996 (0.78 dB under the formula's 100,691), largest change of the 4,096-block MSE means 0.78 dB, residual echo 42.12 dB below the echo, echo training 64.47 dB over APB and 71.40 dB by the testbench, every beat bit-exact | `make longrun-full` |
+| Phase step of 4 late or early, PAM-4 | PHASE_POS means back within one step by block 1,024 | within one step from block 1,024 to 2,047 on both ports (-4.28 to -4.00 and 4.00, around locks at -4 and 4) | `make top-loopstep` |
+| Phase step of 4 late or early after 20,480 data blocks, PAM-4, 2 ports | PHASE_POS means back within one step by block 1,024, MSE within 1 dB from block 2,816 | within one step from block 1,024 (means -4.79 to -4.00 and 4.00, around locks at -4 and 4); MSE -28.16 dB before and -28.27 dB after, -29.40 dB and -28.54 dB; every beat bit-exact | `make loopstep-full` |
+| Far-end level step of -3 dB and +3 dB after 20,480 data blocks, PAM-4 | MSE within 1 dB from block 1,536 | -30.08 dB before and -31.36 dB after on the 1,200 m loop (-3 dB step, 1.28 dB, misses); -29.61 dB before and -28.10 dB after on the 300 m loop (+3 dB step, 1.51 dB, misses), where step 0 had set the AFE two steps down and no block clipped (509 clipped without step 0); every beat bit-exact | `make loopstep-full` |
 
 The residual echo z is not visible at the engine's ports, so the RTL echo figure
 is computed from the model's z for each block. It stands because every output
@@ -131,14 +142,16 @@ power words being only 12 to 856 counts.
 The whole engine is synthesized with its hierarchy kept by
 `SYNTH_HIERARCHICAL=1 make synth UNIT=cec_top`, which also times it before
 placement (data pins only, ideal clock, slow corner). The figures below come
-from that target on commit 1b8faf9, the RTL of this release, and the
-gate-level runs used its netlist. Against the previous run, on the RTL at the
-start of this release, the engine has 92,331 fewer cells and the worst slack
-as synthesized went from -83.30 ns to +1.88 ns. Nearly all of it is the
-feed-forward array, now split into lane groups and summing modules, which has
-93,274 fewer buffers and no longer a flop that drives 3,468 pins. The
-scheduler has 10,588 fewer cells since its block counters moved into a table,
-and a wider shadow configuration added a 64th macro. The physical design
+from that target on commit 1b8faf9, the RTL before this release's changes, and
+the gate-level runs used its netlist. The engine has not been synthesized
+whole since. This release adds the LOCK register, six flags and a LOCK_STATUS
+word (the active configuration grows from 207 to 229 bits, which the RAM
+wrapper builds from eight macros instead of seven), the CLIP hold in the AFE interface (146 flops), a
+registered pool request in the coefficient store, a registered read address
+in the loops unit and the integrator clear of the window. Against the run
+before 1b8faf9 the engine had 92,331 fewer cells and the worst slack as
+synthesized went from -83.30 ns to +1.88 ns, nearly all of it from the
+feed-forward array, now split into lane groups and summing modules. The physical design
 document gives the setup, the per-unit shares and the changes.
 
 | Figure | Measured | Make target |
@@ -176,13 +189,16 @@ every run and prints the commit it was made from. What has been laid out:
 |---|---|---|---|
 | cec_fb_state | whole with its 10 macros | current | routed, no DRC violation, setup +0.713 ns slow, hold +0.221 ns fast and +0.377 ns slow (pass) |
 | cec_ff_array | `cec_ff_sum`, one of its eight summing modules | current | routed, no DRC violation, setup +1.095 ns slow, hold +0.191 ns fast (below the 0.2 ns margin) |
+| cec_ff_array | `cec_ff_lane_group` at the echo parameters (`PNR_TAG=echo PNR_PARAMS="SAMPLE_W 6 MULT_W 20 PROD_W 26 DROP 4 LO_W 10 KIND 1"`), one of its six echo lane groups | current | routed, no DRC violation, setup +3.789 ns slow, hold +0.192 ns fast and +0.469 ns slow (pass, fast hold below the 0.2 ns margin), 9,733 cells, 26 minutes |
 | cec_row_seq | whole | current | routed, no DRC violation, setup +0.716 ns slow, hold +0.194 ns fast and +0.390 ns slow (pass) |
-| cec_coef_store | whole with its 16 macros | current | not finished, stopped in detailed routing (+0.323 ns setup after global routing) |
+| cec_coef_store | whole with its 16 macros | current, with the registered pool request | not finished in three attempts, each stopped in global routing: the router's own error GRT-0183 (heap underflow during 3D maze routing) at the usual placement density of 0.60, an overflow of 8 at 0.58, and at 0.58 with `-allow_congestion` the error GRT-0232 (congestion too high) in the global route after repair |
+| cec_coef_store | whole with its 16 macros | before the registered pool request (commit 3ebf38a) | routed, no DRC violation, setup -0.480 ns slow (misses), hold +0.314 ns fast and +0.457 ns slow. The worst path ran from the input `pool_req_addr` through five hold delay cells (about 4 ns) and the bank select into a bank's `A_REN`, which the registered pool request removes. An earlier run of this RTL was stopped in detailed routing |
 | cec_coef_store | whole with its 16 macros | before the descriptor grew by seven bits | routed, no DRC violation, setup +0.424 ns slow, hold +0.059 ns fast |
-| cec_afe_if | the whole unit was started | current | not finished, stopped in detailed routing |
+| cec_afe_if | the whole unit was started | before the CLIP hold | not finished, stopped in detailed routing |
 | cec_fb_slicer | `cec_fb_capture` was started twice | current | not finished, the first run stopped in detailed routing, the second in antenna repair after detailed routing reached no violation |
 | cec_sched | whole, after its block counters moved into a table | current | not finished in two runs, both stopped in detailed routing (+0.14 ns setup and +0.20 ns hold after global routing) |
-| cec_out_mon | nothing | | not run, for lack of machine time |
+| cec_out_mon | whole | current (commit da54bdd) | routed, no DRC violation, setup +1.504 ns slow, hold +0.197 ns fast and +0.474 ns slow (pass), 21,429 cells, 49 minutes |
+| cec_hist_store | whole with its 6 macros | current (commit 3ebf38a, the unit unchanged since) | routed, no DRC violation, setup -4.281 ns slow (misses), hold +0.273 ns fast and +0.479 ns slow, 30,694 cells, 156 minutes. The worst path runs from the receive line macro's read data (6.57 ns access) through three gates, one of them a weak cell driving 0.35 pF with a 5.2 ns slew, and three multiplexers into the window register `win_rx` |
 | cec_mon | `cec_mon_phase` was started | current | not finished, stopped in synthesis |
 | cec_ctrl | `cec_ctrl_div` alone, at its default 24-bit numerator (25 in the unit) | current | routed, no DRC violation, setup +4.709 ns slow, hold +0.202 ns fast (pass) |
 | every other unit | nothing | | not run, see the physical design document |
@@ -191,11 +207,11 @@ Verification figures, from the runs named:
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Line coverage of every RTL module | at least 90% | 94.6% (cec_afe_if) to 100%, six points excluded with reasons | `make coverage` |
+| Line coverage of every RTL module | at least 90% | 94.9% (cec_afe_if) to 100%, six points excluded with reasons | `make coverage` |
 | Branch coverage of every RTL module | at least 90% | 91.7% (cec_ctrl_div) to 100% | `make coverage` |
-| Cover points of the test plan | every point hit | 64 of 64 | `make coverage` |
+| Cover points of the test plan | every point hit | 68 of 68 | `make coverage` |
 | SymbiYosys proofs | every task passes | 12 of 12 (three are cover runs of the harnesses): bank steering, pool access bound, frozen and padding words, regions apart, beat order and credits unbounded; scheduler order, earliest deadline and deadlines, one block per port in the feedback unit and loops queue, and the utilization sum bounded | `make formal` |
-| Mutants | every live row killed, proved equivalent or waived | of 51 rows (deliberate test bugs on copies), 36 live (18 in control logic): 29 killed, 5 proved equivalent, 2 waived (M41, M42), no survivor; 14 lines gone and 1 row that does not build | `make mutants` |
+| Mutants | every live row killed, proved equivalent or waived | of 51 rows (deliberate test bugs on copies), 36 live (18 in control logic): 30 killed, 5 proved equivalent, 1 waived (M42), no survivor; 14 lines gone and 1 row that does not build | `make mutants` |
 
 ## Documents
 
@@ -218,23 +234,26 @@ elaboration side by side, `make test` alone, and then coverage, the SymbiYosys
 tasks, the equivalence proofs and the mutants side by side. It aims at 30
 minutes and must stay within 60 minutes on two cores.
 
-We measured it on a clean clone of this release (before its last changes to
-the documents), with an empty HOME, as two runs side by side on 2026-12-21
-from 07:44 UTC: one pinned to two cores (`taskset -c 6,7 .ci/run`) and one
-on the machine's other six (`taskset -c 0-5 .ci/run`). Nothing else ran on
-the machine. Both passed.
+The last measurement of this release ran on a clean clone of its tree
+before its last changes to the documents (commit 608fb4a), with an empty HOME,
+on an eight-core machine that was also running two layout runs and a
+full-length step test. It passed. The two-core figures below are those of the
+release before it, on the tree before this release's tests were added, and
+were not measured again.
 
-| Step | Two cores | Six cores | Result |
+| Step | This release, shared 8 cores | Previous release, 2 cores | Result of this release |
 |---|---|---|---|
-| `make lint`, `make elab` | 0.3 min | 0.2 min | pass |
-| `make test` | 27.2 min (52 min of CPU) | 9.8 min (47 min of CPU) | 42 passed, 0 failed, 2 known failures |
-| `make coverage`, `make formal`, `make mutants` (with `make equiv`) | 32.8 min | 14.5 min | coverage passed, 12 of 12 SymbiYosys tasks passed, 5 equivalence proofs passed, 29 mutants killed |
-| Whole run, with the check of installed tools | 60.4 min | 24.5 min | pass |
+| `make lint`, `make elab` | 0.2 min | 0.3 min | pass |
+| `make test` | 10.5 min (28 min of CPU) | 27.2 min (52 min of CPU) | 46 passed, 0 failed, 2 known failures |
+| `make coverage`, `make formal`, `make mutants` (with `make equiv`) | 13.6 min | 32.8 min | coverage passed, 12 of 12 SymbiYosys tasks passed, 5 equivalence proofs passed, 30 mutants killed, 1 waived |
+| Whole run | 24.3 min | 60.4 min | pass |
 
-On two cores the run is 0.4 minutes over its 60-minute limit, and on six it
-is within the 30-minute aim. The longest single jobs on two cores were the
-scheduler's earliest-deadline proof (1,185 s), the mutants' baseline run of
-their 12 tests (660 s) and the step, bring-up and long-run tests.
+The CPU time of `make test` fell from 52 to 28 minutes, mostly because the
+bring-up tests now end each step on its condition, so CI on two cores is
+expected to be within its limit, but that was not measured. The longest
+single jobs in this run were the scheduler's earliest-deadline proof (815 s),
+the bring-up test (476 s) and the other proofs of the scheduler and the
+feedback unit.
 
 ## Known issues
 
@@ -249,22 +268,28 @@ their 12 tests (660 s) and the step, bring-up and long-run tests.
   1.05 dB from the double-precision model, against 1 dB. Two roundings of the
   update were tried (a dither was worse, round half to even is kept). With the
   noise 75 dB down the 256-tap gap is 0.73 to 1.69 dB.
-* With `SEED=2`, `make top-bringup` fails (seed 1, which `make test` runs,
-  passes). The PAM-16 port on the 300 m loop ends the shortened first step
-  (2,048 blocks instead of 8,192) with its equalizer not yet learned (MSE
-  -4.70 dB), and in data mode it makes 8 decision errors in 6,184 symbols, its
-  PHASE_POS moves to -2 and its residual echo is only 29.24 dB below the echo.
-  Every beat matched the model. `make bringup-full` has been run with seed 1
-  only, so this port has not been run with the full-length step 1.
+* `make top-bringuppam`, which is not part of `make test`, fails and is
+  listed in `dv/known_failures.txt`. The PAM-32 port on the 300 m loop makes
+  136 decision errors in 6,144 data-mode symbols (2.2%), while the PAM-8 port
+  makes none in 38,640. Every beat matched the model. The double-precision
+  model makes 1.4 to 1.6% errors in the same case (`loop_run
+  dv/tests/cases/loop_g04_short.txt --pam=3 --nfb=16 --noise-db=70
+  --thresh=11`, seeds 1 to 3), also with 8 feedback taps, 48 equalizer taps
+  or the timing loop open, so the errors come from the equalizer's residual
+  at the slicer (about 0.11 level²) and not from the noise. The datapath
+  document gives no setting at which PAM-32 decisions are right (design
+  review L-19), and no data-mode figure for PAM-8.
 * The timing loop locks where the first precursor at the slicer is zero, and
   the lock is unique only with the equalizer's cursor and precursor taps held
   (MODE.REF and HOLD). The data-mode figures of the datapath document come
   from the double-precision model (`make loop-run`) and cover only the cases
   whose decisions are right there: PAM-4 on all five test loops and PAM-16 on
   the 300 m and 1,200 m loops. At PAM-16 on the longer loops and at PAM-32 the
-  decisions are 2% to 75% wrong, and on the 2 km loop at PAM-32 the gain g
-  sits at its clamp (design review L-17, open). The loop still steps between
-  the two phases either side of its lock, less often since a command keeps
+  decisions are 2% to 75% wrong. On the 2 km loop at PAM-32 the gain g sat at
+  its clamp (design review L-17), which the bring-up's cursor of 2^23 - 1
+  avoids in the double model, but the bit-exact model and the RTL have not run
+  that cursor. The loop still steps between the two phases either side of its
+  lock, less often since a command keeps
   half the threshold in the accumulator (2 to 26 commands per 20,480 blocks at
   PAM-4 in `make loop-run`, 2 to 38 before). Each command moves the echo path,
   so on the 6 km loop at PAM-16 the data-mode MSE is 0.13 to 0.14 level²
@@ -275,8 +300,22 @@ their 12 tests (660 s) and the step, bring-up and long-run tests.
 * The step figures on the long loops depend on the seed (design review L-24).
   On the 6 km loop at PAM-4 a phase step of four late did not come back in 3
   of 6 seeds of `loop_run`, before and after the hysteresis, and in `make
-  loop-run` the case without feedback taps runs away. A drop of 3 dB met the
-  1,536-block MSE figure on the 3.5 km and 6 km loops in 10 of 24 runs.
+  loop-run` the case without feedback taps runs away, which fails that
+  target (its only failing case). A drop of 3 dB met the 1,536-block MSE
+  figure on the 3.5 km and 6 km loops in 10 of 24 runs.
+* The residual echo of data mode falls below 40 dB after phase commands
+  (design review L-34). `make bringup-full` reads 38.70 and 37.62 dB on the
+  two ports that made one and two commands in data mode. Each command moves
+  the echo seen through the equalizer by 30 to 38 dB below the echo, and at
+  its data-mode step the canceller takes thousands of blocks to learn it
+  again. In `make loop-run` the residual echo is 40.1 to 45.7 dB below the
+  echo over 20,480 blocks but 33.3 to 41.2 dB over the lowest 768 blocks. A
+  larger echo step raises the canceller's own floor and does not help. Moving
+  the echo taps with each command gained about 2 to 6 dB in the lowest 768
+  blocks in the double model (`loop_run --echo-follow`), but it left the 300 m and 3.5 km loops
+  below 40 dB and slowed the MSE's return after a phase step that no command
+  made, so the engine does not have it (datapath document, Residual echo
+  after phase commands).
 * The hysteresis makes a fast timing loop wander around an exact lock (design
   review L-21). At the acquisition settings of `make top-loopphase` (KP 3,
   THRESH 8) the same test run for 1,024 blocks (`+loop_blocks=1024`) left the
@@ -284,51 +323,99 @@ their 12 tests (660 s) and the step, bring-up and long-run tests.
   settings, outside the test suite, reached two steps from the lock at an SNR
   of 25 or 30 dB. The test itself runs 256 blocks and passes. The bring-up's
   data-mode settings have 16 times less loop gain and stayed on two adjacent phases in every case.
-* The RTL bring-up tests run at shortened lengths in `make test` (listed in
-  the verification document). With 1,024 blocks of equalizer acquisition the
-  long run's and the bring-up's data-mode MSE end about 2.5 dB above the
-  formula, over the 2 dB of the datapath document for steady data mode and
-  within the tests' own 3 dB, and in the step test the port stepped down by 3 dB shows its
-  residual echo 39.63 dB below the echo before the step, which that test
-  prints but does not check.
-* At full length `make loopstep-full` fails on the +3 dB far-end step on the
-  300 m loop, whose MSE ends 1.58 dB above its level before the step (2.63 dB
-  before the hysteresis of the timing loop). That step clips 509 blocks at
-  full scale, because the plant scales echo plus far end to a 0.9 peak, above
-  the 0.7 that the datapath document's level-step figures assume. Turning the
-  AFE gain loop on in data mode does not help, because the compensation
-  clamps the samples at the gain at enable (design review L-23). The phase
-  steps and the -3 dB step pass, and `make longrun-full` passes. `make
-  bringup-full` fails as its row above gives (residual echo of two ports in
-  data mode and the MSE of the PAM-16 port). The three full-length runs took
-  67 to 109 minutes of CPU each, with seed 1 only and before two checkers
-  were made cheaper.
+* In `make test` the bring-up tests end each step on its condition alone and
+  run data mode for 768 to 2,048 blocks (verification document, Tests). Echo
+  training then ends near 63 dB over APB after about 1,100 blocks, and the
+  ports that reach data mode first spend longer in it, with up to three
+  phase commands. Each command moves the echo path, so the residual echo of
+  those ports ends 41.00 to 45.54 dB below the echo (`make top-bringup`,
+  seeds 1 and 2), close to the 40 dB that the test checks, against 49.00 to
+  52.04 dB on the ports without a command. In `make top-loopstep` the two
+  ports of the level steps show their residual echo 39.17 and 38.74 dB below
+  the echo after the step, which that test prints but does not check.
+* At full length `make loopstep-full` fails on both far-end level steps, a
+  miss listed after two attempts at the figure. Step 0 of the bring-up sets
+  the AFE of the 300 m port two steps down, so the +3 dB step no longer clips
+  (0 of 6,916 blocks, 509 without step 0), but on this release's RTL and
+  bring-up the MSE over the 4,096 blocks from block 1,536 after the step is
+  1.51 dB above the 4,096 blocks before it. After the -3 dB step on the
+  1,200 m loop, whose AFE gain step 0 leaves alone, the MSE is 1.28 dB below
+  its level before the step. The best figures of the other runs this release
+  made were +0.89 dB after the rise (with a 64-block level step, which passes
+  that step) and -1.26 dB after the drop (0.85 dB before step 0 was added).
+  The MSE thus follows the far-end level by about half its change in both
+  directions, which clipping cannot explain, and which would fit a
+  misadjustment of the equalizer and feedback filter that grows with the
+  signal power under fixed step shifts. We have not separated that cause, and
+  the 4,096-block means of steady data mode move by up to 1.8 dB on their own.
+  The phase steps pass. `make longrun-full` passed before step 0 and the
+  advance conditions were added and has not been run since. At seeds 1 to 4
+  `make bringup-seeds` passed seeds 1 and 3 and failed seeds 2 and 4 on the
+  PAM-16 port of the 1,200 m loop, as its row above gives, with the 64-block
+  level step on the RTL before this release's changes. One full-length run
+  takes 14 to 18 minutes of CPU (855 s for `make bringup-full` at seed 1,
+  1,062 s for `make loopstep-full`).
   The MSE tolerance of 3 dB around the datapath formula and the drift limit of
   1 dB between 4,096-block means are the testbench's own.
+* A clipping burst in data mode could cost a port its decisions (design
+  review L-33), because the blocks after the burst adapted on equalizer
+  windows that still held it. The specification now holds the CLIP mark for
+  six blocks after a block with a clipped sample, and both C models and the
+  loop checks of the testbench follow it. In the double model every PAM-4 run
+  on the 300 m, 1,200 m and 2 km loops came back within 1 dB within 38 blocks,
+  with no decision error after the held blocks (`make loop-run
+  LOOP_LIST=burst`). The RTL holds the mark too, and `make top-clipdata`
+  checks it in data mode bit-exact against the model. The other top-level
+  tests that see a clipped block (clip, irq, loopclamp, looptrain, loopstep)
+  have not been run against the held mark.
 * Layout (`make pnr`) covers only part of the engine, and `make pnr-check`
-  fails. On the current RTL the feedback state unit passes with the 0.5 ns
-  hold margin of the macro units. Its first run at 0.2 ns had missed hold at
-  the slow corner by 0.124 ns, because the extracted clock tree is faster
-  than the global-route estimate on which hold is repaired. The AFE interface's run was
-  stopped in detailed routing, after global routing left 0.07 ns of setup
-  slack on `bb_rd_data`, which leaves the unit straight from the block
-  buffer macro. The row sequencer passes. The coefficient store's run on the
-  current RTL was stopped in detailed routing, after global routing left
-  0.323 ns of setup slack and no overflow. The history store and loops unit
-  have no layout of the current RTL, and the history store, loops
-  unit and AFE interface still drive macro pins from input ports. Of the
-  units above 40,000 cells only `cec_ff_sum` has been laid out. Both runs
-  of `cec_fb_capture` were stopped unfinished, the second after 134 minutes
-  in antenna repair, once detailed routing had reached no violation. Its hold
+  fails. On the current RTL the feedback state unit, the row sequencer, the
+  output unit and an echo lane group of the array pass, the output unit with 0.197 ns of hold slack at the
+  fast corner, which is positive but below the 0.2 ns that hold repair aims
+  at. The coefficient store's second run on the RTL before its registered
+  pool request routed with no DRC violation but missed setup by 0.480 ns,
+  from the input `pool_req_addr` through about 4 ns of hold delay cells and
+  the bank select into a bank enable. The store now registers the pool
+  request. Its first run on that RTL stopped in global routing on the
+  router's own error GRT-0183 (heap underflow during 3D maze routing, a
+  known fault of this OpenROAD version), its second, at a placement
+  density of 0.58 in place of 0.60, stopped there with an overflow of 8,
+  and its third, which let that overflow through to detailed routing, stopped
+  on GRT-0232 (congestion too high) in the global route that follows timing
+  repair. So the registered pool request has no layout, and the unit is a
+  miss whose best figure is the -0.480 ns of the run before it.
+  The history store's first run routed with no DRC violation but missed
+  setup by 4.281 ns from the receive line macro's read data into the window
+  register, a path that selects among the macro's words before any register
+  and that the resizer left with a weak driver on a long net. The plan has
+  RAM outputs registered before they fan out, and this read is not. It has
+  not been fixed or run again.
+  The AFE interface's run (before its CLIP hold) was stopped in detailed
+  routing, after global routing left 0.07 ns of setup slack on
+  `bb_rd_data`, which leaves the unit straight from the block buffer macro.
+  The loops unit now reads its state RAM from registers only, but has no
+  layout. The AFE interface still drives macro pins from input ports. Of the
+  units above 40,000 cells only `cec_ff_sum` and an echo
+  lane group of the array have been laid out. Both runs of
+  `cec_fb_capture` were stopped unfinished, the second after 134 minutes in
+  antenna repair, once detailed routing had reached no violation. Its hold
   repair added 1,212 buffers, many of them on input ports whose minimum delay
-  does not include the clock tree. The scheduler now fits whole (33,602 cells
-  in its layout run), but both of its runs were stopped in detailed routing,
-  the second after global routing had left +0.14 ns of setup slack on the
-  input `per_rd_data`. The output unit has not been laid out, and the run of
-  `cec_mon_phase` was stopped in synthesis.
-  The other submodules named in the physical design document were not run. No KLayout DRC or LVS
-  and no IR-drop analysis were run.
-* The gate-level runs on the netlist of the current RTL (commit 1b8faf9) are
+  does not include the clock tree, as in the coefficient store. The
+  scheduler fits whole (33,602 cells in its layout run), but both of its runs
+  were stopped in detailed routing, the second after global routing had left
+  +0.14 ns of setup slack on the input `per_rd_data`. The run of
+  `cec_mon_phase` was stopped in synthesis. The other submodules named in the
+  physical design document were not run. No KLayout DRC or LVS and no IR-drop
+  analysis were run.
+* `loop_run` reads past its arrays when `--train` is below 2,048 blocks or
+  `--data` below 4,096 blocks, and then stops on a segmentation fault. Every
+  make target runs it at the default lengths, so no figure depends on it.
+* `make top-looplock` and `make top-lockwin` overlap, both stopping ports at
+  a window edge after acquisition. The bring-up and step tests do not check
+  that g stays off its clamp block by block (design review L-17); they run
+  with the unit cursor, which the double model shows is enough on the 300 m
+  and 1,200 m loops.
+* The gate-level runs on the netlist of commit 1b8faf9, before this release's RTL changes, are
   not complete. `make netlist-xcheck` passes on it and
   `make netlist-xcheck-fault` catches its deliberate test bug, but
   `make netlist-smoke`, one unit at a time and largest first, had passed
