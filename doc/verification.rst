@@ -844,12 +844,10 @@ Formal proofs
 ``make formal`` runs every SymbiYosys file in ``dv/formal`` (``*.sby``), as
 many tasks at once as there are cores and the scheduler, feedback and load
 proofs first, each in its own folder under ``build/formal`` and under a
-wall-clock limit of ``FORMAL_TIMEOUT`` seconds (3600 by default). The
-earliest-deadline proof needs about 730 s of CPU for its 40 cycles. It took
-1,211 s in the third step of ``.ci/run`` on two cores, beside the mutant
-builds, and 2,245 s on our shared machine at a load of about 30, so the limit
-is twice the former 1800 s. Each task's line gives its wall-clock and CPU
-time. The run fails unless every task ends in PASS, so a missing tool, an error, a time-out
+wall-clock limit of ``FORMAL_TIMEOUT`` seconds (3600 by default). The limit
+was doubled from 1,800 s when the earliest-deadline proof, then on abc bmc3,
+took 2,245 s on the shared machine at a load of about 30. Each task's line
+gives its wall-clock and CPU time. The run fails unless every task ends in PASS, so a missing tool, an error, a time-out
 or an undecided proof fails it. Each proof reads the RTL unchanged through
 ``read_slang`` together with a small harness (``dv/formal/*_formal.sv``), which
 drives the unit's inputs the way its neighbours do and states the properties as
@@ -896,7 +894,8 @@ Task                Units                 Ports Port index Timestamp Block    Sl
                     ``cec_loops``
 =================== ===================== ===== ========== ========= ======== ======== =====
 
-All tasks use abc bmc3 from reset. The block period is PERIOD / 2 cycles. At
+The queue and feedback tasks run on abc bmc3 and the earliest-deadline task on
+smtbmc with bitwuzla, all from reset. The block period is PERIOD / 2 cycles. At
 full size it is 512 cycles or more against a cool-down of at most about L + 50
 cycles, and the scheduler proofs keep that order by scaling the cool-down with
 the block period (see the assumptions below).
@@ -1015,18 +1014,31 @@ checker.
 Results
 ~~~~~~~
 
-The times below are those of ``make formal`` in the third step of ``.ci/run``
-on a clean clone of this release, on six cores beside a second CI run on the
-other two (the README gives both runs). The earlier runs, on a shared machine
-under heavy load, took from the same to three times as long.
+The times below are those of ``make formal`` with two workers
+(``FORMAL_WORKERS=2``) on the shared machine while it was otherwise nearly
+idle.
 
-=================== ======== ========= ========== ==========
-Task                Depth    Result    Wall time  CPU time
-=================== ======== ========= ========== ==========
-``cec_sched_queue`` 72       PASS      378 s      298 s
-``cec_sched_edf``   40       PASS      868 s      734 s
-``cec_fb_bounded``  80       PASS      247 s      166 s
-=================== ======== ========= ========== ==========
+=================== ======== =============== ========= ========== ==========
+Task                Depth    Engine          Result    Wall time  CPU time
+=================== ======== =============== ========= ========== ==========
+``cec_sched_queue`` 72       abc bmc3        PASS      98 s       97 s
+``cec_sched_edf``   40       smtbmc bitwuzla PASS      42 s       43 s
+``cec_fb_bounded``  80       abc bmc3        PASS      67 s       66 s
+=================== ======== =============== ========= ========== ==========
+
+Each task was also run alone on other engines. On the same idle machine the
+earliest-deadline task took 320 s of CPU on abc bmc3 against 47 s on
+bitwuzla, so it moved to bitwuzla. The queue and feedback tasks took 93 s
+and 64 s on abc bmc3 against 104 s and 138 s on bitwuzla, so they stay. On
+the machine under load, yices had not passed step 20 of the earliest-deadline
+task after five minutes, where abc bmc3 reached step 34 in under six, and
+boolector had not passed step 24 after ten. yices had not passed step 53 of
+the queue task or step 75 of the feedback task after about nine minutes,
+where abc bmc3 needs five and three. btormc, and abc bmc3 after ``scorr``,
+``dc2`` or ``lcorr``, were slower than abc bmc3 alone. Two copies of
+``cec_sched_edf`` with a deliberate test bug each, one where a compare lets the
+later deadline win and one where a tie goes to the higher port, fail the
+earliest-deadline property at step 12 on both engines.
 
 Two probes showed that the proofs reach the cases they are about. A copy of the
 scheduler harness that also asserts that no block is dropped while a second

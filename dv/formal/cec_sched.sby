@@ -10,7 +10,8 @@ edf: mode bmc
 edf: depth 40
 
 [engines]
-abc bmc3
+queue: abc bmc3
+edf: smtbmc bitwuzla
 
 [script]
 queue: read_slang -DCEC_NUM_PORTS=2 -DCEC_PORT_W=1 -DCEC_TS_W=6 -DCEC_FORMAL_QUEUE -I rtl rtl/cec_ram_2p.v rtl/cec_sched_port.v rtl/cec_sched_edf.v rtl/cec_sched.v cec_sched_formal.sv --top cec_sched_formal

@@ -443,11 +443,8 @@ feedback unit.
   request to response, is an upper bound not shown to be reached, so it
   neither confirms nor refutes the 600 cycles that the interface document
   states. The verification document gives every proof's size and assumptions.
-  On the shared machine at a load of about 30 the scheduler's earliest-deadline
-  task took 2,245 s (743 s of CPU) after the block counter change, past the
-  1,800 s limit that `make formal` then had (3,600 s now), and a first run was cut at that limit at
-  depth 35. Its problem did not grow with the change (the same 32,439
-  variables and 89,132 clauses at depth 25 as before it).
+  The scheduler's earliest-deadline task runs on smtbmc with bitwuzla, which
+  reaches its depth in under a minute of CPU where abc bmc3 took over five.
 * The output unit's overrun counters (16 bits a port, each with its own
   incrementer) and control's port and excess tables (3,504 bits, in
   flip-flops under the RAM wrapper's 4,096-bit rule) are read one port at a
@@ -479,10 +476,10 @@ feedback unit.
   the scheduler's earliest-deadline proof and the mutants' baseline run.
 * The SymbiYosys tasks have wall-clock limits (1,200 s in the files of the
   coefficient store, admission and output proofs, 3,600 s in `make formal`),
-  so `make formal` can fail on a heavily loaded machine. On two cores every
-  task passed, the longest (the scheduler's earliest deadline) in 1,185 s,
-  but on a machine at a load of 30 admit_load once reached only step 27 of 30
-  in 1,200 s.
+  so `make formal` can fail on a heavily loaded machine. In the last two-core
+  run every task passed, the longest (the scheduler's earliest deadline, then
+  on abc bmc3) in 1,185 s, but on a machine at a load of 30 admit_load once
+  reached only step 27 of 30 in 1,200 s.
 * A read of a two-port RAM word in the cycle it is written returns the old
   word in the behavioral wrapper (`cec_ram_2p`) but X in our model of the
   SRAM macro. The engine never uses such a word (the scheduler's block-counter
