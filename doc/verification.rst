@@ -1128,7 +1128,7 @@ The properties, each with the name it has in the table below:
 Property                    File               Engine      Depth             Time
 =========================== ================== =========== ================= ========
 Bank steering               coef_store_meet    abc pdr     unbounded         44 s
-Pool bound                  coef_store_pool    k-induction unbounded, k = 24 175 s
+Pool bound                  coef_store_pool    k-induction unbounded, k = 24 3 s
 Frozen and padding words    coef_store_keep    k-induction unbounded, k = 16 7 s
 Regions apart               admit_region       k-induction unbounded, k = 16 84 s
 Load sum                    admit_load         BMC         30 cycles         270 s
@@ -1246,7 +1246,12 @@ at most two proofs running. The cover runs took 25 s (store), 22 s
 (admission) and 3 s (output). The store's four runs were repeated on the RTL
 with the registered pool request, at a load average of about 15 on eight
 cores with up to three of them at once, and the pool bound took 175 s
-against 21 s before. How much of that is the load was not measured.
+against 21 s before. How much of that is the load was not measured. On the
+nearly idle machine the pool bound took 77 s of CPU on yices and 5 s on
+bitwuzla, so it runs on bitwuzla, which gives its time in the table. A copy
+with the gap requested one cycle later fails the induction step on both
+solvers. The other k-induction proofs stay on yices, which was faster on the
+regions (29 s against 34 s), and the load sum stays on bitwuzla.
 
 Coverage
 --------
