@@ -255,6 +255,15 @@ single jobs in this run were the scheduler's earliest-deadline proof (815 s),
 the bring-up test (476 s) and the other proofs of the scheduler and the
 feedback unit.
 
+Later changes cut the CPU time of the third step without changing what it
+checks. The earliest-deadline proof and the pool bound run on bitwuzla, M47 is
+proved by abc pdr, and the mutants use the testbench builds of `make test`
+instead of builds of their own. Measured job by job on one machine, `make
+formal` took 453 s of CPU against 865 s with two workers (218 s against 478 s
+of wall time), `make equiv-M47` 2 s against 60 s, and the mutant run of `make
+mutants` 497 s against 652 s, while the split testbench builds cost `make
+test` 95 s more. The whole run was not measured again.
+
 ## Known issues
 
 * `make top-loopagc` fails and is listed in `dv/known_failures.txt`. After
@@ -469,11 +478,10 @@ feedback unit.
 * The AFE interface keeps its per-port assembly and command state (1,008 bits)
   in flops, because two writers can update a port in one cycle and a stop
   clears a port at once.
-* CI does not fit its budget on two cores. Pinned to two cores, the whole
-  run took 60.4 minutes, 0.4 minutes over the 60-minute limit, with a second
-  run on the other six cores beside it (24.5 minutes, within the 30-minute
-  aim). Most of it is the CPU time of the bring-up, step and long-run tests,
-  the scheduler's earliest-deadline proof and the mutants' baseline run.
+* CI has not been measured on two cores since the run of the previous
+  release, which took 60.4 minutes, 0.4 minutes over the 60-minute limit.
+  The CPU time of `make test`, the proofs and the mutants has fallen since
+  (see Continuous integration), so it is expected within the limit.
 * The SymbiYosys tasks have wall-clock limits (1,200 s in the files of the
   coefficient store, admission and output proofs, 3,600 s in `make formal`),
   so `make formal` can fail on a heavily loaded machine. In the last two-core
