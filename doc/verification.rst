@@ -764,14 +764,15 @@ to rise exactly 512 cycles after the arrival. With M41 applied,
 unit-coef_store, which failed at the first access that waited under full load.
 
 The mutants were built without coverage until they took over the builds of
-``make test``. We compared both ways with ``python3 scripts/mutants.py run --ci
---workers 2`` on two copies of the tree after the testbench builds of ``make
-test``, side by side on the shared machine, with the commit test's
-IRQ_ENABLE check at the seven bits of the current register in both copies. The
-run took 815 s of CPU with builds of its own, of which the clean builds took
-255 s, and 607 s with those of ``make test``, with the same result on every
-row. The split makes the builds of the top-level testbench and of the five unit
-testbenches that rows use 87 s of CPU longer (350 s against 263 s).
+``make test``. We compared both ways on two clones of the tree, side by side
+on the shared machine while it was otherwise nearly idle. In each clone the
+testbenches of the mutant rows were built as ``make test`` builds them and
+their twelve tests were run, and then ``python3 scripts/mutants.py run --ci
+--workers 2``. With builds of its own the run took 652 s of CPU, its clean
+builds 137 s of wall time, and with those of ``make test`` it took 497 s and
+21 s, with the same result on every row. The split made the builds of the
+top-level testbench and of the five unit testbenches 95 s of CPU longer (327 s
+against 232 s), and the twelve tests ran in the same time.
 
 The scheduler testbench has a directed case for M04. A port at PERIOD 2056
 sees its next block about 20 cycles before the waiting block's deadline, and
