@@ -772,7 +772,8 @@ their twelve tests were run, and then ``python3 scripts/mutants.py run --ci
 builds 137 s of wall time, and with those of ``make test`` it took 497 s and
 21 s, with the same result on every row. The split made the builds of the
 top-level testbench and of the five unit testbenches 95 s of CPU longer (327 s
-against 232 s), and the twelve tests ran in the same time.
+against 232 s). The twelve tests ran in the same time, and the coverage data
+of the eleven that write it were identical in both clones.
 
 The scheduler testbench has a directed case for M04. A port at PERIOD 2056
 sees its next block about 20 cycles before the waiting block's deadline, and
