@@ -757,22 +757,20 @@ row's test. The test is stopped at its first line that starts with ``FAIL``,
 printed with the row. Every testbench prints such a line only on its way to a
 failing exit (a failed check, an assertion or the cycle watchdog), so the
 outcome is the one the whole run would give. The scheduler testbench, for
-example, no longer runs its remaining cases once one has failed. Mutant
-builds split the C++ per function and compile through ccache, so only the
-pieces of the changed module are compiled again (a top-level mutant build took
-16 s against 56 s for a clean build). They also keep loops rolled
-(``--unroll-count 4``). Verilator inlines the scheduler testbench's cycle task
-at each of a dozen calls, and with every 48-port loop unrolled its C++ came to
-46 MB and took 541 s of CPU to compile with coverage, against 10 MB and 158 s
-rolled, while its run took 551 s instead of 316 s. The coverage data of the
-two runs were identical. The top-level testbench ran top-random in the same
-time either way. The C++ stays
-at ``-O1``. A top-level build at ``-O0`` saves little once the cache is warm,
-and its random test with M21 applied had not finished after ten minutes on a
-loaded machine, against 53 s for the clean test at ``-O1``. Before
-the rows, every test in use is built and run on the clean tree (a pass from
-``make test`` on unchanged sources is reused), and a test that fails there
-kills nothing. A row counts as killed only when its test fails. A build error
+example, no longer runs its remaining cases once one has failed. A mutant is
+built exactly as ``make test`` builds the testbench, with coverage. The unit and
+top-level testbenches are split into small files (``VTB_SPLIT``) and compiled
+through ccache, so a rebuild compiles only the pieces of the changed module
+again, and the scheduler testbench keeps its loops rolled (see Running the
+tests), because Verilator inlines its cycle task at each of a dozen calls and
+with every 48-port loop unrolled its C++ came to 46 MB against 10 MB rolled.
+The C++ stays at ``-O1``. A top-level build at ``-O0`` saves little once the
+cache is warm, and its random test with M21 applied had not finished after ten
+minutes on a loaded machine, against 53 s for the clean test at ``-O1``. Before
+the rows, every test in use is built on the clean tree, which after ``make
+test`` costs only the Verilator runs and the links, and run there unless
+``make test`` passed it on unchanged sources. A test that fails there kills
+nothing. A row counts as killed only when its test fails. A build error
 and a wall-clock time-out are reported as such and never count as kills, and
 the cycle watchdog of a testbench is an ordinary test failure. A survivor must
 be listed in ``dv/mutants/survivors.txt`` or waived in
@@ -789,6 +787,18 @@ the bank was busy in every cycle from the arrival on, it requires the request
 to rise exactly 512 cycles after the arrival. With M41 applied,
 ``python3 scripts/mutants.py run --only M41`` reported the row killed by
 unit-coef_store, which failed at the first access that waited under full load.
+
+The mutants were built without coverage until they took over the builds of
+``make test``. We compared both ways on two clones of the tree, side by side
+on the shared machine while it was otherwise nearly idle. In each clone the
+testbenches of the mutant rows were built as ``make test`` builds them and
+their twelve tests were run, and then ``python3 scripts/mutants.py run --ci
+--workers 2``. With builds of its own the run took 652 s of CPU, its clean
+builds 137 s of wall time, and with those of ``make test`` it took 497 s and
+21 s, with the same result on every row. The split made the builds of the
+top-level testbench and of the five unit testbenches 95 s of CPU longer (327 s
+against 232 s). The twelve tests ran in the same time, and the coverage data
+of the eleven that write it were identical in both clones.
 
 The scheduler testbench has a directed case for M04. A port at PERIOD 2056
 sees its next block about 20 cycles before the waiting block's deadline, and
@@ -813,11 +823,17 @@ Row   Top            How it is proved
 ===== ============== =========================================================
 M07   cec_out_mon    one partition, SAT k-induction (k up to 5)
 M17   cec_hist_store one partition, SAT k-induction (k up to 5)
-M47   cec_mon_square one partition, SAT k-induction (k up to 5)
+M47   cec_mon_square one partition, abc pdr (unbounded)
 M01   cec_afe_if     memories mapped to flops, one partition per output, SAT
                      k-induction (k up to 5)
 M05   cec_sched_port in the scheduler's context, abc pdr (unbounded)
 ===== ============== =========================================================
+
+M47 was first proved by SAT induction, which took 60 s of CPU for its one
+partition (``make equiv-M47``). abc pdr proves the same partition in 2 s, and
+a copy of the gate with the cross product shifted one place too little fails
+it. On M01, M07 and M17 pdr took 7 to 15 times as long as SAT induction, so
+they keep it.
 
 M11's line left the scheduler's pick tree when the tree was given empty
 nodes for the small sizes of the formal proofs, so the row counts as gone and
@@ -855,12 +871,10 @@ Formal proofs
 ``make formal`` runs every SymbiYosys file in ``dv/formal`` (``*.sby``), as
 many tasks at once as there are cores and the scheduler, feedback and load
 proofs first, each in its own folder under ``build/formal`` and under a
-wall-clock limit of ``FORMAL_TIMEOUT`` seconds (3600 by default). The
-earliest-deadline proof needs about 730 s of CPU for its 40 cycles. It took
-1,211 s in the third step of ``.ci/run`` on two cores, beside the mutant
-builds, and 2,245 s on our shared machine at a load of about 30, so the limit
-is twice the former 1800 s. Each task's line gives its wall-clock and CPU
-time. The run fails unless every task ends in PASS, so a missing tool, an error, a time-out
+wall-clock limit of ``FORMAL_TIMEOUT`` seconds (3600 by default). The limit
+was doubled from 1,800 s when the earliest-deadline proof, then on abc bmc3,
+took 2,245 s on the shared machine at a load of about 30. Each task's line
+gives its wall-clock and CPU time. The run fails unless every task ends in PASS, so a missing tool, an error, a time-out
 or an undecided proof fails it. Each proof reads the RTL unchanged through
 ``read_slang`` together with a small harness (``dv/formal/*_formal.sv``), which
 drives the unit's inputs the way its neighbours do and states the properties as
@@ -907,7 +921,8 @@ Task                Units                 Ports Port index Timestamp Block    Sl
                     ``cec_loops``
 =================== ===================== ===== ========== ========= ======== ======== =====
 
-All tasks use abc bmc3 from reset. The block period is PERIOD / 2 cycles. At
+The queue and feedback tasks run on abc bmc3 and the earliest-deadline task on
+smtbmc with bitwuzla, all from reset. The block period is PERIOD / 2 cycles. At
 full size it is 512 cycles or more against a cool-down of at most about L + 50
 cycles, and the scheduler proofs keep that order by scaling the cool-down with
 the block period (see the assumptions below).
@@ -1026,18 +1041,31 @@ checker.
 Results
 ~~~~~~~
 
-The times below are those of ``make formal`` in the third step of ``.ci/run``
-on a clean clone of this release, on six cores beside a second CI run on the
-other two (the README gives both runs). The earlier runs, on a shared machine
-under heavy load, took from the same to three times as long.
+The times below are those of ``make formal`` with two workers
+(``FORMAL_WORKERS=2``) on the shared machine while it was otherwise nearly
+idle.
 
-=================== ======== ========= ========== ==========
-Task                Depth    Result    Wall time  CPU time
-=================== ======== ========= ========== ==========
-``cec_sched_queue`` 72       PASS      378 s      298 s
-``cec_sched_edf``   40       PASS      868 s      734 s
-``cec_fb_bounded``  80       PASS      247 s      166 s
-=================== ======== ========= ========== ==========
+=================== ======== =============== ========= ========== ==========
+Task                Depth    Engine          Result    Wall time  CPU time
+=================== ======== =============== ========= ========== ==========
+``cec_sched_queue`` 72       abc bmc3        PASS      98 s       97 s
+``cec_sched_edf``   40       smtbmc bitwuzla PASS      42 s       43 s
+``cec_fb_bounded``  80       abc bmc3        PASS      67 s       66 s
+=================== ======== =============== ========= ========== ==========
+
+Each task was also run alone on other engines. On the same idle machine the
+earliest-deadline task took 320 s of CPU on abc bmc3 against 47 s on
+bitwuzla, so it moved to bitwuzla. The queue and feedback tasks took 93 s
+and 64 s on abc bmc3 against 104 s and 138 s on bitwuzla, so they stay. On
+the machine under load, yices had not passed step 20 of the earliest-deadline
+task after five minutes, where abc bmc3 reached step 34 in under six, and
+boolector had not passed step 24 after ten. yices had not passed step 53 of
+the queue task or step 75 of the feedback task after about nine minutes,
+where abc bmc3 needs five and three. btormc, and abc bmc3 after ``scorr``,
+``dc2`` or ``lcorr``, were slower than abc bmc3 alone. Two copies of
+``cec_sched_edf`` with a deliberate test bug each, one where a compare lets the
+later deadline win and one where a tie goes to the higher port, fail the
+earliest-deadline property at step 12 on both engines.
 
 Two probes showed that the proofs reach the cases they are about. A copy of the
 scheduler harness that also asserts that no block is dropped while a second
@@ -1127,7 +1155,7 @@ The properties, each with the name it has in the table below:
 Property                    File               Engine      Depth             Time
 =========================== ================== =========== ================= ========
 Bank steering               coef_store_meet    abc pdr     unbounded         44 s
-Pool bound                  coef_store_pool    k-induction unbounded, k = 24 175 s
+Pool bound                  coef_store_pool    k-induction unbounded, k = 24 3 s
 Frozen and padding words    coef_store_keep    k-induction unbounded, k = 16 7 s
 Regions apart               admit_region       k-induction unbounded, k = 16 84 s
 Load sum                    admit_load         BMC         30 cycles         270 s
@@ -1245,7 +1273,12 @@ at most two proofs running. The cover runs took 25 s (store), 22 s
 (admission) and 3 s (output). The store's four runs were repeated on the RTL
 with the registered pool request, at a load average of about 15 on eight
 cores with up to three of them at once, and the pool bound took 175 s
-against 21 s before. How much of that is the load was not measured.
+against 21 s before. How much of that is the load was not measured. On the
+nearly idle machine the pool bound took 77 s of CPU on yices and 5 s on
+bitwuzla, so it runs on bitwuzla, which gives its time in the table. A copy
+with the gap requested one cycle later fails the induction step on both
+solvers. The other k-induction proofs stay on yices, which was faster on the
+regions (29 s against 34 s), and the load sum stays on bitwuzla.
 
 Coverage
 --------
@@ -1458,8 +1491,7 @@ before ``cec_cov.vlt`` was added.
 Verilator registers every coverage point in one function. At ``-O1`` gcc had
 not compiled that file after more than 8 minutes of CPU time, when we stopped
 it, and at ``-O0`` it takes 18 s. The testbench builds therefore compile run-once code at
-``-O0`` (``OPT_SLOW``) and the rest at ``VTB_OPT``. The mutant run builds
-without counters (``VTB_COV=``). At ``-O2`` the top-level build took 616 s of
+``-O0`` (``OPT_SLOW``) and the rest at ``VTB_OPT``. At ``-O2`` the top-level build took 616 s of
 CPU against 225 s at ``-O1`` and ran top-random 5% faster (158 s against
 166 s), which does not repay the build, so the tests stay at ``-O1``.
 

@@ -255,6 +255,15 @@ single jobs in this run were the scheduler's earliest-deadline proof (815 s),
 the bring-up test (476 s) and the other proofs of the scheduler and the
 feedback unit.
 
+Later changes cut the CPU time of the third step without changing what it
+checks. The earliest-deadline proof and the pool bound run on bitwuzla, M47 is
+proved by abc pdr, and the mutants use the testbench builds of `make test`
+instead of builds of their own. Measured job by job on one machine, `make
+formal` took 453 s of CPU against 865 s with two workers (218 s against 478 s
+of wall time), `make equiv-M47` 2 s against 60 s, and the mutant run of `make
+mutants` 497 s against 652 s, while the split testbench builds cost `make
+test` 95 s more. The whole run was not measured again.
+
 ## Known issues
 
 * `make top-loopagc` fails and is listed in `dv/known_failures.txt`. After
@@ -443,11 +452,8 @@ feedback unit.
   request to response, is an upper bound not shown to be reached, so it
   neither confirms nor refutes the 600 cycles that the interface document
   states. The verification document gives every proof's size and assumptions.
-  On the shared machine at a load of about 30 the scheduler's earliest-deadline
-  task took 2,245 s (743 s of CPU) after the block counter change, past the
-  1,800 s limit that `make formal` then had (3,600 s now), and a first run was cut at that limit at
-  depth 35. Its problem did not grow with the change (the same 32,439
-  variables and 89,132 clauses at depth 25 as before it).
+  The scheduler's earliest-deadline task runs on smtbmc with bitwuzla, which
+  reaches its depth in under a minute of CPU where abc bmc3 took over five.
 * The output unit's overrun counters (16 bits a port, each with its own
   incrementer) and control's port and excess tables (3,504 bits, in
   flip-flops under the RAM wrapper's 4,096-bit rule) are read one port at a
@@ -486,17 +492,16 @@ feedback unit.
 * The AFE interface keeps its per-port assembly and command state (1,008 bits)
   in flops, because two writers can update a port in one cycle and a stop
   clears a port at once.
-* CI does not fit its budget on two cores. Pinned to two cores, the whole
-  run took 60.4 minutes, 0.4 minutes over the 60-minute limit, with a second
-  run on the other six cores beside it (24.5 minutes, within the 30-minute
-  aim). Most of it is the CPU time of the bring-up, step and long-run tests,
-  the scheduler's earliest-deadline proof and the mutants' baseline run.
+* CI has not been measured on two cores since the run of the previous
+  release, which took 60.4 minutes, 0.4 minutes over the 60-minute limit.
+  The CPU time of `make test`, the proofs and the mutants has fallen since
+  (see Continuous integration), so it is expected within the limit.
 * The SymbiYosys tasks have wall-clock limits (1,200 s in the files of the
   coefficient store, admission and output proofs, 3,600 s in `make formal`),
-  so `make formal` can fail on a heavily loaded machine. On two cores every
-  task passed, the longest (the scheduler's earliest deadline) in 1,185 s,
-  but on a machine at a load of 30 admit_load once reached only step 27 of 30
-  in 1,200 s.
+  so `make formal` can fail on a heavily loaded machine. In the last two-core
+  run every task passed, the longest (the scheduler's earliest deadline, then
+  on abc bmc3) in 1,185 s, but on a machine at a load of 30 admit_load once
+  reached only step 27 of 30 in 1,200 s.
 * A read of a two-port RAM word in the cycle it is written returns the old
   word in the behavioral wrapper (`cec_ram_2p`) but X in our model of the
   SRAM macro. The engine never uses such a word (the scheduler's block-counter
