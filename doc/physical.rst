@@ -30,6 +30,13 @@ Running synthesis
 Yosys must run with a short ``TMPDIR`` because ABC can hang otherwise, so the
 script sets ``TMPDIR=/tmp``.
 
+A module can be synthesized at the parameters it has inside its unit with
+the same ``PNR_PARAMS`` and ``PNR_TAG`` as a layout run (see Layout), and the
+run then works in ``build/synth/<module>.<tag>/``. For example, the narrow
+gradient sum of the adaptation unit is measured by::
+
+   make synth UNIT=cec_adapt_grad NUM_CORES=1 PNR_TAG=narrow PNR_PARAMS="REGR_W 6"
+
 Constraints
 -----------
 
@@ -676,6 +683,68 @@ whole-engine run, and each feedback phase held its capture banks, so
 ``make synth UNIT=cec_fb_phase`` gave 41,423 cells (11,904 of them buffers).
 A first summing module that took all eight symbols came to 40,940 cells, so
 it now takes one symbol and is placed eight times.
+
+Planned runs
+~~~~~~~~~~~~
+
+The runs below are still to be made, largest first. Each submodule is laid
+out at the parameters that its unit gives it, and the cell count is that of
+``make synth`` with the same ``UNIT``, ``PNR_TAG`` and ``PNR_PARAMS`` on the
+RTL of this release (``NUM_CORES=1``), buffers included. The time is our
+estimate from the runs in the table of runs below, where a logic unit of
+about 10,000 cells took 26 minutes and one of about 21,000 cells took 49
+minutes at a load of 10 to 16 on eight cores, while the dense adder logic of
+``cec_ff_sum`` and ``cec_fb_capture`` took two hours or more in detailed
+routing. None of these runs has been started.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 50 10 12 14
+
+   * - Unit
+     - Command
+     - Cells
+     - Flip-flops
+     - Estimated time
+   * - cec_ff_array
+     - ``make pnr UNIT=cec_ff_lane_group NUM_CORES=2 PNR_TAG=equalizer
+       PNR_PARAMS="SAMPLE_W 16 MULT_W 18 PROD_W 34 DROP 6 LO_W 9 KIND 2"``
+     - 27,988
+     - 826
+     - 1 to 2 h
+   * - cec_adapt
+     - ``make pnr UNIT=cec_adapt_source NUM_CORES=2``
+     - 14,718
+     - 2,295
+     - 40 to 70 min
+   * - cec_adapt
+     - ``make pnr UNIT=cec_adapt_grad NUM_CORES=2 PNR_TAG=wide
+       PNR_PARAMS="REGR_W 16"``
+     - 13,295
+     - 406
+     - 40 to 90 min
+   * - cec_adapt
+     - ``make pnr UNIT=cec_adapt_grad NUM_CORES=2 PNR_TAG=narrow
+       PNR_PARAMS="REGR_W 6"``
+     - 5,474
+     - 222
+     - 20 to 40 min
+   * - cec_adapt
+     - ``make pnr UNIT=cec_adapt_lane NUM_CORES=2``
+     - 2,477
+     - 180
+     - 15 to 30 min
+   * - cec_adapt
+     - ``make pnr UNIT=cec_adapt_exit NUM_CORES=2``
+     - 1,398
+     - 873
+     - 15 to 30 min
+
+The equalizer lane group's parameters are its defaults, and they are given
+anyway so that the run names what it lays out. ``REGR_W 16`` is the default
+of ``cec_adapt_grad`` too, and the two gradient runs differ in the multiplier,
+which is split into two partial products at 16 bits and is a single product
+at 6 bits.
 
 Timing fixes
 ------------

@@ -4,7 +4,9 @@ set -euo pipefail
 
 unit=${1:-cec_top}
 root=$(cd "$(dirname "$0")/.." && pwd)
-out=$root/build/synth/$unit
+# PNR_PARAMS and PNR_TAG work as in a layout run, so the synthesis of a run at
+# other parameters can be measured on its own, in build/synth/unit.PNR_TAG
+out=$root/build/synth/$unit${PNR_TAG:+.$PNR_TAG}
 export TMPDIR=/tmp
 
 # Source snapshot
@@ -13,6 +15,7 @@ mkdir -p "$out/syn"
 cp -r "$root/rtl" "$out/rtl"
 cp "$root"/syn/cec_ram_*.v "$out/syn"
 (date -u && cd "$out" && sha1sum -- rtl/* syn/*) > "$out/sources.sha1"
+echo "parameters ${PNR_PARAMS:-default}" > "$out/parameters.txt"
 
 # Unit file list, macro wrappers in place of the behavioral RAMs
 files=()
@@ -71,6 +74,9 @@ EOF
 
 flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$out"
   DESIGN_NAME="$unit" VERILOG_FILES="${files[*]}" VERILOG_INCLUDE_DIRS="$out/rtl")
+if [[ -n ${PNR_PARAMS:-} ]]; then
+  flow+=(VERILOG_TOP_PARAMS="$PNR_PARAMS")
+fi
 
 "${flow[@]}" synth
 "${flow[@]}" RUN_SCRIPT="$out/sta.tcl" RUN_LOG_NAME_STEM=sta run
