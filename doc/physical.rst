@@ -31,8 +31,8 @@ Yosys must run with a short ``TMPDIR`` because ABC can hang otherwise, so the
 script sets ``TMPDIR=/tmp``.
 
 A module can be synthesized at the parameters it has inside its unit with
-the same ``PNR_PARAMS`` and ``PNR_TAG`` as a layout run (see Layout), and the
-run then works in ``build/synth/<module>.<tag>/``. For example, the narrow
+the same ``PNR_PARAMS``, ``PNR_DEFINES`` and ``PNR_TAG`` as a layout run (see
+Layout), and the run then works in ``build/synth/<module>.<tag>/``. For example, the narrow
 gradient sum of the adaptation unit is measured by::
 
    make synth UNIT=cec_adapt_grad NUM_CORES=1 PNR_TAG=narrow PNR_PARAMS="REGR_W 6"
@@ -605,11 +605,19 @@ that ABC inserts counted as cells.
    * - cec_adapt
      - ``cec_adapt_grad``, gradient sum of one word (default 16-bit
        regressor, as in words 6 and 7)
-     - 8
+     - 2
      - 13,295
      - 1.25
      - 1.20
      - ``regr_reg`` to ``lo_q``, 30 cells, 3.90 ns
+   * - cec_adapt
+     - ``cec_adapt_grad`` at ``REGR_W 6``, gradient sum of one echo word (words
+       0 to 5)
+     - 6
+     - 5,474
+     - 3.12
+     - 3.29
+     - ``pair_reg`` to ``grad_reg``, 18 cells
    * - cec_adapt
      - ``cec_adapt_lane``, update of one word
      - 8
@@ -632,6 +640,58 @@ that ABC inserts counted as cells.
      - 6.54
      - 6.54
      - ``done_pipe_reg`` to ``wb_words``, 8 cells, 1.46 ns
+   * - cec_mon
+     - ``cec_mon_phase``, context queue, block powers, averages, far-end mark
+       and MSE of one phase
+     - 2
+     - 29,759
+     - 0.58
+     - 1.27
+     - into ``high_square_reg`` of the error square, 26 cells
+   * - cec_ctrl
+     - ``cec_ctrl_admit`` at ``CEC_NUM_PORTS=24``, commit evaluation, entries,
+       tables, trees and dividers
+     - 1
+     - 37,074
+     - 3.42
+     - 3.86
+     - active configuration macro to ``cfg_rd_reg``, 2 cells
+   * - cec_ctrl
+     - ``cec_ctrl_apb``, register access, shadow configuration and status
+     - 1
+     - 5,627
+     - 4.10
+     - 4.17
+     - shadow configuration macro to ``shadow_data_reg``, 3 cells
+   * - cec_ctrl
+     - ``cec_ctrl_tree`` at ``WIDTH 16 COUNT 96 TAKE_MIN 1``, shortest period
+     - 1
+     - 16,422
+     - 3.38
+     - 3.30
+     - between two tree stages, 14 cells
+   * - cec_ctrl
+     - ``cec_ctrl_tree`` at ``WIDTH 7 COUNT 96 TAKE_MIN 0``, longest slot
+     - 1
+     - 5,572
+     - 4.16
+     - 4.29
+     - between two tree stages, 13 cells
+   * - cec_ctrl
+     - ``cec_ctrl_div`` at ``NUM_W 25 DEN_W 16 QUO_W 17``, load and blocking
+       dividers
+     - 2
+     - 723
+     - 6.16
+     - 6.50
+     - ``rem_reg`` to ``quotient``, 11 cells
+
+The worst path of ``cec_mon_phase`` is a port path, from the input
+``z_phase`` through the load select of the estimate power into its square
+(26 logic cells, 1.27 ns of slack rebuffered). In the engine ``z_phase``
+leaves a flop of the array, so the path has more time there than the input
+budget gives it here, but hold delay cells on that input would eat into the
+slack of this run.
 
 A worst slack is over all path groups, and in these small modules it is
 usually a port path against the 30% budgets. The echo and equalizer lane
@@ -687,64 +747,204 @@ it now takes one symbol and is placed eight times.
 Planned runs
 ~~~~~~~~~~~~
 
-The runs below are still to be made, largest first. Each submodule is laid
-out at the parameters that its unit gives it, and the cell count is that of
-``make synth`` with the same ``UNIT``, ``PNR_TAG`` and ``PNR_PARAMS`` on the
-RTL of this release (``NUM_CORES=1``), buffers included. The time is our
-estimate from the runs in the table of runs below, where a logic unit of
-about 10,000 cells took 26 minutes and one of about 21,000 cells took 49
-minutes at a load of 10 to 16 on eight cores, while the dense adder logic of
-``cec_ff_sum`` and ``cec_fb_capture`` took two hours or more in detailed
-routing. None of these runs has been started.
+The runs below are still to be made, largest first, and none of them has
+been started. Each module is laid out at the parameters that its unit gives
+it, and the cells are those of ``make synth`` with the same ``UNIT``,
+``PNR_TAG``, ``PNR_PARAMS`` and ``PNR_DEFINES`` on the RTL of this release
+(``NUM_CORES=1``), with buffers and macros. The time is our estimate from the
+table of runs below, where the echo lane group (9,733 cells) took 26 minutes
+and the output unit (21,429 cells) 49 minutes, the dense adders of
+``cec_ff_sum`` and ``cec_fb_capture`` took two hours or more, and a macro unit
+took one to three hours.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 50 10 12 14
+   :widths: 12 50 9 9 8 12
 
    * - Unit
      - Command
      - Cells
      - Flip-flops
+     - Macros
      - Estimated time
+   * - cec_ctrl
+     - ``make pnr UNIT=cec_ctrl_admit NUM_CORES=2 PNR_TAG=ports24
+       PNR_DEFINES="CEC_NUM_PORTS=24"``
+     - 37,074
+     - 5,543
+     - 8
+     - 2 to 3 h
+   * - cec_fb_slicer
+     - ``make pnr UNIT=cec_fb_phase NUM_CORES=2``
+     - 30,566
+     - 2,064
+     - 0
+     - 1 to 2 h
+   * - cec_mon
+     - ``make pnr UNIT=cec_mon_phase NUM_CORES=2``
+     - 29,759
+     - 2,757
+     - 0
+     - 1 to 2 h
    * - cec_ff_array
      - ``make pnr UNIT=cec_ff_lane_group NUM_CORES=2 PNR_TAG=equalizer
        PNR_PARAMS="SAMPLE_W 16 MULT_W 18 PROD_W 34 DROP 6 LO_W 9 KIND 2"``
      - 27,988
      - 826
+     - 0
      - 1 to 2 h
+   * - cec_ctrl
+     - ``make pnr UNIT=cec_ctrl_tree NUM_CORES=2 PNR_TAG=period
+       PNR_PARAMS="WIDTH 16 COUNT 96 TAKE_MIN 1"``
+     - 16,422
+     - 528
+     - 0
+     - 40 to 90 min
    * - cec_adapt
      - ``make pnr UNIT=cec_adapt_source NUM_CORES=2``
      - 14,718
      - 2,295
+     - 0
      - 40 to 70 min
    * - cec_adapt
      - ``make pnr UNIT=cec_adapt_grad NUM_CORES=2 PNR_TAG=wide
        PNR_PARAMS="REGR_W 16"``
      - 13,295
      - 406
+     - 0
      - 40 to 90 min
+   * - cec_ctrl
+     - ``make pnr UNIT=cec_ctrl_apb NUM_CORES=2``
+     - 5,627
+     - 938
+     - 7
+     - 1 to 1.5 h
+   * - cec_ctrl
+     - ``make pnr UNIT=cec_ctrl_tree NUM_CORES=2 PNR_TAG=length
+       PNR_PARAMS="WIDTH 7 COUNT 96 TAKE_MIN 0"``
+     - 5,572
+     - 231
+     - 0
+     - 20 to 40 min
    * - cec_adapt
      - ``make pnr UNIT=cec_adapt_grad NUM_CORES=2 PNR_TAG=narrow
        PNR_PARAMS="REGR_W 6"``
      - 5,474
      - 222
+     - 0
      - 20 to 40 min
    * - cec_adapt
      - ``make pnr UNIT=cec_adapt_lane NUM_CORES=2``
      - 2,477
      - 180
+     - 0
      - 15 to 30 min
    * - cec_adapt
      - ``make pnr UNIT=cec_adapt_exit NUM_CORES=2``
      - 1,398
      - 873
+     - 0
      - 15 to 30 min
+   * - cec_ctrl
+     - ``make pnr UNIT=cec_ctrl_div NUM_CORES=2 PNR_TAG=unit
+       PNR_PARAMS="NUM_W 25 DEN_W 16 QUO_W 17"``
+     - 723
+     - 106
+     - 0
+     - 15 to 25 min
 
-The equalizer lane group's parameters are its defaults, and they are given
-anyway so that the run names what it lays out. ``REGR_W 16`` is the default
-of ``cec_adapt_grad`` too, and the two gradient runs differ in the multiplier,
-which is split into two partial products at 16 bits and is a single product
-at 6 bits.
+Some parameters are given although they are the module's defaults, so that
+the run names what it lays out: the equalizer lane group's, ``REGR_W 16`` of
+the wide gradient sum, and the length and period trees' ``COUNT 96``, which
+is twice the 48 ports. The two gradient runs differ in the multiplier, which
+is split into two partial products at 16 bits and is a single product at 6
+bits. The two trees differ in width and in the sense of the compare, so the
+length tree can be left out if time is short. ``cec_fb_phase`` and
+``cec_mon_phase`` are laid out at ``PHASE 0``, and phase 1 differs only in
+the constant that its phase bit is compared with. The divider's run at the
+unit's 25-bit numerator replaces the pass at 24 bits above, and it is the
+least needed of these runs.
+
+Control's own logic is nearly all in ``cec_ctrl_admit`` and ``cec_ctrl_apb``,
+and the rest of ``cec_ctrl`` (the status answer merge and the wiring) is left
+out by the split. In a run of ``SYNTH_HIERARCHICAL=1 make synth
+UNIT=cec_ctrl_admit PNR_TAG=hier`` the admission module comes to 70,832
+cells: 25,786 of its own, 16,399 and 5,295 in the period and length trees,
+723 in each divider, and 17,348 and 4,548 in the port and excess tables,
+which the RAM wrapper keeps in flip-flops. Without the two tables these add
+up to 48,926, close to the 47,551 of the whole-engine run, which therefore
+leaves the tables out. Synthesized flat, as layout takes it, the module is larger still,
+because ABC inserts far more buffers:
+
+========================= ======== ======== =================== =========
+``PNR_DEFINES``           Cells    Buffers  Cells rebuffered    Entries
+========================= ======== ======== =================== =========
+none (48 ports)           109,041  59,455   57,015              96
+``CEC_NUM_PORTS=40``      95,657   52,064   50,069              80
+``CEC_NUM_PORTS=32``      47,670   13,401   39,363              64
+``CEC_NUM_PORTS=28``      43,876   12,215   not timed           56
+``CEC_NUM_PORTS=24``      37,074   10,239   30,685              48
+========================= ======== ======== =================== =========
+
+The rebuffered count is that of the second timing run of ``make synth``,
+after ``remove_buffers`` and ``repair_design``. Global placement removes the
+ABC buffers in the same way, because placement is timing driven, so that
+count is nearer to what is placed. At 40 and 48 ports more than half the cells
+are buffers, against 28% at 24 to 32 ports and 12% to 29% in the other
+modules of the table above. We have not found which logic makes ABC buffer so much more at those sizes.
+
+The module has no parameters, and its size follows ``CEC_NUM_PORTS``, which
+``cec_defs.vh`` lets the command line set (the formal proofs of admission
+run at three ports). ``PNR_DEFINES`` passes such a define to synthesis. At 24
+ports the module keeps every kind of path of the full size. The port index
+stays 6 bits wide, every entry still has its overlap comparators and tree
+leaves, each register stage of the trees still holds two compare levels, and
+the active configuration of 48 x 229 bits still takes eight 256 x 32
+macros, the same as at 96 entries. What shrinks is the depth, not the kind.
+The trees have one register stage fewer (three in place of four), the
+per-port selects and the period read of the entries are one multiplexer
+level shallower, and the candidate's region registers drive 48 comparators
+in place of 96. The full-size trees are covered by the two runs of
+``cec_ctrl_tree`` at ``COUNT 96``, whose leaves are input ports. A run at 32
+ports would come closer in fanout, but its 47,670 cells are over the limit as
+we count it.
+
+We did not try to lay out the module's own logic with the trees and dividers
+as black boxes. The stock flow does that by laying out each block as a hard
+macro first and reading its abstract (LEF and a Liberty model) in the
+parent. The period tree alone has 1,632 inputs, so each tree would need a
+die, pins and power grid of its own, and the paths from the entry registers
+into the first tree stage would be cut at the macro boundary.
+
+The two macro runs of control get fixed dies in ``syn/pnr.mk``, with the
+macros placed as in the other macro units, four of them in each stack for
+``cec_ctrl_admit`` and four and three for ``cec_ctrl_apb``. Each stack of four
+ends 968 um above the die edge. ``cec_ctrl_admit`` has 2,400 x 1,140 um, which
+leaves 894 um for the logic between the stacks, and its synthesized cells and
+macros (1.38 mm²) fill 53% of the core. ``cec_ctrl_apb`` has 1,760 x 1,100 um,
+the width of the feedback state unit, with its cells and macros (0.77 mm²)
+at 42% of the core. The other runs are sized from their cell area at the
+usual 40% core utilization. No floorplan of these settings has been run.
+
+Both control runs carry a path that cost other macro units their setup
+slack. The inputs ``cfg_rd_port`` and ``cfg_rd_gen`` of ``cec_ctrl_admit``
+drive the read address of the active configuration macros, and
+``s_apb_paddr`` and ``shadow_rd_port`` of ``cec_ctrl_apb`` drive the address
+pins of the shadow configuration macros, each without a register in the
+module. Hold repair is expected to put delay cells on these inputs, as it did
+on ``pool_req_addr`` of the coefficient store.
+
+The run of ``cec_mon_phase`` that was stopped in synthesis after 46 minutes
+could not be repeated as slow. On the RTL of this release ``make synth
+UNIT=cec_mon_phase`` took Yosys 1 min 53 s (52 s of CPU, 82% of it in ABC),
+and the same synthesis with the layout settings (``syn/pnr.mk``, niced as
+``syn/pnr.sh`` does) took 2 min 35 s, with the same cells. Nothing in the
+Yosys log of either run is out of the ordinary, and the settings that reach
+synthesis are the same in both configurations. The stopped run's folder was
+not kept, so its log could not be read. On a machine at a load of 30 on six
+cores a process niced by 10 gets a few percent of a core, which would account
+for the 46 minutes, but we have not shown that this was the cause, and no
+flow setting was changed for it.
 
 Timing fixes
 ------------
@@ -858,7 +1058,11 @@ is laid out by::
    make pnr UNIT=cec_ff_lane_group NUM_CORES=2 PNR_TAG=echo \
        PNR_PARAMS="SAMPLE_W 6 MULT_W 20 PROD_W 26 DROP 4 LO_W 10 KIND 1"
 
-The values are those that ``cec_ff_array`` gives its echo groups.
+The values are those that ``cec_ff_array`` gives its echo groups. A size
+that is a define of ``cec_defs.vh`` rather than a parameter is set by
+``PNR_DEFINES``, such as ``PNR_DEFINES="CEC_NUM_PORTS=24"``, which the flow
+passes to slang (``VERILOG_DEFINES``). Both settings are written to the run's
+``sources.sha1``.
 
 ``make pnr-check`` runs ``scripts/pnr_check.py`` over every folder in
 ``build/pnr/``. For each run it prints the commit from the run record and
@@ -1366,11 +1570,11 @@ scheduler's run took the time we had.
 The monitors and control are to be laid out as their submodules, each as the
 unit instantiates it. ``cec_mon_phase`` holds ``cec_mon_power`` and
 ``cec_mon_square``, so its run covers them too. Control's ``cec_ctrl_div``
-and ``cec_ctrl_tree`` have no macros, while ``cec_ctrl_admit`` and
-``cec_ctrl_apb`` each hold seven macros and need a die of their own in
-``syn/pnr.mk``. We have not synthesized control's submodules on their own.
-In the whole-engine run ``cec_ctrl_admit`` with both trees and both dividers
-comes to 47,551 cells, above 40,000, of which 25,212 are its own. The parents' own logic (the monitor state RAM, valid bits and
+and ``cec_ctrl_tree`` have no macros, while ``cec_ctrl_admit`` holds eight
+macros and ``cec_ctrl_apb`` seven, and each has a die of its own in
+``syn/pnr.mk``. ``cec_ctrl_admit`` comes to 109,041 cells when synthesized
+alone and is to be laid out at 24 ports (see Planned runs, which gives every
+planned run of these units with its cells). The parents' own logic (the monitor state RAM, valid bits and
 status reads of ``cec_mon``, and the status multiplexer of ``cec_ctrl``) is not
 a module of its own, so it can be laid out only with the submodules kept as
 black boxes. The one run of ``cec_mon_phase`` was stopped in synthesis after

@@ -31,6 +31,9 @@ UNIT_DIE_cec_coef_store = 1300 2500
 UNIT_DIE_cec_afe_if = 1900 960
 UNIT_DIE_cec_hist_store = 2100 960
 UNIT_DIE_cec_loops = 1900 960
+# Control's active configuration (8 macros) and shadow configuration (7 macros)
+UNIT_DIE_cec_ctrl_admit = 2400 1140
+UNIT_DIE_cec_ctrl_apb = 1760 1100
 
 ifneq ($(UNIT_DIE_$(DESIGN_NAME)),)
   DIE_WIDTH := $(word 1,$(UNIT_DIE_$(DESIGN_NAME)))

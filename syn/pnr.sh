@@ -25,7 +25,7 @@ if [[ ${PNR_RESUME:-0} != 1 && $stop != signoff ]]; then
   cp -r "$root/rtl" "$out/rtl"
 fi
 cp -p "$root"/syn/cec_ram_*.v "$root"/syn/*.mk "$root"/syn/*.sdc "$root"/syn/pnr_*.tcl "$out/syn"
-(date -u && echo "parameters ${PNR_PARAMS:-default}" && cd "$out" && sha1sum -- rtl/* syn/*) >> "$out/sources.sha1"
+(date -u && echo "parameters ${PNR_PARAMS:-default} defines ${PNR_DEFINES:-none}" && cd "$out" && sha1sum -- rtl/* syn/*) >> "$out/sources.sha1"
 
 # Unit file list, macro wrappers in place of the behavioral RAMs
 files=()
@@ -93,6 +93,15 @@ flow=(nice -n 10 make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$out/syn/pnr.mk" W
   DESIGN_NAME="$unit" VERILOG_FILES="${files[*]}" VERILOG_INCLUDE_DIRS="$out/rtl")
 if [[ -n ${PNR_PARAMS:-} ]]; then
   flow+=(VERILOG_TOP_PARAMS="$PNR_PARAMS")
+fi
+# PNR_DEFINES overrides sizes of cec_defs.vh, such as CEC_NUM_PORTS=24, for a
+# module whose size is not a parameter
+if [[ -n ${PNR_DEFINES:-} ]]; then
+  defines=()
+  for define in $PNR_DEFINES; do
+    defines+=("-D$define")
+  done
+  flow+=(VERILOG_DEFINES="${defines[*]}")
 fi
 
 # PNR_STOP=signoff repeats only the sign-off report of a finished run

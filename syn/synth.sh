@@ -4,8 +4,8 @@ set -euo pipefail
 
 unit=${1:-cec_top}
 root=$(cd "$(dirname "$0")/.." && pwd)
-# PNR_PARAMS and PNR_TAG work as in a layout run, so the synthesis of a run at
-# other parameters can be measured on its own, in build/synth/unit.PNR_TAG
+# PNR_PARAMS, PNR_DEFINES and PNR_TAG work as in a layout run, so that run's
+# synthesis can be measured on its own, in build/synth/unit.PNR_TAG
 out=$root/build/synth/$unit${PNR_TAG:+.$PNR_TAG}
 export TMPDIR=/tmp
 
@@ -15,7 +15,7 @@ mkdir -p "$out/syn"
 cp -r "$root/rtl" "$out/rtl"
 cp "$root"/syn/cec_ram_*.v "$out/syn"
 (date -u && cd "$out" && sha1sum -- rtl/* syn/*) > "$out/sources.sha1"
-echo "parameters ${PNR_PARAMS:-default}" > "$out/parameters.txt"
+echo "parameters ${PNR_PARAMS:-default} defines ${PNR_DEFINES:-none}" > "$out/parameters.txt"
 
 # Unit file list, macro wrappers in place of the behavioral RAMs
 files=()
@@ -76,6 +76,15 @@ flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOM
   DESIGN_NAME="$unit" VERILOG_FILES="${files[*]}" VERILOG_INCLUDE_DIRS="$out/rtl")
 if [[ -n ${PNR_PARAMS:-} ]]; then
   flow+=(VERILOG_TOP_PARAMS="$PNR_PARAMS")
+fi
+# PNR_DEFINES overrides sizes of cec_defs.vh, such as CEC_NUM_PORTS=24, for a
+# module whose size is not a parameter
+if [[ -n ${PNR_DEFINES:-} ]]; then
+  defines=()
+  for define in $PNR_DEFINES; do
+    defines+=("-D$define")
+  done
+  flow+=(VERILOG_DEFINES="${defines[*]}")
 fi
 
 "${flow[@]}" synth

@@ -404,9 +404,18 @@ feedback unit.
   scheduler fits whole (33,602 cells in its layout run), but both of its runs
   were stopped in detailed routing, the second after global routing had left
   +0.14 ns of setup slack on the input `per_rd_data`. The run of
-  `cec_mon_phase` was stopped in synthesis. The other submodules named in the
-  physical design document were not run. No KLayout DRC or LVS and no IR-drop
-  analysis were run.
+  `cec_mon_phase` was stopped in synthesis after 46 minutes, although its
+  synthesis alone now takes under three minutes with the layout settings, and
+  the cause was not found. The other submodules named in the physical design
+  document were not run, and its Planned runs section lists their commands
+  and cells. Control's `cec_ctrl_admit` synthesizes alone to 109,041 cells,
+  so it is to be laid out at 24 ports (`PNR_DEFINES="CEC_NUM_PORTS=24"`,
+  37,074 cells), which keeps its kinds of path but not their full depth, with
+  its trees laid out separately at full size. In both control modules some
+  inputs drive macro address pins without a register (`cfg_rd_port` and
+  `cfg_rd_gen` in `cec_ctrl_admit`, `s_apb_paddr` and `shadow_rd_port` in
+  `cec_ctrl_apb`), the kind of path that cost the coefficient store its setup
+  slack. No KLayout DRC or LVS and no IR-drop analysis were run.
 * `loop_run` reads past its arrays when `--train` is below 2,048 blocks or
   `--data` below 4,096 blocks, and then stops on a segmentation fault. Every
   make target runs it at the default lengths, so no figure depends on it.
