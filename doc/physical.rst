@@ -873,8 +873,8 @@ cells: 25,786 of its own, 16,399 and 5,295 in the period and length trees,
 723 in each divider, and 17,348 and 4,548 in the port and excess tables,
 which the RAM wrapper keeps in flip-flops. Without the two tables these add
 up to 48,926, close to the 47,551 of the whole-engine run, which therefore
-leaves the tables out. Synthesized flat, as layout takes it, the module is larger still,
-because ABC inserts far more buffers:
+leaves the tables out. Synthesized flat, as layout takes it, the module is
+larger still, because ABC inserts far more buffers:
 
 ========================= ======== ======== =================== =========
 ``PNR_DEFINES``           Cells    Buffers  Cells rebuffered    Entries
@@ -882,16 +882,17 @@ because ABC inserts far more buffers:
 none (48 ports)           109,041  59,455   57,015              96
 ``CEC_NUM_PORTS=40``      95,657   52,064   50,069              80
 ``CEC_NUM_PORTS=32``      47,670   13,401   39,363              64
-``CEC_NUM_PORTS=28``      43,876   12,215   not timed           56
+``CEC_NUM_PORTS=28``      43,876   12,215   36,335              56
 ``CEC_NUM_PORTS=24``      37,074   10,239   30,685              48
 ========================= ======== ======== =================== =========
 
 The rebuffered count is that of the second timing run of ``make synth``,
 after ``remove_buffers`` and ``repair_design``. Global placement removes the
 ABC buffers in the same way, because placement is timing driven, so that
-count is nearer to what is placed. At 40 and 48 ports more than half the cells
-are buffers, against 28% at 24 to 32 ports and 12% to 29% in the other
-modules of the table above. We have not found which logic makes ABC buffer so much more at those sizes.
+count is nearer to what is placed. At 40 and 48 ports more than half the
+cells are buffers, against 28% at 24 to 32 ports and at most 29% in the other
+modules of the table above. We have not found which logic makes ABC buffer
+so much more at those sizes.
 
 The module has no parameters, and its size follows ``CEC_NUM_PORTS``, which
 ``cec_defs.vh`` lets the command line set (the formal proofs of admission
