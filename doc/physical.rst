@@ -773,19 +773,19 @@ took one to three hours.
      - 37,074
      - 5,543
      - 8
-     - 2 to 3 h
+     - 2 to 3.5 h
    * - cec_fb_slicer
      - ``make pnr UNIT=cec_fb_phase NUM_CORES=2``
      - 30,566
      - 2,064
      - 0
-     - 1 to 2 h
+     - 1.5 to 3 h
    * - cec_mon
      - ``make pnr UNIT=cec_mon_phase NUM_CORES=2``
      - 29,759
      - 2,757
      - 0
-     - 1 to 2 h
+     - 1.5 to 3 h
    * - cec_ff_array
      - ``make pnr UNIT=cec_ff_lane_group NUM_CORES=2 PNR_TAG=equalizer
        PNR_PARAMS="SAMPLE_W 16 MULT_W 18 PROD_W 34 DROP 6 LO_W 9 KIND 2"``
