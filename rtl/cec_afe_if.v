@@ -8,8 +8,9 @@
 // It also holds the loops' pending AFE commands, two per port by block
 // parity, and drives each one in the slot that carries the last symbol of its
 // target block. The bus is registered first, the compensation multiply takes
-// two more cycles, and the symbol is written one cycle before its block is
-// announced.
+// two more cycles, and the symbol is written in the cycle its block is
+// announced. Every pin of the block buffer comes from a register, so a read
+// is requested a cycle ahead.
 module cec_afe_if (
     input  wire                       clk,
     input  wire                       rst,
@@ -410,27 +411,71 @@ module cec_afe_if (
     end
   end
 
-  // Stage 3: block buffer write, one symbol lane per strobe and the peak with
-  // the eighth
+  // Stage 3: stop check of the write
   wire stop_wr = stop_valid && stop_port == wr_port_reg;
   wire wr_en = wr_valid_reg && !stop_wr;
-  wire [`CEC_BB_W-1:0] wr_data = {
-    {(`CEC_BB_W - `CEC_BB_SYMS_W - PEAK_W) {1'b0}}, wr_peak_reg, {`CEC_SYMS{wr_tx_reg, wr_rx_reg}}
-  };
-  wire [`CEC_BB_W-1:0] wr_mask;
-  wire [`CEC_BB_ADDR_W-1:0] rd_port_ext = {{(`CEC_BB_ADDR_W - PORT_W) {1'b0}}, bb_rd_port};
-  wire [`CEC_BB_ADDR_W-1:0] rd_addr = (rd_port_ext << 1) + rd_port_ext
-      + {{(`CEC_BB_ADDR_W - `CEC_BUF_W) {1'b0}}, bb_rd_buf};
 
-  assign wr_mask[`CEC_BB_W-1:`CEC_BB_SYMS_W] = {(`CEC_BB_W - `CEC_BB_SYMS_W) {wr_last_reg}};
+  // Stage 4: block buffer write, one symbol lane per strobe and the peak with
+  // the eighth. The enable is registered from the stop check of stage 3, so a
+  // stop in this cycle is too late for the symbol. Its block then raises no
+  // ready event, because the scheduler drops a ready event that meets a stop.
+  localparam [`CEC_SYMS-1:0] LANE_FIRST = 1;
+
+  reg bb_wr_en_reg;
+  reg [`CEC_BB_ADDR_W-1:0] bb_wr_addr_reg;
+  reg [`CEC_SYMS-1:0] bb_wr_lane_reg;
+  reg bb_wr_last_reg;
+  reg [PEAK_W-1:0] bb_wr_peak_reg;
+  reg [`CEC_TX_W-1:0] bb_wr_tx_reg;
+  reg [RX_W-1:0] bb_wr_rx_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      bb_wr_en_reg <= 1'b0;
+    end else begin
+      bb_wr_en_reg <= wr_en;
+    end
+    bb_wr_addr_reg <= wr_addr_reg;
+    bb_wr_lane_reg <= LANE_FIRST << wr_sym_reg;
+    bb_wr_last_reg <= wr_last_reg;
+    bb_wr_peak_reg <= wr_peak_reg;
+    bb_wr_tx_reg   <= wr_tx_reg;
+    bb_wr_rx_reg   <= wr_rx_reg;
+  end
+
+  wire [`CEC_BB_W-1:0] bb_wr_data = {
+    {(`CEC_BB_W - `CEC_BB_SYMS_W - PEAK_W) {1'b0}},
+    bb_wr_peak_reg,
+    {`CEC_SYMS{bb_wr_tx_reg, bb_wr_rx_reg}}
+  };
+  wire [`CEC_BB_W-1:0] bb_wr_mask;
+
+  assign bb_wr_mask[`CEC_BB_W-1:`CEC_BB_SYMS_W] = {(`CEC_BB_W - `CEC_BB_SYMS_W) {bb_wr_last_reg}};
 
   genvar lane;
   generate
     for (lane = 0; lane < `CEC_SYMS; lane = lane + 1) begin : g_lane
-      localparam [`CEC_SYM_W-1:0] LANE_ID = lane;
-      assign wr_mask[`CEC_BB_SYM_W*lane+:`CEC_BB_SYM_W] = {`CEC_BB_SYM_W{wr_sym_reg == LANE_ID}};
+      assign bb_wr_mask[`CEC_BB_SYM_W*lane+:`CEC_BB_SYM_W] = {`CEC_BB_SYM_W{bb_wr_lane_reg[lane]}};
     end
   endgenerate
+
+  // Block buffer read, from a register loaded by the request
+  wire [`CEC_BB_ADDR_W-1:0] rd_port_ext = {{(`CEC_BB_ADDR_W - PORT_W) {1'b0}}, bb_rd_port};
+  wire [`CEC_BB_ADDR_W-1:0] rd_addr = (rd_port_ext << 1) + rd_port_ext
+      + {{(`CEC_BB_ADDR_W - `CEC_BUF_W) {1'b0}}, bb_rd_buf};
+  reg bb_rd_en_reg;
+  reg [`CEC_BB_ADDR_W-1:0] bb_rd_addr_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      bb_rd_en_reg <= 1'b0;
+    end else begin
+      bb_rd_en_reg <= bb_rd_en;
+    end
+    if (bb_rd_en) begin
+      bb_rd_addr_reg <= rd_addr;
+    end
+  end
 
   cec_ram_2p #(
       .WIDTH (`CEC_BB_W),
@@ -438,16 +483,16 @@ module cec_afe_if (
       .ADDR_W(`CEC_BB_ADDR_W)
   ) u_block_buf (
       .clk    (clk),
-      .wr_en  (wr_en),
-      .wr_addr(wr_addr_reg),
-      .wr_data(wr_data),
-      .wr_mask(wr_mask),
-      .rd_en  (bb_rd_en),
-      .rd_addr(rd_addr),
+      .wr_en  (bb_wr_en_reg),
+      .wr_addr(bb_wr_addr_reg),
+      .wr_data(bb_wr_data),
+      .wr_mask(bb_wr_mask),
+      .rd_en  (bb_rd_en_reg),
+      .rd_addr(bb_rd_addr_reg),
       .rd_data(bb_rd_data)
   );
 
-  // Ready event and saturation event, one cycle after the write
+  // Ready event and saturation event, in the cycle of the write
   always @(posedge clk) begin
     rdy_port     <= wr_port_reg;
     rdy_buf      <= wr_buf_reg;

@@ -21,6 +21,9 @@ module cec_hist_store (
     input  wire                             seq_last,
     // verilator lint_on UNUSED
     input  wire [           `CEC_ROW_W-1:0] seq_row,
+    input  wire                             slot_rd_valid,
+    input  wire [          `CEC_PORT_W-1:0] slot_rd_port,
+    input  wire [           `CEC_BUF_W-1:0] slot_rd_buf,
     input  wire                             job_rd_valid,
     input  wire [          `CEC_PORT_W-1:0] job_rd_port,
     input  wire [           `CEC_BUF_W-1:0] job_rd_buf,
@@ -83,16 +86,17 @@ module cec_hist_store (
   wire job_start = slot_valid && desc_hist_only;
 
   // verilator lint_off UNUSED
-  // Only the port, buffer, kind, fill and tap lengths matter here.
+  // Only the port, kind, fill and tap lengths matter here.
   wire [`CEC_DESC_W-1:0] desc_unused = slot_desc;
   // verilator lint_on UNUSED
 
-  // Block buffer read. A history-only job reads in the cycle before it
-  // issues, which is the last cycle of the job before it and never a slot's
-  // first cycle.
-  assign bb_rd_en   = slot_start || job_rd_valid;
-  assign bb_rd_port = job_rd_valid ? job_rd_port : desc_port;
-  assign bb_rd_buf  = job_rd_valid ? job_rd_buf : slot_desc[`CEC_DESC_BUF];
+  // Block buffer read request, a cycle ahead of the read, because the AFE
+  // interface registers the address. A slot reads in its first cycle and a
+  // history-only job in the cycle before it issues, so the scheduler asks
+  // one and two cycles ahead of slot_valid, never both in one cycle.
+  assign bb_rd_en   = slot_rd_valid || job_rd_valid;
+  assign bb_rd_port = job_rd_valid ? job_rd_port : slot_rd_port;
+  assign bb_rd_buf  = job_rd_valid ? job_rd_buf : slot_rd_buf;
 
   // Line bases and limits
   wire [`CEC_TX_ADDR_W-1:0] port_tx = {{(`CEC_TX_ADDR_W - `CEC_PORT_W) {1'b0}}, desc_port};

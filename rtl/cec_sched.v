@@ -45,7 +45,8 @@ module cec_sched (
     output wire [   `CEC_PORT_W-1:0] job_rd_port,
     output wire [    `CEC_BUF_W-1:0] job_rd_buf,
     output wire                      slot_rd_valid,
-    output wire [   `CEC_PORT_W-1:0] slot_rd_port
+    output wire [   `CEC_PORT_W-1:0] slot_rd_port,
+    output wire [    `CEC_BUF_W-1:0] slot_rd_buf
 );
 
   localparam NPORTS = `CEC_NUM_PORTS;
@@ -516,18 +517,22 @@ module cec_sched (
   assign credit_take   = credit_take_reg;
   assign gap_ack       = gap_ack_reg;
 
-  // Block buffer read for a history-only job, in the cycle of its issue
-  // decision. It is taken from the registered pick alone, before the
-  // re-check, to keep the decision logic out of the buffer's address path. A
-  // read whose job is not issued is harmless, because that boundary then
-  // starts nothing and the next job makes its own read.
-  assign job_rd_valid  = dec_en && pick2_valid_reg && pick2_hist_reg && !pick2_stale_reg;
-  assign job_rd_port   = sel_port;
-  assign job_rd_buf    = head_buf[sel_port];
+  // Block buffer read for a history-only job, in the cycle before its issue
+  // decision, so that the AFE interface can register the address. It is
+  // taken from the pick that the decision will see (dec_next is exact). Pops
+  // come only in decision cycles, so the port's head stays in place until the
+  // decision, and a stop in between fails the re-check. A read whose job is
+  // not issued is harmless, because that boundary then starts nothing and the
+  // next job makes its own read.
+  assign job_rd_valid  = hist_skip;
+  assign job_rd_port   = pick1_port_reg;
+  assign job_rd_buf    = head_buf[pick1_port_reg];
 
-  // State read of a normal slot, requested the same way from the registered
-  // pick, so that the feedback-state RAM takes its read address from a flop.
+  // State and block buffer reads of a normal slot, requested in the decision
+  // cycle from the registered pick, so that the units behind them take their
+  // read addresses from a flop.
   assign slot_rd_valid = dec_en && pick2_valid_reg && !pick2_hist_reg && !pick2_stale_reg;
   assign slot_rd_port  = sel_port;
+  assign slot_rd_buf   = head_buf[sel_port];
 
 endmodule

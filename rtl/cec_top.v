@@ -143,9 +143,10 @@ module cec_top (
   wire [`CEC_SYMS-1:0] z_sat;
   wire [6:0] lane_count;
 
-  // State read request, to the feedback state and the loops
+  // Read requests of a normal slot, to the state and block buffer readers
   wire slot_rd_valid;
   wire [PORT_W-1:0] slot_rd_port;
+  wire [`CEC_BUF_W-1:0] slot_rd_buf;
 
   // Feedback state
   wire fbs_valid;
@@ -335,7 +336,8 @@ module cec_top (
       .job_rd_port   (job_rd_port),
       .job_rd_buf    (job_rd_buf),
       .slot_rd_valid (slot_rd_valid),
-      .slot_rd_port  (slot_rd_port)
+      .slot_rd_port  (slot_rd_port),
+      .slot_rd_buf   (slot_rd_buf)
   );
 
   cec_row_seq u_row_seq (
@@ -389,25 +391,28 @@ module cec_top (
   );
 
   cec_hist_store u_hist_store (
-      .clk         (clk),
-      .rst         (rst),
-      .slot_valid  (slot_valid),
-      .slot_desc   (slot_desc),
-      .seq_valid   (seq_valid),
-      .seq_first   (seq_first),
-      .seq_last    (seq_last),
-      .seq_row     (seq_row),
-      .job_rd_valid(job_rd_valid),
-      .job_rd_port (job_rd_port),
-      .job_rd_buf  (job_rd_buf),
-      .bb_rd_data  (bb_rd_data[`CEC_BB_SYMS_W-1:0]),
-      .bb_rd_en    (bb_rd_en),
-      .bb_rd_port  (bb_rd_port),
-      .bb_rd_buf   (bb_rd_buf),
-      .win_tx      (win_tx),
-      .win_rx      (win_rx),
-      .win_tx_grad (win_tx_grad),
-      .win_rx_grad (win_rx_grad)
+      .clk          (clk),
+      .rst          (rst),
+      .slot_valid   (slot_valid),
+      .slot_desc    (slot_desc),
+      .seq_valid    (seq_valid),
+      .seq_first    (seq_first),
+      .seq_last     (seq_last),
+      .seq_row      (seq_row),
+      .slot_rd_valid(slot_rd_valid),
+      .slot_rd_port (slot_rd_port),
+      .slot_rd_buf  (slot_rd_buf),
+      .job_rd_valid (job_rd_valid),
+      .job_rd_port  (job_rd_port),
+      .job_rd_buf   (job_rd_buf),
+      .bb_rd_data   (bb_rd_data[`CEC_BB_SYMS_W-1:0]),
+      .bb_rd_en     (bb_rd_en),
+      .bb_rd_port   (bb_rd_port),
+      .bb_rd_buf    (bb_rd_buf),
+      .win_tx       (win_tx),
+      .win_rx       (win_rx),
+      .win_tx_grad  (win_tx_grad),
+      .win_rx_grad  (win_rx_grad)
   );
 
   cec_ff_array u_ff_array (

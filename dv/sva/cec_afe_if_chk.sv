@@ -1,7 +1,7 @@
 `include "cec_defs.vh"
 
-// Bound checker for the AFE interface: ready events, buffer order, clip marks
-// and the delivery of the loops' commands
+// Bound checker for the AFE interface: ready events, buffer order, block
+// buffer pins, clip marks and the delivery of the loops' commands
 module cec_afe_if_chk (
     input wire                       clk,
     input wire                       rst,
@@ -27,7 +27,14 @@ module cec_afe_if_chk (
     input wire [     `CEC_BUF_W-1:0] rdy_buf,
     input wire                       rdy_clip,
     input wire                       afe_sat_valid,
-    input wire [    `CEC_PORT_W-1:0] afe_sat_port
+    input wire [    `CEC_PORT_W-1:0] afe_sat_port,
+    input wire                       bb_rd_en,
+    input wire [    `CEC_PORT_W-1:0] bb_rd_port,
+    input wire [     `CEC_BUF_W-1:0] bb_rd_buf,
+    input wire                       ram_wr_en,
+    input wire [ `CEC_BB_ADDR_W-1:0] ram_wr_addr,
+    input wire                       ram_rd_en,
+    input wire [ `CEC_BB_ADDR_W-1:0] ram_rd_addr
 );
 
   localparam LAST_SLOT = `CEC_NUM_PORTS - 1;
@@ -55,6 +62,7 @@ module cec_afe_if_chk (
   reg [`CEC_NUM_PORTS-1:0] run_at_strobe[1:LAT];
   reg expect_rdy[2:LAT];
   reg [`CEC_PORT_W-1:0] expect_port[2:LAT];
+  reg expect_wr[2:LAT];
   reg cmd_seen;
   reg [ENTRY_W-1:0] cmd_seen_entry;
   reg after_reset;
@@ -85,7 +93,10 @@ module cec_afe_if_chk (
       run_before  <= {`CEC_NUM_PORTS{1'b0}};
       cmd_seen    <= 1'b0;
       after_reset <= 1'b1;
-      for (stage = 2; stage <= LAT; stage = stage + 1) expect_rdy[stage] <= 1'b0;
+      for (stage = 2; stage <= LAT; stage = stage + 1) begin
+        expect_rdy[stage] <= 1'b0;
+        expect_wr[stage]  <= 1'b0;
+      end
       for (port = 0; port < `CEC_NUM_PORTS; port = port + 1) begin
         taken[port]        <= 4'd0;
         block[port]        <= 4'd0;
@@ -111,11 +122,14 @@ module cec_afe_if_chk (
       cmd_seen       <= m_cmd_valid;
       cmd_seen_entry <= {4'd0, m_cmd_phase, m_cmd_gain};
 
-      // Ready pipeline, cancelled by a stop of its port
+      // Ready and write pipeline, cancelled by a stop of its port
       expect_rdy[2]  <= eighth;
+      expect_wr[2]   <= take;
       expect_port[2] <= strobe_slot;
       for (stage = 3; stage <= LAT; stage = stage + 1) begin
         expect_rdy[stage] <= expect_rdy[stage-1] &&
+            !(stop_valid && stop_port == expect_port[stage-1]);
+        expect_wr[stage] <= expect_wr[stage-1] &&
             !(stop_valid && stop_port == expect_port[stage-1]);
         expect_port[stage] <= expect_port[stage-1];
       end
@@ -175,6 +189,31 @@ module cec_afe_if_chk (
   a_rdy_running :
   assert property (@(posedge clk) disable iff (rst || after_reset)
       rdy_valid |-> run_at_strobe[LAT][rdy_port]);
+
+  // Every taken symbol is written in the cycle of its block's ready event,
+  // into its own port's buffers, unless a stop of the port came first. A stop
+  // in the write cycle is too late, as it is for the ready event.
+  a_bb_write :
+  assert property (@(posedge clk) disable iff (rst || after_reset) ram_wr_en == expect_wr[LAT]);
+  a_bb_write_port :
+  assert property (@(posedge clk) disable iff (rst || after_reset)
+      ram_wr_en |-> ram_wr_addr / `CEC_BUF_BLOCKS == expect_port[LAT]);
+
+  // The read is made a cycle after its request, at port x 3 + buffer, and no
+  // word is read in the cycle it is written, which the macro answers with X
+  a_bb_read :
+  assert property (@(posedge clk) disable iff (rst) ram_rd_en == $past(bb_rd_en));
+  a_bb_read_addr :
+  assert property (@(posedge clk) disable iff (rst) ram_rd_en |-> ram_rd_addr == $past(
+      bb_rd_port
+  ) * `CEC_BUF_BLOCKS + $past(
+      bb_rd_buf
+  ));
+  a_bb_read_range :
+  assert property (@(posedge clk) disable iff (rst) bb_rd_en |-> bb_rd_buf < `CEC_BUF_BLOCKS);
+  a_bb_no_collision :
+  assert property (@(posedge clk) disable iff (rst)
+      !(ram_rd_en && ram_wr_en && ram_rd_addr == ram_wr_addr));
 
   // Buffer index runs 0, 1, 2 from the enable
   a_rdy_buf :
@@ -280,5 +319,12 @@ bind cec_afe_if cec_afe_if_chk u_afe_if_chk (
     .rdy_buf       (rdy_buf),
     .rdy_clip      (rdy_clip),
     .afe_sat_valid (afe_sat_valid),
-    .afe_sat_port  (afe_sat_port)
+    .afe_sat_port  (afe_sat_port),
+    .bb_rd_en      (bb_rd_en),
+    .bb_rd_port    (bb_rd_port),
+    .bb_rd_buf     (bb_rd_buf),
+    .ram_wr_en     (bb_wr_en_reg),
+    .ram_wr_addr   (bb_wr_addr_reg),
+    .ram_rd_en     (bb_rd_en_reg),
+    .ram_rd_addr   (bb_rd_addr_reg)
 );

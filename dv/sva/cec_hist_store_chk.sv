@@ -11,6 +11,7 @@ module cec_hist_store_chk (
     // verilator lint_on UNUSEDSIGNAL
     input wire                      seq_valid,
     input wire [    `CEC_ROW_W-1:0] seq_row,
+    input wire                      slot_rd_valid,
     input wire                      job_rd_valid,
     input wire                      bb_rd_en,
     input wire [   `CEC_PORT_W-1:0] bb_rd_port,
@@ -124,29 +125,32 @@ module cec_hist_store_chk (
       rx_rd_en || rx_wr_en |-> rx_addr >= rx_first
       && rx_addr < rx_first + `CEC_RX_LINE_WORDS);
 
-  // Block buffer read in the first cycle of every slot, and in the cycle
-  // before every history-only job
+  // Block buffer read requested in the cycle before every slot and two
+  // cycles before every history-only job, since the AFE interface reads a
+  // cycle after the request
   wire slot_start = slot_valid && !slot_desc[`CEC_DESC_HIST_ONLY];
   wire job_start = slot_valid && slot_desc[`CEC_DESC_HIST_ONLY];
 
   a_bb_read :
-  assert property (@(posedge clk) disable iff (rst) bb_rd_en == (slot_start || job_rd_valid));
+  assert property (@(posedge clk) disable iff (rst) bb_rd_en == (slot_rd_valid || job_rd_valid));
   a_bb_fields :
   assert property (@(posedge clk) disable iff (rst)
-      slot_start |-> bb_rd_port == slot_desc[`CEC_DESC_PORT]
-      && bb_rd_buf == slot_desc[`CEC_DESC_BUF]);
+      slot_start |-> $past(bb_rd_en) && !$past(job_rd_valid)
+      && $past(bb_rd_port) == slot_desc[`CEC_DESC_PORT]
+      && $past(bb_rd_buf) == slot_desc[`CEC_DESC_BUF]);
   a_bb_job_read :
-  assert property (@(posedge clk) disable iff (rst) job_start |-> $past(job_rd_valid)
-      && slot_desc[`CEC_DESC_PORT] == $past(bb_rd_port) && slot_desc[`CEC_DESC_BUF] == $past(bb_rd_buf));
+  assert property (@(posedge clk) disable iff (rst) job_start |-> $past(job_rd_valid, 2)
+      && slot_desc[`CEC_DESC_PORT] == $past(bb_rd_port, 2)
+      && slot_desc[`CEC_DESC_BUF] == $past(bb_rd_buf, 2));
   a_bb_job_only :
   assert property (@(posedge clk) disable iff (rst) job_rd_valid |=> !slot_start);
   a_bb_read_apart :
-  assert property (@(posedge clk) disable iff (rst) !(slot_valid && job_rd_valid));
+  assert property (@(posedge clk) disable iff (rst) !(slot_rd_valid && job_rd_valid));
 
-  // The slot's own block is taken from the buffer output a cycle after the
-  // read, so that output must hold between reads
+  // The slot's own block is taken from the buffer output two cycles after
+  // the request, so that output must hold between reads
   a_bb_hold :
-  assert property (@(posedge clk) disable iff (rst) !$past(bb_rd_en) |-> $stable(bb_rd_data));
+  assert property (@(posedge clk) disable iff (rst) !$past(bb_rd_en, 2) |-> $stable(bb_rd_data));
 
   // Windows follow their row by exactly ROW_LAT cycles
   a_win_aligned :
@@ -168,6 +172,7 @@ bind cec_hist_store cec_hist_store_chk u_hist_store_chk (
     .slot_desc    (slot_desc),
     .seq_valid    (seq_valid),
     .seq_row      (seq_row),
+    .slot_rd_valid(slot_rd_valid),
     .job_rd_valid (job_rd_valid),
     .bb_rd_en     (bb_rd_en),
     .bb_rd_port   (bb_rd_port),

@@ -32,7 +32,11 @@ module cec_sched_chk #(
     input logic [`CEC_NUM_PORTS-1:0] has_block,
     input logic [ `CEC_PERIOD_W-1:0] per_rd_data,
     input logic                      slot_rd_valid,
-    input logic [   `CEC_PORT_W-1:0] slot_rd_port
+    input logic [   `CEC_PORT_W-1:0] slot_rd_port,
+    input logic [    `CEC_BUF_W-1:0] slot_rd_buf,
+    input logic                      job_rd_valid,
+    input logic [   `CEC_PORT_W-1:0] job_rd_port,
+    input logic [    `CEC_BUF_W-1:0] job_rd_buf
 );
 
   // Properties of the formal proofs (dv/formal/cec_sched_formal.sv)
@@ -418,11 +422,24 @@ module cec_sched_chk #(
       (gap_ack || gap_ack_last_reg) |-> !slot_valid && !slot_busy)
   else $error("slot inside a gap");
 
-  // Every normal slot has its feedback-state read requested in the cycle before
+  // Every normal slot has its state and block buffer reads requested in the
+  // cycle before, and every history-only job its block buffer read two cycles
+  // before, for the descriptor's port and buffer
   a_slot_read_ahead :
   assert property (@(posedge clk) disable iff (rst)
-      slot_valid && !desc_hist |-> $past(slot_rd_valid) && $past(slot_rd_port) == desc_port)
-  else $error("slot without a feedback-state read request");
+      slot_valid && !desc_hist |-> $past(slot_rd_valid) && $past(slot_rd_port) == desc_port &&
+      $past(slot_rd_buf) == desc_buf)
+  else $error("slot without a state read request");
+
+  a_job_read_ahead :
+  assert property (@(posedge clk) disable iff (rst)
+      slot_valid && desc_hist |-> $past(job_rd_valid, 2) && $past(job_rd_port, 2) == desc_port &&
+      $past(job_rd_buf, 2) == desc_buf)
+  else $error("history-only job without a block buffer read request");
+
+  a_read_requests_apart :
+  assert property (@(posedge clk) disable iff (rst) !(slot_rd_valid && job_rd_valid))
+  else $error("slot and job read requests in one cycle");
 
   // Cover points of the test plan
   c_overrun_hist_job :
@@ -464,6 +481,10 @@ bind cec_sched cec_sched_chk u_chk (
     .gap_ack       (gap_ack),
     .has_block     (has_block),
     .per_rd_data   (per_rd_data),
-    .slot_rd_valid  (slot_rd_valid),
-    .slot_rd_port   (slot_rd_port)
+    .slot_rd_valid (slot_rd_valid),
+    .slot_rd_port  (slot_rd_port),
+    .slot_rd_buf   (slot_rd_buf),
+    .job_rd_valid  (job_rd_valid),
+    .job_rd_port   (job_rd_port),
+    .job_rd_buf    (job_rd_buf)
 );

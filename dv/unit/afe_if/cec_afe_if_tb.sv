@@ -136,6 +136,12 @@ module cec_afe_if_tb;
   reg ring_sat[0:RING-1];
   reg [`CEC_PORT_W-1:0] ring_sat_port[0:RING-1];
 
+  // Expected block buffer writes, one for every taken symbol, in the cycle of
+  // the block's ready event
+  reg ring_wr[0:RING-1];
+  reg [`CEC_PORT_W-1:0] ring_wr_port[0:RING-1];
+  reg [`CEC_BB_ADDR_W-1:0] ring_wr_addr[0:RING-1];
+
   // Expected command lines of this cycle
   reg expect_cmd = 1'b0;
   reg [`CEC_LOOP_CMD_W-1:0] expect_cmd_phase = 0;
@@ -159,6 +165,7 @@ module cec_afe_if_tb;
   integer cover_last_clamp = 0;
   integer cover_stop_in_hold = 0;
   integer cover_cancel = 0;
+  integer cover_write_stop = 0;
   integer cover_gain = 0;
   integer cover_full_no_clamp = 0;
   integer cover_ignored_full = 0;
@@ -328,10 +335,15 @@ module cec_afe_if_tb;
     reg full;
     reg held;
     begin
+      index = (cycle + LAT) % RING;
+      ring_wr[index] = 1'b1;
+      ring_wr_port[index] = port;
+      ring_wr_addr[index] = port * `CEC_BUF_BLOCKS + block[port] % `CEC_BUF_BLOCKS;
+
       value = scaled(sample, position[port]);
       clamp = value > 32767 || value < -32768;
-      comp  = value > 32767 ? 32767 : value < -32768 ? -32768 : value;
-      full  = sample == 32767 || sample == -32768;
+      comp = value > 32767 ? 32767 : value < -32768 ? -32768 : value;
+      full = sample == 32767 || sample == -32768;
       if (sym[port] == 0) begin
         word[port] = {`CEC_BB_W{1'b0}};
         own_clip[port] = 1'b0;
@@ -386,8 +398,9 @@ module cec_afe_if_tb;
     end
   endtask
 
-  // A stop drops the symbol of the cycle before and the ready and saturation
-  // events of symbols still in the pipeline
+  // A stop drops the symbol of the cycle before and the writes, ready and
+  // saturation events of symbols still in the pipeline. A write due in the
+  // next cycle has reached the interface's last stop check.
   task stop_run(input integer port);
     integer offset;
     integer index;
@@ -403,6 +416,10 @@ module cec_afe_if_tb;
           cover_cancel = cover_cancel + 1;
         end
         if (ring_sat[index] && ring_sat_port[index] == port) ring_sat[index] = 1'b0;
+        if (ring_wr[index] && ring_wr_port[index] == port) begin
+          ring_wr[index] = 1'b0;
+          if (offset == 1) cover_write_stop = cover_write_stop + 1;
+        end
       end
       clear_port(port);
       if (random_port[port]) begin
@@ -521,6 +538,7 @@ module cec_afe_if_tb;
     for (index = 0; index < RING; index = index + 1) begin
       ring_rdy[index] = 1'b0;
       ring_sat[index] = 1'b0;
+      ring_wr[index]  = 1'b0;
     end
     for (port = 0; port < PORTS; port = port + 1) begin
       period[port] = 1;
@@ -599,6 +617,7 @@ module cec_afe_if_tb;
     check_cover("clamps of an eighth symbol", cover_last_clamp);
     check_cover("stops inside a hold", cover_stop_in_hold);
     check_cover("ready events cancelled by a stop", cover_cancel);
+    check_cover("writes dropped by a stop in the last stage", cover_write_stop);
     check_cover("gain steps", cover_gain);
     check_cover("full scale after compensation without a clamp", cover_full_no_clamp);
     check_cover("full-scale strobes of stopped ports", cover_ignored_full);
@@ -642,25 +661,50 @@ module cec_afe_if_tb;
     end
   endtask
 
-  // Outputs against the model, sampled in the middle of each cycle
+  // Outputs against the model, sampled in the middle of each cycle. A block
+  // is read with a request in its ready cycle, so the interface reads it in
+  // the next cycle and the word is checked in the one after.
   reg read_pending = 1'b0;
   reg [`CEC_BB_W-1:0] read_word;
   reg [`CEC_PORT_W-1:0] read_port;
+  reg read_check = 1'b0;
+  reg [`CEC_BB_W-1:0] check_word;
+  reg [`CEC_PORT_W-1:0] check_port;
   integer slot_index;
   always @(negedge clk) begin
     if (!rst && !finished) begin
-      if (read_pending) begin
+      if (read_check) begin
         checked = checked + 1;
-        if (bb_rd_data !== read_word) begin
-          $display("FAIL: port %0d word %h, expected %h at cycle %0d", read_port, bb_rd_data,
-                   read_word, cycle);
+        if (bb_rd_data !== check_word) begin
+          $display("FAIL: port %0d word %h, expected %h at cycle %0d", check_port, bb_rd_data,
+                   check_word, cycle);
           errors = errors + 1;
         end
-        read_pending = 1'b0;
       end
-      bb_rd_en   = 1'b0;
+      read_check   = read_pending;
+      check_word   = read_word;
+      check_port   = read_port;
+      read_pending = 1'b0;
+      bb_rd_en     = 1'b0;
 
-      slot_index = cycle % RING;
+      slot_index   = cycle % RING;
+
+      // Block buffer pins: every taken symbol written unless a stop came
+      // before the last stage, and never a read of the word being written
+      if (dut.u_block_buf.wr_en !== ring_wr[slot_index] ||
+          (ring_wr[slot_index] && dut.u_block_buf.wr_addr !== ring_wr_addr[slot_index])) begin
+        $display("FAIL: block buffer write %b at %0d, expected %b at %0d (port %0d) at cycle %0d",
+                 dut.u_block_buf.wr_en, dut.u_block_buf.wr_addr, ring_wr[slot_index],
+                 ring_wr_addr[slot_index], ring_wr_port[slot_index], cycle);
+        errors = errors + 1;
+      end
+      if (dut.u_block_buf.wr_en === 1'b1 && dut.u_block_buf.rd_en === 1'b1 &&
+          dut.u_block_buf.wr_addr === dut.u_block_buf.rd_addr) begin
+        $display("FAIL: block buffer word %0d read and written at cycle %0d",
+                 dut.u_block_buf.wr_addr, cycle);
+        errors = errors + 1;
+      end
+      ring_wr[slot_index] = 1'b0;
       if ((^{m_cmd_valid, rdy_valid, afe_sat_valid}) === 1'bx) begin
         $display("FAIL: control output unknown at cycle %0d", cycle);
         errors = errors + 1;
