@@ -4,7 +4,8 @@
 // Each port's state sits in a two-port RAM that is read when the port's slot
 // issues and written once after the block has left the feedback unit. The two
 // feedback phases each keep their own contexts and square one symbol a cycle.
-// Status reads share the RAM read port and wait one cycle behind a slot read.
+// Status reads share the RAM read port, whose address is registered from the
+// scheduler's request a cycle ahead of the slot, and wait a cycle behind it.
 `include "cec_defs.vh"
 
 module cec_mon (
@@ -15,6 +16,8 @@ module cec_mon (
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [          `CEC_DESC_W-1:0] slot_desc,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                             slot_rd_valid,
+    input  wire [          `CEC_PORT_W-1:0] slot_rd_port,
     input  wire                             z_valid,
     input  wire                             z_phase,
     input  wire [   `CEC_SYMS*`CEC_Z_W-1:0] z_values,
@@ -88,17 +91,21 @@ module cec_mon (
   reg [PORT_W-1:0] stat_port_reg;
   reg [3:0] stat_word_reg;
 
-  wire stat_read = (stat_request & ~slot_read) | stat_wait_reg;
-  wire [PORT_W-1:0] stat_read_port = stat_wait_reg ? stat_port_reg : stat_rd_port;
+  // A request that meets the scheduler's request waits one cycle, which is
+  // always free because the scheduler never requests in two cycles running.
+  wire stat_load = (stat_request | stat_wait_reg) & ~slot_rd_valid;
+  wire [PORT_W-1:0] stat_load_port = stat_wait_reg ? stat_port_reg : stat_rd_port;
 
   always @(posedge clk) begin
     if (rst) begin
       stat_wait_reg <= 1'b0;
     end else begin
-      stat_wait_reg <= stat_request & slot_read;
+      stat_wait_reg <= (stat_request | stat_wait_reg) & slot_rd_valid;
     end
   end
 
+  // Control keeps one status read open at a time, so the word is held here
+  // until the answer.
   always @(posedge clk) begin
     if (stat_request) begin
       stat_port_reg <= stat_rd_port;
@@ -106,8 +113,24 @@ module cec_mon (
     end
   end
 
-  // State RAM
+  // State RAM, with the read address registered from the scheduler's request
+  // or a status read. A refused slot leaves a read that nothing takes.
+  reg read_en_reg;
+  reg [PORT_W-1:0] read_port_reg;
   wire [ST_W-1:0] ram_rd_data;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      read_en_reg <= 1'b0;
+    end else begin
+      read_en_reg <= slot_rd_valid | stat_load;
+    end
+    if (slot_rd_valid) begin
+      read_port_reg <= slot_rd_port;
+    end else if (stat_load) begin
+      read_port_reg <= stat_load_port;
+    end
+  end
 
   cec_ram_2p #(
       .WIDTH (ST_W),
@@ -119,8 +142,8 @@ module cec_mon (
       .wr_addr(wr_port),
       .wr_data(wr_state),
       .wr_mask({ST_W{1'b1}}),
-      .rd_en  (slot_read | stat_read),
-      .rd_addr(slot_read ? slot_port : stat_read_port),
+      .rd_en  (read_en_reg),
+      .rd_addr(read_port_reg),
       .rd_data(ram_rd_data)
   );
 
@@ -215,25 +238,27 @@ module cec_mon (
   assign conv_valid = |phase_conv_valid;
   assign conv_port = wr_port;
 
-  // Status answers
+  // Status answers: the RAM is read in the cycle after the load, and the
+  // answer leaves two cycles later
+  reg stat_read_reg;
   reg stat_answer_reg;
   reg stat_answer_valid_reg;
-  reg [3:0] stat_answer_word_reg;
 
   always @(posedge clk) begin
     if (rst) begin
+      stat_read_reg   <= 1'b0;
       stat_answer_reg <= 1'b0;
     end else begin
-      stat_answer_reg <= stat_read;
+      stat_read_reg   <= stat_load;
+      stat_answer_reg <= stat_read_reg;
     end
   end
 
   // The valid bit is taken with the read, so a read that meets the port's
   // first write returns zero, as the RAM returns the old word.
   always @(posedge clk) begin
-    if (stat_read) begin
-      stat_answer_valid_reg <= state_valid_reg[stat_read_port];
-      stat_answer_word_reg  <= stat_wait_reg ? stat_word_reg : stat_rd_word;
+    if (stat_read_reg) begin
+      stat_answer_valid_reg <= state_valid_reg[read_port_reg];
     end
   end
 
@@ -241,7 +266,7 @@ module cec_mon (
 
   always @(*) begin
     stat_value = {DATA_W{1'b0}};
-    case (stat_answer_word_reg)
+    case (stat_word_reg)
       `CEC_MON_WORD_MSE: stat_value = ram_rd_data[`CEC_MON_ST_MSE_INT];
       `CEC_MON_WORD_RES: stat_value = ram_rd_data[`CEC_MON_ST_RES_INT];
       `CEC_MON_WORD_EST: stat_value = ram_rd_data[`CEC_MON_ST_EST_INT];

@@ -600,6 +600,8 @@ module cec_top (
       .rst          (rst),
       .slot_valid   (slot_valid),
       .slot_desc    (slot_desc),
+      .slot_rd_valid(slot_rd_valid),
+      .slot_rd_port (slot_rd_port),
       .z_valid      (z_valid),
       .z_phase      (z_phase),
       .z_values     (z_values),

@@ -6,6 +6,10 @@ module cec_mon_chk (
     input logic                       rst,
     input logic                       slot_read,
     input logic [    `CEC_PORT_W-1:0] slot_port,
+    input logic                       slot_rd_valid,
+    input logic [    `CEC_PORT_W-1:0] slot_rd_port,
+    input logic                       ram_rd_en,
+    input logic [    `CEC_PORT_W-1:0] ram_rd_addr,
     input logic                       z_valid,
     input logic                       z_phase,
     input logic                       fbw_valid,
@@ -26,6 +30,15 @@ module cec_mon_chk (
 
   localparam int FE_LAT = `CEC_FE_LAT;
   localparam int WR_LAT = `CEC_MON_WR_LAT;
+  localparam int STAT_LAT = 3;
+
+  // A status read behind the scheduler's request is answered a cycle later,
+  // and control waits no longer than CEC_STAT_ANSWER_MAX
+  initial begin
+    if (STAT_LAT + 1 > `CEC_STAT_ANSWER_MAX) begin
+      $fatal(1, "monitor status answer later than CEC_STAT_ANSWER_MAX %0d", `CEC_STAT_ANSWER_MAX);
+    end
+  end
 
   // The end of cool-down must come after the block-end write, which is made
   // WR_LAT - 1 cycles after fbs_done_valid, because a slot read in the same
@@ -57,6 +70,24 @@ module cec_mon_chk (
   a_read_after_write :
   assert property (@(posedge clk) disable iff (rst) slot_read |-> !in_flight_reg[slot_port])
   else $error("port %0d read its monitor state before its last block-end write", slot_port);
+
+  // The scheduler requests every slot's state read in the cycle before it,
+  // never in two cycles running, and the RAM reads the slot's port at issue
+  a_slot_requested :
+  assert property (@(posedge clk) disable iff (rst) slot_read |-> $past(
+      slot_rd_valid
+  ) && $past(
+      slot_rd_port
+  ) == slot_port)
+  else $error("slot of port %0d without a state read request", slot_port);
+
+  a_request_spacing :
+  assert property (@(posedge clk) disable iff (rst) slot_rd_valid |-> !$past(slot_rd_valid))
+  else $error("state read requests in two cycles running");
+
+  a_slot_ram_read :
+  assert property (@(posedge clk) disable iff (rst) slot_read |-> ram_rd_en && ram_rd_addr == slot_port)
+  else $error("state RAM not read for the slot of port %0d", slot_port);
 
   a_write_in_flight :
   assert property (@(posedge clk) disable iff (rst) wr_valid |-> in_flight_reg[wr_port])
@@ -96,26 +127,28 @@ module cec_mon_chk (
 
   // Status reads
   a_stat_one_at_a_time :
-  assert property (@(posedge clk) disable iff (rst) stat_wait |-> !stat_rd_valid && !slot_read)
-  else $error("status read or slot read while a status read waits");
+  assert property (@(posedge clk) disable iff (rst) stat_wait |-> !stat_rd_valid && !slot_rd_valid)
+  else $error("status read or state read request while a status read waits");
 
   a_stat_ack_direct :
-  assert property (@(posedge clk) disable iff (rst) stat_request && !slot_read |-> ##2 stat_rd_ack)
-  else $error("status read not answered two cycles after the request");
+  assert property (@(posedge clk) disable iff (rst)
+      stat_request && !slot_rd_valid |-> ##STAT_LAT stat_rd_ack)
+  else $error("status read not answered three cycles after the request");
 
   a_stat_ack_delayed :
-  assert property (@(posedge clk) disable iff (rst) stat_request && slot_read |-> ##3 stat_rd_ack)
-  else $error("status read behind a slot read not answered after three cycles");
+  assert property (@(posedge clk) disable iff (rst)
+      stat_request && slot_rd_valid |-> ##(STAT_LAT + 1) stat_rd_ack)
+  else $error("status read behind a state read request not answered after four cycles");
 
   a_stat_ack_source :
   assert property (@(posedge clk) disable iff (rst) stat_rd_ack |-> ($past(
-      stat_request, 2
+      stat_request, STAT_LAT
   ) && !$past(
-      slot_read, 2
+      slot_rd_valid, STAT_LAT
   )) || ($past(
-      stat_request, 3
+      stat_request, STAT_LAT + 1
   ) && $past(
-      slot_read, 3
+      slot_rd_valid, STAT_LAT + 1
   )))
   else $error("status answer without a request");
 
@@ -183,6 +216,10 @@ bind cec_mon cec_mon_chk u_chk (
     .rst          (rst),
     .slot_read    (slot_read),
     .slot_port    (slot_port),
+    .slot_rd_valid(slot_rd_valid),
+    .slot_rd_port (slot_rd_port),
+    .ram_rd_en    (read_en_reg),
+    .ram_rd_addr  (read_port_reg),
     .z_valid      (z_valid),
     .z_phase      (z_phase),
     .fbw_valid    (fbw_valid),

@@ -17,17 +17,21 @@ module cec_mon_tb;
   localparam int TEST_PORTS = 10;
   localparam int HORIZON = FIRST_ROUND + ROUNDS * ROUND_LEN + 200;
 
-  // Event offsets within a round: two slots, their z bundles and exits
+  // Event offsets within a round: two slots, their z bundles and exits, and
+  // a state read request that the scheduler refuses
   localparam int Z_DELAY = 17;
   localparam int EXIT_DELAY = 43;
   localparam int SECOND_SLOT = 8;
   localparam int SECOND_EXIT = 52;
   localparam int HIST_SLOT = 4;
+  localparam int REFUSED_REQUEST = 11;
 
   logic                       clk = 1'b0;
   logic                       rst;
   logic                       slot_valid;
   logic [    `CEC_DESC_W-1:0] slot_desc;
+  logic                       slot_rd_valid;
+  logic [    `CEC_PORT_W-1:0] slot_rd_port;
   logic                       z_valid;
   logic                       z_phase;
   logic [       SYMS*Z_W-1:0] z_values;
@@ -55,6 +59,8 @@ module cec_mon_tb;
       .rst          (rst),
       .slot_valid   (slot_valid),
       .slot_desc    (slot_desc),
+      .slot_rd_valid(slot_rd_valid),
+      .slot_rd_port (slot_rd_port),
       .z_valid      (z_valid),
       .z_phase      (z_phase),
       .z_values     (z_values),
@@ -133,6 +139,7 @@ module cec_mon_tb;
   int answers;
   int cycle;
   int stat_busy_until;
+  int refused;
 
   task automatic fail(input string text);
     errors++;
@@ -390,6 +397,10 @@ module cec_mon_tb;
     int port;
     bit again;
     int read_cycle;
+    int next_round;
+    int next_offset;
+    int picked;
+    bit picked_again;
     block_t b;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -403,6 +414,11 @@ module cec_mon_tb;
     rst = 1'b1;
     slot_valid = 1'b0;
     slot_desc = '0;
+    slot_rd_valid = 1'b0;
+    slot_rd_port = '0;
+    picked = -1;
+    picked_again = 1'b0;
+    refused = 0;
     z_valid = 1'b0;
     z_phase = 1'b0;
     z_values = '0;
@@ -424,21 +440,22 @@ module cec_mon_tb;
       fe_due.delete(cycle);
 
       slot_valid = 1'b0;
+      slot_rd_valid = 1'b0;
       z_valid = 1'b0;
       fbw_valid = 1'b0;
       stat_rd_valid = 1'b0;
 
-      // Slots of this round
+      // Slots of this round, each picked a cycle ahead with its state read
+      // request, as the scheduler does
       round = (cycle - FIRST_ROUND) / ROUND_LEN;
       if (cycle >= FIRST_ROUND && round < ROUNDS) begin
         offset = (cycle - FIRST_ROUND) % ROUND_LEN;
         if (offset == 0 || offset == SECOND_SLOT) begin
-          port  = free_port(cycle);
-          again = ($urandom_range(150) == 0);
-          if (port >= 0) begin
-            if (again) new_config(port);
+          if (picked >= 0) begin
+            port = picked;
+            if (picked_again) new_config(port);
             if ($urandom_range(40) == 0) farend_on[port] = !farend_on[port];
-            issue(port, offset == SECOND_SLOT, 1'b0, again);
+            issue(port, offset == SECOND_SLOT, 1'b0, picked_again);
             busy_until[port] = cycle + (offset == 0 ? EXIT_DELAY : SECOND_EXIT - SECOND_SLOT) + WR_LAT;
           end
         end else if (offset == HIST_SLOT && $urandom_range(20) == 0) begin
@@ -448,6 +465,22 @@ module cec_mon_tb;
             if (again) new_config(port);
             issue(port, 1'b0, 1'b1, again);
           end
+        end else if (offset == REFUSED_REQUEST && $urandom_range(7) == 0) begin
+          slot_rd_valid = 1'b1;
+          slot_rd_port  = $urandom_range(NP - 1);
+          refused++;
+        end
+      end
+      picked = -1;
+      next_round = (cycle + 1 - FIRST_ROUND) / ROUND_LEN;
+      next_offset = (cycle + 1 - FIRST_ROUND) % ROUND_LEN;
+      if (cycle + 1 >= FIRST_ROUND && next_round < ROUNDS &&
+          (next_offset == 0 || next_offset == SECOND_SLOT)) begin
+        picked = free_port(cycle + 1);
+        picked_again = ($urandom_range(150) == 0);
+        if (picked >= 0) begin
+          slot_rd_valid = 1'b1;
+          slot_rd_port  = picked[5:0];
         end
       end
 
@@ -462,14 +495,15 @@ module cec_mon_tb;
         exit_due.delete(cycle);
       end
 
-      // Status reads: the RAM is read now, or next cycle behind a slot read
+      // Status reads: the RAM is read next cycle, or a cycle later behind the
+      // scheduler's request, and answered two cycles after the read
       if (cycle > stat_busy_until && $urandom_range(5) == 0) begin
         stat_rd_valid = 1'b1;
         stat_rd_port  = $urandom_range(TEST_PORTS);
         stat_rd_word  = $urandom_range(15);
         if (stat_rd_word inside {`CEC_MON_WORD_MSE, `CEC_MON_WORD_RES, `CEC_MON_WORD_EST,
                                  `CEC_MON_WORD_CONV}) begin
-          read_cycle = (slot_valid && !slot_desc[`CEC_DESC_HIST_ONLY]) ? cycle + 1 : cycle;
+          read_cycle = slot_rd_valid ? cycle + 2 : cycle + 1;
           reads_due[read_cycle] = stat_rd_port;
           read_word_due[read_cycle] = stat_rd_word;
           stat_busy_until = read_cycle + 2;
@@ -496,7 +530,8 @@ module cec_mon_tb;
 
     $display("checks %0d, answers %0d, far-end marks %0d, convergence events %0d, restarts %0d",
              checks, answers, marks_seen, conv_seen, restarts);
-    if (errors != 0 || marks_seen == 0 || conv_seen == 0 || answers == 0) begin
+    $display("refused state read requests %0d", refused);
+    if (errors != 0 || marks_seen == 0 || conv_seen == 0 || answers == 0 || refused == 0) begin
       $fatal(1, "FAIL mon seed %0d: %0d errors", seed, errors);
     end
     $display("PASS mon seed %0d", seed);
