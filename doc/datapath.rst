@@ -217,8 +217,9 @@ configuration read address      -3
 configuration word from control -1 (CFG_RD_LAT = 2 after the address)
 issue decision and re-check     -1
 state read request              -1
+block buffer read request       -1, or -2 for a history-only job
 descriptor, state reads         0
-block buffer read (hist store)  0, or -1 for a history-only job
+block buffer read (afe_if)      0, or -1 for a history-only job
 row c read address              c, or 4j and 4j+1 at D = 1
 row c and its windows at lanes  read cycle + ROW_LAT (3)
 row c write-back                read cycle + WB_DELAY (13)
@@ -238,11 +239,14 @@ the boundary, the pick that left it out is not used either.
 A history-only job (HIST_ONLY set) lasts two cycles. Its block buffer read is
 made at cycle -1, in the cycle of the issue decision, so the block is in a
 register of the history store at cycle 0 and is appended to both history
-lines from there at cycle 1. The scheduler requests that read from its
-registered pick, before the re-check. A job that the re-check then refuses
-leaves a read that nothing uses, because its boundary starts nothing and every
-later slot or job reads its own block. The job also writes the port's feedback
-state for block k as dropped (zero decisions, zero errors). It takes no
+lines from there at cycle 1. The AFE interface registers the read address,
+so the scheduler requests that read at cycle -2 (``job_rd_valid``), from the
+pick that the issue decision will take in the next cycle. Its port's head
+block cannot change in between, because queues pop only in decision cycles.
+A job that the re-check then refuses leaves a read that nothing uses, because
+its boundary starts nothing and every later slot or job reads its own block.
+The job also writes the port's feedback state for block k as dropped (zero
+decisions, zero errors). It takes no
 feedback phase and produces no output. A slot appends its own block from the register that
 the windows use, which holds it from cycle 2 to the next slot's cycle 1, so
 no line macro takes its data straight from the block buffer macro.
@@ -254,9 +258,13 @@ re-check. A refused pick leaves a read whose data is never taken, because
 ``fbs_valid`` follows only an issued slot. Block exits and history-only jobs
 pass through a write register too, so the state RAM is written in the cycle
 of ``fbs_done_valid``, and no RAM pin of the store is driven from an input
-port. The data still leaves at cycle 2. The loops unit takes the same request
-for its loop state RAM, which it reads at the end of cycle 0 as well, and a
-history-only job has no request because neither unit reads state for it.
+port. The data still leaves at cycle 2. The loops unit and the monitors take
+the same request for their state RAMs, which they read at cycle 0 as well, and
+a history-only job has no request because none of them reads state for it.
+The request also carries the slot's buffer (``slot_rd_buf``), and the history
+store passes it on as the slot's block buffer read request, so the AFE
+interface reads the block at cycle 0 from a registered address. A refused
+pick leaves a block buffer read too, which nothing takes.
 
 Array pipeline
 --------------
@@ -513,12 +521,12 @@ one symbol per cycle in each phase. Times are counted from the cycle in which
 =================================================== ===================================
 Event                                               Cycle
 =================================================== ===================================
+state read request (``slot_rd_valid``)              slot issue - 1
 state read                                          slot issue (``slot_valid``)
 far-end mark ``fe_valid``, for every filtered block Z + CEC_FE_LAT (12)
 FAREND flag set                                     Z + 13
 block-end write and CONV event                      X + CEC_MON_WR_LAT (14)
-CONV flag set, new values seen by a slot read or    X + 15
-a status read
+CONV flag set, new values seen by a state RAM read  X + 15
 =================================================== ===================================
 
 ``fe_valid`` is raised for every block that has a z bundle, with ``fe_mark``
@@ -536,11 +544,14 @@ Status words
 ~~~~~~~~~~~~
 
 The monitors answer status reads of words 0x14 to 0x20 of a port's status
-block. A request (``stat_rd_valid``) is served from the state RAM's read port
-in its own cycle, or in the next cycle if a slot's state read takes the port
-in it, and
-``stat_rd_ack`` with ``stat_rd_data`` follows two cycles after the RAM read,
-so at most three cycles after the request.
+block. Every pin of the state RAM is driven from a register of the unit. The
+read address register takes a status request (``stat_rd_valid``) in its own
+cycle, or in the next cycle when the scheduler's state read request
+(``slot_rd_valid``) comes in the same cycle, and the RAM is read in the cycle
+after the load. ``stat_rd_ack`` with ``stat_rd_data`` follows two cycles after
+the RAM read, so three cycles after the request, or four behind a state read
+request. The scheduler never requests in two cycles running, so the answer
+is never later than ``CEC_STAT_ANSWER_MAX``.
 
 ====== ========== ==================================================================
 Word   Name       Contents
@@ -551,8 +562,9 @@ Word   Name       Contents
 0x20   CONV       [0] conv_below, [27:16] conv_count
 ====== ========== ==================================================================
 
-A status read in the cycle of the port's block-end write returns the values
-from before that block.
+A status read whose RAM read falls in the cycle of the port's block-end write
+(a request at X + 13, or at X + 12 behind a state read request) returns the
+values from before that block.
 
 Echo reduction
 ~~~~~~~~~~~~~~
@@ -656,13 +668,15 @@ Other links
 Link                      From         To          Signals
 ========================= ============ =========== ================================================
 block ready               afe_if       sched       rdy_valid, rdy_port, rdy_buf, rdy_gen, rdy_clip
-block buffer read         hist_store   afe_if      bb_rd_en, bb_rd_port, bb_rd_buf; bb_rd_data next cycle,
+block buffer read         hist_store   afe_if      bb_rd_en, bb_rd_port, bb_rd_buf, a cycle before the
+                                                   read; bb_rd_data two cycles after the request,
                                                    also taken by loops (raw peak),
                                                    held until the next read
-history-only job read     sched        hist_store  job_rd_valid, job_rd_port, job_rd_buf, in the cycle
+history-only job read     sched        hist_store  job_rd_valid, job_rd_port, job_rd_buf, two cycles
                                                    before the job's slot_valid
-slot state read           sched        fb_state,   slot_rd_valid, slot_rd_port, in the cycle before
-                                       loops       a normal slot's slot_valid
+slot state read           sched        fb_state,   slot_rd_valid, slot_rd_port, slot_rd_buf, in the
+                                       loops, mon, cycle before a normal slot's slot_valid
+                                       hist_store
 port run state            ctrl         afe_if,     port_run[47:0], port_gen[47:0]
                                        sched
 port stop                 ctrl         afe_if,     stop_valid, stop_port
@@ -765,9 +779,10 @@ Ready events and stops
 ----------------------
 
 The AFE interface raises ``rdy_valid`` exactly AFE_RDY_LAT = 4 cycles after the
-strobe of a block's eighth symbol, once the symbol is in the block buffer. Two
-of the four cycles are the gain compensation multiply. The
-scheduler timestamps the event with ``now`` and sets the deadline to
+strobe of a block's eighth symbol, in the cycle in which that symbol is
+written to the block buffer, so a read requested with the event or later
+returns the whole block. Two of the four cycles are the gain compensation
+multiply. The scheduler timestamps the event with ``now`` and sets the deadline to
 now - AFE_RDY_LAT + PERIOD / 2, which is the interface's deadline. It reads the
 block's PERIOD through the period read port of control (``per_rd_port``,
 ``per_rd_gen``, ``per_rd_data`` the next cycle).
@@ -793,8 +808,12 @@ term charges exactly that, and ``CEC_BLOCK_LEAD`` is defined as the sum of the
 three names, so a change to any of them moves the admission rule with it.
 
 When control accepts a mode-off commit, it drops ``port_run`` and pulses
-``stop_valid``. The AFE interface discards the partial block, and the scheduler
-discards the port's ready blocks, ignores its later ready events while
+``stop_valid``. The AFE interface discards the partial block. A symbol of the
+port is not written to the block buffer when the stop comes in any cycle from
+its strobe to the cycle before its write, because the write enable is
+registered from the last stop check. A stop in the write cycle itself comes
+too late for the symbol, and then the scheduler drops the ready event of that
+cycle. The scheduler discards the port's ready blocks, ignores its later ready events while
 ``port_run`` is low, and clears its block counters. Control waits
 STOP_SETTLE = 4 cycles and then until ``port_active`` of the port is low before
 it releases the port's load and regions.

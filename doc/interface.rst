@@ -547,11 +547,12 @@ Pool access under full load        served in the first idle cycle of its bank,
                                    at most 600 cycles
 Block ready at the same cycle as   EDF order; equal deadlines go to the lower port
 another port's block
-Status read of a monitor word in   returns the values from before that block
-the cycle of the port's block-end
-write
-Status read of a monitor word      served one cycle later
-while a slot of any port issues
+Status read of a monitor word that returns the values from before that block
+reaches the state RAM in the cycle
+of the port's block-end write
+Status read of a monitor or loop   served one cycle later
+word in the cycle of the issue
+decision for a slot of any port
 Status read of a word whose unit   zero, ``CEC_STAT_ANSWER_MAX`` cycles after the
 does not answer                    request
 Shadow write and commit of the     the commit sees the write, because the COMMIT

@@ -681,8 +681,9 @@ Timing fixes
 ------------
 
 The fixes below keep every latency at the engine's ports except that of a
-pool access whose bank is idle and a status read of a loop word, each of which
-takes one cycle more, the status read staying within ``CEC_STAT_ANSWER_MAX``.
+pool access whose bank is idle and a status read of a loop or monitor word,
+each of which takes one cycle more, the status read staying within
+``CEC_STAT_ANSWER_MAX``.
 No timing exception was added. The only exception in the flow is the false
 path from ``rst`` in the timing script before layout, because the reset net is
 only buffered at placement. The feedback figures come from
@@ -761,6 +762,29 @@ stage's registers after rebuffering.
        descriptor's port through the restart bit select, and +4.48 ns
        rebuffered, from a state macro into a queue entry
        (``make synth UNIT=cec_loops``, RTL of commit 2e54cd2)
+   * - ``bb_rd_port`` and ``bb_rd_buf`` into the block buffer's read
+       address through the adder of port x 3 + buffer, and ``stop_valid``
+       into its write enable, in the AFE interface
+     - The interface registers the read address and enable. The history
+       store therefore passes on the scheduler's requests a cycle ahead of
+       the read, the slot's from the state read request (now with
+       ``slot_rd_buf``) and a history-only job's from the cycle before its
+       issue decision. The write moves into a stage of its own, a cycle
+       later, with the enable registered from the last stop check, so a
+       stop keeps out exactly the symbols it kept out before. ``rdy_valid``
+       keeps its cycle, which is now that of the write, and a slot's block
+       still leaves the buffer at t0 + 1.
+     - every block buffer pin driven from a flop of the unit, not laid out
+   * - ``slot_valid``, the descriptor's port and the status read into the
+       monitor state RAM (read address and enable through two multiplexers)
+     - As in the loops unit, the monitors register the read address from the
+       scheduler's request and from a status read in a cycle without one. A
+       status read of a monitor word is answered three cycles after the
+       request instead of two, or four instead of three behind a request.
+       The writes already came from the phases' output registers through a
+       two-way select.
+     - every state RAM pin driven from a flop of the unit or a two-way
+       select of them, not laid out
 
 Layout
 ------
@@ -1222,15 +1246,16 @@ AFE interface
 
 The first run of the AFE interface was stopped in detailed routing at a
 deadline, because runs on the shared machine take several times as long as on
-an idle one, most of it in the router's pin access. The second run, on the
-current RTL with the same settings, passed global routing with no overflow
+an idle one, most of it in the router's pin access. The second run, with the
+same settings on the RTL of that time, passed global routing with no overflow
 and 0.07 ns of setup slack at the slow corner. Its worst path runs from a
 block buffer macro to the output ``bb_rd_data``, which leaves the unit
 straight from the macro: 1.08 ns of clock latency at the macro, 5.45 ns of
 read access and 0.7 ns of wire and buffers against the 3.125 ns output
 budget. We stopped the run after 179 minutes, still in the detailed router's
 pin access, because it could not have finished in the time left. It counts
-as not finished.
+as not finished. Both runs addressed the block buffer from the input ports,
+and the RTL with registered block buffer pins has no layout yet.
 
 Units not laid out
 ~~~~~~~~~~~~~~~~~~
@@ -1261,12 +1286,10 @@ cec_ff_array    146,667  in part, see below
 
 The history store has the same kind of port path as the feedback state unit
 had. It addresses its line macros at cycle 0 from ``slot_valid`` and a 48-way
-select on the descriptor's port. The AFE interface addresses its block buffer
-from ``bb_rd_port`` and ``bb_rd_buf`` through an adder, and gates the
-buffer's write enable with ``stop_valid``. Whether these miss was not
-measured. The block buffer read would need a read a cycle earlier from the
-history store. The loops unit had such a path too and now registers its read
-address (see Timing fixes).
+select on the descriptor's port. Whether this misses was not measured. The
+AFE interface, the monitors and the loops unit had such paths too, and they
+now drive every macro pin from registers of their own (see Timing fixes),
+but none of these three units has been laid out since.
 
 The scheduler was 3% over the limit until its block counters moved into a
 table (see Per-port state), and it now fits the limit whole. Its cell count

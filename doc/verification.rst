@@ -548,12 +548,16 @@ Monitor unit testbench
 ``make unit-mon`` (``dv/unit/mon``) drives ``cec_mon`` alone with 6,000 rounds
 of two slots, their z bundles and block exits on ten ports, with random MON
 settings, clipped blocks, far-end bursts, restarts by FILL = 0 and CFG_FIRST
-(history-only jobs included) and status reads of every word. Its reference
-follows the Monitors section of the datapath document and checks every
-far-end mark, every block-end state word, every CONV event and every status
-answer. A quarter of the blocks that can be marked put the residual power
-exactly at the threshold or one above it. The run fails if it saw no mark, no
-CONV event or no status answer.
+(history-only jobs included) and status reads of every word. Every slot's
+state read request (``slot_rd_valid``) comes in the cycle before the slot, as
+the scheduler gives it, and some requests are left without a slot, as after a
+refused pick. Its reference follows the Monitors section of the datapath
+document and checks every far-end mark, every block-end state word, every
+CONV event and every status answer in its cycle, three cycles after the
+request or four behind a state read request. A quarter of the blocks that can
+be marked put the residual power exactly at the threshold or one above it.
+The run fails if it saw no mark, no CONV event, no status answer or no request
+without a slot.
 
 AFE interface block assembly
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -563,9 +567,13 @@ because a four-state simulator shows two drivers of one net as X. The
 testbench keeps its own model of each port: the gain position n, the
 compensated samples, the block word, the clip of each block and the pending
 commands. It checks every ready event in the cycle AFE_RDY_LAT after the
-eighth strobe (port, buffer, generation bit and clip bit), reads the block
-back and compares the whole 192-bit word, and checks every saturation event
-and the command lines in every cycle.
+eighth strobe (port, buffer, generation bit and clip bit), requests a read of
+the block in that cycle and compares the whole 192-bit word two cycles later,
+and checks every saturation event and the command lines in every cycle. It
+also watches the block buffer's pins. Every taken symbol must be written, at
+its port's address, AFE_RDY_LAT cycles after its strobe, unless a stop of the
+port came in one of the three cycles before, and no word may be read in the
+cycle it is written.
 
 Four ports run directed cases, and their clip bits are also compared with a
 fixed sequence:
@@ -590,8 +598,9 @@ Eight more ports take a symbol every one to three frames with random samples,
 full-scale samples, clamps, gain and phase commands within the loops' rules,
 generation bits and stops, some of them one to four cycles after an eighth
 strobe. The run fails unless it saw held blocks, the end of a hold, a clip
-inside a hold, a clamp-only clip, a stop inside a hold and a cancelled ready
-event. The seed is 7 unless ``+seed=N`` is given.
+inside a hold, a clamp-only clip, a stop inside a hold, a cancelled ready
+event and a write dropped by a stop in the cycle before the write. The seed
+is 7 unless ``+seed=N`` is given.
 
 Scheduler at the admission limit
 --------------------------------

@@ -393,8 +393,8 @@ feedback unit.
   The AFE interface's run (before its CLIP hold) was stopped in detailed
   routing, after global routing left 0.07 ns of setup slack on
   `bb_rd_data`, which leaves the unit straight from the block buffer macro.
-  The loops unit now reads its state RAM from registers only, but has no
-  layout. The AFE interface still drives macro pins from input ports. Of the
+  The loops unit, the monitors and the AFE interface now drive their state
+  and block buffer macros from registers only, but have no layout. Of the
   units above 40,000 cells only `cec_ff_sum` and an echo
   lane group of the array have been laid out. Both runs of
   `cec_fb_capture` were stopped unfinished, the second after 134 minutes in
