@@ -4,8 +4,9 @@
 // Each port's state sits in a two-port RAM that is read when the port's slot
 // issues and written once after the block has left the feedback unit. The two
 // feedback phases each keep their own contexts and square one symbol a cycle.
-// Status reads share the RAM read port, whose address is registered from the
-// scheduler's request a cycle ahead of the slot, and wait a cycle behind it.
+// Status reads share the RAM read port, whose address register takes the
+// scheduler's request a cycle ahead of the slot, and wait a cycle behind
+// that request.
 `include "cec_defs.vh"
 
 module cec_mon (
