@@ -774,7 +774,12 @@ stage's registers after rebuffering.
        stop keeps out exactly the symbols it kept out before. ``rdy_valid``
        keeps its cycle, which is now that of the write, and a slot's block
        still leaves the buffer at t0 + 1.
-     - every block buffer pin driven from a flop of the unit, not laid out
+     - every block buffer pin driven from a flop of the unit, not laid out.
+       Worst setup slack +4.86 ns as synthesized, from the slot count into
+       the command lines, and +5.06 ns rebuffered, into the compensation's
+       output register, with no macro pin among the 20 worst endpoints. The
+       output ``bb_rd_data`` still leaves straight from the macro, at
+       +2.05 ns (``make synth UNIT=cec_afe_if``, RTL of commit c3ae459)
    * - ``slot_valid``, the descriptor's port and the status read into the
        monitor state RAM (read address and enable through two multiplexers)
      - As in the loops unit, the monitors register the read address from the
