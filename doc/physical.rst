@@ -789,7 +789,12 @@ stage's registers after rebuffering.
        The writes already came from the phases' output registers through a
        two-way select.
      - every state RAM pin driven from a flop of the unit or a two-way
-       select of them, not laid out
+       select of them, not laid out. Worst setup slack +1.33 ns rebuffered,
+       from the input ``z_phase`` into a squarer register, and +3.69 ns
+       between registers, from a state macro's read data into a phase
+       context, with no macro pin among the 20 worst endpoints. As
+       synthesized, a phase's unbuffered exit pointer leaves -7.74 ns
+       (``make synth UNIT=cec_mon``, RTL of commit c3ae459)
 
 Layout
 ------
