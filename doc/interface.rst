@@ -356,9 +356,9 @@ Offset  Name         Type Fields                                       Reset
                           [27:24] RAW_HIGH; [28] PLL_ON; [29] AGC_ON;
                           [30] AFE_GAIN_ON
 0x20    PORT_STATUS  RW   [0] OVERRUN, [1] SAT, [2] CLIP, [3] FAREND,   0
-                          [4] CONV, [5] LOCK, sticky, write 1 to clear;
-                          [8] PENDING; [9] STOPPING; [11:10] mode,
-                          read-only
+                          [4] CONV, [5] LOCK, sticky, write 1 to
+                          clear; [8] PENDING; [9] STOPPING; [11:10]
+                          mode, read-only
 0x24    OVERRUNS     RW   [15:0] overrun count, saturating; any write   0
                           clears it
 0x28    MON          RW   [3:0] MSE_AVG; [7:4] RES_AVG; [11:8]          0
