@@ -1350,6 +1350,30 @@ feedback taps, with and without step 0, where the runs with step 0 see the
 same symbols and noise from step 1 on. Only the 300 m loop clips, and only
 after the rise:
 
+========= ================ ============= ================ ============== ==========
+PAM       Clipped blocks   With step 0   MSE, without     With step 0    AFE steps
+          without step 0                 step 0
+========= ================ ============= ================ ============== ==========
+PAM-4     7,176 to 7,213   none          +1.7 to +1.8 dB  +0.6 to +0.9   -2
+PAM-8     1,836            none          +0.5             +0.3 to +0.4   -1
+PAM-16    556 to 564       none          +1.1 to +1.2     +1.0 to +1.1   -1
+PAM-32    231 to 245       none          +1.1 to +1.2     +1.1 to +1.2   -1
+========= ================ ============= ================ ============== ==========
+
+The MSE columns compare the last 10,240 blocks after the rise with the last
+10,240 blocks before it, and the AFE steps are those of step 0. At PAM-16 the
+dB left is the slow PAM-16 recovery, and PAM-32 makes decision errors with or
+without step 0. Step 0 also steps the 6 km loop down (two steps at PAM-4, one
+at PAM-8 to PAM-32) and leaves the other loops where they are, where every
+figure is the same as without it. It ends after 256 to 355 blocks.
+
+Over the 20,480 blocks of steady data mode after step 0 the largest receive
+sample was 0.73 of full scale (300 m loop at PAM-8, and 3.5 km loop at PAM-4
+where step 0 made no step), 2.8 dB below full scale, and after the rise 0.93.
+Without step 0 it was 0.90, and 1.0 after the rise. A window of blocks sees
+the rare peaks of echo and far end together less often the higher the PAM
+order, so step 0 cannot promise 3 dB. With 64 blocks in place of 256 the 6 km
+loop at PAM-8 made no step and later peaked at 0.85 of full scale.
 
 On the 3.5 km and 6 km loops at PAM-4 the 4,096-block MSE means of steady
 data mode vary by up to 3.1 dB, so whether one window after a drop of 3 dB
