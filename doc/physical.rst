@@ -1256,6 +1256,19 @@ store at 10 to 13 on eight, the scheduler at 10 to 16 on eight and
      - 0
      - 62
      - miss, setup at the slow corner from the input ``pool_req_addr`` into a bank enable, which the registered pool request of 861cc1b removes
+   * - cec_loops
+     - whole, 6 macros
+     - 7cfb833
+     - 28,429
+     - 1.06
+     - 62%
+     - -0.041
+     - 0.227
+     - 0.403
+     - 0
+     - 0
+     - 93
+     - miss, setup at the slow corner from the input ``slot_desc`` through 11 hold delay cells into the context queue
    * - cec_hist_store
      - whole, 6 macros
      - 3ebf38a
@@ -1541,6 +1554,31 @@ pin access, because it could not have finished in the time left. It counts
 as not finished. Both runs addressed the block buffer from the input ports,
 and the RTL with registered block buffer pins has no layout yet.
 
+Loops unit
+^^^^^^^^^^
+
+The loops unit's first run routed with no DRC violation and met hold at both
+corners, but missed setup at the slow corner by 0.041 ns. The worst path runs
+from the input ``slot_desc[49]`` (3.125 ns of input delay) through six logic
+cells and eleven hold delay cells (6.8 ns of the 8.2 ns) into an entry of the
+context queue (``ctx_reg``). Synthesis gave 15,365 cells and hold repair
+after clock tree synthesis put in 5,585 delay cells, most of them on paths
+from the input ports. The RTL between the port and the queue is a short
+decode, so the delay cells and not the logic make the path.
+
+The same pattern cost the coefficient store its setup slack and filled the
+scheduler's and ``cec_fb_capture``'s runs with delay cells. The minimum input
+delay of 0.1 ns is counted from the ideal clock edge, while the capturing flops
+see the propagated clock about 1 ns later at the slow corner. In the engine
+the sending unit's flop hangs on the same clock tree, so its data cannot
+arrive before that tree's insertion delay, and the constraint asks hold repair
+to cover a race that does not exist. We have not changed the constraint in
+this release. Modelling the neighbouring units' clock insertion in the port
+delays (a virtual clock with the insertion delay as latency, applied to the
+minimum and the maximum delays alike) is the change we would make, followed
+by new runs of every unit, since it moves setup as well as hold on every port
+path.
+
 Units not laid out
 ~~~~~~~~~~~~~~~~~~
 
@@ -1556,7 +1594,7 @@ cec_afe_if      12,165   not finished, see AFE interface above
 cec_coef_store  4,006    missed setup before the registered pool request, not finished in
                          three attempts since (table above)
 cec_hist_store  17,365   missed setup by 4.281 ns in its first run (table above)
-cec_loops       14,492   not run
+cec_loops       14,492   missed setup by 0.041 ns in its first run (table above)
 cec_sched       33,602   whole, not finished in two runs, see below
 cec_mon         55,079   ``cec_mon_phase`` stopped in synthesis, the others not run (its
                          submodules are ``cec_mon_phase``, ``cec_mon_power`` and

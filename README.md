@@ -198,6 +198,7 @@ every run and prints the commit it was made from. What has been laid out:
 | cec_fb_slicer | `cec_fb_capture` was started twice | current | not finished, the first run stopped in detailed routing, the second in antenna repair after detailed routing reached no violation |
 | cec_sched | whole, after its block counters moved into a table | current | not finished in two runs, both stopped in detailed routing (+0.14 ns setup and +0.20 ns hold after global routing) |
 | cec_out_mon | whole | current (commit da54bdd) | routed, no DRC violation, setup +1.504 ns slow, hold +0.197 ns fast and +0.474 ns slow (pass), 21,429 cells, 49 minutes |
+| cec_loops | whole with its 6 macros | current (commit 7cfb833) | routed, no DRC violation, setup -0.041 ns slow (misses), hold +0.227 ns fast and +0.403 ns slow, 28,429 cells, 93 minutes. The worst path runs from the input `slot_desc` through eleven hold delay cells (6.8 ns) into the context queue; hold repair added 5,585 delay cells to the 15,365 of synthesis |
 | cec_hist_store | whole with its 6 macros | current (commit 3ebf38a, the unit unchanged since) | routed, no DRC violation, setup -4.281 ns slow (misses), hold +0.273 ns fast and +0.479 ns slow, 30,694 cells, 156 minutes. The worst path runs from the receive line macro's read data (6.57 ns access) through three gates, one of them a weak cell driving 0.35 pF with a 5.2 ns slew, and three multiplexers into the window register `win_rx` |
 | cec_mon | `cec_mon_phase` was started | current | not finished, stopped in synthesis |
 | cec_ctrl | `cec_ctrl_div` alone, at its default 24-bit numerator (25 in the unit) | current | routed, no DRC violation, setup +4.709 ns slow, hold +0.202 ns fast (pass) |
@@ -402,8 +403,14 @@ test` 95 s more. The whole run was not measured again.
   The AFE interface's run (before its CLIP hold) was stopped in detailed
   routing, after global routing left 0.07 ns of setup slack on
   `bb_rd_data`, which leaves the unit straight from the block buffer macro.
-  The loops unit, the monitors and the AFE interface now drive their state
-  and block buffer macros from registers only, but have no layout. Of the
+  The monitors and the AFE interface now drive their state and block buffer
+  macros from registers only, but have no layout. The loops unit, which
+  already did, routed with no DRC violation in its first run but missed
+  setup by 0.041 ns, from the input `slot_desc` through eleven hold delay
+  cells into its context queue. Hold repair added 5,585 delay cells to its
+  15,365, most of them on paths from the inputs, because the minimum input
+  delay of 0.1 ns does not count the sending unit's clock tree (physical
+  design document, Loops unit). The constraint is unchanged. Of the
   units above 40,000 cells only `cec_ff_sum` and an echo
   lane group of the array have been laid out. Both runs of
   `cec_fb_capture` were stopped unfinished, the second after 134 minutes in
