@@ -1020,6 +1020,15 @@ stage's registers after rebuffering.
        holds the request through it, and the arrival cycle counts toward the
        gap timeout, so the bound of the access does not move.
      - every bank pin driven from a flop of the unit
+   * - Line macro read data into the history windows (``win_rx``), -4.281 ns
+       at the slow corner in the layout
+     - The window is cut twice, from the registered ring words with the
+       bypassed word left zero and from the RAM output alone, and a mask of
+       registered selects joins the two. The RAM output now passes one cut
+       multiplexer, an AND and an OR to the window register. A Yosys
+       equivalence run of the old and new module, with both line RAM outputs
+       as free inputs, proved every output unchanged.
+     - see the history store's second run (What is laid out)
    * - ``slot_desc`` and the status read into the loop state macros (read
        address and enable through two multiplexers)
      - The loops unit registers its read address from the same request, and
