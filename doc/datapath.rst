@@ -1222,9 +1222,9 @@ and never steps up. The enable of step 1 restarts n at zero, so the lower AFE
 gain becomes the reference of the compensation. Software takes p(0) and Pf of
 step 1 at that gain, where every step down has divided p(0) by 2^(1/4).
 
-The cursor C that step 1 writes to f(REF) is 2^22 (1.0) when the estimate
-256 (M-1) / p(0) is at most 2^16, and 2^23 - 1 (almost 2.0) above it, which
-halves the g that the port needs (Range of g below). GAIN follows the cursor.
+The cursor C that step 1 writes to f(REF), and the GAIN that goes with it,
+follow the cursor rule of the interface document (Bring-up). Range of g below
+gives its reason.
 
 ============ ============================== ================================ ================================
 Setting      1. Equalizer acquisition       2. Echo training                 3. Data mode
@@ -1428,7 +1428,7 @@ unit cursor the 2 km loop at PAM-32 needs about 285,000, past the clamp of
 the slicer input about 3 dB below the levels (design review L-17). The cursor
 C = 2^23 - 1 of the bring-up halves every g. It leaves the decisions alone:
 ``make loop-run LOOP_LIST=gain`` runs every loop, PAM order and feedback
-length with both cursors. Of the 57 cases where g stayed off the clamp, 54
+length with both cursors. Of the 60 cases where g stayed off the clamp, 57
 gave the same decision errors at both cursors and the other three came within
 12%, because GAIN rounds differently. With the bring-up rule g keeps its 18
 bits:
@@ -1465,6 +1465,16 @@ times the estimate for the unit cursor, because the equalizer's precursor taps
 lower the cursor that the slicer sees. The threshold of 2^16 therefore keeps g
 below about 121,000 with the unit cursor, and the larger cursor serves
 estimates up to about 280,000.
+
+Every case of the table where the rule applies makes decision errors (PAM
+orders by loop and SNR below). So the list also runs PAM-16 on the 1,200 m
+loop through a receive path 10 dB quiet (``loop_run --rx-db=-10``, which
+scales far end, echo and noise alike). Its estimate is 67,200, so the rule
+applies. With 0, 8 and 16 feedback taps g peaked at 92,532 with the unit
+cursor and 46,266 with the larger one (15.1 dB under the clamp), and both
+cursors gave the same decisions (1, 1 and 0 errors in 163,328 symbols). The
+path is kept no quieter than it must be, because every decibel of it takes
+echo training closer to the rounding of the 16-bit receive samples.
 
 The larger cursor doubles what is in full scale at the equalizer's output,
 that is z and the echo estimate, and with them the echo taps, which the

@@ -293,6 +293,30 @@ rather than the sticky CONV flag, because the count shows that the MSE
 average is below the threshold now, while the flag may have been set long
 before. The flag can still serve as the interrupt that starts the polling.
 
+Step 1 also sets the equalizer cursor and GAIN, because g must stay below its
+clamp of 2^18 - 1 in every block. At the clamp the AGC can no longer bring the
+slicer input up to the levels, and it sets LOCK_STATUS.CLAMP and SAT. Software
+first works out E = 256 (M - 1) / p(0), the GAIN that the unit cursor would
+need, where p(0) is the far-end cursor at the AFE in full scale after step 0.
+The rule is:
+
+======================== ============================ =====================
+E                        f(REF) before the enable     GAIN
+======================== ============================ =====================
+at most 2^16             2^22 (1.0)                   E
+above 2^16               2^23 - 1 (almost 2.0)        E 2^22 / (2^23 - 1)
+======================== ============================ =====================
+
+Every other equalizer and feedback tap is written as zero. The larger cursor
+halves the g that the port needs, and GAIN is halved with it so that the
+slicer levels stay where they were. For example, PAM-32 on the 2 km loop of
+the datapath document has E = 160,083. With the unit cursor its g reached the
+clamp by the end of step 1 and stayed there, and with the rule it peaked at
+142,470, 5.3 dB under the clamp. With the rule, g stayed at least 5.3 dB under
+the clamp on every test loop and PAM order in the double-precision model
+(``make loop-run LOOP_LIST=gain``). The datapath document gives the range of
+every case (Range of g).
+
 Step 2 runs with RES_AVG = 6. It asks for a 3 dB margin over the 60 dB
 target and for 16 reads in a row because RES_POWER then averages only 64
 blocks of a figure that is still falling, and at 60 dB it holds only tens of

@@ -142,6 +142,13 @@ gain)
       done
     done
   done
+
+  # PAM-16 on the 1,200 m loop through a receive path 10 dB quiet, where the rule applies and the decisions are right
+  for nfb in 0 8 16; do
+    for cursor in 4194304 8388607; do
+      one g05_medium --pam=2 --nfb="$nfb" --noise-db=70 --level=11,256 --cursor="$cursor" --rx-db=-10
+    done
+  done
   ;;
 snr)
   for loop in $loops; do

@@ -63,6 +63,7 @@ struct options {
   int open;
   double snr_db;
   double noise_db;
+  double rx_db;
   int start_phase;
   int acquire_blocks;
   int train_blocks;
@@ -548,6 +549,7 @@ int main(int argc, char **argv) {
     else if (!strcmp(a, "--open")) o.open = 1;
     else if (!strncmp(a, "--snr=", 6)) o.snr_db = atof(a + 6);
     else if (!strncmp(a, "--noise-db=", 11)) o.noise_db = atof(a + 11);
+    else if (!strncmp(a, "--rx-db=", 8)) o.rx_db = atof(a + 8);
     else if (!strncmp(a, "--start-phase=", 14)) o.start_phase = atoi(a + 14);
     else if (!strncmp(a, "--acquire=", 10)) o.acquire_blocks = atoi(a + 10);
     else if (!strncmp(a, "--train=", 8)) o.train_blocks = atoi(a + 8);
@@ -636,6 +638,17 @@ int main(int argc, char **argv) {
     o.snr_db = 10.0 * log10(farend_power / (pl.noise_rms * pl.noise_rms));
   }
   cursor = fine(farend_fine, 2, 0);
+
+  /* A quiet receive path scales far end, echo and noise alike, so the SNR stays and only g grows */
+  if (o.rx_db != 0.0) {
+    double scale = pow(10.0, o.rx_db / 20.0);
+    pl.level = scale;
+    pl.echo_level = scale;
+    pl.noise_rms *= scale;
+    cursor *= scale;
+    farend_power *= scale * scale;
+    printf("receive path %+.1f dB\n", o.rx_db);
+  }
   printf("loop %s PAM-%d Nec %d Nff %d Nfb %d REF %d hold %d SNR %.1f dB start phase %+d clip hold %d\n", o.loop_path,
          levels, o.nec, o.nff, o.nfb, o.ref, o.hold, o.snr_db, o.start_phase, o.clip_hold);
 

@@ -1361,6 +1361,7 @@ class cec_tb_tests extends cec_tb_env;
       "irq": test_irq();
       "bringup": test_bringup();
       "bringuppam": test_bringuppam();
+      "bringupgain": test_bringupgain();
       "longrun": test_longrun();
       "loopstep": test_loopstep();
       "clipdata": test_clipdata();

@@ -32,6 +32,12 @@
   localparam int TRAIN_READS = 16;
   localparam int TRAIN_TIMEOUT_BLOCKS = 15000;
 
+  // Cursor rule of Interface, "Bring-up", and the clamp of g
+  localparam int UNIT_CURSOR = 1 << 22;
+  localparam int LARGE_CURSOR = (1 << 23) - 1;
+  localparam real CURSOR_ESTIMATE_LIMIT = 65536.0;
+  localparam int GAIN_CLAMP = (1 << `CEC_GAIN_W) - 1;
+
   // Our own figures, where the specification gives none
   localparam real MSE_MARGIN_DB = 3.0;
   localparam real MSE_DRIFT_DB = 1.0;
@@ -47,6 +53,9 @@
   int bring_live_gain[BRINGUP_MAX];
   int bring_phase_start[BRINGUP_MAX];
   int bring_afe_steps[BRINGUP_MAX];
+  int bring_cursor[BRINGUP_MAX];
+  real bring_loss_db[BRINGUP_MAX];
+  bit bring_level_sat[BRINGUP_MAX];
   bit bring_failed[BRINGUP_MAX];
 
   // Where each port is in the bring-up, as software tracks it
@@ -143,9 +152,25 @@
     return round_log2(mse_formula(port, pam)) + 1;
   endfunction
 
-  function cec_cfg_t equalizer_cfg(int port, int period, int pam, int nfb, int base, int gain);
+  // The plant's receive level of a port, lowered by bring_loss_db to give a quiet line
+  function real receive_level(int port);
+    return $pow(10.0, -bring_loss_db[port] / 20.0);
+  endfunction
+
+  // GAIN for the unit cursor, at the AFE gain that step 0 left
+  function real gain_estimate(int port, int loop_id, int at_phase, int pam);
+    return real'(ideal_gain(loop_id, at_phase, pam, receive_level(port))) / afe_level(port);
+  endfunction
+
+  function int reference_cursor(real estimate);
+    return (estimate > CURSOR_ESTIMATE_LIMIT) ? LARGE_CURSOR : UNIT_CURSOR;
+  endfunction
+
+  function cec_cfg_t equalizer_cfg(int port, int period, int pam, int nfb, int base, real estimate);
     cec_cfg_t cfg;
     int ff_step;
+    int gain;
+    gain = int'(estimate * real'(UNIT_CURSOR) / real'(reference_cursor(estimate)));
     cfg = make_cfg(period, ECHO_TAPS, 24, nfb, base, 2, pam, 1, 1 << `CEC_FREEZE_EC);
     cfg.ref_tap = REFERENCE_TAP;
     cfg.hold = 1;
@@ -207,14 +232,14 @@
     return cfg;
   endfunction
 
-  // Zero echo and feedback taps and the equalizer's unit cursor on the reference tap
-  task load_reference_cursor(input cec_cfg_t cfg);
+  // Zero echo and feedback taps and the equalizer's cursor on the reference tap
+  task load_reference_cursor(input cec_cfg_t cfg, input int cursor);
     int kind[8 * 43];
     region_kinds(cfg, kind);
     for (int i = 0; i < 8 * cfg_rows(cfg); i++) begin
       int value;
       value = 0;
-      if ((kind[i] == 2 || kind[i] == 4) && 2 * (i / 8) + (i % 8) - 6 == cfg.ref_tap) value = 1 << 22;
+      if ((kind[i] == 2 || kind[i] == 4) && 2 * (i / 8) + (i % 8) - 6 == cfg.ref_tap) value = cursor;
       pool_write(cfg.base + i, value);
     end
   endtask
@@ -374,6 +399,59 @@
     lock_status_compare(port, "at the end");
   endtask
 
+  // g of the loop state after every traced block of a port stays off both ends of its clamp, with CLAMP clear.
+  // The model's loop state stands for the engine's, which every output beat has matched.
+  function void gain_range_blocks(int port, string when);
+    int clamped;
+    int first;
+    int low;
+    int high;
+    clamped = 0;
+    first = -1;
+    low = GAIN_CLAMP;
+    high = 0;
+    foreach (loops.trace[port][b]) begin
+      int g;
+      g = loops.trace[port][b].status[0];
+      if (g < low) low = g;
+      if (g > high) high = g;
+      if (g <= 1 || g >= GAIN_CLAMP || loops.trace[port][b].lock_status[`CEC_LOOP_LOCK_CLAMP]) begin
+        if (first < 0) first = b;
+        clamped++;
+      end
+    end
+    $display("gain-range: port %0d %s: g %0d to %0d over %0d blocks, %.2f dB under the clamp", port, when, low,
+             high, loops.trace[port].size(), 20.0 * $log10(real'(GAIN_CLAMP) / real'(max2(high, 1))));
+    check(loops.trace[port].size() > 0 && clamped == 0, "gain-range", $sformatf(
+          "port %0d %s: g at its clamp or CLAMP set in %0d of %0d blocks, first block %0d", port, when, clamped,
+          loops.trace[port].size(), first));
+  endfunction
+
+  // The run's blocks, then LOCK_STATUS.CLAMP and PORT_STATUS.SAT over APB at the end. SAT is sticky and has
+  // other causes, so a set SAT passes only with one of them in sight: step 0, a saturated beat or a sample
+  // clamped by the compensation.
+  task gain_range_check(input int port, input string name);
+    bit [31:0] lock;
+    bit [31:0] status;
+    int saturated;
+    int compensated;
+    gain_range_blocks(port, name);
+    saturated = 0;
+    compensated = 0;
+    foreach (loops.trace[port][b]) begin
+      if (loops.trace[port][b].clamped) compensated++;
+      for (int s = 0; s < 8; s++) if (loops.trace[port][b].seen_user[s][5]) saturated++;
+    end
+    apb_read(stat_reg(port, STAT_LOCK), lock);
+    apb_read(port_reg(port, PREG_STATUS), status);
+    $display("gain-range: port %0d %s: LOCK_STATUS %08x, SAT %0d at the end (set by step 0 %0d, %0d saturated beats, %0d blocks clamped by the compensation)",
+             port, name, lock, status[`CEC_FLAG_SAT], bring_level_sat[port], saturated, compensated);
+    check(!lock[`CEC_LOOP_LOCK_CLAMP], "gain-range", $sformatf("port %0d %s: LOCK_STATUS %08x at the end", port,
+          name, lock));
+    check(!status[`CEC_FLAG_SAT] || bring_level_sat[port] || saturated > 0 || compensated > 0, "gain-range",
+          $sformatf("port %0d %s: SAT set with no cause but the AGC in sight", port, name));
+  endtask
+
   // Commits a step of the sequence and switches the plant with the first block it applies to
   task bring_stage(input int index, input int stage, input cec_cfg_t cfg, input bit silent, input bit farend);
     int reason;
@@ -399,17 +477,20 @@
   task bring_level(input int index, input int loop_id, input int period, input int pam, input int nfb,
                    input int base, input int at_phase);
     cec_cfg_t cfg;
+    real estimate;
     bring_loop[index] = loop_id;
     bring_delay[index] = farend_cursor(loop_id) + REFERENCE_TAP;
     bring_phase_start[index] = at_phase;
     bring_failed[index] = 0;
-    plant.port_setup(index, loop_id, 1, bring_noise(loop_id, pam), 1.0);
+    plant.port_setup(index, loop_id, 1, bring_noise(loop_id, pam) * receive_level(index), receive_level(index));
     plant.port_phase(index, at_phase);
     plant.pam[index] = pam;
     plant.tx_silent[index] = 0;
-    cfg = equalizer_cfg(index, period, pam, nfb, base, ideal_gain(loop_id, at_phase, pam, 1.0));
+    estimate = gain_estimate(index, loop_id, at_phase, pam);
+    cfg = equalizer_cfg(index, period, pam, nfb, base, estimate);
     bring_cfg[index] = cfg;
-    load_reference_cursor(cfg);
+    bring_cursor[index] = reference_cursor(estimate);
+    load_reference_cursor(cfg, bring_cursor[index]);
     ff_locate(index, cfg);
     enable_port(index, level_cfg(cfg));
     bring_stage_block[index][STAGE_LEVEL] = 0;
@@ -420,23 +501,24 @@
   task bring_enable(input int index, input int loop_id, input int period, input int pam, input int nfb,
                     input int base, input int at_phase, input bit start_afe = 1);
     cec_cfg_t cfg;
-    int gain;
+    real estimate;
     bring_loop[index] = loop_id;
     bring_delay[index] = farend_cursor(loop_id) + REFERENCE_TAP;
-    plant.port_setup(index, loop_id, 1, bring_noise(loop_id, pam), 1.0);
+    plant.port_setup(index, loop_id, 1, bring_noise(loop_id, pam) * receive_level(index), receive_level(index));
     plant.port_phase(index, at_phase);
     plant.pam[index] = pam;
     plant.tx_silent[index] = 1;
-    gain = ideal_gain(loop_id, at_phase, pam, 1.0);
-    cfg = equalizer_cfg(index, period, pam, nfb, base, gain);
+    estimate = gain_estimate(index, loop_id, at_phase, pam);
+    cfg = equalizer_cfg(index, period, pam, nfb, base, estimate);
     bring_cfg[index] = cfg;
-    load_reference_cursor(cfg);
+    bring_cursor[index] = reference_cursor(estimate);
+    load_reference_cursor(cfg, bring_cursor[index]);
     ff_locate(index, cfg);
     enable_port(index, cfg, start_afe);
     bring_stage_block[index][STAGE_EQUALIZER] = 0;
     $display("[%0d] bringup: port %0d loop %0d PAM-%0d Nfb %0d at phase %0d, far-end SNR %.1f dB, GAIN %0d, ff step %0d, fb step %0d, AGC step %0d",
-             vif.cycle, index, loop_id, 4 << pam, nfb, at_phase, farend_snr_db(index), gain, cfg.ff_start,
-             cfg.fb_start, agc_shift(pam, gain));
+             vif.cycle, index, loop_id, 4 << pam, nfb, at_phase, farend_snr_db(index), cfg.gain, cfg.ff_start,
+             cfg.fb_start, agc_shift(pam, cfg.gain));
   endtask
 
   function longint step_blocks(int port);
@@ -478,7 +560,8 @@
   // off. The enable makes the AFE's new gain the compensation's reference.
   task level_done(input int index);
     cec_cfg_t cfg;
-    int gain;
+    real estimate;
+    int cursor;
     int peak;
     int since;
     longint blocks;
@@ -503,19 +586,26 @@
              vif.cycle, index, blocks, bring_afe_steps[index], since, loops.trace[index].size(), peak,
              LEVEL_QUIET_BLOCKS);
 
+    gain_range_blocks(index, "step 0");
+    bring_level_sat[index] = cec_model_flags(index) >> `CEC_FLAG_SAT & 1;
+
+    // Step 0 froze every tap, so the region still holds the cursor of the enable and is rewritten only when
+    // the AFE steps of step 0 have moved the estimate across the cursor rule's limit
     plant.tx_silent[index] = 1;
-    gain = int'(real'(ideal_gain(bring_loop[index], bring_phase_start[index], bring_cfg[index].pam, 1.0)) /
-                afe_level(index));
+    estimate = gain_estimate(index, bring_loop[index], bring_phase_start[index], bring_cfg[index].pam);
+    cursor = reference_cursor(estimate);
     cfg = equalizer_cfg(index, bring_cfg[index].period, bring_cfg[index].pam, bring_cfg[index].nfb,
-                        bring_cfg[index].base, gain);
+                        bring_cfg[index].base, estimate);
+    if (cursor != bring_cursor[index]) load_reference_cursor(cfg, cursor);
+    bring_cursor[index] = cursor;
     bring_cfg[index] = cfg;
     enable_port(index, cfg);
     bring_stage_block[index][STAGE_EQUALIZER] = 0;
     step_start(index, STAGE_EQUALIZER);
-    $display("[%0d] bringup: port %0d loop %0d PAM-%0d Nfb %0d at phase %0d, far-end SNR %.1f dB, GAIN %0d, ff step %0d, fb step %0d, AGC step %0d, CONV below 2^%0d (formula %.0f)",
+    $display("[%0d] bringup: port %0d loop %0d PAM-%0d Nfb %0d at phase %0d, far-end SNR %.1f dB, estimate %.0f, cursor %0d, GAIN %0d, ff step %0d, fb step %0d, AGC step %0d, CONV below 2^%0d (formula %.0f)",
              vif.cycle, index, bring_loop[index], 4 << cfg.pam, cfg.nfb, bring_phase_start[index],
-             farend_snr_db(index), gain, cfg.ff_start, cfg.fb_start, agc_shift(cfg.pam, gain),
-             conv_exponent(index, cfg.pam), mse_formula(index, cfg.pam));
+             farend_snr_db(index), estimate, cursor, cfg.gain, cfg.ff_start, cfg.fb_start,
+             agc_shift(cfg.pam, cfg.gain), conv_exponent(index, cfg.pam), mse_formula(index, cfg.pam));
   endtask
 
   // Step 1 ends once the count of the CONV word has reached CONV_BLOCKS, and in the full runs not before
@@ -717,6 +807,7 @@
     for (int p = 0; p < count; p++) begin
       if (!bring_failed[p]) data_check(p, name, formula[p]);
       loop_status_compare(p);
+      gain_range_check(p, name);
     end
     check(sb_total_drops == 0, name, $sformatf("%0d overruns", sb_total_drops));
   endtask
@@ -754,6 +845,36 @@
     bring_up_among_reference("bringuppam", 2, loop_id, pam, nfb, at_phase, formula);
   endtask
 
+  // bringupgain: PAM-16 on the 1,200 m loop with 16 feedback taps through a receive path 10 dB quiet, alone on
+  // the engine. The estimate of GAIN passes 2^16, so step 1 writes the larger cursor and g needs half the range.
+  task test_bringupgain();
+    int loop_id[BRINGUP_MAX];
+    int pam[BRINGUP_MAX];
+    int nfb[BRINGUP_MAX];
+    int at_phase[BRINGUP_MAX];
+    int word;
+    bring_counts();
+    watchdog_limit = bring_watchdog(1024, data_blocks);
+    wait_ready();
+    mon_check = 1;
+    sink_ready_percent = 90;
+    loop_id = '{LOOP_MEDIUM, 0, 0, 0};
+    pam = '{2, 0, 0, 0};
+    nfb = '{16, 0, 0, 0};
+    at_phase = '{2, 0, 0, 0};
+    bring_loss_db[0] = 10.0;
+    bring_up(1, 1024, loop_id, pam, nfb, at_phase, 0);
+    run_stage(1, data_blocks);
+    finish_traffic();
+    if (!bring_failed[0]) data_check(0, "bringupgain", 1);
+    loop_status_compare(0);
+    gain_range_check(0, "bringupgain");
+    word = int'($signed(24'(cec_model_pool_read(ff_address[0][REFERENCE_TAP]))));
+    check(bring_cursor[0] == LARGE_CURSOR && word == LARGE_CURSOR, "stimulus", $sformatf(
+          "cursor %0d chosen and f(REF) %0d at the end, want %0d", bring_cursor[0], word, LARGE_CURSOR));
+    check(sb_drops[0] == 0, "bringupgain", $sformatf("%0d overruns", sb_drops[0]));
+  endtask
+
   // longrun: one port through bring-up and then data_blocks blocks of data mode
   task test_longrun();
     int loop_id[BRINGUP_MAX];
@@ -780,6 +901,7 @@
     finish_traffic();
     data_check(0, "longrun", 1);
     loop_status_compare(0);
+    gain_range_check(0, "longrun");
 
     // MSE windows after convergence against the first one
     first = bring_stage_block[0][STAGE_DATA] + converge_blocks;
@@ -879,6 +1001,7 @@
             "port %0d %s: PHASE_POS means %.2f to %.2f from block %0d, lock at %0d", p, what, low, high,
             STEP_PHASE_BLOCKS, want));
       loop_status_compare(p);
+      gain_range_check(p, "loopstep");
     end
   endtask
 
