@@ -1501,8 +1501,14 @@ even with every sample at full scale. Widening g by one bit (UQ11.8, clamp
 2^19 - 1) would give the 2 km loop at PAM-32 the same 5.3 dB with the unit
 cursor, but it changes GAIN, LIVE_GAIN, the loop state and the gain multiply,
 where the cursor rule changes only the bring-up. At PAM-32 on the 2 km loop
-the decisions stay wrong with either cursor (69% to 80% of them). The
-bit-exact model and the RTL have not been run with C = 2^23 - 1.
+the decisions stay wrong with either cursor (69% to 80% of them).
+
+``make top-bringupgain`` brings the quiet case above up on the RTL with C =
+2^23 - 1, every beat checked against the bit-exact model. Its equalizer
+learned in 8,082 blocks with g 15.6 dB under the clamp, but echo training
+reached only 61.08 dB over APB by its time-out of 15,000 blocks, short of the
+63 dB that ends step 2. The larger cursor has therefore run on the RTL in
+steps 1 and 2 but not in data mode.
 
 Clipping burst in data mode
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -388,10 +388,20 @@ run that covers it. A fix marked open is named but not yet made.
        the estimate of GAIN with the unit cursor exceeds 2^16. The 2 km loop
        at PAM-32 then needs at most 142,470, 5.3 dB under the clamp, and z,
        the echo estimate, the echo taps and the equalizer taps stay 5.6 dB or
-       more inside their formats. The hardware is unchanged.
+       more inside their formats. The hardware is unchanged. The interface
+       document states the rule (Bring-up), and the testbench's bring-up
+       follows it.
      - ``make loop-run LOOP_LIST=gain`` (every loop and PAM order at both
-       cursors, double model). The bit-exact model and the RTL have not run
-       the larger cursor, and no test checks g against its clamp.
+       cursors, and PAM-16 on the 1,200 m loop through a receive path 10 dB
+       quiet, double model). ``make top-bringup``, ``make top-longrun``,
+       ``make top-loopstep`` and their full-length targets check g and CLAMP
+       in every block and LOCK_STATUS.CLAMP and SAT at the end, with the unit
+       cursor on their loops. ``make top-bringupgain`` runs the larger cursor
+       on the RTL, bit-exact against the model, with the quiet path above,
+       because every loop and PAM order that needs the rule at the plant's
+       own level makes decision errors. It fails (known issue), because echo
+       training ends at 61 dB over APB short of the 63 dB that ends step 2,
+       so no RTL test runs the larger cursor in data mode.
    * - L-18
      - The step figures of ``make loop-run`` judge recovery by the MSE of the
        soft value against the port's own decision, and that MSE can fall when

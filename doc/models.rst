@@ -381,6 +381,8 @@ Option                   Effect
                          the same symbols and noise, as a reference run.
 ``--clip-hold=H``        length of the CLIP hold, 6 (the engine's) unless
                          given, and 0 for no hold
+``--rx-db=DB``           the receive level changed by DB (negative for a
+                         quiet path), far end, echo and noise alike
 ======================== =====================================================
 
 ``make loop-run`` takes another list in ``LOOP_LIST``. ``level`` runs the
@@ -388,7 +390,8 @@ level steps of 3 dB at PAM-4 to PAM-32 without step 0 and with 64 and 256
 quiet blocks, ``burst`` runs bursts of 1 and 8 blocks without step 0 and with
 it, with the hold and with ``--clip-hold=0``, and adds PAM-4 on every loop
 with seeds 1 to 4, with the burst on and off. ``gain`` runs every case without
-a step at both cursors, and ``snr`` runs every case with step 0 and the cursor
+a step at both cursors, and PAM-16 on the 1,200 m loop through a receive path
+10 dB quiet, and ``snr`` runs every case with step 0 and the cursor
 rule at SNRs of 25 to 40 dB and at the default noise. They take half a minute
 (``gain``) to four minutes (``burst``) each.
 

@@ -198,8 +198,8 @@ CI (67 to 109 minutes of CPU each, measured before two checkers were made
 cheaper). Any length can be set with
 ``+equalizer_blocks=N`` and ``+train_blocks=N``. The smoke test takes ``+freeze=N`` to
 =======
-Every test but bringuppam is run by ``make test``. The bring-up tests move
-each port on when the condition of its step holds (Interface, "Bring-up"), so
+Every test but bringuppam and bringupgain is run by ``make test``. The
+bring-up tests move each port on when the condition of its step holds (Interface, "Bring-up"), so
 their bring-up lasts as long as their ports need. In ``make test`` they apply
 only those conditions and shorten data mode, so that each takes a few minutes
 of CPU (200 s for ``make top-bringup``). ``make bringup-full``, ``make
@@ -422,15 +422,28 @@ bringup       4 ports brought up from reset among 44 reference ports at PERIOD 1
               command per 500 blocks, the residual echo must be at least 40 dB below
               the echo, and on the 1,200 m port with 8 feedback taps the MSE must lie
               within 3 dB of the specification's formula. Data mode runs until the last
-              port has had 1,024 blocks of it
+              port has had 1,024 blocks of it. Step 1 takes its cursor and GAIN by the
+              cursor rule of Interface, "Bring-up". In every block of every bring-up
+              port, from step 0 to the end, g in the model's loop state (which the
+              engine holds, because every beat matched) must lie above 1 and below its
+              clamp of 2^18 - 1 with CLAMP clear, and at the end LOCK_STATUS.CLAMP and
+              PORT_STATUS.SAT must read clear over APB
 bringuppam    PAM-8 and PAM-32 on the 300 m loop with 16 feedback taps, brought up among
               46 reference ports with the steps and checks of bringup (no MSE check).
               It runs with ``make top-bringuppam`` and not in ``make test``, whose CI
               budget has no room for another bring-up
+bringupgain   1 port at PAM-16 on the 1,200 m loop with 16 feedback taps at PERIOD 1024,
+              with the plant's far end, echo and noise 10 dB below their levels, so that
+              the estimate of GAIN passes 2^16 and step 1 writes f(REF) = 2^23 - 1. It runs
+              the four steps and the data-mode checks of bringup, with the MSE check, and
+              the checks of g, CLAMP and SAT, and f(REF) must still hold 2^23 - 1 at the
+              end. It runs with ``make top-bringupgain`` and not in ``make test``,
+              because step 1 alone takes about 8,000 blocks
 longrun       1 port at PAM-4 on the 1,200 m loop at PERIOD 1024 through the same four steps
               and then 2,048 data-mode blocks with the data-mode checks of bringup. The
               full run adds 20,480 data-mode blocks and requires the MSE of every
-              4,096-block window after convergence to stay within 1 dB of the first
+              4,096-block window after convergence to stay within 1 dB of the first.
+              It checks g, CLAMP and SAT as bringup does
 loopstep      4 ports at PAM-4 (1,200 m and 300 m, 8 and 16 feedback taps) through the same
               four steps. In data mode the plant's sampling phase moves by 4 steps on two
               ports (late, early) and the far-end level by 3 dB on the other two (down,
@@ -441,7 +454,7 @@ loopstep      4 ports at PAM-4 (1,200 m and 300 m, 8 and 16 feedback taps) throu
               4,096 blocks before it. The short run steps once every port has had 768
               data-mode blocks, before the MSE has settled, checks PHASE_POS from block 1,024 to 2,047
               after the step and only prints the MSE of the 512 blocks before the step
-              and of the last 512
+              and of the last 512. It checks g, CLAMP and SAT as bringup does
 clipdata      2 ports brought up as in longrun on the same line with the same symbols and
               noise, started in the same frame and stepped in the same block, so that they
               stay exact twins (every beat equal before the burst). After 512 data-mode

@@ -94,6 +94,7 @@ make lint elab test coverage formal mutants
 | `make bringup-full`, `make longrun-full`, `make loopstep-full` | the bring-up, long-run and step tests at the datapath document's lengths, outside CI |
 | `make bringup-seeds` | `make bringup-full` at seeds 1 to 4, two at a time, with one log per seed in `build/seeds`, outside CI |
 | `make top-bringuppam` | the bring-up of a PAM-8 and a PAM-32 port on the 300 m loop among 46 reference ports, outside CI |
+| `make top-bringupgain` | the bring-up of a PAM-16 port on the 1,200 m loop through a receive path 10 dB quiet, where step 1 writes the cursor 2^23 - 1, outside CI |
 | `make synth` | synthesis and pre-layout timing of one unit or the whole engine |
 | `make pnr`, `make pnr-check` | layout of one unit or a list of units, and the check of every layout run's reports |
 | `make netlist-smoke`, `make netlist-engine` | the top-level smoke test with each unit of the synthesized netlist in the RTL top (`NETLIST_JOBS=2` runs two units at a time), and with the whole engine's netlist (which needs more than 12 GB to build) |
@@ -122,6 +123,8 @@ and verification documents describe them.
 | Bring-up, decisions against the far-end symbols from data-mode block 256 | no error | none in 6,152 to 34,016 symbols per port (seed 1) | `make top-bringup` |
 | Bring-up, PHASE_POS in data mode, 256-block means | within one step of the end of step 1, at most one phase command per 500 blocks | means -1.00 to 0.00 on all 4 ports, 0 to 5 phase commands in 1,025 to 4,508 data blocks (seed 1) | `make top-bringup` |
 | Bring-up, MSE of PAM-4 on the 1,200 m loop with 8 feedback taps | within 2 dB of 2^26 E[q²] (2.5 x 10^(-SNR/10) + F) = 100,691, the datapath document's level for steady data mode (the test allows 3 dB at its shortened length) | 148,830 (+1.70 dB, seed 1); 1.11e6, 367,490 and 48,358 on the other ports, which the test does not check against the formula | `make top-bringup` |
+| g against its clamp of 2^18 - 1 in every block of the bring-up, long-run and step tests (design review L-17) | off the clamp and CLAMP clear in every block, LOCK_STATUS.CLAMP clear at the end | largest g 10,958 (27.58 dB under the clamp) in bring-up, 5,401 in the long run and 7,388 in the step test, CLAMP never set (seed 1); SAT read set at the end only on the two bring-up ports where step 0 had set it | `make top-bringup`, `make top-longrun`, `make top-loopstep` |
+| Bring-up with the cursor 2^23 - 1, PAM-16 on the 1,200 m loop with 16 feedback taps through a receive path 10 dB quiet (estimate 76,754) | no decision error from data-mode block 256, every beat bit-exact, g off its clamp | equalizer learned after 8,082 blocks, g 32,471 to 43,305 (15.64 dB under the clamp), every beat bit-exact, but echo training ended at its time-out of 15,000 blocks with 61.08 dB over APB against the 63 dB of step 2, so the port never reached data mode (misses, seed 1) | `make top-bringupgain` |
 | Bring-up of PAM-8 and PAM-32 on the 300 m loop with 16 feedback taps among 46 reference ports | no decision error from data-mode block 256, every beat bit-exact | PAM-8 none in 38,640 symbols; PAM-32 136 errors in 6,144 symbols (misses); every beat bit-exact; measured with the 64-block level step on the RTL before this release's loop, store and CLIP changes | `make top-bringuppam` |
 | Bring-up at full length (steps 1 and 2 at least 8,192 and 7,500 blocks and then until their conditions), the same ports with PAM-16 on the 1,200 m loop in place of the PAM-4 300 m port, seeds 1 to 4 | echo training at least 60 dB, no decision error, MSE within 2 dB of the formula (the test allows 3 dB), residual echo in data mode 40 to 50 dB below the echo | step 1 ended after 8,192 to 8,733 blocks, echo training 63.09 to 69.03 dB over APB and 68.65 to 83.26 dB by the testbench; seeds 1 and 3 pass; the PAM-16 1,200 m port ends 4.15 dB above the formula at seed 2 (misses) and makes 2 decision errors in 6,192 symbols at seed 4 (misses), and is +0.30 to +1.88 dB at the other seeds; the PAM-4 1,200 m port is -1.47 to +0.11 dB; no other decision error; every beat bit-exact; measured with the 64-block level step on the RTL before this release's loop, store and CLIP changes | `make bringup-seeds` |
 | Residual echo in data mode (design review L-8) | 40 to 50 dB below the echo | 42.65 to 50.14 dB in bring-up and 43.45 dB in the long run (seed 1); at full length 41.02 to 63.15 dB in bring-up (seeds 1 to 4, with the 64-block level step on the RTL before this release's changes) and 42.12 dB in the long run before step 0 and the advance conditions | `make top-bringup`, `make top-longrun`, `make bringup-seeds`, `make longrun-full` |
@@ -286,9 +289,8 @@ feedback unit.
   whose decisions are right there: PAM-4 on all five test loops and PAM-16 on
   the 300 m and 1,200 m loops. At PAM-16 on the longer loops and at PAM-32 the
   decisions are 2% to 75% wrong. On the 2 km loop at PAM-32 the gain g sat at
-  its clamp (design review L-17), which the bring-up's cursor of 2^23 - 1
-  avoids in the double model, but the bit-exact model and the RTL have not run
-  that cursor. The loop still steps between the two phases either side of its
+  its clamp (design review L-17), which the bring-up's cursor rule avoids in
+  the double model. The loop still steps between the two phases either side of its
   lock, less often since a command keeps
   half the threshold in the accumulator (2 to 26 commands per 20,480 blocks at
   PAM-4 in `make loop-run`, 2 to 38 before). Each command moves the echo path,
@@ -411,10 +413,30 @@ feedback unit.
   `--data` below 4,096 blocks, and then stops on a segmentation fault. Every
   make target runs it at the default lengths, so no figure depends on it.
 * `make top-looplock` and `make top-lockwin` overlap, both stopping ports at
-  a window edge after acquisition. The bring-up and step tests do not check
-  that g stays off its clamp block by block (design review L-17); they run
-  with the unit cursor, which the double model shows is enough on the 300 m
-  and 1,200 m loops.
+  a window edge after acquisition.
+* `make top-bringupgain`, which is not part of `make test`, fails and is
+  listed in `dv/known_failures.txt`. Every loop and PAM order whose estimate
+  of GAIN passes 2^16 at the plant's own level makes decision errors in the
+  double model (PAM-16 on the 2 km loop and PAM-32 on the 2 km, 3.5 km and
+  6 km loops), so the test runs PAM-16 on the 1,200 m loop through a receive
+  path 10 dB quiet, the least that makes the rule apply in both the double
+  model and the testbench. The port learned its equalizer with the cursor
+  2^23 - 1, every beat matched the model and g stayed 15.64 dB under its
+  clamp, but its echo training ended at the time-out with 61.08 dB over APB,
+  short of the 63 dB that ends step 2, because the quiet path takes training
+  toward the rounding of the 16-bit receive samples. So the RTL has run the
+  larger cursor in steps 1 and 2 but not in data mode, where the double model
+  alone covers it (`make loop-run LOOP_LIST=gain`).
+* The clamp check of the bring-up, long-run and step tests reads g and CLAMP
+  from the model's loop state after every block, which stands for the
+  engine's because every beat matched, and reads LOCK_STATUS and PORT_STATUS
+  over APB only at the end. SAT is sticky and is also set by saturated beats
+  and by the compensation, and step 0 set it on two ports of `make
+  top-bringup` and on the port of `make top-bringupgain`. A SAT read set at
+  the end therefore
+  passes when step 0, a saturated beat or a compensation clamp of the port
+  explains it, as on two ports of `make top-bringup`, and the AGC's own
+  clamp is checked through CLAMP alone there.
 * The gate-level runs on the netlist of commit 1b8faf9, before this release's RTL changes, are
   not complete. `make netlist-xcheck` passes on it and
   `make netlist-xcheck-fault` catches its deliberate test bug, but
