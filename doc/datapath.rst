@@ -1469,8 +1469,8 @@ estimates up to about 280,000.
 Every case of the table where the rule applies makes decision errors (PAM
 orders by loop and SNR below). So the list also runs PAM-16 on the 1,200 m
 loop through a receive path 10 dB quiet (``loop_run --rx-db=-10``, which
-scales far end, echo and noise alike). Its estimate is 67,200, so the rule
-applies. With 0, 8 and 16 feedback taps g peaked at 92,532 with the unit
+scales far end, echo and noise alike). Its estimate is 67,200 (76,754 by the
+testbench's own estimate), so the rule applies. With 0, 8 and 16 feedback taps g peaked at 92,532 with the unit
 cursor and 46,266 with the larger one (15.1 dB under the clamp), and both
 cursors gave the same decisions (1, 1 and 0 errors in 163,328 symbols). The
 path is kept no quieter than it must be, because every decibel of it takes

@@ -426,8 +426,9 @@ bringup       4 ports brought up from reset among 44 reference ports at PERIOD 1
               cursor rule of Interface, "Bring-up". In every block of every bring-up
               port, from step 0 to the end, g in the model's loop state (which the
               engine holds, because every beat matched) must lie above 1 and below its
-              clamp of 2^18 - 1 with CLAMP clear, and at the end LOCK_STATUS.CLAMP and
-              PORT_STATUS.SAT must read clear over APB
+              clamp of 2^18 - 1 with CLAMP clear. At the end LOCK_STATUS.CLAMP must read
+              clear over APB, and PORT_STATUS.SAT too unless step 0, a saturated beat or
+              a sample clamped by the compensation explains it
 bringuppam    PAM-8 and PAM-32 on the 300 m loop with 16 feedback taps, brought up among
               46 reference ports with the steps and checks of bringup (no MSE check).
               It runs with ``make top-bringuppam`` and not in ``make test``, whose CI

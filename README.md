@@ -419,8 +419,8 @@ feedback unit.
   of GAIN passes 2^16 at the plant's own level makes decision errors in the
   double model (PAM-16 on the 2 km loop and PAM-32 on the 2 km, 3.5 km and
   6 km loops), so the test runs PAM-16 on the 1,200 m loop through a receive
-  path 10 dB quiet, the least that makes the rule apply in both the double
-  model and the testbench. The port learned its equalizer with the cursor
+  path 10 dB quiet, the least whole number of decibels that makes the rule
+  apply in both the double model and the testbench. The port learned its equalizer with the cursor
   2^23 - 1, every beat matched the model and g stayed 15.64 dB under its
   clamp, but its echo training ended at the time-out with 61.08 dB over APB,
   short of the 63 dB that ends step 2, because the quiet path takes training
