@@ -1382,6 +1382,52 @@ raised these spreads from 1.7 and 1.6 dB, because the loop now stays longer on
 each of the two steps either side of the lock, so fewer visits fall in one
 window.
 
+Over a few hundred blocks the MSE moves much more, and most of that comes from
+the AGC. Its fixed reference sees the levels of only eight symbols a block, so
+g wanders around its mean, and a gain error of x gives every symbol a an error
+of x a. At PAM-16, where E[a²] is 85, a few percent already weigh as much as
+F. On the 1,200 m loop at seed 29, for example, g fell from 25,500 to 24,400
+over about 100 blocks, with the timing loop still, and those blocks had an MSE
+near 2 x 10^7. ``make loop-run LOOP_LIST=seeds`` runs the bring-up test's
+1,200 m ports with 8 feedback taps through step 0 and the cursor rule, with
+step 1 ended on CONV, at seeds 1 to 100, and compares the data-mode MSE with
+the formula (F = 3.0e-4, as the test takes it):
+
+=================== ==================== ==================== ========== ===================
+Case                Blocks 768 to 1,023  Blocks 256 to 1,023  Decision   4,096-block means
+                                                              errors
+=================== ==================== ==================== ========== ===================
+PAM-4               -6.27 to +3.72 dB,   -4.26 to +3.14 dB,   none       -2.29 to +1.43 dB
+                    3 seeds above +3 dB  1 seed above +3 dB
+PAM-16              -7.61 to +6.28 dB,   -5.66 to +3.60 dB,   2 at seed  -2.01 to +1.60 dB
+                    9 seeds above +3 dB  5 seeds above +3 dB  39
+PAM-16, AGC_STEP    -11.78 to +2.76 dB   -11.24 to +2.33 dB   none       -7.42 to -1.81 dB
+Sa + 2 in data mode
+=================== ==================== ==================== ========== ===================
+
+The step-1 equalizer is not the cause. At PAM-16 step 1 first reached CONV
+after 3,700 to 6,515 blocks over the same seeds (``--acquire=256``), so at full
+length every port had learned well before its 8,192 blocks and ended step 1
+after 8,192 to 8,654 blocks. In the runs we traced, the equalizer stays near an
+MSE of 2.5 x 10^7 until shortly before CONV and then falls within about 1,000
+blocks to a floor 4 to 6 dB below the CONV threshold. With the 8,192-block
+minimum every port had thus spent at least 1,677 blocks past CONV when step 1
+ended. The misses arise in data mode. In the PAM-16 run of seed 39 a phase command near block
+640 left the residual echo 38.6 dB below the echo over blocks 768 to 1,023
+while g rose by about 5%, and two decisions went wrong.
+
+A slower AGC in data mode removes most of the spread. With AGC_STEP two above
+Sa (``loop_run --agc-track=+2`` on the PAM-4 and PAM-16 cases of the
+``steps`` list, seed 1) steady data mode comes 3.4 to 4.1 dB lower on the
+1,200 m loop and 5.6 to 6.1 dB lower on the 300 m loop, and between 0.3 dB
+higher and 1.4 dB lower on the longer loops. The AGC then follows a far-end
+level step four times more slowly, though. At PAM-4 the MSE came back within
+1 dB from block 1,024 to 2,304 on the 1,200 m loop, from block 6,144, from
+block 7,936 or never after a drop on the 6 km loop, and never after a rise on
+the 300 m loop with feedback taps, against the 1,536 blocks of the level-step
+figure. The bring-up therefore keeps Sa in data mode, and the formula's F
+includes the AGC's share.
+
 Every phase command moves the echo path seen through the equalizer, and the
 residual echo comes back only as fast as the canceller adapts. At THRESH = 11
 steady data mode makes 2 to 26 commands per 20,480 blocks at PAM-4 and 5 to 16

@@ -381,7 +381,27 @@ Option                   Effect
                          the same symbols and noise, as a reference run.
 ``--clip-hold=H``        length of the CLIP hold, 6 (the engine's) unless
                          given, and 0 for no hold
+``--conv=EXP``           step 1 ends as in the bring-up, once a 16-block MSE
+                         average (MSE_AVG = 4) has stayed below 2^EXP for 256
+                         blocks in a row and ``--acquire`` blocks have run,
+                         and a port without it by block 16,384 fails the run.
+                         ``auto`` takes EXP from the formula as the interface
+                         document does
+``--residual=F``         prints the datapath formula's MSE with this F, and
+                         every data-mode MSE figure against it
+``--agc-track=S``        AGC_STEP in data mode, or ``+N`` for N steps above
+                         that of steps 1 and 2
 ======================== =====================================================
+
+The stage lengths ``--acquire`` (256 to 16,384 blocks), ``--train`` and
+``--data`` (256 to 262,144 blocks) are checked, and a run outside them is
+refused with a message. A stage shorter than a figure's span takes that figure
+over the blocks it has, so the references before a step come from at most the
+last 2,048 and 4,096 data blocks, and the 4,096-block means are left out below
+4,096 data blocks. For the first 1,024 data-mode blocks the run prints the MSE
+over blocks 768 to 1,023 and 256 to 1,023 and the decision errors from block
+256, which are the windows that the bring-up test checks on the port that
+enters data mode last.
 
 ``make loop-run`` takes another list in ``LOOP_LIST``. ``level`` runs the
 level steps of 3 dB at PAM-4 to PAM-32 without step 0 and with 64 and 256
@@ -389,8 +409,12 @@ quiet blocks, ``burst`` runs bursts of 1 and 8 blocks without step 0 and with
 it, with the hold and with ``--clip-hold=0``, and adds PAM-4 on every loop
 with seeds 1 to 4, with the burst on and off. ``gain`` runs every case without
 a step at both cursors, and ``snr`` runs every case with step 0 and the cursor
-rule at SNRs of 25 to 40 dB and at the default noise. They take half a minute
-(``gain``) to four minutes (``burst``) each.
+rule at SNRs of 25 to 40 dB and at the default noise. ``seeds`` runs the
+bring-up test's two 1,200 m ports with 8 feedback taps (PAM-4 and PAM-16) with
+step 0, the cursor rule, step 1 ended on CONV and 4,096 data blocks at seeds 1
+to 100, and PAM-16 again with ``--agc-track=+2``, and closes each set with a
+count of the seeds that miss the bring-up test's MSE and decision checks. They
+take half a minute (``gain``) to four minutes (``burst``) each.
 
 The MSE figure after a step is the first block from which the mean over the
 next 4,096 blocks is at most 1 dB above the mean of the 4,096 blocks before

@@ -183,21 +183,6 @@ while reset is taken.
 Tests
 -----
 
-Test          Step 1 (blocks)  Step 2 (blocks)
-============= ================ ===============
-bringup       2,048            2,048
-longrun       1,024            1,536
-loopstep      1,024            1,536
-clipdata      1,024            1,536
-============= ================ ===============
-
-The long-run, step and clipping tests check data mode, so they take shorter steps, after
-which their ports still end training above 60 dB. ``make bringup-full``, ``make longrun-full``
-and ``make loopstep-full`` run all three at the specification's lengths outside
-CI (67 to 109 minutes of CPU each, measured before two checkers were made
-cheaper). Any length can be set with
-``+equalizer_blocks=N`` and ``+train_blocks=N``. The smoke test takes ``+freeze=N`` to
-=======
 Every test but bringuppam is run by ``make test``. The bring-up tests move
 each port on when the condition of its step holds (Interface, "Bring-up"), so
 their bring-up lasts as long as their ports need. In ``make test`` they apply
@@ -220,6 +205,8 @@ loopstep      768 blocks before the steps and  20,480 blocks before the steps
 ============= ================================ ================================
 
 The counts start once the last port of the test has entered data mode. The
+twin ports of clipdata, which must change step in the same block, run steps 1
+and 2 for a fixed 1,024 and 1,536 blocks instead of to their conditions. The
 minimum lengths of steps 1 and 2 can be set with ``+equalizer_blocks=N`` and
 ``+train_blocks=N``. The smoke test takes ``+freeze=N`` to
 choose which filters adapt (7, all frozen, by default), the random test

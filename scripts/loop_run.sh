@@ -154,6 +154,26 @@ snr)
     done
   done
   ;;
+seeds)
+  # The bring-up test's 1,200 m ports with 8 feedback taps, step 1 ended on CONV, at seeds 1 to 100. PAM-16 also
+  # runs with the AGC two steps slower in data mode.
+  for args in "--pam=2" "--pam=2 --agc-track=+2" "--pam=0"; do
+    out=$(mktemp)
+    for seed in $(seq 1 100); do
+      one g05_medium $args --nfb=8 --noise-db=70 --level=11,256 --cursor=auto --conv=auto --residual=3e-4 \
+        --data=4096 --seed="$seed" >> "$out"
+    done
+    grep -E '^(== |acquire  CONV|enter    MSE|data MSE of 4096-block means .*formula)' "$out"
+    awk -v args="$args" '
+      /^enter    MSE .* units/ { errors += $(NF - 10) > 0; runs++ }
+      /^enter    MSE .*formula/ { late = $3 + 0; high += late > 3; if (runs == 1 || late > top) top = late }
+      /^data MSE of 4096-block means .*formula/ { low4 = (runs == 1 || $6 + 0 < low4) ? $6 + 0 : low4
+        high4 = (runs == 1 || $8 + 0 > high4) ? $8 + 0 : high4 }
+      END { printf "seeds %s: %d runs, MSE over blocks 768 to 1023 more than 3 dB over the formula in %d (up to %+.2f dB), decision errors from block 256 in %d, 4096-block means %+.2f to %+.2f dB\n",
+            args, runs, high, top, errors, low4, high4 }' "$out"
+    rm -f "$out"
+  done
+  ;;
 *)
   echo "loop_run.sh: unknown list $list" >&2
   exit 2

@@ -25,6 +25,9 @@
 #define LEVEL_BLOCKS_MAX 4096
 #define GAIN_MAX 262143
 #define CURSOR_LIMIT 65536.0
+#define CONV_RUN 256
+#define CONV_AVG 4
+#define ACQUIRE_TIMEOUT 16384
 
 /* Loop responses at PHASES phases per symbol, from one symbol before tap 0 */
 static double echo_fine[ECHO_FINE];
@@ -73,6 +76,8 @@ struct options {
   int kp;
   int thresh;
   int agc_step;
+  int agc_track;
+  int agc_slower;
   int ff_step;
   int fb_step;
   int ff_track;
@@ -91,6 +96,8 @@ struct options {
   int burst_off;
   int cursor_word;
   int clip_hold;
+  int conv_exp;
+  double residual;
   int trace;
   unsigned long long seed;
 };
@@ -111,6 +118,7 @@ struct stage {
   int gain_commands;
   int window;
   int refused;
+  int conv;
   long long decision_errors;
   long long decisions;
   double gain_sum;
@@ -216,8 +224,8 @@ static void take_command(struct plant *pl, int code) {
   }
 }
 
-static int loop_word(const struct options *o, int pll) {
-  return o->kp | (31 << 5) | (o->agc_step << 10) | (o->thresh << 15) | (pll << 28) | (1 << 29);
+static int loop_word(const struct options *o, int pll, int agc_step) {
+  return o->kp | (31 << 5) | (agc_step << 10) | (o->thresh << 15) | (pll << 28) | (1 << 29);
 }
 
 /* One block through the plant and the port, with the commands of earlier blocks taken by the AFE */
@@ -279,16 +287,18 @@ static double step_change_db(const struct cec_double_port *port, int phase, int 
   return 10.0 * log10(change / echo);
 }
 
-/* Runs blocks and keeps the figures of every window of WINDOW blocks */
-static void run_stage(struct cec_double_port *port, struct plant *pl, const struct options *o, int blocks,
-                      const char *name, struct stage *st) {
-  double last_soft = 0.0;
-  int last_dec = 0;
+/* Runs blocks and keeps the figures of every window of WINDOW blocks. With conv_exp set the stage runs at least
+   blocks and then until the CONV count, a 16-block MSE average below 2^conv_exp for CONV_RUN blocks in a row, as
+   the monitors keep it, or until ACQUIRE_TIMEOUT. Returns the blocks run. */
+static long long run_stage(struct cec_double_port *port, struct plant *pl, const struct options *o, int blocks,
+                           int conv_exp, const char *name, struct stage *st) {
+  double last_soft = 0.0, conv_avg = 0.0;
+  int last_dec = 0, conv_count = 0;
   long long b;
 
   memset(st, 0, sizeof(*st));
   st->window = port->cfg.lock & 63;
-  for (b = 0; b < blocks; b++) {
+  for (b = 0; b < (conv_exp > 0 ? ACQUIRE_TIMEOUT : blocks); b++) {
     int tx[8], dec[8];
     double soft[8], ff[CEC_DOUBLE_NFF_MAX];
     int w = (int)(b / WINDOW);
@@ -335,16 +345,44 @@ static void run_stage(struct cec_double_port *port, struct plant *pl, const stru
     }
     last_soft = soft[7];
     last_dec = dec[7];
+    if (conv_exp > 0) {
+      double block_mse = 0.0;
+      for (s = 0; s < 8; s++) block_mse += pow(soft[s] - dec[s], 2) / 8.0 * MSE_UNIT;
+      conv_avg = b == 0 ? block_mse : conv_avg + (block_mse - conv_avg) / (1 << CONV_AVG);
+      conv_count = conv_avg < ldexp(1.0, conv_exp) ? conv_count + 1 : 0;
+    }
     st->phase[w] += (double)pl->phase / WINDOW;
     if (b % WINDOW == 0 || pl->phase < st->phase_min[w]) st->phase_min[w] = pl->phase;
     if (b % WINDOW == 0 || pl->phase > st->phase_max[w]) st->phase_max[w] = pl->phase;
     st->windows = w + 1;
+    if (conv_exp > 0 && conv_count >= CONV_RUN && b + 1 >= blocks) {
+      st->conv = 1;
+      return b + 1;
+    }
     if (o->trace && b % o->trace == 0)
       printf("  %-7s block %6lld phase %+4d pos %+5d g %8.1f f[ref-1] %+.4f f[ref+1] %+.4f b1 %+.4f\n", name, b,
              pl->phase, port->phase_pos, port->gain, o->ref > 0 ? port->ff[o->ref - 1] : 0.0, port->ff[o->ref + 1],
              port->cfg.nfb > 0 ? port->fb[0] : 0.0);
   }
+  return b;
 }
+
+/* Mean MSE of blocks first to last - 1 in units of 2^-26 level^2, and the decision errors among them */
+static double block_mean(const struct stage *st, long long first, long long last) {
+  double sum = 0.0;
+  long long b;
+  for (b = first; b < last; b++) sum += st->block_mse[b];
+  return last > first ? sum / (last - first) * MSE_UNIT : 0.0;
+}
+
+static long long block_errors(const struct stage *st, long long first, long long last) {
+  long long errors = 0, b;
+  for (b = first; b < last; b++) errors += st->block_errors[b];
+  return errors;
+}
+
+/* First of the last count windows, or the first window of a shorter stage */
+static int tail_window(const struct stage *st, int count) { return st->windows > count ? st->windows - count : 0; }
 
 /* Mean of windows first to last - 1 */
 static double mean_of(const double *v, int first, int last) {
@@ -509,7 +547,8 @@ int main(int argc, char **argv) {
   struct stage *st = calloc(1, sizeof(*st));
   struct cec_double_config cfg;
   struct plant pl;
-  double cursor, farend_power = 0.0, phase_ref, mse_ref, mse_half, acquire_gain;
+  double cursor, farend_power = 0.0, phase_ref, mse_ref, mse_half, acquire_gain, formula = 0.0;
+  long long acquired;
   int first_gain;
   int i, levels, phase_block, mse_block;
 
@@ -527,6 +566,7 @@ int main(int argc, char **argv) {
   o.kp = -1;
   o.thresh = 8;
   o.agc_step = -1;
+  o.agc_track = -1;
   o.ff_step = -1;
   o.fb_step = -1;
   o.ff_track = -1;
@@ -558,6 +598,8 @@ int main(int argc, char **argv) {
     else if (!strncmp(a, "--kp=", 5)) o.kp = atoi(a + 5);
     else if (!strncmp(a, "--thresh=", 9)) o.thresh = atoi(a + 9);
     else if (!strncmp(a, "--agc-step=", 11)) o.agc_step = atoi(a + 11);
+    else if (!strncmp(a, "--agc-track=+", 13)) o.agc_slower = atoi(a + 13);
+    else if (!strncmp(a, "--agc-track=", 12)) o.agc_track = atoi(a + 12);
     else if (!strncmp(a, "--ff-step=", 10)) o.ff_step = atoi(a + 10);
     else if (!strncmp(a, "--fb-step=", 10)) o.fb_step = atoi(a + 10);
     else if (!strncmp(a, "--ff-track=", 11)) o.ff_track = atoi(a + 11);
@@ -604,6 +646,15 @@ int main(int argc, char **argv) {
         return 2;
       }
     }
+    else if (!strcmp(a, "--conv=auto")) o.conv_exp = -1;
+    else if (!strncmp(a, "--conv=", 7)) {
+      o.conv_exp = atoi(a + 7);
+      if (o.conv_exp < 1 || o.conv_exp > 31) {
+        fprintf(stderr, "loop_run: --conv takes auto or CONV_EXP from 1 to 31\n");
+        return 2;
+      }
+    }
+    else if (!strncmp(a, "--residual=", 11)) o.residual = atof(a + 11);
     else if (!strncmp(a, "--trace=", 8)) o.trace = atoi(a + 8);
     else if (!strncmp(a, "--seed=", 7)) o.seed = strtoull(a + 7, NULL, 0);
     else if (a[0] != '-') o.loop_path = a;
@@ -611,6 +662,18 @@ int main(int argc, char **argv) {
       fprintf(stderr, "loop_run: unknown option %s\n", a);
       return 2;
     }
+  }
+  /* Every figure is kept per window of WINDOW blocks, so a stage is at least one window and at most MAX_WINDOWS */
+  if (o.acquire_blocks < WINDOW || o.train_blocks < WINDOW || o.data_blocks < WINDOW ||
+      o.acquire_blocks > ACQUIRE_TIMEOUT || o.train_blocks > MAX_WINDOWS * WINDOW ||
+      o.data_blocks > MAX_WINDOWS * WINDOW) {
+    fprintf(stderr, "loop_run: --acquire takes %d to %d blocks, --train and --data %d to %d\n", WINDOW,
+            ACQUIRE_TIMEOUT, WINDOW, MAX_WINDOWS * WINDOW);
+    return 2;
+  }
+  if (o.conv_exp < 0 && o.residual <= 0.0) {
+    fprintf(stderr, "loop_run: --conv=auto takes CONV_EXP from the formula, which needs --residual\n");
+    return 2;
   }
   if (!o.loop_path || !load_loop(o.loop_path)) {
     fprintf(stderr, "loop_run: cannot read a loop response\n");
@@ -638,6 +701,13 @@ int main(int argc, char **argv) {
   cursor = fine(farend_fine, 2, 0);
   printf("loop %s PAM-%d Nec %d Nff %d Nfb %d REF %d hold %d SNR %.1f dB start phase %+d clip hold %d\n", o.loop_path,
          levels, o.nec, o.nff, o.nfb, o.ref, o.hold, o.snr_db, o.start_phase, o.clip_hold);
+
+  /* MSE of steady data mode by the datapath formula, and CONV_EXP 1.5 to 4.5 dB above it */
+  if (o.residual > 0.0) {
+    formula = MSE_UNIT * (levels * levels - 1.0) / 3.0 * (2.5 * pow(10.0, -o.snr_db / 10.0) + o.residual);
+    if (o.conv_exp < 0) o.conv_exp = (int)lround(log2(formula)) + 1;
+    printf("formula  MSE %.0f units with F = %g\n", formula, o.residual);
+  }
 
   memset(&cfg, 0, sizeof(cfg));
   cfg.nec = o.nec;
@@ -680,6 +750,7 @@ int main(int argc, char **argv) {
   if (o.fb_step < 0) o.fb_step = 4 + 2 * o.pam_code;
   if (o.ff_track < 0) o.ff_track = o.ff_step + 4;
   if (o.fb_track < 0) o.fb_track = o.fb_step + 4;
+  if (o.agc_track < 0) o.agc_track = o.agc_step + o.agc_slower;
 
   /* 1. Equalizer acquisition: data mode, far end on, own transmitter silent, phase loop off */
   cfg.mode = MODE_DATA;
@@ -691,7 +762,7 @@ int main(int argc, char **argv) {
   cfg.fb_start = o.fb_step;
   cfg.fb_final = o.fb_step;
   cfg.gear_interval = 0;
-  cfg.loop = loop_word(&o, 0);
+  cfg.loop = loop_word(&o, 0, o.agc_step);
   cec_double_reset(port);
   port->clip_hold = o.clip_hold;
   port->ff[o.ref] = ldexp(o.cursor_word, -22);
@@ -701,9 +772,18 @@ int main(int argc, char **argv) {
   pl.farend_on = 1;
   pl.tx_on = 0;
   if (o.cursor_word != 1 << 22) printf("cursor f(REF) %d\n", o.cursor_word);
-  printf("GAIN %d KP %d THRESH %d AGC_STEP %d ff step %d then %d, fb step %d then %d, leakage %d\n", cfg.gain, o.kp,
-         o.thresh, o.agc_step, o.ff_step, o.ff_track, o.fb_step, o.fb_track, o.leak);
-  run_stage(port, &pl, &o, o.acquire_blocks, "acquire", st);
+  printf("GAIN %d KP %d THRESH %d AGC_STEP %d then %d, ff step %d then %d, fb step %d then %d, leakage %d\n",
+         cfg.gain, o.kp, o.thresh, o.agc_step, o.agc_track, o.ff_step, o.ff_track, o.fb_step, o.fb_track, o.leak);
+  acquired = run_stage(port, &pl, &o, o.acquire_blocks, o.conv_exp, "acquire", st);
+  if (o.conv_exp > 0 && !st->conv) {
+    printf("acquire  CONV count below 2^%d not reached by the time-out of %d blocks\n", o.conv_exp, ACQUIRE_TIMEOUT);
+    free(port);
+    free(st);
+    return 1;
+  }
+  if (o.conv_exp > 0)
+    printf("acquire  CONV below 2^%d after %lld blocks, MSE %.0f units over the last %d blocks\n", o.conv_exp, acquired,
+           block_mean(st, acquired - WINDOW, acquired), WINDOW);
   report("acquire", st, st->windows / 2);
   print_ranges("acquire", st);
   acquire_gain = port->gain;
@@ -717,12 +797,12 @@ int main(int argc, char **argv) {
   cfg.freeze = FREEZE_FF | FREEZE_FB;
   cfg.gain = 256;
   cfg.gear_interval = 1024;
-  cfg.loop = loop_word(&o, !o.open);
+  cfg.loop = loop_word(&o, !o.open, o.agc_step);
   cec_double_configure(port, &cfg);
   pl.farend_on = 0;
   pl.tx_on = 1;
-  run_stage(port, &pl, &o, o.train_blocks, "train", st);
-  report("train", st, st->windows - 8);
+  run_stage(port, &pl, &o, o.train_blocks, 0, "train", st);
+  report("train", st, tail_window(st, 8));
   print_ranges("train", st);
 
   /* 3. Data mode: every filter adapts (the held taps aside) and both loops run */
@@ -734,6 +814,7 @@ int main(int argc, char **argv) {
   cfg.fb_start = o.fb_track;
   cfg.fb_final = o.fb_track;
   cfg.ec_start = cfg.ec_final = 7 + (int)lround(log2(port->gain / 256.0)) + o.ec_extra;
+  cfg.loop = loop_word(&o, !o.open, o.agc_track);
   if (o.raw_high > 0) cfg.loop |= (1 << 30) | ((o.raw_low & 15) << 20) | ((o.raw_high & 15) << 24);
   cfg.echo_follow = o.echo_follow;
   cec_double_configure(port, &cfg);
@@ -742,18 +823,29 @@ int main(int argc, char **argv) {
   printf("data mode: GAIN %d, echo step %d, one phase step moves the echo through the equalizer by %.2f dB "
          "(later) and %.2f dB (earlier)\n",
          cfg.gain, cfg.ec_final, step_change_db(port, pl.phase, 1), step_change_db(port, pl.phase, -1));
-  run_stage(port, &pl, &o, 8 * WINDOW, "enter", st);
+  run_stage(port, &pl, &o, 8 * WINDOW, 0, "enter", st);
   report("enter", st, 0);
   if (o.echo_trace) echo_trace("enter", st);
   printf("enter    residual echo %.2f dB below the echo over blocks 256 to 1023\n", echo_db(st, 1, 4));
+
+  /* The windows of the bring-up test's data-mode checks on the port that enters data mode last */
+  {
+    double late = block_mean(st, 3 * WINDOW, 4 * WINDOW), whole = block_mean(st, WINDOW, 4 * WINDOW);
+    printf("enter    MSE %.0f units over blocks 768 to 1023 and %.0f over blocks 256 to 1023, %lld decision errors in "
+           "%d symbols from block 256 to 1023\n",
+           late, whole, block_errors(st, WINDOW, 4 * WINDOW), 8 * 3 * WINDOW);
+    if (formula > 0.0)
+      printf("enter    MSE %+.2f dB (blocks 768 to 1023) and %+.2f dB (blocks 256 to 1023) from the formula\n",
+             10.0 * log10(late / formula), 10.0 * log10(whole / formula));
+  }
   pl.peak = 0;
-  run_stage(port, &pl, &o, o.data_blocks, "data", st);
+  run_stage(port, &pl, &o, o.data_blocks, 0, "data", st);
   report("data", st, 0);
   report("data", st, st->windows / 2);
   if (o.echo_trace) echo_trace("data", st);
   printf("data     residual echo %.2f dB below the echo, lowest over 768 blocks %.2f dB\n", echo_db(st, 0, st->windows),
          worst_echo_db(st));
-  {
+  if (st->windows >= 16) {
     double low = 1e300, high = 0.0;
     int w;
     for (w = 0; w + 16 <= st->windows; w += 16) {
@@ -762,6 +854,9 @@ int main(int argc, char **argv) {
       if (mean > high) high = mean;
     }
     printf("data MSE of 4096-block means from %.3e to %.3e level^2 (%.2f dB)\n", low, high, 10.0 * log10(high / low));
+    if (formula > 0.0)
+      printf("data MSE of 4096-block means %+.2f to %+.2f dB from the formula\n", 10.0 * log10(low * MSE_UNIT / formula),
+             10.0 * log10(high * MSE_UNIT / formula));
   }
   print_ranges("data", st);
   printf("data     largest receive sample %.3f of full scale\n", pl.peak / ADC_FULL);
@@ -777,8 +872,8 @@ int main(int argc, char **argv) {
            gain_mean * (2 << o.pam_code) / soft_mean,
            20.0 * log10(GAIN_MAX / (gain_mean * (2 << o.pam_code) / soft_mean)));
   }
-  phase_ref = mean_of(st->phase, st->windows - 8, st->windows);
-  mse_ref = mean_of(st->mse, st->windows - 16, st->windows);
+  phase_ref = mean_of(st->phase, tail_window(st, 8), st->windows);
+  mse_ref = mean_of(st->mse, tail_window(st, 16), st->windows);
   mse_half = mean_of(st->mse, st->windows / 2, st->windows);
 
   if (o.burst_blocks > 0) {
@@ -786,7 +881,7 @@ int main(int argc, char **argv) {
     /* A burst that is off adds nothing but draws its signs as one that is on, so the run sees the same symbols
        and noise and serves as the reference without clipping */
     pl.burst_amp = o.burst_off ? 0.0 : pow(10.0, o.burst_db / 20.0);
-    run_stage(port, &pl, &o, o.data_blocks, "burst", st);
+    run_stage(port, &pl, &o, o.data_blocks, 0, "burst", st);
     report("burst", st, 0);
     if (o.echo_trace) echo_trace("burst", st);
     report_burst(st, &o, mse_ref);
@@ -796,7 +891,7 @@ int main(int argc, char **argv) {
     if (o.line_step) pl.echo_offset -= o.step_phase;
     pl.level *= pow(10.0, o.step_db / 20.0);
     pl.peak = 0;
-    run_stage(port, &pl, &o, o.data_blocks, "step", st);
+    run_stage(port, &pl, &o, o.data_blocks, 0, "step", st);
     report("step", st, 0);
     report("step", st, st->windows / 2);
     if (o.echo_trace) echo_trace("step", st);
@@ -807,7 +902,7 @@ int main(int argc, char **argv) {
     settle_blocks(st, phase_ref, mse_ref, &phase_block, &mse_block);
     printf("step of %+d phase steps and %+.1f dB: phase within one step from block %d, MSE of the next 4096 blocks within 1 dB from block %d\n",
            o.step_phase, o.step_db, phase_block, mse_block);
-    for (i = 0; i < 8; i++) printf("  window %d: phase %+6.2f MSE %.3e\n", i, st->phase[i], st->mse[i]);
+    for (i = 0; i < 8 && i < st->windows; i++) printf("  window %d: phase %+6.2f MSE %.3e\n", i, st->phase[i], st->mse[i]);
   }
   printf("final phase %+d PHASE_POS %+d g %.1f AFE gain %+d range errors %d\n", pl.phase, port->phase_pos,
          port->gain, pl.afe_gain, pl.range_errors);

@@ -89,7 +89,7 @@ make lint elab test coverage formal mutants
 | `make mutants` | the eqy proofs of the equivalent mutants (`make equiv`), then the one-line RTL mutants of the units listed for CI, each against its test |
 | `make top-NAME`, `make unit-NAME` | one top-level or unit test (`SEED=N` selects the seed) |
 | `make echo`, `make echo-rtl` | the C-level echo-training run of both models, and the RTL echo test for the full 60,000 symbols |
-| `make loop-run` | the closed-loop runs of the double-precision model behind the datapath document's loop figures (`LOOP_LIST=level`, `burst`, `gain` or `snr` for the level step, clipping burst, range of g and SNR tables) |
+| `make loop-run` | the closed-loop runs of the double-precision model behind the datapath document's loop figures (`LOOP_LIST=level`, `burst`, `gain`, `snr` or `seeds` for the level step, clipping burst, range of g and SNR tables and the bring-up's 1,200 m ports at seeds 1 to 100) |
 | `make loop-window` | the phase window runs of the double-precision model (a phase step of four on the 6 km loop at seeds 1 to 6, and a step past the window on the 300 m loop) |
 | `make bringup-full`, `make longrun-full`, `make loopstep-full` | the bring-up, long-run and step tests at the datapath document's lengths, outside CI |
 | `make bringup-seeds` | `make bringup-full` at seeds 1 to 4, two at a time, with one log per seed in `build/seeds`, outside CI |
@@ -407,9 +407,6 @@ feedback unit.
   `cec_mon_phase` was stopped in synthesis. The other submodules named in the
   physical design document were not run. No KLayout DRC or LVS and no IR-drop
   analysis were run.
-* `loop_run` reads past its arrays when `--train` is below 2,048 blocks or
-  `--data` below 4,096 blocks, and then stops on a segmentation fault. Every
-  make target runs it at the default lengths, so no figure depends on it.
 * `make top-looplock` and `make top-lockwin` overlap, both stopping ports at
   a window edge after acquisition. The bring-up and step tests do not check
   that g stays off its clamp block by block (design review L-17); they run
