@@ -1385,48 +1385,61 @@ window.
 Over a few hundred blocks the MSE moves much more, and most of that comes from
 the AGC. Its fixed reference sees the levels of only eight symbols a block, so
 g wanders around its mean, and a gain error of x gives every symbol a an error
-of x a. At PAM-16, where E[a²] is 85, a few percent already weigh as much as
-F. On the 1,200 m loop at seed 29, for example, g fell from 25,500 to 24,400
-over about 100 blocks, with the timing loop still, and those blocks had an MSE
-near 2 x 10^7. ``make loop-run LOOP_LIST=seeds`` runs the bring-up test's
-1,200 m ports with 8 feedback taps through step 0 and the cursor rule, with
-step 1 ended on CONV, at seeds 1 to 100, and compares the data-mode MSE with
-the formula (F = 3.0e-4, as the test takes it):
+of x a. At PAM-16, where E[a²] is 85, an error of a few percent weighs as much
+as F. On the 1,200 m loop at seed 29, for example, g fell from 25,500 to 24,400
+over about 100 blocks while the timing loop made no command, and those blocks
+had an MSE near 2 x 10^7. The wander grows with the AGC's loop gain, so it
+depends on which side of a rounding step of Sa the estimate of GAIN falls. At
+PAM-16 Sa changes from 6 to 5 at GAIN = 2^14.5 (23,170). ``loop_run``
+estimates 21,250 for the PAM-16 port of the 1,200 m loop and runs it at
+Sa = 6, while the bring-up test estimates 24,258 for the same port and runs it
+at Sa = 5, where the AGC settles g at about 28,300 (``make bringup-seeds``).
+The data-mode figures above were measured at ``loop_run``'s Sa.
 
-=================== ==================== ==================== ========== ===================
-Case                Blocks 768 to 1,023  Blocks 256 to 1,023  Decision   4,096-block means
-                                                              errors
-=================== ==================== ==================== ========== ===================
-PAM-4               -6.27 to +3.72 dB,   -4.26 to +3.14 dB,   none       -2.29 to +1.43 dB
-                    3 seeds above +3 dB  1 seed above +3 dB
-PAM-16              -7.61 to +6.28 dB,   -5.66 to +3.60 dB,   2 at seed  -2.01 to +1.60 dB
-                    9 seeds above +3 dB  5 seeds above +3 dB  39
-PAM-16, AGC_STEP    -11.78 to +2.76 dB   -11.24 to +2.33 dB   none       -7.42 to -1.81 dB
-Sa + 2 in data mode
-=================== ==================== ==================== ========== ===================
+``make loop-run LOOP_LIST=seeds`` runs the bring-up test's two 1,200 m ports
+with 8 feedback taps through step 0 and the cursor rule, with step 1 ended on
+CONV, at seeds 1 to 100. It compares the data-mode MSE with the formula
+(F = 3.0e-4, as the test takes it) over the two windows that the test checks
+on the port that enters data mode last, and over 4,096 blocks. The counts in
+parentheses are the seeds more than 3 dB over the formula:
 
-The step-1 equalizer is not the cause. At PAM-16 step 1 first reached CONV
-after 3,700 to 6,515 blocks over the same seeds (``--acquire=256``), so at full
-length every port had learned well before its 8,192 blocks and ended step 1
-after 8,192 to 8,654 blocks. In the runs we traced, the equalizer stays near an
-MSE of 2.5 x 10^7 until shortly before CONV and then falls within about 1,000
-blocks to a floor 4 to 6 dB below the CONV threshold. With the 8,192-block
-minimum every port had thus spent at least 1,677 blocks past CONV when step 1
-ended. The misses arise in data mode. In the PAM-16 run of seed 39 a phase command near block
-640 left the residual echo 38.6 dB below the echo over blocks 768 to 1,023
-while g rose by about 5%, and two decisions went wrong.
+========= ============ =================== =================== ========== =================
+PAM       AGC_STEP,    Blocks 768 to       Blocks 256 to       Seeds with 4,096-block
+          steps 1 to 3 1,023 (dB)          1,023 (dB)          decision   means (dB)
+                                                               errors
+========= ============ =================== =================== ========== =================
+PAM-4     6, 6         -6.27 to +3.72 (3)  -4.26 to +3.14 (1)  0          -2.29 to +1.43
+PAM-16    6, 6         -7.61 to +6.28 (9)  -5.66 to +3.60 (5)  1          -2.01 to +1.60
+PAM-16    5, 5         -3.73 to +8.03 (33) -2.38 to +4.92 (20) 27         +0.92 to +3.59
+PAM-16    5, 6         -7.92 to +5.95 (8)  -6.12 to +3.54 (3)  0          -2.02 to +1.92
+PAM-16    6, 8         -11.78 to +2.76 (0) -11.24 to +2.33 (0) 0          -7.42 to -1.81
+========= ============ =================== =================== ========== =================
 
-A slower AGC in data mode removes most of the spread. With AGC_STEP two above
-Sa (``loop_run --agc-track=+2`` on the PAM-4 and PAM-16 cases of the
-``steps`` list, seed 1) steady data mode comes 3.4 to 4.1 dB lower on the
-1,200 m loop and 5.6 to 6.1 dB lower on the 300 m loop, and between 0.3 dB
-higher and 1.4 dB lower on the longer loops. The AGC then follows a far-end
-level step four times more slowly, though. At PAM-4 the MSE came back within
-1 dB from block 1,024 to 2,304 on the 1,200 m loop, from block 6,144, from
-block 7,936 or never after a drop on the 6 km loop, and never after a rise on
-the 300 m loop with feedback taps, against the 1,536 blocks of the level-step
-figure. The bring-up therefore keeps Sa in data mode, and the formula's F
-includes the AGC's share.
+So at the Sa that the bring-up test sets, a third of the seeds miss its MSE
+check on the PAM-16 port, and a quarter make decision errors. The step-1
+equalizer is not the cause. At PAM-16 step 1 first reached CONV after 3,700 to
+6,515 blocks over the same seeds (``--acquire=256``), so at full length every
+port had spent at least 1,677 blocks past that point when step 1 ended, after
+8,192 to 8,654 blocks. In the runs we traced, the equalizer stays near an MSE
+of 2.5 x 10^7 until shortly before CONV and then falls within about 1,000
+blocks to a floor 4 to 6 dB below the CONV threshold. The misses arise in data
+mode, where the AGC wanders as above and a phase command adds residual echo.
+In the PAM-16 run of seed 39 at Sa = 6, a phase command near block 640 left
+the residual echo 38.6 dB below the echo over blocks 768 to 1,023 while g rose
+by about 5%, and two decisions went wrong.
+
+A slower AGC in data mode removes most of the spread, but it also slows the
+return from a far-end level step. With AGC_STEP two above Sa in data mode
+(``loop_run --agc-track=+2`` on the PAM-4 and PAM-16 cases of the ``steps``
+list, seed 1) steady data mode comes 3.4 to 4.1 dB lower on the 1,200 m loop
+and 5.6 to 6.1 dB lower on the 300 m loop, and between 0.3 dB higher and
+1.4 dB lower on the longer loops. At PAM-4 the MSE then came back within 1 dB
+of its level before a 3 dB level step from block 1,024 to 2,304 on the
+1,200 m loop, from block 6,144, from block 7,936 or never after a drop on the
+6 km loop, and never after a rise on the 300 m loop with feedback taps,
+against the 1,536 blocks of the level-step figure. The bring-up keeps Sa in
+every step for now, and the formula's F includes the AGC's share at
+``loop_run``'s Sa.
 
 Every phase command moves the echo path seen through the equalizer, and the
 residual echo comes back only as fast as the canceller adapts. At THRESH = 11

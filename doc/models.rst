@@ -412,8 +412,10 @@ a step at both cursors, and ``snr`` runs every case with step 0 and the cursor
 rule at SNRs of 25 to 40 dB and at the default noise. ``seeds`` runs the
 bring-up test's two 1,200 m ports with 8 feedback taps (PAM-4 and PAM-16) with
 step 0, the cursor rule, step 1 ended on CONV and 4,096 data blocks at seeds 1
-to 100, and PAM-16 again with ``--agc-track=+2``, and closes each set with a
-count of the seeds that miss the bring-up test's MSE and decision checks. They
+to 100. PAM-16 runs again at the bring-up test's AGC step (``--agc-step=5``),
+at that step with one more in data mode and with ``--agc-track=+2``, and each
+set closes with the ranges of its MSE figures against the formula and the
+counts of the seeds that miss the bring-up test's MSE and decision checks. They
 take half a minute (``gain``) to four minutes (``burst``) each.
 
 The MSE figure after a step is the first block from which the mean over the

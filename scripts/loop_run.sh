@@ -156,8 +156,10 @@ snr)
   ;;
 seeds)
   # The bring-up test's 1,200 m ports with 8 feedback taps, step 1 ended on CONV, at seeds 1 to 100. PAM-16 also
-  # runs with the AGC two steps slower in data mode.
-  for args in "--pam=2" "--pam=2 --agc-track=+2" "--pam=0"; do
+  # runs at the AGC step that the testbench's gain estimate gives it (5 in place of 6) and with a slower AGC in
+  # data mode.
+  for args in "--pam=0" "--pam=2" "--pam=2 --agc-step=5" "--pam=2 --agc-step=5 --agc-track=+1" \
+    "--pam=2 --agc-track=+2"; do
     out=$(mktemp)
     for seed in $(seq 1 100); do
       one g05_medium $args --nfb=8 --noise-db=70 --level=11,256 --cursor=auto --conv=auto --residual=3e-4 \
@@ -165,12 +167,18 @@ seeds)
     done
     grep -E '^(== |acquire  CONV|enter    MSE|data MSE of 4096-block means .*formula)' "$out"
     awk -v args="$args" '
+      function range(name, value) {
+        if (!(name in low) || value < low[name]) low[name] = value
+        if (!(name in high) || value > high[name]) high[name] = value
+      }
       /^enter    MSE .* units/ { errors += $(NF - 10) > 0; runs++ }
-      /^enter    MSE .*formula/ { late = $3 + 0; high += late > 3; if (runs == 1 || late > top) top = late }
-      /^data MSE of 4096-block means .*formula/ { low4 = (runs == 1 || $6 + 0 < low4) ? $6 + 0 : low4
-        high4 = (runs == 1 || $8 + 0 > high4) ? $8 + 0 : high4 }
-      END { printf "seeds %s: %d runs, MSE over blocks 768 to 1023 more than 3 dB over the formula in %d (up to %+.2f dB), decision errors from block 256 in %d, 4096-block means %+.2f to %+.2f dB\n",
-            args, runs, high, top, errors, low4, high4 }' "$out"
+      /^enter    MSE .*formula/ { range("late", $3 + 0); range("whole", $10 + 0); late += $3 > 3; whole += $10 > 3 }
+      /^data MSE of 4096-block means .*formula/ { range("means", $6 + 0); range("means", $8 + 0) }
+      END {
+        printf "seeds %s: %d runs; MSE from the formula over blocks 768 to 1023 %+.2f to %+.2f dB, more than 3 dB over in %d; over blocks 256 to 1023 %+.2f to %+.2f dB, more than 3 dB over in %d; decision errors from block 256 in %d; 4096-block means %+.2f to %+.2f dB\n",
+          args, runs, low["late"], high["late"], late, low["whole"], high["whole"], whole, errors, low["means"],
+          high["means"]
+      }' "$out"
     rm -f "$out"
   done
   ;;
