@@ -1737,8 +1737,8 @@ set by the commands. With the timing loop open it is 61 dB on the 6 km loop at
 PAM-16 (``loop_run --open``), and with the loop running it is 40.1 to 45.7 dB
 over 20,480 blocks and as low as 33.3 dB over 768 blocks (``make loop-run``,
 Data-mode figures). A window of the bring-up test that holds a command can
-therefore read below 40 dB, as two ports of ``make bringup-full`` do (design
-review L-34). How far it falls depends on the loop and on where the command
+therefore read below 40 dB, as two ports of an earlier ``make bringup-full``
+did (design review L-34). How far it falls depends on the loop and on where the command
 lies in the window.
 
 These figures take both the echo and the residual through the equalizer taps

@@ -123,8 +123,8 @@ and verification documents describe them.
 | Bring-up, PHASE_POS in data mode, 256-block means | within one step of the end of step 1, at most one phase command per 500 blocks | means -1.00 to 0.00 on all 4 ports, 0 to 5 phase commands in 1,025 to 4,508 data blocks (seed 1) | `make top-bringup` |
 | Bring-up, MSE of PAM-4 on the 1,200 m loop with 8 feedback taps | within 2 dB of 2^26 E[q²] (2.5 x 10^(-SNR/10) + F) = 100,691, the datapath document's level for steady data mode (the test allows 3 dB at its shortened length) | 148,830 (+1.70 dB, seed 1); 1.11e6, 367,490 and 48,358 on the other ports, which the test does not check against the formula | `make top-bringup` |
 | Bring-up of PAM-8 and PAM-32 on the 300 m loop with 16 feedback taps among 46 reference ports | no decision error from data-mode block 256, every beat bit-exact | PAM-8 none in 38,640 symbols; PAM-32 136 errors in 6,144 symbols (misses); every beat bit-exact; measured with the 64-block level step on the RTL before this release's loop, store and CLIP changes | `make top-bringuppam` |
-| Bring-up at full length (steps 1 and 2 at least 8,192 and 7,500 blocks and then until their conditions), the same ports with PAM-16 on the 1,200 m loop in place of the PAM-4 300 m port, seeds 1 to 4 | echo training at least 60 dB, no decision error, MSE within 2 dB of the formula (the test allows 3 dB), residual echo in data mode 40 to 50 dB below the echo | step 1 ended after 8,192 to 8,733 blocks, echo training 63.09 to 69.03 dB over APB and 68.65 to 83.26 dB by the testbench; seeds 1 and 3 pass; the PAM-16 1,200 m port ends 4.15 dB above the formula at seed 2 (misses) and makes 2 decision errors in 6,192 symbols at seed 4 (misses), and is +0.30 to +1.88 dB at the other seeds; the PAM-4 1,200 m port is -1.47 to +0.11 dB; no other decision error; every beat bit-exact; measured with the 64-block level step on the RTL before this release's loop, store and CLIP changes | `make bringup-seeds` |
-| Residual echo in data mode (design review L-8) | 40 to 50 dB below the echo | 42.65 to 50.14 dB in bring-up and 43.45 dB in the long run (seed 1); at full length 41.02 to 63.15 dB in bring-up (seeds 1 to 4, with the 64-block level step on the RTL before this release's changes) and 42.12 dB in the long run before step 0 and the advance conditions | `make top-bringup`, `make top-longrun`, `make bringup-seeds`, `make longrun-full` |
+| Bring-up at full length (steps 1 and 2 at least 8,192 and 7,500 blocks and then until their conditions), the same ports with PAM-16 on the 1,200 m loop in place of the PAM-4 300 m port, seeds 1 to 4 | echo training at least 60 dB, no decision error, MSE within 2 dB of the formula (the test allows 3 dB), residual echo in data mode 40 to 50 dB below the echo | seeds 1, 3 and 4 pass, seed 2 misses; step 0 ended after 256 to 422 blocks (AFE 0 to -2 steps), step 1 after 8,192 to 8,541 and step 2 after 7,500 to 7,689; echo training 63.01 to 69.11 dB over APB and 69.10 to 82.68 dB by the testbench; the PAM-16 1,200 m port ends +0.86, +3.96 (misses), +1.35 and +2.49 dB from the formula's 1,711,740 at seeds 1 to 4, the PAM-4 1,200 m port +2.01, +1.70, -7.99 and +0.68 dB from 100,691 (seed 1 misses the 2 dB and passes the test), and the ports the test does not check against the formula -4.74 to -1.73 dB (PAM-16, 300 m, F = 3.7e-4) and -8.45 to +4.07 dB (PAM-4, 6 km, F = 9.9e-4); no decision error in 6,152 to 9,112 symbols per port; residual echo 40.31 to 62.50 dB below the echo; 0 to 2 phase commands per port; every beat bit-exact; measured on the RTL and testbench of commit ff8d066 | `make bringup-seeds` |
+| Residual echo in data mode (design review L-8) | 40 to 50 dB below the echo | 42.65 to 50.14 dB in bring-up and 43.45 dB in the long run (seed 1); at full length 40.31 to 62.50 dB in bring-up (seeds 1 to 4) and 42.12 dB in the long run before step 0 and the advance conditions | `make top-bringup`, `make top-longrun`, `make bringup-seeds`, `make longrun-full` |
 | Echo training in the long-run and step tests, 5 ports PAM-4 on the 300 m and 1,200 m loops, until 63 dB over APB | at least 60 dB over APB and by the testbench | 63.06 to 63.98 dB over APB and 70.37 to 75.26 dB by the testbench after 1,135 to 1,178 blocks | `make top-longrun`, `make top-loopstep` |
 | Data mode after bring-up, 1 port PAM-4 on the 1,200 m loop, 2,048 blocks | no decision error, PHASE_POS means within one step | none in 14,336 symbols, means -1.00 to 0.00, 2 commands, MSE 106,344 (0.24 dB over the formula's 100,691) | `make top-longrun` |
 | Data mode for 20,480 blocks after bring-up, 1 port PAM-4 on the 1,200 m loop, run before step 0 and the advance conditions | no decision error, PHASE_POS 256-block means within one step, at most one phase command per 500 blocks on average, 4,096-block MSE means within 1 dB (our figure) | no error in 161,792 symbols, means 0.00 to 1.00, 30 phase commands, MSE 83,996 (0.78 dB under the formula's 100,691), largest change of the 4,096-block MSE means 0.78 dB, residual echo 42.12 dB below the echo, echo training 64.47 dB over APB and 71.40 dB by the testbench, every beat bit-exact | `make longrun-full` |
@@ -304,8 +304,10 @@ feedback unit.
   target (its only failing case). A drop of 3 dB met the 1,536-block MSE
   figure on the 3.5 km and 6 km loops in 10 of 24 runs.
 * The residual echo of data mode falls below 40 dB after phase commands
-  (design review L-34). `make bringup-full` reads 38.70 and 37.62 dB on the
-  two ports that made one and two commands in data mode. Each command moves
+  (design review L-34). An earlier `make bringup-full` read 38.70 and
+  37.62 dB on the two ports that made one and two commands in data mode. On
+  commit ff8d066 `make bringup-seeds` read 40.31 to 44.90 dB on the four
+  ports that made one or two, just above the limit. Each command moves
   the echo seen through the equalizer by 30 to 38 dB below the echo, and at
   its data-mode step the canceller takes thousands of blocks to learn it
   again. In `make loop-run` the residual echo is 40.1 to 45.7 dB below the
@@ -349,14 +351,31 @@ feedback unit.
   signal power under fixed step shifts. We have not separated that cause, and
   the 4,096-block means of steady data mode move by up to 1.8 dB on their own.
   The phase steps pass. `make longrun-full` passed before step 0 and the
-  advance conditions were added and has not been run since. At seeds 1 to 4
-  `make bringup-seeds` passed seeds 1 and 3 and failed seeds 2 and 4 on the
-  PAM-16 port of the 1,200 m loop, as its row above gives, with the 64-block
-  level step on the RTL before this release's changes. One full-length run
-  takes 14 to 18 minutes of CPU (855 s for `make bringup-full` at seed 1,
-  1,062 s for `make loopstep-full`).
+  advance conditions were added and has not been run since. One full-length
+  run takes 13 to 18 minutes of CPU (806 to 843 s for `make bringup-full` at
+  seeds 1, 3 and 4, 1,062 s for `make loopstep-full`).
   The MSE tolerance of 3 dB around the datapath formula and the drift limit of
   1 dB between 4,096-block means are the testbench's own.
+* `make bringup-seeds` fails at seed 2 on the PAM-16 port of the 1,200 m
+  loop with 8 feedback taps, whose MSE over the last 256 data-mode blocks ends
+  3.96 dB above the formula against the test's 3 dB, with no phase command
+  and the residual echo 51.13 dB below the echo. Every beat matched the model.
+  The cause is the AGC (datapath document, Data-mode figures), not the
+  bring-up order or its advance conditions. The AGC's fixed reference makes g
+  wander by a few percent over some hundred blocks, which at PAM-16 weighs as
+  much as the formula's F. The testbench's estimate of GAIN for this port
+  (24,258) lies above the rounding step of Sa at 23,170, so the port runs at
+  AGC_STEP 5, with twice the AGC loop gain of the double model's runs behind
+  F. At that step `make loop-run LOOP_LIST=seeds` misses the test's MSE check
+  at 33 of 100 seeds and makes decision errors at 27, against 9 and 1 at
+  AGC_STEP 6. In the double model step 1 reached CONV after 3,700 to 6,515
+  blocks, well within the 8,192-block minimum. An AGC_STEP two above Sa in
+  data mode removes the misses in the double model (none in 100 seeds) but
+  slows the return after a far-end level step past the 1,536-block figure,
+  so the bring-up settings are unchanged. The PAM-4 port on the same loop
+  misses the 3 dB check at 3 of 100 seeds in the double model, and its MSE
+  at seed 1 of the RTL run is 2.01 dB above the formula, so the 256-block
+  window leaves little room for that port either.
 * A clipping burst in data mode could cost a port its decisions (design
   review L-33), because the blocks after the burst adapted on equalizer
   windows that still held it. The specification now holds the CLIP mark for
