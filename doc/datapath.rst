@@ -1241,9 +1241,9 @@ and never steps up. The enable of step 1 restarts n at zero, so the lower AFE
 gain becomes the reference of the compensation. Software takes p(0) and Pf of
 step 1 at that gain, where every step down has divided p(0) by 2^(1/4).
 
-The cursor C that step 1 writes to f(REF) is 2^22 (1.0) when the estimate
-256 (M-1) / p(0) is at most 2^16, and 2^23 - 1 (almost 2.0) above it, which
-halves the g that the port needs (Range of g below). GAIN follows the cursor.
+The cursor C that step 1 writes to f(REF), and the GAIN that goes with it,
+follow the cursor rule of the interface document (Bring-up). Range of g below
+gives its reason.
 
 ============ ============================== ================================ ================================
 Setting      1. Equalizer acquisition       2. Echo training                 3. Data mode
@@ -1425,6 +1425,65 @@ raised these spreads from 1.7 and 1.6 dB, because the loop now stays longer on
 each of the two steps either side of the lock, so fewer visits fall in one
 window.
 
+Over a few hundred blocks the MSE moves much more, and most of that comes from
+the AGC. Its fixed reference sees the levels of only eight symbols a block, so
+g wanders around its mean, and a gain error of x gives every symbol a an error
+of x a. At PAM-16, where E[a²] is 85, an error of a few percent weighs as much
+as F. On the 1,200 m loop at seed 29, for example, g fell from 25,500 to 24,400
+over about 100 blocks while the timing loop made no command, and those blocks
+had an MSE near 2 x 10^7. The wander grows with the AGC's loop gain, so it
+depends on which side of a rounding step of Sa the estimate of GAIN falls. At
+PAM-16 Sa changes from 6 to 5 at GAIN = 2^14.5 (23,170). ``loop_run``
+estimates 21,250 for the PAM-16 port of the 1,200 m loop and runs it at
+Sa = 6, while the bring-up test estimates 24,258 for the same port and runs it
+at Sa = 5, where the AGC settles g at about 28,300 (``make bringup-seeds``).
+The data-mode figures above were measured at ``loop_run``'s Sa.
+
+``make loop-run LOOP_LIST=seeds`` runs the bring-up test's two 1,200 m ports
+with 8 feedback taps through step 0 and the cursor rule, with step 1 ended on
+CONV, at seeds 1 to 100. It compares the data-mode MSE with the formula
+(F = 3.0e-4, as the test takes it) over the two windows that the test checks
+on the port that enters data mode last, and over 4,096 blocks. The counts in
+parentheses are the seeds more than 3 dB over the formula:
+
+========= ============ =================== =================== ========== =================
+PAM       AGC_STEP,    Blocks 768 to       Blocks 256 to       Seeds with 4,096-block
+          steps 1 to 3 1,023 (dB)          1,023 (dB)          decision   means (dB)
+                                                               errors
+========= ============ =================== =================== ========== =================
+PAM-4     6, 6         -6.27 to +3.72 (3)  -4.26 to +3.14 (1)  0          -2.29 to +1.43
+PAM-16    6, 6         -7.61 to +6.28 (9)  -5.66 to +3.60 (5)  1          -2.01 to +1.60
+PAM-16    5, 5         -3.73 to +8.03 (33) -2.38 to +4.92 (20) 27         +0.92 to +3.59
+PAM-16    5, 6         -7.92 to +5.95 (8)  -6.12 to +3.54 (3)  0          -2.02 to +1.92
+PAM-16    6, 8         -11.78 to +2.76 (0) -11.24 to +2.33 (0) 0          -7.42 to -1.81
+========= ============ =================== =================== ========== =================
+
+So at the Sa that the bring-up test sets, a third of the seeds miss its MSE
+check on the PAM-16 port, and a quarter make decision errors. The step-1
+equalizer is not the cause. At PAM-16 step 1 first reached CONV after 3,700 to
+6,515 blocks over the same seeds (``--acquire=256``), so at full length every
+port had spent at least 1,677 blocks past that point when step 1 ended, after
+8,192 to 8,654 blocks. In the runs we traced, the equalizer stays near an MSE
+of 2.5 x 10^7 until shortly before CONV and then falls within about 1,000
+blocks to a floor 4 to 6 dB below the CONV threshold. The misses arise in data
+mode, where the AGC wanders as above and a phase command adds residual echo.
+In the PAM-16 run of seed 39 at Sa = 6, a phase command near block 640 left
+the residual echo 38.6 dB below the echo over blocks 768 to 1,023 while g rose
+by about 5%, and two decisions went wrong.
+
+A slower AGC in data mode removes most of the spread, but it also slows the
+return from a far-end level step. With AGC_STEP two above Sa in data mode
+(``loop_run --agc-track=+2`` on the PAM-4 and PAM-16 cases of the ``steps``
+list, seed 1) steady data mode comes 3.4 to 4.1 dB lower on the 1,200 m loop
+and 5.6 to 6.1 dB lower on the 300 m loop, and between 0.3 dB higher and
+1.4 dB lower on the longer loops. At PAM-4 the MSE then came back within 1 dB
+of its level before a 3 dB level step from block 1,024 to 2,304 on the
+1,200 m loop, from block 6,144, from block 7,936 or never after a drop on the
+6 km loop, and never after a rise on the 300 m loop with feedback taps,
+against the 1,536 blocks of the level-step figure. The bring-up keeps Sa in
+every step for now, and the formula's F includes the AGC's share at
+``loop_run``'s Sa.
+
 Every phase command moves the echo path seen through the equalizer, and the
 residual echo comes back only as fast as the canceller adapts. At THRESH = 11
 steady data mode makes 2 to 26 commands per 20,480 blocks at PAM-4 and 5 to 16
@@ -1471,7 +1530,7 @@ unit cursor the 2 km loop at PAM-32 needs about 285,000, past the clamp of
 the slicer input about 3 dB below the levels (design review L-17). The cursor
 C = 2^23 - 1 of the bring-up halves every g. It leaves the decisions alone:
 ``make loop-run LOOP_LIST=gain`` runs every loop, PAM order and feedback
-length with both cursors. Of the 57 cases where g stayed off the clamp, 54
+length with both cursors. Of the 60 cases where g stayed off the clamp, 57
 gave the same decision errors at both cursors and the other three came within
 12%, because GAIN rounds differently. With the bring-up rule g keeps its 18
 bits:
@@ -1509,6 +1568,16 @@ lower the cursor that the slicer sees. The threshold of 2^16 therefore keeps g
 below about 121,000 with the unit cursor, and the larger cursor serves
 estimates up to about 280,000.
 
+Every case of the table where the rule applies makes decision errors (PAM
+orders by loop and SNR below). So the list also runs PAM-16 on the 1,200 m
+loop through a receive path 10 dB quiet (``loop_run --rx-db=-10``, which
+scales far end, echo and noise alike). Its estimate is 67,200 (76,754 by the
+testbench's own estimate), so the rule applies. With 0, 8 and 16 feedback taps g peaked at 92,532 with the unit
+cursor and 46,266 with the larger one (15.1 dB under the clamp), and both
+cursors gave the same decisions (1, 1 and 0 errors in 163,328 symbols). The
+path is kept no quieter than it must be, because every decibel of it takes
+echo training closer to the rounding of the 16-bit receive samples.
+
 The larger cursor doubles what is in full scale at the equalizer's output,
 that is z and the echo estimate, and with them the echo taps, which the
 canceller learns through the equalizer. gz, y, e and the feedback taps are in
@@ -1534,8 +1603,14 @@ even with every sample at full scale. Widening g by one bit (UQ11.8, clamp
 2^19 - 1) would give the 2 km loop at PAM-32 the same 5.3 dB with the unit
 cursor, but it changes GAIN, LIVE_GAIN, the loop state and the gain multiply,
 where the cursor rule changes only the bring-up. At PAM-32 on the 2 km loop
-the decisions stay wrong with either cursor (69% to 80% of them). The
-bit-exact model and the RTL have not been run with C = 2^23 - 1.
+the decisions stay wrong with either cursor (69% to 80% of them).
+
+``make top-bringupgain`` brings the quiet case above up on the RTL with C =
+2^23 - 1, every beat checked against the bit-exact model. Its equalizer
+learned in 8,082 blocks with g 15.6 dB under the clamp, but echo training
+reached only 61.08 dB over APB by its time-out of 15,000 blocks, short of the
+63 dB that ends step 2. The larger cursor has therefore run on the RTL in
+steps 1 and 2 but not in data mode.
 
 Clipping burst in data mode
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1721,8 +1796,8 @@ set by the commands. With the timing loop open it is 61 dB on the 6 km loop at
 PAM-16 (``loop_run --open``), and with the loop running it is 40.1 to 45.7 dB
 over 20,480 blocks and as low as 33.3 dB over 768 blocks (``make loop-run``,
 Data-mode figures). A window of the bring-up test that holds a command can
-therefore read below 40 dB, as two ports of ``make bringup-full`` do (design
-review L-34). How far it falls depends on the loop and on where the command
+therefore read below 40 dB, as two ports of an earlier ``make bringup-full``
+did (design review L-34). How far it falls depends on the loop and on where the command
 lies in the window.
 
 These figures take both the echo and the residual through the equalizer taps

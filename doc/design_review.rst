@@ -282,7 +282,8 @@ run that covers it. A fix marked open is named but not yet made.
        ``make top-longrun`` on one port (43.4 dB); ``make loop-run`` (double
        model, five loops). At full length ``make bringup-full`` measured 37.62
        to 50.91 dB, under 40 dB on the two ports that made phase commands in
-       data mode (open, listed in the README)
+       data mode (open, listed in the README), and ``make bringup-seeds`` on
+       commit ff8d066 40.31 to 62.50 dB at seeds 1 to 4
    * - L-9
      - PLL_ON, THRESH = 31 and a port that samples late long enough for A to
        saturate at -2^31. Then A1 <= -2^31 gives an earlier command and
@@ -388,10 +389,20 @@ run that covers it. A fix marked open is named but not yet made.
        the estimate of GAIN with the unit cursor exceeds 2^16. The 2 km loop
        at PAM-32 then needs at most 142,470, 5.3 dB under the clamp, and z,
        the echo estimate, the echo taps and the equalizer taps stay 5.6 dB or
-       more inside their formats. The hardware is unchanged.
+       more inside their formats. The hardware is unchanged. The interface
+       document states the rule (Bring-up), and the testbench's bring-up
+       follows it.
      - ``make loop-run LOOP_LIST=gain`` (every loop and PAM order at both
-       cursors, double model). The bit-exact model and the RTL have not run
-       the larger cursor, and no test checks g against its clamp.
+       cursors, and PAM-16 on the 1,200 m loop through a receive path 10 dB
+       quiet, double model). ``make top-bringup``, ``make top-longrun``,
+       ``make top-loopstep`` and their full-length targets check g and CLAMP
+       in every block and LOCK_STATUS.CLAMP and SAT at the end, with the unit
+       cursor on their loops. ``make top-bringupgain`` runs the larger cursor
+       on the RTL, bit-exact against the model, with the quiet path above,
+       because every loop and PAM order that needs the rule at the plant's
+       own level makes decision errors. It fails (known issue), because echo
+       training ends at 61 dB over APB short of the 63 dB that ends step 2,
+       so no RTL test runs the larger cursor in data mode.
    * - L-18
      - The step figures of ``make loop-run`` judge recovery by the MSE of the
        soft value against the port's own decision, and that MSE can fall when
@@ -727,7 +738,8 @@ run that covers it. A fix marked open is named but not yet made.
        the MSE took 6,400 blocks or more to come back on the 3.5 km and 6 km
        loops against at most 2,560. The engine does not have it (datapath
        document, Residual echo after phase commands).
-     - ``make bringup-full`` (fails, listed); ``make loop-run`` (double
+     - ``make bringup-full`` (failed once, listed), ``make bringup-seeds``
+       (40.31 dB and above on commit ff8d066); ``make loop-run`` (double
        model, five loops, with the trial in its ``--echo-follow`` cases);
        ``loop_run --seed=1`` to 4 with and without ``--echo-follow``
    * - A-1

@@ -216,6 +216,13 @@ gain)
       done
     done
   done
+
+  # PAM-16 on the 1,200 m loop through a receive path 10 dB quiet, where the rule applies and the decisions are right
+  for nfb in 0 8 16; do
+    for cursor in 4194304 8388607; do
+      one g05_medium --pam=2 --nfb="$nfb" --noise-db=70 --level=11,256 --cursor="$cursor" --rx-db=-10
+    done
+  done
   ;;
 snr)
   for loop in $loops; do
@@ -226,6 +233,34 @@ snr)
         done
       done
     done
+  done
+  ;;
+seeds)
+  # The bring-up test's 1,200 m ports with 8 feedback taps, step 1 ended on CONV, at seeds 1 to 100. PAM-16 also
+  # runs at the AGC step that the testbench's gain estimate gives it (5 in place of 6) and with a slower AGC in
+  # data mode.
+  for args in "--pam=0" "--pam=2" "--pam=2 --agc-step=5" "--pam=2 --agc-step=5 --agc-track=+1" \
+    "--pam=2 --agc-track=+2"; do
+    out=$(mktemp)
+    for seed in $(seq 1 100); do
+      one g05_medium $args --nfb=8 --noise-db=70 --level=11,256 --cursor=auto --conv=auto --residual=3e-4 \
+        --data=4096 --seed="$seed" >> "$out"
+    done
+    grep -E '^(== |acquire  CONV|enter    MSE|data MSE of 4096-block means .*formula)' "$out"
+    awk -v args="$args" '
+      function range(name, value) {
+        if (!(name in low) || value < low[name]) low[name] = value
+        if (!(name in high) || value > high[name]) high[name] = value
+      }
+      /^enter    MSE .* units/ { errors += $(NF - 10) > 0; runs++ }
+      /^enter    MSE .*formula/ { range("late", $3 + 0); range("whole", $10 + 0); late += $3 > 3; whole += $10 > 3 }
+      /^data MSE of 4096-block means .*formula/ { range("means", $6 + 0); range("means", $8 + 0) }
+      END {
+        printf "seeds %s: %d runs; MSE from the formula over blocks 768 to 1023 %+.2f to %+.2f dB, more than 3 dB over in %d; over blocks 256 to 1023 %+.2f to %+.2f dB, more than 3 dB over in %d; decision errors from block 256 in %d; 4096-block means %+.2f to %+.2f dB\n",
+          args, runs, low["late"], high["late"], late, low["whole"], high["whole"], whole, errors, low["means"],
+          high["means"]
+      }' "$out"
+    rm -f "$out"
   done
   ;;
 *)

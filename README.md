@@ -89,11 +89,12 @@ make lint elab test coverage formal mutants
 | `make mutants` | the eqy proofs of the equivalent mutants (`make equiv`), then the one-line RTL mutants of the units listed for CI, each against its test |
 | `make top-NAME`, `make unit-NAME` | one top-level or unit test (`SEED=N` selects the seed) |
 | `make echo`, `make echo-rtl` | the C-level echo-training run of both models, and the RTL echo test for the full 60,000 symbols |
-| `make loop-run` | the closed-loop runs of the double-precision model behind the datapath document's loop figures (`LOOP_LIST=level`, `burst`, `gain` or `snr` for the level step, clipping burst, range of g and SNR tables, `window5` for a phase step under a window of 5, `silent` for the level step with the far end silent) |
+| `make loop-run` | the closed-loop runs of the double-precision model behind the datapath document's loop figures (`LOOP_LIST=level`, `burst`, `gain`, `snr` or `seeds` for the level step, clipping burst, range of g and SNR tables and the bring-up's 1,200 m ports at seeds 1 to 100, `window5` for a phase step under a window of 5, `silent` for the level step with the far end silent) |
 | `make loop-window` | the phase window runs of the double-precision model (a phase step of four on the 6 km loop at seeds 1 to 6, and a step past the window on the 300 m loop) |
 | `make bringup-full`, `make longrun-full`, `make loopstep-full` | the bring-up, long-run and step tests at the datapath document's lengths, outside CI |
 | `make bringup-seeds` | `make bringup-full` at seeds 1 to 4, two at a time, with one log per seed in `build/seeds`, outside CI |
 | `make top-bringuppam` | the bring-up of a PAM-8 and a PAM-32 port on the 300 m loop among 46 reference ports, outside CI |
+| `make top-bringupgain` | the bring-up of a PAM-16 port on the 1,200 m loop through a receive path 10 dB quiet, where step 1 writes the cursor 2^23 - 1, outside CI |
 | `make synth` | synthesis and pre-layout timing of one unit or the whole engine |
 | `make pnr`, `make pnr-check` | layout of one unit or a list of units, and the check of every layout run's reports |
 | `make netlist-smoke`, `make netlist-engine` | the top-level smoke test with each unit of the synthesized netlist in the RTL top (`NETLIST_JOBS=2` runs two units at a time), and with the whole engine's netlist (which needs more than 12 GB to build) |
@@ -122,9 +123,11 @@ and verification documents describe them.
 | Bring-up, decisions against the far-end symbols from data-mode block 256 | no error | none in 6,152 to 34,016 symbols per port (seed 1) | `make top-bringup` |
 | Bring-up, PHASE_POS in data mode, 256-block means | within one step of the end of step 1, at most one phase command per 500 blocks | means -1.00 to 0.00 on all 4 ports, 0 to 5 phase commands in 1,025 to 4,508 data blocks (seed 1) | `make top-bringup` |
 | Bring-up, MSE of PAM-4 on the 1,200 m loop with 8 feedback taps | within 2 dB of 2^26 E[q²] (2.5 x 10^(-SNR/10) + F) = 100,691, the datapath document's level for steady data mode (the test allows 3 dB at its shortened length) | 148,830 (+1.70 dB, seed 1); 1.11e6, 367,490 and 48,358 on the other ports, which the test does not check against the formula | `make top-bringup` |
+| g against its clamp of 2^18 - 1 in every block of the bring-up, long-run and step tests (design review L-17) | off the clamp and CLAMP clear in every block, LOCK_STATUS.CLAMP clear at the end | largest g 10,958 (27.58 dB under the clamp) in bring-up, 5,401 in the long run and 7,388 in the step test, CLAMP never set (seed 1); SAT read set at the end only on the two bring-up ports where step 0 had set it | `make top-bringup`, `make top-longrun`, `make top-loopstep` |
+| Bring-up with the cursor 2^23 - 1, PAM-16 on the 1,200 m loop with 16 feedback taps through a receive path 10 dB quiet (estimate 76,754) | no decision error from data-mode block 256, every beat bit-exact, g off its clamp | equalizer learned after 8,082 blocks, g 32,471 to 43,305 (15.64 dB under the clamp), every beat bit-exact, but echo training ended at its time-out of 15,000 blocks with 61.08 dB over APB against the 63 dB of step 2, so the port never reached data mode (misses, seed 1) | `make top-bringupgain` |
 | Bring-up of PAM-8 and PAM-32 on the 300 m loop with 16 feedback taps among 46 reference ports | no decision error from data-mode block 256, every beat bit-exact | PAM-8 none in 38,640 symbols; PAM-32 136 errors in 6,144 symbols (misses); every beat bit-exact; measured with the 64-block level step on the RTL before this release's loop, store and CLIP changes | `make top-bringuppam` |
-| Bring-up at full length (steps 1 and 2 at least 8,192 and 7,500 blocks and then until their conditions), the same ports with PAM-16 on the 1,200 m loop in place of the PAM-4 300 m port, seeds 1 to 4 | echo training at least 60 dB, no decision error, MSE within 2 dB of the formula (the test allows 3 dB), residual echo in data mode 40 to 50 dB below the echo | step 1 ended after 8,192 to 8,733 blocks, echo training 63.09 to 69.03 dB over APB and 68.65 to 83.26 dB by the testbench; seeds 1 and 3 pass; the PAM-16 1,200 m port ends 4.15 dB above the formula at seed 2 (misses) and makes 2 decision errors in 6,192 symbols at seed 4 (misses), and is +0.30 to +1.88 dB at the other seeds; the PAM-4 1,200 m port is -1.47 to +0.11 dB; no other decision error; every beat bit-exact; measured with the 64-block level step on the RTL before this release's loop, store and CLIP changes | `make bringup-seeds` |
-| Residual echo in data mode (design review L-8) | 40 to 50 dB below the echo | 42.65 to 50.14 dB in bring-up and 43.45 dB in the long run (seed 1); at full length 41.02 to 63.15 dB in bring-up (seeds 1 to 4, with the 64-block level step on the RTL before this release's changes) and 42.12 dB in the long run before step 0 and the advance conditions | `make top-bringup`, `make top-longrun`, `make bringup-seeds`, `make longrun-full` |
+| Bring-up at full length (steps 1 and 2 at least 8,192 and 7,500 blocks and then until their conditions), the same ports with PAM-16 on the 1,200 m loop in place of the PAM-4 300 m port, seeds 1 to 4 | echo training at least 60 dB, no decision error, MSE within 2 dB of the formula (the test allows 3 dB), residual echo in data mode 40 to 50 dB below the echo | seeds 1, 3 and 4 pass, seed 2 misses; step 0 ended after 256 to 422 blocks (AFE 0 to -2 steps), step 1 after 8,192 to 8,541 and step 2 after 7,500 to 7,689; echo training 63.01 to 69.11 dB over APB and 69.10 to 82.68 dB by the testbench; the PAM-16 1,200 m port ends +0.86, +3.96 (misses), +1.35 and +2.49 dB from the formula's 1,711,740 at seeds 1 to 4, the PAM-4 1,200 m port +2.01, +1.70, -7.99 and +0.68 dB from 100,691 (seed 1 misses the 2 dB and passes the test), and the ports the test does not check against the formula -4.74 to -1.73 dB (PAM-16, 300 m, F = 3.7e-4) and -8.45 to +4.07 dB (PAM-4, 6 km, F = 9.9e-4); no decision error in 6,152 to 9,112 symbols per port; residual echo 40.31 to 62.50 dB below the echo; 0 to 2 phase commands per port; every beat bit-exact; measured on the RTL and testbench of commit ff8d066 | `make bringup-seeds` |
+| Residual echo in data mode (design review L-8) | 40 to 50 dB below the echo | 42.65 to 50.14 dB in bring-up and 43.45 dB in the long run (seed 1); at full length 40.31 to 62.50 dB in bring-up (seeds 1 to 4) and 42.12 dB in the long run before step 0 and the advance conditions | `make top-bringup`, `make top-longrun`, `make bringup-seeds`, `make longrun-full` |
 | Echo training in the long-run and step tests, 5 ports PAM-4 on the 300 m and 1,200 m loops, until 63 dB over APB | at least 60 dB over APB and by the testbench | 63.06 to 63.98 dB over APB and 70.37 to 75.26 dB by the testbench after 1,135 to 1,178 blocks | `make top-longrun`, `make top-loopstep` |
 | Data mode after bring-up, 1 port PAM-4 on the 1,200 m loop, 2,048 blocks | no decision error, PHASE_POS means within one step | none in 14,336 symbols, means -1.00 to 0.00, 2 commands, MSE 106,344 (0.24 dB over the formula's 100,691) | `make top-longrun` |
 | Data mode for 20,480 blocks after bring-up, 1 port PAM-4 on the 1,200 m loop, run before step 0 and the advance conditions | no decision error, PHASE_POS 256-block means within one step, at most one phase command per 500 blocks on average, 4,096-block MSE means within 1 dB (our figure) | no error in 161,792 symbols, means 0.00 to 1.00, 30 phase commands, MSE 83,996 (0.78 dB under the formula's 100,691), largest change of the 4,096-block MSE means 0.78 dB, residual echo 42.12 dB below the echo, echo training 64.47 dB over APB and 71.40 dB by the testbench, every beat bit-exact | `make longrun-full` |
@@ -296,9 +299,8 @@ test` 95 s more. The whole run was not measured again.
   whose decisions are right there: PAM-4 on all five test loops and PAM-16 on
   the 300 m and 1,200 m loops. At PAM-16 on the longer loops and at PAM-32 the
   decisions are 2% to 75% wrong. On the 2 km loop at PAM-32 the gain g sat at
-  its clamp (design review L-17), which the bring-up's cursor of 2^23 - 1
-  avoids in the double model, but the bit-exact model and the RTL have not run
-  that cursor. The loop still steps between the two phases either side of its
+  its clamp (design review L-17), which the bring-up's cursor rule avoids in
+  the double model. The loop still steps between the two phases either side of its
   lock, less often since a command keeps
   half the threshold in the accumulator (2 to 26 commands per 20,480 blocks at
   PAM-4 in `make loop-run`, 2 to 38 before). Each command moves the echo path,
@@ -314,8 +316,10 @@ test` 95 s more. The whole run was not measured again.
   target (its only failing case). A drop of 3 dB met the 1,536-block MSE
   figure on the 3.5 km and 6 km loops in 10 of 24 runs.
 * The residual echo of data mode falls below 40 dB after phase commands
-  (design review L-34). `make bringup-full` reads 38.70 and 37.62 dB on the
-  two ports that made one and two commands in data mode. Each command moves
+  (design review L-34). An earlier `make bringup-full` read 38.70 and
+  37.62 dB on the two ports that made one and two commands in data mode. On
+  commit ff8d066 `make bringup-seeds` read 40.31 to 44.90 dB on the four
+  ports that made one or two, just above the limit. Each command moves
   the echo seen through the equalizer by 30 to 38 dB below the echo, and at
   its data-mode step the canceller takes thousands of blocks to learn it
   again. In `make loop-run` the residual echo is 40.1 to 45.7 dB below the
@@ -359,14 +363,31 @@ test` 95 s more. The whole run was not measured again.
   signal power under fixed step shifts. We have not separated that cause, and
   the 4,096-block means of steady data mode move by up to 1.8 dB on their own.
   The phase steps pass. `make longrun-full` passed before step 0 and the
-  advance conditions were added and has not been run since. At seeds 1 to 4
-  `make bringup-seeds` passed seeds 1 and 3 and failed seeds 2 and 4 on the
-  PAM-16 port of the 1,200 m loop, as its row above gives, with the 64-block
-  level step on the RTL before this release's changes. One full-length run
-  takes 14 to 18 minutes of CPU (855 s for `make bringup-full` at seed 1,
-  1,062 s for `make loopstep-full`).
+  advance conditions were added and has not been run since. One full-length
+  run takes 13 to 18 minutes of CPU (806 to 843 s for `make bringup-full` at
+  seeds 1, 3 and 4, 1,062 s for `make loopstep-full`).
   The MSE tolerance of 3 dB around the datapath formula and the drift limit of
   1 dB between 4,096-block means are the testbench's own.
+* `make bringup-seeds` fails at seed 2 on the PAM-16 port of the 1,200 m
+  loop with 8 feedback taps, whose MSE over the last 256 data-mode blocks ends
+  3.96 dB above the formula against the test's 3 dB, with no phase command
+  and the residual echo 51.13 dB below the echo. Every beat matched the model.
+  The cause is the AGC (datapath document, Data-mode figures), not the
+  bring-up order or its advance conditions. The AGC's fixed reference makes g
+  wander by a few percent over some hundred blocks, which at PAM-16 weighs as
+  much as the formula's F. The testbench's estimate of GAIN for this port
+  (24,258) lies above the rounding step of Sa at 23,170, so the port runs at
+  AGC_STEP 5, with twice the AGC loop gain of the double model's runs behind
+  F. At that step `make loop-run LOOP_LIST=seeds` misses the test's MSE check
+  at 33 of 100 seeds and makes decision errors at 27, against 9 and 1 at
+  AGC_STEP 6. In the double model step 1 reached CONV after 3,700 to 6,515
+  blocks, well within the 8,192-block minimum. An AGC_STEP two above Sa in
+  data mode removes the misses in the double model (none in 100 seeds) but
+  slows the return after a far-end level step past the 1,536-block figure,
+  so the bring-up settings are unchanged. The PAM-4 port on the same loop
+  misses the 3 dB check at 3 of 100 seeds in the double model, and its MSE
+  at seed 1 of the RTL run is 2.01 dB above the formula, so the 256-block
+  window leaves little room for that port either.
 * A clipping burst in data mode could cost a port its decisions (design
   review L-33), because the blocks after the burst adapted on equalizer
   windows that still held it. The specification now holds the CLIP mark for
@@ -432,14 +453,31 @@ test` 95 s more. The whole run was not measured again.
   `cfg_rd_gen` in `cec_ctrl_admit`, `s_apb_paddr` and `shadow_rd_port` in
   `cec_ctrl_apb`), the kind of path that cost the coefficient store its setup
   slack. No KLayout DRC or LVS and no IR-drop analysis were run.
-* `loop_run` reads past its arrays when `--train` is below 2,048 blocks or
-  `--data` below 4,096 blocks, and then stops on a segmentation fault. Every
-  make target runs it at the default lengths, so no figure depends on it.
 * `make top-looplock` and `make top-lockwin` overlap, both stopping ports at
-  a window edge after acquisition. The bring-up and step tests do not check
-  that g stays off its clamp block by block (design review L-17); they run
-  with the unit cursor, which the double model shows is enough on the 300 m
-  and 1,200 m loops.
+  a window edge after acquisition.
+* `make top-bringupgain`, which is not part of `make test`, fails and is
+  listed in `dv/known_failures.txt`. Every loop and PAM order whose estimate
+  of GAIN passes 2^16 at the plant's own level makes decision errors in the
+  double model (PAM-16 on the 2 km loop and PAM-32 on the 2 km, 3.5 km and
+  6 km loops), so the test runs PAM-16 on the 1,200 m loop through a receive
+  path 10 dB quiet, the least whole number of decibels that makes the rule
+  apply in both the double model and the testbench. The port learned its equalizer with the cursor
+  2^23 - 1, every beat matched the model and g stayed 15.64 dB under its
+  clamp, but its echo training ended at the time-out with 61.08 dB over APB,
+  short of the 63 dB that ends step 2, because the quiet path takes training
+  toward the rounding of the 16-bit receive samples. So the RTL has run the
+  larger cursor in steps 1 and 2 but not in data mode, where the double model
+  alone covers it (`make loop-run LOOP_LIST=gain`).
+* The clamp check of the bring-up, long-run and step tests reads g and CLAMP
+  from the model's loop state after every block, which stands for the
+  engine's because every beat matched, and reads LOCK_STATUS and PORT_STATUS
+  over APB only at the end. SAT is sticky and is also set by saturated beats
+  and by the compensation, and step 0 set it on two ports of `make
+  top-bringup` and on the port of `make top-bringupgain`. A SAT read set at
+  the end therefore
+  passes when step 0, a saturated beat or a compensation clamp of the port
+  explains it, as on two ports of `make top-bringup`, and the AGC's own
+  clamp is checked through CLAMP alone there.
 * The gate-level runs on the netlist of commit 1b8faf9, before this release's RTL changes, are
   not complete. `make netlist-xcheck` passes on it and
   `make netlist-xcheck-fault` catches its deliberate test bug, but
