@@ -123,14 +123,14 @@ and verification documents describe them.
 | Bring-up, decisions against the far-end symbols from data-mode block 256 | no error | none in 6,152 to 34,016 symbols per port (seed 1) | `make top-bringup` |
 | Bring-up, PHASE_POS in data mode, 256-block means | within one step of the end of step 1, at most one phase command per 500 blocks | means -1.00 to 0.00 on all 4 ports, 0 to 5 phase commands in 1,025 to 4,508 data blocks (seed 1) | `make top-bringup` |
 | Bring-up, MSE of PAM-4 on the 1,200 m loop with 8 feedback taps | within 2 dB of 2^26 E[q²] (2.5 x 10^(-SNR/10) + F) = 100,691, the datapath document's level for steady data mode (the test allows 3 dB at its shortened length) | 148,830 (+1.70 dB, seed 1); 1.11e6, 367,490 and 48,358 on the other ports, which the test does not check against the formula | `make top-bringup` |
-| g against its clamp of 2^18 - 1 in every block of the bring-up, long-run and step tests (design review L-17) | off the clamp and CLAMP clear in every block, LOCK_STATUS.CLAMP clear at the end | largest g 10,958 (27.58 dB under the clamp) in bring-up, 5,401 in the long run and 7,388 in the step test, CLAMP never set (seed 1); SAT read set at the end only on the two bring-up ports where step 0 had set it | `make top-bringup`, `make top-longrun`, `make top-loopstep` |
+| g against its clamp of 2^18 - 1 in every block of the bring-up, long-run and step tests (design review L-17) | off the clamp and CLAMP clear in every block, LOCK_STATUS.CLAMP clear at the end | largest g 10,958 (27.58 dB under the clamp) in bring-up, 5,401 in the long run and 7,388 in the step test, CLAMP never set (seed 1); SAT read set at the end only on the two bring-up ports where step 0 had set it. At full length (seed 1) 29,749 (18.90 dB under the clamp, the PAM-16 port of the 1,200 m loop) in bring-up, 5,438 in the long run and 7,492 in the step test, CLAMP never set, SAT set at the end only on the three bring-up ports where step 0 had set it | `make top-bringup`, `make top-longrun`, `make top-loopstep`, `make bringup-full`, `make longrun-full`, `make loopstep-full` |
 | Bring-up with the cursor 2^23 - 1, PAM-16 on the 1,200 m loop with 16 feedback taps through a receive path 10 dB quiet (estimate 76,754) | no decision error from data-mode block 256, every beat bit-exact, g off its clamp | equalizer learned after 8,082 blocks, g 32,471 to 43,305 (15.64 dB under the clamp), every beat bit-exact, but echo training ended at its time-out of 15,000 blocks with 61.08 dB over APB against the 63 dB of step 2, so the port never reached data mode (misses, seed 1) | `make top-bringupgain` |
 | Bring-up of PAM-8 and PAM-32 on the 300 m loop with 16 feedback taps among 46 reference ports | no decision error from data-mode block 256, every beat bit-exact | PAM-8 none in 38,640 symbols; PAM-32 136 errors in 6,144 symbols (misses); every beat bit-exact; measured with the 64-block level step on the RTL before this release's loop, store and CLIP changes | `make top-bringuppam` |
 | Bring-up at full length (steps 1 and 2 at least 8,192 and 7,500 blocks and then until their conditions), the same ports with PAM-16 on the 1,200 m loop in place of the PAM-4 300 m port, seeds 1 to 4 | echo training at least 60 dB, no decision error, MSE within 2 dB of the formula (the test allows 3 dB), residual echo in data mode 40 to 50 dB below the echo | step 1 ended after 8,192 to 8,733 blocks, echo training 63.09 to 69.03 dB over APB and 68.65 to 83.26 dB by the testbench; seeds 1 and 3 pass; the PAM-16 1,200 m port ends 4.15 dB above the formula at seed 2 (misses) and makes 2 decision errors in 6,192 symbols at seed 4 (misses), and is +0.30 to +1.88 dB at the other seeds; the PAM-4 1,200 m port is -1.47 to +0.11 dB; no other decision error; every beat bit-exact; measured with the 64-block level step on the RTL before this release's loop, store and CLIP changes | `make bringup-seeds` |
-| Residual echo in data mode (design review L-8) | 40 to 50 dB below the echo | 42.65 to 50.14 dB in bring-up and 43.45 dB in the long run (seed 1); at full length 41.02 to 63.15 dB in bring-up (seeds 1 to 4, with the 64-block level step on the RTL before this release's changes) and 42.12 dB in the long run before step 0 and the advance conditions | `make top-bringup`, `make top-longrun`, `make bringup-seeds`, `make longrun-full` |
+| Residual echo in data mode (design review L-8) | 40 to 50 dB below the echo | 42.65 to 50.14 dB in bring-up and 43.45 dB in the long run (seed 1); at full length 41.02 to 63.15 dB in bring-up (seeds 1 to 4, with the 64-block level step on the RTL before this release's changes) and 45.47 dB in the long run (seed 1) | `make top-bringup`, `make top-longrun`, `make bringup-seeds`, `make longrun-full` |
 | Echo training in the long-run and step tests, 5 ports PAM-4 on the 300 m and 1,200 m loops, until 63 dB over APB | at least 60 dB over APB and by the testbench | 63.06 to 63.98 dB over APB and 70.37 to 75.26 dB by the testbench after 1,135 to 1,178 blocks | `make top-longrun`, `make top-loopstep` |
 | Data mode after bring-up, 1 port PAM-4 on the 1,200 m loop, 2,048 blocks | no decision error, PHASE_POS means within one step | none in 14,336 symbols, means -1.00 to 0.00, 2 commands, MSE 106,344 (0.24 dB over the formula's 100,691) | `make top-longrun` |
-| Data mode for 20,480 blocks after bring-up, 1 port PAM-4 on the 1,200 m loop, run before step 0 and the advance conditions | no decision error, PHASE_POS 256-block means within one step, at most one phase command per 500 blocks on average, 4,096-block MSE means within 1 dB (our figure) | no error in 161,792 symbols, means 0.00 to 1.00, 30 phase commands, MSE 83,996 (0.78 dB under the formula's 100,691), largest change of the 4,096-block MSE means 0.78 dB, residual echo 42.12 dB below the echo, echo training 64.47 dB over APB and 71.40 dB by the testbench, every beat bit-exact | `make longrun-full` |
+| Data mode for 20,480 blocks after bring-up, 1 port PAM-4 on the 1,200 m loop | no decision error, PHASE_POS 256-block means within one step, at most one phase command per 500 blocks on average, 4,096-block MSE means within 1 dB (our figure) | no error in 161,792 symbols, means -1.00 to 0.00, 14 phase commands, MSE 106,896 (0.26 dB over the formula's 100,691), largest change of the 4,096-block MSE means 0.94 dB, residual echo 45.47 dB below the echo, echo training 65.28 dB over APB and 70.23 dB by the testbench, every beat bit-exact (seed 1) | `make longrun-full` |
 | Phase step of 4 late or early, PAM-4 | PHASE_POS means back within one step by block 1,024 | within one step from block 1,024 to 2,047 on both ports (-4.28 to -4.00 and 4.00, around locks at -4 and 4) | `make top-loopstep` |
 | Phase step of 4 late or early after 20,480 data blocks, PAM-4, 2 ports | PHASE_POS means back within one step by block 1,024, MSE within 1 dB from block 2,816 | within one step from block 1,024 (means -4.79 to -4.00 and 4.00, around locks at -4 and 4); MSE -28.16 dB before and -28.27 dB after, -29.40 dB and -28.54 dB; every beat bit-exact | `make loopstep-full` |
 | Far-end level step of -3 dB and +3 dB after 20,480 data blocks, PAM-4 | MSE within 1 dB from block 1,536 | -30.08 dB before and -31.36 dB after on the 1,200 m loop (-3 dB step, 1.28 dB, misses); -29.61 dB before and -28.10 dB after on the 300 m loop (+3 dB step, 1.51 dB, misses), where step 0 had set the AFE two steps down and no block clipped (509 clipped without step 0); every beat bit-exact | `make loopstep-full` |
@@ -350,8 +350,8 @@ feedback unit.
   misadjustment of the equalizer and feedback filter that grows with the
   signal power under fixed step shifts. We have not separated that cause, and
   the 4,096-block means of steady data mode move by up to 1.8 dB on their own.
-  The phase steps pass. `make longrun-full` passed before step 0 and the
-  advance conditions were added and has not been run since. At seeds 1 to 4
+  The phase steps pass. `make longrun-full` passes on this release (seed 1),
+  and so does `make bringup-full` at seed 1. At seeds 1 to 4
   `make bringup-seeds` passed seeds 1 and 3 and failed seeds 2 and 4 on the
   PAM-16 port of the 1,200 m loop, as its row above gives, with the 64-block
   level step on the RTL before this release's changes. One full-length run
