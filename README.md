@@ -127,7 +127,7 @@ and verification documents describe them.
 | Bring-up with the cursor 2^23 - 1, PAM-16 on the 1,200 m loop with 16 feedback taps through a receive path 10 dB quiet (estimate 76,754) | no decision error from data-mode block 256, every beat bit-exact, g off its clamp | equalizer learned after 8,082 blocks, g 32,471 to 43,305 (15.64 dB under the clamp), every beat bit-exact, but echo training ended at its time-out of 15,000 blocks with 61.08 dB over APB against the 63 dB of step 2, so the port never reached data mode (misses, seed 1) | `make top-bringupgain` |
 | Bring-up of PAM-8 and PAM-32 on the 300 m loop with 16 feedback taps among 46 reference ports | no decision error from data-mode block 256, every beat bit-exact | PAM-8 none in 38,640 symbols; PAM-32 136 errors in 6,144 symbols (misses); every beat bit-exact; measured with the 64-block level step on the RTL before this release's loop, store and CLIP changes | `make top-bringuppam` |
 | Bring-up at full length (steps 1 and 2 at least 8,192 and 7,500 blocks and then until their conditions), the same ports with PAM-16 on the 1,200 m loop in place of the PAM-4 300 m port, seeds 1 to 4 | echo training at least 60 dB, no decision error, MSE within 2 dB of the formula (the test allows 3 dB), residual echo in data mode 40 to 50 dB below the echo | seeds 1, 3 and 4 pass, seed 2 misses; step 0 ended after 256 to 422 blocks (AFE 0 to -2 steps), step 1 after 8,192 to 8,541 and step 2 after 7,500 to 7,689; echo training 63.01 to 69.11 dB over APB and 69.10 to 82.68 dB by the testbench; the PAM-16 1,200 m port ends +0.86, +3.96 (misses), +1.35 and +2.49 dB from the formula's 1,711,740 at seeds 1 to 4, the PAM-4 1,200 m port +2.01, +1.70, -7.99 and +0.68 dB from 100,691 (seed 1 misses the 2 dB and passes the test), and the ports the test does not check against the formula -4.74 to -1.73 dB (PAM-16, 300 m, F = 3.7e-4) and -8.45 to +4.07 dB (PAM-4, 6 km, F = 9.9e-4); no decision error in 6,152 to 9,112 symbols per port; residual echo 40.31 to 62.50 dB below the echo; 0 to 2 phase commands per port; every beat bit-exact; measured on the RTL and testbench of commit ff8d066 | `make bringup-seeds` |
-| Residual echo in data mode (design review L-8) | 40 to 50 dB below the echo | 42.65 to 50.14 dB in bring-up and 43.45 dB in the long run (seed 1); at full length 40.31 to 62.50 dB in bring-up (seeds 1 to 4) and 42.12 dB in the long run before step 0 and the advance conditions | `make top-bringup`, `make top-longrun`, `make bringup-seeds`, `make longrun-full` |
+| Residual echo in data mode (design review L-8) | 40 to 50 dB below the echo | 42.65 to 50.14 dB in bring-up and 43.45 dB in the long run (seed 1); at full length 40.31 to 62.50 dB in bring-up (seeds 1 to 4) and 45.47 dB in the long run (seed 1) | `make top-bringup`, `make top-longrun`, `make bringup-seeds`, `make longrun-full` |
 | Echo training in the long-run and step tests, 5 ports PAM-4 on the 300 m and 1,200 m loops, until 63 dB over APB | at least 60 dB over APB and by the testbench | 63.06 to 63.98 dB over APB and 70.37 to 75.26 dB by the testbench after 1,135 to 1,178 blocks | `make top-longrun`, `make top-loopstep` |
 | Data mode after bring-up, 1 port PAM-4 on the 1,200 m loop, 2,048 blocks | no decision error, PHASE_POS means within one step | none in 14,336 symbols, means -1.00 to 0.00, 2 commands, MSE 106,344 (0.24 dB over the formula's 100,691) | `make top-longrun` |
 | Data mode for 20,480 blocks after bring-up, 1 port PAM-4 on the 1,200 m loop | no decision error, PHASE_POS 256-block means within one step, at most one phase command per 500 blocks on average, 4,096-block MSE means within 1 dB (our figure) | no error in 161,792 symbols, means -1.00 to 0.00, 14 phase commands, MSE 106,896 (0.26 dB over the formula's 100,691), largest change of the 4,096-block MSE means 0.94 dB, residual echo 45.47 dB below the echo, echo training 65.28 dB over APB and 70.23 dB by the testbench, every beat bit-exact (seed 1) | `make longrun-full` |
