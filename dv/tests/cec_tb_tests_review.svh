@@ -147,8 +147,8 @@
     other = make_cfg(1024, 120, 24, 8, BASE_B, 2, 0, 1, 7);
     check(cfg_len(level) == 20 && cfg_load(level) == 2560, "levelgap", $sformatf(
           "L %0d and u %0d of the level step", cfg_len(level), cfg_load(level)));
-    load_reference_cursor(level);
-    load_reference_cursor(other);
+    load_reference_cursor(level, UNIT_CURSOR);
+    load_reference_cursor(other, UNIT_CURSOR);
     plant.port_setup(A, LOOP_SHORT, 1, 2.0, 1.0);
     plant.port_phase(A, lock);
     plant.port_setup(B, LOOP_SHORT, 1, 2.0, 0.5);
