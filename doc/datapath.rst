@@ -1480,8 +1480,17 @@ and 5.6 to 6.1 dB lower on the 300 m loop, and between 0.3 dB higher and
 of its level before a 3 dB level step from block 1,024 to 2,304 on the
 1,200 m loop, from block 6,144, from block 7,936 or never after a drop on the
 6 km loop, and never after a rise on the 300 m loop with feedback taps,
-against the 1,536 blocks of the level-step figure. The bring-up keeps Sa in
-every step for now, and the formula's F includes the AGC's share at
+against the 1,536 blocks of the level-step figure. One step above Sa costs
+less. With ``--agc-track=+1`` and 8 feedback taps (seed 1) the PAM-4 MSE came
+back within 1 dB of its level before a 3 dB step from block 256 to 1,280 on
+every loop, within the figure, while at PAM-16 on the 300 m loop the return
+after a drop took 5,120 blocks against 256 at Sa. On the RTL, ``make
+bringup-full`` at seed 2 passed with the testbench's data-mode AGC_STEP raised
+by one (a trial on a copy of the testbench, not part of the bring-up below),
+with the PAM-16 port of the 1,200 m loop 1.85 dB above the formula and no
+decision error. The bring-up keeps Sa in every step for now, because every
+data-mode figure of this document was measured at Sa and would have to be
+measured again, and the formula's F includes the AGC's share at
 ``loop_run``'s Sa.
 
 Every phase command moves the echo path seen through the equalizer, and the

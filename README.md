@@ -383,8 +383,12 @@ test` 95 s more. The whole run was not measured again.
   AGC_STEP 6. In the double model step 1 reached CONV after 3,700 to 6,515
   blocks, well within the 8,192-block minimum. An AGC_STEP two above Sa in
   data mode removes the misses in the double model (none in 100 seeds) but
-  slows the return after a far-end level step past the 1,536-block figure,
-  so the bring-up settings are unchanged. The PAM-4 port on the same loop
+  slows the return after a far-end level step past the 1,536-block figure.
+  One step above Sa keeps the PAM-4 returns within that figure in the double
+  model and leaves 8 of 100 seeds over 3 dB with no decision error, and with
+  it seed 2 of the RTL bring-up passed (+1.85 dB, a trial on a copy of the
+  testbench). The bring-up settings are unchanged in this release, because
+  the datapath document's data-mode figures were all measured at Sa. The PAM-4 port on the same loop
   misses the 3 dB check at 3 of 100 seeds in the double model, and its MSE
   at seed 1 of the RTL run is 2.01 dB above the formula, so the 256-block
   window leaves little room for that port either.
