@@ -747,8 +747,7 @@ it now takes one symbol and is placed eight times.
 Planned runs
 ~~~~~~~~~~~~
 
-The runs below are still to be made, largest first, and none of them has
-been started. Each module is laid out at the parameters that its unit gives
+The runs below are still to be made, largest first. Each module is laid out at the parameters that its unit gives
 it, and the cells are those of ``make synth`` with the same ``UNIT``,
 ``PNR_TAG``, ``PNR_PARAMS`` and ``PNR_DEFINES`` on the RTL of this release
 (``NUM_CORES=1``), with buffers and macros. The time is our estimate from the
@@ -786,13 +785,6 @@ took one to three hours.
      - 2,757
      - 0
      - 1.5 to 3 h
-   * - cec_ff_array
-     - ``make pnr UNIT=cec_ff_lane_group NUM_CORES=2 PNR_TAG=equalizer
-       PNR_PARAMS="SAMPLE_W 16 MULT_W 18 PROD_W 34 DROP 6 LO_W 9 KIND 2"``
-     - 27,988
-     - 826
-     - 0
-     - 1 to 2 h
    * - cec_ctrl
      - ``make pnr UNIT=cec_ctrl_tree NUM_CORES=2 PNR_TAG=period
        PNR_PARAMS="WIDTH 16 COUNT 96 TAKE_MIN 1"``
@@ -1225,6 +1217,19 @@ store at 10 to 13 on eight, the scheduler at 10 to 16 on eight and
      - 0
      - 0
      - 26
+     - pass, hold fast below the 0.2 ns margin
+   * - cec_ff_array
+     - ``cec_ff_lane_group`` at the equalizer parameters (one of 2)
+     - 2b013ef
+     - 23,904
+     - 0.27
+     - 34%
+     - 1.005
+     - 0.193
+     - 0.468
+     - 0
+     - 0
+     - 47
      - pass, hold fast below the 0.2 ns margin
    * - cec_out_mon
      - whole
@@ -1681,10 +1686,8 @@ same parameters.
      - Left out by the split
    * - cec_ff_array
      - ``cec_ff_sum`` (pass), ``cec_ff_lane_group`` at the echo parameters
-       (pass)
-     - ``cec_ff_lane_group`` at the equalizer parameters (about 28,000 cells),
-       not run for lack of machine time; at the echo parameters it passes
-       (table above)
+       (pass) and at the equalizer parameters (pass)
+     - nothing
      - the control pipeline, the enable copies, the PAM code per phase and the
        lane count of ``cec_ff_array``
    * - cec_fb_slicer
