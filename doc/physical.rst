@@ -1617,7 +1617,7 @@ cec_ctrl        72,464   ``cec_ctrl_div`` passes (above), ``cec_ctrl_admit``,
                          ``cec_ctrl_apb`` and ``cec_ctrl_tree`` not run
 cec_fb_slicer   76,129   in part, see below
 cec_adapt       96,909   not run, see below
-cec_ff_array    146,667  in part, see below
+cec_ff_array    146,667  every submodule passes, its own control pipeline is not laid out
 =============== ======== ================================================================
 
 The history store has the same kind of port path as the feedback state unit
