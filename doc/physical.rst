@@ -826,12 +826,6 @@ took one to three hours.
      - 0
      - 20 to 40 min
    * - cec_adapt
-     - ``make pnr UNIT=cec_adapt_lane NUM_CORES=2``
-     - 2,477
-     - 180
-     - 0
-     - 15 to 30 min
-   * - cec_adapt
      - ``make pnr UNIT=cec_adapt_exit NUM_CORES=2``
      - 1,398
      - 873
@@ -1231,6 +1225,19 @@ store at 10 to 13 on eight, the scheduler at 10 to 16 on eight and
      - 0
      - 47
      - pass, hold fast below the 0.2 ns margin
+   * - cec_adapt
+     - ``cec_adapt_lane`` (one of 8)
+     - 2b013ef
+     - 2,806
+     - 0.038
+     - 47%
+     - 1.011
+     - 0.212
+     - 0.443
+     - 0
+     - 0
+     - 7
+     - pass
    * - cec_out_mon
      - whole
      - da54bdd
