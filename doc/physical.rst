@@ -825,12 +825,6 @@ took one to three hours.
      - 222
      - 0
      - 20 to 40 min
-   * - cec_adapt
-     - ``make pnr UNIT=cec_adapt_exit NUM_CORES=2``
-     - 1,398
-     - 873
-     - 0
-     - 15 to 30 min
    * - cec_ctrl
      - ``make pnr UNIT=cec_ctrl_div NUM_CORES=2 PNR_TAG=unit
        PNR_PARAMS="NUM_W 25 DEN_W 16 QUO_W 17"``
@@ -840,7 +834,7 @@ took one to three hours.
      - 15 to 25 min
 
 Some parameters are given although they are the module's defaults, so that
-the run names what it lays out: the equalizer lane group's, ``REGR_W 16`` of
+the run names what it lays out: ``REGR_W 16`` of
 the wide gradient sum, and the length and period trees' ``COUNT 96``, which
 is twice the 48 ports. The two gradient runs differ in the multiplier, which
 is split into two partial products at 16 bits and is a single product at 6
@@ -1238,6 +1232,19 @@ store at 10 to 13 on eight, the scheduler at 10 to 16 on eight and
      - 0
      - 7
      - pass
+   * - cec_adapt
+     - ``cec_adapt_exit``
+     - 2b013ef
+     - 3,563
+     - 0.077
+     - 59%
+     - 5.114
+     - 0.192
+     - 0.466
+     - 0
+     - 0
+     - 3
+     - pass, hold fast below the 0.2 ns margin
    * - cec_out_mon
      - whole
      - da54bdd
