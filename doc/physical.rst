@@ -1299,6 +1299,19 @@ store at 10 to 13 on eight, the scheduler at 10 to 16 on eight and
      - miss, setup at the slow corner from the input ``slot_desc`` through 11 hold delay cells into the context queue
    * - cec_hist_store
      - whole, 6 macros
+     - ff8d066
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - 170
+     - not finished, stopped in detailed routing with 838 violations after ten iterations
+   * - cec_hist_store
+     - whole, 6 macros
      - 3ebf38a
      - 30,694
      - 1.40
@@ -1582,6 +1595,27 @@ pin access, because it could not have finished in the time left. It counts
 as not finished. Both runs addressed the block buffer from the input ports,
 and the RTL with registered block buffer pins has no layout yet.
 
+History store
+^^^^^^^^^^^^^
+
+The first run of the history store routed with no DRC violation but missed
+setup at the slow corner by 4.281 ns, from the receive line macro's read data
+into the window register ``win_rx`` through the zero gate, the bypass, the ring
+select and the cut. The window is now cut so that the macro output passes one
+cut multiplexer and two gates (see Timing fixes). The second run, on that RTL,
+reached global routing with +0.01 ns of worst setup slack at the slow corner,
+on the feed-through from the input ``slot_valid`` to the output ``bb_rd_en``,
+which the registered block buffer request has since replaced by the
+scheduler's request a cycle ahead. The worst path between registers was the
+fixed one, from a transmit line macro into ``win_tx``, with 0.06 ns of slack:
+6.58 ns of read access, four buffers, the cut multiplexer, two more
+multiplexers, two gates and a hold delay cell. Hold repair had put 7,500 delay
+cells into the 18,453 cells of synthesis. Detailed routing came down from
+33,308 violations to 838 in ten iterations and was stopped there, still
+routing, when we had to close the release after 170 minutes, so the run counts
+as not finished. It is the unit's second attempt, and the unit stays a miss
+with the first run's -4.281 ns as its only routed figure.
+
 Loops unit
 ^^^^^^^^^^
 
@@ -1621,7 +1655,7 @@ Unit            Cells    State
 cec_afe_if      12,165   not finished, see AFE interface above
 cec_coef_store  4,006    missed setup before the registered pool request, not finished in
                          three attempts since (table above)
-cec_hist_store  17,365   missed setup by 4.281 ns in its first run (table above)
+cec_hist_store  17,365   missed setup by 4.281 ns, second run not finished (table above)
 cec_loops       14,492   missed setup by 0.041 ns in its first run (table above)
 cec_sched       33,602   whole, not finished in two runs, see below
 cec_mon         55,079   ``cec_mon_phase`` stopped in synthesis, the others not run (its
