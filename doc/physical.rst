@@ -818,13 +818,6 @@ took one to three hours.
      - 231
      - 0
      - 20 to 40 min
-   * - cec_adapt
-     - ``make pnr UNIT=cec_adapt_grad NUM_CORES=2 PNR_TAG=narrow
-       PNR_PARAMS="REGR_W 6"``
-     - 5,474
-     - 222
-     - 0
-     - 20 to 40 min
    * - cec_ctrl
      - ``make pnr UNIT=cec_ctrl_div NUM_CORES=2 PNR_TAG=unit
        PNR_PARAMS="NUM_W 25 DEN_W 16 QUO_W 17"``
@@ -1245,6 +1238,19 @@ store at 10 to 13 on eight, the scheduler at 10 to 16 on eight and
      - 0
      - 3
      - pass, hold fast below the 0.2 ns margin
+   * - cec_adapt
+     - ``cec_adapt_grad`` at ``REGR_W 6`` (one of 6)
+     - 2b013ef
+     - 5,522
+     - 0.065
+     - 41%
+     - 1.857
+     - 0.217
+     - 0.514
+     - 0
+     - 0
+     - 10
+     - pass
    * - cec_out_mon
      - whole
      - da54bdd
@@ -1664,7 +1670,7 @@ cec_mon         55,079   ``cec_mon_phase`` stopped in synthesis, the others not 
 cec_ctrl        72,464   ``cec_ctrl_div`` passes (above), ``cec_ctrl_admit``,
                          ``cec_ctrl_apb`` and ``cec_ctrl_tree`` not run
 cec_fb_slicer   76,129   in part, see below
-cec_adapt       96,909   not run, see below
+cec_adapt       96,909   in part, see below
 cec_ff_array    146,667  every submodule passes, its own control pipeline is not laid out
 =============== ======== ================================================================
 
@@ -1746,11 +1752,10 @@ same parameters.
      - the cycle parity and the merge of the two phases' outputs in
        ``cec_fb_slicer``
    * - cec_adapt
-     - nothing
-     - ``cec_adapt_lane``, ``cec_adapt_grad`` at its default 16-bit
-       regressor (the two wide words) and at ``PNR_PARAMS="REGR_W 6"`` (the
-       six narrow words, whose products take one stage), ``cec_adapt_source``
-       and ``cec_adapt_exit``, none run for lack of machine time
+     - ``cec_adapt_lane``, ``cec_adapt_exit`` and ``cec_adapt_grad`` at
+       ``PNR_PARAMS="REGR_W 6"`` (the six narrow words), all pass
+     - ``cec_adapt_grad`` at its default 16-bit regressor (the two wide
+       words) and ``cec_adapt_source``, not run for lack of machine time
      - nothing but wiring, since ``cec_adapt`` holds no logic of its own
 
 The first run of ``cec_fb_capture`` was stopped after 84 minutes, 60% through
