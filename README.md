@@ -410,7 +410,10 @@ test` 95 s more. The whole run was not measured again.
   have not been run against the held mark.
 * Layout (`make pnr`) covers only part of the engine, and `make pnr-check`
   fails. On the current RTL the feedback state unit, the row sequencer, the
-  output unit and an echo lane group of the array pass, the output unit with 0.197 ns of hold slack at the
+  output unit, every submodule of the array (a summing module and a lane group
+  at the echo and at the equalizer parameters) and three submodules of the
+  adaptation unit (`cec_adapt_lane`, `cec_adapt_exit` and the narrow
+  `cec_adapt_grad`) pass. Several of them have 0.19 ns of hold slack at the
   fast corner, which is positive but below the 0.2 ns that hold repair aims
   at. The coefficient store's second run on the RTL before its registered
   pool request routed with no DRC violation but missed setup by 0.480 ns,
