@@ -812,13 +812,6 @@ took one to three hours.
      - 7
      - 1 to 1.5 h
    * - cec_ctrl
-     - ``make pnr UNIT=cec_ctrl_tree NUM_CORES=2 PNR_TAG=length
-       PNR_PARAMS="WIDTH 7 COUNT 96 TAKE_MIN 0"``
-     - 5,572
-     - 231
-     - 0
-     - 20 to 40 min
-   * - cec_ctrl
      - ``make pnr UNIT=cec_ctrl_div NUM_CORES=2 PNR_TAG=unit
        PNR_PARAMS="NUM_W 25 DEN_W 16 QUO_W 17"``
      - 723
@@ -1251,6 +1244,20 @@ store at 10 to 13 on eight, the scheduler at 10 to 16 on eight and
      - 0
      - 10
      - pass
+   * - cec_ctrl
+     - ``cec_ctrl_tree`` at ``WIDTH 7 COUNT 96 TAKE_MIN 0``, the longest-slot
+       tree
+     - 2b013ef
+     - 6,616
+     - 0.074
+     - 48%
+     - 2.638
+     - 0.201
+     - 0.389
+     - 0
+     - 0
+     - 12
+     - pass
    * - cec_out_mon
      - whole
      - da54bdd
@@ -1667,8 +1674,8 @@ cec_sched       33,602   whole, not finished in two runs, see below
 cec_mon         55,079   ``cec_mon_phase`` stopped in synthesis, the others not run (its
                          submodules are ``cec_mon_phase``, ``cec_mon_power`` and
                          ``cec_mon_square``)
-cec_ctrl        72,464   ``cec_ctrl_div`` passes (above), ``cec_ctrl_admit``,
-                         ``cec_ctrl_apb`` and ``cec_ctrl_tree`` not run
+cec_ctrl        72,464   ``cec_ctrl_div`` and the length tree pass (above),
+                         ``cec_ctrl_admit``, ``cec_ctrl_apb`` and the period tree not run
 cec_fb_slicer   76,129   in part, see below
 cec_adapt       96,909   in part, see below
 cec_ff_array    146,667  every submodule passes, its own control pipeline is not laid out

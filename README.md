@@ -197,6 +197,7 @@ every run and prints the commit it was made from. What has been laid out:
 | cec_adapt | `cec_adapt_lane`, one of its eight update lanes | current (commit 2b013ef) | routed, no DRC violation, setup +1.011 ns slow, hold +0.212 ns fast and +0.443 ns slow (pass), 2,806 cells, 7 minutes |
 | cec_adapt | `cec_adapt_exit` | current (commit 2b013ef) | routed, no DRC violation, setup +5.114 ns slow, hold +0.192 ns fast and +0.466 ns slow (pass, fast hold below the 0.2 ns margin), 3,563 cells, 3 minutes |
 | cec_adapt | `cec_adapt_grad` at `PNR_TAG=narrow PNR_PARAMS="REGR_W 6"`, one of its six echo gradient sums | current (commit 2b013ef) | routed, no DRC violation, setup +1.857 ns slow, hold +0.217 ns fast and +0.514 ns slow (pass), 5,522 cells, 10 minutes |
+| cec_ctrl | `cec_ctrl_tree` at `PNR_TAG=length PNR_PARAMS="WIDTH 7 COUNT 96 TAKE_MIN 0"`, the tree of the longest slot | current (commit 2b013ef) | routed, no DRC violation, setup +2.638 ns slow, hold +0.201 ns fast and +0.389 ns slow (pass), 6,616 cells, 12 minutes |
 | cec_row_seq | whole | current | routed, no DRC violation, setup +0.716 ns slow, hold +0.194 ns fast and +0.390 ns slow (pass) |
 | cec_coef_store | whole with its 16 macros | current, with the registered pool request | not finished in three attempts, each stopped in global routing: the router's own error GRT-0183 (heap underflow during 3D maze routing) at the usual placement density of 0.60, an overflow of 8 at 0.58, and at 0.58 with `-allow_congestion` the error GRT-0232 (congestion too high) in the global route after repair |
 | cec_coef_store | whole with its 16 macros | before the registered pool request (commit 3ebf38a) | routed, no DRC violation, setup -0.480 ns slow (misses), hold +0.314 ns fast and +0.457 ns slow. The worst path ran from the input `pool_req_addr` through five hold delay cells (about 4 ns) and the bank select into a bank's `A_REN`, which the registered pool request removes. An earlier run of this RTL was stopped in detailed routing |
