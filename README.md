@@ -207,7 +207,7 @@ every run and prints the commit it was made from. What has been laid out:
 | cec_sched | whole, after its block counters moved into a table | current | not finished in two runs, both stopped in detailed routing (+0.14 ns setup and +0.20 ns hold after global routing) |
 | cec_out_mon | whole | current (commit da54bdd) | routed, no DRC violation, setup +1.504 ns slow, hold +0.197 ns fast and +0.474 ns slow (pass), 21,429 cells, 49 minutes |
 | cec_loops | whole with its 6 macros | current (commit 7cfb833) | routed, no DRC violation, setup -0.041 ns slow (misses), hold +0.227 ns fast and +0.403 ns slow, 28,429 cells, 93 minutes. The worst path runs from the input `slot_desc` through eleven hold delay cells (6.8 ns) into the context queue; hold repair added 5,585 delay cells to the 15,365 of synthesis |
-| cec_hist_store | whole with its 6 macros | with the new window cut (commit ff8d066), before the registered block buffer request | not finished: global routing left +0.01 ns of setup slack (the fixed macro-to-`win_tx` path +0.06 ns), and detailed routing was stopped after ten iterations with 838 violations and 170 minutes, at the end of the session. Hold repair added 7,500 delay cells to the 18,453 of synthesis |
+| cec_hist_store | whole with its 6 macros | with the new window cut (commit ff8d066), before the registered block buffer request | not finished: global routing left +0.01 ns of setup slack (the fixed macro-to-`win_tx` path +0.06 ns), and detailed routing was stopped after ten iterations with 838 violations after 170 minutes, because it could not finish before the release closed. Hold repair added 7,500 delay cells to the 18,453 of synthesis |
 | cec_hist_store | whole with its 6 macros | before the new window cut (commit 3ebf38a) | routed, no DRC violation, setup -4.281 ns slow (misses), hold +0.273 ns fast and +0.479 ns slow, 30,694 cells, 156 minutes. The worst path runs from the receive line macro's read data (6.57 ns access) through three gates, one of them a weak cell driving 0.35 pF with a 5.2 ns slew, and three multiplexers into the window register `win_rx` |
 | cec_mon | `cec_mon_phase` was started | current | not finished, stopped in synthesis |
 | cec_ctrl | `cec_ctrl_div` alone, at its default 24-bit numerator (25 in the unit) | current | routed, no DRC violation, setup +4.709 ns slow, hold +0.202 ns fast (pass) |
