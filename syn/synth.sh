@@ -74,18 +74,8 @@ EOF
 
 flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$out"
   DESIGN_NAME="$unit" VERILOG_FILES="${files[*]}" VERILOG_INCLUDE_DIRS="$out/rtl")
-if [[ -n ${PNR_PARAMS:-} ]]; then
-  flow+=(VERILOG_TOP_PARAMS="$PNR_PARAMS")
-fi
-# PNR_DEFINES overrides sizes of cec_defs.vh, such as CEC_NUM_PORTS=24, for a
-# module whose size is not a parameter
-if [[ -n ${PNR_DEFINES:-} ]]; then
-  defines=()
-  for define in $PNR_DEFINES; do
-    defines+=("-D$define")
-  done
-  flow+=(VERILOG_DEFINES="${defines[*]}")
-fi
+source "$root/syn/flow_args.sh"
+add_unit_args
 
 "${flow[@]}" synth
 "${flow[@]}" RUN_SCRIPT="$out/sta.tcl" RUN_LOG_NAME_STEM=sta run
