@@ -40,19 +40,42 @@ gradient sum of the adaptation unit is measured by::
 Constraints
 -----------
 
-Every port except ``clk`` gets a maximum and a minimum delay against ``clk``.
-The same budgets apply to every unit, so a path between two units is given
-the period less two port budgets.
+Every port except ``clk`` gets a maximum and a minimum delay. The same
+budgets apply to every unit, so a path between two units is given the period
+less two port budgets.
+
+The delays are not counted from the ideal edge of ``clk``. In the engine the
+neighbouring unit's flops hang on the same clock tree as the unit's own, so
+their data cannot leave before that tree has reached them. The port delays are
+therefore given against ``clk_unit``, a virtual clock of the same period whose
+source latency stands for the clock latency of a neighbouring unit's flops.
+A source latency is kept when the flow propagates the clocks after clock tree
+synthesis, so the same file serves synthesis, layout and sign-off.
 
 ============================= ============ ==============================================
 Constraint                    Value        Reason
 ============================= ============ ==============================================
 clock ``clk``                 10.417 ns    96 MHz core clock
+``clk_unit`` source latency   0.5 ns       the least flop clock latency of the loops
+                                           unit's first layout (0.58 ns), rounded down
 input delay, maximum          3.125 ns     30% of the period for the sending unit
 input delay, minimum          0.1 ns       a neighbouring flop drives the pin directly
 output delay, maximum         3.125 ns     30% of the period for the receiving unit
 output delay, minimum         -0.1 ns      hold time of the receiving flop
 ============================= ============ ==============================================
+
+The latency of ``clk_unit`` is a single value, the same at both corners and
+for setup and hold, and it is a model of the engine's clock tree, not a
+measurement of it. A neighbour whose flops see the clock later than 0.5 ns
+leaves an input path less setup time than the check gives it, and one whose
+flops see it earlier leaves the path less hold time. A
+path from an input straight to an output sees the latency at both ends, so
+it keeps the whole period less the two budgets. Before clock tree synthesis
+the unit's own clock is ideal, so an output driven straight from a flop shows
+up to 0.5 ns of negative hold slack in ``make synth``, which the propagated
+clock removes in layout. The layouts made before commit 96583dc counted the
+port delays from the ideal edge of ``clk``, and the tables below say which
+constraint each run used.
 
 There are no timing exceptions in the constraint file. Layout reads the same
 file, and there the reset input is timed like every other input.
