@@ -17,6 +17,14 @@ and A-2, where no fault was found. Each row gives the failing case, its
 severity, the fix now in the design or the reason for none, and the test or
 run that covers it. A fix marked open is named but not yet made.
 
+The targets named in the table run in ``make test``, apart from ``make
+lint``, which CI runs on its own, and these, which run outside CI: ``make
+echo-rtl``, ``make loop-run``, ``make loop-window``, ``make top-bringuppam``,
+``make top-bringupgain``, the full-length ``make bringup-full``, ``make
+longrun-full`` and ``make loopstep-full``, and ``make bringup-seeds``. A run
+of ``loop_run`` with its own options is named as such and is not a make
+target.
+
 .. list-table::
    :header-rows: 1
    :widths: 6 30 8 30 26
@@ -35,7 +43,9 @@ run that covers it. A fix marked open is named but not yet made.
        and the adaptation holds the second row. Every row is read on its own
        parity and written back an odd 13 cycles later.
      - bank checker in ``make unit-coef_store`` with mixed decimations back to
-       back; the same checker bound in every top-level test
+       back; the same checker bound in every top-level test, among them
+       ``make top-random``, whose rounds run decimation codes 0 to 3 side by
+       side
    * - DR-2
      - An overrun's history-only job appended block k at cycles 100 and 101
        while block k+1 of the same port could issue at 102 and read stale
@@ -50,11 +60,16 @@ run that covers it. A fix marked open is named but not yet made.
      - The canceller sits after the equalizer, so with the equalizer cursor at
        tap 4 an 80-tap canceller left lags 80 to 83 uncancelled.
      - medium
-     - Echo training freezes the equalizer at a unit cursor. The rule that Nec
-       must cover the echo span plus Nff - 1 in data mode is stated for
-       software.
-     - ``make echo`` runs the 60 dB target with the equalizer frozen at a unit
-       cursor at tap 0
+     - Software freezes the equalizer and the feedback filter for echo
+       training (MODE freeze bits), at a unit cursor or at the taps that
+       equalizer acquisition left. The bring-up sets Nec to at least the echo
+       span plus Nff - 1 (datapath document, Bring-up).
+     - ``make echo-default`` (both C models, 80 echo taps on paths up to 80
+       symbols with the equalizer frozen at a unit cursor at f(0), at least
+       60 dB by 60,000 symbols); ``make top-echo`` (the same setting on the
+       RTL for 10,000 symbols) and ``make echo-rtl`` (60,000 symbols, at least
+       60 dB on every port); ``make top-bringup`` (104 echo taps for echo
+       paths of 80 symbols and Nff = 24, in data mode)
    * - DR-4
      - Committing (80, 22, 8) over (80, 24, 8) at the same base made b1 and b2
        read the old f22 and f23.
@@ -78,9 +93,12 @@ run that covers it. A fix marked open is named but not yet made.
        echo path being learned.
      - high
      - Both loops and the digital gain are held in echo training and no AFE
-       command is sent. Clipped and far-end blocks give no gradient.
-     - ``make top-looptrain`` (a raw level that asks for a gain step in every
-       training block and a clip burst, no command in training);
+       command is sent. A clipped block and a far-end block (a jump of the
+       residual power) give no gradient and set CLIP or FAREND.
+     - ``make top-bringup`` (echo training to 60 dB on four ports with PLL_ON
+       and AGC_ON set); ``make top-looptrain`` (a raw level that asks for a
+       gain step in every training block and a clip burst, no command in
+       training);
        ``make top-loopmode`` (training blocks leave the loop state alone);
        clip marking: ``make top-clip``; far-end marking: ``make top-farend``
    * - DR-7
@@ -88,7 +106,9 @@ run that covers it. A fix marked open is named but not yet made.
        old slot append history and free the region while the port ran again.
      - high
      - After mode off the port is stopping, and every commit to it is BUSY,
-       until its issued slot has left the feedback unit.
+       until its issued slot has left the feedback unit and the port's
+       cool-down has ended, so the loop and monitor state of that block are
+       written too. Only then are its load and regions released.
      - ``make top-disable`` (mode off mid-block, BUSY re-enable, another
        port's overlapping commit refused until release)
    * - DR-8
@@ -97,14 +117,15 @@ run that covers it. A fix marked open is named but not yet made.
      - high
      - Admission also requires U + (Lmax + 12) / (8 Tmin) + 2/512 at or below
        100%, where the 12 cycles run from a block's last strobe to the first
-       slot that can take it, and the EDF pick is taken only the tree depth
-       before the slot boundary.
+       slot that can take it. The EDF pick samples the queues PICK_LEAD = 6
+       cycles before the slot boundary, and the issue decision re-checks it.
      - boundary simulation of ``make unit-sched`` (random admitted sets and
        three sets at the limit, two of them exactly, with the slow slot
        started just before a burst of fast blocks, no miss; the refused set
        misses);
        ``make top-commit`` (BLOCKING refusal); ``make top-slowfast`` (a 32 kbaud
-       port with R = 43 among 1.5 Mbaud ports near the limit, no overrun)
+       port with R = 43 among 45 ports at 1.5 Mbaud, where one more fast port
+       would be refused, no overrun and no late block)
    * - DR-9
      - A (48, 48, 16) port reserves 192 words for 112 taps.
      - medium
@@ -423,12 +444,14 @@ run that covers it. A fix marked open is named but not yet made.
        inside that range, and data mode stays at 0.27 to 0.39. For Gaussian
        errors 0.37 level² predicts about one wrong decision in ten.
      - low
-     - Open. The text should state that only the 300 m loop (0.11 to 0.12
-       level²) reaches good PAM-32 decisions with these settings, and the
-       known issues should list it.
+     - Open. The datapath document (Data-mode figures) now states that PAM-32
+       makes decision errors on every test loop, and the known issues list
+       it. The 300 m loop makes them too in ``make top-bringuppam`` and in the
+       double model, so no setting with right PAM-32 decisions is known.
      - ``loop_run`` on the five loops at ``--pam=3``, ``--nfb=0`` and 16,
-       ``--step-phase=4`` (double model). No RTL test runs PAM-32 in data
-       mode with the loops closed.
+       ``--step-phase=4`` (double model); ``make top-bringuppam`` (PAM-32 on
+       the 300 m loop in data mode with the loops closed, outside CI, a known
+       failure)
    * - L-20
      - Steady data mode at PAM-4 on the 1,200 m loop with 8 feedback taps for
        20,480 blocks. The lock lies about half way between two AFE phase steps

@@ -269,6 +269,13 @@ retap         48 reference ports, a new region filled over APB under full traffi
 clip          2 ports in echo training with the equalizer frozen and a burst of 12
               full-scale samples: clipped blocks in TUSER, PORT_STATUS.CLIP on that port
               only, IRQ_STATUS.CLIP, ``irq`` and IRQ_PORTS_LO
+slowfast      1 port at PERIOD 48000 (32 kbaud) with (256, 24, 8), so R = 43 and L = 44,
+              among 45 ports at PERIOD 1024 with (60, 8, 0) and L = 10, all in data
+              mode at decimation code 1 with 100% sink ready. The admission rules give
+              LOAD 57,721 and a blocking sum of 65,145 against 65,536, so one more fast
+              port would be refused. LOAD must read back as the rules give it, and
+              over 80,000 cycles no block may overrun or finish late, with at least 3
+              blocks from the slow port (design review DR-8)
 echo          6 ports at PERIOD 1024 with the far end silent and noise 70 dB below the
               echo: one per PAM order with 80 echo taps, each on its own loop, and
               PAM-4 on the 6 km loop and PAM-16 on the 2 km loop with 256 echo taps.

@@ -244,14 +244,17 @@ elaboration side by side, `make test` alone, and then coverage, the SymbiYosys
 tasks, the equivalence proofs and the mutants side by side. It aims at 30
 minutes and must stay within 60 minutes on two cores.
 
-The last measurement of this release ran on a clean clone of its tree
-before its last changes to the documents (commit 608fb4a), with an empty HOME,
-on an eight-core machine that was also running two layout runs and a
-full-length step test. It passed. The two-core figures below are those of the
-release before it, on the tree before this release's tests were added, and
-were not measured again.
+The last measurement of this release ran on a clean clone of commit 608fb4a,
+with an empty HOME, on an eight-core machine that was also running two layout
+runs and a full-length step test. It passed. Since that commit the RTL of the
+AFE interface, history store, monitors, scheduler and top level has changed
+with their checkers and unit testbenches, the relock and levelgap tests have
+joined `make test`, the mutant table has changed and three proofs have moved
+to other engines, so the whole CI run has not been repeated on the current
+tree. The two-core figures below are those of the release before it, on the
+tree before this release's tests were added, and were not measured again.
 
-| Step | This release, shared 8 cores | Previous release, 2 cores | Result of this release |
+| Step | Commit 608fb4a, shared 8 cores | Previous release, 2 cores | Result at commit 608fb4a |
 |---|---|---|---|
 | `make lint`, `make elab` | 0.2 min | 0.3 min | pass |
 | `make test` | 10.5 min (28 min of CPU) | 27.2 min (52 min of CPU) | 46 passed, 0 failed, 2 known failures |
@@ -469,6 +472,12 @@ test` 95 s more. The whole run was not measured again.
   `cfg_rd_gen` in `cec_ctrl_admit`, `s_apb_paddr` and `shadow_rd_port` in
   `cec_ctrl_apb`), the kind of path that cost the coefficient store its setup
   slack. No KLayout DRC or LVS and no IR-drop analysis were run.
+* After a stop, AFE_GAIN and PHASE_POS can be ahead of the AFE by the two
+  commands that were still pending, and no status word shows the AFE
+  interface's own gain position n (design review L-6, open). The interface
+  therefore has software train a port again once its AFE gain or phase has
+  moved. The residual echo of a port restarted in data mode on its old
+  coefficients is not measured.
 * `make top-looplock` and `make top-lockwin` overlap, both stopping ports at
   a window edge after acquisition.
 * `make top-bringupgain`, which is not part of `make test`, fails and is
