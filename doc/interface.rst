@@ -537,8 +537,10 @@ first.
 Committing mode off stops the port at once. Its partial block and its ready
 blocks are discarded without output and without counting as overruns, and a
 slot already issued completes and delivers its output. PORT_STATUS.STOPPING is
-set until that slot has left the feedback unit. Only then are the port's load
-and regions released, and commits to the port are refused as BUSY until then.
+set until that slot has left the feedback unit and the port's cool-down has
+ended, so that the block's loop and monitor state are written too. Only then
+are the port's load and regions released, and commits to the port are refused
+as BUSY until then.
 
 Overruns
 --------
@@ -566,7 +568,7 @@ Two commits to one port            the second is BUSY until the first is no long
                                    pending; a COMMIT write during evaluation gets
                                    PSLVERR
 Mode off while a slot is issued    the slot completes and delivers its output;
-                                   STOPPING until it has left the feedback unit
+                                   STOPPING until its cool-down has ended
 Pool access under full load        served in the first idle cycle of its bank,
                                    at most 600 cycles
 Block ready at the same cycle as   EDF order; equal deadlines go to the lower port
