@@ -178,35 +178,54 @@ Results
 
 The whole engine is synthesized with its hierarchy kept, so that the report
 gives every unit's share, by ``SYNTH_HIERARCHICAL=1 make synth UNIT=cec_top``.
-Every figure in this section comes from that run on the RTL of commit 1b8faf9.
-The cell count includes the macros. A setup slack is the worst over all path
-groups at the slow corner, on data pins only and with an ideal clock.
+Every figure in this section comes from that run on the RTL of commit 96583dc,
+which is the RTL of this release, with the port delays against ``clk_unit``
+(see Constraints). The cell count includes the macros. A setup slack is the
+worst over all path groups at the slow corner, on data pins only and with an
+ideal clock.
 
 ================================== ==========================================
 Figure                             Whole engine
 ================================== ==========================================
-cells                              550,000
-of which buffers                   86,085
-of which flip-flops                54,830
-SRAM macros                        64 (16 of 1P 512x32, 6 of 1P 512x64, 42 of 2P 256x32)
-area                               14.21 mm², of which 6.22 mm² macros
-setup slack as synthesized         +1.88 ns
-setup slack rebuffered             +2.44 ns (63,426 buffers added in 45,505 nets)
-hold slack                         -0.94 ns slow corner, -0.30 ns fast corner (ideal clock, see above)
-run time                           1 h 54 min, 4.47 GB peak in Yosys
+cells                              557,021
+of which buffers                   87,442
+of which flip-flops                55,516
+SRAM macros                        65 (16 of 1P 512x32, 6 of 1P 512x64, 43 of 2P 256x32)
+area                               14.39 mm², of which 6.32 mm² macros
+setup slack as synthesized         +1.53 ns
+setup slack rebuffered             +2.77 ns (63,426 buffers added in 45,274 nets)
+hold slack                         -0.73 ns (ideal clock, see above)
+run time                           35.5 min, 4.40 GB peak in Yosys
 ================================== ==========================================
 
-The worst path as synthesized is a stage of the feedback phase, from
-``terms4_reg`` to ``low_half5_reg`` of phase 0, through 32 logic cells and 22
-buffers in 8.34 ns. After rebuffering the worst path runs from a transmit
-history line macro to the window register of the history store (``win_tx``)
-in 7.76 ns, of which 6.42 ns is the macro's read access and the rest a
-multiplexer and nine logic cells. Of the run time, Yosys took 1 h 22 min at
-a peak of 4.47 GB, and the two timing runs in OpenROAD took 31 minutes. The
-flow does not record the peak memory of the timing runs.
+The worst path as synthesized is still a stage of the feedback phase, from
+``terms4_reg`` to ``low_half5_reg`` of phase 0, through 32 logic cells and 24
+buffers, arriving at 8.70 ns. After rebuffering the worst path runs from a
+transmit history line macro to the window register of the history store
+(``win_tx``), arriving at 7.45 ns, of which 6.31 ns is the macro's read
+access. The rest is the window multiplexer (three cells), two gates and the
+register's load enable. The worst hold path is an output driven straight from
+a flop, which the unit's own clock latency covers once the clock is
+propagated. Of the run time, Yosys took 23 min 13 s at a peak of 4.40 GB, and
+the two timing runs in OpenROAD about 12 minutes. The run had most of an
+eight-core machine shared with two layout runs and test builds, and the
+flow does not record the peak memory of the timing runs. ABC used 32 delay
+cells (``sg13g2_dlygate4sd2_1``) as buffers, one in each update lane of the
+adaptation unit, which ``scripts/synth_units.py`` lists with the latches, of
+which there are none.
 
-Against the previous run of the same target, on commit 50d5b0d, the engine
-has 92,331 fewer cells (550,000 against 642,331) and 0.43 mm² less area
+Against the run of commit 1b8faf9 (550,000 cells, 14.21 mm², +1.88 ns as
+synthesized and +2.44 ns rebuffered), the engine has 7,021 more cells and one
+more two-port macro, in control. The largest changes are control (+3,003
+cells), the scheduler (+2,231), the history store (+1,927), the AFE interface
+(+1,209) and the loops unit (+989), and the feedback unit (-1,187) and output
+unit (-1,111) became smaller. The RTL changes since include registered macro
+pins in the history store, the AFE interface, the monitors and the
+coefficient store. We have not measured the share of each change.
+
+The figures below compare the run before that, on commit 50d5b0d, with the
+run of commit 1b8faf9, and explain the large drop between them. The engine
+had 92,331 fewer cells (550,000 against 642,331) and 0.43 mm² less area
 (14.21 against 14.64 mm²). As synthesized, the worst setup slack went from
 -83.30 ns to +1.88 ns, and rebuffered from +2.28 ns to +2.44 ns. Most of the
 change comes from the following:
@@ -234,34 +253,34 @@ areas taken from the PDK's Liberty files.
 ============== ======= ========== =============== ==========
 Unit           Cells   Area (mm²) Of which macros Flip-flops
 ============== ======= ========== =============== ==========
-cec_ctrl       72,464  2.53       1.35            10,839
-cec_ff_array   146,667 1.77       0               7,096
-cec_mon        55,079  1.40       0.58            5,667
-cec_coef_store 4,006   1.34       1.28            668
-cec_adapt      96,909  1.31       0               6,752
-cec_hist_store 17,365  1.23       0.90            3,099
-cec_fb_slicer  76,129  1.08       0               6,647
+cec_ctrl       75,467  2.66       1.44            10,957
+cec_ff_array   146,693 1.77       0               7,096
+cec_mon        54,921  1.40       0.58            5,671
+cec_coef_store 4,103   1.34       1.28            707
+cec_adapt      96,904  1.31       0               6,752
+cec_hist_store 19,292  1.23       0.90            3,099
+cec_fb_slicer  74,942  1.06       0               6,647
 cec_fb_state   1,645   1.00       0.96            548
-cec_loops      14,492  0.87       0.58            3,240
-cec_afe_if     12,165  0.80       0.58            2,120
-cec_sched      30,609  0.51       0               4,570
-cec_out_mon    21,750  0.37       0               3,529
+cec_loops      15,481  0.89       0.58            3,496
+cec_afe_if     13,374  0.82       0.58            2,319
+cec_sched      32,840  0.54       0               4,592
+cec_out_mon    20,639  0.38       0               3,577
 cec_row_seq    720     0.01       0               55
-cec_top        550,000 14.21      6.22            54,830
+cec_top        557,021 14.39      6.32            55,516
 ============== ======= ========== =============== ==========
 
 The feed-forward array is the largest logic, with the longest logic in one
 cycle, in the multiplier stages. Its six echo lane groups are 9,091 cells
 each, its two equalizer lane groups 27,988 each and its eight summing modules
 4,491 each. The feedback unit's cells come mostly from its two phases, about
-30,000 cells each, and their capture bank sets, about 7,500 each. Each phase
+30,500 cells each, and their capture bank sets, about 6,800 each. Each phase
 forms the non-recursive feedback products of up to sixteen 18-bit taps with
 6-bit decisions and the gain product g times z once every two cycles.
 
 Control keeps its per-port tables that are read one port at a time behind the
 RAM wrappers, and the per-entry fields that the overlap comparators and the
 trees need at once in their own registers with decoded write enables. Its two
-pipelined trees (period and length) are about 21,000 of its cells, and its
+pipelined trees (period and length) are about 20,000 of its cells, and its
 macros are more than half its area.
 
 Per-unit slack is not given by this run. The unit runs that gave it
