@@ -719,7 +719,9 @@ run that covers it. A fix marked open is named but not yet made.
        loops, with no decision error after the held blocks.
      - ``make loop-run LOOP_LIST=burst`` (double model); ``make
        unit-afe_if`` (hold cases); ``make top-clipdata`` (a burst in data
-       mode, bit-exact)
+       mode, bit-exact); ``make top-clip`` and ``make top-irq`` (CLIP set
+       again by held blocks after a clear); ``make top-looptrain`` and ``make
+       top-loopclamp`` (no step up from a held block, AGC held)
    * - L-34
      - The full-length bring-up, where two ports end data mode with their
        residual echo 38.70 dB (PAM-4, one phase command) and 37.62 dB

@@ -126,6 +126,15 @@ counts as a drop, and OVERRUNS, the six sticky flags of every port and all
 IRQ_STATUS, IRQ_PORTS_LO and IRQ_PORTS_HI and the ``irq`` pin are then
 compared with what the model's flags and the IRQ_ENABLE read back give.
 
+The loop trace also works out the clip of every block from the plant's bus
+samples and the compensation at the AFE's gain position, with the hold length
+that the model reports (``cec_model_clip_hold``). TUSER bit 4 of every beat
+must equal both the model's mark and that clip or one in the hold before it.
+Per port the trace counts the blocks clipped by their own samples, the held
+blocks after them and the holds that ended, over every run since the reset.
+The tests that clip print these counts and fail unless they saw the holds
+their stimulus is built to give.
+
 Monitors
 ~~~~~~~~
 
@@ -267,8 +276,13 @@ retap         48 reference ports, a new region filled over APB under full traffi
               change refused, no overruns, every APB access done within 600 cycles
               (DR-4, DR-5)
 clip          2 ports in echo training with the equalizer frozen and a burst of 12
-              full-scale samples: clipped blocks in TUSER, PORT_STATUS.CLIP on that port
-              only, IRQ_STATUS.CLIP, ``irq`` and IRQ_PORTS_LO
+              full-scale samples on port 1, which clips 2 blocks and holds 6 more. Port 1
+              is paused after the third held block: PORT_STATUS.CLIP set on that port
+              only, IRQ_STATUS.CLIP, ``irq`` and IRQ_PORTS_LO, with the flags and
+              status words compared with the model. CLIP is cleared there and must be
+              set again by the three held blocks after the pause, with ``irq`` high,
+              TUSER bit 4 on the last held block and not on the block after it, and
+              CLIP must stay clear once it is cleared after the hold
 echo          6 ports at PERIOD 1024 with the far end silent and noise 70 dB below the
               echo: one per PAM order with 80 echo taps, each on its own loop, and
               PAM-4 on the 6 km loop and PAM-16 on the 2 km loop with 256 echo taps.
@@ -311,7 +325,10 @@ loopmode      1 port with all loops on through training, data, training and data
               first data block after training uses it
 looptrain     a raw level that asks for a gain step in every block and a clip burst in
               training: no command in training, then exactly 7 steps up to the clamp in
-              data mode
+              data mode. A second burst of 10 samples at the clamp must step the gain
+              down once, and the single step back up must come from the first block
+              after the hold, with no phase command and no step up from a clipped or
+              held block
 loopload      the reference load with all three loops on every port: no overruns, no
               late block, commands on every port
 loopcool      one 1.5 Mbaud port alone and then among 31 more with sink stalls that hold
@@ -368,8 +385,11 @@ relock        3 ports acquire as in loopphase from six steps early with no windo
               must be back within one step of its lock by block 64 with no refusal.
               Status words and flags are compared with the model
 loopclamp     a signal at 1.5 of full scale makes the AFE step down until the bus is
-              clean, after which the compensation clamps. Clamped blocks must carry
-              TUSER bit 4, and CLIP and SAT must be set (L-4)
+              clean, after which the compensation clamps. Clamped blocks and the blocks
+              held after them must carry TUSER bit 4, and CLIP and SAT must be set
+              (L-4). The line then goes quiet, so that the last hold ends. No clipped or
+              held block may send a phase command or a step up, and the loop status
+              words at the end must equal the model's
 sweep         the 64 corners of the parameter range in rounds that admission accepts,
               then random rounds strictly between the corners (see below). Adaptation
               on, random steps, gear, leakage and gain, far end on in data mode, 85% sink
@@ -413,7 +433,9 @@ irq           OVERRUN, SAT, CLIP, FAREND and CONV each raised on its own port (1
               with its own cause, IRQ_ENABLE read back, IRQ_PORTS_LO and IRQ_PORTS_HI
               naming the port, a write of one to the other flags leaving it set and a
               write of one to its own bit clearing it. COMMIT is not cleared by a zero
-              and is cleared by a one
+              and is cleared by a one. The CLIP case runs twice, paused inside the hold
+              after a burst and again after its last held block, so the second case's
+              flag comes from held blocks alone, and CLIP must stay clear after the hold
 bringup       4 ports brought up from reset among 44 reference ports at PERIOD 1536, in the
               four steps of Interface, "Bring-up", with the settings of Datapath,
               "Bring-up", worked out from the plant: PAM-4 on the 1,200 m loop with 8
@@ -464,7 +486,8 @@ loopstep      4 ports at PAM-4 (1,200 m and 300 m, 8 and 16 feedback taps) throu
               4,096 blocks before it. The short run steps once every port has had 768
               data-mode blocks, before the MSE has settled, checks PHASE_POS from block 1,024 to 2,047
               after the step and only prints the MSE of the 512 blocks before the step
-              and of the last 512. It checks g, CLAMP and SAT as bringup does
+              and of the last 512. It checks g, CLAMP and SAT as bringup does, and the
+              clip marks as every test does, but with seed 1 no block of its run clips
 clipdata      2 ports brought up as in longrun on the same line with the same symbols and
               noise, started in the same frame and stepped in the same block, so that they
               stay exact twins (every beat equal before the burst). After 512 data-mode
@@ -523,6 +546,38 @@ equalizer window, so its errors are large (15.9 dB level² on seed 2), and
 the testbench's first window within 1 dB therefore starts one block after the
 burst. The status words leave that block out, because the hold marks it
 clipped.
+
+Hold length probes
+~~~~~~~~~~~~~~~~~~
+
+To show that the top-level checks of the held CLIP mark can fail, we built the
+testbench on two copies of the tree whose bit-exact model holds the mark for 1
+and for 12 blocks in place of the 6 of the specification. These are
+deliberate test bugs in copies, never a switch in the product. Against the
+hold of 1 the engine holds too long, and against the hold of 12 it looks like
+an engine that drops the second half of the hold. Each of the four tests
+below failed at seed 1, in these check groups (failed checks in parentheses):
+
+========== ======================================== ========================================
+Test       Model hold 1                             Model hold 12
+========== ======================================== ========================================
+clip       bit-exact (6), clip-mark (5),            bit-exact (10), clip-mark (6),
+           clip-hold (3), flags (1), irq (3),       clip-hold (4), flags (1), irq (3),
+           monitor (2), pool (1)                    monitor (2), pool (1)
+irq        bit-exact (6), clip-mark (5),            bit-exact (11), clip-mark (6),
+           clip-hold (2), flags (2), irq (23),      clip-hold (1), monitor (4), pool (1)
+           monitor (6), pool (1), stimulus (1)
+looptrain  bit-exact (41), clip-mark (10),          bit-exact (47), clip-mark (12),
+           clip-hold (2), commands (2),             clip-hold (3), commands (2),
+           command-lines (2), pool (1)              command-lines (2), pool (1)
+loopclamp  bit-exact (65), clip-mark (26),          bit-exact (6), clip-mark (6),
+           clip-hold (1), loop-status (1), pool (1) clip-hold (1), loop-status (1), pool (1)
+========== ======================================== ========================================
+
+With the hold of 12 the clip test's engine did not set CLIP again after the
+clear, which is what a hold cut short looks like at PORT_STATUS and ``irq``.
+The loopstep test was not probed, because none of its blocks clips at seed 1
+and the hold length changes none of its expected values.
 
 Unit and model tests
 ~~~~~~~~~~~~~~~~~~~~

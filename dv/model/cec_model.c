@@ -485,3 +485,5 @@ void cec_model_last_z(int port, int z[8], int est[8]) {
 }
 
 int cec_model_gear(int port) { return port_get(port)->gear; }
+
+int cec_model_clip_hold(void) { return CLIP_HOLD; }

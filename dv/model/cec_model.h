@@ -36,6 +36,7 @@ void cec_model_drop(int port, const int rx[8], const int tx[8]);
 int cec_model_flags(int port);
 void cec_model_clear_flags(int port, int mask);
 void cec_model_last_z(int port, int z[8], int est[8]);
+int cec_model_clip_hold(void);
 int cec_model_lms_word(int word, long long grad, int step, int leak, int sign, int no_grad, int *sat);
 
 /* Timing and gain loops: LOOP and LOCK register words, REF and HOLD of MODE, command of the last block ([1:0] phase,

@@ -56,6 +56,7 @@ package cec_model_pkg;
     output int z[8],
     output int est[8]
   );
+  import "DPI-C" function int cec_model_clip_hold();
 
   // Timing and gain loops
   import "DPI-C" function void cec_model_loop_config(

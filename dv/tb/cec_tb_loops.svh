@@ -43,11 +43,19 @@ class cec_tb_loops;
   int gain_commands = 0;
   int clamped_blocks = 0;
 
+  // Clip marks of every port since the engine reset, over all its runs
+  int clip_own[NUM_PORTS];
+  int clip_held[NUM_PORTS];
+  int clip_held_data[NUM_PORTS];
+  int clip_released[NUM_PORTS];
+  int clip_hold_wrong[NUM_PORTS];
+
   // Equalizer operands of each port's first two taps, which carry the echo to z
   real eq_tap[NUM_PORTS][2];
 
   function new(cec_tb_env owner);
     env = owner;
+    hold_reset();
     for (int p = 0; p < NUM_PORTS; p++) begin
       eq_tap[p][0] = 1.0;
       eq_tap[p][1] = 0.0;
@@ -129,9 +137,10 @@ class cec_tb_loops;
       if (raw == 32767 || raw == -32768) item.bus_clip = 1;
       if (comp_unclamped(raw, n) > 32767 || comp_unclamped(raw, n) < -32768) item.clamped = 1;
     end
-    for (int back = 1; back <= `CEC_CLIP_HOLD && back <= index; back++)
+    for (int back = 1; back <= cec_model_clip_hold() && back <= index; back++)
       if (trace[port][index-back].bus_clip || trace[port][index-back].clamped) item.held = 1;
     item.clipped = item.bus_clip || item.clamped || item.held;
+    hold_count(port, index, item);
 
     if (!dropped) begin
       cec_model_last_z(port, z, est);
@@ -175,6 +184,66 @@ class cec_tb_loops;
       if (item.code[3:2] != 0) gain_commands++;
     end
     training_at[port][start+8*index] = item.training;
+  endfunction
+
+  // Held marks against the model on every beat, and the counts that tell a test which holds it saw
+  function void hold_count(int port, int index, block_trace_t item);
+    bit own;
+    bit previous;
+    own = item.bus_clip || item.clamped;
+    previous = index > 0 && trace[port][index-1].clipped;
+    if (own) clip_own[port]++;
+    else if (item.held) clip_held[port]++;
+    if (item.held && !own && !item.dropped && !item.training) clip_held_data[port]++;
+    if (previous && !item.clipped) clip_released[port]++;
+    if (item.dropped) return;
+    for (int s = 0; s < 8; s++) begin
+      if (item.seen_user[s][4] != item.user[s][4] || item.user[s][4] != item.clipped) clip_hold_wrong[port]++;
+    end
+  endfunction
+
+  // The counts of a port, its beats checked, and at least the holds that the test's stimulus must give
+  function void hold_check(int port, string name, int min_held, int min_released);
+    $display("%s: port %0d: %0d blocks clipped by their own samples, %0d held after them (%0d in data mode), %0d holds ended",
+             name, port, clip_own[port], clip_held[port], clip_held_data[port], clip_released[port]);
+    env.check(clip_hold_wrong[port] == 0, "clip-hold", $sformatf(
+              "port %0d: %0d beats whose TUSER bit 4 differs from the model's mark or the model's from its hold",
+              port, clip_hold_wrong[port]));
+    env.check(clip_held[port] >= min_held && clip_released[port] >= min_released, "stimulus", $sformatf(
+              "port %0d: %0d held blocks and %0d ends of a hold, want at least %0d and %0d", port, clip_held[port],
+              clip_released[port], min_held, min_released));
+  endfunction
+
+  // Commands that the AFE took for clipped data-mode blocks of the port's current run, which may only step
+  // the gain down. Returns the faults and counts the held blocks whose command symbol was sent.
+  function int clip_command_faults(int port, output int held_seen);
+    int start;
+    int faults;
+    start = env.sb_start[port];
+    faults = 0;
+    held_seen = 0;
+    foreach (trace[port][b]) begin
+      int symbol;
+      if (!trace[port][b].clipped || trace[port][b].dropped || trace[port][b].training) continue;
+      symbol = start + 8 * (b + 2) + 7;
+      if (symbol >= plant.sent[port]) continue;
+      if (!trace[port][b].bus_clip && !trace[port][b].clamped) held_seen++;
+      foreach (plant.cmd_taken[port][i]) begin
+        if (plant.cmd_taken[port][i].symbol != symbol) continue;
+        if (plant.cmd_taken[port][i].code[1:0] != 0 || plant.cmd_taken[port][i].code[3:2] == 2'b01) faults++;
+      end
+    end
+    return faults;
+  endfunction
+
+  function void hold_reset();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      clip_own[p] = 0;
+      clip_held[p] = 0;
+      clip_held_data[p] = 0;
+      clip_released[p] = 0;
+      clip_hold_wrong[p] = 0;
+    end
   endfunction
 
   // First symbol of the port sampled at or after the cycle, or the next symbol to come
@@ -299,6 +368,7 @@ class cec_tb_loops;
   function void reset();
     reconcile();
     plant.clear_commands();
+    hold_reset();
     for (int p = 0; p < NUM_PORTS; p++) begin
       expect_code[p].delete();
       expect_block[p].delete();

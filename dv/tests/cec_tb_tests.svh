@@ -813,14 +813,19 @@ class cec_tb_tests extends cec_tb_env;
     check(sb_total_drops == 0, "retap", $sformatf("%0d overruns", sb_total_drops));
   endtask
 
-  // clip: a clipping burst during echo training
+  // clip: a clipping burst during echo training. Port 1 is paused halfway through the hold that follows its
+  // clipped blocks, and the CLIP flag cleared there must be set again by the held blocks after the pause.
   task test_clip();
     cec_cfg_t cfg;
     bit [31:0] word;
+    int hold;
+    int burst;
+    int last;
     watchdog_limit = 300_000;
     wait_ready();
     apb_write(REG_IRQ_ENABLE, 32'h4);
     sink_ready_percent = 90;
+    hold = cec_model_clip_hold();
     for (int p = 0; p < 2; p++) begin
       cfg = make_cfg(1024, 80, 24, 8, p * 112, 1, 2, 1, 2);
       cfg.ec_start = 10;
@@ -831,8 +836,14 @@ class cec_tb_tests extends cec_tb_env;
     settle_all();
     run_cycles(15_000);
     check(!vif.irq, "irq", "interrupt before the burst");
+    burst = plant.sent[1];
     plant.port_clip(1, 12);
-    run_cycles(8_000);
+    last = (burst + 11 - sb_epoch_start(1)) / 8;
+
+    // Half of the hold delivered
+    pause_after(1, last + hold / 2);
+    check(sb_next[1] == last + hold / 2 + 1, "stimulus", $sformatf(
+          "port 1 paused after block %0d, want %0d", sb_next[1] - 1, last + hold / 2));
     apb_read(port_reg(1, PREG_STATUS), word);
     check(word[2], "clip", "PORT_STATUS.CLIP not set after the burst");
     apb_read(port_reg(0, PREG_STATUS), word);
@@ -842,8 +853,37 @@ class cec_tb_tests extends cec_tb_env;
     check(vif.irq, "irq", "irq low with the clip cause enabled");
     apb_read(REG_IRQ_PORTS_LO, word);
     check(word == 32'h2, "irq", $sformatf("IRQ_PORTS_LO %08x, want port 1", word));
+    flags_compare(1, "inside the hold");
+    mon_compare(1, "inside the hold");
+    flags_clear(1, 1 << `CEC_FLAG_CLIP);
+    flags_compare(1, "after clearing CLIP inside the hold");
+    check(!vif.irq, "clip-hold", "irq high after CLIP was cleared inside the hold");
+
+    // The rest of the hold and the first block after it
+    resume_port(1);
+    pause_after(1, last + hold + 1);
+    check(sb_next[1] == last + hold + 2, "stimulus", $sformatf(
+          "port 1 paused after block %0d, want %0d", sb_next[1] - 1, last + hold + 1));
+    apb_read(port_reg(1, PREG_STATUS), word);
+    check(word[2], "clip-hold", "PORT_STATUS.CLIP not set again by the held blocks after the clear");
+    check(vif.irq, "clip-hold", "irq low after the held blocks with the clip cause enabled");
+    flags_compare(1, "after the hold");
+    mon_compare(1, "after the hold");
+    irq_compare("after the hold");
+    check(loops.trace[1][last+hold].seen_user[0][4] && !loops.trace[1][last+hold+1].seen_user[0][4], "clip-hold",
+          $sformatf("TUSER bit 4 of blocks %0d and %0d is %0d and %0d, want the hold to end after %0d blocks",
+          last + hold, last + hold + 1, loops.trace[1][last+hold].seen_user[0][4],
+          loops.trace[1][last+hold+1].seen_user[0][4], hold));
+    flags_clear(1, 1 << `CEC_FLAG_CLIP);
+
+    // No mark after the hold
+    resume_port(1);
     run_cycles(20_000);
     finish_traffic();
+    apb_read(port_reg(1, PREG_STATUS), word);
+    check(!word[2], "clip-hold", "PORT_STATUS.CLIP set again after the hold had ended");
+    loops.hold_check(0, "clip", 0, 0);
+    loops.hold_check(1, "clip", hold, 1);
     check(sb_clipped_blocks >= 2, "stimulus", $sformatf("%0d clipped blocks", sb_clipped_blocks));
     check(sb_train_blocks == sb_total_blocks, "clip", "a block ran outside echo training");
   endtask

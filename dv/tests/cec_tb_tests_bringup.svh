@@ -1002,6 +1002,7 @@
             STEP_PHASE_BLOCKS, want));
       loop_status_compare(p);
       gain_range_check(p, "loopstep");
+      loops.hold_check(p, "loopstep", 0, 0);
     end
   endtask
 
@@ -1011,7 +1012,6 @@
   localparam int CLIP_LEAD_BLOCKS = 512;
   localparam int CLIP_WINDOW = 128;
   localparam int CLIP_RECOVERY_BLOCKS = 128;
-  localparam int CLIP_HOLD = int'(`CEC_CLIP_HOLD);
   localparam real CLIP_RETURN_DB = 1.0;
   localparam int CLIP_STREAM = 700;
 
@@ -1237,7 +1237,7 @@
         bit in_burst;
         bit marked;
         in_burst = (p == 0 && b >= burst && b < burst_end);
-        marked = (p == 0 && b >= burst && b < burst_end + CLIP_HOLD);
+        marked = (p == 0 && b >= burst && b < burst_end + cec_model_clip_hold());
         if (loops.trace[p][b].bus_clip) clipped++;
         if (loops.trace[p][b].bus_clip != in_burst) marks_wrong++;
         for (int s = 0; s < 8; s++) if (loops.trace[p][b].seen_user[s][4] != marked) marks_wrong++;
@@ -1246,7 +1246,7 @@
           "%0d blocks clipped on the bus in data mode, want the %0d of the burst", clipped, CLIP_BURST_BLOCKS));
     check(marks_wrong == 0, "clip-data", $sformatf(
           "%0d blocks or beats whose clip mark differs from the burst and its hold (blocks %0d to %0d of port 0)",
-          marks_wrong, burst, burst_end + CLIP_HOLD - 1));
+          marks_wrong, burst, burst_end + cec_model_clip_hold() - 1));
     check(flag_read[0] && flag_read[1] && !flag_seen[0] && flag_seen[1], "clip-data", $sformatf(
           "PORT_STATUS.CLIP %0d before the burst, %0d after", flag_seen[0], flag_seen[1]));
     check(sb_drops[0] == 0 && sb_drops[1] == 0, "clip-data", $sformatf("%0d and %0d overruns", sb_drops[0],
@@ -1294,7 +1294,7 @@
 
     // Decisions against the far end before the burst, and after the held blocks
     decision_errors(0, data_start + converge_blocks, burst - 1, errors_before, symbols_before);
-    from = burst_end + CLIP_HOLD;
+    from = burst_end + cec_model_clip_hold();
     decision_errors(0, burst_end, from - 1, errors_between, symbols_between);
     decision_errors(0, from, last, errors_after, symbols_after);
     $display("clipdata: %0d decision errors in %0d symbols before the burst, %0d in the %0d held blocks after it, %0d in %0d symbols from block %0d after it",

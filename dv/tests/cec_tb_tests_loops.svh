@@ -853,13 +853,24 @@
           "%0d soft values of block %0d differ from those of the kept g %0d", differ, change[2], kept[17:0]));
   endtask
 
-  // looptrain: the raw level asks for a gain step in every block, which echo training must never send
+  // looptrain: the raw level asks for a gain step in every block, which echo training must never send. Data
+  // mode then steps up to the clamp at +7, and a clipping burst there steps down once, after which the AFE
+  // must not step up again before the hold has ended.
   task test_looptrain();
     cec_cfg_t cfg;
     int change;
+    int hold;
+    int burst;
+    int last;
+    int steps;
+    int up_block;
+    int ups;
+    int held_seen;
+    int faults;
     watchdog_limit = 600_000;
     wait_ready();
     sink_ready_percent = 90;
+    hold = cec_model_clip_hold();
     cfg = make_cfg(1024, 80, 8, 0, 0, 1, 0, 1, 6);
     cfg.loop = loop_word(0, 31, 0, 20, 15, 15, 0, 0, 1);
     start_loop_port(0, cfg, LOOP_SHORT, 0, 0.2, 1, 2.0);
@@ -874,8 +885,7 @@
     cfg.mode = 2;
     commit_loops(0, cfg);
     change = sb_events_block(0);
-    run_blocks(0, 24);
-    finish_traffic();
+    run_blocks(0, 30);
     $display("looptrain: %0d clipped blocks in training, %0d gain steps in data mode, AFE gain position %0d",
              sb_clipped_blocks, loops.commands_taken(0, 12), plant.afe_gain[0]);
     check(sb_clipped_blocks > 0, "stimulus", "no clipped block in training");
@@ -884,6 +894,35 @@
           loops.commands_taken(0, 12), plant.afe_gain[0]));
     check(cec_model_rx_gain(0) == 7, "loop-train", $sformatf(
           "compensation at position %0d after the clamp", cec_model_rx_gain(0)));
+
+    // Burst at the clamp
+    steps = loops.commands_taken(0, 12);
+    burst = plant.sent[0];
+    plant.port_clip(0, 10);
+    last = (burst + 9 - sb_start[0]) / 8;
+    run_blocks(0, hold + 16);
+    finish_traffic();
+    up_block = -1;
+    ups = 0;
+    foreach (plant.cmd_taken[0][i]) begin
+      int block;
+      block = (plant.cmd_taken[0][i].symbol - sb_start[0] - 7) / 8 - 2;
+      if (plant.cmd_taken[0][i].code[3:2] == 2'b01) ups++;
+      if (block > last && plant.cmd_taken[0][i].code[3:2] == 2'b01 && up_block < 0) up_block = block;
+    end
+    faults = loops.clip_command_faults(0, held_seen);
+    $display("looptrain: burst in data blocks %0d to %0d, %0d gain steps after it, first step up from block %0d, AFE gain position %0d",
+             (burst - sb_start[0]) / 8, last, loops.commands_taken(0, 12) - steps, up_block, plant.afe_gain[0]);
+    check(loops.commands_taken(0, 12) - steps == 2 && ups - steps == 1 && plant.afe_gain[0] == 7, "loop-train",
+          $sformatf("%0d gain steps after the burst (%0d up), AFE gain position %0d, want one down, one up and 7",
+          loops.commands_taken(0, 12) - steps, ups - steps, plant.afe_gain[0]));
+    check(up_block == last + hold + 1, "clip-hold", $sformatf(
+          "first step up after the burst from block %0d, want %0d, the first after the hold that ends block %0d",
+          up_block, last + hold + 1, last));
+    check(faults == 0 && held_seen == hold, "clip-hold", $sformatf(
+          "%0d phase or upward gain commands from clipped data blocks, %0d held data blocks with their command sent, want 0 and %0d",
+          faults, held_seen, hold));
+    loops.hold_check(0, "looptrain", 2 * hold, 2);
   endtask
 
   // Loop status words of a port over APB
@@ -974,11 +1013,14 @@
   endtask
 
   // loopclamp: a signal at 1.5 of full scale clips the bus, the AFE gain loop steps down until the bus is
-  // clean, and the compensation then clamps. Clamped blocks must be marked clipped like bus clips.
+  // clean, and the compensation then clamps. Clamped blocks must be marked clipped like bus clips. The line
+  // then goes quiet, so that the last clamp's hold ends and the AGC takes up its updates again.
   task test_loopclamp();
     cec_cfg_t cfg;
     int lock;
     int clamp_only;
+    int held_seen;
+    int faults;
     bit [31:0] word;
     watchdog_limit = 500_000;
     wait_ready();
@@ -991,6 +1033,8 @@
     cfg.loop = loop_word(0, 31, 6, 20, 0, 12, 0, 1, 1);
     start_loop_port(0, cfg, LOOP_SHORT, lock, 1.5, 1, 2.0);
     run_blocks(0, 64);
+    plant.port_switch(0, plant.sent[0], 1, 0);
+    run_blocks(0, 24);
     finish_traffic();
     apb_read(port_reg(0, PREG_STATUS), word);
 
@@ -1001,6 +1045,10 @@
     check(plant.afe_gain[0] < 0 && clamp_only > 0, "stimulus", $sformatf(
           "AFE gain position %0d and %0d blocks clamped with a clean bus", plant.afe_gain[0], clamp_only));
     check(word[1] && word[2], "loop-clamp", $sformatf("PORT_STATUS flags %03b, want SAT and CLIP", word[2:0]));
+    faults = loops.clip_command_faults(0, held_seen);
+    check(faults == 0, "clip-hold", $sformatf("%0d phase or upward gain commands from clipped blocks", faults));
+    loop_status_compare(0);
+    loops.hold_check(0, "loopclamp", cec_model_clip_hold(), 1);
   endtask
 
   // Loop settings for the reference-load and contention runs, drawn from the seed

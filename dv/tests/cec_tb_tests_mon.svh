@@ -42,6 +42,12 @@
     run_cycles(tb_active[port].period / 2 + 1500);
   endtask
 
+  // Pauses a port once the given block of its run has been sent, so that it is the last block delivered
+  task pause_after(input int port, input int block);
+    while (plant.sent[port] <= sb_epoch_start(port) + 8 * block) run_cycles(16);
+    pause_port(port);
+  endtask
+
   task resume_port(input int port);
     plant.port_start(port, tb_active[port].period, tb_active[port].pam, vif.cycle);
   endtask
@@ -198,6 +204,8 @@
     bit [31:0] word;
     int reason;
     int base;
+    int burst;
+    int last;
     watchdog_limit = 800_000;
     wait_ready();
     mon_check = 1;
@@ -230,15 +238,31 @@
     pause_port(35);
     irq_case(35, `CEC_FLAG_SAT, `CEC_IRQ_SAT, "SAT");
 
-    // CLIP: a burst of full-scale samples in echo training
+    // CLIP: a burst of full-scale samples in echo training. The port is paused inside the hold after it, and
+    // the held blocks after the pause raise CLIP again.
     cfg = training_cfg(base, 2, 0);
     base += cfg_reserve(cfg);
     start_training(12, cfg, 2);
     wait_blocks(12, 10);
+    burst = plant.sent[12];
     plant.port_clip(12, 12);
-    wait_blocks(12, 10);
-    pause_port(12);
+    last = (burst + 11 - sb_epoch_start(12)) / 8;
+    pause_after(12, last + 2);
+    mon_compare(12, "inside the hold");
     irq_case(12, `CEC_FLAG_CLIP, `CEC_IRQ_CLIP, "CLIP");
+    resume_port(12);
+    pause_after(12, last + cec_model_clip_hold());
+    mon_compare(12, "at the end of the hold");
+    irq_case(12, `CEC_FLAG_CLIP, `CEC_IRQ_CLIP, "CLIP of the held blocks");
+    resume_port(12);
+    wait_blocks(12, 4);
+    pause_port(12);
+    flags_compare(12, "after the hold");
+    apb_read(port_reg(12, PREG_STATUS), word);
+    check(!word[`CEC_FLAG_CLIP] && sb_next[12] > last + cec_model_clip_hold() + 1, "clip-hold", $sformatf(
+          "port 12: CLIP %0d after %0d blocks, want clear once the hold has ended after block %0d",
+          word[`CEC_FLAG_CLIP], sb_next[12], last + cec_model_clip_hold()));
+    loops.hold_check(12, "irq", cec_model_clip_hold(), 1);
 
     // FAREND: the far end starts after 150 training blocks
     cfg = training_cfg(base, 1, mon_word(2, 3, 3, 0, 0));

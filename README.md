@@ -398,17 +398,15 @@ test` 95 s more. The whole run was not measured again.
   misses the 3 dB check at 3 of 100 seeds in the double model, and its MSE
   at seed 1 of the RTL run is 2.01 dB above the formula, so the 256-block
   window leaves little room for that port either.
-* A clipping burst in data mode could cost a port its decisions (design
-  review L-33), because the blocks after the burst adapted on equalizer
-  windows that still held it. The specification now holds the CLIP mark for
-  six blocks after a block with a clipped sample, and both C models and the
-  loop checks of the testbench follow it. In the double model every PAM-4 run
-  on the 300 m, 1,200 m and 2 km loops came back within 1 dB within 38 blocks,
-  with no decision error after the held blocks (`make loop-run
-  LOOP_LIST=burst`). The RTL holds the mark too, and `make top-clipdata`
-  checks it in data mode bit-exact against the model. The other top-level
-  tests that see a clipped block (clip, irq, loopclamp, looptrain, loopstep)
-  have not been run against the held mark.
+* The held CLIP mark is checked at the top level against the model in `make
+  top-clip`, `top-irq`, `top-looptrain`, `top-loopclamp` and
+  `top-clipdata`, and each of these fails on a copy whose model holds the mark
+  for 1 or 12 blocks in place of 6 (deliberate test bugs, see the
+  verification document). `make top-loopstep` checks the mark on every beat
+  too, but at seed 1 none of its blocks clips, so there its check cannot
+  fail. The phase loop's reaction to held blocks is seen at the top level
+  only in `make top-clipdata`, because the other tests that clip in data
+  mode run with PLL_ON clear.
 * Layout (`make pnr`) covers only part of the engine, and `make pnr-check`
   fails. On the current RTL the feedback state unit, the row sequencer, the
   output unit, every submodule of the array (a summing module and a lane group
