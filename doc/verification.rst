@@ -343,7 +343,7 @@ looplock      acquisition as in loopphase with the phase window set: a port eigh
               third port with GAIN 200,000 and AGC_STEP 0 makes the AGC clamp g (CLAMP
               and SAT). Status words, flags and commands are compared with the model,
               and LOCK alone enabled in IRQ_ENABLE must raise irq until it is cleared
-lockwin       5 ports as in loopphase, paused twice so that the engine's words and flags
+lockwin       5 ports as in loopphase, paused three times so that the engine's words and flags
               can be compared with the model. Ports 0 and 1 start eight steps late and
               early under WINDOW 3 around CENTER 0 and port 2 starts late and outside
               WINDOW 2 around CENTER -4. At the first pause PHASE_POS must sit at the
@@ -354,6 +354,9 @@ lockwin       5 ports as in loopphase, paused twice so that the engine's words a
               moves eight steps towards CENTER, and at the second pause their loops must
               have sent a command back inside the window, which clears EDGE while LOCK
               stays set until it is cleared, and port 2 must have set LOCK again.
+              Port 2, still at its edge, then commits WINDOW 6 around the same CENTER,
+              which takes in its lock, and must settle within one step of it (-8) with
+              EDGE clear, no new LOCK flag and no command past the wider window.
               Every phase command that the AFE took must keep the window or move towards
               CENTER. Port 3 has WINDOW 0 and CENTER -5, and its beats and commands must
               equal those of port 4, which gets the same symbols with LOCK at its reset

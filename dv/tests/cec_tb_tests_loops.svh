@@ -301,8 +301,10 @@
   endtask
 
   // Phase positions that the phase commands taken by the AFE went through. A step that ends more than WINDOW
-  // from CENTER must have moved towards it, and each one that did not is counted.
-  function int window_breaks(int port, int window, int center, output int low, output int high);
+  // from CENTER must have moved towards it, and each one that did not is counted. Only steps taken with run
+  // symbols from first to before last count, while the position follows every step of the run.
+  function int window_breaks(int port, int window, int center, output int low, output int high, input int first = 0,
+                             input int last = 32'h7fff_ffff);
     int position;
     int count;
     position = 0;
@@ -312,11 +314,14 @@
     foreach (plant.cmd_taken[port][i]) begin
       int next;
       int code;
+      int symbol;
       if (plant.cmd_taken[port][i].symbol < sb_start[port]) continue;
+      symbol = plant.cmd_taken[port][i].symbol - sb_start[port];
       code = plant.cmd_taken[port][i].code & 3;
       next = position + ((code == 1) ? 1 : (code == 3) ? -1 : 0);
       if (next != position && window > 0 && (next - center > window || center - next > window) &&
-          (next - center) * (next - center) >= (position - center) * (position - center))
+          (next - center) * (next - center) >= (position - center) * (position - center) && symbol >= first &&
+          symbol < last)
         count++;
       position = next;
       low = min2(low, position);
@@ -346,12 +351,18 @@
   endtask
 
   // lockwin: the phase window seen at the ports. Ports 0 and 1 start eight steps late and early under WINDOW 3
-  // around CENTER 0, port 2 starts late and outside WINDOW 2 around CENTER -4, and port 3 has WINDOW 0 with a
-  // CENTER set and must run exactly as its twin, port 4, with LOCK at its reset value.
+  // around CENTER 0, port 2 starts late and outside WINDOW 2 around CENTER -4 and later widens its window at
+  // the edge, and port 3 has WINDOW 0 with a CENTER set and must run exactly as its twin, port 4, with LOCK at
+  // its reset value.
   task test_lockwin();
     localparam int PORTS = 5;
     localparam int TWIN_STREAM = 950;
+    localparam int WIDE_WINDOW = 6;
+    localparam int LATE_LOCK = -8;
     cec_cfg_t cfg;
+    int reason;
+    int widened;
+    int breaks;
     int lock;
     int start[PORTS];
     int window[PORTS];
@@ -503,12 +514,42 @@
     apb_write(REG_IRQ_ENABLE, 32'h0);
     for (int p = 0; p < PORTS; p++) resume_port(p);
     run_blocks(0, 16);
+    for (int p = 0; p < PORTS; p++) pause_port(p);
+
+    // Port 2, still pinned at its edge, commits WINDOW 6 around the same CENTER, which takes in its lock. The
+    // next phase command is then sent and clears EDGE, and the loop settles at the lock with no refusal.
+    apb_phase(2, position);
+    read_lock_status(2, word);
+    paused_compare(2, "before the wider window");
+    check(position == pinned[2] && word == 32'(1 << `CEC_LOOP_LOCK_EDGE), "stimulus", $sformatf(
+          "port 2: PHASE_POS %0d and LOCK_STATUS %08x before the wider window, want the edge and EDGE", position, word));
+    flags_clear(2, 1 << `CEC_FLAG_LOCK);
+    cfg = tb_active[2];
+    cfg.lock = lock_word(WIDE_WINDOW, center[2]);
+    commit(2, cfg, reason);
+    check(reason == REASON_NONE, "commit", $sformatf("port 2 wider window refused with %0d", reason));
+    widened = plant.sent[2] - sb_epoch_start(2);
+    resume_port(2);
+    settle(2);
+    run_blocks(2, 48);
     finish_traffic();
+    apb_phase(2, position);
+    read_lock_status(2, word);
+    $display("lockwin: port 2 PHASE_POS %0d and LOCK_STATUS %0x after the wider window from symbol %0d, %0d blocks",
+             position, word, widened, sb_next[2]);
+    check(position >= LATE_LOCK - 1 && position <= LATE_LOCK + 1 && word == 0, "lock-window-wide", $sformatf(
+          "port 2 under WINDOW %0d: PHASE_POS %0d and LOCK_STATUS %08x, want %0d +- 1 and none", WIDE_WINDOW, position,
+          word, LATE_LOCK));
+    apb_read(port_reg(2, PREG_STATUS), word);
+    check(!word[`CEC_FLAG_LOCK], "lock-window-wide", "port 2: LOCK set by a refusal under the wider window");
+    breaks = window_breaks(2, WIDE_WINDOW, center[2], low, high, widened);
+    check(breaks == 0 && low < pinned[2], "lock-window-wide", $sformatf(
+          "port 2: %0d phase commands moved away from CENTER %0d past WINDOW %0d, lowest position %0d", breaks,
+          center[2], WIDE_WINDOW, low));
 
     // The phase commands that the AFE took never left a window
     for (int p = 0; p < 3; p++) begin
-      int breaks;
-      breaks = window_breaks(p, window[p], center[p], low, high);
+      breaks = window_breaks(p, window[p], center[p], low, high, 0, (p == 2) ? widened : 32'h7fff_ffff);
       $display("lockwin: port %0d phase commands taken moved the AFE between %0d and %0d", p, low, high);
       check(breaks == 0, "lock-window", $sformatf("port %0d: %0d phase commands moved away from CENTER %0d past WINDOW %0d",
             p, breaks, center[p], window[p]));

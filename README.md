@@ -467,8 +467,6 @@ test` 95 s more. The whole run was not measured again.
   `cfg_rd_gen` in `cec_ctrl_admit`, `s_apb_paddr` and `shadow_rd_port` in
   `cec_ctrl_apb`), the kind of path that cost the coefficient store its setup
   slack. No KLayout DRC or LVS and no IR-drop analysis were run.
-* `make top-looplock` and `make top-lockwin` overlap, both stopping ports at
-  a window edge after acquisition.
 * `make top-bringupgain`, which is not part of `make test`, fails and is
   listed in `dv/known_failures.txt`. Every loop and PAM order whose estimate
   of GAIN passes 2^16 at the plant's own level makes decision errors in the
