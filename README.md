@@ -404,9 +404,9 @@ test` 95 s more. The whole run was not measured again.
   for 1 or 12 blocks in place of 6 (deliberate test bugs, see the
   verification document). `make top-loopstep` checks the mark on every beat
   too, but at seed 1 none of its blocks clips, so there its check cannot
-  fail. The phase loop's reaction to held blocks is seen at the top level
-  only in `make top-clipdata`, because the other tests that clip in data
-  mode run with PLL_ON clear.
+  fail. Of these tests only `make top-clipdata` runs the phase loop on held
+  blocks, because looptrain and loopclamp clip in data mode with PLL_ON
+  clear.
 * Layout (`make pnr`) covers only part of the engine, and `make pnr-check`
   fails. On the current RTL the feedback state unit, the row sequencer, the
   output unit, every submodule of the array (a summing module and a lane group
