@@ -401,17 +401,15 @@ test` 95 s more. The whole run was not measured again.
   misses the 3 dB check at 3 of 100 seeds in the double model, and its MSE
   at seed 1 of the RTL run is 2.01 dB above the formula, so the 256-block
   window leaves little room for that port either.
-* A clipping burst in data mode could cost a port its decisions (design
-  review L-33), because the blocks after the burst adapted on equalizer
-  windows that still held it. The specification now holds the CLIP mark for
-  six blocks after a block with a clipped sample, and both C models and the
-  loop checks of the testbench follow it. In the double model every PAM-4 run
-  on the 300 m, 1,200 m and 2 km loops came back within 1 dB within 38 blocks,
-  with no decision error after the held blocks (`make loop-run
-  LOOP_LIST=burst`). The RTL holds the mark too, and `make top-clipdata`
-  checks it in data mode bit-exact against the model. The other top-level
-  tests that see a clipped block (clip, irq, loopclamp, looptrain, loopstep)
-  have not been run against the held mark.
+* The held CLIP mark is checked at the top level against the model in `make
+  top-clip`, `top-irq`, `top-looptrain`, `top-loopclamp` and
+  `top-clipdata`, and each of these fails on a copy whose model holds the mark
+  for 1 or 12 blocks in place of 6 (deliberate test bugs, see the
+  verification document). `make top-loopstep` checks the mark on every beat
+  too, but at seed 1 none of its blocks clips, so there its check cannot
+  fail. Of these tests only `make top-clipdata` runs the phase loop on held
+  blocks, because looptrain and loopclamp clip in data mode with PLL_ON
+  clear.
 * Layout (`make pnr`) covers only part of the engine, and `make pnr-check`
   fails. On the current RTL the feedback state unit, the row sequencer, the
   output unit, every submodule of the array (a summing module and a lane group
@@ -478,8 +476,6 @@ test` 95 s more. The whole run was not measured again.
   therefore has software train a port again once its AFE gain or phase has
   moved. The residual echo of a port restarted in data mode on its old
   coefficients is not measured.
-* `make top-looplock` and `make top-lockwin` overlap, both stopping ports at
-  a window edge after acquisition.
 * `make top-bringupgain`, which is not part of `make test`, fails and is
   listed in `dv/known_failures.txt`. Every loop and PAM order whose estimate
   of GAIN passes 2^16 at the plant's own level makes decision errors in the
