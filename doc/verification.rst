@@ -111,6 +111,19 @@ configurations while a change is pending. The reason read back must match. A
 test waits for PORT_STATUS.PENDING and STOPPING to clear before it relies on a
 change having landed.
 
+An enable is pending from its acceptance, and a second commit of a mode other
+than off is predicted BUSY until block 0 of the port is issued or dropped. The
+testbench sees neither event directly. It takes the enable as still pending
+while three or more symbols of block 0 are to come. The last of them is then at
+least two TDM frames away and a slot starts no earlier than 12 cycles after a
+block's last strobe, while the evaluation ends within 64 cycles. It takes the
+enable as landed once all eight beats of block 0 have been delivered or 64
+cycles have passed after its deadline. The 64 cycles allow for the drop to
+reach PENDING. A commit that falls between the two waits until one of them
+holds, and a synchronized commit then waits for the next block start again. A
+port that never sends a symbol stays pending, so a change of it is BUSY until
+it is switched off.
+
 Scoreboard
 ~~~~~~~~~~
 

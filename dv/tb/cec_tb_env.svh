@@ -124,6 +124,8 @@ class cec_tb_env;
   // Admission prediction from the rules of Commit and admission
   int tb_state[NUM_PORTS];  // 0 off, 1 running, 2 stopping
   bit tb_pending[NUM_PORTS];
+  bit tb_enabling[NUM_PORTS];
+  int tb_enable_start[NUM_PORTS];
   cec_cfg_t tb_active[NUM_PORTS];
   cec_cfg_t tb_next[NUM_PORTS];
   bit tb_clear_done = 0;
@@ -138,6 +140,41 @@ class cec_tb_env;
       len = max2(len, cfg_len(tb_next[port]));
       period = min2(period, tb_next[port].period);
     end
+  endfunction
+
+  // Pending enables
+  typedef enum int {
+    ENABLE_LANDED,
+    ENABLE_PENDING,
+    ENABLE_UNDECIDED
+  } enable_state_t;
+
+  // The drop at the deadline may reach PENDING a few cycles late, so we allow 64
+  localparam int ENABLE_DROP_MARGIN = 64;
+
+  // Block 0 cannot issue within a commit's evaluation while three or more of its symbols are still to
+  // come, and it is issued or dropped by its deadline. Between the two only its output tells.
+  function enable_state_t enable_state(int port);
+    int start;
+    longint deadline;
+    bit delivered;
+    bit late;
+    if (!tb_pending[port] || !tb_enabling[port]) return ENABLE_LANDED;
+    start = tb_enable_start[port];
+    delivered = sb_on[port] && sb_start[port] == start && sb_next[port] > 0;
+    late = 0;
+    if (plant.sent[port] >= start + 8) begin
+      deadline = block_ready_cycle(port, start, 0) + tb_active[port].period / 2;
+      late = vif.cycle > deadline + ENABLE_DROP_MARGIN;
+    end
+    if (delivered || late) begin
+      tb_pending[port]  = 0;
+      tb_enabling[port] = 0;
+      return ENABLE_LANDED;
+    end
+    if (plant.sent[port] < start + 8 && (!plant.running[port] || plant.sent[port] < start + 6))
+      return ENABLE_PENDING;
+    return ENABLE_UNDECIDED;
   endfunction
 
   function bit reserved_by(int port, int base, int size);
@@ -159,6 +196,7 @@ class cec_tb_env;
     int len;
     int period;
     int size;
+    void'(enable_state(port));
     if (!tb_clear_done) return REASON_CLEARING;
     if (tb_state[port] == 2) return REASON_BUSY;
     if (cfg.mode == 0) return REASON_NONE;
@@ -275,6 +313,7 @@ class cec_tb_env;
       sb_drops[p] = 0;
       tb_state[p] = 0;
       tb_pending[p] = 0;
+      tb_enabling[p] = 0;
       tb_active[p] = cfg_default();
       tb_next[p] = cfg_default();
       loop_shadow[p] = 0;
@@ -533,6 +572,13 @@ class cec_tb_env;
     if (!fast) write_shadow(port, cfg);
     running = (tb_state[port] == 1) && plant.running[port];
     if (sync && running) wait_block_start(port);
+
+    // A commit that could meet the issue of block 0 of a pending enable has no single answer
+    if (cfg.mode != 0 && enable_state(port) == ENABLE_UNDECIDED) begin
+      $display("[%0d] commit of port %0d waits for block 0 of its enable", vif.cycle, port);
+      while (enable_state(port) == ENABLE_UNDECIDED) @(posedge vif.clk);
+      if (sync && running) wait_block_start(port);
+    end
     predicted = predict_reason(port, cfg);
     if (expect_reason >= 0)
       check(predicted == expect_reason, "admission-model", $sformatf(
@@ -594,7 +640,8 @@ class cec_tb_env;
         sb_off_seen[port] = 1;
         tb_state[port] = 2;
       end
-      tb_pending[port] = 0;
+      tb_pending[port]  = 0;
+      tb_enabling[port] = 0;
       plant.port_stop(port);
     end else if (tb_state[port] == 0) begin
       sb_event_t item;
@@ -604,9 +651,12 @@ class cec_tb_env;
       item.start_sym = plant.sent[port];
       item.cfg = cfg;
       sb_events[port].push_back(item);
-      tb_state[port]   = 1;
-      tb_active[port]  = cfg;
-      tb_pending[port] = 0;
+      tb_state[port] = 1;
+      tb_active[port] = cfg;
+      tb_next[port] = cfg;
+      tb_pending[port] = 1;
+      tb_enabling[port] = 1;
+      tb_enable_start[port] = item.start_sym;
     end else begin
       sb_event_t item;
       item.kind = EV_CFG;
@@ -633,8 +683,9 @@ class cec_tb_env;
           ));
     if (tb_state[port] == 2) tb_state[port] = 0;
     if (tb_pending[port]) begin
-      tb_active[port]  = tb_next[port];
-      tb_pending[port] = 0;
+      tb_active[port]   = tb_next[port];
+      tb_pending[port]  = 0;
+      tb_enabling[port] = 0;
     end
   endtask
 

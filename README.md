@@ -547,11 +547,13 @@ test` 95 s more. The whole run was not measured again.
   C model written from the specification alone, are the independent check.
   The loops testbench's restart case (design review L-26) also runs each of
   its blocks through the loop part of the bit-exact model.
-* The testbench's admission rules take an enable as landed at once, while the
-  engine keeps it pending until block 0 is issued or dropped, as the interface
-  specifies. A second commit to an enabled port that has not yet sent a block
-  is therefore BUSY in the engine but predicted as accepted. `make
-  top-levelgap` gives its changed reference port traffic for this reason.
+* The testbench cannot see when block 0 of a new enable is issued. Its
+  admission rules therefore keep the enable pending until all eight beats of
+  block 0 have been delivered or 64 cycles have passed after its deadline, and
+  a commit made after the sixth symbol of block 0 but before then waits. The
+  64 cycles allow for the drop to reach PENDING, so an engine that ended the
+  enable up to 64 cycles late after a dropped block 0 would still pass `make
+  top-enablebusy`.
 * A level step run while the far end is still silent makes no gain command on
   the 300 m loop, and a far-end rise of 3 dB in data mode then clips again
   (1,240 of 20,480 blocks with a clipped sample at PAM-4, 34 at PAM-32, in
