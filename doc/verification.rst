@@ -32,7 +32,8 @@ dv/tests/cec_tb_tests_mon.svh     far-end start-up and interrupt tests
 dv/tests/cec_tb_tests_loops.svh   timing and gain loop tests
 dv/tests/cec_tb_tests_cov.svh     tests added for coverage closure
 dv/tests/cec_tb_tests_bringup.svh bring-up, long data-mode run, phase and level steps, clipping burst
-dv/tests/cec_tb_tests_review.svh  a restart with the old phase window, commits in the gap of the level step
+dv/tests/cec_tb_tests_review.svh  a restart with the old phase window, commits in the gap of the level step,
+                                  second commits to a port whose enable is pending
 dv/sva/cec_invariants_chk.sv      invariants of the engine, bound to ``cec_top``
 dv/gen/loops.py                   loop responses for the plant
 ================================= =================================================================
@@ -413,6 +414,19 @@ levelgap      46 reference ports (LOAD 54,970), one of them with traffic, and po
               port 2 to PERIOD 1024 at decimation code 0 (u = 3,584), after which it must
               be refused as LOAD. Last the restart with nothing committed in between is
               accepted. LOAD and PORT_STATUS are read after each step
+enablebusy    second commits to ports whose enable is pending, 100% sink ready. Port 4
+              is enabled in data mode and committed again to echo training with other
+              steps and gain while fewer than six symbols of block 0 are out, and then
+              with Nec = 300. Both must be BUSY (BUSY ahead of RANGE) with PENDING set
+              and mode 2, PENDING must be clear after block 0's deadline, and 16 blocks
+              must match the model under the first configuration. Port 5 commits the
+              same kind of change once block 0 has been delivered, which must be
+              accepted and land. Port 6 is enabled without symbols and must still be
+              pending and BUSY 20,000 cycles later, and its mode off must be accepted
+              and leave it off. Port 7 is enabled at PERIOD 1024 while the sink
+              stalls, so that block 0 is dropped, and after the deadline PENDING must
+              be clear and a change accepted. LOAD is read while ports 4 and 6 are
+              pending
 farend        2 ports in echo training from zero echo taps with FE_RATIO 4 and RES_AVG 3.
               After 150 blocks the far end starts on one port in the middle of a block.
               Its blocks are marked, the region read at a pause and again after 20

@@ -1369,6 +1369,7 @@ class cec_tb_tests extends cec_tb_env;
       "freezeall": test_freezeall();
       "relock": test_relock();
       "levelgap": test_levelgap();
+      "enablebusy": test_enablebusy();
       default: begin
         $display("FAIL %s seed %0d: no such test", name, seed);
         $fatal(1, "unknown test");

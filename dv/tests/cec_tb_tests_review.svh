@@ -209,6 +209,112 @@
           "drops %0d and %0d", sb_drops[A], sb_drops[B]));
   endtask
 
+  // enablebusy: a second commit to a port whose enable is pending. Port 4 commits again during block 0,
+  // port 5 after block 0 was delivered, port 6 never sends a symbol and port 7 has block 0 dropped.
+  task test_enablebusy();
+    localparam int EARLY = 4;
+    localparam int LATE = 5;
+    localparam int SILENT = 6;
+    localparam int DROPPED = 7;
+    cec_cfg_t first;
+    cec_cfg_t second;
+    cec_cfg_t bad;
+    cec_cfg_t off;
+    int reason;
+    int start;
+    int drops_before;
+    longint ready;
+    watchdog_limit = 400_000;
+    wait_ready();
+    sink_ready_percent = 100;
+
+    // Second commit inside block 0 is BUSY, ahead of RANGE. Symbol 0 is out before the shadow writes
+    // end, so these commits do not wait for a block start.
+    first = reference_cfg(EARLY);
+    first.gain = 320;
+    second = first;
+    second.mode = 1;
+    second.gain = 480;
+    second.ec_start = 8;
+    start = plant.sent[EARLY];
+    start_port(EARLY, first, 1);
+    port_status_check(EARLY, 1, 0, 2, "right after the enable");
+    commit(EARLY, second, reason, REASON_BUSY, 0);
+    check(reason == REASON_BUSY, "reason", $sformatf("second commit during block 0 gave %0d, want BUSY",
+                                                     reason));
+    bad = second;
+    bad.nec = 300;
+    commit(EARLY, bad, reason, REASON_BUSY, 0);
+    check(reason == REASON_BUSY, "reason", $sformatf(
+          "out-of-range commit during block 0 gave %0d, want BUSY", reason));
+    port_status_check(EARLY, 1, 0, 2, "during block 0");
+    check(plant.sent[EARLY] < start + 6, "stimulus", $sformatf(
+          "%0d symbols of block 0 sent by the last check", plant.sent[EARLY] - start));
+    load_check("with the enable pending");
+
+    // The first configuration lands with block 0
+    while (plant.sent[EARLY] < start + 8) run_cycles(16);
+    ready = plant.cycle_log[EARLY][start+7];
+    while (vif.cycle <= ready + first.period / 2 + ENABLE_DROP_MARGIN) run_cycles(16);
+    port_status_check(EARLY, 0, 0, 2, "after the deadline of block 0");
+
+    // Second commit after block 0 is accepted
+    first = reference_cfg(LATE);
+    second = first;
+    second.mode = 1;
+    second.gain = 192;
+    start_port(LATE, first, 2);
+    run_blocks(LATE, 1);
+    expect_commit(LATE, second, REASON_NONE);
+    settle(LATE);
+    port_status_check(LATE, 0, 0, 1, "after the change");
+    run_blocks(EARLY, 16);
+    run_blocks(LATE, 16);
+
+    // A silent port stays pending, and mode off cancels its enable
+    first = reference_cfg(SILENT);
+    second = first;
+    second.ec_start = 8;
+    load_coefficients(first, 1 << 17, 1 << 16);
+    enable_port(SILENT, first, 0);
+    run_cycles(20_000);
+    port_status_check(SILENT, 1, 0, 2, "without symbols");
+    expect_commit(SILENT, second, REASON_BUSY);
+    load_check("with the silent enable pending");
+    off = first;
+    off.mode = 0;
+    commit(SILENT, off, reason, REASON_NONE, 0);
+    check(reason == REASON_NONE, "reason", $sformatf("mode off of the silent port refused with %0d",
+                                                     reason));
+    settle(SILENT);
+    port_status_check(SILENT, 0, 0, 0, "after mode off");
+    load_check("after the silent enable was cancelled");
+
+    // Block 0 dropped under a stalled sink ends the pending enable as well
+    drops_before = sb_drops[EARLY] + sb_drops[LATE];
+    check(drops_before == 0, "enablebusy", $sformatf("%0d drops before the stall", drops_before));
+    sink_stall = 1;
+    run_cycles(6000);
+    first = make_cfg(1024, 80, 24, 8, DROPPED * 112, 2, 2, 1, 0);
+    second = first;
+    second.mode = 1;
+    second.gain = 384;
+    start = plant.sent[DROPPED];
+    start_port(DROPPED, first, 3);
+    while (plant.sent[DROPPED] < start + 8) run_cycles(16);
+    ready = plant.cycle_log[DROPPED][start+7];
+    while (vif.cycle <= ready + first.period / 2 + ENABLE_DROP_MARGIN) run_cycles(16);
+    port_status_check(DROPPED, 0, 0, 2, "after block 0 was dropped");
+    expect_commit(DROPPED, second, REASON_NONE);
+    sink_stall = 0;
+    settle(DROPPED);
+    port_status_check(DROPPED, 0, 0, 1, "after the change");
+    run_blocks(DROPPED, 16);
+    finish_traffic();
+    check(loops.trace[DROPPED].size() > 1 && loops.trace[DROPPED][0].dropped, "stimulus",
+          "block 0 of port 7 was not dropped");
+  endtask
+
   // Mode off just after a block start, then the wait for STOPPING, as the bring-up ends step 0
   task level_restart();
     wait_block_start(0);
