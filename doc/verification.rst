@@ -414,19 +414,20 @@ levelgap      46 reference ports (LOAD 54,970), one of them with traffic, and po
               port 2 to PERIOD 1024 at decimation code 0 (u = 3,584), after which it must
               be refused as LOAD. Last the restart with nothing committed in between is
               accepted. LOAD and PORT_STATUS are read after each step
-enablebusy    second commits to ports whose enable is pending, 100% sink ready. Port 4
-              is enabled in data mode and committed again to echo training with other
-              steps and gain while fewer than six symbols of block 0 are out, and then
-              with Nec = 300. Both must be BUSY (BUSY ahead of RANGE) with PENDING set
-              and mode 2, PENDING must be clear after block 0's deadline, and 16 blocks
-              must match the model under the first configuration. Port 5 commits the
-              same kind of change once block 0 has been delivered, which must be
-              accepted and land. Port 6 is enabled without symbols and must still be
-              pending and BUSY 20,000 cycles later, and its mode off must be accepted
-              and leave it off. Port 7 is enabled at PERIOD 1024 while the sink
-              stalls, so that block 0 is dropped, and after the deadline PENDING must
-              be clear and a change accepted. LOAD is read while ports 4 and 6 are
-              pending
+enablebusy    second commits to ports whose enable is pending, 100% sink ready. Port 5
+              is enabled in data mode and committed again to echo training with another
+              gain once seven symbols of block 0 are out. The sink holds block 0's
+              beats, so the commit must wait for block 0's deadline, and it must then be
+              accepted and land. Port 4 is committed again while fewer than six symbols
+              of block 0 are out, once with other steps, gain and mode and once with 300
+              echo taps. Both must be BUSY (BUSY ahead of RANGE) with PENDING set and
+              mode 2, PENDING must be clear after block 0's deadline, and 16 blocks must
+              match the model under the first configuration. Port 6 is enabled without
+              symbols and must still be pending and BUSY 20,000 cycles later, and its
+              mode off must be accepted and leave it off. Port 7 is enabled at PERIOD
+              1024 while the sink stalls, so that block 0 is dropped, and after the
+              deadline PENDING must be clear and a change accepted. LOAD is read while
+              ports 4 and 6 are pending
 farend        2 ports in echo training from zero echo taps with FE_RATIO 4 and RES_AVG 3.
               After 150 blocks the far end starts on one port in the middle of a block.
               Its blocks are marked, the region read at a pause and again after 20

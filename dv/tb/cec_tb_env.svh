@@ -151,6 +151,7 @@ class cec_tb_env;
 
   // The drop at the deadline may reach PENDING a few cycles late, so we allow 64
   localparam int ENABLE_DROP_MARGIN = 64;
+  int enable_waits = 0;
 
   // Block 0 cannot issue within a commit's evaluation while three or more of its symbols are still to
   // come, and it is issued or dropped by its deadline. Between the two only its output tells.
@@ -576,6 +577,7 @@ class cec_tb_env;
     // A commit that could meet the issue of block 0 of a pending enable has no single answer
     if (cfg.mode != 0 && enable_state(port) == ENABLE_UNDECIDED) begin
       $display("[%0d] commit of port %0d waits for block 0 of its enable", vif.cycle, port);
+      enable_waits++;
       while (enable_state(port) == ENABLE_UNDECIDED) @(posedge vif.clk);
       if (sync && running) wait_block_start(port);
     end

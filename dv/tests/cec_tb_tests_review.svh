@@ -209,8 +209,8 @@
           "drops %0d and %0d", sb_drops[A], sb_drops[B]));
   endtask
 
-  // enablebusy: a second commit to a port whose enable is pending. Port 4 commits again during block 0,
-  // port 5 after block 0 was delivered, port 6 never sends a symbol and port 7 has block 0 dropped.
+  // enablebusy: a second commit to a port whose enable is pending. Port 5 commits again after block 0
+  // was issued, port 4 during block 0, port 6 never sends a symbol and port 7 has block 0 dropped.
   task test_enablebusy();
     localparam int EARLY = 4;
     localparam int LATE = 5;
@@ -222,11 +222,26 @@
     cec_cfg_t off;
     int reason;
     int start;
-    int drops_before;
     longint ready;
     watchdog_limit = 400_000;
     wait_ready();
     sink_ready_percent = 100;
+
+    // Second commit after block 0 is accepted. The sink holds block 0's beats, so the commit waits for
+    // the deadline before its prediction.
+    first = reference_cfg(LATE);
+    second = first;
+    second.mode = 1;
+    second.gain = 192;
+    start = plant.sent[LATE];
+    start_port(LATE, first, 2);
+    sink_stall = 1;
+    while (plant.sent[LATE] < start + 7) run_cycles(16);
+    expect_commit(LATE, second, REASON_NONE);
+    sink_stall = 0;
+    check(enable_waits == 1, "stimulus", $sformatf("%0d commits waited for block 0", enable_waits));
+    settle(LATE);
+    port_status_check(LATE, 0, 0, 1, "after the change");
 
     // Second commit inside block 0 is BUSY, ahead of RANGE. Symbol 0 is out before the shadow writes
     // end, so these commits do not wait for a block start.
@@ -257,17 +272,6 @@
     ready = plant.cycle_log[EARLY][start+7];
     while (vif.cycle <= ready + first.period / 2 + ENABLE_DROP_MARGIN) run_cycles(16);
     port_status_check(EARLY, 0, 0, 2, "after the deadline of block 0");
-
-    // Second commit after block 0 is accepted
-    first = reference_cfg(LATE);
-    second = first;
-    second.mode = 1;
-    second.gain = 192;
-    start_port(LATE, first, 2);
-    run_blocks(LATE, 1);
-    expect_commit(LATE, second, REASON_NONE);
-    settle(LATE);
-    port_status_check(LATE, 0, 0, 1, "after the change");
     run_blocks(EARLY, 16);
     run_blocks(LATE, 16);
 
@@ -291,8 +295,7 @@
     load_check("after the silent enable was cancelled");
 
     // Block 0 dropped under a stalled sink ends the pending enable as well
-    drops_before = sb_drops[EARLY] + sb_drops[LATE];
-    check(drops_before == 0, "enablebusy", $sformatf("%0d drops before the stall", drops_before));
+    check(sb_drops[EARLY] == 0, "enablebusy", $sformatf("port 4 dropped %0d blocks", sb_drops[EARLY]));
     sink_stall = 1;
     run_cycles(6000);
     first = make_cfg(1024, 80, 24, 8, DROPPED * 112, 2, 2, 1, 0);
