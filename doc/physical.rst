@@ -857,8 +857,89 @@ after ``remove_buffers`` and ``repair_design``. Global placement removes the
 ABC buffers in the same way, because placement is timing driven, so that
 count is nearer to what is placed. At 40 and 48 ports more than half the
 cells are buffers, against 28% at 24 to 32 ports and at most 29% in the other
-modules of the table above. We have not found which logic makes ABC buffer
-so much more at those sizes.
+modules of the table above.
+
+The jump comes from the wire-load model that ABC uses, not from any one part
+of the logic. The flow's ABC script (the speed script, because ``ABC_AREA`` is
+0) buffers and sizes with wire loads (``buffer -c``, ``upsize -c`` and
+``dnsize -c``), and the SG13G2 library picks the model from the area of the
+logic that ABC has just mapped, flip-flops and macros not included. Up to
+317,520 µm² this is the 50k model, and above it the 100k model, whose wires are
+about three times heavier (44 fF against 14 fF at fanout one, 267 fF against
+85 fF at fanout five). ABC's own report shows 32 ports just under the step:
+
+======== =================== ===========
+Ports    Mapped logic (µm²)  Wire load
+======== =================== ===========
+48       446,316             100k
+40       387,750             100k
+32       312,795             50k
+28       280,318             50k
+24       241,536             50k
+======== =================== ===========
+
+Under the 100k model ABC puts about one buffer on every two sinks of a net,
+whatever the fanout, and a buffer on 19,152 of the 31,809 nets that have a single sink.
+Under the 50k model at 32 ports there is one buffer for every 6.5 to 6.8 sinks
+from fanout 8 up, and none on a net with a single sink. No select, entry
+register, tree stage or decoder stands out. Counted by the net that the buffers
+split, every group is buffered about equally densely at 48 ports (a sink is a
+cell pin that the net reaches through its buffers):
+
+================================== ======== ============ ======== ============
+Net driven by                      32 ports              48 ports
+---------------------------------- --------------------- ---------------------
+\                                  Buffers  Sinks/buffer Buffers  Sinks/buffer
+================================== ======== ============ ======== ============
+Gates                              5,504    4.4          39,946   1.6
+Entry registers                    2,877    4.0          7,879    2.3
+Candidate and region registers     880      6.8          3,455    2.1
+Port and excess tables             2,336    2.0          3,504    2.0
+Port state, trees, dividers, reset 1,804    4.0          4,671    2.1
+================================== ======== ============ ======== ============
+
+Two experiments confirm the cause. In the first, we ran ABC alone on the
+flow's own ABC input (kept by ``abc -nocleanup``) with a copy of the library in
+which one row of the selection table was changed. The 32-port logic then takes
+41,050 buffers under the 100k model against 13,261 under its own 50k model,
+and the 48-port logic 19,313 under the 50k model against 59,251. With the
+run's other cells, 48 ports would come to 69,027 cells with 28% buffers, as at
+24 to 32 ports. In the second, ``make synth`` was given a copy of the flow's
+scripts folder as ``SCRIPTS_DIR``, in which the speed script runs those three
+commands and ``stime`` without ``-c``:
+
+==================== ======== ======== ================= ================
+Run                  Cells    Buffers  Cells rebuffered  Synthesis slack
+==================== ======== ======== ================= ================
+48 ports             109,041  59,455   57,015            2.870 ns
+48, no wire loads    53,412   3,905    57,017            3.534 ns
+32 ports             47,670   13,401   39,363            3.423 ns
+32, no wire loads    36,801   2,537    39,363            3.531 ns
+==================== ======== ======== ================= ================
+
+The slack is the worst setup slack of ``sta_synth.rpt``, and after
+rebuffering both 48-port runs come to 3.902 ns. The extra buffers therefore
+cost nothing in layout, where global placement removes them.
+They inflate the flat count of ``make synth`` at 40 and 48 ports and make its
+first timing report pessimistic, and the planned layout at 24 ports is under
+the step. The stock flow has no switch for ABC's wire loads, so a fix in
+``syn/`` would need a copy of the flow's scripts, which we do not want to
+carry, or ``SYNTH_HIERARCHICAL=1`` for this unit, which maps each module on its
+own at the cost of optimization across module boundaries. The smaller areas
+are likely why the hierarchical run above comes to 70,832 cells, although its
+models were not logged. An RTL change would have to cut the mapped logic by
+29% at 48 ports to get under the step, which a cell count does not justify, so
+we keep the stock flow and read the rebuffered count.
+
+The figures come from ``make synth UNIT=cec_ctrl_admit PNR_TAG=ports48`` and
+``make synth UNIT=cec_ctrl_admit PNR_TAG=ports32
+PNR_DEFINES="CEC_NUM_PORTS=32"``, and likewise at 40, 28 and 24 ports. The
+model and the mapped area were read from ``1_2_yosys.log`` of the same runs
+with ``YOSYS_FLAGS`` set empty, so that ABC's output is logged, and with
+``SCRIPTS_DIR`` set to a copy of the flow's scripts whose speed script has an
+extra ``stime -c`` ahead of the first ``buffer -c``, which changes no cell.
+The buffers were counted from ``1_2_yosys.v`` by a short script, not kept in
+the project, that follows each buffer chain back to the net that it splits.
 
 The module has no parameters, and its size follows ``CEC_NUM_PORTS``, which
 ``cec_defs.vh`` lets the command line set (the formal proofs of admission
