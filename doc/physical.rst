@@ -513,76 +513,44 @@ read that must return PSLVERR and reads pool word 0. That read waits for the
 384-cycle pool clear and must return zero, and STATUS.READY must then be set.
 ``+reset_cycles=N`` holds reset longer.
 
-The runs below were made on the netlist of the whole-engine run of commit
-1b8faf9 (see Results), on a machine shared with that run's timing, other
-simulations and builds, with every build niced. ``make netlist-smoke`` ran
-with ``NETLIST_JOBS=1`` and ``NETLIST_BUILD_JOBS=2``, largest unit first. The
-peak of a reset check is that of its largest process, and the peak of a unit
-is the largest sum of the resident memory of its build's processes, sampled
-every 5 s.
+The runs below were made on the netlist of the whole-engine run of this
+release's RTL (commit 96583dc, see Results), on an eight-core machine shared
+with two layout runs and test builds. ``make netlist-smoke`` ran with
+``NETLIST_JOBS=2`` and ``NETLIST_BUILD_JOBS=2``, largest unit first, and the
+two reset checks ran beside it. The peak of a reset check is that of its
+largest process. The time of a unit is from the start of its netlist cut to
+the end of its build, then its run, read from the files' times.
 
 ================================ ============================================== ==================
-Run                              Result                                         Time, peak memory
+Run                              Result                                         Time
 ================================ ============================================== ==================
-``make netlist-xcheck``          passes, 701 cycles with every control output   12.2 min, 5.4 GB
-                                 known, pool read done at cycle 388
-``make netlist-xcheck-fault``    passes: the check fails with 701 unknown       8.3 min, 5.4 GB
+``make netlist-xcheck``          passes, 701 cycles with every control output   1.9 min, 5.5 GB
+                                 known, pool read done at cycle 389
+``make netlist-xcheck-fault``    passes: the check fails with 701 unknown       1.8 min, 5.5 GB
                                  values in 701 cycles, ``m_axis_tvalid`` X
                                  from the first cycle after reset
-``make netlist-smoke``           flattened netlist written                      10.4 min, 5.5 GB
-``make netlist-unit-ff_array``   smoke passes, 9,598 checks, 151,047 cycles     18.7 min, 1.5 min, 4.7 GB
-``make netlist-unit-adapt``      smoke passes, 9,598 checks, 151,047 cycles     8.7 min, 1.1 min, 3.5 GB
-``make netlist-unit-fb_slicer``  not finished, still building                   more than 2 min
+``make netlist-smoke``           every unit passes; flattened netlist written   44 min; 2.6 min
+``make netlist-unit-ff_array``   smoke passes, 9,605 checks, 157,414 cycles     16.6 min, 0.7 min
+``make netlist-unit-adapt``      smoke passes, 9,605 checks, 157,414 cycles     13.3 min, 1.0 min
+``make netlist-unit-fb_slicer``  smoke passes, 9,605 checks, 157,414 cycles     7.8 min, 0.7 min
+``make netlist-unit-ctrl``       smoke passes, 9,605 checks, 157,414 cycles     10.8 min, 0.5 min
+``make netlist-unit-mon``        smoke passes, 9,605 checks, 157,414 cycles     6.2 min, 0.5 min
+``make netlist-unit-sched``      smoke passes, 9,605 checks, 157,414 cycles     4.4 min, 0.2 min
+``make netlist-unit-out_mon``    smoke passes, 9,605 checks, 157,414 cycles     3.9 min, 0.2 min
+``make netlist-unit-hist_store`` smoke passes, 9,605 checks, 157,414 cycles     4.1 min, 0.2 min
+``make netlist-unit-afe_if``     smoke passes, 9,605 checks, 157,414 cycles     3.7 min, 0.2 min
+``make netlist-unit-loops``      smoke passes, 9,605 checks, 157,414 cycles     2.8 min, 0.1 min
+``make netlist-unit-coef_store`` smoke passes, 9,605 checks, 157,414 cycles     1.8 min, 0.1 min
+``make netlist-unit-fb_state``   smoke passes, 9,605 checks, 157,414 cycles     1.3 min, 0.1 min
+``make netlist-unit-row_seq``    smoke passes, 9,605 checks, 157,414 cycles     1.1 min, 0.1 min
 ================================ ============================================== ==================
 
-The time of a unit is its build, then its run. The smoke test of
-``cec_fb_slicer`` was still building when these figures were written, so
-``make netlist-smoke`` has two unit results on this netlist, and the other
-ten units (``cec_ctrl``, ``cec_mon``, ``cec_sched``, ``cec_out_mon``,
-``cec_hist_store``, ``cec_afe_if``, ``cec_loops``, ``cec_coef_store``,
-``cec_fb_state`` and ``cec_row_seq``) were not run on it. On the earlier netlists of commits 50d5b0d and 94fc55d every one of the
-thirteen units passed, as below. Those runs are kept for their figures and do
-not count for the current RTL.
-
-The runs below were made on the netlist of commit 50d5b0d, on a shared
-machine with the builds niced, each unit by its own target.
-
-================================ ========================================== ======================
-Run                              Result                                     Build and run time
-================================ ========================================== ======================
-``make netlist-xcheck``          passes, 701 cycles with every control      16 min, 5.9 GB peak
-                                 output known, pool read done at cycle 388
-``make netlist-xcheck-fault``    passes: the check fails, ``m_axis_tvalid`` 14 min
-                                 X in all 701 cycles
-``make netlist-engine``          stopped past 13 GB, Verilator unfinished   stopped after 11 min
-``make netlist-unit-row_seq``    smoke passes, 9,598 checks, 151,047 cycles 7.8 min, 1.9 min
-``make netlist-unit-fb_state``   smoke passes, 9,598 checks, 151,047 cycles 9.1 min, 1.7 min
-``make netlist-unit-coef_store`` smoke passes, 9,598 checks, 151,047 cycles 8.7 min, 2.2 min
-``make netlist-unit-afe_if``     smoke passes, 9,598 checks, 151,047 cycles 14.8 min, 2.0 min
-``make netlist-unit-loops``      smoke passes, 9,598 checks, 151,047 cycles 13.7 min, 2.2 min
-``make netlist-unit-out_mon``    smoke passes, 9,598 checks, 151,047 cycles 12.3 min, 1.3 min
-``make netlist-unit-hist_store`` smoke passes, 9,598 checks, 151,047 cycles 10.6 min, 1.3 min
-``make netlist-unit-sched``      smoke passes, 9,598 checks, 151,047 cycles 13.4 min, 1.4 min
-``make netlist-unit-mon``        smoke passes, 9,598 checks, 151,047 cycles 15.6 min, 0.5 min
-================================ ========================================== ======================
-
-The four largest units were run later, each by its own target, on the netlist
-of a whole-engine run of commit 94fc55d by the same synthesis target. The
-control unit was built by the earlier rule, with coverage counters and six
-compile jobs while Verilator waited, and the other three by the rule above
-with three. The peak is the largest sum of the resident memory of a build's
-processes, sampled every 5 s. The machine was shared with layout runs, a
-synthesis and other simulations, and had a load of 20 to 38 on its six cores,
-so the times are far above those of an idle machine.
-
-================================ ========================================== ===============================
-Run                              Result                                     Build, run, peak memory
-================================ ========================================== ===============================
-``make netlist-unit-ctrl``       smoke passes, 9,598 checks, 151,047 cycles 34.8 min, 3.2 min, 7.7 GB
-``make netlist-unit-fb_slicer``  smoke passes, 9,598 checks, 151,047 cycles 27.6 min, 4.0 min, 2.5 GB
-``make netlist-unit-adapt``      smoke passes, 9,598 checks, 151,047 cycles 43.1 min, 3.5 min, 3.4 GB
-``make netlist-unit-ff_array``   smoke passes, 9,598 checks, 151,047 cycles 53.6 min, 1.1 min, 4.7 GB
-================================ ========================================== ===============================
+The smoke test is the top-level smoke test of this release, so every unit's
+netlist ran the same 9,605 checks as the RTL. On the earlier netlists of
+commits 50d5b0d and 94fc55d every one of the thirteen units had passed, and
+on that of commit 1b8faf9 the two reset checks and the two largest units.
+The gate-level runs have no cell delays, so they check the mapping of the
+logic and the reset, not its timing.
 
 Units laid out by submodules
 ----------------------------

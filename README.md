@@ -145,44 +145,36 @@ power words being only 12 to 856 counts.
 The whole engine is synthesized with its hierarchy kept by
 `SYNTH_HIERARCHICAL=1 make synth UNIT=cec_top`, which also times it before
 placement (data pins only, ideal clock, slow corner). The figures below come
-from that target on commit 1b8faf9, the RTL before this release's changes, and
-the gate-level runs used its netlist. The engine has not been synthesized
-whole since. This release adds the LOCK register, six flags and a LOCK_STATUS
-word (the active configuration grows from 207 to 229 bits, which the RAM
-wrapper builds from eight macros instead of seven), the CLIP hold in the AFE interface (146 flops), a
-registered pool request in the coefficient store, a registered read address
-in the loops unit and the integrator clear of the window. Against the run
-before 1b8faf9 the engine had 92,331 fewer cells and the worst slack as
-synthesized went from -83.30 ns to +1.88 ns, nearly all of it from the
-feed-forward array, now split into lane groups and summing modules. The physical design
-document gives the setup, the per-unit shares and the changes.
+from that target on the RTL of this release (commit 96583dc), and the
+gate-level runs use its netlist. The physical design document gives the
+setup, the per-unit shares and the changes against earlier runs.
 
 | Figure | Measured | Make target |
 |---|---|---|
-| Cells | 550,000, of which 86,085 buffers, 54,830 flip-flops and 64 SRAM macros | `SYNTH_HIERARCHICAL=1 make synth UNIT=cec_top` |
-| Area | 14.21 mm², of which 6.22 mm² SRAM macros | `SYNTH_HIERARCHICAL=1 make synth UNIT=cec_top` |
-| Worst setup slack as synthesized | +1.88 ns, in a stage of the feedback phase (`terms4_reg` to `low_half5_reg`) | `SYNTH_HIERARCHICAL=1 make synth UNIT=cec_top` |
-| Worst setup slack rebuffered | +2.44 ns, from a transmit history line macro into the history store's window register (`win_tx`), 6.42 ns of it the macro's read access | `SYNTH_HIERARCHICAL=1 make synth UNIT=cec_top` |
-| Run time | 1 h 54 min wall time (Yosys 1 h 22 min at 4.47 GB peak, timing 31 min) on a shared 8-core machine | `SYNTH_HIERARCHICAL=1 make synth UNIT=cec_top` |
-| Smoke test, each unit's netlist in the RTL top (Verilator) | cec_ff_array and cec_adapt pass on this netlist; cec_fb_slicer was still building and the other 10 units were not run (all 13 passed on earlier netlists) | `make netlist-unit-<unit>`, which `make netlist-smoke` runs for every unit |
-| Control outputs known after reset, netlist from X (Icarus) | every valid, ready and error output 0 or 1 from the first cycle after a one-cycle reset to cycle 700, across the pool clear | `make netlist-xcheck` |
+| Cells | 557,021, of which 87,442 buffers, 55,516 flip-flops and 65 SRAM macros | `SYNTH_HIERARCHICAL=1 make synth UNIT=cec_top` |
+| Area | 14.39 mm², of which 6.32 mm² SRAM macros | `SYNTH_HIERARCHICAL=1 make synth UNIT=cec_top` |
+| Worst setup slack as synthesized | +1.53 ns, in a stage of the feedback phase (`terms4_reg` to `low_half5_reg`) | `SYNTH_HIERARCHICAL=1 make synth UNIT=cec_top` |
+| Worst setup slack rebuffered | +2.77 ns, from a transmit history line macro into the history store's window register (`win_tx`), 6.31 ns of it the macro's read access | `SYNTH_HIERARCHICAL=1 make synth UNIT=cec_top` |
+| Run time | 35.5 min wall time (Yosys 23 min at 4.40 GB peak, timing about 12 min) on an 8-core machine shared with two layout runs | `SYNTH_HIERARCHICAL=1 make synth UNIT=cec_top` |
+| Smoke test, each unit's netlist in the RTL top (Verilator) | all 13 units pass, 9,605 checks each, 44 min with two units at a time | `make netlist-smoke`, or one unit by `make netlist-unit-<unit>` |
+| Control outputs known after reset, netlist from X (Icarus) | every valid, ready and error output 0 or 1 from the first cycle after a one-cycle reset to cycle 700, across the pool clear; the deliberate test bug (TVALID never reset) fails it | `make netlist-xcheck`, `make netlist-xcheck-fault` |
 
 | Unit | Cells | Area (mm²) | Of which macros | Flip-flops |
 |---|---|---|---|---|
-| cec_ctrl | 72,464 | 2.53 | 1.35 | 10,839 |
-| cec_ff_array | 146,667 | 1.77 | 0 | 7,096 |
-| cec_mon | 55,079 | 1.40 | 0.58 | 5,667 |
-| cec_coef_store | 4,006 | 1.34 | 1.28 | 668 |
-| cec_adapt | 96,909 | 1.31 | 0 | 6,752 |
-| cec_hist_store | 17,365 | 1.23 | 0.90 | 3,099 |
-| cec_fb_slicer | 76,129 | 1.08 | 0 | 6,647 |
+| cec_ctrl | 75,467 | 2.66 | 1.44 | 10,957 |
+| cec_ff_array | 146,693 | 1.77 | 0 | 7,096 |
+| cec_mon | 54,921 | 1.40 | 0.58 | 5,671 |
+| cec_coef_store | 4,103 | 1.34 | 1.28 | 707 |
+| cec_adapt | 96,904 | 1.31 | 0 | 6,752 |
+| cec_hist_store | 19,292 | 1.23 | 0.90 | 3,099 |
+| cec_fb_slicer | 74,942 | 1.06 | 0 | 6,647 |
 | cec_fb_state | 1,645 | 1.00 | 0.96 | 548 |
-| cec_loops | 14,492 | 0.87 | 0.58 | 3,240 |
-| cec_afe_if | 12,165 | 0.80 | 0.58 | 2,120 |
-| cec_sched | 30,609 | 0.51 | 0 | 4,570 |
-| cec_out_mon | 21,750 | 0.37 | 0 | 3,529 |
+| cec_loops | 15,481 | 0.89 | 0.58 | 3,496 |
+| cec_afe_if | 13,374 | 0.82 | 0.58 | 2,319 |
+| cec_sched | 32,840 | 0.54 | 0 | 4,592 |
+| cec_out_mon | 20,639 | 0.38 | 0 | 3,577 |
 | cec_row_seq | 720 | 0.01 | 0 | 55 |
-| cec_top | 550,000 | 14.21 | 6.22 | 54,830 |
+| cec_top | 557,021 | 14.39 | 6.32 | 55,516 |
 
 Layout runs one unit at a time (`make pnr UNIT=<module>`), each unit whole up
 to 40,000 cells and otherwise as its submodules, and `make pnr-check` reads
@@ -499,17 +491,10 @@ test` 95 s more. The whole run was not measured again.
   passes when step 0, a saturated beat or a compensation clamp of the port
   explains it, as on two ports of `make top-bringup`, and the AGC's own
   clamp is checked through CLAMP alone there.
-* The gate-level runs on the netlist of commit 1b8faf9, before this release's RTL changes, are
-  not complete. `make netlist-xcheck` passes on it and
-  `make netlist-xcheck-fault` catches its deliberate test bug, but
-  `make netlist-smoke`, one unit at a time and largest first, had passed
-  only cec_ff_array and cec_adapt when this was written. cec_fb_slicer was
-  still building, and the other ten units were not run on this netlist. On the earlier netlists of commits
-  50d5b0d and 94fc55d all thirteen units passed. The whole engine's netlist
-  does not build in Verilator within 12 GB, so the smoke test runs one unit's
-  netlist at a time, each cut from the whole-engine netlist. A large unit
-  took 10 to 55 minutes to build and run on a shared machine. The gate-level
-  runs have no cell delays.
+* The whole engine's netlist does not build in Verilator within 12 GB, so
+  the smoke test runs one unit's netlist at a time, each cut from the
+  whole-engine netlist and put in the RTL top. The gate-level runs have no
+  cell delays, and only the smoke test and the reset check run on gates.
 * After the timing fixes the feedback phase's stages carry 27 or 28 logic
   cells, a little above the house limit of about 25, with at least 3.9 ns of
   slack before layout (unit synthesis only).
