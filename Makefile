@@ -197,7 +197,10 @@ top-%: tb-build
 	@mkdir -p $(COV_DIR)
 	$(BUILD)/top/cec_tb +test=$* +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED) $(COV_FILE)
 
-# The same testbench on the synthesis RAM wrappers
+# The same testbench on the synthesis RAM wrappers. PLUSARGS=+ram_collisions has
+# the two-port macro models print every read that meets a write.
+PLUSARGS ?=
+
 $(BUILD)/syn-top/cec_tb: $(TB_DEPS) $(SYN_RAMS)
 	@mkdir -p $(BUILD)/syn-top
 	$(VTB) --x-assign unique --x-initial unique --timescale 1ns/1ps -Idv/tb -Idv/tests \
@@ -207,7 +210,8 @@ syn-tb-build: $(BUILD)/syn-top/cec_tb
 
 syn-top-%: syn-tb-build
 	@mkdir -p $(COV_DIR)
-	$(BUILD)/syn-top/cec_tb +test=$* +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED) $(COV_FILE)
+	$(BUILD)/syn-top/cec_tb +test=$* +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED) $(COV_FILE) \
+		$(PLUSARGS)
 
 # Echo training on the RTL for the full 60,000 symbols (about ten minutes)
 echo-rtl: tb-build

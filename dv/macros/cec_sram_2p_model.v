@@ -3,6 +3,7 @@
 // Each port reads, writes and writes through like the single-port macro. The
 // macro has no conflict handling, so a port that reads the word the other
 // port writes in the same cycle gets X, and two writes to one word leave X.
+// In Verilator, which has no X, the word is one random value per run.
 // Both ports are modelled on port A's clock, and a B clock edge without an A
 // clock edge is an error.
 module cec_sram_2p_model #(
@@ -78,6 +79,26 @@ module cec_sram_2p_model #(
   always @(posedge b_clk) begin
     if (a_clk !== 1'b1) begin
       $error("%m: port B clocked apart from port A");
+    end
+  end
+
+  // Collision report under +ram_collisions. The count of A clock edges is the
+  // testbench's cycle number.
+  reg     report_collisions;
+  integer cycle;
+
+  initial begin
+    report_collisions = $test$plusargs("ram_collisions");
+    cycle = 0;
+  end
+
+  always @(posedge a_clk) begin
+    cycle <= cycle + 1;
+    if (report_collisions && a_read && a_hit) begin
+      $display("[%0d] %m: port A reads word %0d as port B writes it", cycle, a_addr);
+    end
+    if (report_collisions && b_read && b_hit) begin
+      $display("[%0d] %m: port B reads word %0d as port A writes it", cycle, b_addr);
     end
   end
 
