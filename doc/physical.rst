@@ -75,9 +75,10 @@ returns X for a read of the word the other port writes in the same cycle,
 because the macro has no conflict handling. The models check that BIST is off
 and the delay select is tied high. Access and setup times are not modelled.
 ``make syn-unit-coef_store`` runs the coefficient store testbench and
-``make syn-top-smoke`` the top-level smoke test on these models, each in its
-own build folder, and ``make lint`` also lints this build with Verilator and
-slang.
+``make syn-top-NAME`` a top-level test on these models, each in its own build
+folder, and ``make lint`` also lints this build with Verilator and slang. The
+verification document lists the top-level tests that ``make test`` runs on
+them and the two that fail there.
 
 The macros are placed in a grid of tiles. Columns are 32 or 64 bits wide, and
 unused upper bits are tied off. When an array is deeper than one macro, the

@@ -565,8 +565,111 @@ unit-afe_if             see AFE interface block assembly
 regs-test               offsets and fields of the register header against ``cec_defs.vh``
 model-test              self-test of the C models
 echo-default, echo-256  echo training run of both models, 80-tap and 256-tap cases
-syn-top-smoke           the top-level smoke test on the synthesis RAM wrappers
+syn-top-NAME            the top-level test NAME on the synthesis RAM wrappers (see below)
 ======================= =====================================================================
+
+Tests on the synthesis RAM wrappers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make syn-tb-build`` builds the top-level testbench with the synthesis RAM
+wrappers, which put every RAM above 4,096 bits into SG13G2 macros, on our cycle
+models of the macros (Physical design, "RAM macros"), and ``make
+syn-top-NAME`` runs one test on it. Where the behavioral two-port wrapper
+returns the old word for a read of the word being written in that cycle, the
+macro model returns X. Verilator has no X, so that word becomes one random
+value for the whole run, chosen by the seed, and a test fails only if the
+engine uses the word and the value changes what the test checks. A word that
+was never written starts random in both builds. With ``PLUSARGS=+ram_collisions``
+the two-port models print every read that meets a write, with its cycle and
+macro. The models have no access or setup times.
+
+We ran every top-level test of ``make test`` except loopagc, which is a known
+failure on the behavioral wrappers, once on the wrapper build with seed 1.
+``make test`` runs the sixteen that drive the RAMs hardest for their CPU time.
+They fill and rewrite the pool over APB under traffic, stop and restart ports
+and their loops, reset the engine in mid-traffic, run the reference load and
+random configurations, and read the loop status words. CPU times are those of
+``make syn-top-NAME`` at seed 1 with the coverage build of ``make test``, run
+two at a time on a shared 8-core machine at a load average of 10 to 20.
+
+============ ======== ========= ================
+Test         Result   CPU (s)   In ``make test``
+============ ======== ========= ================
+smoke        pass     9         yes
+random       pass     31        yes
+refload      pass     19        yes
+freeze       pass     21        yes
+retap        pass     14        yes
+relock       pass     14        yes
+levelgap     pass     12        yes
+backpressure pass     8         yes
+reset        pass     8         yes
+review       pass     8         yes
+freezeall    pass     7         yes
+disable      pass     6         yes
+loopdrop     pass     6         yes
+commit       pass     5         yes
+loopstat     pass     5         yes
+longrun      fail     37        yes, known failure
+bringup      fail     185       no
+loopstep     pass     162       no
+clipdata     pass     115       no
+sweep        pass     66        no
+echo         pass     39        no
+loopload     pass     15        no
+looplock     pass     14        no
+odd          pass     13        no
+slowfast     pass     13        no
+loopcool     pass     12        no
+lockwin      pass     12        no
+irq          pass     11        no
+farend       pass     10        no
+loopphase    pass     10        no
+loopmode     pass     9         no
+looptrain    pass     7         no
+clip         pass     6         no
+evalcommit   pass     6         no
+gear         pass     6         no
+gainclamp    pass     6         no
+loopclamp    pass     6         no
+============ ======== ========= ================
+
+The sixteen take 210 s of CPU together, 201 s more than the smoke test alone.
+Once longrun passes on the wrappers it will take about 95 s, as it does on the
+behavioral wrappers, which brings them to about 270 s.
+
+Both failures pass on the behavioral wrappers. In each, a status read over APB
+reaches a two-port state RAM in the cycle in which the unit writes the same
+port's word, so the macro returns X. We found the cycles with
+``PLUSARGS=+ram_collisions`` and read the answers with a probe on the status
+answer that is not kept in the tree. Every beat of both runs matched the model.
+
+============ ====================================== ====================== =========================================
+Test         Stimulus                               Expected               Seen
+============ ====================================== ====================== =========================================
+longrun      Step 0 polls AFE_GAIN of port 0. The   the word before the    AFE_GAIN reads 0x909D000B, so the count
+             request in cycle 38,041 makes the      write, 0x00000000 (no  of gain steps jumps from 0 to 0x909D and
+             loops unit read word 0 of its state    gain step), as every   back about every 128 block periods
+             RAM (``u_loops.u_state_ram``) in cycle other read of the run  (65,520 to 68,640 cycles). It never
+             38,042, in which port 0's state is     returns                stands still for the 256 block periods
+             written                                                       that end step 0, which ends at its
+                                                                           time-out of 1,024 blocks, and the port
+                                                                           then fails its decision, residual echo
+                                                                           and MSE checks
+bringup      Step 1 polls CONV of port 1. The       the values from before CONV reads 0x06270000, a count of 1,575
+             request in cycle 703,682 makes the     that block (Interface, blocks, so step 1 ends after 427 blocks
+             monitor read word 1 of its state RAM   "Requests that meet")  at an MSE of -3.84 dB. In data mode the
+             (``u_mon.u_state_ram``) in cycle                              port makes 4,447 decision errors in 8,768
+             703,683, in which port 1's block-end                          symbols, and its residual echo is 36.59
+             state is written                                              dB below the echo against at least 40 dB
+============ ====================================== ====================== =========================================
+
+In bringup the same meeting ended step 1 of port 0 early in cycle 939,249,
+at an MSE that still passes, and hit ports 0 and 1 four more times later in
+the run. Apart from longrun, no read met a write in the sixteen tests of
+``make test`` on the wrappers (counted with ``PLUSARGS=+ram_collisions``),
+and the other tests were not counted. The RTL was left as it is, and both
+tests are listed as known failures.
 
 Monitor unit testbench
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -17,7 +17,14 @@ mkdir -p "$logs" build/cov
 rm -f "$logs"/*.result "$logs"/*.result.part "$logs"/*.cpu "$logs"/tests.txt build/cov/*.dat
 
 tests=(unit-sched unit-adapt unit-coef_store unit-loops unit-mon unit-afe_if syn-unit-coef_store model-test echo-default
-  echo-256 regs-test syn-top-smoke)
+  echo-256 regs-test)
+
+# Top-level tests on the synthesis RAM wrappers
+for name in smoke random refload freeze retap relock levelgap backpressure reset review freezeall disable loopdrop \
+  commit loopstat longrun; do
+  tests+=("syn-top-$name")
+done
+
 if [ -f dv/tests/top_tests.txt ]; then
   while read -r name _; do
     case "$name" in '' | \#*) continue ;; esac

@@ -83,11 +83,12 @@ make lint elab test coverage formal mutants
 |---|---|
 | `make lint` | Verible's format check of every RTL file and RAM wrapper, then Verilator `-Wall` and slang on the shipped build (`rtl/cec.f`) and on the build with the synthesis RAM wrappers |
 | `make elab` | Yosys elaboration of `cec_top`, failing on a latch, loop, undriven or multiply driven net |
-| `make test` | model self-test, both echo runs, register header check, unit testbenches of the coefficient store, scheduler, adaptation, loops and monitors, the AFE interface testbench in Icarus, the coefficient store testbench and the smoke test on the synthesis RAM wrappers, and the top-level tests of `dv/tests/top_tests.txt`, each testbench built once with line, branch and cover-point coverage and the tests run in parallel |
+| `make test` | model self-test, both echo runs, register header check, unit testbenches of the coefficient store, scheduler, adaptation, loops and monitors, the AFE interface testbench in Icarus, the coefficient store testbench and sixteen top-level tests on the synthesis RAM wrappers, and the top-level tests of `dv/tests/top_tests.txt`, each testbench built once with line, branch and cover-point coverage and the tests run in parallel |
 | `make coverage` | merges the coverage of the last `make test` and fails on a module under 90% of its lines or branches, an unlisted exclusion or a cover point never hit |
 | `make formal` | SymbiYosys proofs at small sizes of every `dv/formal/*.sby` |
 | `make mutants` | the eqy proofs of the equivalent mutants (`make equiv`), then the one-line RTL mutants of the units listed for CI, each against its test |
 | `make top-NAME`, `make unit-NAME` | one top-level or unit test (`SEED=N` selects the seed) |
+| `make syn-top-NAME` | one top-level test on the synthesis RAM wrappers (`PLUSARGS=+ram_collisions` prints every read of a two-port macro that meets a write) |
 | `make echo`, `make echo-rtl` | the C-level echo-training run of both models, and the RTL echo test for the full 60,000 symbols |
 | `make loop-run` | the closed-loop runs of the double-precision model behind the datapath document's loop figures (`LOOP_LIST=level`, `burst`, `gain`, `snr` or `seeds` for the level step, clipping burst, range of g and SNR tables and the bring-up's 1,200 m ports at seeds 1 to 100, `window5` for a phase step under a window of 5, `silent` for the level step with the far end silent) |
 | `make loop-window` | the phase window runs of the double-precision model (a phase step of four on the 6 km loop at seeds 1 to 6, and a step past the window on the 300 m loop) |
@@ -265,6 +266,11 @@ single jobs in this run were the scheduler's earliest-deadline proof (815 s),
 the bring-up test (476 s) and the other proofs of the scheduler and the
 feedback unit.
 
+The fifteen top-level tests on the synthesis RAM wrappers that joined `make
+test` after the smoke test add 201 s of CPU (`make syn-top-NAME`, one test at
+a time), about 1.7 minutes on two cores. No whole run has been measured with
+them.
+
 Later changes cut the CPU time of the third step without changing what it
 checks. The earliest-deadline proof and the pool bound run on bitwuzla, M47 is
 proved by abc pdr, and the mutants use the testbench builds of `make test`
@@ -298,6 +304,22 @@ test` 95 s more. The whole run was not measured again.
   at the slicer (about 0.11 level²) and not from the noise. The datapath
   document gives no setting at which PAM-32 decisions are right (design
   review L-19), and no data-mode figure for PAM-8.
+* `make syn-top-longrun` and `make syn-top-bringup` fail on the synthesis RAM
+  wrappers and pass on the behavioral ones. Both are listed in
+  `dv/known_failures.txt`, and only the first is part of `make test`. In both,
+  a status read over APB reaches a two-port state RAM in the cycle in which
+  the unit writes the same port's word. The behavioral wrapper (`cec_ram_2p`)
+  returns the old word there, as the interface document requires for a
+  monitor word, but the SG13G2 macro has no conflict handling and our model of
+  it returns X. In the long run a read of AFE_GAIN meets the loops unit's
+  state write of port 0 about every 128 block periods and returns 0x909D000B instead
+  of zero, so step 0 never sees the gain-step count stand still and ends at its
+  time-out. In bring-up a read of CONV meets the monitor's block-end write of
+  port 1 and returns a count of 1,575 blocks, so step 1 ends after 427 blocks
+  and the port later makes 4,447 decision errors in 8,768 symbols. The
+  verification document gives both cases with their cycles. On silicon a
+  status read of a loop or monitor word can therefore return a corrupt word.
+  The RTL has not been changed for it.
 * The timing loop locks where the first precursor at the slicer is zero, and
   the lock is unique only with the equalizer's cursor and precursor taps held
   (MODE.REF and HOLD). The data-mode figures of the datapath document come
@@ -572,11 +594,6 @@ test` 95 s more. The whole run was not measured again.
   run every task passed, the longest (the scheduler's earliest deadline, then
   on abc bmc3) in 1,185 s, but on a machine at a load of 30 admit_load once
   reached only step 27 of 30 in 1,200 s.
-* A read of a two-port RAM word in the cycle it is written returns the old
-  word in the behavioral wrapper (`cec_ram_2p`) but X in our model of the
-  SRAM macro. The engine never uses such a word (the scheduler's block-counter
-  table and the feedback state are read then only for a port in cool-down),
-  but an RTL simulation would not catch a change that starts relying on it.
 * A review of this release's RTL found no functional fault and left these
   unchanged: the timing loop's command share subtracts two shifted copies of
   the threshold, a second 32-bit carry chain in its stage 4; the feedback state
@@ -584,6 +601,13 @@ test` 95 s more. The whole run was not measured again.
   `fbw_valid` (about 219 flops); `cec_ff_lane_group` does not check that its
   product width fits its operands; and the adaptation unit's source and exit
   modules each keep a copy of the sideband stage constants.
-* Only the coefficient store testbench and the top-level smoke test run on the
-  synthesis RAM wrappers, with our own cycle models of the macros, which have
-  no access or setup times.
+* `make test` runs the coefficient store testbench and sixteen top-level
+  tests on the synthesis RAM wrappers: smoke, random, refload, freeze, retap,
+  relock, levelgap, backpressure, reset, review, freezeall, disable, loopdrop,
+  commit, loopstat and longrun. Every other top-level test of `make test` but
+  loopagc ran on the wrappers once at seed 1 and passed, except bring-up, and
+  they stay out of `make test` for CI time. Apart from the status reads of the
+  long run, no read met a write in these sixteen. A change that starts relying
+  on the old word is therefore caught only where a test makes the two meet,
+  and Verilator stands for X with one random word per run, which can happen to
+  be harmless. Our cycle models of the macros have no access or setup times.
