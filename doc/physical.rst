@@ -56,8 +56,9 @@ synthesis, so the same file serves synthesis, layout and sign-off.
 Constraint                    Value        Reason
 ============================= ============ ==============================================
 clock ``clk``                 10.417 ns    96 MHz core clock
-``clk_unit`` source latency   0.5 ns       the least flop clock latency of the loops
-                                           unit's first layout (0.58 ns), rounded down
+``clk_unit`` source latency   0.5 ns       the clock latency at the end of the worst hold
+                                           path of the loops unit's first layout
+                                           (0.58 ns), rounded down
 input delay, maximum          3.125 ns     30% of the period for the sending unit
 input delay, minimum          0.1 ns       a neighbouring flop drives the pin directly
 output delay, maximum         3.125 ns     30% of the period for the receiving unit
@@ -1239,7 +1240,10 @@ Every run used ``NUM_CORES=2`` on a machine shared with other layout runs,
 syntheses and simulations. The AFE interface and row sequencer ran at a load
 average of 30 to 38 on six cores, the feedback state unit and coefficient
 store at 10 to 13 on eight, the scheduler at 10 to 16 on eight and
-``cec_fb_capture`` at 10 to 19 on eight.
+``cec_fb_capture`` at 10 to 19 on eight. The runs of commit 96583dc and later
+time their ports against ``clk_unit`` (see Constraints) and used
+``NUM_CORES=3``, two runs at a time on eight cores at a load of 11 to 21, and
+the earlier runs counted the port delays from the ideal clock edge.
 
 .. list-table::
    :header-rows: 1
@@ -1402,6 +1406,19 @@ store at 10 to 13 on eight, the scheduler at 10 to 16 on eight and
      - 0
      - 93
      - miss, setup at the slow corner from the input ``slot_desc`` through 11 hold delay cells into the context queue
+   * - cec_loops
+     - whole, 6 macros, port delays against ``clk_unit``
+     - 96583dc
+     - 28,081
+     - 1.05
+     - 62%
+     - 0.733
+     - 0.098
+     - 0.520
+     - 0
+     - 0
+     - 87
+     - pass
    * - cec_hist_store
      - whole, 6 macros
      - ff8d066
@@ -1729,22 +1746,34 @@ corners, but missed setup at the slow corner by 0.041 ns. The worst path runs
 from the input ``slot_desc[49]`` (3.125 ns of input delay) through six logic
 cells and eleven hold delay cells (6.8 ns of the 8.2 ns) into an entry of the
 context queue (``ctx_reg``). Synthesis gave 15,365 cells and hold repair
-after clock tree synthesis put in 5,585 delay cells, most of them on paths
-from the input ports. The RTL between the port and the queue is a short
+after clock tree synthesis put in 5,585 delay cells, which we did not count
+by where they sit. The RTL between the port and the queue is a short
 decode, so the delay cells and not the logic make the path.
 
 The same pattern cost the coefficient store its setup slack and filled the
 scheduler's and ``cec_fb_capture``'s runs with delay cells. The minimum input
-delay of 0.1 ns is counted from the ideal clock edge, while the capturing flops
-see the propagated clock about 1 ns later at the slow corner. In the engine
-the sending unit's flop hangs on the same clock tree, so its data cannot
-arrive before that tree's insertion delay, and the constraint asks hold repair
-to cover a race that does not exist. We have not changed the constraint in
-this release. Modelling the neighbouring units' clock insertion in the port
-delays (a virtual clock with the insertion delay as latency, applied to the
-minimum and the maximum delays alike) is the change we would make, followed
-by new runs of every unit, since it moves setup as well as hold on every port
-path.
+delay of 0.1 ns was counted from the ideal clock edge, while the capturing
+flops see the propagated clock about 0.9 ns later at the fast corner. In the
+engine the sending unit's flop hangs on the same clock tree, so its data
+cannot arrive before that tree's insertion delay. The constraint now times the
+ports against ``clk_unit``, which is 0.5 ns late (see Constraints).
+
+The second run, on commit 96583dc with that constraint, passes: setup +0.733
+ns at the slow corner and hold +0.098 ns at the fast corner, with no DRC
+violation, in 87 minutes. The worst setup path is still the input
+``slot_desc`` into the context queue, now with 0.73 ns to spare. Hold repair
+still inserted 7,150 delay cells at 3,622 endpoints, against 5,585 at 3,590
+in the first run. We counted the cell that drives the first delay cell of
+each chain in the clock tree step's database: a flip-flop for 3,240 of them,
+a logic cell for 2,876, and an input port or its buffer for 314. So the
+delay cells now sit mostly on paths between the unit's own registers, which
+the 0.5 ns hold margin of the macro units (see Layout) asks to hold 0.5 ns
+beyond the flop's own hold time, on top of the clock skew. That margin was set
+for the macro data pins, whose hold time at the slow corner is up to 0.98 ns.
+Giving the extra margin to the macro pins alone, for example by a hold
+uncertainty on their clock pins, would leave the other paths at the usual
+0.2 ns. We have not tried it. The worst hold path at the fast corner is the
+output ``stat_rd_data``, driven straight from a flop, at +0.098 ns.
 
 Units not laid out
 ~~~~~~~~~~~~~~~~~~

@@ -5,8 +5,9 @@ create_clock -name clk -period $clk_period [get_ports clk]
 
 # The neighbouring units' flops are clocked by the same tree, which reaches
 # them some time after the clock source. clk_unit is that clock: a virtual
-# clock in phase with clk and late by the smallest flop clock latency seen in
-# our unit layouts. Source latency is kept when the flow propagates clocks.
+# clock in phase with clk and late by about the clock latency at the end of the
+# loops unit's worst hold path. Source latency is kept when the flow propagates
+# clocks.
 set unit_clock_latency 0.5
 create_clock -name clk_unit -period $clk_period
 set_clock_latency -source $unit_clock_latency [get_clocks clk_unit]

@@ -199,7 +199,8 @@ every run and prints the commit it was made from. What has been laid out:
 | cec_fb_slicer | `cec_fb_capture` was started twice | current | not finished, the first run stopped in detailed routing, the second in antenna repair after detailed routing reached no violation |
 | cec_sched | whole, after its block counters moved into a table | current | not finished in two runs, both stopped in detailed routing (+0.14 ns setup and +0.20 ns hold after global routing) |
 | cec_out_mon | whole | current (commit da54bdd) | routed, no DRC violation, setup +1.504 ns slow, hold +0.197 ns fast and +0.474 ns slow (pass), 21,429 cells, 49 minutes |
-| cec_loops | whole with its 6 macros | current (commit 7cfb833) | routed, no DRC violation, setup -0.041 ns slow (misses), hold +0.227 ns fast and +0.403 ns slow, 28,429 cells, 93 minutes. The worst path runs from the input `slot_desc` through eleven hold delay cells (6.8 ns) into the context queue; hold repair added 5,585 delay cells to the 15,365 of synthesis |
+| cec_loops | whole with its 6 macros | commit 7cfb833, port delays from the ideal clock edge | routed, no DRC violation, setup -0.041 ns slow (misses), hold +0.227 ns fast and +0.403 ns slow, 28,429 cells, 93 minutes. The worst path runs from the input `slot_desc` through eleven hold delay cells (6.8 ns) into the context queue; hold repair added 5,585 delay cells to the 15,365 of synthesis |
+| cec_loops | whole with its 6 macros, second run with the port delays against the neighbouring units' clock | current (commit 96583dc) | routed, no DRC violation, setup +0.733 ns slow, hold +0.098 ns fast and +0.520 ns slow (pass), 28,081 cells, 87 minutes; hold repair still added 7,150 delay cells, most of them between the unit's own registers under the 0.5 ns hold margin of the macro units |
 | cec_hist_store | whole with its 6 macros | with the new window cut (commit ff8d066), before the registered block buffer request | not finished: global routing left +0.01 ns of setup slack (the fixed macro-to-`win_tx` path +0.06 ns), and detailed routing was stopped after ten iterations with 838 violations after 170 minutes, because it could not finish before the release closed. Hold repair added 7,500 delay cells to the 18,453 of synthesis |
 | cec_hist_store | whole with its 6 macros | before the new window cut (commit 3ebf38a) | routed, no DRC violation, setup -4.281 ns slow (misses), hold +0.273 ns fast and +0.479 ns slow, 30,694 cells, 156 minutes. The worst path runs from the receive line macro's read data (6.57 ns access) through three gates, one of them a weak cell driving 0.35 pF with a 5.2 ns slew, and three multiplexers into the window register `win_rx` |
 | cec_mon | `cec_mon_phase` was started | current | not finished, stopped in synthesis |
@@ -455,13 +456,17 @@ test` 95 s more. The whole run was not measured again.
   routing, after global routing left 0.07 ns of setup slack on
   `bb_rd_data`, which leaves the unit straight from the block buffer macro.
   The monitors and the AFE interface now drive their state and block buffer
-  macros from registers only, but have no layout. The loops unit, which
-  already did, routed with no DRC violation in its first run but missed
-  setup by 0.041 ns, from the input `slot_desc` through eleven hold delay
-  cells into its context queue. Hold repair added 5,585 delay cells to its
-  15,365, most of them on paths from the inputs, because the minimum input
-  delay of 0.1 ns does not count the sending unit's clock tree (physical
-  design document, Loops unit). The constraint is unchanged. Of the
+  macros from registers only, but have no layout. The loops unit missed
+  setup by 0.041 ns in its first run, from the input `slot_desc` through
+  eleven hold delay cells into its context queue, with the port delays
+  counted from the ideal clock edge. The constraint now times the ports
+  against a virtual clock 0.5 ns late, which stands for the neighbouring
+  units' clock tree, and the second run passes (table above). Every other
+  layout in the table was made with the earlier constraint and has not been
+  repeated. Hold repair still put 7,150 delay cells into the loops unit,
+  most of them between its own registers, because the 0.5 ns hold margin
+  that the macro units need at their macro pins applies to every path
+  (physical design document, Loops unit). Of the
   units above 40,000 cells only the array has been laid out in full, by its
   submodules (`cec_ff_sum` and a lane group at the echo and at the
   equalizer parameters), each of which passes. Both runs of
