@@ -6,6 +6,7 @@ import concurrent.futures
 import os
 import queue
 import re
+import resource
 import shutil
 import signal
 import subprocess
@@ -65,6 +66,12 @@ SKIP = re.compile(
 
 
 # Tables and lists
+
+def child_cpu():
+    """CPU seconds of every finished child process of the runner, builds and tests included."""
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    return usage.ru_utime + usage.ru_stime
+
 
 def read_units():
     units = {}
@@ -501,8 +508,10 @@ def run(args):
         make_tree(tree)
         trees.put(tree)
 
-    # Rows proved equivalent are not simulated; make equiv holds their proofs
-    simulated = [row for row in rows if row["id"] not in equivalent]
+    # Rows proved equivalent are not simulated, since make equiv holds their
+    # proofs. Listed survivors are not simulated either, because some of them
+    # never reach a check (a loop that runs through the whole integer range).
+    simulated = [row for row in rows if row["id"] not in equivalent and row["id"] not in listed]
     plans = {}
     for row in simulated:
         plans[row["id"]] = candidates(row, units) if args.search else [row["test"]]
@@ -515,7 +524,9 @@ def run(args):
     for row_id, plan in plans.items():
         plan = [test for test in plan if times.get(test) is not None]
         plans[row_id] = sorted(plan, key=lambda test: times[test])
-    print(f"mutants: baseline of {len(needed)} tests took {time.time() - started:.0f}s on {workers} workers")
+    baseline_cpu = child_cpu()
+    print(f"mutants: baseline of {len(needed)} tests took {time.time() - started:.0f}s on {workers} workers"
+          f" ({baseline_cpu:.0f}s of CPU)")
 
     def job(row):
         if not plans[row["id"]]:
@@ -534,6 +545,8 @@ def run(args):
     for row in rows:
         if row["id"] in equivalent:
             result, killer, seconds = "equivalent (make equiv)", None, 0.0
+        elif row["id"] in listed:
+            result, killer, seconds = "survivor (listed, not run)", None, 0.0
         else:
             result, killer, seconds = outcome[row["id"]]
         if row["id"] in no_build and result != "no build":
@@ -542,8 +555,6 @@ def run(args):
             result = "no build (not listed)"
         elif result == "survived" and row["id"] in waivers:
             result = "waived"
-        elif result == "survived" and row["id"] in listed:
-            result = "survived (listed)"
         test = killer or row["test"]
         note = ""
         if args.search and killer and killer != row["test"]:
@@ -558,7 +569,7 @@ def run(args):
             full[row["id"]]["test"] = row["test"]
         write_table(list(full.values()))
     summary = ", ".join(f"{count} {name}" for name, count in sorted(counts.items()))
-    print(f"mutants: {summary} in {time.time() - started:.0f}s")
+    print(f"mutants: {summary} in {time.time() - started:.0f}s, rows {child_cpu() - baseline_cpu:.0f}s of CPU")
     bad = sum(count for name, count in counts.items()
               if name in ("survived", "timeout", "build timeout", "baseline fails", "no build (not listed)")
               or "listed as no build" in name)
