@@ -785,9 +785,11 @@ and a wall-clock time-out are reported as such and never count as kills, and
 the cycle watchdog of a testbench is an ordinary test failure. A survivor must
 be listed in ``dv/mutants/survivors.txt`` or waived in
 ``dv/mutants/waivers.txt`` (at most two, each with its reason), otherwise the
-run fails. ``run --search`` tries every test that contains the row's file,
-shortest first, and ``--update`` writes the first test that kills the row into
-its test column.
+run fails. A listed survivor is not run again, because the two listed rows
+never reach a check (see below). ``run --search`` tries every test that
+contains the row's file, shortest first, and ``--update`` writes the first test
+that kills the row into its test column. The runner ends with the CPU time of
+its baseline and of its rows, counted over every build and test it started.
 
 M41 clears the pool-access wait counter to all ones instead of zero, so a
 waiting access starts from the wrapped value and its gap request rises in the
@@ -817,6 +819,99 @@ the waiting block issues in the cycle the next one is pushed. The case fails
 unless this happens at least once, and with M04 applied it fails on the block
 order (checked with the testbench cut down to this case).
 
+Rows and results
+~~~~~~~~~~~~~~~~
+
+The table holds 65 rows. The lines of fourteen are gone (M02, M03, M08, M10
+to M14, M27, M30, M32, M36, M43 and M49) and M28 does not build, so 50 rows
+count, 25 of them in control logic. M52 to M65 were drawn with ``draw --add
+14`` in place of the fourteen gone lines, seven in each class, and committed
+before they were run. M44, M46 and M48 had moved and were relocated.
+
+============================================= ====
+Result of ``make mutants`` and ``make equiv`` Rows
+============================================= ====
+killed by their test                          39
+proved equivalent                             7
+waived (M42, M54)                             2
+listed survivors, not run (M63, M64)          2
+============================================= ====
+
+The new rows and the relocated ones were run with ``python3 scripts/mutants.py
+run --only ... --workers 2``.
+
+=== ========== ================================================== ===============
+Row Unit       Fault                                              Result
+=== ========== ================================================== ===============
+M44 loops      gain valid to the feedback unit set in reset       top-loopmode
+M46 loops      a later phase step leaves the position unchanged   top-loopphase
+M48 mon        the status read serves neither EST nor CONV        unit-mon
+M52 ctrl       only a refused COMMIT write starts an evaluation   top-commit
+M53 afe_if     a compensated sample below full scale clamps to 0  top-loopclamp
+M54 ctrl       the divide state waits for either divider          waived
+M55 row_seq    the paired flag is set in reset                    equivalent
+M56 sched      the gear offset steps down                         unit-sched
+M57 sched      only a discarded pop starts the cool-down          unit-sched
+M58 sched      gear interval 0 counts, all ones does not          unit-sched
+M59 adapt      the held second job takes the first four symbols   unit-adapt
+M60 adapt      a third gradient pair past the ends of its vectors equivalent
+M61 ff_array   the final take is set in reset                     top-random
+M62 hist_store the row tag never toggles at a slot                top-random
+M63 fb_slicer  the feedback tap loop counts down                  listed survivor
+M64 adapt      the pipeline loop counts down                      listed survivor
+M65 adapt      word 6 takes the narrow echo regressors            unit-adapt
+=== ========== ================================================== ===============
+
+M53 survived the random test, which is the test drawn for its unit. The clamp
+test (loopclamp) sends a signal at 1.5 of full scale until the AFE has stepped
+down, and the compensation then clamps. With M53 a clamped low sample comes out
+as zero instead of -32768, and the test failed on the bit-exact comparison of
+port 0's block 5.
+
+M63 and M64 turn a loop's increment into a decrement, so the loop ends only
+once its 32-bit index wraps. In M63 that happens in the feedback unit's
+combinational tap select, so every evaluation takes about 2^34 passes of the
+inner loop, and the random test ran into the runner's wall-clock limit (the
+row took 1,433 s) before any check. In M64 it happens on every clock of the
+gradient pipeline, and the adaptation testbench ended on a SIGKILL from
+outside after 98 s without a failed check. Neither outcome is a kill. The faults do change behavior,
+because the passes with a negative index write nothing, so M63 captures only
+feedback tap 0 and M64 leaves the gradient stages past the second unloaded.
+Yosys did not elaborate either file (M63 had not finished after five minutes,
+M64 ran out of memory at 2 GB), and no simulation reaches a check in a usable
+time. Both
+are listed in ``dv/mutants/survivors.txt`` and not run, so that ``make
+mutants`` neither waits out M63's limit nor grows M64's memory on a CI
+machine.
+
+M54 lets the divide state move on when either divider is done instead of both.
+The two dividers have the same widths, share their start and count alike from
+reset, so their done flags always agree and the mutant is equivalent by
+reading. Its eqy proof did not finish (see ``dv/mutants/waivers.txt``), so the
+row is waived, which with M42 uses both waivers.
+
+We measured what the new rows add to the third CI step. ``python3
+scripts/mutants.py run --only M52,...,M65 --workers 2`` was run on an empty
+ccache, so every mutated piece was compiled from scratch while the unchanged
+pieces came from the baseline build, as they come from ``make test`` in CI.
+The runner then skips M54, M55, M60, M63 and M64, and M54 was run on its own
+once its proof had been given up.
+
+=================================================== ===========
+Part                                                CPU time
+=================================================== ===========
+nine simulated rows (two workers, load about 11)    362 s
+M54, waived and so still run                        25 s
+``make equiv-M55``                                  6 s
+``make equiv-M60``                                  498 s
+total                                               891 s
+=================================================== ===========
+
+The mutants start only once the proofs have passed, so M60's 429 s of wall
+time on two jobs also lengthens that step. The first run, over the new and the
+relocated rows, gave 1,219 s for its rows, but that figure includes the three
+relocated rows, M63's wall-clock limit and M64's run.
+
 Equivalence proofs
 ~~~~~~~~~~~~~~~~~~
 
@@ -837,6 +932,8 @@ M47   cec_mon_square one partition, abc pdr (unbounded)
 M01   cec_afe_if     memories mapped to flops, one partition per output, SAT
                      k-induction (k up to 5)
 M05   cec_sched_port in the scheduler's context, abc pdr (unbounded)
+M55   cec_row_seq    behind the engine's reset, abc pdr (unbounded)
+M60   cec_adapt_grad one partition per bit, abc pdr (unbounded)
 ===== ============== =========================================================
 
 M47 was first proved by SAT induction, which took 60 s of CPU for its one
@@ -874,6 +971,22 @@ gate copies stay inside one partition and the property is proved over every
 cycle. As a check of the setups, a copy with a fault that does change behavior
 (the due flag of a push and pop on a one-block queue set instead of cleared) and
 the row M35 both fail their proofs.
+
+M55 sets the row sequencer's paired flag in reset. The flag only matters while
+a row stream is busy, and a stream starts only with a slot, which writes the
+flag in the same cycle. ``dv/formal/cec_row_seq_ctx.v`` resets the sequencer in
+the first cycle and masks its outputs there, and the flag is left unmatched.
+The proof takes about 25 s, and a copy that sets the flag from a nonzero
+decimation code instead of a zero one fails it.
+
+M60 runs the gradient pair loop once too often, and the third pair reads and
+writes only bits past the ends of the product and pair vectors, which Yosys
+drops as Verilog requires. Verilator and slang flag the selects in ``make
+lint``, but the testbench build accepts them. In one partition neither SAT
+induction nor abc pdr had finished after ten minutes, because both copies of
+the four multipliers then have to be matched. Split by bits, abc merges the
+identical cones and the proof took 429 s of wall time and 498 s of CPU over
+1,068 partitions. No faulty copy was run against this setup.
 
 Formal proofs
 -------------

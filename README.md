@@ -221,7 +221,7 @@ Verification figures, from the runs named:
 | Branch coverage of every RTL module | at least 90% | 91.7% (cec_ctrl_div) to 100% | `make coverage` |
 | Cover points of the test plan | every point hit | 68 of 68 | `make coverage` |
 | SymbiYosys proofs | every task passes | 12 of 12 (three are cover runs of the harnesses): bank steering, pool access bound, frozen and padding words, regions apart, beat order and credits unbounded; scheduler order, earliest deadline and deadlines, one block per port in the feedback unit and loops queue, and the utilization sum bounded | `make formal` |
-| Mutants | every live row killed, proved equivalent or waived | of 51 rows (deliberate test bugs on copies), 36 live (18 in control logic): 30 killed, 5 proved equivalent, 1 waived (M42), no survivor; 14 lines gone and 1 row that does not build | `make mutants` |
+| Mutants | every live row killed, proved equivalent or waived | of 65 rows (deliberate test bugs on copies), 50 live (25 in control logic): 39 killed, 7 proved equivalent, 2 waived (M42, M54), 2 survivors listed and not run (M63, M64, see Known issues); 14 lines gone and 1 row that does not build | `make mutants` |
 
 ## Documents
 
@@ -273,6 +273,12 @@ formal` took 453 s of CPU against 865 s with two workers (218 s against 478 s
 of wall time), `make equiv-M47` 2 s against 60 s, and the mutant run of `make
 mutants` 497 s against 652 s, while the split testbench builds cost `make
 test` 95 s more. The whole run was not measured again.
+
+Rows M52 to M65 of the mutant table were drawn after that run. They add about
+891 s of CPU to the third step, 498 s of it the equivalence proof of M60,
+which also runs ahead of the mutants and so lengthens the step by about 7
+minutes of wall time (Verification, "Rows and results"). CI with these rows
+has not been run on two cores.
 
 ## Known issues
 
@@ -562,10 +568,19 @@ test` 95 s more. The whole run was not measured again.
 * The AFE interface keeps its per-port assembly and command state (1,008 bits)
   in flops, because two writers can update a port in one cycle and a stop
   clears a port at once.
+* Mutants M63 and M64 are neither killed nor proved equivalent. Each turns a
+  loop's increment into a decrement, so the loop ends only when its 32-bit
+  index wraps. M63's random test ran into the wall-clock limit before any
+  check, M64's adaptation testbench ended on a SIGKILL without a failed check,
+  and Yosys elaborated neither file. Both are listed in
+  `dv/mutants/survivors.txt` and `make mutants` does not run them.
 * CI has not been measured on two cores since the run of the previous
   release, which took 60.4 minutes, 0.4 minutes over the 60-minute limit.
   The CPU time of `make test`, the proofs and the mutants has fallen since
-  (see Continuous integration), so it is expected within the limit.
+  (see Continuous integration), so it is expected within the limit, but the
+  mutant rows M52 to M65 have since added about 15 minutes of CPU, and the
+  M60 proof among them (8 minutes of CPU, 7 of wall time) runs ahead of the
+  mutant run.
 * The SymbiYosys tasks have wall-clock limits (1,200 s in the files of the
   coefficient store, admission and output proofs, 3,600 s in `make formal`),
   so `make formal` can fail on a heavily loaded machine. In the last two-core
