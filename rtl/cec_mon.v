@@ -6,7 +6,8 @@
 // feedback phases each keep their own contexts and square one symbol a cycle.
 // Status reads share the RAM read port, whose address register takes the
 // scheduler's request a cycle ahead of the slot, and wait a cycle behind
-// that request.
+// that request. A status read that meets the port's block-end write takes the
+// written word instead of reading the RAM.
 `include "cec_defs.vh"
 
 module cec_mon (
@@ -133,6 +134,12 @@ module cec_mon (
     end
   end
 
+  // The macro gives no defined word for a read of the address being written,
+  // so a read that meets the write is dropped. The cool-down keeps every
+  // issued slot clear of it, and a status read then takes the written word.
+  wire read_meets_write = read_en_reg & wr_valid & (wr_port == read_port_reg);
+  wire read_en = read_en_reg & ~read_meets_write;
+
   cec_ram_2p #(
       .WIDTH (ST_W),
       .DEPTH (PORTS),
@@ -143,7 +150,7 @@ module cec_mon (
       .wr_addr(wr_port),
       .wr_data(wr_state),
       .wr_mask({ST_W{1'b1}}),
-      .rd_en  (read_en_reg),
+      .rd_en  (read_en),
       .rd_addr(read_port_reg),
       .rd_data(ram_rd_data)
   );
@@ -255,28 +262,31 @@ module cec_mon (
     end
   end
 
-  // The valid bit is taken with the read, so a read that meets the port's
-  // first write returns zero, as the RAM returns the old word.
+  // The valid bit is taken with the read. A read that meets the write sees
+  // the word as the write leaves it, valid unless the port restarts in the
+  // same cycle.
+  wire stat_bypass = stat_read_reg & read_meets_write;
+  reg stat_bypass_reg;
+  reg [DATA_W-1:0] stat_bypass_value_reg;
+
   always @(posedge clk) begin
+    if (rst) begin
+      stat_bypass_reg <= 1'b0;
+    end else begin
+      stat_bypass_reg <= stat_bypass;
+    end
+    if (stat_bypass) begin
+      stat_bypass_value_reg <= status_value(stat_word_reg, wr_state);
+    end
     if (stat_read_reg) begin
-      stat_answer_valid_reg <= state_valid_reg[read_port_reg];
+      stat_answer_valid_reg <= stat_bypass ? ~(slot_restart && (slot_port == wr_port)) :
+          state_valid_reg[read_port_reg];
     end
   end
 
-  reg [DATA_W-1:0] stat_value;
-
-  always @(*) begin
-    stat_value = {DATA_W{1'b0}};
-    case (stat_word_reg)
-      `CEC_MON_WORD_MSE: stat_value = ram_rd_data[`CEC_MON_ST_MSE_INT];
-      `CEC_MON_WORD_RES: stat_value = ram_rd_data[`CEC_MON_ST_RES_INT];
-      `CEC_MON_WORD_EST: stat_value = ram_rd_data[`CEC_MON_ST_EST_INT];
-      default: begin
-        stat_value[0] = ram_rd_data[`CEC_MON_ST_BELOW];
-        stat_value[`CEC_MON_CONV_COUNT_LSB+:CONV_W] = ram_rd_data[`CEC_MON_ST_CONV];
-      end
-    endcase
-  end
+  wire [DATA_W-1:0] stat_value = stat_bypass_reg ? stat_bypass_value_reg : status_value(
+      stat_word_reg, ram_rd_data
+  );
 
   always @(posedge clk) begin
     if (rst) begin
@@ -287,5 +297,25 @@ module cec_mon (
       stat_rd_data <= (stat_answer_reg && stat_answer_valid_reg) ? stat_value : {DATA_W{1'b0}};
     end
   end
+
+  function automatic [DATA_W-1:0] status_value;
+    input [3:0] word;
+    // Only the fields of the status words are read.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input [ST_W-1:0] state;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      status_value = {DATA_W{1'b0}};
+      case (word)
+        `CEC_MON_WORD_MSE: status_value = state[`CEC_MON_ST_MSE_INT];
+        `CEC_MON_WORD_RES: status_value = state[`CEC_MON_ST_RES_INT];
+        `CEC_MON_WORD_EST: status_value = state[`CEC_MON_ST_EST_INT];
+        default: begin
+          status_value[0] = state[`CEC_MON_ST_BELOW];
+          status_value[`CEC_MON_CONV_COUNT_LSB+:CONV_W] = state[`CEC_MON_ST_CONV];
+        end
+      endcase
+    end
+  endfunction
 
 endmodule

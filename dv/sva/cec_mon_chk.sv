@@ -89,6 +89,12 @@ module cec_mon_chk (
   assert property (@(posedge clk) disable iff (rst) slot_read |-> ram_rd_en && ram_rd_addr == slot_port)
   else $error("state RAM not read for the slot of port %0d", slot_port);
 
+  // The macro returns no defined word for a read of the word being written
+  a_no_read_on_write :
+  assert property (@(posedge clk) disable iff (rst)
+      ram_rd_en && wr_valid |-> ram_rd_addr != wr_port)
+  else $error("state RAM word %0d read in the cycle it is written", wr_port);
+
   a_write_in_flight :
   assert property (@(posedge clk) disable iff (rst) wr_valid |-> in_flight_reg[wr_port])
   else $error("block-end write of port %0d without a block in flight", wr_port);
@@ -218,7 +224,7 @@ bind cec_mon cec_mon_chk u_chk (
     .slot_port    (slot_port),
     .slot_rd_valid(slot_rd_valid),
     .slot_rd_port (slot_rd_port),
-    .ram_rd_en    (read_en_reg),
+    .ram_rd_en    (read_en),
     .ram_rd_addr  (read_port_reg),
     .z_valid      (z_valid),
     .z_phase      (z_phase),

@@ -130,6 +130,7 @@ module cec_mon_tb;
   logic [31:0] answer_due[int];
   int reads_due[int];
   bit [3:0] read_word_due[int];
+  bit read_late_due[int];
 
   int checks;
   int errors;
@@ -140,6 +141,8 @@ module cec_mon_tb;
   int cycle;
   int stat_busy_until;
   int refused;
+  int met_writes;
+  int met_late;
 
   task automatic fail(input string text);
     errors++;
@@ -496,22 +499,39 @@ module cec_mon_tb;
       end
 
       // Status reads: the RAM is read next cycle, or a cycle later behind the
-      // scheduler's request, and answered two cycles after the read
-      if (cycle > stat_busy_until && $urandom_range(5) == 0) begin
+      // scheduler's request, and answered two cycles after the read. A quarter
+      // of the reads that can are aimed at the port whose block-end write
+      // comes in their read cycle.
+      read_cycle = slot_rd_valid ? cycle + 2 : cycle + 1;
+      if (cycle > stat_busy_until && write_due.exists(read_cycle) && $urandom_range(3) == 0) begin
+        stat_rd_valid = 1'b1;
+        stat_rd_port  = write_due[read_cycle].port[5:0];
+        stat_rd_word  = 4'($urandom_range(`CEC_MON_WORD_MSE, `CEC_MON_WORD_CONV));
+      end else if (cycle > stat_busy_until && $urandom_range(5) == 0) begin
         stat_rd_valid = 1'b1;
         stat_rd_port  = $urandom_range(TEST_PORTS);
         stat_rd_word  = $urandom_range(15);
-        if (stat_rd_word inside {`CEC_MON_WORD_MSE, `CEC_MON_WORD_RES, `CEC_MON_WORD_EST,
-                                 `CEC_MON_WORD_CONV}) begin
-          read_cycle = slot_rd_valid ? cycle + 2 : cycle + 1;
-          reads_due[read_cycle] = stat_rd_port;
-          read_word_due[read_cycle] = stat_rd_word;
-          stat_busy_until = read_cycle + 2;
-        end
       end
+      if (stat_rd_valid && stat_rd_word inside {`CEC_MON_WORD_MSE, `CEC_MON_WORD_RES,
+                                                `CEC_MON_WORD_EST, `CEC_MON_WORD_CONV}) begin
+        reads_due[read_cycle] = stat_rd_port;
+        read_word_due[read_cycle] = stat_rd_word;
+        read_late_due[read_cycle] = slot_rd_valid;
+        stat_busy_until = read_cycle + 2;
+      end
+
+      // A read that meets the port's block-end write returns the state after
+      // the block, or zero when the port restarts in the same cycle
       if (reads_due.exists(cycle)) begin
+        if (write_due.exists(cycle) && write_due[cycle].port == reads_due[cycle]) begin
+          met_writes++;
+          if (read_late_due[cycle]) met_late++;
+          ref_state[reads_due[cycle]] = write_due[cycle].state;
+          ref_valid[reads_due[cycle]] = !(reads_due[cycle] inside {restart_due});
+        end
         answer_due[cycle+2] = status_word(reads_due[cycle], read_word_due[cycle]);
         reads_due.delete(cycle);
+        read_late_due.delete(cycle);
       end
 
       // Block-end writes land at the end of this cycle, and a restart in
@@ -531,7 +551,10 @@ module cec_mon_tb;
     $display("checks %0d, answers %0d, far-end marks %0d, convergence events %0d, restarts %0d",
              checks, answers, marks_seen, conv_seen, restarts);
     $display("refused state read requests %0d", refused);
-    if (errors != 0 || marks_seen == 0 || conv_seen == 0 || answers == 0 || refused == 0) begin
+    $display("status reads that met the block-end write %0d, %0d of them behind a request",
+             met_writes, met_late);
+    if (errors != 0 || marks_seen == 0 || conv_seen == 0 || answers == 0 || refused == 0 ||
+        met_writes == 0 || met_late == 0) begin
       $fatal(1, "FAIL mon seed %0d: %0d errors", seed, errors);
     end
     $display("PASS mon seed %0d", seed);
