@@ -8,6 +8,7 @@
 // precursor detector and the AGC sum at one symbol per cycle. After the
 // last beat the update stages produce the new state, which is written back
 // together with the AFE command request and the block's LOCK and SAT flags.
+// A status read that would meet the write of its word takes the written word.
 module cec_loops (
     input  wire                        clk,
     input  wire                        rst,
@@ -148,11 +149,20 @@ module cec_loops (
   // the re-check, so a request may come without a slot. It changes nothing but
   // the RAM output, which the slot takes at t0 + 1. A status read takes the
   // register in any cycle without a request.
+  // The macro gives no defined word for a read of the address being written,
+  // so a read that would meet the next cycle's write is dropped. The cool-down
+  // keeps every issued slot clear of it.
+  wire write_next;
+  wire [PORT_W-1:0] write_next_port;
+  wire [PORT_W-1:0] read_next_port = slot_rd_valid ? slot_rd_port : stat_load_port;
+  wire read_meets_write = (slot_rd_valid || stat_load) && write_next &&
+      write_next_port == read_next_port;
+
   always @(posedge clk) begin
     if (rst) begin
       read_en_reg <= 1'b0;
     end else begin
-      read_en_reg <= slot_rd_valid || stat_load;
+      read_en_reg <= (slot_rd_valid || stat_load) && !read_meets_write;
     end
     if (slot_rd_valid) begin
       read_port_reg <= slot_rd_port;
@@ -564,6 +574,20 @@ module cec_loops (
   wire [   SEQ_W-1:0] update_seq = tag_pipe_reg[UPDATE_LAT-1][SYMBOL_W+:SEQ_W];
   wire [SYMBOL_W-1:0] update_symbol = tag_pipe_reg[UPDATE_LAT-1][0+:SYMBOL_W];
 
+  // Write of the next cycle
+  reg [UPDATE_LAT-2:0] update_busy_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      update_busy_reg <= {(UPDATE_LAT - 1) {1'b0}};
+    end else begin
+      update_busy_reg <= {update_busy_reg[UPDATE_LAT-3:0], end_valid_reg};
+    end
+  end
+
+  assign write_next = update_busy_reg[UPDATE_LAT-2];
+  assign write_next_port = tag_pipe_reg[UPDATE_LAT-2][SEQ_W+SYMBOL_W+:PORT_W];
+
   // State write
   always @(*) begin
     state_wr_en = update_valid;
@@ -620,7 +644,8 @@ module cec_loops (
   // Status reads. A request that meets the scheduler's slot request waits one
   // cycle, which is always free because the scheduler never requests in two
   // cycles running. The answer comes three cycles after the request, or four
-  // after the wait.
+  // after the wait. A read that meets the write of its word answers from the
+  // written word, in the same time.
   wire stat_lock_word = stat_rd_word == `CEC_LOOP_STAT_LOCK;
   wire stat_mine = stat_rd_valid && (stat_rd_word <= `CEC_LOOP_STAT_ACC || stat_lock_word);
 
@@ -630,6 +655,9 @@ module cec_loops (
   reg stat_addr_reg;
   reg stat_read_reg;
   reg stat_read_seen_reg;
+  reg stat_bypass_reg;
+  reg stat_bypass_read_reg;
+  reg [DATA_W-1:0] stat_bypass_value_reg;
   reg [PORTS-1:0] port_seen_reg;
 
   assign stat_load = (stat_mine || stat_wait_reg) && !slot_rd_valid;
@@ -640,13 +668,17 @@ module cec_loops (
       stat_wait_reg <= 1'b0;
       stat_addr_reg <= 1'b0;
       stat_read_reg <= 1'b0;
-      stat_rd_ack   <= 1'b0;
+      stat_rd_ack <= 1'b0;
+      stat_bypass_reg <= 1'b0;
+      stat_bypass_read_reg <= 1'b0;
       port_seen_reg <= {PORTS{1'b0}};
     end else begin
       stat_wait_reg <= (stat_mine || stat_wait_reg) && slot_rd_valid;
       stat_addr_reg <= stat_load;
       stat_read_reg <= stat_addr_reg;
-      stat_rd_ack   <= stat_read_reg;
+      stat_bypass_reg <= stat_load && read_meets_write;
+      stat_bypass_read_reg <= stat_bypass_reg;
+      stat_rd_ack <= stat_read_reg;
       if (state_wr_en) begin
         port_seen_reg[state_wr_port] <= 1'b1;
       end
@@ -657,34 +689,19 @@ module cec_loops (
       stat_port_reg <= stat_rd_port;
       stat_word_reg <= stat_rd_word;
     end
+    // The bypassed word is written in the cycle the RAM would have read it,
+    // so the port has been seen.
     if (stat_addr_reg) begin
-      stat_read_seen_reg <= port_seen_reg[read_port_reg];
+      stat_read_seen_reg <= port_seen_reg[read_port_reg] || stat_bypass_reg;
+    end
+    if (stat_bypass_reg) begin
+      stat_bypass_value_reg <= status_value(stat_word_reg, state_wr_data);
     end
   end
 
-  reg [DATA_W-1:0] stat_value;
-
-  always @(*) begin
-    stat_value = {DATA_W{1'b0}};
-    case (stat_word_reg)
-      `CEC_LOOP_STAT_LIVE_GAIN: stat_value[G_W-1:0] = state_rd_data[`CEC_LOOP_ST_G];
-      `CEC_LOOP_STAT_AFE_GAIN: begin
-        stat_value[N_W-1:0] = state_rd_data[`CEC_LOOP_ST_N];
-        stat_value[DATA_W-1-:COUNT_W] = state_rd_data[`CEC_LOOP_ST_GAIN_STEPS];
-      end
-      `CEC_LOOP_STAT_PHASE_POS: begin
-        stat_value[COUNT_W-1:0] = state_rd_data[`CEC_LOOP_ST_POS];
-        stat_value[DATA_W-1-:COUNT_W] = state_rd_data[`CEC_LOOP_ST_PHASE_STEPS];
-      end
-      `CEC_LOOP_STAT_INTEG: stat_value = state_rd_data[`CEC_LOOP_ST_I];
-      `CEC_LOOP_STAT_ACC: stat_value = state_rd_data[`CEC_LOOP_ST_A];
-      // LOCK_STATUS, the only other word that is read here
-      default: begin
-        stat_value[`CEC_LOOP_LOCK_EDGE]  = state_rd_data[`CEC_LOOP_ST_EDGE];
-        stat_value[`CEC_LOOP_LOCK_CLAMP] = state_rd_data[`CEC_LOOP_ST_CLAMP];
-      end
-    endcase
-  end
+  wire [DATA_W-1:0] stat_value = stat_bypass_read_reg ? stat_bypass_value_reg : status_value(
+      stat_word_reg, state_rd_data
+  );
 
   // The answers of all units are ORed, so the data is zero without the ack.
   always @(posedge clk) begin
@@ -694,5 +711,34 @@ module cec_loops (
       stat_rd_data <= stat_value;
     end
   end
+
+  function automatic [DATA_W-1:0] status_value;
+    input [WORD_W-1:0] word;
+    // Only the fields of the status words are read.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input [STATE_W-1:0] state;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      status_value = {DATA_W{1'b0}};
+      case (word)
+        `CEC_LOOP_STAT_LIVE_GAIN: status_value[G_W-1:0] = state[`CEC_LOOP_ST_G];
+        `CEC_LOOP_STAT_AFE_GAIN: begin
+          status_value[N_W-1:0] = state[`CEC_LOOP_ST_N];
+          status_value[DATA_W-1-:COUNT_W] = state[`CEC_LOOP_ST_GAIN_STEPS];
+        end
+        `CEC_LOOP_STAT_PHASE_POS: begin
+          status_value[COUNT_W-1:0] = state[`CEC_LOOP_ST_POS];
+          status_value[DATA_W-1-:COUNT_W] = state[`CEC_LOOP_ST_PHASE_STEPS];
+        end
+        `CEC_LOOP_STAT_INTEG: status_value = state[`CEC_LOOP_ST_I];
+        `CEC_LOOP_STAT_ACC: status_value = state[`CEC_LOOP_ST_A];
+        // LOCK_STATUS, the only other word that is read here
+        default: begin
+          status_value[`CEC_LOOP_LOCK_EDGE]  = state[`CEC_LOOP_ST_EDGE];
+          status_value[`CEC_LOOP_LOCK_CLAMP] = state[`CEC_LOOP_ST_CLAMP];
+        end
+      endcase
+    end
+  endfunction
 
 endmodule

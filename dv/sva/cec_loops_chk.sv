@@ -12,6 +12,8 @@ module cec_loops_chk (
     input logic [    `CEC_PORT_W-1:0] slot_port,
     input logic                       slot_rd_valid,
     input logic [    `CEC_PORT_W-1:0] slot_rd_port,
+    input logic                       ram_rd_en,
+    input logic [    `CEC_PORT_W-1:0] ram_rd_addr,
     input logic                       slot_train,
     input logic [    `CEC_GAIN_W-1:0] slot_gain,
     input logic                       loop_gain_valid,
@@ -201,6 +203,16 @@ module cec_loops_chk (
   // Status answers are pulses three cycles after the request, or four when
   // the request meets a slot request, with zero data otherwise. Only the
   // words of the loops open a request here.
+  // The macro returns no defined word for a read of the word being written,
+  // and an issued slot must still get its read
+  a_no_read_on_write :
+  assert property (@(posedge clk) disable iff (rst)
+      ram_rd_en && state_wr_en |-> ram_rd_addr != state_wr_port)
+  else $error("loop state RAM word %0d read in the cycle it is written", state_wr_port);
+  a_slot_ram_read :
+  assert property (@(posedge clk) disable iff (rst) slot_read |-> ram_rd_en && ram_rd_addr == slot_port)
+  else $error("loop state RAM not read for the slot of port %0d", slot_port);
+
   a_stat_quiet :
   assert property (@(posedge clk) disable iff (rst) !stat_rd_ack |-> stat_rd_data == '0);
   a_stat_one_open :
@@ -305,6 +317,8 @@ bind cec_loops cec_loops_chk u_loops_chk (
     .slot_port      (slot_desc[`CEC_DESC_PORT]),
     .slot_rd_valid  (slot_rd_valid),
     .slot_rd_port   (slot_rd_port),
+    .ram_rd_en      (read_en_reg),
+    .ram_rd_addr    (read_port_reg),
     .slot_train     (slot_desc[`CEC_CFG_MODE] == `CEC_MODE_TRAIN),
     .slot_gain      (slot_desc[`CEC_CFG_GAIN]),
     .loop_gain_valid(loop_gain_valid),

@@ -158,6 +158,14 @@ module cec_loops_tb;
   int clamp_clears = 0;
   int flags_seen = 0;
   bit restart_pending[PORTS];
+  // Status read aimed at the state write of block 0 or 1 of the next pair
+  int meet_block = -1;
+  bit meet_late = 1'b0;
+  int meet_port;
+  int meet_cycle = -1;
+  int meets_seen = 0;
+  int meets_late_seen = 0;
+  int meets_changed = 0;
   // I1 of each port's last block, and its phase step: +1 or -1 sent, +2 or
   // -2 refused, 0 none
   longint last_integ1[PORTS];
@@ -653,6 +661,8 @@ module cec_loops_tb;
   task automatic run_pair(input block_t first, input block_t second);
     block_t b[2];
     int gain_used[2];
+    int meet_word;
+    logic [31:0] meet_old;
     int stat_slot = $urandom_range(0, 3);
     b[0] = first;
     b[1] = second;
@@ -737,6 +747,10 @@ module cec_loops_tb;
     @(negedge clk);
     fbs_done_valid = 1'b0;
 
+    if (meet_block >= 0) begin
+      meet_word = random_word();
+      meet_old  = status_word(b[meet_block].port, meet_word);
+    end
     for (int i = 0; i < 2; i++) begin
       int result = block_end(b[i], gain_used[i]);
       if (result % 16 != 0) begin
@@ -748,7 +762,53 @@ module cec_loops_tb;
         expected_flag_queue.push_back({6'(b[i].port), result / 16 % 2 == 1, result >= 32});
       end
     end
-    repeat (14) @(negedge clk);
+
+    // The state of block i is written at its last beat + 8, which is the
+    // cycle after the one set at the seventh negedge from the beat's own
+    // (c0 + 7 + i), and this is the third. A read aimed at that write is
+    // raised a cycle earlier when it waits behind a request, which here is a
+    // refused request for the other port. The expected answer is the state
+    // after the block, as block_end left it.
+    if (meet_block >= 0) begin
+      int lead = (meet_late ? 3 : 4) + meet_block;
+      repeat (lead) @(negedge clk);
+      meet_port  = b[meet_block].port;
+      meet_cycle = cycle + (meet_late ? 2 : 1);
+      status_request(meet_port, meet_word, meet_late ? STAT_LATENCY_WAIT : STAT_LATENCY);
+      if (status_word(meet_port, meet_word) != meet_old) meets_changed++;
+      slot_rd_valid = meet_late;
+      slot_rd_port  = 6'(b[1-meet_block].port);
+      @(negedge clk);
+      stat_rd_valid = 1'b0;
+      slot_rd_valid = 1'b0;
+      repeat (13 - lead) @(negedge clk);
+    end else begin
+      repeat (14) @(negedge clk);
+    end
+  endtask
+
+  // Status reads that meet the state write of their word, directly and
+  // behind a state read request, for both blocks of a pair
+  task automatic run_meet();
+    int port_a;
+    int port_b;
+    for (int k = 0; k < 32; k++) begin
+      port_a = $urandom_range(0, PORTS - 1);
+      port_b = (port_a + $urandom_range(1, PORTS - 1)) % PORTS;
+      meet_block = k % 2;
+      meet_late = k / 2 % 2;
+      run_pair(next_block(port_a, 0), next_block(port_b, 1));
+      wait_answers();
+    end
+    meet_block = -1;
+    $display("loops: %0d status reads met the state write, %0d of them saw a changed word",
+             meets_seen, meets_changed);
+    check(meets_seen == 32 && meets_late_seen == 16, $sformatf(
+          "%0d of 16 direct and %0d of 16 delayed status reads met the state write",
+          meets_seen - meets_late_seen,
+          meets_late_seen
+          ));
+    check(meets_changed > 0, "no status read that met the write saw a changed word");
   endtask
 
   // Block of a directed case. The decisions alternate between 31 and -31 and
@@ -1223,6 +1283,13 @@ module cec_loops_tb;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (!rst && fbs_done_valid) done_times.push_back(cycle);
+    // The aimed read only counts when the write came in its read cycle
+    if (!rst && cycle == meet_cycle) begin
+      if (dut.state_wr_en && dut.state_wr_port == 6'(meet_port)) begin
+        meets_seen++;
+        if (meet_late) meets_late_seen++;
+      end
+    end
     if (!rst && post_done_valid) begin
       check(done_times.size() > 0 && cycle - done_times.pop_front() == `CEC_POST_LAT,
             "post_done not CEC_POST_LAT after fbs_done");
@@ -1274,6 +1341,7 @@ module cec_loops_tb;
     run_clamp();
     run_integ_clear();
     run_pinned();
+    run_meet();
 
     for (int pair = 0; pair < BLOCKS / 2; pair++) begin
       port_a = $urandom_range(0, PORTS - 1);
