@@ -536,9 +536,9 @@ unit's capture bank by then, and the monitors have finished the block's
 training averages. Because ``fbs_done_valid`` follows ``fbw_valid`` by
 one cycle, the write is made 13 cycles after ``fbs_done_valid``. The end of
 cool-down (``post_done_valid``, CEC_POST_LAT cycles after ``fbs_done_valid``)
-must come after the write, because a slot read in the cycle of the write
-returns the old word. That needs CEC_POST_LAT >= 14, and only then does the
-port's next slot read the new state.
+must come after the write, because the state RAM gives no defined word for a
+read in the cycle of a write to the same word. That needs CEC_POST_LAT >= 14,
+and only then does the port's next slot read the new state.
 
 Status words
 ~~~~~~~~~~~~
@@ -562,9 +562,20 @@ Word   Name       Contents
 0x20   CONV       [0] conv_below, [27:16] conv_count
 ====== ========== ==================================================================
 
-A status read whose RAM read falls in the cycle of the port's block-end write
-(a request at X + 13, or at X + 12 behind a state read request) returns the
-values from before that block.
+A status read whose RAM read would fall in the cycle of the port's block-end
+write (a request at X + 13, or at X + 12 behind a state read request) does not
+read the RAM. The monitors take the status word from the state being written,
+so the read returns the values after that block, three or four cycles after
+the request as usual. For example, a CONV read that meets the write of a
+block that ends a run of 1,000 blocks below the threshold shows 1,000 and
+bit 0 set.
+
+The two-port SRAM macro returns no defined word for a read of the word being
+written, so the monitors drop every state RAM read that meets the block-end
+write of the same port. Only a status read or a state read request that the
+scheduler then refuses can meet it, because the cool-down keeps every issued
+slot's read after the write. ``a_no_read_on_write`` in the
+monitors' checker asserts it.
 
 Echo reduction
 ~~~~~~~~~~~~~~
@@ -832,8 +843,8 @@ and the monitors each assert that their own write of a block comes in an
 earlier cycle than its ``post_done_valid``.
 
 The last of these writes is the monitors' block-end write, 13 cycles after
-``fbs_done_valid``. A RAM read in the cycle of a write to the same word returns
-the old word, so ``post_done_valid`` comes one cycle later, at 14. The port's
+``fbs_done_valid``. The SRAM macro gives no defined word for a read in the cycle
+of a write to the same word, so ``post_done_valid`` comes one cycle later, at 14. The port's
 next slot then sees every write, even from a scheduler that issues it in the
 cycle in which ``post_done_valid`` arrives.
 
@@ -1937,5 +1948,17 @@ read is therefore answered three cycles after ``stat_rd_valid``, or four when
 decision cycles, which are never adjacent, so the answer is never later than
 ``CEC_STAT_ANSWER_MAX``. It returns the state written by the port's
 last block, and zero for a port that has not finished a block since reset.
+A status read whose RAM read would come in the cycle of the port's state write
+(a request at last beat + 7, or + 6 behind a state read request) returns the
+state being written, that is the values after that block, in the same three or
+four cycles.
+
+The two-port SRAM macro returns no defined word for a read of the word being
+written. The update stages show the write a cycle ahead, so the unit drops any
+read that would meet the write of the same word while it still registers the
+read enable, and a status read takes its answer from the write instead. An
+issued slot never meets the write because of the cool-down, so only a refused
+state read request is dropped that way. ``a_no_read_on_write`` and
+``a_slot_ram_read`` in the loops checker assert both.
 After an enable the words keep the previous run's values until the first block
 of the new run has written its state, even when that block starts afresh.

@@ -573,9 +573,10 @@ Pool access under full load        served in the first idle cycle of its bank,
                                    at most 600 cycles
 Block ready at the same cycle as   EDF order; equal deadlines go to the lower port
 another port's block
-Status read of a monitor word that returns the values from before that block
-reaches the state RAM in the cycle
-of the port's block-end write
+Status read of a monitor or loop   returns the values after that block, taken
+word whose state RAM read falls in from the state being written, three or four
+the cycle of the port's block-end  cycles after the request as usual
+state write
 Status read of a monitor or loop   served one cycle later
 word in the cycle of the issue
 decision for a slot of any port
