@@ -1124,9 +1124,14 @@ stage's registers after rebuffering.
        status read of a monitor word is answered three cycles after the
        request instead of two, or four instead of three behind a request.
        The writes already came from the phases' output registers through a
-       two-way select.
+       two-way select. The read enable was later gated by a compare of the
+       read and write ports, which drops a read that meets the block-end
+       write of the same word, because the macro returns no defined word
+       for it (Datapath and unit interfaces, "Monitors").
      - every state RAM pin driven from a flop of the unit or a two-way
-       select of them, not laid out. Worst setup slack +1.33 ns rebuffered,
+       select of them, except the read enable, which also passes the
+       6-bit compare and an AND. The figures below are from before that
+       gate, which has not been synthesized since. Not laid out. Worst setup slack +1.33 ns rebuffered,
        from the input ``z_phase`` into a squarer register, and +3.69 ns
        between registers, from a state macro's read data into a phase
        context, with no macro pin among the 20 worst endpoints. As

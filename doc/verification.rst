@@ -648,7 +648,10 @@ unit-loops              loops unit against a reference of the loop arithmetic: r
                         with a centre that wraps d, the AGC clamp at both ends of g, the
                         LOCK and SAT flags, the post-done delay, state read requests with
                         and without a slot, status reads checked in their answer
-                        cycle, alone and one cycle before, in and after a request, and a
+                        cycle, alone and one cycle before, in and after a request, 32
+                        status reads aimed at the state write of their port (directly and
+                        behind a refused request, for both blocks of a pair) that must
+                        return the state after the block, and a
                         run started from position 0 with CENTER 6 and WINDOW 2 and the
                         same blocks with WINDOW 0, each block also checked against the loop
                         part of the bit-exact model (design review L-26)
@@ -776,10 +779,13 @@ the scheduler gives it, and some requests are left without a slot, as after a
 refused pick. Its reference follows the Monitors section of the datapath
 document and checks every far-end mark, every block-end state word, every
 CONV event and every status answer in its cycle, three cycles after the
-request or four behind a state read request. A quarter of the blocks that can
-be marked put the residual power exactly at the threshold or one above it.
-The run fails if it saw no mark, no CONV event, no status answer or no request
-without a slot.
+request or four behind a state read request. A quarter of the status reads
+that can are aimed at the port whose block-end write comes in their RAM read
+cycle, and those must return the state after the block. A quarter of the
+blocks that can be marked put the residual power exactly at the threshold or
+one above it. The run fails if it saw no mark, no CONV event, no status
+answer, no request without a slot, or no status read that met the write
+directly and behind a request.
 
 AFE interface block assembly
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
