@@ -706,8 +706,8 @@ disable      pass     6         yes
 loopdrop     pass     6         yes
 commit       pass     5         yes
 loopstat     pass     5         yes
-longrun      fail     37        yes, known failure
-bringup      fail     185       no
+longrun      pass     124       yes
+bringup      pass     325       no
 loopstep     pass     162       no
 clipdata     pass     115       no
 sweep        pass     66        no
@@ -730,42 +730,59 @@ gainclamp    pass     6         no
 loopclamp    pass     6         no
 ============ ======== ========= ================
 
-The sixteen take 210 s of CPU together, 201 s more than the smoke test alone.
-Once longrun passes on the wrappers it will take about 95 s, as it does on the
-behavioral wrappers, which brings them to about 270 s.
+Longrun and bringup failed at first and are given as they ran after the state
+RAM fix below, with ``PLUSARGS=+ram_collisions``, three simulations at a time.
+With longrun passing, the sixteen take about 300 s of CPU together, 290 s more
+than the smoke test alone.
 
-Both failures pass on the behavioral wrappers. In each, a status read over APB
-reaches a two-port state RAM in the cycle in which the unit writes the same
-port's word, so the macro returns X. We found the cycles with
+Both failures passed on the behavioral wrappers. In each, a status read over
+APB reached a two-port state RAM in the cycle in which the unit wrote the same
+port's word, so the macro returned X. We found the cycles with
 ``PLUSARGS=+ram_collisions`` and read the answers with a probe on the status
 answer that is not kept in the tree. Every beat of both runs matched the model.
 
-============ ====================================== ====================== =========================================
-Test         Stimulus                               Expected               Seen
-============ ====================================== ====================== =========================================
-longrun      Step 0 polls AFE_GAIN of port 0. The   the word before the    AFE_GAIN reads 0x909D000B, so the count
-             request in cycle 38,041 makes the      write, 0x00000000 (no  of gain steps jumps from 0 to 0x909D and
-             loops unit read word 0 of its state    gain step), as every   back about every 128 block periods
-             RAM (``u_loops.u_state_ram``) in cycle other read of the run  (65,520 to 68,640 cycles). It never
-             38,042, in which port 0's state is     returns                stands still for the 256 block periods
-             written                                                       that end step 0, which ends at its
-                                                                           time-out of 1,024 blocks, and the port
-                                                                           then fails its decision, residual echo
-                                                                           and MSE checks
-bringup      Step 1 polls CONV of port 1. The       the values from before CONV reads 0x06270000, a count of 1,575
-             request in cycle 703,682 makes the     that block (Interface, blocks, so step 1 ends after 427 blocks
-             monitor read word 1 of its state RAM   "Requests that meet")  at an MSE of -3.84 dB. In data mode the
-             (``u_mon.u_state_ram``) in cycle                              port makes 4,447 decision errors in 8,768
-             703,683, in which port 1's block-end                          symbols, and its residual echo is 36.59
-             state is written                                              dB below the echo against at least 40 dB
-============ ====================================== ====================== =========================================
+============ ====================================== =========================================
+Test         Stimulus                               Seen
+============ ====================================== =========================================
+longrun      Step 0 polls AFE_GAIN of port 0. The   AFE_GAIN reads 0x909D000B instead of
+             request in cycle 38,041 makes the      0x00000000, so the count of gain steps
+             loops unit read word 0 of its state    jumps from 0 to 0x909D and back about
+             RAM (``u_loops.u_state_ram``) in cycle every 128 block periods (65,520 to 68,640
+             38,042, in which port 0's state is     cycles). It never stands still for the
+             written                                256 block periods that end step 0, which
+                                                    ends at its time-out of 1,024 blocks, and
+                                                    the port then fails its decision,
+                                                    residual echo and MSE checks
+bringup      Step 1 polls CONV of port 1. The       CONV reads 0x06270000, a count of 1,575
+             request in cycle 703,682 makes the     blocks, so step 1 ends after 427 blocks
+             monitor read word 1 of its state RAM   at an MSE of -3.84 dB. In data mode the
+             (``u_mon.u_state_ram``) in cycle       port makes 4,447 decision errors in 8,768
+             703,683, in which port 1's block-end   symbols, and its residual echo is 36.59
+             state is written                       dB below the echo against at least 40 dB
+============ ====================================== =========================================
 
-In bringup the same meeting ended step 1 of port 0 early in cycle 939,249,
-at an MSE that still passes, and hit ports 0 and 1 four more times later in
-the run. Apart from longrun, no read met a write in the sixteen tests of
-``make test`` on the wrappers (counted with ``PLUSARGS=+ram_collisions``),
-and the other tests were not counted. The RTL was left as it is, and both
-tests are listed as known failures.
+In bringup the same meeting also ended step 1 of port 0 early in cycle
+939,249, at an MSE that still passed, and hit ports 0 and 1 four more times
+later in the run. The behavioral wrapper hid all of this by returning the old
+word, which the interface document then required for a monitor word.
+
+The loops unit and the monitors now drop any state RAM read that meets a write
+of the same word, and a status read that would have met it is answered from
+the word being written. It returns the values after that block, in the same
+three or four cycles (Interface, "Requests that meet"). The loops unit sees
+the write a cycle ahead in its update stages and keeps its read enable
+registered, while the monitors gate theirs with a compare of the read and
+write ports. A status read that waits behind a state read request and then
+meets the write therefore still answers in four cycles, within
+``CEC_STAT_ANSWER_MAX``. Issued slots never meet the write, because of the
+cool-down, so only the reads of refused state read requests are dropped
+besides. ``a_no_read_on_write`` in both checkers asserts that no state RAM
+read meets a write of its address, and both unit testbenches aim status reads
+at the write. After the fix ``make syn-top-longrun`` and ``make
+syn-top-bringup`` pass with ``PLUSARGS=+ram_collisions``, and no read of any
+two-port macro met a write in either run. Bringup's port 1 now reaches data
+mode at block 4,999 and makes no decision errors in 6,152 symbols, with its
+residual echo 50.14 dB below the echo.
 
 Monitor unit testbench
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -262,9 +262,10 @@ the bring-up test (476 s) and the other proofs of the scheduler and the
 feedback unit.
 
 The fifteen top-level tests on the synthesis RAM wrappers that joined `make
-test` after the smoke test add 201 s of CPU (`make syn-top-NAME`, one test at
-a time), about 1.7 minutes on two cores. No whole run has been measured with
-them.
+test` after the smoke test added 201 s of CPU (`make syn-top-NAME`, one test at
+a time), about 1.7 minutes on two cores, while longrun still failed early. With
+longrun passing on the wrappers they add about 290 s. No whole run has been
+measured with them.
 
 Later changes cut the CPU time of the third step without changing what it
 checks. The earliest-deadline proof and the pool bound run on bitwuzla, M47 is
@@ -299,22 +300,22 @@ test` 95 s more. The whole run was not measured again.
   at the slicer (about 0.11 level²) and not from the noise. The datapath
   document gives no setting at which PAM-32 decisions are right (design
   review L-19), and no data-mode figure for PAM-8.
-* `make syn-top-longrun` and `make syn-top-bringup` fail on the synthesis RAM
-  wrappers and pass on the behavioral ones. Both are listed in
-  `dv/known_failures.txt`, and only the first is part of `make test`. In both,
-  a status read over APB reaches a two-port state RAM in the cycle in which
-  the unit writes the same port's word. The behavioral wrapper (`cec_ram_2p`)
-  returns the old word there, as the interface document requires for a
-  monitor word, but the SG13G2 macro has no conflict handling and our model of
-  it returns X. In the long run a read of AFE_GAIN meets the loops unit's
-  state write of port 0 about every 128 block periods and returns 0x909D000B instead
-  of zero, so step 0 never sees the gain-step count stand still and ends at its
-  time-out. In bring-up a read of CONV meets the monitor's block-end write of
-  port 1 and returns a count of 1,575 blocks, so step 1 ends after 427 blocks
-  and the port later makes 4,447 decision errors in 8,768 symbols. The
-  verification document gives both cases with their cycles. On silicon a
-  status read of a loop or monitor word can therefore return a corrupt word.
-  The RTL has not been changed for it.
+* The SG13G2 two-port macro returns no defined word for a read of the word
+  being written, where the behavioral wrapper (`cec_ram_2p`) returns the old
+  word. On the synthesis RAM wrappers, `make syn-top-longrun` and `make
+  syn-top-bringup` found status reads over APB that reached the loops unit's
+  or the monitors' state RAM in the cycle of the same port's state write. The
+  read of AFE_GAIN in the long run returned 0x909D000B instead of zero, and the
+  read of CONV in bring-up returned a count of 1,575 blocks and ended step 1
+  early. Both units now drop any state RAM read that meets a write of the same
+  word and answer such a status read from the word being written, so it
+  returns the values after that block in the usual three or four cycles
+  (interface document, "Requests that meet"). Both tests pass on the wrappers,
+  and with `PLUSARGS=+ram_collisions` no read of any two-port macro met a write
+  in either run. The unit testbenches of both units aim status reads at the
+  write, and both checkers assert that the state RAM is never read at the
+  address being written. The monitors' read enable now passes a compare of
+  the read and write ports, and the monitors have not been synthesized since.
 * The timing loop locks where the first precursor at the slicer is zero, and
   the lock is unique only with the equalizer's cursor and precursor taps held
   (MODE.REF and HOLD). The data-mode figures of the datapath document come
@@ -597,9 +598,9 @@ test` 95 s more. The whole run was not measured again.
   tests on the synthesis RAM wrappers: smoke, random, refload, freeze, retap,
   relock, levelgap, backpressure, reset, review, freezeall, disable, loopdrop,
   commit, loopstat and longrun. Every other top-level test of `make test` but
-  loopagc ran on the wrappers once at seed 1 and passed, except bring-up, and
-  they stay out of `make test` for CI time. Apart from the status reads of the
-  long run, no read met a write in these sixteen. A change that starts relying
-  on the old word is therefore caught only where a test makes the two meet,
-  and Verilator stands for X with one random word per run, which can happen to
-  be harmless. Our cycle models of the macros have no access or setup times.
+  loopagc ran on the wrappers once at seed 1 and passed, and they stay out of
+  `make test` for CI time. Before the state RAM fix, no read met a write in
+  these sixteen apart from the status reads of the long run. A change that
+  starts relying on the old word is therefore caught only where a test makes
+  the two meet, and Verilator stands for X with one random word per run,
+  which can happen to be harmless. Our cycle models of the macros have no access or setup times.
