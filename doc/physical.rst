@@ -1129,14 +1129,16 @@ stage's registers after rebuffering.
        write of the same word, because the macro returns no defined word
        for it (Datapath and unit interfaces, "Monitors").
      - every state RAM pin driven from a flop of the unit or a two-way
-       select of them, except the read enable, which also passes the
-       6-bit compare and an AND. The figures below are from before that
-       gate, which has not been synthesized since. Not laid out. Worst setup slack +1.33 ns rebuffered,
-       from the input ``z_phase`` into a squarer register, and +3.69 ns
-       between registers, from a state macro's read data into a phase
-       context, with no macro pin among the 20 worst endpoints. As
-       synthesized, a phase's unbuffered exit pointer leaves -7.74 ns
-       (``make synth UNIT=cec_mon``, RTL of commit c3ae459)
+       select of them, except the read enable, which also passes the 6-bit
+       compare and an AND. Not laid out. Worst setup slack +0.69 ns
+       rebuffered, from the input ``z_phase`` into a squarer register, and
+       +3.60 ns between registers, into a phase's residual difference, with
+       no macro pin among the 20 worst endpoints. The read enables (B_MEN)
+       have +7.91 ns of setup, from a phase's ``wr_valid``, and +0.11 ns of
+       hold at the fast corner, in a report to those pins on the same
+       rebuffered netlist that is not kept in the tree. As synthesized, the
+       input ``z_phase`` leaves -7.15 ns (``make synth UNIT=cec_mon``, RTL of
+       commit a813398)
 
 Layout
 ------
