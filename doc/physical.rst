@@ -1242,7 +1242,10 @@ below. A submodule row names its unit and the submodule. Each submodule is
 laid out once, although the unit holds several copies.
 
 The runs below are of the current RTL, each from a clean tree at the commit
-given, and each unit's sources are the same at its commit as in this release.
+given, and each unit's sources are the same at its commit as in this
+release, except the loops unit's. After its second run the unit gained a
+3-bit valid pipe and a 32-bit answer register, so that a status read never
+meets the state write, which has not been laid out.
 Every run used ``NUM_CORES=2`` on a machine shared with other layout runs,
 syntheses and simulations. The AFE interface and row sequencer ran at a load
 average of 30 to 38 on six cores, the feedback state unit and coefficient
@@ -1814,7 +1817,9 @@ had. It addresses its line macros at cycle 0 from ``slot_valid`` and a 48-way
 select on the descriptor's port. Whether this misses was not measured. The
 AFE interface, the monitors and the loops unit had such paths too, and they
 now drive every macro pin from registers of their own (see Timing fixes),
-but none of these three units has been laid out since.
+except the monitors' read enable. That enable is gated by a 6-bit compare of
+the read and write ports, so that no read meets a write of the same word. Of
+these three units only the loops unit has been laid out since (below).
 
 The scheduler was 3% over the limit until its block counters moved into a
 table (see Per-port state), and it now fits the limit whole. Its cell count

@@ -200,7 +200,7 @@ every run and prints the commit it was made from. What has been laid out:
 | cec_sched | whole, after its block counters moved into a table | current | not finished in two runs, both stopped in detailed routing (+0.14 ns setup and +0.20 ns hold after global routing) |
 | cec_out_mon | whole | current (commit da54bdd) | routed, no DRC violation, setup +1.504 ns slow, hold +0.197 ns fast and +0.474 ns slow (pass), 21,429 cells, 49 minutes |
 | cec_loops | whole with its 6 macros | commit 7cfb833, port delays from the ideal clock edge | routed, no DRC violation, setup -0.041 ns slow (misses), hold +0.227 ns fast and +0.403 ns slow, 28,429 cells, 93 minutes. The worst path runs from the input `slot_desc` through eleven hold delay cells (6.8 ns) into the context queue; hold repair added 5,585 delay cells to the 15,365 of synthesis |
-| cec_loops | whole with its 6 macros, second run with the port delays against the neighbouring units' clock | current (commit 96583dc) | routed, no DRC violation, setup +0.733 ns slow, hold +0.098 ns fast and +0.520 ns slow (pass), 28,081 cells, 87 minutes; hold repair still added 7,150 delay cells, most of them between the unit's own registers under the 0.5 ns hold margin of the macro units |
+| cec_loops | whole with its 6 macros, second run with the port delays against the neighbouring units' clock | commit 96583dc, before the status read fix of this release | routed, no DRC violation, setup +0.733 ns slow, hold +0.098 ns fast and +0.520 ns slow (pass), 28,081 cells, 87 minutes; hold repair still added 7,150 delay cells, most of them between the unit's own registers under the 0.5 ns hold margin of the macro units |
 | cec_hist_store | whole with its 6 macros | with the new window cut (commit ff8d066), before the registered block buffer request | not finished: global routing left +0.01 ns of setup slack (the fixed macro-to-`win_tx` path +0.06 ns), and detailed routing was stopped after ten iterations with 838 violations after 170 minutes, because it could not finish before the release closed. Hold repair added 7,500 delay cells to the 18,453 of synthesis |
 | cec_hist_store | whole with its 6 macros | before the new window cut (commit 3ebf38a) | routed, no DRC violation, setup -4.281 ns slow (misses), hold +0.273 ns fast and +0.479 ns slow, 30,694 cells, 156 minutes. The worst path runs from the receive line macro's read data (6.57 ns access) through three gates, one of them a weak cell driving 0.35 pF with a 5.2 ns slew, and three multiplexers into the window register `win_rx` |
 | cec_mon | `cec_mon_phase` was started | current | not finished, stopped in synthesis |
@@ -463,8 +463,10 @@ has not been run on two cores.
   The AFE interface's run (before its CLIP hold) was stopped in detailed
   routing, after global routing left 0.07 ns of setup slack on
   `bb_rd_data`, which leaves the unit straight from the block buffer macro.
-  The monitors and the AFE interface now drive their state and block buffer
-  macros from registers only, but have no layout. The loops unit missed
+  The AFE interface now drives its block buffer macro from registers only,
+  and the monitors drive their state RAM from registers except its read
+  enable, which a 6-bit compare with the write port gates so that no read
+  meets a write. Neither unit has a layout on this RTL. The loops unit missed
   setup by 0.041 ns in its first run, from the input `slot_desc` through
   eleven hold delay cells into its context queue, with the port delays
   counted from the ideal clock edge. The constraint now times the ports
@@ -608,8 +610,12 @@ has not been run on two cores.
   run every task passed, the longest (the scheduler's earliest deadline, then
   on abc bmc3) in 1,185 s, but on a machine at a load of 30 admit_load once
   reached only step 27 of 30 in 1,200 s.
-* A review of this release's RTL found no functional fault and left these
-  unchanged: the timing loop's command share subtracts two shifted copies of
+* A review of this release's RTL found no functional fault, but the
+  top-level tests on the synthesis RAM wrappers found one: a status read of a
+  monitor or loop word could read the state RAM in the cycle that the port's
+  state was written, which the SRAM macro leaves undefined. Both units now
+  drop such a read and answer from the written word (interface document,
+  Requests that meet). The review left these unchanged: the timing loop's command share subtracts two shifted copies of
   the threshold, a second 32-bit carry chain in its stage 4; the feedback state
   unit's write register loads under an enable that includes the input
   `fbw_valid` (about 219 flops); `cec_ff_lane_group` does not check that its
