@@ -118,7 +118,7 @@ and verification documents describe them.
 | Echo reduction on the RTL, 6 ports PAM-4 to PAM-32, 80 and 256 taps, 60,000 symbols | at least 60 dB | 68.42 to 70.15 dB (69.88 and 69.16 dB on the two 256-tap ports), every beat bit-exact | `make echo-rtl` |
 | Parameter sweep, 64 corners and random values between them | every beat bit-exact | all corners in four admitted rounds plus a random round, every beat bit-exact | `make top-sweep` |
 | Timing loop, 8 phase steps early or late | settled within one step by block 64 | within one step from block 13 (late) and 15 (early) | `make top-loopphase` |
-| AGC from a 6 dB level error, AFE step compensated | residual echo within 1 dB of before the step | +0.07 dB (step down), +1.29 dB (steps up, misses) | `make top-loopagc` |
+| AGC from a 6 dB level error, AFE step compensated | residual echo within 1 dB of before the step | +0.09 dB (step down), +1.28 dB (steps up, misses), seed 1 | `make top-loopagc` |
 | Bring-up step 0, AFE gain with both ends on, 4 ports | AFE_GAIN reads the steps the AFE took, n above -8, and no sample of the last 256 blocks reaches 22,528 (raw peak 11) | 0, -1, -2 and -2 steps after 256 to 401 blocks, largest samples 17,330 to 22,361 (seed 1) | `make top-bringup` |
 | Bring-up from reset among 44 reference ports at PERIOD 1536, 4 ports (PAM-4 and PAM-16, 8 and 16 feedback taps), echo training | at least 60 dB over APB and by the testbench at the end of step 2, which ends at 63 dB over APB | 63.30 to 63.72 dB over APB and 70.90 to 75.24 dB by the testbench after 1,104 to 1,158 blocks (seed 1); every beat of the 48 ports bit-exact | `make top-bringup` |
 | Bring-up, decisions against the far-end symbols from data-mode block 256 | no error | none in 6,152 to 34,016 symbols per port (seed 1) | `make top-bringup` |
@@ -287,11 +287,13 @@ has not been run on two cores.
 
 * `make top-loopagc` fails and is listed in `dv/known_failures.txt`. After
   the AGC has pulled a 6 dB low level in and the AFE has stepped its gain up
-  six times, the residual echo of that port is 1.29 dB above its level before
-  the steps, against a target of 1 dB (the port that steps down ends 0.07 dB
-  above). The residual is about 0.25 LSB² there, where the measure moves by
-  about 1 dB between windows, and every beat matched the model. Seed 2 passes
-  (+0.20 dB).
+  five times, the residual echo of that port is 1.28 dB above its level
+  before the steps (-6.04 to -4.76 dB LSB², seed 1), against a target of 1 dB
+  (the port that steps down ends 0.09 dB above). The residual is about
+  0.25 LSB² there, where the measure moves by about 1 dB between windows, and
+  every beat matched the model. With the testbench's earlier admission
+  prediction the same seed read six steps and +1.29 dB, and seed 2 passed
+  (+0.20 dB); seed 2 has not been run since.
 * `make echo-256` fails and is listed: the 256-tap case decay80 at PAM-16 ends
   1.05 dB from the double-precision model, against 1 dB. Two roundings of the
   update were tried (a dither was worse, round half to even is kept). With the
