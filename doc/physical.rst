@@ -1429,6 +1429,19 @@ the earlier runs counted the port delays from the ideal clock edge.
      - 0
      - 87
      - pass
+   * - cec_ctrl
+     - ``cec_ctrl_admit`` at ``CEC_NUM_PORTS=24``, 8 macros, port delays against ``clk_unit``
+     - 96583dc
+     - 49,347
+     - 1.56
+     - 60%
+     - -0.068
+     - 0.093
+     - 0.549
+     - 0
+     - 0
+     - 142
+     - miss, setup at the slow corner from the input ``port_active`` through nine hold delay cells into the release pick
    * - cec_hist_store
      - whole, 6 macros
      - ff8d066
@@ -1784,6 +1797,26 @@ Giving the extra margin to the macro pins alone, for example by a hold
 uncertainty on their clock pins, would leave the other paths at the usual
 0.2 ns. We have not tried it. The worst hold path at the fast corner is the
 output ``stat_rd_data``, driven straight from a flop, at +0.098 ns.
+
+Admission module
+^^^^^^^^^^^^^^^^
+
+The first run of ``cec_ctrl_admit`` at 24 ports (``make pnr
+UNIT=cec_ctrl_admit NUM_CORES=3 PNR_TAG=ports24
+PNR_DEFINES="CEC_NUM_PORTS=24"``, with the port delays against ``clk_unit``)
+routed with no DRC violation and met hold at both corners, but missed setup at
+the slow corner by 0.068 ns. The worst path runs from the input
+``port_active[6]`` through eight logic cells of the release pick into
+``release_port``, and nine hold delay cells make 6.0 ns of its 7.9 ns. Hold
+repair inserted 9,240 delay cells at 5,494 endpoints into the 37,074 cells of
+synthesis, and the run ended at 49,347 cells. This is the pattern of the loops
+unit's second run: the 0.5 ns hold margin of the macro units applies to
+every path, and where a short and a long path share a net, the delay cells
+on it delay both. After clock tree synthesis the setup slack was +0.28 ns, and
+routing took the rest. The inputs that drive the active configuration
+macros' read address without a register (``cfg_rd_port`` and ``cfg_rd_gen``)
+are not on the worst paths. A second run with the extra hold margin given to
+the macro pins alone is the next step, and it has not been made.
 
 Units not laid out
 ~~~~~~~~~~~~~~~~~~
