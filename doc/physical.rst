@@ -180,7 +180,7 @@ Results
 
 The whole engine is synthesized with its hierarchy kept, so that the report
 gives every unit's share, by ``SYNTH_HIERARCHICAL=1 make synth UNIT=cec_top``.
-Every figure in this section comes from that run on the RTL of commit 96583dc,
+Every figure in this section comes from that run on the RTL of commit 759c591,
 which is the RTL of this release, with the port delays against ``clk_unit``
 (see Constraints). The cell count includes the macros. A setup slack is the
 worst over all path groups at the slow corner, on data pins only and with an
@@ -189,15 +189,15 @@ ideal clock.
 ================================== ==========================================
 Figure                             Whole engine
 ================================== ==========================================
-cells                              557,021
-of which buffers                   87,442
-of which flip-flops                55,516
+cells                              557,803
+of which buffers                   87,512
+of which flip-flops                55,586
 SRAM macros                        65 (16 of 1P 512x32, 6 of 1P 512x64, 43 of 2P 256x32)
-area                               14.39 mm², of which 6.32 mm² macros
+area                               14.40 mm², of which 6.32 mm² macros
 setup slack as synthesized         +1.53 ns
-setup slack rebuffered             +2.77 ns (63,426 buffers added in 45,274 nets)
+setup slack rebuffered             +2.77 ns (63,479 buffers added in 45,261 nets)
 hold slack                         -0.73 ns (ideal clock, see above)
-run time                           35.5 min, 4.40 GB peak in Yosys
+run time                           33.8 min, 4.41 GB peak in Yosys
 ================================== ==========================================
 
 The worst path as synthesized is still a stage of the feedback phase, from
@@ -208,22 +208,29 @@ transmit history line macro to the window register of the history store
 access. The rest is the window multiplexer (three cells), two gates and the
 register's load enable. The worst hold path is an output driven straight from
 a flop, which the unit's own clock latency covers once the clock is
-propagated. Of the run time, Yosys took 23 min 13 s at a peak of 4.40 GB, and
-the two timing runs in OpenROAD about 12 minutes. The run had most of an
-eight-core machine shared with two layout runs and test builds, and the
+propagated. Of the run time, Yosys took 23 min 6 s at a peak of 4.41 GB, and
+the two timing runs in OpenROAD about 10 minutes. The run shared an
+eight-core machine with two layout runs and a CI run, and the
 flow does not record the peak memory of the timing runs. ABC used 32 delay
 cells (``sg13g2_dlygate4sd2_1``) as buffers, one in each update lane of the
 adaptation unit, which ``scripts/synth_units.py`` lists with the latches, of
 which there are none.
 
 Against the run of commit 1b8faf9 (550,000 cells, 14.21 mm², +1.88 ns as
-synthesized and +2.44 ns rebuffered), the engine has 7,021 more cells and one
-more two-port macro, in control. The largest changes are control (+3,003
-cells), the scheduler (+2,231), the history store (+1,927), the AFE interface
-(+1,209) and the loops unit (+989), and the feedback unit (-1,187) and output
-unit (-1,111) became smaller. The RTL changes since include registered macro
-pins in the history store, the AFE interface, the monitors and the
+synthesized and +2.44 ns rebuffered), the engine has 7,803 more cells and one
+more two-port macro, in control. The largest changes are control (+3,235
+cells), the scheduler (+2,362), the history store (+1,927), the loops unit
+(+1,262) and the AFE interface (+1,141), and the feedback unit (-1,186) and
+output unit (-1,098) became smaller. The RTL changes since include registered
+macro pins in the history store, the AFE interface, the monitors and the
 coefficient store. We have not measured the share of each change.
+
+The same target run on commit 96583dc, which differs only in the monitors' and
+loops unit's status reads, gave 557,021 cells with the same worst paths and
+slacks. Its counts of the control unit, the scheduler, the AFE interface and
+the adaptation unit differ from this run's by 68 to 232 cells, although their
+RTL is the same, so a few hundred cells of difference between runs is noise
+of the synthesis and not a change of the design.
 
 The figures below compare the run before that, on commit 50d5b0d, with the
 run of commit 1b8faf9, and explain the large drop between them. The engine
@@ -255,20 +262,20 @@ areas taken from the PDK's Liberty files.
 ============== ======= ========== =============== ==========
 Unit           Cells   Area (mm²) Of which macros Flip-flops
 ============== ======= ========== =============== ==========
-cec_ctrl       75,467  2.66       1.44            10,957
+cec_ctrl       75,699  2.66       1.44            10,957
 cec_ff_array   146,693 1.77       0               7,096
-cec_mon        54,921  1.40       0.58            5,671
+cec_mon        55,209  1.40       0.58            5,704
 cec_coef_store 4,103   1.34       1.28            707
-cec_adapt      96,904  1.31       0               6,752
+cec_adapt      96,816  1.31       0               6,752
 cec_hist_store 19,292  1.23       0.90            3,099
-cec_fb_slicer  74,942  1.06       0               6,647
+cec_fb_slicer  74,943  1.06       0               6,647
 cec_fb_state   1,645   1.00       0.96            548
-cec_loops      15,481  0.89       0.58            3,496
-cec_afe_if     13,374  0.82       0.58            2,319
-cec_sched      32,840  0.54       0               4,592
-cec_out_mon    20,639  0.38       0               3,577
+cec_loops      15,754  0.89       0.58            3,533
+cec_afe_if     13,306  0.81       0.58            2,319
+cec_sched      32,971  0.54       0               4,592
+cec_out_mon    20,652  0.38       0               3,577
 cec_row_seq    720     0.01       0               55
-cec_top        557,021 14.39      6.32            55,516
+cec_top        557,803 14.40      6.32            55,586
 ============== ======= ========== =============== ==========
 
 The feed-forward array is the largest logic, with the longest logic in one

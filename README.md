@@ -146,36 +146,36 @@ power words being only 12 to 856 counts.
 The whole engine is synthesized with its hierarchy kept by
 `SYNTH_HIERARCHICAL=1 make synth UNIT=cec_top`, which also times it before
 placement (data pins only, ideal clock, slow corner). The figures below come
-from that target on the RTL of this release (commit 96583dc), and the
+from that target on the RTL of this release (commit 759c591), and the
 gate-level runs use its netlist. The physical design document gives the
 setup, the per-unit shares and the changes against earlier runs.
 
 | Figure | Measured | Make target |
 |---|---|---|
-| Cells | 557,021, of which 87,442 buffers, 55,516 flip-flops and 65 SRAM macros | `SYNTH_HIERARCHICAL=1 make synth UNIT=cec_top` |
-| Area | 14.39 mm², of which 6.32 mm² SRAM macros | `SYNTH_HIERARCHICAL=1 make synth UNIT=cec_top` |
+| Cells | 557,803, of which 87,512 buffers, 55,586 flip-flops and 65 SRAM macros | `SYNTH_HIERARCHICAL=1 make synth UNIT=cec_top` |
+| Area | 14.40 mm², of which 6.32 mm² SRAM macros | `SYNTH_HIERARCHICAL=1 make synth UNIT=cec_top` |
 | Worst setup slack as synthesized | +1.53 ns, in a stage of the feedback phase (`terms4_reg` to `low_half5_reg`) | `SYNTH_HIERARCHICAL=1 make synth UNIT=cec_top` |
 | Worst setup slack rebuffered | +2.77 ns, from a transmit history line macro into the history store's window register (`win_tx`), 6.31 ns of it the macro's read access | `SYNTH_HIERARCHICAL=1 make synth UNIT=cec_top` |
-| Run time | 35.5 min wall time (Yosys 23 min at 4.40 GB peak, timing about 12 min) on an 8-core machine shared with two layout runs | `SYNTH_HIERARCHICAL=1 make synth UNIT=cec_top` |
+| Run time | 33.8 min wall time (Yosys 23 min at 4.41 GB peak, timing about 10 min) on an 8-core machine shared with two layout runs and a CI run | `SYNTH_HIERARCHICAL=1 make synth UNIT=cec_top` |
 | Smoke test, each unit's netlist in the RTL top (Verilator) | all 13 units pass, 9,605 checks each, 44 min with two units at a time | `make netlist-smoke`, or one unit by `make netlist-unit-<unit>` |
 | Control outputs known after reset, netlist from X (Icarus) | every valid, ready and error output 0 or 1 from the first cycle after a one-cycle reset to cycle 700, across the pool clear; the deliberate test bug (TVALID never reset) fails it | `make netlist-xcheck`, `make netlist-xcheck-fault` |
 
 | Unit | Cells | Area (mm²) | Of which macros | Flip-flops |
 |---|---|---|---|---|
-| cec_ctrl | 75,467 | 2.66 | 1.44 | 10,957 |
+| cec_ctrl | 75,699 | 2.66 | 1.44 | 10,957 |
 | cec_ff_array | 146,693 | 1.77 | 0 | 7,096 |
-| cec_mon | 54,921 | 1.40 | 0.58 | 5,671 |
+| cec_mon | 55,209 | 1.40 | 0.58 | 5,704 |
 | cec_coef_store | 4,103 | 1.34 | 1.28 | 707 |
-| cec_adapt | 96,904 | 1.31 | 0 | 6,752 |
+| cec_adapt | 96,816 | 1.31 | 0 | 6,752 |
 | cec_hist_store | 19,292 | 1.23 | 0.90 | 3,099 |
-| cec_fb_slicer | 74,942 | 1.06 | 0 | 6,647 |
+| cec_fb_slicer | 74,943 | 1.06 | 0 | 6,647 |
 | cec_fb_state | 1,645 | 1.00 | 0.96 | 548 |
-| cec_loops | 15,481 | 0.89 | 0.58 | 3,496 |
-| cec_afe_if | 13,374 | 0.82 | 0.58 | 2,319 |
-| cec_sched | 32,840 | 0.54 | 0 | 4,592 |
-| cec_out_mon | 20,639 | 0.38 | 0 | 3,577 |
+| cec_loops | 15,754 | 0.89 | 0.58 | 3,533 |
+| cec_afe_if | 13,306 | 0.81 | 0.58 | 2,319 |
+| cec_sched | 32,971 | 0.54 | 0 | 4,592 |
+| cec_out_mon | 20,652 | 0.38 | 0 | 3,577 |
 | cec_row_seq | 720 | 0.01 | 0 | 55 |
-| cec_top | 557,021 | 14.39 | 6.32 | 55,516 |
+| cec_top | 557,803 | 14.40 | 6.32 | 55,586 |
 
 Layout runs one unit at a time (`make pnr UNIT=<module>`), each unit whole up
 to 40,000 cells and otherwise as its submodules, and `make pnr-check` reads
@@ -238,50 +238,22 @@ elaboration side by side, `make test` alone, and then coverage, the SymbiYosys
 tasks, the equivalence proofs and the mutants side by side. It aims at 30
 minutes and must stay within 60 minutes on two cores.
 
-The last measurement of this release ran on a clean clone of commit 608fb4a,
-with an empty HOME, on an eight-core machine that was also running two layout
-runs and a full-length step test. It passed. Since that commit the RTL of the
-AFE interface, history store, monitors, scheduler and top level has changed
-with their checkers and unit testbenches, the relock and levelgap tests have
-joined `make test`, the mutant table has changed and three proofs have moved
-to other engines, so the whole CI run has not been repeated on the current
-tree. The two-core figures below are those of the release before it, on the
-tree before this release's tests were added, and were not measured again.
+The last measurement ran `.ci/run` on a clean clone of commit 759c591, with
+an empty HOME, pinned to two cores of an eight-core machine (`taskset -c
+6,7`) whose other six cores ran two layout runs and a synthesis. It passed
+in 39.8 minutes. The commits after it change only documents and the wording
+of a known failure's reason.
 
-| Step | Commit 608fb4a, shared 8 cores | Previous release, 2 cores | Result at commit 608fb4a |
-|---|---|---|---|
-| `make lint`, `make elab` | 0.2 min | 0.3 min | pass |
-| `make test` | 10.5 min (28 min of CPU) | 27.2 min (52 min of CPU) | 46 passed, 0 failed, 2 known failures |
-| `make coverage`, `make formal`, `make mutants` (with `make equiv`) | 13.6 min | 32.8 min | coverage passed, 12 of 12 SymbiYosys tasks passed, 5 equivalence proofs passed, 30 mutants killed, 1 waived |
-| Whole run | 24.3 min | 60.4 min | pass |
+| Step | Two cores, commit 759c591 | Result |
+|---|---|---|
+| `make lint`, `make elab` | 0.1 min | pass |
+| `make test` | 18.7 min (36.4 min of CPU) | 64 passed, 0 failed, 2 known failures |
+| `make coverage`, `make formal`, `make mutants` (with `make equiv`) | 21.0 min (40.8 min of CPU) | coverage passed, 12 of 12 SymbiYosys tasks passed, 7 equivalence proofs passed, 39 mutants killed, 2 waived, 2 survivors listed and not run |
+| Whole run | 39.8 min | pass |
 
-The CPU time of `make test` fell from 52 to 28 minutes, mostly because the
-bring-up tests now end each step on its condition, so CI on two cores is
-expected to be within its limit, but that was not measured. The longest
-single jobs in this run were the scheduler's earliest-deadline proof (815 s),
-the bring-up test (476 s) and the other proofs of the scheduler and the
-feedback unit.
-
-The fifteen top-level tests on the synthesis RAM wrappers that joined `make
-test` after the smoke test added 201 s of CPU (`make syn-top-NAME`, one test at
-a time), about 1.7 minutes on two cores, while longrun still failed early. With
-longrun passing on the wrappers they add about 290 s. No whole run has been
-measured with them.
-
-Later changes cut the CPU time of the third step without changing what it
-checks. The earliest-deadline proof and the pool bound run on bitwuzla, M47 is
-proved by abc pdr, and the mutants use the testbench builds of `make test`
-instead of builds of their own. Measured job by job on one machine, `make
-formal` took 453 s of CPU against 865 s with two workers (218 s against 478 s
-of wall time), `make equiv-M47` 2 s against 60 s, and the mutant run of `make
-mutants` 497 s against 652 s, while the split testbench builds cost `make
-test` 95 s more. The whole run was not measured again.
-
-Rows M52 to M65 of the mutant table were drawn after that run. They add about
-891 s of CPU to the third step, 498 s of it the equivalence proof of M60,
-which also runs ahead of the mutants and so lengthens the step by about 7
-minutes of wall time (Verification, "Rows and results"). CI with these rows
-has not been run on two cores.
+The longest single jobs of the third step were the scheduler's queue proof
+(261 s), the equivalence proof of M60 (310 s) and the proofs of the
+scheduler's earliest deadline and the bounded feedback unit (135 s each).
 
 ## Known issues
 
@@ -599,19 +571,14 @@ has not been run on two cores.
   check, M64's adaptation testbench ended on a SIGKILL without a failed check,
   and Yosys elaborated neither file. Both are listed in
   `dv/mutants/survivors.txt` and `make mutants` does not run them.
-* CI has not been measured on two cores since the run of the previous
-  release, which took 60.4 minutes, 0.4 minutes over the 60-minute limit.
-  The CPU time of `make test`, the proofs and the mutants has fallen since
-  (see Continuous integration), so it is expected within the limit, but the
-  mutant rows M52 to M65 have since added about 15 minutes of CPU, and the
-  M60 proof among them (8 minutes of CPU, 7 of wall time) runs ahead of the
-  mutant run.
 * The SymbiYosys tasks have wall-clock limits (1,200 s in the files of the
   coefficient store, admission and output proofs, 3,600 s in `make formal`),
   so `make formal` can fail on a heavily loaded machine. In the last two-core
-  run every task passed, the longest (the scheduler's earliest deadline, then
-  on abc bmc3) in 1,185 s, but on a machine at a load of 30 admit_load once
-  reached only step 27 of 30 in 1,200 s.
+  run every task passed, the longest (the scheduler's queue proof) in 261 s,
+  but on a machine at a load of 30 admit_load once reached only step 27 of 30
+  in 1,200 s.
+* CI's 39.8 minutes on two cores leave 20 minutes to the 60-minute limit but
+  miss the 30 minutes that CI aims at.
 * A review of this release's RTL found no functional fault, but the
   top-level tests on the synthesis RAM wrappers found one: a status read of a
   monitor or loop word could read the state RAM in the cycle that the port's
