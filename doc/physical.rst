@@ -523,39 +523,44 @@ read that must return PSLVERR and reads pool word 0. That read waits for the
 ``+reset_cycles=N`` holds reset longer.
 
 The runs below were made on the netlist of the whole-engine run of this
-release's RTL (commit 96583dc, see Results), on an eight-core machine shared
-with two layout runs and test builds. ``make netlist-smoke`` ran with
-``NETLIST_JOBS=2`` and ``NETLIST_BUILD_JOBS=2``, largest unit first, and the
-two reset checks ran beside it. The peak of a reset check is that of its
-largest process. The time of a unit is from the start of its netlist cut to
-the end of its build, then its run, read from the files' times.
+release's RTL (commit 759c591, see Results), on an eight-core machine shared
+with two layout runs. ``make netlist-smoke`` ran with ``NETLIST_JOBS=2`` and
+``NETLIST_BUILD_JOBS=2``, largest unit first, and the two reset checks ran
+after it. The peak of a reset check is that of its largest process. The time
+of a unit is from the start of its netlist cut to the end of its build, then
+its run, read from the files' times.
 
 ================================ ============================================== ==================
 Run                              Result                                         Time
 ================================ ============================================== ==================
-``make netlist-xcheck``          passes, 701 cycles with every control output   1.9 min, 5.5 GB
+``make netlist-xcheck``          passes, 701 cycles with every control output   1.4 min, 5.5 GB
                                  known, pool read done at cycle 389
-``make netlist-xcheck-fault``    passes: the check fails with 701 unknown       1.8 min, 5.5 GB
+``make netlist-xcheck-fault``    passes: the check fails with 701 unknown       2.0 min, 5.5 GB
                                  values in 701 cycles, ``m_axis_tvalid`` X
                                  from the first cycle after reset
-``make netlist-smoke``           every unit passes; flattened netlist written   44 min; 2.6 min
-``make netlist-unit-ff_array``   smoke passes, 9,605 checks, 157,414 cycles     16.6 min, 0.7 min
-``make netlist-unit-adapt``      smoke passes, 9,605 checks, 157,414 cycles     13.3 min, 1.0 min
-``make netlist-unit-fb_slicer``  smoke passes, 9,605 checks, 157,414 cycles     7.8 min, 0.7 min
-``make netlist-unit-ctrl``       smoke passes, 9,605 checks, 157,414 cycles     10.8 min, 0.5 min
-``make netlist-unit-mon``        smoke passes, 9,605 checks, 157,414 cycles     6.2 min, 0.5 min
-``make netlist-unit-sched``      smoke passes, 9,605 checks, 157,414 cycles     4.4 min, 0.2 min
-``make netlist-unit-out_mon``    smoke passes, 9,605 checks, 157,414 cycles     3.9 min, 0.2 min
-``make netlist-unit-hist_store`` smoke passes, 9,605 checks, 157,414 cycles     4.1 min, 0.2 min
-``make netlist-unit-afe_if``     smoke passes, 9,605 checks, 157,414 cycles     3.7 min, 0.2 min
-``make netlist-unit-loops``      smoke passes, 9,605 checks, 157,414 cycles     2.8 min, 0.1 min
-``make netlist-unit-coef_store`` smoke passes, 9,605 checks, 157,414 cycles     1.8 min, 0.1 min
-``make netlist-unit-fb_state``   smoke passes, 9,605 checks, 157,414 cycles     1.3 min, 0.1 min
-``make netlist-unit-row_seq``    smoke passes, 9,605 checks, 157,414 cycles     1.1 min, 0.1 min
+``make netlist-smoke``           every unit passes; flattened netlist written   26.6 min; 2.7 min
+``make netlist-unit-ff_array``   smoke passes, 9,605 checks, 157,414 cycles     7.7 min, 0.3 min
+``make netlist-unit-adapt``      smoke passes, 9,605 checks, 157,414 cycles     5.8 min, 0.6 min
+``make netlist-unit-fb_slicer``  smoke passes, 9,605 checks, 157,414 cycles     6.1 min, 0.3 min
+``make netlist-unit-ctrl``       smoke passes, 9,605 checks, 157,414 cycles     7.5 min, 0.2 min
+``make netlist-unit-mon``        smoke passes, 9,605 checks, 157,414 cycles     3.3 min, 0.2 min
+``make netlist-unit-sched``      smoke passes, 9,605 checks, 157,414 cycles     2.1 min, 0.2 min
+``make netlist-unit-out_mon``    smoke passes, 9,605 checks, 157,414 cycles     2.4 min, 0.2 min
+``make netlist-unit-hist_store`` smoke passes, 9,605 checks, 157,414 cycles     2.6 min, 0.1 min
+``make netlist-unit-afe_if``     smoke passes, 9,605 checks, 157,414 cycles     2.1 min, 0.1 min
+``make netlist-unit-loops``      smoke passes, 9,605 checks, 157,414 cycles     1.5 min, 0.1 min
+``make netlist-unit-coef_store`` smoke passes, 9,605 checks, 157,414 cycles     1.1 min, 0.1 min
+``make netlist-unit-fb_state``   smoke passes, 9,605 checks, 157,414 cycles     0.9 min, 0.1 min
+``make netlist-unit-row_seq``    smoke passes, 9,605 checks, 157,414 cycles     0.8 min, 0.1 min
 ================================ ============================================== ==================
 
-The smoke test is the top-level smoke test of this release, so every unit's
-netlist ran the same 9,605 checks as the RTL. On the earlier netlists of
+The same runs on the netlist of commit 96583dc, before the status read fix
+of the monitors and the loops unit, also passed, with the smoke test of that
+commit (44 min for ``make netlist-smoke`` on a machine shared with two
+layout runs and test builds).
+
+The smoke test is the top-level smoke test of commit 759c591, so every
+unit's netlist ran the same 9,605 checks as the RTL. On the earlier netlists of
 commits 50d5b0d and 94fc55d every one of the thirteen units had passed, and
 on that of commit 1b8faf9 the two reset checks and the two largest units.
 The gate-level runs have no cell delays, so they check the mapping of the
@@ -1449,6 +1454,32 @@ the earlier runs counted the port delays from the ideal clock edge.
      - 0
      - 142
      - miss, setup at the slow corner from the input ``port_active`` through nine hold delay cells into the release pick
+   * - cec_ctrl
+     - ``cec_ctrl_div`` at ``PNR_TAG=unit PNR_PARAMS="NUM_W 25 DEN_W 16 QUO_W 17"``, as the unit has it, port delays against ``clk_unit``
+     - 96583dc
+     - 951
+     - 0.013
+     - 50%
+     - 5.335
+     - 0.196
+     - 0.391
+     - 0
+     - 0
+     - 4
+     - pass (fast hold below the 0.2 ns margin)
+   * - cec_adapt
+     - ``cec_adapt_source``, port delays against ``clk_unit``
+     - 96583dc
+     - 21,989
+     - 0.37
+     - 52%
+     - 0.109
+     - -0.063
+     - 0.318
+     - 0
+     - 0
+     - 79
+     - miss, hold at the fast corner on the output ``old_words``, driven straight from a flop whose clock arrives 0.35 ns after the source
    * - cec_hist_store
      - whole, 6 macros
      - ff8d066
@@ -1824,6 +1855,23 @@ routing took the rest. The inputs that drive the active configuration
 macros' read address without a register (``cfg_rd_port`` and ``cfg_rd_gen``)
 are not on the worst paths. A second run with the extra hold margin given to
 the macro pins alone is the next step, and it has not been made.
+
+Adaptation source module
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+The first run of ``cec_adapt_source`` met setup by 0.109 ns but missed hold
+at the fast corner by 0.063 ns on the output ``old_words[7]``. The output is
+driven straight from a flop of the word pipeline through the flow's output
+buffer, and it arrives 0.54 ns after the clock source, because the unit's
+own clock tree is short (0.35 ns to that flop at the fast corner). The
+constraint asks it to hold until 0.6 ns, the 0.5 ns latency of ``clk_unit``
+and the 0.1 ns hold time of the receiving flop. So a single latency for
+every neighbour is too large for a small unit without macros, whose tree is
+shorter than that, where it was too small for the macro units. Hold repair
+left this path alone. We have not found out why, and a second run has not been
+made. The other runs of this commit with few or no macros (``cec_ctrl_div``)
+passed, and the earlier passing runs counted the port delays from the ideal
+edge, so they have not been checked against this constraint.
 
 Units not laid out
 ~~~~~~~~~~~~~~~~~~

@@ -157,7 +157,7 @@ setup, the per-unit shares and the changes against earlier runs.
 | Worst setup slack as synthesized | +1.53 ns, in a stage of the feedback phase (`terms4_reg` to `low_half5_reg`) | `SYNTH_HIERARCHICAL=1 make synth UNIT=cec_top` |
 | Worst setup slack rebuffered | +2.77 ns, from a transmit history line macro into the history store's window register (`win_tx`), 6.31 ns of it the macro's read access | `SYNTH_HIERARCHICAL=1 make synth UNIT=cec_top` |
 | Run time | 33.8 min wall time (Yosys 23 min at 4.41 GB peak, timing about 10 min) on an 8-core machine shared with two layout runs and a CI run | `SYNTH_HIERARCHICAL=1 make synth UNIT=cec_top` |
-| Smoke test, each unit's netlist in the RTL top (Verilator) | all 13 units pass, 9,605 checks each, 44 min with two units at a time | `make netlist-smoke`, or one unit by `make netlist-unit-<unit>` |
+| Smoke test, each unit's netlist in the RTL top (Verilator) | all 13 units pass, 9,605 checks each, 26.6 min with two units at a time | `make netlist-smoke`, or one unit by `make netlist-unit-<unit>` |
 | Control outputs known after reset, netlist from X (Icarus) | every valid, ready and error output 0 or 1 from the first cycle after a one-cycle reset to cycle 700, across the pool clear; the deliberate test bug (TVALID never reset) fails it | `make netlist-xcheck`, `make netlist-xcheck-fault` |
 
 | Unit | Cells | Area (mm²) | Of which macros | Flip-flops |
