@@ -205,6 +205,9 @@ every run and prints the commit it was made from. What has been laid out:
 | cec_hist_store | whole with its 6 macros | before the new window cut (commit 3ebf38a) | routed, no DRC violation, setup -4.281 ns slow (misses), hold +0.273 ns fast and +0.479 ns slow, 30,694 cells, 156 minutes. The worst path runs from the receive line macro's read data (6.57 ns access) through three gates, one of them a weak cell driving 0.35 pF with a 5.2 ns slew, and three multiplexers into the window register `win_rx` |
 | cec_mon | `cec_mon_phase` was started | current | not finished, stopped in synthesis |
 | cec_ctrl | `cec_ctrl_div` alone, at its default 24-bit numerator (25 in the unit) | current | routed, no DRC violation, setup +4.709 ns slow, hold +0.202 ns fast (pass) |
+| cec_ctrl | `cec_ctrl_admit` at 24 ports (`PNR_TAG=ports24 PNR_DEFINES="CEC_NUM_PORTS=24"`) with its 8 macros, port delays against the neighbouring units' clock | current (commit 96583dc) | routed, no DRC violation, setup -0.068 ns slow (misses, first run), hold +0.093 ns fast and +0.549 ns slow, 49,347 cells, 142 minutes. The worst path runs from the input `port_active` into the release pick through nine hold delay cells (6.0 ns of 7.9 ns); hold repair added 9,240 delay cells to the 37,074 of synthesis |
+| cec_ctrl | `cec_ctrl_div` at the unit's widths (`PNR_TAG=unit PNR_PARAMS="NUM_W 25 DEN_W 16 QUO_W 17"`), port delays against the neighbouring units' clock | current (commit 96583dc) | routed, no DRC violation, setup +5.335 ns slow, hold +0.196 ns fast and +0.391 ns slow (pass, fast hold below the 0.2 ns margin), 951 cells, 4 minutes |
+| cec_adapt | `cec_adapt_source`, port delays against the neighbouring units' clock | current (commit 96583dc) | routed, no DRC violation, setup +0.109 ns slow, hold -0.063 ns fast (misses, first run) and +0.318 ns slow, 21,989 cells, 79 minutes. The output `old_words` comes straight from a flop whose clock arrives 0.35 ns after the source, earlier than the 0.5 ns the constraint gives the receiving unit's clock |
 | every other unit | nothing | | not run, see the physical design document |
 
 Verification figures, from the runs named:
@@ -465,14 +468,23 @@ scheduler's earliest deadline and the bounded feedback unit (135 s each).
   synthesis alone now takes under three minutes with the layout settings, and
   the cause was not found. The other submodules named in the physical design
   document were not run, and its Planned runs section lists their commands
-  and cells. Control's `cec_ctrl_admit` synthesizes alone to 109,041 cells,
-  so it is to be laid out at 24 ports (`PNR_DEFINES="CEC_NUM_PORTS=24"`,
-  37,074 cells), which keeps its kinds of path but not their full depth, with
-  its trees laid out separately at full size. In both control modules some
+  and cells. Control's `cec_ctrl_admit` synthesizes alone to 109,041 cells
+  (more than half of them buffers, from the wire-load step of ABC, physical
+  design document, Planned runs), so it is laid out at 24 ports, which keeps
+  its kinds of path but not their full depth. Its first run missed setup by
+  0.068 ns through nine hold delay cells, like the loops unit's first run,
+  and `cec_adapt_source` missed hold by 0.063 ns on an output whose own
+  clock tree is shorter than the 0.5 ns the constraint gives the neighbour.
+  A single latency for every neighbouring unit is thus too small for the
+  macro units and too large for the smallest units, and the 0.5 ns hold
+  margin of the macro units pads every path of those units. Neither has been
+  changed, and neither miss has had a second run. The period
+  tree of control, its APB module, the wide gradient sum, the feedback phase
+  and the monitor phase have no finished layout. In both control modules some
   inputs drive macro address pins without a register (`cfg_rd_port` and
   `cfg_rd_gen` in `cec_ctrl_admit`, `s_apb_paddr` and `shadow_rd_port` in
-  `cec_ctrl_apb`), the kind of path that cost the coefficient store its setup
-  slack. No KLayout DRC or LVS and no IR-drop analysis were run.
+  `cec_ctrl_apb`), although in the admission module's run these were not on
+  the worst paths. No KLayout DRC or LVS and no IR-drop analysis were run.
 * After a stop, AFE_GAIN and PHASE_POS can be ahead of the AFE by the two
   commands that were still pending, and no status word shows the AFE
   interface's own gain position n (design review L-6, open). The interface
