@@ -771,7 +771,9 @@ it now takes one symbol and is placed eight times.
 Planned runs
 ~~~~~~~~~~~~
 
-The runs below are still to be made, largest first. Each module is laid out at the parameters that its unit gives
+The runs below are still to be made, largest first. The admission module at
+24 ports, ``cec_adapt_source`` and the divider at the unit's widths have been
+made since (see What is laid out). Each module is laid out at the parameters that its unit gives
 it, and the cells are those of ``make synth`` with the same ``UNIT``,
 ``PNR_TAG``, ``PNR_PARAMS`` and ``PNR_DEFINES`` on the RTL of this release
 (``NUM_CORES=1``), with buffers and macros. The time is our estimate from the
@@ -790,13 +792,6 @@ took one to three hours.
      - Flip-flops
      - Macros
      - Estimated time
-   * - cec_ctrl
-     - ``make pnr UNIT=cec_ctrl_admit NUM_CORES=2 PNR_TAG=ports24
-       PNR_DEFINES="CEC_NUM_PORTS=24"``
-     - 37,074
-     - 5,543
-     - 8
-     - 2 to 3.5 h
    * - cec_fb_slicer
      - ``make pnr UNIT=cec_fb_phase NUM_CORES=2``
      - 30,566
@@ -817,12 +812,6 @@ took one to three hours.
      - 0
      - 40 to 90 min
    * - cec_adapt
-     - ``make pnr UNIT=cec_adapt_source NUM_CORES=2``
-     - 14,718
-     - 2,295
-     - 0
-     - 40 to 70 min
-   * - cec_adapt
      - ``make pnr UNIT=cec_adapt_grad NUM_CORES=2 PNR_TAG=wide
        PNR_PARAMS="REGR_W 16"``
      - 13,295
@@ -835,13 +824,6 @@ took one to three hours.
      - 938
      - 7
      - 1 to 1.5 h
-   * - cec_ctrl
-     - ``make pnr UNIT=cec_ctrl_div NUM_CORES=2 PNR_TAG=unit
-       PNR_PARAMS="NUM_W 25 DEN_W 16 QUO_W 17"``
-     - 723
-     - 106
-     - 0
-     - 15 to 25 min
 
 Some parameters are given although they are the module's defaults, so that
 the run names what it lays out: ``REGR_W 16`` of
@@ -852,8 +834,7 @@ bits. The two trees differ in width and in the sense of the compare, so the
 length tree can be left out if time is short. ``cec_fb_phase`` and
 ``cec_mon_phase`` are laid out at ``PHASE 0``, and phase 1 differs only in
 the constant that its phase bit is compared with. The divider's run at the
-unit's 25-bit numerator replaces the pass at 24 bits above, and it is the
-least needed of these runs.
+unit's 25-bit numerator, which passes, replaces the pass at 24 bits.
 
 Control's own logic is nearly all in ``cec_ctrl_admit`` and ``cec_ctrl_apb``,
 and the rest of ``cec_ctrl`` (the status answer merge and the wiring) is left
@@ -1876,7 +1857,7 @@ edge, so they have not been checked against this constraint.
 Units not laid out
 ~~~~~~~~~~~~~~~~~~
 
-The units below have no finished layout on the current RTL, or only in part.
+The units below have no passing layout on the current RTL, or only in part.
 A macro unit took one to three hours on the shared machine, depending on its
 load. The cells are those of the whole-engine synthesis (see Results), except
 the scheduler's, which is that of its layout run.
@@ -1884,20 +1865,24 @@ the scheduler's, which is that of its layout run.
 =============== ======== ================================================================
 Unit            Cells    State
 =============== ======== ================================================================
-cec_afe_if      12,165   not finished, see AFE interface above
-cec_coef_store  4,006    missed setup before the registered pool request, not finished in
+cec_afe_if      13,306   not finished before the CLIP hold, not run since its registered
+                         block buffer pins, see AFE interface above
+cec_coef_store  4,103    missed setup before the registered pool request, not finished in
                          three attempts since (table above)
-cec_hist_store  17,365   missed setup by 4.281 ns, second run not finished (table above)
-cec_loops       14,492   missed setup by 0.041 ns in its first run (table above)
+cec_hist_store  19,292   missed setup by 4.281 ns, second run not finished (table above)
+cec_loops       15,754   passes at commit 96583dc, before the status read fix (above)
 cec_sched       33,602   whole, not finished in two runs, see below
-cec_mon         55,079   ``cec_mon_phase`` stopped in synthesis, the others not run (its
+cec_mon         55,209   ``cec_mon_phase`` stopped in synthesis, the others not run (its
                          submodules are ``cec_mon_phase``, ``cec_mon_power`` and
                          ``cec_mon_square``)
-cec_ctrl        72,464   ``cec_ctrl_div`` and the length tree pass (above),
-                         ``cec_ctrl_admit``, ``cec_ctrl_apb`` and the period tree not run
-cec_fb_slicer   76,129   in part, see below
-cec_adapt       96,909   in part, see below
-cec_ff_array    146,667  every submodule passes, its own control pipeline is not laid out
+cec_ctrl        75,699   ``cec_ctrl_div`` and the length tree pass, ``cec_ctrl_admit``
+                         at 24 ports missed setup by 0.068 ns in its first run (above),
+                         ``cec_ctrl_apb`` and the period tree not finished
+cec_fb_slicer   74,943   in part, see below
+cec_adapt       96,816   the lanes, the exit module and the narrow gradient sum pass,
+                         ``cec_adapt_source`` missed hold by 0.063 ns in its first run
+                         (above), the wide gradient sum not run
+cec_ff_array    146,693  every submodule passes, its own control pipeline is not laid out
 =============== ======== ================================================================
 
 The history store has the same kind of port path as the feedback state unit
