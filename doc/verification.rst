@@ -1129,7 +1129,9 @@ total                                               891 s
 The mutants start only once the proofs have passed, so M60's 429 s of wall
 time on two jobs also lengthens that step. The first run, over the new and the
 relocated rows, gave 1,219 s for its rows, but that figure includes the three
-relocated rows, M63's wall-clock limit and M64's run.
+relocated rows, M63's wall-clock limit and M64's run. The whole of ``.ci/run``
+with these rows took 39.8 minutes on two cores, of which the third step took
+21.0 minutes, as the README gives under Continuous integration.
 
 Equivalence proofs
 ~~~~~~~~~~~~~~~~~~
