@@ -606,8 +606,9 @@ scheduler's earliest deadline and the bounded feedback unit (135 s each).
   tests on the synthesis RAM wrappers: smoke, random, refload, freeze, retap,
   relock, levelgap, backpressure, reset, review, freezeall, disable, loopdrop,
   commit, loopstat and longrun. Every other top-level test of `make test` but
-  loopagc ran on the wrappers once at seed 1 and passed, and they stay out of
-  `make test` for CI time. Before the state RAM fix, no read met a write in
+  loopagc ran on the wrappers once at seed 1 before the state RAM fix and
+  passed, apart from bringup, which passes since the fix, and they stay out
+  of `make test` for CI time. Before the state RAM fix, no read met a write in
   these sixteen apart from the status reads of the long run. A change that
   starts relying on the old word is therefore caught only where a test makes
   the two meet, and Verilator stands for X with one random word per run,
