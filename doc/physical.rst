@@ -772,8 +772,8 @@ Planned runs
 ~~~~~~~~~~~~
 
 The runs below are still to be made, largest first. The admission module at
-24 ports, ``cec_adapt_source`` and the divider at the unit's widths have been
-made since (see What is laid out). Each module is laid out at the parameters that its unit gives
+24 ports, ``cec_adapt_source``, the period tree and the divider at the unit's
+widths have been made since (see What is laid out). Each module is laid out at the parameters that its unit gives
 it, and the cells are those of ``make synth`` with the same ``UNIT``,
 ``PNR_TAG``, ``PNR_PARAMS`` and ``PNR_DEFINES`` on the RTL of this release
 (``NUM_CORES=1``), with buffers and macros. The time is our estimate from the
@@ -804,13 +804,6 @@ took one to three hours.
      - 2,757
      - 0
      - 1.5 to 3 h
-   * - cec_ctrl
-     - ``make pnr UNIT=cec_ctrl_tree NUM_CORES=2 PNR_TAG=period
-       PNR_PARAMS="WIDTH 16 COUNT 96 TAKE_MIN 1"``
-     - 16,422
-     - 528
-     - 0
-     - 40 to 90 min
    * - cec_adapt
      - ``make pnr UNIT=cec_adapt_grad NUM_CORES=2 PNR_TAG=wide
        PNR_PARAMS="REGR_W 16"``
@@ -1461,6 +1454,19 @@ the earlier runs counted the port delays from the ideal clock edge.
      - 0
      - 79
      - miss, hold at the fast corner on the output ``old_words``, driven straight from a flop whose clock arrives 0.35 ns after the source
+   * - cec_ctrl
+     - ``cec_ctrl_tree`` at ``PNR_TAG=period PNR_PARAMS="WIDTH 16 COUNT 96 TAKE_MIN 1"``, the tree of the shortest period, port delays against ``clk_unit``
+     - 96583dc
+     - 17,044
+     - 0.19
+     - 40%
+     - 1.525
+     - 0.081
+     - 0.543
+     - 0
+     - 0
+     - 52
+     - pass (fast hold below the 0.2 ns margin)
    * - cec_hist_store
      - whole, 6 macros
      - ff8d066
@@ -1875,9 +1881,9 @@ cec_sched       33,602   whole, not finished in two runs, see below
 cec_mon         55,209   ``cec_mon_phase`` stopped in synthesis, the others not run (its
                          submodules are ``cec_mon_phase``, ``cec_mon_power`` and
                          ``cec_mon_square``)
-cec_ctrl        75,699   ``cec_ctrl_div`` and the length tree pass, ``cec_ctrl_admit``
-                         at 24 ports missed setup by 0.068 ns in its first run (above),
-                         ``cec_ctrl_apb`` and the period tree not finished
+cec_ctrl        75,699   ``cec_ctrl_div`` and both trees pass, ``cec_ctrl_admit`` at 24
+                         ports missed setup by 0.068 ns in its first run (above),
+                         ``cec_ctrl_apb`` not run
 cec_fb_slicer   74,943   in part, see below
 cec_adapt       96,816   the lanes, the exit module and the narrow gradient sum pass,
                          ``cec_adapt_source`` missed hold by 0.063 ns in its first run

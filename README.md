@@ -208,6 +208,7 @@ every run and prints the commit it was made from. What has been laid out:
 | cec_ctrl | `cec_ctrl_admit` at 24 ports (`PNR_TAG=ports24 PNR_DEFINES="CEC_NUM_PORTS=24"`) with its 8 macros, port delays against the neighbouring units' clock | current (commit 96583dc) | routed, no DRC violation, setup -0.068 ns slow (misses, first run), hold +0.093 ns fast and +0.549 ns slow, 49,347 cells, 142 minutes. The worst path runs from the input `port_active` into the release pick through nine hold delay cells (6.0 ns of 7.9 ns); hold repair added 9,240 delay cells to the 37,074 of synthesis |
 | cec_ctrl | `cec_ctrl_div` at the unit's widths (`PNR_TAG=unit PNR_PARAMS="NUM_W 25 DEN_W 16 QUO_W 17"`), port delays against the neighbouring units' clock | current (commit 96583dc) | routed, no DRC violation, setup +5.335 ns slow, hold +0.196 ns fast and +0.391 ns slow (pass, fast hold below the 0.2 ns margin), 951 cells, 4 minutes |
 | cec_adapt | `cec_adapt_source`, port delays against the neighbouring units' clock | current (commit 96583dc) | routed, no DRC violation, setup +0.109 ns slow, hold -0.063 ns fast (misses, first run) and +0.318 ns slow, 21,989 cells, 79 minutes. The output `old_words` comes straight from a flop whose clock arrives 0.35 ns after the source, earlier than the 0.5 ns the constraint gives the receiving unit's clock |
+| cec_ctrl | `cec_ctrl_tree` at `PNR_TAG=period PNR_PARAMS="WIDTH 16 COUNT 96 TAKE_MIN 1"`, the tree of the shortest period, port delays against the neighbouring units' clock | current (commit 96583dc) | routed, no DRC violation, setup +1.525 ns slow, hold +0.081 ns fast and +0.543 ns slow (pass, fast hold below the 0.2 ns margin), 17,044 cells, 52 minutes |
 | every other unit | nothing | | not run, see the physical design document |
 
 Verification figures, from the runs named:
@@ -478,9 +479,9 @@ scheduler's earliest deadline and the bounded feedback unit (135 s each).
   A single latency for every neighbouring unit is thus too small for the
   macro units and too large for the smallest units, and the 0.5 ns hold
   margin of the macro units pads every path of those units. Neither has been
-  changed, and neither miss has had a second run. The period
-  tree of control, its APB module, the wide gradient sum, the feedback phase
-  and the monitor phase have no finished layout. In both control modules some
+  changed, and neither miss has had a second run. Control's APB module, the
+  wide gradient sum, the feedback phase and the monitor phase have no
+  finished layout. In both control modules some
   inputs drive macro address pins without a register (`cfg_rd_port` and
   `cfg_rd_gen` in `cec_ctrl_admit`, `s_apb_paddr` and `shadow_rd_port` in
   `cec_ctrl_apb`), although in the admission module's run these were not on
