@@ -772,8 +772,9 @@ Planned runs
 ~~~~~~~~~~~~
 
 The runs below are still to be made, largest first. The admission module at
-24 ports, ``cec_adapt_source``, the period tree and the divider at the unit's
-widths have been made since (see What is laid out). Each module is laid out at the parameters that its unit gives
+24 ports, ``cec_adapt_source``, the period tree, the wide gradient sum and
+the divider at the unit's widths have been made since (see What is laid
+out). Each module is laid out at the parameters that its unit gives
 it, and the cells are those of ``make synth`` with the same ``UNIT``,
 ``PNR_TAG``, ``PNR_PARAMS`` and ``PNR_DEFINES`` on the RTL of this release
 (``NUM_CORES=1``), with buffers and macros. The time is our estimate from the
@@ -804,13 +805,6 @@ took one to three hours.
      - 2,757
      - 0
      - 1.5 to 3 h
-   * - cec_adapt
-     - ``make pnr UNIT=cec_adapt_grad NUM_CORES=2 PNR_TAG=wide
-       PNR_PARAMS="REGR_W 16"``
-     - 13,295
-     - 406
-     - 0
-     - 40 to 90 min
    * - cec_ctrl
      - ``make pnr UNIT=cec_ctrl_apb NUM_CORES=2``
      - 5,627
@@ -1238,8 +1232,9 @@ average of 30 to 38 on six cores, the feedback state unit and coefficient
 store at 10 to 13 on eight, the scheduler at 10 to 16 on eight and
 ``cec_fb_capture`` at 10 to 19 on eight. The runs of commit 96583dc and later
 time their ports against ``clk_unit`` (see Constraints) and used
-``NUM_CORES=3``, two runs at a time on eight cores at a load of 11 to 21, and
-the earlier runs counted the port delays from the ideal clock edge.
+``NUM_CORES=3``, two runs at a time on eight cores at a load of 11 to 21,
+except the wide gradient sum, which ran alone with ``NUM_CORES=8``. The
+earlier runs counted the port delays from the ideal clock edge.
 
 .. list-table::
    :header-rows: 1
@@ -1466,6 +1461,19 @@ the earlier runs counted the port delays from the ideal clock edge.
      - 0
      - 0
      - 52
+     - pass (fast hold below the 0.2 ns margin)
+   * - cec_adapt
+     - ``cec_adapt_grad`` at ``PNR_TAG=wide PNR_PARAMS="REGR_W 16"``, one of its two equalizer gradient sums, port delays against ``clk_unit``
+     - 96583dc
+     - 13,389
+     - 0.15
+     - 40%
+     - 0.595
+     - 0.051
+     - 0.482
+     - 0
+     - 0
+     - 13
      - pass (fast hold below the 0.2 ns margin)
    * - cec_hist_store
      - whole, 6 macros
@@ -1885,9 +1893,9 @@ cec_ctrl        75,699   ``cec_ctrl_div`` and both trees pass, ``cec_ctrl_admit`
                          ports missed setup by 0.068 ns in its first run (above),
                          ``cec_ctrl_apb`` not run
 cec_fb_slicer   74,943   in part, see below
-cec_adapt       96,816   the lanes, the exit module and the narrow gradient sum pass,
+cec_adapt       96,816   the lanes, the exit module and both gradient sums pass,
                          ``cec_adapt_source`` missed hold by 0.063 ns in its first run
-                         (above), the wide gradient sum not run
+                         (above)
 cec_ff_array    146,693  every submodule passes, its own control pipeline is not laid out
 =============== ======== ================================================================
 

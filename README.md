@@ -209,6 +209,7 @@ every run and prints the commit it was made from. What has been laid out:
 | cec_ctrl | `cec_ctrl_div` at the unit's widths (`PNR_TAG=unit PNR_PARAMS="NUM_W 25 DEN_W 16 QUO_W 17"`), port delays against the neighbouring units' clock | current (commit 96583dc) | routed, no DRC violation, setup +5.335 ns slow, hold +0.196 ns fast and +0.391 ns slow (pass, fast hold below the 0.2 ns margin), 951 cells, 4 minutes |
 | cec_adapt | `cec_adapt_source`, port delays against the neighbouring units' clock | current (commit 96583dc) | routed, no DRC violation, setup +0.109 ns slow, hold -0.063 ns fast (misses, first run) and +0.318 ns slow, 21,989 cells, 79 minutes. The output `old_words` comes straight from a flop whose clock arrives 0.35 ns after the source, earlier than the 0.5 ns the constraint gives the receiving unit's clock |
 | cec_ctrl | `cec_ctrl_tree` at `PNR_TAG=period PNR_PARAMS="WIDTH 16 COUNT 96 TAKE_MIN 1"`, the tree of the shortest period, port delays against the neighbouring units' clock | current (commit 96583dc) | routed, no DRC violation, setup +1.525 ns slow, hold +0.081 ns fast and +0.543 ns slow (pass, fast hold below the 0.2 ns margin), 17,044 cells, 52 minutes |
+| cec_adapt | `cec_adapt_grad` at `PNR_TAG=wide PNR_PARAMS="REGR_W 16"`, one of its two equalizer gradient sums, port delays against the neighbouring units' clock | current (commit 96583dc) | routed, no DRC violation, setup +0.595 ns slow, hold +0.051 ns fast and +0.482 ns slow (pass, fast hold below the 0.2 ns margin), 13,389 cells, 13 minutes on eight cores |
 | every other unit | nothing | | not run, see the physical design document |
 
 Verification figures, from the runs named:
@@ -480,8 +481,7 @@ scheduler's earliest deadline and the bounded feedback unit (135 s each).
   macro units and too large for the smallest units, and the 0.5 ns hold
   margin of the macro units pads every path of those units. Neither has been
   changed, and neither miss has had a second run. Control's APB module, the
-  wide gradient sum, the feedback phase and the monitor phase have no
-  finished layout. In both control modules some
+  feedback phase and the monitor phase have no finished layout. In both control modules some
   inputs drive macro address pins without a register (`cfg_rd_port` and
   `cfg_rd_gen` in `cec_ctrl_admit`, `s_apb_paddr` and `shadow_rd_port` in
   `cec_ctrl_apb`), although in the admission module's run these were not on
