@@ -24,12 +24,15 @@ export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2
 
 # Die sizes, in um
 # Units without macros are sized from their cell area. Macro units get a fixed
-# die with two stacks of macros, each macro above a 100 um channel, and
-# the logic between the stacks.
+# die with two stacks of macros, each macro above a channel (100 um unless
+# the unit gives another), and the logic between the stacks. The coefficient
+# store's 16 banks send two 192-bit rows to the middle, and the history
+# store's logic filled 74% of a 450 um middle, so both get wider middles.
 UNIT_DIE_cec_fb_state = 1760 1340
-UNIT_DIE_cec_coef_store = 1300 2500
+UNIT_DIE_cec_coef_store = 1800 2860
+UNIT_CHANNEL_cec_coef_store = 140
 UNIT_DIE_cec_afe_if = 1900 960
-UNIT_DIE_cec_hist_store = 2100 960
+UNIT_DIE_cec_hist_store = 2600 960
 UNIT_DIE_cec_loops = 1900 960
 # Control's active configuration (8 macros) and shadow configuration (7 macros)
 UNIT_DIE_cec_ctrl_admit = 2400 1140
@@ -44,11 +47,7 @@ ifneq ($(UNIT_DIE_$(DESIGN_NAME)),)
   # overflow, and in the coefficient store it inflated the cells again and
   # again for over 2,000 iterations, so placement is not routability driven here.
   export GPL_ROUTABILITY_DRIVEN = 0
-  # Hold is repaired on global-route parasitics, and the extracted layout of
-  # the feedback state unit lost 0.33 ns of hold slack at the slow corner on
-  # the macro data pins, whose hold time there is 0.98 ns. The margin of the
-  # macro units is raised to cover that.
-  export HOLD_SLACK_MARGIN = 0.5
+  export MACRO_CHANNEL = $(or $(UNIT_CHANNEL_$(DESIGN_NAME)),100)
 else
   export CORE_UTILIZATION ?= 40
 endif

@@ -78,6 +78,15 @@ foreach net [[ord::get_db_block] getNets] {
 puts $report "nets $signal_nets"
 puts $report "unrouted $unrouted"
 
+# Delay cells, which only hold repair inserts
+set delay_cells 0
+foreach inst [[ord::get_db_block] getInsts] {
+  if { [string match sg13g2_dly* [[$inst getMaster] getName]] } {
+    incr delay_cells
+  }
+}
+puts $report "delay_cells $delay_cells"
+
 # Size
 set die [[ord::get_db_block] getDieArea]
 puts $report "die [ord::dbu_to_microns [$die dx]] [ord::dbu_to_microns [$die dy]]"
@@ -89,7 +98,7 @@ foreach net {VDD VSS} {
 close $report
 TCL
 
-flow=(nice -n 10 make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$out/syn/pnr.mk" WORK_HOME="$out"
+flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$out/syn/pnr.mk" WORK_HOME="$out"
   DESIGN_NAME="$unit" VERILOG_FILES="${files[*]}" VERILOG_INCLUDE_DIRS="$out/rtl")
 source "$root/syn/flow_args.sh"
 add_unit_args

@@ -3,7 +3,7 @@
 # Every macro keeps its pins on its lower edge (R0), and a channel below it
 # takes only its own pins. When two pin edges faced one channel, as the
 # automatic placer arranges them, global routing overflowed there.
-set channel 100.0
+set channel [expr {double($::env(MACRO_CHANNEL))}]
 set block [ord::get_db_block]
 set core [$block getCoreArea]
 set core_lx [ord::dbu_to_microns [$core xMin]]
