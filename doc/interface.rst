@@ -182,7 +182,9 @@ TUSER        7        zero
 
 The beats of one port leave in symbol order, and its blocks in block order.
 Beats of different ports may interleave in any way. A dropped block produces no
-beat, so its number is missing from TUSER.
+beat, so its number is missing from TUSER. The number counts modulo 16, so a
+sink cannot tell 16 or more consecutive drops of one port from none, and
+OVERRUNS counts them.
 
 A slot issues only when the output FIFO has room for its eight beats and those
 of every block in flight. When the sink stalls, slots stop issuing, blocks then
