@@ -527,7 +527,7 @@ target.
        without step 0).
      - ``make loop-run LOOP_LIST=level`` (double model); ``make
        loopstep-full`` (no block clipped after the step; its MSE figures are
-       in the README); ``make top-loopstep``
+       in the verification document, Measured figures); ``make top-loopstep``
    * - L-24
      - The step figures of ``make loop-run`` on the 6 km and 3.5 km loops
        depend on the seed. On the 6 km loop at PAM-4 the detector has a second

@@ -544,6 +544,152 @@ freezeall     8 ports in data mode with adaptation on, port p with the freeze bi
               and the echo taps of each port whose canceller adapts must move
 ============= ==========================================================================
 
+Measured figures
+~~~~~~~~~~~~~~~~
+
+The figures below come from the runs named, at seed 1 unless the row gives
+other seeds, with every output beat bit-exact against the model. The check is
+the test's own, taken from the datapath document's figures where it has one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 40 16
+
+   * - Figure
+     - Checked
+     - Measured
+     - Make target
+   * - Echo reduction on the RTL, 6 ports PAM-4 to PAM-32, 80 and 256 taps, 60,000 symbols
+     - at least 60 dB
+     - 68.42 to 70.15 dB (69.88 and 69.16 dB on the two 256-tap ports), every beat bit-exact
+     - ``make echo-rtl``
+   * - Timing loop, 8 phase steps early or late
+     - settled within one step by block 64
+     - within one step from block 13 (late) and 15 (early)
+     - ``make top-loopphase``
+   * - AGC from a 6 dB level error, AFE step compensated
+     - residual echo within 1 dB of before the step
+     - +0.09 dB (step down), +1.28 dB (steps up, misses), seed 1
+     - ``make top-loopagc``
+   * - Bring-up step 0, AFE gain with both ends on, 4 ports
+     - AFE_GAIN reads the steps the AFE took, n above -8, and no sample of the last 256 blocks reaches 22,528 (raw peak 11)
+     - 0, -1, -2 and -2 steps after 256 to 401 blocks, largest samples 17,330 to 22,361 (seed 1)
+     - ``make top-bringup``
+   * - Bring-up from reset among 44 reference ports at PERIOD 1536, 4 ports (PAM-4 and PAM-16, 8 and 16 feedback taps), echo training
+     - at least 60 dB over APB and by the testbench at the end of step 2, which ends at 63 dB over APB
+     - 63.30 to 63.72 dB over APB and 70.90 to 75.24 dB by the testbench after 1,104 to 1,158 blocks (seed 1); every beat of the 48 ports bit-exact
+     - ``make top-bringup``
+   * - Bring-up, decisions against the far-end symbols from data-mode block 256
+     - no error
+     - none in 6,152 to 34,016 symbols per port (seed 1)
+     - ``make top-bringup``
+   * - Bring-up, PHASE_POS in data mode, 256-block means
+     - within one step of the end of step 1, at most one phase command per 500 blocks
+     - means -1.00 to 0.00 on all 4 ports, 0 to 5 phase commands in 1,025 to 4,508 data blocks (seed 1)
+     - ``make top-bringup``
+   * - Bring-up, MSE of PAM-4 on the 1,200 m loop with 8 feedback taps
+     - within 2 dB of 2^26 E[q²] (2.5 x 10^(-SNR/10) + F) = 100,691, the datapath document's level for steady data mode (the test allows 3 dB at its shortened length)
+     - 148,830 (+1.70 dB, seed 1); 1.11e6, 367,490 and 48,358 on the other ports, which the test does not check against the formula
+     - ``make top-bringup``
+   * - g against its clamp of 2^18 - 1 in every block of the bring-up, long-run and step tests (design review L-17)
+     - off the clamp and CLAMP clear in every block, LOCK_STATUS.CLAMP clear at the end
+     - largest g 10,958 (27.58 dB under the clamp) in bring-up, 5,401 in the long run and 7,388 in the step test, CLAMP never set (seed 1); SAT read set at the end only on the two bring-up ports where step 0 had set it. At full length (seed 1) 29,749 (18.90 dB under the clamp, the PAM-16 port of the 1,200 m loop) in bring-up, 5,438 in the long run and 7,492 in the step test, CLAMP never set, SAT set at the end only on the three bring-up ports where step 0 had set it
+     - ``make top-bringup``, ``make top-longrun``, ``make top-loopstep``, ``make bringup-full``, ``make longrun-full``, ``make loopstep-full``
+   * - Bring-up with the cursor 2^23 - 1, PAM-16 on the 1,200 m loop with 16 feedback taps through a receive path 10 dB quiet (estimate 76,754)
+     - no decision error from data-mode block 256, every beat bit-exact, g off its clamp
+     - equalizer learned after 8,082 blocks, g 32,471 to 43,305 (15.64 dB under the clamp), every beat bit-exact, but echo training ended at its time-out of 15,000 blocks with 61.08 dB over APB against the 63 dB of step 2, so the port never reached data mode (misses, seed 1)
+     - ``make top-bringupgain``
+   * - Bring-up of PAM-8 and PAM-32 on the 300 m loop with 16 feedback taps among 46 reference ports
+     - no decision error from data-mode block 256, every beat bit-exact
+     - PAM-8 none in 38,640 symbols; PAM-32 136 errors in 6,144 symbols (misses); every beat bit-exact; measured with the 64-block level step on the RTL before this release's loop, store and CLIP changes
+     - ``make top-bringuppam``
+   * - Bring-up at full length (steps 1 and 2 at least 8,192 and 7,500 blocks and then until their conditions), the same ports with PAM-16 on the 1,200 m loop in place of the PAM-4 300 m port, seeds 1 to 4
+     - echo training at least 60 dB, no decision error, MSE within 2 dB of the formula (the test allows 3 dB), residual echo in data mode 40 to 50 dB below the echo
+     - seeds 1, 3 and 4 pass, seed 2 misses; step 0 ended after 256 to 422 blocks (AFE 0 to -2 steps), step 1 after 8,192 to 8,541 and step 2 after 7,500 to 7,689; echo training 63.01 to 69.11 dB over APB and 69.10 to 82.68 dB by the testbench; the PAM-16 1,200 m port ends +0.86, +3.96 (misses), +1.35 and +2.49 dB from the formula's 1,711,740 at seeds 1 to 4, the PAM-4 1,200 m port +2.01, +1.70, -7.99 and +0.68 dB from 100,691 (seed 1 misses the 2 dB and passes the test), and the ports the test does not check against the formula -4.74 to -1.73 dB (PAM-16, 300 m, F = 3.7e-4) and -8.45 to +4.07 dB (PAM-4, 6 km, F = 9.9e-4); no decision error in 6,152 to 9,112 symbols per port; residual echo 40.31 to 62.50 dB below the echo; 0 to 2 phase commands per port; every beat bit-exact; measured on the RTL and testbench of commit ff8d066
+     - ``make bringup-seeds``
+   * - Residual echo in data mode (design review L-8)
+     - 40 to 50 dB below the echo
+     - 42.65 to 50.14 dB in bring-up and 43.45 dB in the long run (seed 1); at full length 40.31 to 62.50 dB in bring-up (seeds 1 to 4) and 45.47 dB in the long run (seed 1)
+     - ``make top-bringup``, ``make top-longrun``, ``make bringup-seeds``, ``make longrun-full``
+   * - Echo training in the long-run and step tests, 5 ports PAM-4 on the 300 m and 1,200 m loops, until 63 dB over APB
+     - at least 60 dB over APB and by the testbench
+     - 63.06 to 63.98 dB over APB and 70.37 to 75.26 dB by the testbench after 1,135 to 1,178 blocks
+     - ``make top-longrun``, ``make top-loopstep``
+   * - Data mode after bring-up, 1 port PAM-4 on the 1,200 m loop, 2,048 blocks
+     - no decision error, PHASE_POS means within one step
+     - none in 14,336 symbols, means -1.00 to 0.00, 2 commands, MSE 106,344 (0.24 dB over the formula's 100,691)
+     - ``make top-longrun``
+   * - Data mode for 20,480 blocks after bring-up, 1 port PAM-4 on the 1,200 m loop
+     - no decision error, PHASE_POS 256-block means within one step, at most one phase command per 500 blocks on average, 4,096-block MSE means within 1 dB (our figure)
+     - no error in 161,792 symbols, means -1.00 to 0.00, 14 phase commands, MSE 106,896 (0.26 dB over the formula's 100,691), largest change of the 4,096-block MSE means 0.94 dB, residual echo 45.47 dB below the echo, echo training 65.28 dB over APB and 70.23 dB by the testbench, every beat bit-exact (seed 1)
+     - ``make longrun-full``
+   * - Phase step of 4 late or early, PAM-4
+     - PHASE_POS means back within one step by block 1,024
+     - within one step from block 1,024 to 2,047 on both ports (-4.28 to -4.00 and 4.00, around locks at -4 and 4)
+     - ``make top-loopstep``
+   * - Phase step of 4 late or early after 20,480 data blocks, PAM-4, 2 ports
+     - PHASE_POS means back within one step by block 1,024, MSE within 1 dB from block 2,816
+     - within one step from block 1,024 (means -4.79 to -4.00 and 4.00, around locks at -4 and 4); MSE -28.16 dB before and -28.27 dB after, -29.40 dB and -28.54 dB; every beat bit-exact
+     - ``make loopstep-full``
+   * - Far-end level step of -3 dB and +3 dB after 20,480 data blocks, PAM-4
+     - MSE within 1 dB from block 1,536
+     - -30.08 dB before and -31.36 dB after on the 1,200 m loop (-3 dB step, 1.28 dB, misses); -29.61 dB before and -28.10 dB after on the 300 m loop (+3 dB step, 1.51 dB, misses), where step 0 had set the AFE two steps down and no block clipped (509 clipped without step 0); every beat bit-exact
+     - ``make loopstep-full``
+
+The residual echo z is not visible at the engine's ports, so the RTL echo
+figure is computed from the model's z for each block, which stands because
+every output beat of the run matched the model. ``make test`` runs the same
+test for 10,000 symbols, where the echo reduction read over APB (10 log of
+EST_POWER over RES_POWER) agrees with the testbench's figure to within
+2.7 dB, the residual power words being only 12 to 856 counts.
+
+In ``make top-loopagc`` the port whose AFE steps up five times ends with its
+residual echo at -6.04 to -4.76 dB LSB² against its level before the steps.
+That is about 0.25 LSB², where the measure moves by about 1 dB between
+windows. With the testbench's earlier admission prediction the same seed read
+six steps and +1.29 dB, and seed 2 passed (+0.20 dB). Seed 2 has not been run
+since.
+
+The PAM-32 errors of ``make top-bringuppam`` are the equalizer's. The
+double-precision model makes 1.4% to 1.6% errors in the same case (``loop_run
+dv/tests/cases/loop_g04_short.txt --pam=3 --nfb=16 --noise-db=70
+--thresh=11``, seeds 1 to 3), also with 8 feedback taps, 48 equalizer taps or
+the timing loop open, with about 0.11 level² of equalizer residual at the
+slicer.
+
+``make top-bringupgain`` runs its port through a receive path 10 dB quiet
+because every loop and PAM order whose estimate of GAIN passes 2^16 at the
+plant's own level makes decision errors in the double model (Datapath, Range
+of g). Ten decibels is the least whole number that makes the cursor rule apply
+in both the double model and the testbench.
+
+In ``make test`` the bring-up tests end each step on its condition alone, so
+echo training ends near 63 dB over APB after about 1,100 blocks, and the
+ports that reach data mode first spend longer in it, with up to three phase
+commands. Those ports end 41.00 to 45.54 dB below the echo (``make
+top-bringup``, seeds 1 and 2), against 49.00 to 52.04 dB on the ports without
+a command. In ``make top-loopstep`` the two ports of the level steps end 39.17
+and 38.74 dB below the echo, which that test prints but does not check. At
+full length an earlier ``make bringup-full`` read 38.70 and 37.62 dB on the
+two ports that made one and two commands in data mode, and ``make
+bringup-seeds`` on commit ff8d066 read 40.31 to 44.90 dB on the four ports
+that made one or two (design review L-34).
+
+In ``make loopstep-full`` step 0 of the bring-up sets the AFE of the 300 m port
+two steps down, so the +3 dB step no longer clips (0 of 6,916 blocks, 509
+without step 0). The best figures of the other runs were +0.89 dB after the
+rise (with a 64-block level step, which passes that step) and -1.26 dB after
+the drop (0.85 dB before step 0 was added). The MSE thus follows the far-end level by
+about half its change in both directions, which clipping cannot explain and
+which would fit a misadjustment of the equalizer and feedback filter that
+grows with the signal power under fixed step shifts. That cause has not been
+separated, and the 4,096-block means of steady data mode move by up to
+1.8 dB on their own. The MSE tolerance of 3 dB around the datapath formula
+and the drift limit of 1 dB between 4,096-block means are the testbench's
+own. One full-length run takes 13 to 18 minutes of CPU (806 to 843 s for
+``make bringup-full`` at seeds 1, 3 and 4, 1,062 s for ``make
+loopstep-full``).
+
 Clipping burst
 ~~~~~~~~~~~~~~
 
@@ -663,6 +809,13 @@ model-test              self-test of the C models
 echo-default, echo-256  echo training run of both models, 80-tap and 256-tap cases
 syn-top-NAME            the top-level test NAME on the synthesis RAM wrappers (see below)
 ======================= =====================================================================
+
+The references of the loops and monitor testbenches were written by the
+designers of those units, so they are not independent of the RTL. The
+top-level tests, whose C model was written from the specification alone, are
+the independent check of both units, and the restart case of the loops
+testbench also runs each of its blocks through the loop part of the
+bit-exact model.
 
 Tests on the synthesis RAM wrappers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -954,8 +1107,26 @@ Continuous integration
    tasks and the coverage merge, and the mutants start once the proofs have
    passed. With ``-k`` a failure in one check does not stop the others.
 
-Each step prints its wall-clock and CPU time, and the README gives the times
-of the last measured run.
+Each step prints its wall-clock and CPU time. CI aims at 30 minutes and must
+stay within 60 minutes on two cores. The last measurement ran ``.ci/run`` on a
+clean clone of commit 759c591, with an empty HOME, pinned to two cores of an
+eight-core machine (``taskset -c 6,7``) whose other six cores ran two layout
+runs and a synthesis. It passed in 39.8 minutes, which misses the aim.
+
+=========================================== ============================= ============================================
+Step                                        Two cores, commit 759c591     Result
+=========================================== ============================= ============================================
+``make lint``, ``make elab``                0.1 min                       pass
+``make test``                               18.7 min (36.4 min of CPU)    64 passed, 0 failed, 2 known failures
+``make coverage``, ``make formal``,         21.0 min (40.8 min of CPU)    coverage passed, 12 of 12 SymbiYosys tasks,
+``make mutants`` (with ``make equiv``)                                    7 equivalence proofs, 39 mutants killed,
+                                                                          2 waived, 2 listed survivors not run
+whole run                                   39.8 min                      pass
+=========================================== ============================= ============================================
+
+The longest single jobs of the third step were the scheduler's queue proof
+(261 s), the equivalence proof of M60 (310 s) and the proofs of the
+scheduler's earliest deadline and the bounded feedback unit (135 s each).
 
 Mutants
 -------
@@ -1131,7 +1302,7 @@ time on two jobs also lengthens that step. The first run, over the new and the
 relocated rows, gave 1,219 s for its rows, but that figure includes the three
 relocated rows, M63's wall-clock limit and M64's run. The whole of ``.ci/run``
 with these rows took 39.8 minutes on two cores, of which the third step took
-21.0 minutes, as the README gives under Continuous integration.
+21.0 minutes (see Continuous integration).
 
 Equivalence proofs
 ~~~~~~~~~~~~~~~~~~
