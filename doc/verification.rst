@@ -822,7 +822,7 @@ Tests on the synthesis RAM wrappers
 
 ``make syn-tb-build`` builds the top-level testbench with the synthesis RAM
 wrappers, which put every RAM above 4,096 bits into SG13G2 macros, on our cycle
-models of the macros (Physical design, "RAM macros"), and ``make
+models of the macros (Physical design, RAM macros), and ``make
 syn-top-NAME`` runs one test on it. Where the behavioral two-port wrapper
 returns the old word for a read of the word being written in that cycle, the
 macro model returns X. Verilator has no X, so that word becomes one random
@@ -832,110 +832,32 @@ was never written starts random in both builds. With ``PLUSARGS=+ram_collisions`
 the two-port models print every read that meets a write, with its cycle and
 macro. The models have no access or setup times.
 
-We ran every top-level test of ``make test`` except loopagc, which is a known
-failure on the behavioral wrappers, once on the wrapper build with seed 1.
-``make test`` runs the sixteen that drive the RAMs hardest for their CPU time.
-They fill and rewrite the pool over APB under traffic, stop and restart ports
-and their loops, reset the engine in mid-traffic, run the reference load and
-random configurations, and read the loop status words. CPU times are those of
-``make syn-top-NAME`` at seed 1 with the coverage build of ``make test``, run
-two at a time on a shared 8-core machine at a load average of 10 to 20.
+``make test`` runs sixteen tests on this build, those that drive the RAMs
+hardest for their CPU time: smoke, random, refload, freeze, retap, relock,
+levelgap, backpressure, reset, review, freezeall, disable, loopdrop, commit,
+loopstat and longrun. They fill and rewrite the pool over APB under traffic,
+stop and restart ports and their loops, reset the engine in mid-traffic, run
+the reference load and random configurations, and read the loop status words.
+Together they take about 300 s of CPU. Every other top-level test of ``make
+test`` except loopagc, a known failure on the behavioral wrappers, passed on
+this build once at seed 1, all but bringup on the RTL before the fix below
+(bringup, loopstep, clipdata, sweep, echo,
+loopload, looplock, odd, slowfast, loopcool, lockwin, irq, farend, loopphase,
+loopmode, looptrain, clip, evalcommit, gear, gainclamp and loopclamp), and
+they stay out of ``make test`` for CI time.
 
-============ ======== ========= ================
-Test         Result   CPU (s)   In ``make test``
-============ ======== ========= ================
-smoke        pass     9         yes
-random       pass     31        yes
-refload      pass     19        yes
-freeze       pass     21        yes
-retap        pass     14        yes
-relock       pass     14        yes
-levelgap     pass     12        yes
-backpressure pass     8         yes
-reset        pass     8         yes
-review       pass     8         yes
-freezeall    pass     7         yes
-disable      pass     6         yes
-loopdrop     pass     6         yes
-commit       pass     5         yes
-loopstat     pass     5         yes
-longrun      pass     124       yes
-bringup      pass     325       no
-loopstep     pass     162       no
-clipdata     pass     115       no
-sweep        pass     66        no
-echo         pass     39        no
-loopload     pass     15        no
-looplock     pass     14        no
-odd          pass     13        no
-slowfast     pass     13        no
-loopcool     pass     12        no
-lockwin      pass     12        no
-irq          pass     11        no
-farend       pass     10        no
-loopphase    pass     10        no
-loopmode     pass     9         no
-looptrain    pass     7         no
-clip         pass     6         no
-evalcommit   pass     6         no
-gear         pass     6         no
-gainclamp    pass     6         no
-loopclamp    pass     6         no
-============ ======== ========= ================
-
-Longrun and bringup failed at first and are given as they ran after the state
-RAM fix below, with ``PLUSARGS=+ram_collisions``, three simulations at a time.
-With longrun passing, the sixteen take about 300 s of CPU together, 290 s more
-than the smoke test alone.
-
-Both failures passed on the behavioral wrappers. In each, a status read over
-APB reached a two-port state RAM in the cycle in which the unit wrote the same
-port's word, so the macro returned X. We found the cycles with
-``PLUSARGS=+ram_collisions`` and read the answers with a probe on the status
-answer that is not kept in the tree. Every beat of both runs matched the model.
-
-============ ====================================== =========================================
-Test         Stimulus                               Seen
-============ ====================================== =========================================
-longrun      Step 0 polls AFE_GAIN of port 0. The   AFE_GAIN reads 0x909D000B instead of
-             request in cycle 38,041 makes the      0x00000000, so the count of gain steps
-             loops unit read word 0 of its state    jumps from 0 to 0x909D and back about
-             RAM (``u_loops.u_state_ram``) in cycle every 128 block periods (65,520 to 68,640
-             38,042, in which port 0's state is     cycles). It never stands still for the
-             written                                256 block periods that end step 0, which
-                                                    ends at its time-out of 1,024 blocks, and
-                                                    the port then fails its decision,
-                                                    residual echo and MSE checks
-bringup      Step 1 polls CONV of port 1. The       CONV reads 0x06270000, a count of 1,575
-             request in cycle 703,682 makes the     blocks, so step 1 ends after 427 blocks
-             monitor read word 1 of its state RAM   at an MSE of -3.84 dB. In data mode the
-             (``u_mon.u_state_ram``) in cycle       port makes 4,447 decision errors in 8,768
-             703,683, in which port 1's block-end   symbols, and its residual echo is 36.59
-             state is written                       dB below the echo against at least 40 dB
-============ ====================================== =========================================
-
-In bringup the same meeting also ended step 1 of port 0 early in cycle
-939,249, at an MSE that still passed, and hit ports 0 and 1 four more times
-later in the run. The behavioral wrapper hid all of this by returning the old
-word, which the interface document then required for a monitor word.
-
-The loops unit and the monitors now drop any state RAM read that meets a write
-of the same word, and a status read that would have met it is answered from
-the word being written. It returns the values after that block, in the same
-three or four cycles (Interface, "Requests that meet"). The loops unit sees
-the write a cycle ahead in its update stages and keeps its read enable
-registered, while the monitors gate theirs with a compare of the read and
-write ports. A status read that waits behind a state read request and then
-meets the write therefore still answers in four cycles, within
-``CEC_STAT_ANSWER_MAX``. Issued slots never meet the write, because of the
-cool-down, so only the reads of refused state read requests are dropped
-besides. ``a_no_read_on_write`` in both checkers asserts that no state RAM
-read meets a write of its address, and both unit testbenches aim status reads
-at the write. After the fix ``make syn-top-longrun`` and ``make
-syn-top-bringup`` pass with ``PLUSARGS=+ram_collisions``, and no read of any
-two-port macro met a write in either run. Bringup's port 1 now reaches data
-mode at block 4,999 and makes no decision errors in 6,152 symbols, with its
-residual echo 50.14 dB below the echo.
+These runs found that a status read over APB could reach the state RAM of the
+loops unit or of the monitors in the cycle in which the unit wrote the same
+port's word, which the macro leaves undefined. In ``make syn-top-longrun`` a
+read of AFE_GAIN returned 0x909D000B and kept step 0 from ending, and in
+``make syn-top-bringup`` a read of CONV returned a count of 1,575 blocks and
+ended step 1 early. Both units now drop any state RAM read that meets a write
+of the same word and answer such a status read from the word being written
+(Interface, Requests that meet). ``a_no_read_on_write`` in both checkers
+asserts that no state RAM read meets a write of its address, both unit
+testbenches aim status reads at the write, and with ``PLUSARGS=+ram_collisions``
+no read of any two-port macro met a write in either test. A change that starts
+relying on the old word is caught only where a test makes the two meet.
 
 Monitor unit testbench
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1084,13 +1006,13 @@ non-zero if any test fails. The testbench C++ is compiled through ccache, with
 its cache in ``build/ccache``, so the Verilator runtime and the C models are
 compiled once for all builds. A test whose build fails, that crashes or that
 runs past 30 minutes counts as failed. A test listed in ``dv/known_failures.txt`` (make target and
-reason) still runs, and its failure is reported without failing the run.
+reason, the same line as in the README's known issues) still runs, and its
+failure is reported without failing the run.
 
 The scheduler testbench is built with its loops rolled (``--unroll-count 4``),
-as in the mutant runs described below. Its coverage build took 111 s of CPU
-rolled against 377 s unrolled, and its run 54 s against 44 s, with the same
-output and byte-identical coverage data (``make unit-sched-build`` and ``make
-unit-sched`` on the current sources, one at a time on the shared machine).
+as in the mutant runs. Its coverage build then takes 111 s of CPU in place of
+377 s, its run 54 s in place of 44 s, and its output and coverage data are the
+same.
 
 Continuous integration
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1386,11 +1308,12 @@ Formal proofs
 ``make formal`` runs every SymbiYosys file in ``dv/formal`` (``*.sby``), as
 many tasks at once as there are cores and the scheduler, feedback and load
 proofs first, each in its own folder under ``build/formal`` and under a
-wall-clock limit of ``FORMAL_TIMEOUT`` seconds (3600 by default). The limit
-was doubled from 1,800 s when the earliest-deadline proof, then on abc bmc3,
-took 2,245 s on the shared machine at a load of about 30. Each task's line
-gives its wall-clock and CPU time. The run fails unless every task ends in PASS, so a missing tool, an error, a time-out
-or an undecided proof fails it. Each proof reads the RTL unchanged through
+wall-clock limit of ``FORMAL_TIMEOUT`` seconds (3600 by default), and the
+files of the coefficient store, admission and output proofs set 1,200 s of
+their own. Each task's line gives its wall-clock and CPU time. The run fails
+unless every task ends in PASS, so a missing tool, an error, a time-out or an
+undecided proof fails it, and on a heavily loaded machine a task can miss its
+limit. Each proof reads the RTL unchanged through
 ``read_slang`` together with a small harness (``dv/formal/*_formal.sv``), which
 drives the unit's inputs the way its neighbours do and states the properties as
 immediate assertions. Every property also has a concurrent mirror in the
@@ -1402,17 +1325,14 @@ checker finds the earliest eligible port in one scan, keeping the lower port
 on a tie, where the proof compares every pair of ports. The control checker
 compares every pair of its 96 reserved regions only at time zero and when an
 input of the comparison changes, where always_comb would evaluate them in
-every cycle. ``make top-bringup`` took 425 s of CPU with them against 1,383 s
-before, with the same output and coverage data.
+every cycle. This cuts ``make top-bringup`` from 1,383 s to 425 s of CPU with
+the same output and coverage data.
 
-All three proofs are bounded. We first ran the scheduler unbounded with abc
-pdr, at 4 ports and 7- or 8-bit timestamps, once with every property and once
-with the queue properties alone. Neither closed within ten to fifteen minutes
-on a loaded machine. k-induction cannot close them without invariants that tie
-the harness's queues to the RTL's, which we have not written. An unbounded run
-of the feedback proof was made only with an early harness fault and has not
-been repeated. A depth that a proof does not reach within its time limit fails
-the run like any other undecided proof.
+The scheduler and feedback proofs below are bounded. The scheduler did not
+close unbounded with abc pdr at 4 ports and 7- or 8-bit timestamps within ten
+to fifteen minutes, and k-induction would need invariants that tie the
+harness's queues to the RTL's, which we have not written. The feedback proof
+has not been run unbounded with its final harness.
 
 Sizes
 ~~~~~
@@ -1568,16 +1488,10 @@ Task                Depth    Engine          Result    Wall time  CPU time
 ``cec_fb_bounded``  80       abc bmc3        PASS      67 s       66 s
 =================== ======== =============== ========= ========== ==========
 
-Each task was also run alone on other engines. On the same idle machine the
-earliest-deadline task took 320 s of CPU on abc bmc3 against 47 s on
-bitwuzla, so it moved to bitwuzla. The queue and feedback tasks took 93 s
-and 64 s on abc bmc3 against 104 s and 138 s on bitwuzla, so they stay. On
-the machine under load, yices had not passed step 20 of the earliest-deadline
-task after five minutes, where abc bmc3 reached step 34 in under six, and
-boolector had not passed step 24 after ten. yices had not passed step 53 of
-the queue task or step 75 of the feedback task after about nine minutes,
-where abc bmc3 needs five and three. btormc, and abc bmc3 after ``scorr``,
-``dc2`` or ``lcorr``, were slower than abc bmc3 alone. Two copies of
+Each task runs on the fastest engine we found. The earliest-deadline task
+took 320 s of CPU on abc bmc3 against 47 s on bitwuzla, and the queue and
+feedback tasks 93 s and 64 s on abc bmc3 against 104 s and 138 s on
+bitwuzla. yices, boolector and btormc were slower on all three. Two copies of
 ``cec_sched_edf`` with a deliberate test bug each, one where a compare lets the
 later deadline win and one where a tie goes to the higher port, fail the
 earliest-deadline property at step 12 on both engines.
@@ -1683,11 +1597,11 @@ of the store, the evaluation and release stages of admission). They are
 proved along with the properties.
 
 The load sum is proved only to a depth of 30 cycles from reset, which is a
-bounded proof and not enough for the property as stated. It runs on bitwuzla,
-which reached the depth in 270 s where yices had not passed step 29 after
-1,200 s on the same loaded machine. In the two-core CI run and in a later run
-alone it reached only step 27 within the 1,200 s limit of its file, so the
-task fails on a loaded machine. With the dividers
+bounded proof and not enough for the property as stated. It runs on
+bitwuzla, which reached the depth in 270 s (table above) and passed in the
+last two-core CI run (Continuous integration), but in an earlier two-core CI
+run and in one run alone on a loaded machine it reached only step 27 within
+the 1,200 s limit of its file, so the task can fail on a loaded machine. With the dividers
 free an evaluation takes about 11 cycles, so 30 cycles hold two commits with
 every outcome and the issues, pending ends and stops that fit between them,
 and the cover run reaches two running ports with a pending change at cycle 24
@@ -1783,17 +1697,12 @@ the running sums, the port table and the release of every port, and not the
 divider, whose quotients the commit test compares with the testbench's own
 admission arithmetic.
 
-Times are wall-clock seconds of ``sby -f`` on the shared build machine with
-at most two proofs running. The cover runs took 25 s (store), 22 s
-(admission) and 3 s (output). The store's four runs were repeated on the RTL
-with the registered pool request, at a load average of about 15 on eight
-cores with up to three of them at once, and the pool bound took 175 s
-against 21 s before. How much of that is the load was not measured. On the
-nearly idle machine the pool bound took 77 s of CPU on yices and 5 s on
-bitwuzla, so it runs on bitwuzla, which gives its time in the table. A copy
-with the gap requested one cycle later fails the induction step on both
-solvers. The other k-induction proofs stay on yices, which was faster on the
-regions (29 s against 34 s), and the load sum stays on bitwuzla.
+Times are wall-clock seconds of ``sby -f`` with at most two proofs running.
+The cover runs took 25 s (store), 22 s (admission) and 3 s (output). The pool
+bound runs on bitwuzla, which took 5 s of CPU against 77 s on yices, and a
+copy with the gap requested one cycle later fails its induction step on both
+solvers. The other k-induction proofs run on yices, which was faster on the
+regions (29 s against 34 s).
 
 Coverage
 --------
@@ -1988,9 +1897,8 @@ cec_top           none           none
 Instrumentation cost
 ~~~~~~~~~~~~~~~~~~~~
 
-The counters cost build and run time. We measured the top-level testbench on
-a shared machine whose load average stayed between 20 and 38 on 8 cores, so
-only CPU times are given.
+The counters cost build and run time. The figures are CPU times of the
+top-level testbench.
 
 ================================================== ============ =================
 Testbench build (JOBS=2)                           Build CPU    ``top-smoke`` CPU
@@ -2000,15 +1908,15 @@ line and branch points in the RTL, cover points    3 min 14 s   24.1 s
 line and branch points also in every ``dv/`` file  3 min 45 s   43.0 s
 ================================================== ============ =================
 
-The second row is the build that ``make test`` uses. The third was measured
-before ``cec_cov.vlt`` was added.
+The second row is the build that ``make test`` uses, and the third is the
+build without ``cec_cov.vlt``.
 
-Verilator registers every coverage point in one function. At ``-O1`` gcc had
-not compiled that file after more than 8 minutes of CPU time, when we stopped
-it, and at ``-O0`` it takes 18 s. The testbench builds therefore compile run-once code at
-``-O0`` (``OPT_SLOW``) and the rest at ``VTB_OPT``. At ``-O2`` the top-level build took 616 s of
-CPU against 225 s at ``-O1`` and ran top-random 5% faster (158 s against
-166 s), which does not repay the build, so the tests stay at ``-O1``.
+Verilator registers every coverage point in one function, which gcc compiles
+in 18 s at ``-O0`` and had not compiled after 8 minutes at ``-O1``. The
+testbench builds therefore compile run-once code at ``-O0`` (``OPT_SLOW``) and
+the rest at ``VTB_OPT``. At ``-O2`` the top-level build takes 616 s of CPU
+against 225 s at ``-O1`` and runs top-random only 5% faster (158 s against
+166 s), so the tests stay at ``-O1``.
 
 Gate-level runs
 ---------------
@@ -2027,10 +1935,9 @@ To show that the reset check can fail, ``make netlist-xcheck-fault`` runs it on
 a copy of the netlist in ``build/netlist-x/fault`` with a deliberate test bug.
 The flop that drives ``m_axis_tvalid`` takes its own output as D, so it is
 never reset and keeps the X it starts with. The target passes only if the check
-fails and names ``m_axis_tvalid``. On the netlist of the whole-engine run the
-check reported ``m_axis_tvalid`` as X in every one of the 701 cycles, from the
-first cycle after reset, and failed, while the same check on the netlist as
-synthesized passed. The faulty copy is made in the build folder only.
+fails and names ``m_axis_tvalid``, and the faulty copy is made in the build
+folder only. The physical design document gives the results (Gate-level
+simulation).
 
 Limits of the testbench
 -----------------------
