@@ -766,7 +766,7 @@ stat_rd_data       32                word value with stat_rd_ack, zero otherwise
 ================== ======= ========= ==========================================================
 
 The feedback unit takes the gain of a block from ``loop_gain``, captured by
-phase into the slot's capture bank as ``fbs_data`` is, and no longer from the
+phase into the slot's capture bank as ``fbs_data`` is, and not from the
 descriptor's GAIN. The far-end mark is captured by phase as well and belongs to
 the block whose ``z_valid`` of that phase came last, because the z bundles of
 one phase are at least 16 cycles apart. It reaches ``fbw_marks`` at that
@@ -1180,16 +1180,14 @@ equally likely symbols and correct decisions the mean of m is therefore
 
 whatever the feedback taps are doing. A Mueller-Muller detector on the soft
 value sees c(1) - b1 - c(-1) instead, so an adapting first feedback tap moves
-its zero. We tried two unbiased Mueller-Muller forms in the double-precision
-model, with the closed-loop harness of ``make loop-run`` on earlier versions of
-the model: on g z before the feedback filter, and on the slicer input with only
-the term of b1 added back. With the equalizer at a unit cursor
-on the RLC loops of the test cases, both ran to the end of the plant's phase
-range as soon as the feedback filter adapted, because the precursor that a
-unit-cursor equalizer leaves (c(-1) up to 0.38 on the 2 km loop) makes the
-decisions too poor. With adapting precursor taps they have no lock at all: the
-taps null c(-1), and the detector then chases c(1) = 0, which these pulses do
-not reach.
+its zero. The unbiased forms, on g z before the feedback filter or on the
+slicer input with the term of b1 added back, do not work on the test loops
+either. With the equalizer at a unit cursor both run to the end of the phase
+range in the double model as soon as the feedback filter adapts, because the
+precursor that such an equalizer leaves (c(-1) up to 0.38 on the 2 km loop)
+makes the decisions too poor. With adapting precursor taps they have no lock
+at all, because the taps null c(-1) and the detector then chases c(1) = 0,
+which these pulses do not reach.
 
 The timing loop locks where c(-1) = 0, the sampling phase at which the first
 precursor at the slicer input vanishes. The equalizer taps before the cursor
@@ -1627,10 +1625,9 @@ the decisions stay wrong with either cursor (69% to 80% of them).
 
 ``make top-bringupgain`` brings the quiet case above up on the RTL with C =
 2^23 - 1, every beat checked against the bit-exact model. Its equalizer
-learned in 8,082 blocks with g 15.6 dB under the clamp, but echo training
-reached only 61.08 dB over APB by its time-out of 15,000 blocks, short of the
-63 dB that ends step 2. The larger cursor has therefore run on the RTL in
-steps 1 and 2 but not in data mode.
+learns with g well under the clamp, but its echo training does not reach the
+63 dB that ends step 2 (Verification, Measured figures), so the larger cursor
+has run on the RTL in steps 1 and 2 but not in data mode.
 
 Clipping burst in data mode
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1831,13 +1828,11 @@ whole slicer error, so every shift of extra step raises the canceller's own
 floor. With the timing loop open on the 1,200 m loop at PAM-4, the residual
 echo over 20,480 blocks was 48.7 dB at the step 7 + G, and 47.5, 45.6 and
 43.0 dB with the step one, two and three shifts larger (``loop_run --open
---ec-extra=-1`` to ``-3``). We also tried a short return to a larger step
-through the gear counter after each command, in a version of the double model
-that is not kept, with the step 1 to 3 shifts larger for 64 to 256 blocks. In
-the mean of 12 runs per loop it gained at most 2.2 dB in the lowest 768 blocks
-(6 km loop), lost 1.5 dB there on the 1,200 m loop, and lost up to 2.1 dB over
-20,480 blocks on the 300 m and 1,200 m loops. The faster learning is lost to
-the higher floor.
+--ec-extra=-1`` to ``-3``). A step 1 to 3 shifts larger for only 64 to 256
+blocks after each command gains at most 2.2 dB in the lowest 768 blocks and
+loses up to 2.1 dB over 20,480 blocks (in a version of the double model that
+the project does not keep), so the faster learning is lost to the higher
+floor.
 
 The remedy that works is to move the echo taps with each command. Sampling
 1/64 symbol later changes echo tap h(i) by about 1/64 of the slope of the echo
