@@ -79,7 +79,10 @@ make lint elab test coverage formal mutants
 | `make netlist-smoke`, `make netlist-xcheck` | the smoke test with each unit's netlist in the RTL top, and the netlist in Icarus from X through reset |
 
 Everything from `make echo-rtl` down runs outside CI. The verification and physical design documents
-describe the tests and the synthesis, layout and netlist runs.
+describe the tests and the synthesis, layout and netlist runs. Layout takes the row sequencer, feedback
+state, coefficient store, AFE interface, history store, loops, scheduler and output units whole, and
+the array, feedback unit, adaptation unit, monitors and control, which are above 40,000 cells, as their
+submodules, with control's admission module at 24 ports (Physical design, Layout).
 
 ## Measured results
 
