@@ -1477,8 +1477,7 @@ Results
 ~~~~~~~
 
 The times below are those of ``make formal`` with two workers
-(``FORMAL_WORKERS=2``) on the shared machine while it was otherwise nearly
-idle.
+(``FORMAL_WORKERS=2``) on an otherwise idle machine.
 
 =================== ======== =============== ========= ========== ==========
 Task                Depth    Engine          Result    Wall time  CPU time
