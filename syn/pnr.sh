@@ -52,6 +52,13 @@ source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
 read_spef $::env(RESULTS_DIR)/6_final.spef
 
+# The hold uncertainty on the macro clock pins is a repair margin for the
+# global-route estimate, so the extracted layout is timed without it.
+set macro_clock_pins [get_pins -quiet -hierarchical {*/A_CLK */B_CLK}]
+if {[llength $macro_clock_pins] > 0} {
+  set_clock_uncertainty -hold 0 $macro_clock_pins
+}
+
 set report [open $::env(REPORTS_DIR)/pnr_signoff.rpt w]
 foreach corner {slow fast} {
   set scene [sta::find_scene $corner]
@@ -77,6 +84,16 @@ foreach net [[ord::get_db_block] getNets] {
 }
 puts $report "nets $signal_nets"
 puts $report "unrouted $unrouted"
+
+# Clock arrival at the port reference flop, early at the fast corner and late at the slow
+set sdc [open $::env(RESULTS_DIR)/6_final.sdc]
+set sdc_text [read $sdc]
+close $sdc
+if {![regexp {\-reference_pin \[get_pins \{([^\}]+)\}\]} $sdc_text -> reference]} {
+  error "no port reference in 6_final.sdc"
+}
+set pin [get_pins $reference]
+puts $report [format "reference %.3f %.3f" [get_property $pin arrival_min_rise] [get_property $pin arrival_max_rise]]
 
 # Delay cells, which only hold repair inserts
 set delay_cells 0
