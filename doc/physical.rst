@@ -42,33 +42,27 @@ Constraints
 
 Every port except ``clk`` gets a maximum and a minimum delay, and the same
 budgets apply to every unit, so a path between two units is given the period
-less two port budgets. The delays are timed against ``clk_unit``, a virtual
-clock of the same period in phase with ``clk``. It stands for the clock of the
-neighbouring units, whose flops hang on the same balanced clock tree as the
-unit's own, so their data leaves when that tree reaches them.
-
-Before clock tree synthesis both clocks are ideal and ``clk_unit`` has no
-latency. After it, ``syn/pnr_repair.tcl`` sets the source latency of
-``clk_unit`` before each timing repair to the median clock arrival at the
-unit's own flip-flops, early from the fast corner and late from the slow
-corner, so that a neighbour's flops are clocked like the unit's own. The SRAM
-macros are left out of the median, because a neighbour launches from flops.
-Each value is logged to ``clk_unit_latency.txt`` in the run's reports, and the
-constraint that each later step writes keeps it, so sign-off times the ports
-against the latency of the last repair.
+less two port budgets. In the engine every unit hangs on one balanced clock
+tree, so a neighbouring unit's flops see the clock when the unit's own flops
+do, and their data leaves and must be held from that moment. The port delays
+are therefore counted from the clock's arrival at one of the unit's own
+flip-flops (``-reference_pin``), the first flop clock pin in name order. That
+arrival is taken at each corner and at each step of the flow, so the ports
+follow the unit's own clock tree as it is built, estimated and extracted.
+Before clock tree synthesis the clock is ideal, and the reference is the
+clock edge itself.
 
 ================================= ==================== ==============================================
 Constraint                        Value                Reason
 ================================= ==================== ==============================================
 clock ``clk``                     10.417 ns            96 MHz core clock
-``clk_unit`` source latency       none before clock    the median clock arrival at the unit's
-                                  tree synthesis       flip-flops, so that a neighbour is clocked
-                                                       like the unit
+port delay reference              clock at the first   a neighbour's flops are clocked like the
+                                  flop of the unit     unit's own
 input delay, maximum              3.125 ns             30% of the period for the sending unit
 input delay, minimum              0.1 ns               a neighbouring flop drives the pin directly
 output delay, maximum             3.125 ns             30% of the period for the receiving unit
 output delay, minimum             -0.1 ns              hold time of the receiving flop
-hold uncertainty on the SRAM      0.3 ns               covers the hold slack that extraction takes
+hold uncertainty on the SRAM      0.3 ns, repair only  covers the hold slack that extraction takes
 macros' clock pins (``A_CLK``,                         from the macro data pins (see below)
 ``B_CLK``)
 hold margin of the flow           0.2 ns               ``HOLD_SLACK_MARGIN``, the same in every unit
@@ -81,17 +75,20 @@ macro data pins against that estimate, at the slow corner, where those pins
 need 0.96 to 0.99 ns of hold. The estimate put 1.35 ns of clock latency on
 the macro and 1.56 ns on the write register that drives it, and extraction
 0.94 and 0.96 ns, so the 0.2 ns by which the register's clock came later,
-which helps hold, was gone. The uncertainty gives the macro data pins 0.5 ns
-of hold margin in all, while every path between standard cells keeps the
-flow's 0.2 ns. The only other exception in the flow is the false path from
-``rst`` in the timing before layout, because the reset net is buffered only
-at placement. Layout times the reset input like every other input.
+which helps hold, was gone. The uncertainty makes repair aim 0.5 ns above the
+hold time on the macro data pins, while every path between standard cells
+keeps the flow's 0.2 ns. Like the flow's margin it is a target for repair,
+so sign-off times the extracted layout without it. The only other exception
+in the flow is the false path from ``rst`` in the timing before layout,
+because the reset net is buffered only at placement. Layout times the reset
+input like every other input.
 
 The port budgets of 30% are our own assumption, not a figure of the
-specification. The median latency is a model of the engine's clock tree, not
-a measurement of it. A neighbour whose flops see the clock later than the
-unit's median leaves an input path less setup time than the check gives it,
-and one whose flops see it earlier leaves the path less hold time.
+specification. The reference flop stands for the whole tree, and the spread
+of clock arrival over the unit's flops is the error of that model. The
+sign-off report gives the reference's clock arrival (the ``reference`` line,
+earliest at the fast corner and latest at the slow corner), which is the
+unit's clock insertion delay in the results table.
 
 RAM macros
 ----------
@@ -793,7 +790,7 @@ ports.
 and the figures of the sign-off report, the last violation count of the
 detailed router in ``5_2_route.log``, the design area in ``6_report.log``, the
 cell count in ``6_report.json``, the hold buffers that clock tree synthesis and
-global routing inserted, and the ``clk_unit`` latency of the last repair. The
+global routing inserted, and the clock arrival at the port reference flop. The
 worst setup slack in the flow's own ``6_finish.rpt`` must agree with ours. A
 missing file or section, a run record without a commit, a line it cannot
 parse, a flow that stopped or was stopped early, an unrouted net, a DRC
@@ -891,9 +888,9 @@ ideal edge     port delays from the ideal edge of ``clk``, hold margin 0.2 ns, 0
                in the macro units
 fixed 0.5 ns   port delays against ``clk_unit`` at a fixed 0.5 ns source latency, hold
                margin as above (commit 96583dc to before e749164)
-unit latency   port delays against ``clk_unit`` at the unit's median flop arrival,
-               hold margin 0.2 ns and 0.3 ns of hold uncertainty on the macro clock
-               pins (see Constraints, commit e749164 on)
+unit flop      port delays from the clock at the unit's first flop, hold margin
+               0.2 ns and 0.3 ns of hold uncertainty on the macro clock pins for
+               repair only (see Constraints, commit a7bb1f9 on)
 ============== ======================================================================
 
 A unit that has no passing layout has a row with its best figure, and the
