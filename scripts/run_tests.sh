@@ -8,29 +8,29 @@
 # coverage data to build/cov, which make coverage reads with the results.
 set -u
 cd "$(dirname "$0")/.."
-export TMPDIR=${TMPDIR:-/tmp}
 logs=build/logs
 known=dv/known_failures.txt
 workers=${TEST_WORKERS:-$(nproc)}
-test_timeout=${TEST_TIMEOUT:-1800}
+test_timeout=1800
 mkdir -p "$logs" build/cov
 rm -f "$logs"/*.result "$logs"/*.result.part "$logs"/*.cpu "$logs"/tests.txt build/cov/*.dat
 
-tests=(unit-sched unit-adapt unit-coef_store unit-loops unit-mon unit-afe_if syn-unit-coef_store model-test echo-default
-  echo-256 regs-test)
-
-# Top-level tests on the synthesis RAM wrappers
-for name in smoke random refload freeze retap relock levelgap backpressure reset review freezeall disable loopdrop \
-  commit loopstat longrun; do
-  tests+=("syn-top-$name")
-done
-
-if [ -f dv/tests/top_tests.txt ]; then
+# Test lists
+tests=()
+add_tests() {
+  local list=$1 prefix=$2 name
+  if [ ! -f "$list" ]; then
+    echo "run_tests.sh: no test list $list" >&2
+    exit 1
+  fi
   while read -r name _; do
     case "$name" in '' | \#*) continue ;; esac
-    tests+=("top-$name")
-  done < dv/tests/top_tests.txt
-fi
+    tests+=("$prefix$name")
+  done <"$list"
+}
+add_tests dv/tests/cases/unit_tests.txt ""
+add_tests dv/tests/cases/syn_top_tests.txt syn-top-
+add_tests dv/tests/top_tests.txt top-
 
 # The longest tests start first and their builds are made first, so that no
 # worker is left alone with a long test at the end
