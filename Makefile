@@ -1,7 +1,7 @@
 # Crocus-EC build and test targets
 
 SHELL := /bin/bash
-BUILD ?= build
+BUILD := build
 JOBS ?= $(shell nproc)
 SEED ?= 1
 LOOP_LIST ?= steps
@@ -69,16 +69,12 @@ test:
 # The data of an earlier make test is used, and make test is run first when it is missing.
 coverage:
 	@[ -f $(BUILD)/logs/tests.txt ] || scripts/run_tests.sh || true
-	python3 scripts/coverage.py --logs $(BUILD)/logs --data $(COV_DIR)
+	python3 scripts/coverage.py
 
 # C models
-$(BUILD)/model/test_model: dv/model/test_model.c $(MODEL_SRC) dv/model/*.h
+$(BUILD)/model/test_model $(BUILD)/model/echo_run: $(BUILD)/model/%: dv/model/%.c $(MODEL_SRC) dv/model/*.h
 	@mkdir -p $(@D)
-	gcc $(CFLAGS_MODEL) dv/model/test_model.c $(MODEL_SRC) -lm -o $@
-
-$(BUILD)/model/echo_run: dv/model/echo_run.c $(MODEL_SRC) dv/model/*.h
-	@mkdir -p $(@D)
-	gcc $(CFLAGS_MODEL) dv/model/echo_run.c $(MODEL_SRC) -lm -o $@
+	gcc $(CFLAGS_MODEL) $< $(MODEL_SRC) -lm -o $@
 
 model-test-build: $(BUILD)/model/test_model
 
@@ -182,20 +178,18 @@ TB_SRC := dv/model/cec_model_pkg.sv dv/tb/cec_tb_if.sv dv/tb/cec_tb_pkg.sv dv/tb
 	dv/tb/cec_tb_axis_sink.sv $(wildcard dv/sva/*.sv) dv/tb/cec_tb_top.sv dv/model/cec_model.c \
 	dv/model/cec_model_loops.c dv/model/cec_model_mon.c
 TB_DEPS := $(wildcard rtl/*.v rtl/*.vh dv/tb/* dv/tests/*.svh dv/sva/*.sv dv/model/* dv/coverage/*.vlt)
+TB_VTB := --x-assign unique --x-initial unique --timescale 1ns/1ps -Idv/tb -Idv/tests --top-module cec_tb_top
+TB_SEED = +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 $(BUILD)/top/cec_tb: $(TB_DEPS)
 	@mkdir -p $(BUILD)/top
-	$(VTB) $(VTB_SPLIT) --x-assign unique --x-initial unique --timescale 1ns/1ps -Idv/tb -Idv/tests \
-		--top-module cec_tb_top -f $(RTL_F) $(TB_SRC) -Mdir $(BUILD)/top -o cec_tb
+	$(VTB) $(VTB_SPLIT) $(TB_VTB) -f $(RTL_F) $(TB_SRC) -Mdir $(BUILD)/top -o cec_tb
 
 tb-build: $(BUILD)/top/cec_tb
 
-top-%-build: tb-build
-	@true
-
 top-%: tb-build
 	@mkdir -p $(COV_DIR)
-	$(BUILD)/top/cec_tb +test=$* +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED) $(COV_FILE)
+	$(BUILD)/top/cec_tb +test=$* $(TB_SEED) $(COV_FILE)
 
 # The same testbench on the synthesis RAM wrappers. PLUSARGS=+ram_collisions has
 # the two-port macro models print every read that meets a write.
@@ -203,28 +197,25 @@ PLUSARGS ?=
 
 $(BUILD)/syn-top/cec_tb: $(TB_DEPS) $(SYN_RAMS)
 	@mkdir -p $(BUILD)/syn-top
-	$(VTB) --x-assign unique --x-initial unique --timescale 1ns/1ps -Idv/tb -Idv/tests \
-		--top-module cec_tb_top $(SYN_RTL) $(TB_SRC) -Mdir $(BUILD)/syn-top -o cec_tb
+	$(VTB) $(TB_VTB) $(SYN_RTL) $(TB_SRC) -Mdir $(BUILD)/syn-top -o cec_tb
 
 syn-tb-build: $(BUILD)/syn-top/cec_tb
 
 syn-top-%: syn-tb-build
 	@mkdir -p $(COV_DIR)
-	$(BUILD)/syn-top/cec_tb +test=$* +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED) $(COV_FILE) \
-		$(PLUSARGS)
+	$(BUILD)/syn-top/cec_tb +test=$* $(TB_SEED) $(COV_FILE) $(PLUSARGS)
 
 # Echo training on the RTL for the full 60,000 symbols (about ten minutes)
 echo-rtl: tb-build
 	@mkdir -p $(COV_DIR)
-	$(BUILD)/top/cec_tb +test=echo +symbols=60000 +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED) \
-		$(COV_FILE)
+	$(BUILD)/top/cec_tb +test=echo +symbols=60000 $(TB_SEED) $(COV_FILE)
 
 # Bring-up, long run and step tests at the specification's lengths
 BRINGUP_FULL := bringup longrun loopstep
 
 $(addsuffix -full,$(BRINGUP_FULL)): %-full: tb-build
 	@mkdir -p $(COV_DIR)
-	$(BUILD)/top/cec_tb +test=$* +full +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED) $(COV_FILE)
+	$(BUILD)/top/cec_tb +test=$* +full $(TB_SEED) $(COV_FILE)
 
 # The full-length bring-up at seeds 1 to 4, two seeds at a time, one log per seed in $(BUILD)/seeds
 BRINGUP_SEEDS ?= 1 2 3 4
@@ -277,15 +268,13 @@ $(BUILD)/netlist/cec_top_gates.v: $(SYN_NETLIST) $(MACRO_MODELS) | netlist-fresh
 
 $(BUILD)/netlist-top/cec_tb: $(BUILD)/netlist/cec_top_gates.v $(MACRO_MODELS) $(TB_DEPS)
 	@mkdir -p $(@D)
-	$(VTB) --x-assign unique --x-initial unique --timescale 1ns/1ps -Idv/tb -Idv/tests \
-		--top-module cec_tb_top $(BUILD)/netlist/cec_top_gates.v $(MACRO_MODELS) $(NETLIST_TB_SRC) \
-		-Mdir $(@D) -o cec_tb
+	$(VTB) $(TB_VTB) $(BUILD)/netlist/cec_top_gates.v $(MACRO_MODELS) $(NETLIST_TB_SRC) -Mdir $(@D) -o cec_tb
 
 netlist-engine-build: netlist-fresh $(BUILD)/netlist-top/cec_tb
 
 netlist-engine: netlist-engine-build
 	@mkdir -p $(COV_DIR)
-	$(BUILD)/netlist-top/cec_tb +test=smoke +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED) $(COV_FILE)
+	$(BUILD)/netlist-top/cec_tb +test=smoke $(TB_SEED) $(COV_FILE)
 
 # The whole engine does not verilate within 12 GB, so the smoke test runs unit
 # by unit: each unit's part of the same netlist in the RTL top, which uses the
@@ -305,16 +294,15 @@ NETLIST_VTB := verilator --cc --exe --main --timing --assert -j $(NETLIST_BUILD_
 	-Wno-style +incdir+rtl +incdir+dv/model -CFLAGS "-I$(CURDIR)/dv/model -I$(CURDIR)/sw"
 
 $(BUILD)/netlist-unit-%/cec_tb: $(BUILD)/netlist-unit-%/cec_unit.v $(TB_DEPS) $(SYN_RAMS)
-	$(NETLIST_VTB) --x-assign unique --x-initial unique --timescale 1ns/1ps -Idv/tb -Idv/tests \
-		--top-module cec_tb_top $< $(filter-out rtl/cec_$*.v,$(SYN_RTL)) \
-		$(filter-out dv/sva/cec_$*_chk.sv,$(TB_SRC)) -Mdir $(@D) -o cec_tb
+	$(NETLIST_VTB) $(TB_VTB) $< $(filter-out rtl/cec_$*.v,$(SYN_RTL)) $(filter-out dv/sva/cec_$*_chk.sv,$(TB_SRC)) \
+		-Mdir $(@D) -o cec_tb
 	$(MAKE) --no-print-directory -C $(@D) -f Vcec_tb_top.mk -j $(NETLIST_BUILD_JOBS) \
 		OPT_FAST=$(VTB_OPT) OPT_GLOBAL=$(VTB_OPT) OPT_SLOW=-O0
 
 .PRECIOUS: $(BUILD)/netlist-unit-%/cec_unit.v $(BUILD)/netlist-unit-%/cec_tb
 
 netlist-unit-%: netlist-fresh $(BUILD)/netlist-unit-%/cec_tb
-	$(BUILD)/netlist-unit-$*/cec_tb +test=smoke +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED)
+	$(BUILD)/netlist-unit-$*/cec_tb +test=smoke $(TB_SEED)
 
 # NETLIST_JOBS units are built and run at a time. A large unit's build peaks at
 # up to 5 GB, so raise it only where that memory is free.
@@ -336,14 +324,21 @@ $(NETLIST_SMOKE): netlist-smoke-%: $(BUILD)/netlist/cec_top_gates.v
 	  { echo "netlist-smoke: cec_$* failed, see $(BUILD)/netlist-unit-$*.log"; \
 	    echo -n " cec_$*" >> $(BUILD)/netlist-smoke.failed; }
 
-# Icarus takes the PDK's cell models, with every register starting at X
-$(BUILD)/netlist-x/xcheck.vvp: $(SYN_NETLIST) $(MACRO_MODELS) dv/netlist/cec_netlist_xcheck_tb.v
-	@mkdir -p $(@D)
-	rm -f $@
-	iverilog -g2012 -gno-specify -o $@ dv/netlist/cec_netlist_xcheck_tb.v $(SYN_NETLIST) $(MACRO_MODELS) \
-		$(STDCELL_VERILOG)/sg13g2_udp.v $(STDCELL_VERILOG)/sg13g2_stdcell.v 2>&1 | \
-		{ grep -v "sorry: ifnone with an edge-sensitive path" || true; }
-	@test -s $@
+# Icarus takes the PDK's cell models, with every register starting at X. The
+# first prerequisite is the netlist.
+XCHECK_TB := dv/netlist/cec_netlist_xcheck_tb.v
+
+define xcheck_build
+@mkdir -p $(@D)
+rm -f $@
+iverilog -g2012 -gno-specify -o $@ $(XCHECK_TB) $< $(MACRO_MODELS) \
+	$(STDCELL_VERILOG)/sg13g2_udp.v $(STDCELL_VERILOG)/sg13g2_stdcell.v 2>&1 | \
+	{ grep -v "sorry: ifnone with an edge-sensitive path" || true; }
+@test -s $@
+endef
+
+$(BUILD)/netlist-x/xcheck.vvp: $(SYN_NETLIST) $(MACRO_MODELS) $(XCHECK_TB)
+	$(xcheck_build)
 
 netlist-xcheck-build: netlist-fresh $(BUILD)/netlist-x/xcheck.vvp
 
@@ -358,12 +353,8 @@ $(BUILD)/netlist-x/fault/cec_top.v: $(SYN_NETLIST)
 	sed '/\\m_axis_tvalid\$$_SDFF_PP0_ /,/);/ s/\.D([^)]*)/.D(m_axis_tvalid)/' $< > $@
 	! cmp -s $< $@
 
-$(BUILD)/netlist-x/fault/xcheck.vvp: $(BUILD)/netlist-x/fault/cec_top.v $(MACRO_MODELS) dv/netlist/cec_netlist_xcheck_tb.v
-	rm -f $@
-	iverilog -g2012 -gno-specify -o $@ dv/netlist/cec_netlist_xcheck_tb.v $< $(MACRO_MODELS) \
-		$(STDCELL_VERILOG)/sg13g2_udp.v $(STDCELL_VERILOG)/sg13g2_stdcell.v 2>&1 | \
-		{ grep -v "sorry: ifnone with an edge-sensitive path" || true; }
-	@test -s $@
+$(BUILD)/netlist-x/fault/xcheck.vvp: $(BUILD)/netlist-x/fault/cec_top.v $(MACRO_MODELS) $(XCHECK_TB)
+	$(xcheck_build)
 
 netlist-xcheck-fault: netlist-fresh $(BUILD)/netlist-x/fault/xcheck.vvp
 	vvp -n $(BUILD)/netlist-x/fault/xcheck.vvp | tee $(BUILD)/netlist-x/fault/xcheck.log || true
@@ -386,7 +377,7 @@ mutants: equiv
 # FORMAL_TIMEOUT seconds (3600 by default)
 FORMAL_TIMEOUT ?= 3600
 formal:
-	BUILD=$(BUILD) FORMAL_TIMEOUT=$(FORMAL_TIMEOUT) scripts/formal.sh
+	FORMAL_TIMEOUT=$(FORMAL_TIMEOUT) scripts/formal.sh
 
 # Equivalence proofs of surviving mutants, one eqy file per row in dv/formal.
 # The gate is the row's mutated file, written fresh from the table. Each proof

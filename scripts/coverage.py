@@ -1,7 +1,6 @@
 #!/usr/bin/env python3
 """Merge the coverage data of the last make test and check it per RTL module."""
 
-import argparse
 import glob
 import os
 import re
@@ -9,22 +8,16 @@ import subprocess
 import sys
 
 TARGET = 90.0
+LOGS = "build/logs"
+DATA = "build/cov"
+KNOWN = "dv/known_failures.txt"
+EXCLUSIONS = "dv/coverage/exclusions.txt"
+RTL = "rtl"
 
 # Tests outside Verilator (C code only, or Icarus) write no coverage data
 NO_DATA = re.compile(r"^(model-test|echo-.*|unit-afe_if)$")
 
 RECORD = re.compile(r"^C '(.*)' (\d+)$")
-
-
-def parse_args():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--logs", default="build/logs")
-    parser.add_argument("--data", default="build/cov")
-    parser.add_argument("--known", default="dv/known_failures.txt")
-    parser.add_argument("--exclusions", default="dv/coverage/exclusions.txt")
-    parser.add_argument("--rtl", default="rtl")
-    parser.add_argument("--target", type=float, default=TARGET)
-    return parser.parse_args()
 
 
 def first_words(path):
@@ -37,24 +30,24 @@ def first_words(path):
     return names
 
 
-def collect(args, errors, notes):
+def collect(errors, notes):
     """Data files of every test of the last run, with the run's results checked."""
-    listing = os.path.join(args.logs, "tests.txt")
+    listing = os.path.join(LOGS, "tests.txt")
     if not os.path.exists(listing):
         errors.append(f"no test list {listing}, make test has not run")
         return []
     with open(listing) as handle:
         tests = [line.split()[0] for line in handle if line.strip()]
-    known = first_words(args.known)
+    known = first_words(KNOWN)
     files = []
     for test in tests:
-        result = os.path.join(args.logs, f"{test}.result")
+        result = os.path.join(LOGS, f"{test}.result")
         status = "missing"
         if os.path.exists(result):
             with open(result) as handle:
                 fields = handle.read().split()
             status = fields[0] if fields else "empty"
-        data = os.path.join(args.data, f"{test}.dat")
+        data = os.path.join(DATA, f"{test}.dat")
         if NO_DATA.match(test) and (status == "pass" or (status == "fail" and test in known)):
             continue
         if status != "pass":
@@ -153,10 +146,9 @@ def percent(hit, total):
 
 
 def main():
-    args = parse_args()
     errors, notes = [], []
-    files = collect(args, errors, notes)
-    merged = os.path.join(args.data, "merged.dat")
+    files = collect(errors, notes)
+    merged = os.path.join(DATA, "merged.dat")
     points = []
     if files and merge(files, merged, errors):
         points = read_points(merged, errors)
@@ -164,8 +156,8 @@ def main():
         errors.append("no coverage data to merge")
 
     modules = sorted(os.path.splitext(os.path.basename(name))[0]
-                     for name in glob.glob(os.path.join(args.rtl, "*.v")))
-    exclusions = read_exclusions(args.exclusions, errors)
+                     for name in glob.glob(os.path.join(RTL, "*.v")))
+    exclusions = read_exclusions(EXCLUSIONS, errors)
     used = set()
 
     # Points of one source line and column are summed over every instance and
@@ -188,7 +180,7 @@ def main():
         if point["t"] == "user":
             covers.append(point)
             continue
-        if module not in line_state or os.path.dirname(source) != args.rtl.rstrip("/"):
+        if module not in line_state or os.path.dirname(source) != RTL:
             continue
         start = int(point["l"])
         if (module, start) in exclusions:
@@ -218,7 +210,7 @@ def main():
         branch_hit, branch_total = branches[module]
         line_pct = percent(line_hit, line_total)
         branch_pct = percent(branch_hit, branch_total)
-        ok = line_pct >= args.target and branch_pct >= args.target
+        ok = line_pct >= TARGET and branch_pct >= TARGET
         if not ok:
             low.append(module)
         if line_total + branch_total == 0:
@@ -242,7 +234,7 @@ def main():
     if missed:
         errors.append(f"{missed} cover points never hit")
     if low:
-        errors.append(f"under {args.target:.0f}%: {' '.join(low)}")
+        errors.append(f"under {TARGET:.0f}%: {' '.join(low)}")
 
     for note in notes:
         print("note: " + note)

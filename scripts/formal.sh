@@ -5,8 +5,8 @@ set -uo pipefail
 # sby takes job slots from a parent make's job server, where its tasks would
 # wait with their wall-clock limits running while other targets hold the slots
 unset MAKEFLAGS MFLAGS
-build=${BUILD:-build}/formal
-limit=${FORMAL_TIMEOUT:-3600}
+build=build/formal
+limit=$FORMAL_TIMEOUT
 mkdir -p "$build"
 
 for tool in sby yosys yosys-abc yosys-smtbmc; do
