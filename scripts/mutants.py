@@ -234,12 +234,6 @@ def draw(args):
         # An odd total gives the spare row to control
         wanted["control"] += args.add - sum(wanted.values())
         lines = eligible_lines(units, set(places.values()))
-    if args.units:
-        keep = set(args.units.split(","))
-        for kind in lines:
-            lines[kind] = [place for place in lines[kind] if unit_of(os.path.basename(place.split(":")[0]), units) in keep]
-        if args.class_:
-            wanted = {kind: (args.add if kind == args.class_ else 0) for kind in ("control", "data")}
     added = []
     for kind in ("control", "data"):
         added += [new_row(place, kind, units) for place in shuf(lines[kind], wanted[kind])]
@@ -423,7 +417,7 @@ def baseline(tests, tree, workers):
         return dict(pool.map(one, tests))
 
 
-def candidates(row, units):
+def candidates(row):
     """Tests that contain the row's file, shortest first is decided by the caller."""
     tests = []
     for name in sorted(os.listdir(os.path.join(ROOT, "dv", "unit"))):
@@ -479,7 +473,6 @@ def run_mutant(row, tests, trees, times):
 
 
 def run(args):
-    units = read_units()
     rows = read_table()
     ci_units = read_list(CI_UNITS)
     waivers = read_list(WAIVERS)
@@ -514,7 +507,7 @@ def run(args):
     simulated = [row for row in rows if row["id"] not in equivalent and row["id"] not in listed]
     plans = {}
     for row in simulated:
-        plans[row["id"]] = candidates(row, units) if args.search else [row["test"]]
+        plans[row["id"]] = candidates(row) if args.search else [row["test"]]
     needed = sorted({test for plan in plans.values() for test in plan})
     started = time.time()
     times = baseline(needed, os.path.join(WORK, "w0"), workers)
@@ -582,9 +575,6 @@ def main():
     sub = parser.add_subparsers(dest="command", required=True)
     drawer = sub.add_parser("draw", help="draw the table, or add rows to it")
     drawer.add_argument("--add", type=int, help="append N rows, keeping the classes at half each")
-    drawer.add_argument("--units", help="with --add, draw only from these comma-separated units")
-    drawer.add_argument("--class", dest="class_", choices=("control", "data"),
-                        help="with --units, draw every row from this class")
     sub.add_parser("relocate", help="rewrite the line numbers of the table from the rows' old text")
     applier = sub.add_parser("apply", help="write one row's mutated file into a directory")
     applier.add_argument("id")
