@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Per-unit table of a hierarchical synthesis: synth_units.py SYNTH_STAT [--markdown]"""
+"""Per-unit table of a hierarchical synthesis: synth_units.py SYNTH_STAT"""
 import glob
 import os
 import re
@@ -66,7 +66,7 @@ def read_modules(path):
 
 
 def main():
-    if len(sys.argv) not in (2, 3) or sys.argv[2:] not in ([], ["--markdown"]):
+    if len(sys.argv) != 2:
         sys.exit(__doc__.split(": ", 1)[1])
     modules = read_modules(sys.argv[1])
     macros = macro_areas(sorted({kind for m in modules.values() for kind in m["types"] if kind.startswith("RM_")}))
@@ -123,20 +123,14 @@ def main():
     for name, unit in rows:
         macro_area = f"{unit['macro_area'] / 1e6:.2f}" if unit["macros"] else "0"
         lines.append([name, f"{unit['cells']:,}", f"{unit['area'] / 1e6:.2f}", macro_area, f"{unit['flops']:,}"])
-    if sys.argv[2:] == ["--markdown"]:
-        print("| " + " | ".join(heading) + " |")
-        print("|" + "---|" * len(heading))
-        for line in lines:
-            print("| " + " | ".join(line) + " |")
-    else:
-        widths = [max(len(row[i]) for row in lines + [heading]) for i in range(len(heading))]
-        rule = " ".join("=" * width for width in widths)
-        print(rule)
-        print(" ".join(text.ljust(width) for text, width in zip(heading, widths)).rstrip())
-        print(rule)
-        for line in lines:
-            print(" ".join(text.ljust(width) for text, width in zip(line, widths)).rstrip())
-        print(rule)
+    widths = [max(len(row[i]) for row in lines + [heading]) for i in range(len(heading))]
+    rule = " ".join("=" * width for width in widths)
+    print(rule)
+    print(" ".join(text.ljust(width) for text, width in zip(heading, widths)).rstrip())
+    print(rule)
+    for line in lines:
+        print(" ".join(text.ljust(width) for text, width in zip(line, widths)).rstrip())
+    print(rule)
 
     # Whole-engine figures
     print()
