@@ -17,24 +17,9 @@ cp "$root"/syn/cec_ram_*.v "$out/syn"
 (date -u && cd "$out" && sha1sum -- rtl/* syn/*) > "$out/sources.sha1"
 echo "parameters ${PNR_PARAMS:-default} defines ${PNR_DEFINES:-none}" > "$out/parameters.txt"
 
-# Unit file list, macro wrappers in place of the behavioral RAMs
-files=()
-pending=("$unit")
-while ((${#pending[@]})); do
-  module=${pending[0]}
-  pending=("${pending[@]:1}")
-  case $module in
-    cec_ram_1p | cec_ram_2p) file=$out/syn/$module.v ;;
-    *) file=$out/rtl/$module.v ;;
-  esac
-  [[ " ${files[*]} " == *" $file "* ]] && continue
-  if [[ ! -f $file ]]; then
-    echo "synth.sh: no source for module $module" >&2
-    exit 1
-  fi
-  files+=("$file")
-  pending+=($(grep -oE '^\s*cec_[a-z0-9_]+' "$file" | tr -d ' \t' | sort -u || true))
-done
+# Unit file list
+source "$root/syn/flow_args.sh"
+unit_files "$unit" "$out"
 
 # Pre-layout timing script
 cat > "$out/sta.tcl" <<'EOF'
@@ -74,7 +59,6 @@ EOF
 
 flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$out"
   DESIGN_NAME="$unit" VERILOG_FILES="${files[*]}" VERILOG_INCLUDE_DIRS="$out/rtl")
-source "$root/syn/flow_args.sh"
 add_unit_args
 
 "${flow[@]}" synth
