@@ -1,8 +1,8 @@
 #!/usr/bin/env bash
 # Elaborate the whole design in Yosys and fail on latches, loops, undriven or multiply driven nets
 set -euo pipefail
-filelist=${1:-rtl/cec.f}
-top=${2:-cec_top}
+filelist=$1
+top=$2
 log=build/elab/yosys.log
 mkdir -p build/elab
 command -v yosys >/dev/null || { echo "elab: yosys not found" >&2; exit 1; }
