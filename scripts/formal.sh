@@ -6,7 +6,7 @@ set -uo pipefail
 # wait with their wall-clock limits running while other targets hold the slots
 unset MAKEFLAGS MFLAGS
 build=build/formal
-limit=$FORMAL_TIMEOUT
+limit=${FORMAL_TIMEOUT:?set by make formal}
 mkdir -p "$build"
 
 for tool in sby yosys yosys-abc yosys-smtbmc; do
