@@ -2,7 +2,7 @@
 # Closed-loop runs of the double model through the bring-up, one line per case
 set -o pipefail
 run=$1
-list=${2:-steps}
+list=$2
 cases=dv/tests/cases/loop_run_$list.txt
 failed=()
 
