@@ -2,14 +2,9 @@
 
 export PLATFORM = ihp-sg13g2
 export DESIGN_NAME ?= cec_top
-export DESIGN_NICKNAME ?= $(DESIGN_NAME)
 
 SYN_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 
-# Sources, narrowed to one unit by synth.sh
-RTL_FILES = $(filter-out %/cec_ram_1p.v %/cec_ram_2p.v,$(wildcard $(SYN_DIR)../rtl/cec_*.v))
-export VERILOG_FILES ?= $(RTL_FILES) $(SYN_DIR)cec_ram_1p.v $(SYN_DIR)cec_ram_2p.v
-export VERILOG_INCLUDE_DIRS ?= $(SYN_DIR)../rtl
 export SDC_FILE = $(SYN_DIR)constraint.sdc
 
 # Synthesis

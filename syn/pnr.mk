@@ -14,7 +14,7 @@ export MACRO_PLACEMENT_TCL = $(SYN_DIR)pnr_macros.tcl
 # Standard cells may sit up to 10 um from a macro, so that tie cells and
 # buffers land in the channel beside the pins they serve.
 export MACRO_BLOCKAGE_HALO = 10
-export PLACE_DENSITY ?= 0.60
+export PLACE_DENSITY = 0.60
 
 export PRE_CTS_TCL = $(SYN_DIR)pnr_repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)pnr_repair.tcl
@@ -49,5 +49,5 @@ ifneq ($(UNIT_DIE_$(DESIGN_NAME)),)
   export GPL_ROUTABILITY_DRIVEN = 0
   export MACRO_CHANNEL = $(or $(UNIT_CHANNEL_$(DESIGN_NAME)),100)
 else
-  export CORE_UTILIZATION ?= 40
+  export CORE_UTILIZATION = 40
 endif

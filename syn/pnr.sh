@@ -3,12 +3,12 @@
 set -euo pipefail
 
 unit=${1:?unit}
-stop=${PNR_STOP:-finish}
 root=$(cd "$(dirname "$0")/.." && pwd)
 # PNR_PARAMS sets the unit's parameters (a Tcl dict), and such a run goes to a
 # folder of its own, unit.PNR_TAG
 out=$root/build/pnr/$unit${PNR_TAG:+.$PNR_TAG}
 export TMPDIR=/tmp
+source "$root/syn/flow_args.sh"
 
 # Commit of the sources, and whether the work tree differed from it
 commit=$(git -C "$root" rev-parse HEAD)
@@ -18,33 +18,13 @@ else
   tree=modified
 fi
 
-# Source snapshot, kept with PNR_RESUME=1 so that make goes on from the last finished step
-if [[ ${PNR_RESUME:-0} != 1 && $stop != signoff ]]; then
-  rm -rf "$out"
-  mkdir -p "$out/syn"
-  cp -r "$root/rtl" "$out/rtl"
-fi
+# Source snapshot
+rm -rf "$out"
+mkdir -p "$out/syn"
+cp -r "$root/rtl" "$out/rtl"
 cp -p "$root"/syn/cec_ram_*.v "$root"/syn/*.mk "$root"/syn/*.sdc "$root"/syn/pnr_*.tcl "$out/syn"
 (date -u && echo "parameters ${PNR_PARAMS:-default} defines ${PNR_DEFINES:-none}" && cd "$out" && sha1sum -- rtl/* syn/*) >> "$out/sources.sha1"
-
-# Unit file list, macro wrappers in place of the behavioral RAMs
-files=()
-pending=("$unit")
-while ((${#pending[@]})); do
-  module=${pending[0]}
-  pending=("${pending[@]:1}")
-  case $module in
-    cec_ram_1p | cec_ram_2p) file=$out/syn/$module.v ;;
-    *) file=$out/rtl/$module.v ;;
-  esac
-  [[ " ${files[*]} " == *" $file "* ]] && continue
-  if [[ ! -f $file ]]; then
-    echo "pnr.sh: no source for module $module" >&2
-    exit 1
-  fi
-  files+=("$file")
-  pending+=($(grep -oE '^\s*cec_[a-z0-9_]+' "$file" | tr -d ' \t' | sort -u || true))
-done
+unit_files "$unit" "$out"
 
 # Sign-off figures per corner, read by scripts/pnr_check.py
 cat > "$out/signoff.tcl" <<'TCL'
@@ -117,19 +97,15 @@ TCL
 
 flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$out/syn/pnr.mk" WORK_HOME="$out"
   DESIGN_NAME="$unit" VERILOG_FILES="${files[*]}" VERILOG_INCLUDE_DIRS="$out/rtl")
-source "$root/syn/flow_args.sh"
 add_unit_args
 
-# PNR_STOP=signoff repeats only the sign-off report of a finished run
 start=$(date +%s)
 status=0
-if [[ $stop != signoff ]]; then
-  echo "started $(date -u +%FT%TZ) stop $stop" >> "$out/run.txt"
-  echo "commit $commit $tree" >> "$out/run.txt"
-  "${flow[@]}" "$stop" > "$out/flow.log" 2>&1 || status=$?
-  echo "flow $status minutes $(( ($(date +%s) - start) / 60 ))" >> "$out/run.txt"
-fi
-if ((status == 0)) && [[ $stop == finish || $stop == signoff ]]; then
+echo "started $(date -u +%FT%TZ) stop finish" >> "$out/run.txt"
+echo "commit $commit $tree" >> "$out/run.txt"
+"${flow[@]}" finish > "$out/flow.log" 2>&1 || status=$?
+echo "flow $status minutes $(( ($(date +%s) - start) / 60 ))" >> "$out/run.txt"
+if ((status == 0)); then
   "${flow[@]}" RUN_SCRIPT="$out/signoff.tcl" RUN_LOG_NAME_STEM=signoff run >> "$out/flow.log" 2>&1 || status=$?
   echo "signoff $status" >> "$out/run.txt"
 fi
