@@ -155,7 +155,7 @@ static void loops(struct cec_double_port *p, int clip, double gain, const int de
       double level = 0.0;
       double next;
       for (s = 0; s < SYMS; s++) level += 256.0 * (ldexp(1.0, p->cfg.pam_code + 1) - fabs(soft[s]));
-      next = gain + ldexp(level, -((w >> 10) & 31));
+      next = gain + ldexp(level, -((w >> 10) & 31)) * (p->cfg.agc_gain_ref > 0.0 ? gain / p->cfg.agc_gain_ref : 1.0);
       p->clamp = next < 1.0 || next > 262143.0;
       p->gain = fmin(fmax(next, 1.0), 262143.0);
     }
@@ -225,6 +225,7 @@ static void adapt(struct cec_double_port *p, int no_grad, int follow) {
   int i, s;
 
   if (no_grad) ec_mu = ff_mu = fb_mu = 0.0;
+  if (c->ff_gain_ref > 0.0) ff_mu *= p->err_gain / c->ff_gain_ref;
 
   if (!(c->freeze & FREEZE_EC)) {
     double old[CEC_DOUBLE_NEC_MAX];
@@ -288,6 +289,7 @@ void cec_double_block(struct cec_double_port *p, const int rx[8], const int tx[8
   adapt(p, no_grad, follow);
 
   memcpy(p->err, err, sizeof(err));
+  p->err_gain = gain;
   p->mark_dropped = 0;
   p->mark_clipped = clip;
   loops(p, clip, gain, dec, soft);

@@ -38,6 +38,15 @@ struct cec_double_config {
   /* Not a register field. A trial in this model only: the update after each phase command also moves every
      echo tap by c (h(i+1) - h(i-1)) / 128, c = +1 later and -1 earlier. */
   int echo_follow;
+
+  /* Not a register field. A trial in this model only: when nonzero, the equalizer gradient of a block is scaled
+     by the block's g over this value. The equalizer's effective step, g times the receive power, then stays where
+     it was when g had this value. */
+  double ff_gain_ref;
+
+  /* Not a register field. A trial in this model only: when nonzero, the AGC update is scaled by g over this
+     value, which makes the update proportional to g, so the AGC's loop gain no longer depends on the level. */
+  double agc_gain_ref;
 };
 
 /* Coefficients in real units: echo taps in full scale per level, equalizer
@@ -58,6 +67,9 @@ struct cec_double_port {
   double rx_hist[CEC_DOUBLE_HIST_LEN];
   int dec_hist[CEC_DOUBLE_HIST_LEN];
   double err[8];
+
+  /* g of the block whose errors err holds */
+  double err_gain;
   int mark_dropped;
   int mark_clipped;
 

@@ -74,6 +74,7 @@ struct options {
   int step_phase;
   int line_step;
   double step_db;
+  int step_given;
   int kp;
   int thresh;
   int agc_step;
@@ -87,6 +88,8 @@ struct options {
   int ec_extra;
   int echo_trace;
   int echo_follow;
+  int ff_gain;
+  int agc_gain;
   int raw_low;
   int raw_high;
   int window;
@@ -124,6 +127,9 @@ struct stage {
   long long decision_errors;
   long long decisions;
   double gain_sum;
+  double late_gain_sum;
+  double late_gain_square_sum;
+  long long late_blocks;
   double soft_abs_sum;
   double gain_max;
   double z_max;
@@ -318,6 +324,11 @@ static long long run_stage(struct cec_double_port *port, struct plant *pl, const
     track_ranges(port, o, gain, soft, st);
     if (port->cfg.mode == MODE_DATA) {
       st->gain_sum += gain;
+      if (2 * b >= blocks) {
+        st->late_gain_sum += gain;
+        st->late_gain_square_sum += gain * gain;
+        st->late_blocks++;
+      }
       for (s = 0; s < 8; s++) st->soft_abs_sum += fabs(soft[s]);
     }
     if (w >= MAX_WINDOWS) continue;
@@ -506,6 +517,15 @@ static void report_burst(const struct stage *st, const struct options *o, double
     printf("  window %d: MSE %.3e, echo reduction %.2f dB\n", b, st->mse[b], 10.0 * log10(st->echo[b] / st->residual[b]));
 }
 
+/* Mean of g over the second half of a data-mode stage, and its rms deviation from that mean in percent */
+static double late_mean(const struct stage *st) { return st->late_blocks > 0 ? st->late_gain_sum / st->late_blocks : 0.0; }
+
+static double late_wander(const struct stage *st) {
+  double mean = late_mean(st);
+  if (st->late_blocks == 0 || mean <= 0.0) return 0.0;
+  return 100.0 * sqrt(fmax(st->late_gain_square_sum / st->late_blocks / (mean * mean) - 1.0, 0.0));
+}
+
 static void print_ranges(const char *name, const struct stage *st) {
   printf("%-8s largest |z| %.3f |est| %.3f |gz| %.2f |y| %.2f (full scale, levels), echo word %.3f, "
          "equalizer %.3f (other taps %.3f), feedback %.3f, g %.1f, tap sums: echo %.3f equalizer %.3f\n",
@@ -550,6 +570,7 @@ int main(int argc, char **argv) {
   struct cec_double_config cfg;
   struct plant pl;
   double cursor, farend_power = 0.0, phase_ref, mse_ref, mse_half, acquire_gain, formula = 0.0;
+  double gain_before, wander_before;
   long long acquired;
   int first_gain;
   int i, levels, phase_block, mse_block;
@@ -595,9 +616,15 @@ int main(int argc, char **argv) {
     else if (!strncmp(a, "--acquire=", 10)) o.acquire_blocks = atoi(a + 10);
     else if (!strncmp(a, "--train=", 8)) o.train_blocks = atoi(a + 8);
     else if (!strncmp(a, "--data=", 7)) o.data_blocks = atoi(a + 7);
-    else if (!strncmp(a, "--step-phase=", 13)) o.step_phase = atoi(a + 13);
+    else if (!strncmp(a, "--step-phase=", 13)) {
+      o.step_phase = atoi(a + 13);
+      o.step_given = 1;
+    }
     else if (!strcmp(a, "--line-step")) o.line_step = 1;
-    else if (!strncmp(a, "--step-db=", 10)) o.step_db = atof(a + 10);
+    else if (!strncmp(a, "--step-db=", 10)) {
+      o.step_db = atof(a + 10);
+      o.step_given = 1;
+    }
     else if (!strncmp(a, "--kp=", 5)) o.kp = atoi(a + 5);
     else if (!strncmp(a, "--thresh=", 9)) o.thresh = atoi(a + 9);
     else if (!strncmp(a, "--agc-step=", 11)) o.agc_step = atoi(a + 11);
@@ -611,6 +638,9 @@ int main(int argc, char **argv) {
     else if (!strncmp(a, "--ec-extra=", 11)) o.ec_extra = atoi(a + 11);
     else if (!strncmp(a, "--echo-trace", 12)) o.echo_trace = 1;
     else if (!strcmp(a, "--echo-follow")) o.echo_follow = 1;
+    else if (!strcmp(a, "--ff-gain")) o.ff_gain = 1;
+    else if (!strcmp(a, "--agc-gain")) o.agc_gain = 1;
+    else if (!strcmp(a, "--agc-mult")) o.agc_gain = 2;
     else if (!strncmp(a, "--afe-gain=", 11)) {
       if (sscanf(a + 11, "%d,%d", &o.raw_low, &o.raw_high) != 2 || o.raw_high < 1 || o.raw_high > 15) {
         fprintf(stderr, "loop_run: --afe-gain takes RAW_LOW,RAW_HIGH with RAW_HIGH 1 to 15\n");
@@ -832,9 +862,16 @@ int main(int argc, char **argv) {
   cfg.loop = loop_word(&o, !o.open, o.agc_track);
   if (o.raw_high > 0) cfg.loop |= (1 << 30) | ((o.raw_low & 15) << 20) | ((o.raw_high & 15) << 24);
   cfg.echo_follow = o.echo_follow;
+  cfg.ff_gain_ref = o.ff_gain ? port->gain : 0.0;
+  /* Trials. --ff-gain scales the equalizer gradient and --agc-gain the AGC update by g over g at the start of data
+     mode. --agc-mult scales the AGC update by g over 2^(P+18-AGC_STEP), which makes it a g 2^-(P+18) whatever
+     AGC_STEP is. */
+  cfg.agc_gain_ref = o.agc_gain == 1 ? port->gain : o.agc_gain == 2 ? ldexp(1.0, o.pam_code + 18 - o.agc_track) : 0.0;
   cec_double_configure(port, &cfg);
   pl.farend_on = 1;
   if (o.echo_follow) printf("data mode: echo taps follow the phase commands (trial, not in the engine)\n");
+  if (o.ff_gain) printf("data mode: equalizer gradient scaled by g over %.1f (trial)\n", cfg.ff_gain_ref);
+  if (o.agc_gain) printf("data mode: AGC update scaled by g over %.1f (trial)\n", cfg.agc_gain_ref);
   printf("data mode: GAIN %d, echo step %d, one phase step moves the echo through the equalizer by %.2f dB "
          "(later) and %.2f dB (earlier)\n",
          cfg.gain, cfg.ec_final, step_change_db(port, pl.phase, 1), step_change_db(port, pl.phase, -1));
@@ -887,6 +924,8 @@ int main(int argc, char **argv) {
            gain_mean * (2 << o.pam_code) / soft_mean,
            20.0 * log10(GAIN_MAX / (gain_mean * (2 << o.pam_code) / soft_mean)));
   }
+  gain_before = late_mean(st);
+  wander_before = late_wander(st);
   phase_ref = mean_of(st->phase, tail_window(st, 8), st->windows);
   mse_ref = mean_of(st->mse, tail_window(st, 16), st->windows);
   mse_half = mean_of(st->mse, st->windows / 2, st->windows);
@@ -900,8 +939,9 @@ int main(int argc, char **argv) {
     report("burst", st, 0);
     if (o.echo_trace) echo_trace("burst", st);
     report_burst(st, &o, mse_ref);
-  } else if (o.step_phase != 0 || o.step_db != 0.0) {
-    /* A step of the line moves the far-end signal only, a step of the AFE's sampling phase moves the echo too */
+  } else if (o.step_given) {
+    /* A step of the line moves the far-end signal only, a step of the AFE's sampling phase moves the echo too. A
+       step of zero changes nothing, and its run is the reference for the same symbols and noise without a step. */
     pl.phase += o.step_phase;
     if (o.line_step) pl.echo_offset -= o.step_phase;
     pl.level *= pow(10.0, o.step_db / 20.0);
@@ -912,8 +952,14 @@ int main(int argc, char **argv) {
     if (o.echo_trace) echo_trace("step", st);
     print_ranges("step", st);
     printf("step     largest receive sample %.3f of full scale\n", pl.peak / ADC_FULL);
+    printf("step     g over the last %lld blocks mean %.0f, rms wander %.2f%% of the mean, against %.0f and %.2f%% "
+           "before the step\n",
+           st->late_blocks, late_mean(st), late_wander(st), gain_before, wander_before);
     printf("step MSE over the last %d blocks %+.2f dB from the same blocks before the step\n",
            (st->windows - st->windows / 2) * WINDOW, 10.0 * log10(mean_of(st->mse, st->windows / 2, st->windows) / mse_half));
+    if (st->windows >= 22)
+      printf("step MSE over blocks 1536 to 5631 %+.2f dB from the 4096 blocks before the step\n",
+             10.0 * log10(mean_of(st->mse, 6, 22) / mse_ref));
     settle_blocks(st, phase_ref, mse_ref, &phase_block, &mse_block);
     printf("step of %+d phase steps and %+.1f dB: phase within one step from block %d, MSE of the next 4096 blocks within 1 dB from block %d\n",
            o.step_phase, o.step_db, phase_block, mse_block);
