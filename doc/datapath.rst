@@ -1540,6 +1540,99 @@ PAM-16 on the 2 km loop and PAM-32 on every loop make 2% to 80%, and their phase
 and MSE figures mean little. PAM orders by loop and SNR below gives the cases
 with step 0 and the cursor rule, and with the noise raised.
 
+MSE after a far-end level step
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+On the 300 m and 1,200 m loops the data-mode MSE follows the far-end level. A
+rise of 3 dB raises it and a drop lowers it, by about half the step, and
+``make loopstep-full`` misses its check of 1 dB for that reason. There the
+MSE ends 1.51 dB higher after the rise on the 300 m loop and 1.28 dB lower
+after the drop on the 1,200 m loop.
+
+The cause is the AGC. Every update adds rnd(a, AGC_STEP) to g, an amount that
+does not depend on g, while the g at which the AGC settles is inversely
+proportional to the far-end amplitude. The share of g that an update moves,
+which is the AGC's loop gain, therefore grows with the amplitude, by 1.5 dB for
+a rise of 3 dB. The wander of g grows with the square root of the loop gain,
+and at PAM-4 on these loops that wander makes up most of the MSE (Data-mode
+figures). On the 300 m loop at PAM-4 with 8 feedback taps, for example, the
+rms deviation of g from its mean was 1.48% before the step, 1.65% after a rise
+and 1.10% after a drop. A gain error of 1.48% alone gives 1.1 x 10^-3 level²
+at PAM-4, where E[a²] is 5, and the MSE of that case was 1.15 x 10^-3 level².
+
+We first suspected the equalizer. Its gradient error is in slicer levels and
+its regressor is the receive sample, so its effective step is proportional to
+g times the receive power, which also grows with the amplitude. Two trials of
+the double model, neither of them in the engine, tell the two apart.
+``loop_run --ff-gain`` scales the equalizer gradient of every data-mode block
+by g over its value at the start of data mode, which holds the equalizer's
+effective step where data mode began. ``loop_run --agc-gain`` scales the AGC
+update in the same way. The table gives the MSE over the 4,096 blocks from
+block 1,536 after the step, which is the window of the step test, less the
+same window of a run with a step of 0 dB that sees the same symbols and noise.
+Each range covers 0, 8 and 16 feedback taps, with step 0 of the bring-up:
+
+========= ======= ======= ================ ================ ================
+Loop      PAM     Step    Engine (dB)      ``--ff-gain``    ``--agc-gain``
+========= ======= ======= ================ ================ ================
+300 m     PAM-4   +3 dB   +1.47 to +1.94   +1.47 to +1.93   -0.42 to +0.04
+300 m     PAM-4   -3 dB   -1.79 to -1.40   -1.80 to -1.42   +0.06 to +0.21
+1,200 m   PAM-4   +3 dB   +1.40 to +1.54   +1.41 to +1.54   -0.03 to +0.01
+1,200 m   PAM-4   -3 dB   -1.30 to -0.84   -1.35 to -0.86   +0.03 to +0.21
+300 m     PAM-16  +3 dB   +0.95 to +0.98   +0.95 to +0.98   -0.03 to -0.02
+300 m     PAM-16  -3 dB   -0.94 to -0.88   -0.95 to -0.87   -0.01 to +0.05
+1,200 m   PAM-16  +3 dB   +0.71 to +0.88   +0.73 to +0.87   -0.07 to +0.01
+1,200 m   PAM-16  -3 dB   -0.84 to -0.80   -0.93 to -0.82   +0.08 to +0.10
+========= ======= ======= ================ ================ ================
+
+The equalizer trial moves no figure by more than 0.05 dB, so the equalizer's
+step is not the cause and the engine keeps its gradient. With the AGC update
+scaled by g the step moves the MSE by 0.42 dB at most. A slower AGC does not
+remove the effect. At one AGC step more, which halves the loop gain
+(``--agc-step=8`` on the 300 m loop and 7 on the 1,200 m loop), the PAM-4 MSE
+still moved by +1.02 to +1.92 dB after a rise and by -1.22 to +0.08 dB after a
+drop, and by 0.57 dB at most with the AGC trial. At PAM-16 the steps
+cost 4 to 699 decision errors in the 20,480 blocks after them in the engine,
+where the runs without a step made at most one, and 19 to 563 with the AGC
+trial.
+
+On the 2 km, 3.5 km and 6 km loops the MSE moves the other way. At PAM-4 it
+rose by 0.9 to 3.2 dB after a drop and fell by 0.4 to 1.6 dB after a rise, and
+with the AGC trial by 0.8 to 3.5 dB and 0.6 to 2.3 dB. We did not take these
+runs apart. On these loops
+the noise and the residual echo weigh more against the far-end signal, and
+neither moves with the level, which fits an MSE that follows the SNR at the
+slicer.
+
+The check of 1 dB between two 4,096-block windows is also tight against the
+wander of the means alone. In the runs with a step of 0 dB the window from
+block 1,536 lay 1.6 to 2.1 dB below the 4,096 blocks before it at PAM-4 on the
+300 m and 1,200 m loops, and 2.5 to 3.2 dB above them at PAM-16, in the engine
+and in the AGC trial alike. Even with the AGC changed, the step test's check
+would therefore pass or fail with the seed.
+
+An AGC update proportional to g, a g 2^-(P+18) in place of rnd(a, AGC_STEP),
+keeps for every g the loop gain that Sa gives at g = GAIN, without the
+rounding of Sa. In the double model (``loop_run --agc-mult``, the update
+scaled by g over 2^(P+18-AGC_STEP)) it gave -0.42 to +0.20 dB at PAM-4 and
+-0.10 to +0.08 dB at PAM-16 in the table's cases. On the 1,200 m loop at PAM-16
+it made 1 to 6 decision errors in steady data mode, where the engine made
+none, because with g near 26,000 it runs there at 1.6 times the loop gain of
+the engine's AGC_STEP of 6. It needs a multiply of a by g in the loops unit
+once per block, it changes the meaning of AGC_STEP and the bring-up's rule for
+it, and it would move every data-mode figure of this document, so the engine
+keeps the additive update for now.
+
+The runs are the PAM-4 and PAM-16 cases of ``make loop-run LOOP_LIST=level``
+with step 0 (``--level=11,256``) at seed 1 and with AGC_STEP =
+round(log2(2^(P+18) / GAIN)), which is 7 on the 300 m loop and 6 on the
+1,200 m loop at both PAM orders. Each case ran with ``--step-db=3``, ``-3``
+and ``0``, and again with ``--ff-gain``, ``--agc-gain`` or ``--agc-mult``, and
+the PAM-4 cases of the 300 m and 1,200 m loops once more at the larger AGC
+step. ``loop_run`` prints the window as "step MSE over blocks 1536 to 5631"
+and the wander of g over the second half of each stage as "step g over the
+last 10240 blocks".
+
 Range of g
 ~~~~~~~~~~
 
