@@ -71,7 +71,7 @@ make lint elab test coverage formal mutants
 | `make mutants` | the eqy proofs of the equivalent mutants (`make equiv`), then the mutant rows against their tests |
 | `make top-NAME`, `make unit-NAME`, `make syn-top-NAME` | one top-level or unit test, or a top-level test on the synthesis RAM wrappers (`SEED=N`) |
 | `make echo`, `make echo-rtl` | the echo-training run of both C models, and the RTL echo test for 60,000 symbols |
-| `make loop-run`, `make loop-window` | the closed-loop runs of the double-precision model (`LOOP_LIST=steps`, `level`, `burst`, `gain`, `snr`, `seeds`, `window5` or `silent`) |
+| `make loop-run`, `make loop-window` | the closed-loop runs of the double-precision model (`LOOP_LIST=steps`, `level`, `levelcause`, `burst`, `gain`, `snr`, `seeds`, `window5` or `silent`, one case file each in `dv/tests/cases`) |
 | `make bringup-full`, `make longrun-full`, `make loopstep-full`, `make bringup-seeds` | the bring-up, long-run and step tests at full length, the first at seeds 1 to 4 in the last |
 | `make loops` | regenerates the loop responses in `dv/tests/cases` |
 | `make synth` | synthesis and pre-layout timing of one unit (`UNIT=`) or the whole engine |
@@ -132,7 +132,7 @@ Known failures, each listed with the same line in `dv/known_failures.txt`:
 * `make top-bringuppam` (outside `make test`): PAM-32 on the 300 m loop makes 136 decision errors in 6,144 data-mode symbols, and the double model makes 1.4% to 1.6% there at any feedback length, so the errors come from the equalizer's residual and not the noise (Datapath, PAM orders by loop and SNR).
 * `make top-bringupgain` (outside `make test`): PAM-16 on the 1,200 m loop through a receive path 10 dB quiet ends echo training at its time-out with 61.08 dB over APB against 63 dB, near the rounding of the receive samples (Datapath, Range of g).
 * `make bringup-seeds`: at seed 2 the PAM-16 port of the 1,200 m loop ends 3.96 dB above the MSE formula against the test's 3 dB, because at AGC_STEP 5 the AGC's g wanders (Datapath, Data-mode figures).
-* `make loopstep-full`: after the far-end level steps of 3 dB the MSE ends 1.51 dB above (rise, 300 m) and 1.28 dB below (drop, 1,200 m) its level before, against 1 dB, for a cause not yet separated (Verification, Measured figures).
+* `make loopstep-full`: after the far-end level steps of 3 dB the MSE ends 1.51 dB above (rise, 300 m) and 1.28 dB below (drop, 1,200 m) its level before, against 1 dB, because the AGC's update does not scale with g, so its loop gain and the wander of g grow with the far-end amplitude (Datapath, MSE after a far-end level step).
 * `make loop-run`: the 6 km loop at PAM-4 without feedback taps runs to the end of the phase range after a step of four late, at a second zero of its detector (Datapath, Data-mode figures).
 * `make loop-run LOOP_LIST=snr`: 16 cases at an SNR of 25 or 30 dB run to the end of the phase range, because 73% to 96% of their decisions are wrong (Datapath, PAM orders by loop and SNR).
 
