@@ -8,6 +8,12 @@ rtl/cec_afe_if.v
 rtl/cec_coef_store.v
 rtl/cec_ctrl.v
 rtl/cec_ctrl_admit.v
+rtl/cec_ctrl_admit_active.v
+rtl/cec_ctrl_admit_entries.v
+rtl/cec_ctrl_admit_eval.v
+rtl/cec_ctrl_admit_load.v
+rtl/cec_ctrl_admit_ports.v
+rtl/cec_ctrl_admit_tables.v
 rtl/cec_ctrl_apb.v
 rtl/cec_ctrl_div.v
 rtl/cec_ctrl_tree.v

@@ -175,8 +175,8 @@ module cec_ctrl_admit_formal (
 
   // Reserved entries as the unit holds them
   wire [ENTRIES-1:0] live = u_admit.live;
-  wire [ENTRIES*BASE_W-1:0] base_flat = u_admit.base_flat;
-  wire [ENTRIES*END_W-1:0] end_flat = u_admit.end_flat;
+  wire [ENTRIES*BASE_W-1:0] base_flat = u_admit.u_entries.base_flat;
+  wire [ENTRIES*END_W-1:0] end_flat = u_admit.u_entries.end_flat;
   wire finish_config = u_admit.finish_config;
   wire [`CEC_PORT_W:0] new_entry = u_admit.new_entry;
 
@@ -198,22 +198,22 @@ module cec_ctrl_admit_formal (
   logic placed_reg;
   logic regioned_reg;
   always_ff @(posedge clk) begin
-    if (rst || u_admit.eval_state == 4'd10) begin
+    if (rst || u_admit.u_eval.eval_state == 4'd10) begin
       placed_reg   <= 1'b0;
       regioned_reg <= 1'b0;
     end else begin
-      if (u_admit.eval_state == 4'd5) regioned_reg <= 1'b1;
-      if (u_admit.eval_state == 4'd6) placed_reg <= 1'b1;
+      if (u_admit.u_eval.eval_state == 4'd5) regioned_reg <= 1'b1;
+      if (u_admit.u_eval.eval_state == 4'd6) placed_reg <= 1'b1;
     end
   end
 
   always @(posedge clk) begin
     if (check) begin
-      a_state_legal : assert (u_admit.eval_state <= 4'd10);
-      a_regioned : assert (regioned_reg == (u_admit.eval_state >= 4'd6 && (u_admit.eval_state <= 4'd9 ||
-          (u_admit.eval_state == 4'd10 && placed_reg))));
-      a_placed : assert (placed_reg == (u_admit.eval_state >= 4'd7 && (u_admit.eval_state <= 4'd9 ||
-          (u_admit.eval_state == 4'd10 && regioned_reg))));
+      a_state_legal : assert (u_admit.u_eval.eval_state <= 4'd10);
+      a_regioned : assert (regioned_reg == (u_admit.u_eval.eval_state >= 4'd6 && (u_admit.u_eval.eval_state <= 4'd9 ||
+          (u_admit.u_eval.eval_state == 4'd10 && placed_reg))));
+      a_placed : assert (placed_reg == (u_admit.u_eval.eval_state >= 4'd7 && (u_admit.u_eval.eval_state <= 4'd9 ||
+          (u_admit.u_eval.eval_state == 4'd10 && regioned_reg))));
     end
   end
 
@@ -246,31 +246,31 @@ module cec_ctrl_admit_formal (
 
   // An evaluation past its overlap check has flagged every other port's live entry
   // that its new region meets
-  wire past_place = placed_reg && u_admit.eval_state >= 4'd7 && u_admit.eval_state <= 4'd10;
+  wire past_place = placed_reg && u_admit.u_eval.eval_state >= 4'd7 && u_admit.u_eval.eval_state <= 4'd10;
   for (genvar i = 0; i < ENTRIES; i++) begin : g_hit
     always @(posedge clk) begin
       if (check) begin
         a_hit_seen : assert (!(past_place && live[i] && (i / 2) != int'(u_admit.eval_port) &&
-            meet(u_admit.new_base_reg, u_admit.new_end_reg, entry_unit[i], entry_end[i]) &&
-            !u_admit.overlap_hit[i]));
+            meet(u_admit.new_base, u_admit.new_end, entry_unit[i], entry_end[i]) &&
+            !u_admit.u_entries.overlap_hit[i]));
       end
     end
   end
 
   // Evaluation state that makes the region properties inductive
-  wire [3:0] eval_state = u_admit.eval_state;
+  wire [3:0] eval_state = u_admit.u_eval.eval_state;
   wire past_fetch = eval_state >= 4'd3 && eval_state <= 4'd10;
   wire past_region = regioned_reg && eval_state >= 4'd6 && eval_state <= 4'd10;
-  wire config_finish = eval_state == 4'd10 && u_admit.fin_accept && u_admit.fin_kind != 2'd0;
+  wire config_finish = eval_state == 4'd10 && u_admit.u_eval.fin_accept && u_admit.u_eval.fin_kind != 2'd0;
 
   always @(posedge clk) begin
     if (check) begin
-      a_cand_held : assert (!past_fetch || u_admit.cand_reg == shadow_word);
+      a_cand_held : assert (!past_fetch || u_admit.candidate == shadow_word);
       a_new_region : assert (!past_region ||
-          (u_admit.new_base_reg == cand_unit && u_admit.new_end_reg == cand_end));
-      a_pool_flag : assert (!past_region || u_admit.pool_bad_reg == (cand_end > END_W'(POOL_UNITS)));
-      a_finish_clean : assert (!config_finish || (placed_reg && u_admit.overlap_hit == '0 &&
-          !u_admit.pool_bad_reg));
+          (u_admit.new_base == cand_unit && u_admit.new_end == cand_end));
+      a_pool_flag : assert (!past_region || u_admit.u_eval.pool_bad_reg == (cand_end > END_W'(POOL_UNITS)));
+      a_finish_clean : assert (!config_finish || (placed_reg && u_admit.u_entries.overlap_hit == '0 &&
+          !u_admit.u_eval.pool_bad_reg));
     end
   end
 `endif
@@ -283,7 +283,7 @@ module cec_ctrl_admit_formal (
   always_ff @(posedge clk) begin
     for (int p = 0; p < PORTS; p++) begin
       if (finish_config && int'(u_admit.eval_port) == p) begin
-        term_new[p] <= u_admit.u_new_reg;
+        term_new[p] <= u_admit.u_new;
         term_old[p] <= u_admit.snap_run ? term_new[p] : '0;
       end
     end
@@ -296,7 +296,7 @@ module cec_ctrl_admit_formal (
     charge_sum = '0;
     for (int p = 0; p < PORTS; p++) begin
       if (port_run[p] || port_stopping[p]) begin
-        if (u_admit.excess_live[p] && term_old[p] > term_new[p]) charge_sum += 32'(term_old[p]);
+        if (u_admit.u_ports.excess_live[p] && term_old[p] > term_new[p]) charge_sum += 32'(term_old[p]);
         else charge_sum += 32'(term_new[p]);
       end
     end
@@ -315,7 +315,7 @@ module cec_ctrl_admit_formal (
   end
 
 `ifdef CHECK_LOAD
-  wire [LOAD_W-1:0] load_now = u_admit.load_up_reg - u_admit.load_pend_reg - u_admit.load_release_reg;
+  wire [LOAD_W-1:0] load_now = u_admit.u_load.load_up_reg - u_admit.u_load.load_pend_reg - u_admit.u_load.load_release_reg;
 
   always @(posedge clk) begin
     if (check) begin
@@ -328,13 +328,13 @@ module cec_ctrl_admit_formal (
   // The tables hold the terms of the current configuration and the surplus of a
   // change still charged twice
   for (genvar p = 0; p < PORTS; p++) begin : g_table
-    wire [LOAD_W-1:0] table_u = u_admit.u_port_ram.g_word[p].value[TAPS_W+:LOAD_W];
-    wire [LOAD_W-1:0] table_surplus = u_admit.u_excess_ram.g_word[p].value;
+    wire [LOAD_W-1:0] table_u = u_admit.u_tables.u_port_ram.g_word[p].value[TAPS_W+:LOAD_W];
+    wire [LOAD_W-1:0] table_surplus = u_admit.u_tables.u_excess_ram.g_word[p].value;
     always @(posedge clk) begin
       if (check) begin
         if (port_run[p] || port_stopping[p]) begin
           a_table_u : assert (table_u == term_new[p]);
-          if (u_admit.excess_live[p]) begin
+          if (u_admit.u_ports.excess_live[p]) begin
             a_table_surplus :
             assert (table_surplus == ((term_old[p] > term_new[p]) ? term_old[p] - term_new[p] : '0));
           end
@@ -350,49 +350,49 @@ module cec_ctrl_admit_formal (
     surplus = (term_old[p] > term_new[p]) ? term_old[p] - term_new[p] : '0;
   endfunction
 
-  wire [`CEC_PORT_W-1:0] pend_port = u_admit.pend_port_reg;
-  wire [`CEC_PORT_W-1:0] issue_port_reg = u_admit.issue_port_reg;
+  wire [`CEC_PORT_W-1:0] pend_port = u_admit.pend_port;
+  wire [`CEC_PORT_W-1:0] issue_port_reg = u_admit.u_ports.issue_port_reg;
   wire [`CEC_PORT_W-1:0] release_port = u_admit.release_port;
-  wire [2:0] release_state = u_admit.release_state;
+  wire [2:0] release_state = u_admit.u_ports.release_state;
 
   always @(posedge clk) begin
     if (check) begin
-      if (u_admit.pend_valid_reg) begin
-        a_pend_port : assert (u_admit.excess_live[pend_port] && (port_run[pend_port] || port_stopping[pend_port]) &&
-            u_admit.pend_delta_reg == surplus(int'(pend_port)));
+      if (u_admit.u_ports.pend_valid_reg) begin
+        a_pend_port : assert (u_admit.u_ports.excess_live[pend_port] && (port_run[pend_port] || port_stopping[pend_port]) &&
+            u_admit.pend_delta == surplus(int'(pend_port)));
       end
-      if (u_admit.pend_hit) begin
+      if (u_admit.u_ports.pend_hit) begin
         a_pend_read : assert (u_admit.excess_word == surplus(int'(issue_port_reg)));
       end
       a_release_state : assert (release_state <= 3'd4);
       a_eval_port : assert (u_admit.eval_port < PORTS &&
-          (!u_admit.pend_valid_reg || u_admit.pend_port_reg < PORTS) &&
-          (!u_admit.issue_valid_reg || u_admit.issue_port_reg < PORTS));
-      if (u_admit.eval_state >= 4'd2 && u_admit.eval_state <= 4'd10) begin
+          (!u_admit.u_ports.pend_valid_reg || u_admit.pend_port < PORTS) &&
+          (!u_admit.u_ports.issue_valid_reg || u_admit.u_ports.issue_port_reg < PORTS));
+      if (u_admit.u_eval.eval_state >= 4'd2 && u_admit.u_eval.eval_state <= 4'd10) begin
         a_snap_run : assert (u_admit.snap_run == port_run[u_admit.eval_port] &&
             u_admit.snap_gen == port_gen[u_admit.eval_port]);
-        a_snap_pending : assert (!port_pending[u_admit.eval_port] || u_admit.snap_pending);
-        a_snap_stopping : assert (!port_stopping[u_admit.eval_port] || u_admit.snap_stopping);
+        a_snap_pending : assert (!port_pending[u_admit.eval_port] || u_admit.u_eval.snap_pending);
+        a_snap_stopping : assert (!port_stopping[u_admit.eval_port] || u_admit.u_eval.snap_stopping);
         a_snap_u : assert (!u_admit.snap_run || u_admit.snap_u == term_new[u_admit.eval_port]);
       end
-      if ((u_admit.eval_state >= 4'd4 && u_admit.eval_state <= 4'd9) ||
-          (u_admit.eval_state == 4'd10 && placed_reg)) begin
-        a_screened : assert (!u_admit.snap_stopping && !u_admit.snap_pending && !u_admit.clearing_reg &&
-            u_admit.cand_reg[`CEC_CFG_MODE] != `CEC_MODE_OFF);
+      if ((u_admit.u_eval.eval_state >= 4'd4 && u_admit.u_eval.eval_state <= 4'd9) ||
+          (u_admit.u_eval.eval_state == 4'd10 && placed_reg)) begin
+        a_screened : assert (!u_admit.u_eval.snap_stopping && !u_admit.u_eval.snap_pending && !u_admit.u_eval.clearing_reg &&
+            u_admit.candidate[`CEC_CFG_MODE] != `CEC_MODE_OFF);
       end
-      if (u_admit.eval_state >= 4'd8 && u_admit.eval_state <= 4'd10 && placed_reg) begin
-        a_excess : assert (u_admit.excess_reg == (!u_admit.snap_run ? u_admit.u_new_reg :
-            (u_admit.u_new_reg > u_admit.snap_u) ? u_admit.u_new_reg - u_admit.snap_u : '0));
+      if (u_admit.u_eval.eval_state >= 4'd8 && u_admit.u_eval.eval_state <= 4'd10 && placed_reg) begin
+        a_excess : assert (u_admit.u_load.excess_reg == (!u_admit.snap_run ? u_admit.u_new :
+            (u_admit.u_new > u_admit.snap_u) ? u_admit.u_new - u_admit.snap_u : '0));
       end
-      if (u_admit.eval_state >= 4'd9 && u_admit.eval_state <= 4'd10 && placed_reg) begin
-        a_surplus : assert (u_admit.surplus_reg == ((u_admit.snap_run && u_admit.snap_u > u_admit.u_new_reg) ?
-            u_admit.snap_u - u_admit.u_new_reg : '0));
+      if (u_admit.u_eval.eval_state >= 4'd9 && u_admit.u_eval.eval_state <= 4'd10 && placed_reg) begin
+        a_surplus : assert (u_admit.surplus == ((u_admit.snap_run && u_admit.snap_u > u_admit.u_new) ?
+            u_admit.snap_u - u_admit.u_new : '0));
       end
-      if (u_admit.eval_state == 4'd9 || (u_admit.eval_state == 4'd10 && placed_reg)) begin
-        a_load_new : assert (32'(u_admit.load_new_reg) >= charge_sum + 32'(u_admit.excess_reg));
+      if (u_admit.u_eval.eval_state == 4'd9 || (u_admit.u_eval.eval_state == 4'd10 && placed_reg)) begin
+        a_load_new : assert (32'(u_admit.u_load.load_new_reg) >= charge_sum + 32'(u_admit.u_load.excess_reg));
       end
       if (u_admit.finish_config) begin
-        a_accept_fits : assert (u_admit.load_new_reg <= {1'b0, `CEC_LOAD_LIMIT});
+        a_accept_fits : assert (u_admit.u_load.load_new_reg <= {1'b0, `CEC_LOAD_LIMIT});
         a_config_free : assert (!port_pending[u_admit.eval_port] && !port_stopping[u_admit.eval_port] &&
             placed_reg);
       end
@@ -401,17 +401,17 @@ module cec_ctrl_admit_formal (
             !port_pending[release_port] && release_port < PORTS);
       end
       if (release_state == 3'd2) begin
-        a_release_read : assert (u_admit.port_word_u == term_new[release_port] &&
-            (!u_admit.excess_live[release_port] || u_admit.excess_word == surplus(int'(release_port))));
+        a_release_read : assert (u_admit.u_ports.port_word_u == term_new[release_port] &&
+            (!u_admit.u_ports.excess_live[release_port] || u_admit.excess_word == surplus(int'(release_port))));
       end
       if (release_state == 3'd3) begin
-        a_release_capture : assert (u_admit.release_cur == term_new[release_port] &&
-            (!u_admit.release_excess_live || u_admit.release_excess == surplus(int'(release_port))) &&
-            u_admit.release_excess_live == u_admit.excess_live[release_port]);
+        a_release_capture : assert (u_admit.u_ports.release_cur == term_new[release_port] &&
+            (!u_admit.u_ports.release_excess_live || u_admit.u_ports.release_excess == surplus(int'(release_port))) &&
+            u_admit.u_ports.release_excess_live == u_admit.u_ports.excess_live[release_port]);
       end
       if (release_state == 3'd4) begin
         a_release_sum : assert (u_admit.release_charge == term_new[release_port] +
-            (u_admit.excess_live[release_port] ? surplus(int'(release_port)) : '0));
+            (u_admit.u_ports.excess_live[release_port] ? surplus(int'(release_port)) : '0));
       end
     end
   end
@@ -419,8 +419,8 @@ module cec_ctrl_admit_formal (
   for (genvar p = 0; p < PORTS; p++) begin : g_port_state
     always @(posedge clk) begin
       if (check) begin
-        a_pending_charged : assert (!port_pending[p] || (u_admit.excess_live[p] && port_run[p]));
-        a_running_charged : assert (!port_run[p] || u_admit.excess_live[p] == port_pending[p]);
+        a_pending_charged : assert (!port_pending[p] || (u_admit.u_ports.excess_live[p] && port_run[p]));
+        a_running_charged : assert (!port_run[p] || u_admit.u_ports.excess_live[p] == port_pending[p]);
         a_run_or_stop : assert (!(port_run[p] && port_stopping[p]));
       end
     end

@@ -1,0 +1,127 @@
+// Reserved entries of admission, two per port
+//
+// Each entry holds the region, slot length and period of one generation of a
+// port's configuration, so the old one stays reserved while a change is
+// pending. A commit checks its region against every live entry of the other
+// ports at once, and the slot lengths and periods leave as vectors for the
+// trees and for the scheduler's period read.
+`include "cec_defs.vh"
+
+module cec_ctrl_admit_entries #(
+    parameter BASE_W = `CEC_POOL_ADDR_W - $clog2(`CEC_REGION_ALIGN),
+    parameter END_W  = BASE_W + 1
+) (
+    input  wire                                      clk,
+    input  wire                                      rst,
+    input  wire                                      finish_config,
+    input  wire [                     `CEC_PORT_W:0] new_entry,
+    input  wire [                   `CEC_PORT_W-1:0] eval_port,
+    input  wire                                      eval_place,
+    input  wire [                        BASE_W-1:0] new_base_reg,
+    input  wire [                         END_W-1:0] new_end_reg,
+    input  wire [                    `CEC_LEN_W-1:0] slot_len,
+    input  wire [                 `CEC_PERIOD_W-1:0] cand_period,
+    input  wire [                `CEC_NUM_PORTS-1:0] gen,
+    input  wire                                      pend_apply,
+    input  wire [                   `CEC_PORT_W-1:0] pend_port_reg,
+    input  wire                                      release_apply,
+    input  wire [                   `CEC_PORT_W-1:0] release_port,
+    input  wire [                   `CEC_PORT_W-1:0] per_rd_port,
+    input  wire                                      per_rd_gen,
+    output wire [              2*`CEC_NUM_PORTS-1:0] live,
+    output wire [   2*`CEC_NUM_PORTS*`CEC_LEN_W-1:0] len_flat,
+    output wire [2*`CEC_NUM_PORTS*`CEC_PERIOD_W-1:0] period_flat,
+    output wire                                      overlap_any,
+    output wire [                 `CEC_PERIOD_W-1:0] per_rd_data
+);
+
+  localparam ENTRIES = 2 * `CEC_NUM_PORTS;
+  localparam ENTRY_W = `CEC_PORT_W + 1;
+  localparam PERIOD_W = `CEC_PERIOD_W;
+
+  wire [ENTRIES-1:0] overlap_hit;
+
+  // Regions as vectors, seen only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ENTRIES*BASE_W-1:0] base_flat;
+  wire [ENTRIES*END_W-1:0] end_flat;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Entries and their overlap with the candidate
+  genvar e;
+  generate
+    for (e = 0; e < ENTRIES; e = e + 1) begin : g_entry
+      localparam integer OWNER_INDEX = e / 2;
+      localparam [`CEC_PORT_W-1:0] OWNER = OWNER_INDEX[`CEC_PORT_W-1:0];
+      localparam integer GEN_INDEX = e % 2;
+      localparam [0:0] ENTRY_GEN = GEN_INDEX[0:0];
+      wire fill = finish_config && (new_entry == e);
+      wire retire_old = pend_apply && (pend_port_reg == OWNER) && (gen[OWNER_INDEX] != ENTRY_GEN);
+      wire retire_all = release_apply && (release_port == OWNER);
+      wire other_port = OWNER != eval_port;
+      reg live_reg;
+      reg hit_reg;
+      reg [BASE_W-1:0] base_reg;
+      reg [END_W-1:0] end_reg;
+      reg [`CEC_LEN_W-1:0] len_reg;
+      reg [PERIOD_W-1:0] period_reg;
+
+      always @(posedge clk) begin
+        if (rst) begin
+          live_reg <= 1'b0;
+        end else if (fill) begin
+          live_reg <= 1'b1;
+        end else if (retire_old || retire_all) begin
+          live_reg <= 1'b0;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (fill) begin
+          base_reg   <= new_base_reg;
+          end_reg    <= new_end_reg;
+          len_reg    <= slot_len;
+          period_reg <= cand_period;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (rst) begin
+          hit_reg <= 1'b0;
+        end else if (eval_place) begin
+          hit_reg <= live_reg && other_port &&
+                     ({1'b0, new_base_reg} < end_reg) && ({1'b0, base_reg} < new_end_reg);
+        end
+      end
+
+      assign live[e] = live_reg;
+      assign overlap_hit[e] = hit_reg;
+      assign base_flat[e*BASE_W+:BASE_W] = base_reg;
+      assign end_flat[e*END_W+:END_W] = end_reg;
+      assign len_flat[e*`CEC_LEN_W+:`CEC_LEN_W] = len_reg;
+      assign period_flat[e*PERIOD_W+:PERIOD_W] = period_reg;
+    end
+  endgenerate
+
+  assign overlap_any = |overlap_hit;
+
+  // Period read for the scheduler's ready events, from the entries' own copy
+  reg [PERIOD_W-1:0] period_pick;
+  reg [PERIOD_W-1:0] per_rd_reg;
+  integer k;
+
+  always @(*) begin
+    period_pick = {PERIOD_W{1'b0}};
+    for (k = 0; k < ENTRIES; k = k + 1) begin
+      period_pick = period_pick |
+          ({PERIOD_W{{per_rd_port, per_rd_gen} == k[ENTRY_W-1:0]}} & period_flat[k*PERIOD_W+:PERIOD_W]);
+    end
+  end
+
+  always @(posedge clk) begin
+    per_rd_reg <= period_pick;
+  end
+
+  assign per_rd_data = per_rd_reg;
+
+endmodule
