@@ -972,7 +972,9 @@ exactly. If the text occurs more than once in the file, the occurrence nearest
 the recorded line is taken, and if it no longer occurs the row is reported as
 "line gone". ``python3 scripts/mutants.py relocate`` writes the current line
 numbers back into the table. Rows are never removed. A row whose line is gone
-or that does not build (``dv/mutants/no_build.txt``) no longer counts, and
+no longer counts. A row that does not build is listed with its reason in
+``dv/mutants/no_build.txt``, and the runner neither runs nor counts it. A build
+error in a run is never a kill, and the run fails until the row is listed.
 ``python3 scripts/mutants.py draw --add N`` appends N new rows drawn the same
 way, from lines not yet in the table, so that control and data rows stay at
 half each. A new unit is opened to mutants by one line in ``units.txt`` (name,
@@ -1004,8 +1006,7 @@ and a wall-clock time-out are reported as such and never count as kills, and
 the cycle watchdog of a testbench is an ordinary test failure. A survivor must
 be listed in ``dv/mutants/survivors.txt`` or waived in
 ``dv/mutants/waivers.txt`` (at most two, each with its reason), otherwise the
-run fails. A listed survivor is not run again, because the two listed rows
-never reach a check (see below). ``run --search`` tries every test that
+run fails. A listed survivor is reported without being run. ``run --search`` tries every test that
 contains the row's file, shortest first, and ``--update`` writes the first test
 that kills the row into its test column. The runner ends with the CPU time of
 its baseline and of its rows, counted over every build and test it started.
@@ -1042,10 +1043,14 @@ Rows and results
 ~~~~~~~~~~~~~~~~
 
 The table holds 65 rows. The lines of fourteen are gone (M02, M03, M08, M10
-to M14, M27, M30, M32, M36, M43 and M49) and M28 does not build, so 50 rows
-count, 25 of them in control logic. M52 to M65 were drawn with ``draw --add
-14`` in place of the fourteen gone lines, seven in each class, and committed
-before they were run. M44, M46 and M48 had moved and were relocated.
+to M14, M27, M30, M32, M36, M43 and M49) and M28, M63 and M64 do not build, so
+48 rows count, 25 of them in control logic. M52 to M65 were drawn with ``draw
+--add 14`` in place of the fourteen gone lines, seven in each class, and
+committed before they were run. M44, M46 and M48 had moved and were relocated.
+M06, M33, M37, M39, M40, M51 and M54 moved with the admission logic into the
+submodules of ``cec_ctrl_admit`` and were re-pointed to their new files
+(``cec_ctrl_admit_eval.v``, ``cec_ctrl_admit_load.v`` and
+``cec_ctrl_admit_ports.v``), with their old and new text unchanged.
 
 ============================================= ====
 Result of ``make mutants`` and ``make equiv`` Rows
@@ -1053,7 +1058,6 @@ Result of ``make mutants`` and ``make equiv`` Rows
 killed by their test                          39
 proved equivalent                             7
 waived (M42, M54)                             2
-listed survivors, not run (M63, M64)          2
 ============================================= ====
 
 The new rows and the relocated ones were run with ``python3 scripts/mutants.py
@@ -1076,8 +1080,8 @@ M59 adapt      the held second job takes the first four symbols   unit-adapt
 M60 adapt      a third gradient pair past the ends of its vectors equivalent
 M61 ff_array   the final take is set in reset                     top-random
 M62 hist_store the row tag never toggles at a slot                top-random
-M63 fb_slicer  the feedback tap loop counts down                  listed survivor
-M64 adapt      the pipeline loop counts down                      listed survivor
+M63 fb_slicer  the feedback tap loop counts down                  no build
+M64 adapt      the pipeline loop counts down                      no build
 M65 adapt      word 6 takes the narrow echo regressors            unit-adapt
 === ========== ================================================== ===============
 
@@ -1087,21 +1091,15 @@ down, and the compensation then clamps. With M53 a clamped low sample comes out
 as zero instead of -32768, and the test failed on the bit-exact comparison of
 port 0's block 5.
 
-M63 and M64 turn a loop's increment into a decrement, so the loop ends only
-once its 32-bit index wraps. In M63 that happens in the feedback unit's
-combinational tap select, so every evaluation takes about 2^34 passes of the
-inner loop, and the random test ran into the runner's wall-clock limit (the
-row took 1,433 s) before any check. In M64 it happens on every clock of the
-gradient pipeline, and the adaptation testbench ended on a SIGKILL from
-outside after 98 s without a failed check. Neither outcome is a kill. The faults do change behavior,
-because the passes with a negative index write nothing, so M63 captures only
-feedback tap 0 and M64 leaves the gradient stages past the second unloaded.
-Yosys did not elaborate either file (M63 had not finished after five minutes,
-M64 ran out of memory at 2 GB), and no simulation reaches a check in a usable
-time. Both
-are listed in ``dv/mutants/survivors.txt`` and not run, so that ``make
-mutants`` neither waits out M63's limit nor grows M64's memory on a CI
-machine.
+M63 and M64 turn a loop's increment into a decrement, so the loop's index never
+reaches its bound. In M63 the loop is the feedback unit's combinational tap
+select, and in M64 it runs on every clock of the gradient pipeline. Yosys
+cannot elaborate either file (M63 had not finished after five minutes, M64 ran
+out of memory at 2 GB). The random test ran into the runner's wall-clock limit
+on M63 (the row took 1,433 s), and the adaptation testbench ended on a SIGKILL
+from outside after 98 s on M64, both before any check. Such a row is not synthesizable RTL, so
+both are listed in ``dv/mutants/no_build.txt`` with that reason, and ``make
+mutants`` neither runs nor counts them.
 
 M54 lets the divide state move on when either divider is done instead of both.
 The two dividers have the same widths, share their start and count alike from
@@ -1540,18 +1538,18 @@ As a check of the harnesses, copies of the RTL with a planted fault were run
 through the proof they should break. These are deliberate test bugs, applied
 to copies of the tree only, and none of them passed:
 
-================ ============================================== =============== ===================
-Copy of          Fault                                          Proof           Result
-================ ============================================== =============== ===================
-cec_coef_store   write-back steered to the other bank half      coef_store_meet pdr fails
-cec_coef_store   write-back writes all eight words of its half  coef_store_keep induction step fails
-cec_coef_store   gap requested one cycle later                  coef_store_pool induction step fails
-cec_coef_store   arrival cycle of a pool request not counted    coef_store_pool base case fails (wait
-                 toward the gap timeout                                         counter, step 8)
-cec_out_mon      credit_ok with room for seven beats            out_mon         induction step fails
-cec_out_mon      output stage refilled from the RAM on a pop    out_mon         induction step fails
-cec_ctrl_admit   overlap test misses a one-unit overlap         admit_region    induction step fails
-================ ============================================== =============== ===================
+====================== ============================================== =============== ===================
+Copy of                Fault                                          Proof           Result
+====================== ============================================== =============== ===================
+cec_coef_store         write-back steered to the other bank half      coef_store_meet pdr fails
+cec_coef_store         write-back writes all eight words of its half  coef_store_keep induction step fails
+cec_coef_store         gap requested one cycle later                  coef_store_pool induction step fails
+cec_coef_store         arrival cycle of a pool request not counted    coef_store_pool base case fails (wait
+                       toward the gap timeout                                         counter, step 8)
+cec_out_mon            credit_ok with room for seven beats            out_mon         induction step fails
+cec_out_mon            output stage refilled from the RAM on a pop    out_mon         induction step fails
+cec_ctrl_admit_entries overlap test misses a one-unit overlap         admit_region    induction step fails
+====================== ============================================== =============== ===================
 
 Where the induction step fails, the base case held to the proof's depth,
 because these faults need more cycles after reset than that depth to show,

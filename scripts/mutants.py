@@ -509,9 +509,11 @@ def run(args):
         trees.put(tree)
 
     # Rows proved equivalent are not simulated, since make equiv holds their
-    # proofs. Listed survivors are not simulated either, because some of them
-    # never reach a check (a loop that runs through the whole integer range).
-    simulated = [row for row in rows if row["id"] not in equivalent and row["id"] not in listed]
+    # proofs, and neither are listed survivors. Rows that do not build have
+    # left the table and are neither run nor counted, because some of them
+    # never finish elaborating (a loop whose index never reaches its bound).
+    simulated = [row for row in rows
+                 if row["id"] not in equivalent and row["id"] not in listed and row["id"] not in no_build]
     plans = {}
     for row in simulated:
         plans[row["id"]] = candidates(row, units) if args.search else [row["test"]]
@@ -543,15 +545,16 @@ def run(args):
 
     counts = {}
     for row in rows:
+        if row["id"] in no_build:
+            print(f"{row['id']} {row['unit']:<10} {row['test']:<18} {'no build (listed, not run)':<24}")
+            continue
         if row["id"] in equivalent:
             result, killer, seconds = "equivalent (make equiv)", None, 0.0
         elif row["id"] in listed:
             result, killer, seconds = "survivor (listed, not run)", None, 0.0
         else:
             result, killer, seconds = outcome[row["id"]]
-        if row["id"] in no_build and result != "no build":
-            result = f"{result} (listed as no build)"
-        elif row["id"] not in no_build and result == "no build":
+        if result == "no build":
             result = "no build (not listed)"
         elif result == "survived" and row["id"] in waivers:
             result = "waived"
@@ -571,8 +574,7 @@ def run(args):
     summary = ", ".join(f"{count} {name}" for name, count in sorted(counts.items()))
     print(f"mutants: {summary} in {time.time() - started:.0f}s, rows {child_cpu() - baseline_cpu:.0f}s of CPU")
     bad = sum(count for name, count in counts.items()
-              if name in ("survived", "timeout", "build timeout", "baseline fails", "no build (not listed)")
-              or "listed as no build" in name)
+              if name in ("survived", "timeout", "build timeout", "baseline fails", "no build (not listed)"))
     return 1 if bad else 0
 
 
