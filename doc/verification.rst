@@ -1006,9 +1006,9 @@ and a wall-clock time-out are reported as such and never count as kills, and
 the cycle watchdog of a testbench is an ordinary test failure. A survivor must
 be listed in ``dv/mutants/survivors.txt`` or waived in
 ``dv/mutants/waivers.txt`` (at most two, each with its reason), otherwise the
-run fails. A listed survivor is reported without being run. ``run --search`` tries every test that
-contains the row's file, shortest first, and ``--update`` writes the first test
-that kills the row into its test column. The runner ends with the CPU time of
+run fails. A listed survivor is reported without being run. ``run --search``
+tries every test that contains the row's file, shortest first, and
+``--update`` writes the first test that kills the row into its test column. The runner ends with the CPU time of
 its baseline and of its rows, counted over every build and test it started.
 
 M41 clears the pool-access wait counter to all ones instead of zero, so a
@@ -1050,7 +1050,10 @@ committed before they were run. M44, M46 and M48 had moved and were relocated.
 M06, M33, M37, M39, M40, M51 and M54 moved with the admission logic into the
 submodules of ``cec_ctrl_admit`` and were re-pointed to their new files
 (``cec_ctrl_admit_eval.v``, ``cec_ctrl_admit_load.v`` and
-``cec_ctrl_admit_ports.v``), with their old and new text unchanged.
+``cec_ctrl_admit_ports.v``), with their old and new text unchanged. On the
+split RTL, ``python3 scripts/mutants.py run --only
+M06,M33,M37,M39,M40,M51,M54 --workers 1`` reported M51 killed by top-review,
+the other five killed by top-commit and M54 waived, as before the split.
 
 ============================================= ====
 Result of ``make mutants`` and ``make equiv`` Rows
@@ -1097,9 +1100,9 @@ select, and in M64 it runs on every clock of the gradient pipeline. Yosys
 cannot elaborate either file (M63 had not finished after five minutes, M64 ran
 out of memory at 2 GB). The random test ran into the runner's wall-clock limit
 on M63 (the row took 1,433 s), and the adaptation testbench ended on a SIGKILL
-from outside after 98 s on M64, both before any check. Such a row is not synthesizable RTL, so
-both are listed in ``dv/mutants/no_build.txt`` with that reason, and ``make
-mutants`` neither runs nor counts them.
+from outside after 98 s on M64, both before any check. Such a row is not
+synthesizable RTL, so both are listed in ``dv/mutants/no_build.txt`` with that
+reason, and ``make mutants`` neither runs nor counts them.
 
 M54 lets the divide state move on when either divider is done instead of both.
 The two dividers have the same widths, share their start and count alike from

@@ -571,7 +571,10 @@ def run(args):
         for row in rows:
             full[row["id"]]["test"] = row["test"]
         write_table(list(full.values()))
-    summary = ", ".join(f"{count} {name}" for name, count in sorted(counts.items()))
+    summary = ", ".join(f"{count} {name}" for name, count in sorted(counts.items())) or "no rows counted"
+    skipped = sum(1 for row in rows if row["id"] in no_build)
+    if skipped:
+        summary += f" ({skipped} listed as no build, not run)"
     print(f"mutants: {summary} in {time.time() - started:.0f}s, rows {child_cpu() - baseline_cpu:.0f}s of CPU")
     bad = sum(count for name, count in counts.items()
               if name in ("survived", "timeout", "build timeout", "baseline fails", "no build (not listed)"))
