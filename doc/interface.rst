@@ -132,7 +132,10 @@ enable they were trained under. The AFE_GAIN and PHASE_POS words count
 requests, so after a stop they can be ahead of the AFE by the commands that
 were still pending, two at most. A port whose AFE gain or phase has moved is
 therefore trained again after it is enabled, rather than run in data mode on
-its old coefficients.
+its old coefficients. The AFE_STATE status word shows the interface's own n
+and its pending commands, and after a stop it keeps them until the next
+enable, so software can tell how far the AFE moved before it enables the port
+again (see AFE_STATE).
 
 The command lines are registered and follow the engine's own slot count, one
 cycle ahead. A marker that restarts the count out of turn makes the command
@@ -279,7 +282,8 @@ loops of the datapath document no sample clips after a far-end rise of 3 dB
 once step 0 has run, and the largest sample in data mode was 0.73 of full
 scale. A quieter window than 256 blocks sees the rare peaks of echo and far
 end together too seldom, most at the higher PAM orders. Step 0 needs both
-ends on, so software starts it only once the far end sends, and a port whose
+ends on, so software starts it only once the far end sends, which RX_LEVEL
+shows (see RX_LEVEL), and a port whose
 AFE gain ends at n = -8 may still be clipping and has failed. The restart between step 0 and step 1 gives up the
 port's load and region, so no other port is committed in between.
 
@@ -437,9 +441,9 @@ for CONV_BLOCKS consecutive blocks.
 Status block
 ~~~~~~~~~~~~
 
-Port p has 16 read-only words at 0x2000 + 0x40 p. Words 0x00 to 0x24 are kept
-by the timing and gain loops and by the monitors, and words 0x28 to 0x3C read
-as zero. Writes are ignored and return no error.
+Port p has 16 read-only words at 0x2000 + 0x40 p. Words 0x00 to 0x2C are kept
+by the AFE interface, the timing and gain loops and the monitors, and words
+0x30 to 0x3C read as zero. Writes are ignored and return no error.
 
 ======= ============ ================================================= =========
 Offset  Name         Fields                                            Kept by
@@ -459,13 +463,126 @@ Offset  Name         Fields                                            Kept by
 0x24    LOCK_STATUS  [0] EDGE, the window refused a phase command      loops
                      since the last one sent; [1] CLAMP, the last AGC
                      update clamped g
+0x28    AFE_STATE    [3:0] gain position n of the AFE interface,       AFE
+                     signed; [4] and [5] a command of an even or odd   interface
+                     block is pending; [23:16] and [31:24] those
+                     commands
+0x2C    RX_LEVEL     [3:0] PEAK; [15:8] MEAN; [19:16] COUNT; [24]      loops
+                     VALID
 ======= ============ ================================================= =========
 
-Control forwards a read of words 0x00 to 0x24 to the unit that keeps the word,
+Control forwards a read of words 0x00 to 0x2C to the unit that keeps the word,
 and that unit answers within ``CEC_STAT_ANSWER_MAX`` = 4 cycles. The read
 therefore ends two to six cycles after the first access cycle, and a word that
-is not answered in time reads as zero. Words 0x28 to 0x3C have no unit behind
-them and read as zero after the full wait.
+is not answered in time reads as zero. Words 0x30 to 0x3C have no unit behind
+them and read as zero with one wait state, as the global registers do. Every
+word reads zero after reset, also in the first cycle after it.
+
+AFE_STATE
+^^^^^^^^^
+
+The AFE interface counts the gain steps that the AFE has taken, which gives the
+n that compensates the receive samples (see TDM bus), and it holds the commands
+that the loops have asked for and that have not yet gone out. AFE_GAIN and
+PHASE_POS count a command when the loops make it, so the difference between
+them and AFE_STATE is the commands still on their way.
+
+====== ============ ====== ======================================================
+Bits   Field        Reset  Meaning
+====== ============ ====== ======================================================
+3:0    N            0      gain position n of the interface, signed, -8 to 7
+4      PEND_EVEN    0      the command of an even block is pending
+5      PEND_ODD     0      the command of an odd block is pending
+17:16  EVEN_PHASE   0      phase part of that even block's command
+19:18  EVEN_GAIN    0      gain part of that even block's command
+23:20  EVEN_BLOCK   0      number of that even block, modulo 16
+25:24  ODD_PHASE    0      phase part of that odd block's command
+27:26  ODD_GAIN     0      gain part of that odd block's command
+31:28  ODD_BLOCK    0      number of that odd block, modulo 16
+====== ============ ====== ======================================================
+
+The parts are coded as on the command lines (01 later or up, 11 earlier or
+down, 00 none), and the block number counts as TUSER bits 3:0 do, dropped
+blocks included. The fields of a command that is not pending read as zero, and
+so do bits 15:6.
+
+The command of block k is pending from the cycle in which the loops write the
+state of block k, which is also the write from which AFE_GAIN and PHASE_POS
+count it, until the strobe of symbol 8(k+2)+7 that carries it. That strobe
+ends it, and N moves by its gain part with the same strobe. So while the port
+runs, AFE_GAIN bits 3:0 equal N plus the gain parts of the pending commands,
+and PHASE_POS bits 15:0 equal the AFE's phase position plus their phase parts.
+At most two commands are pending, those of the two blocks before the block
+being received, and the two are of different parity.
+
+For example, the AFE gain loop steps the gain down after block 20, an even
+block with number 4 modulo 16, at n = 0. From the loops' write of block 20's
+state until the strobe of symbol 183, AFE_GAIN shows n = -1 while AFE_STATE
+shows N = 0 with PEND_EVEN set, EVEN_GAIN = 11 and EVEN_BLOCK = 4. From that
+strobe on, AFE_STATE shows N = -1 and PEND_EVEN clear.
+
+A read whose first access cycle is cycle A shows every symbol that the
+interface takes with a strobe in cycle A or earlier and none after it, and
+every loop state write of cycle A + 1 or earlier and none after it. It ends
+four cycles after A.
+
+A stop freezes the word. From the cycle in which COMMIT_STATUS shows the
+commit of mode off accepted, AFE_STATE keeps N and the pending commands as they
+were. A command that the loops ask for later, for the block whose slot was
+issued before the stop, is added as pending. None of these commands is driven
+after the stop. A command whose symbol had its strobe in the cycle in which
+COMMIT_STATUS first shows the stop, or in the cycle before it, may still have
+reached the AFE, although the interface did not take that symbol and so still
+shows the command. The word holds these values while the port is stopping and
+off.
+
+An enable clears the word. From the cycle in which COMMIT_STATUS shows the
+enable accepted, AFE_STATE reads N = 0 and no command pending, because the
+AFE's gain and phase at the enable become the new reference of the new run.
+Software that wants to know how far the AFE moved in the last run therefore
+reads AFE_STATE before it enables the port again. The AFE's gain has then moved
+by N steps and its phase by PHASE_POS bits 15:0 less the phase parts of the
+commands shown, and where a command is shown, the AFE may also have taken that
+one in the cycle of the stop. With no command shown, AFE_GAIN and PHASE_POS
+match the AFE exactly.
+
+RX_LEVEL
+^^^^^^^^
+
+The loops measure the receive level of every block in the units of the level
+step. P is the raw peak of the block, the top four bits of the largest receive
+magnitude on the bus, min(abs(r), 32767) >> 11, which is the value that RAW_LOW
+and RAW_HIGH are compared with. The blocks are counted in groups of
+``CEC_RX_LEVEL_BLOCKS`` = 16, and at the end of each group RX_LEVEL takes the
+largest P of the group and the sum of its 16 values of P, which is the mean P
+in sixteenths.
+
+====== ======= ====== ==========================================================
+Bits   Field   Reset  Meaning
+====== ======= ====== ==========================================================
+3:0    PEAK    0      largest P of the last complete group
+15:8   MEAN    0      sum of P over the last complete group, the mean P as UQ4.4
+19:16  COUNT   0      blocks of the current group so far, 0 to 15
+24     VALID   0      a group has completed in this run
+====== ======= ====== ==========================================================
+
+Every block that reaches the loops is counted, in echo training and in data
+mode, clipped and far-end blocks included. Dropped blocks are not counted. The
+first block of a run to reach the loops, the one that starts the loop state
+afresh (datapath document, Timing and gain loops), starts the first group with
+every field at zero, so after it COUNT reads 1. After an enable the word keeps
+the previous run's values until that block has written its state, as the other
+loop words do, and it reads zero for a port that has not finished a block
+since reset. A read is answered like the other loop words and meets the
+block-end write in the same way (see Requests that meet).
+
+For example, a group in which twelve blocks peak at P = 3 and four at P = 9
+gives PEAK = 9 and MEAN = 72, a mean P of 4.5.
+
+Software can check that the far end sends before it relies on the level step.
+It enables the port for step 0 with AFE_GAIN_ON clear, waits for VALID and
+compares PEAK and MEAN with the level of its own echo alone, and then commits
+AFE_GAIN_ON, which starts the step.
 
 The pool window at 0x8000 + 4A, for A from 0 to 6143, reads and writes pool
 word A in bits [23:0].
@@ -582,6 +699,12 @@ word in the cycle of the issue
 decision for a slot of any port
 Status read of a word whose unit   zero, ``CEC_STAT_ANSWER_MAX`` cycles after the
 does not answer                    request
+AFE_STATE read and the strobe of   the symbol counts, with the command it carries,
+a symbol of the port               when its strobe came in the read's first access
+                                   cycle or earlier
+AFE_STATE read and the loops'      the command shows as pending when the write
+state write of a block with a      came in the cycle after the read's first access
+command                            cycle or earlier
 Shadow write and commit of the     the commit sees the write, because the COMMIT
 same port back to back             access follows the write's last cycle
 ================================== ================================================

@@ -442,6 +442,26 @@
 `define CEC_STAT_EST_POWER 4'd7
 `define CEC_STAT_CONV 4'd8
 `define CEC_STAT_LOCK 4'd9
+`define CEC_STAT_AFE_STATE 4'd10
+`define CEC_STAT_RX_LEVEL 4'd11
+
+// AFE_STATE fields, and the command byte of each block parity
+`define CEC_AFE_STATE_N 3:0
+`define CEC_AFE_STATE_PEND_EVEN 4
+`define CEC_AFE_STATE_PEND_ODD 5
+`define CEC_AFE_STATE_EVEN 23:16
+`define CEC_AFE_STATE_ODD 31:24
+`define CEC_AFE_CMD_PHASE 1:0
+`define CEC_AFE_CMD_GAIN 3:2
+`define CEC_AFE_CMD_BLOCK 7:4
+`define CEC_AFE_CMD_W 8
+
+// RX_LEVEL fields and group length
+`define CEC_RX_LEVEL_PEAK 3:0
+`define CEC_RX_LEVEL_MEAN 15:8
+`define CEC_RX_LEVEL_COUNT 19:16
+`define CEC_RX_LEVEL_VALID 24
+`define CEC_RX_LEVEL_BLOCKS 16
 
 // Commit status and interrupt bits
 `define CEC_COMMIT_STATUS_PORT 5:0

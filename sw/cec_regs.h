@@ -55,6 +55,8 @@
 #define CEC_STAT_EST_POWER(p) (CEC_STAT_BASE(p) + 0x1cu)
 #define CEC_STAT_CONV(p) (CEC_STAT_BASE(p) + 0x20u)
 #define CEC_STAT_LOCK_STATUS(p) (CEC_STAT_BASE(p) + 0x24u)
+#define CEC_STAT_AFE_STATE(p) (CEC_STAT_BASE(p) + 0x28u)
+#define CEC_STAT_RX_LEVEL(p) (CEC_STAT_BASE(p) + 0x2cu)
 
 /* Pool window */
 #define CEC_POOL_WORD(a) (0x8000u + 4u * (uint32_t)(a))
@@ -122,6 +124,24 @@
 #define CEC_STAT_CONV_COUNT(v) (((v) >> 16) & 0xfffu)
 #define CEC_STAT_LOCK_EDGE (1u << 0)
 #define CEC_STAT_LOCK_CLAMP (1u << 1)
+
+/* AFE_STATE: interface gain position and the commands pending by block parity (0 even, 1 odd) */
+#define CEC_AFE_N(v) ((int32_t)((v) & 7u) - (int32_t)((v) & 8u))
+#define CEC_AFE_PENDING(v, parity) (((v) >> (4u + (uint32_t)(parity))) & 1u)
+#define CEC_AFE_COMMAND(v, parity) (((v) >> (16u + 8u * (uint32_t)(parity))) & 0xffu)
+#define CEC_AFE_CMD_PHASE(c) ((c) & 3u)
+#define CEC_AFE_CMD_GAIN(c) (((c) >> 2) & 3u)
+#define CEC_AFE_CMD_BLOCK(c) (((c) >> 4) & 15u)
+#define CEC_CMD_NONE 0u
+#define CEC_CMD_UP 1u
+#define CEC_CMD_DOWN 3u
+
+/* RX_LEVEL: raw peaks P of the blocks, in groups of CEC_RX_LEVEL_BLOCKS */
+#define CEC_RX_LEVEL_BLOCKS 16u
+#define CEC_RX_PEAK(v) ((v) & 15u)
+#define CEC_RX_MEAN(v) (((v) >> 8) & 0xffu)
+#define CEC_RX_COUNT(v) (((v) >> 16) & 15u)
+#define CEC_RX_VALID (1u << 24)
 
 /* Commit status */
 #define CEC_COMMIT_PORT(v) ((v) & 0x3fu)

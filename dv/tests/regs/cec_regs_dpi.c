@@ -46,6 +46,8 @@ unsigned cec_regs_addr(int index, int port) {
     case 36: return CEC_STAT_BASE(port);
     case 37: return CEC_LOCK(port);
     case 38: return CEC_STAT_LOCK_STATUS(port);
+    case 39: return CEC_STAT_AFE_STATE(port);
+    case 40: return CEC_STAT_RX_LEVEL(port);
     default: return 0xffffffffu;
   }
 }
@@ -74,6 +76,30 @@ unsigned cec_regs_field(int index) {
     case 19: return CEC_STAT_LOCK_EDGE;
     case 20: return CEC_STAT_LOCK_CLAMP;
     default: return 0xffffffffu;
+  }
+}
+
+/* Fields that the header takes out of a status word */
+int cec_regs_decode(int index, unsigned word) {
+  switch (index) {
+    case 0: return CEC_AFE_N(word);
+    case 1: return (int)CEC_AFE_PENDING(word, 0);
+    case 2: return (int)CEC_AFE_PENDING(word, 1);
+    case 3: return (int)CEC_AFE_CMD_PHASE(CEC_AFE_COMMAND(word, 0));
+    case 4: return (int)CEC_AFE_CMD_GAIN(CEC_AFE_COMMAND(word, 0));
+    case 5: return (int)CEC_AFE_CMD_BLOCK(CEC_AFE_COMMAND(word, 0));
+    case 6: return (int)CEC_AFE_CMD_PHASE(CEC_AFE_COMMAND(word, 1));
+    case 7: return (int)CEC_AFE_CMD_GAIN(CEC_AFE_COMMAND(word, 1));
+    case 8: return (int)CEC_AFE_CMD_BLOCK(CEC_AFE_COMMAND(word, 1));
+    case 9: return (int)CEC_RX_PEAK(word);
+    case 10: return (int)CEC_RX_MEAN(word);
+    case 11: return (int)CEC_RX_COUNT(word);
+    case 12: return (word & CEC_RX_VALID) != 0u;
+    case 13: return (int)CEC_CMD_NONE;
+    case 14: return (int)CEC_CMD_UP;
+    case 15: return (int)CEC_CMD_DOWN;
+    case 16: return (int)CEC_RX_LEVEL_BLOCKS;
+    default: return -1000;
   }
 }
 

@@ -8,6 +8,10 @@ module cec_regs_tb;
     input int port
   );
   import "DPI-C" function int unsigned cec_regs_field(input int index);
+  import "DPI-C" function int cec_regs_decode(
+    input int index,
+    input int unsigned word
+  );
 
   int passed = 0;
   int failed = 0;
@@ -72,6 +76,9 @@ module cec_regs_tb;
     logic [31:0] cstat;
     logic [31:0] irq;
     logic [31:0] lock_status;
+    logic [31:0] afe_state;
+    logic [`CEC_AFE_CMD_W-1:0] command;
+    logic [31:0] rx_level;
 
     check("ID", cec_regs_addr(0, 0), 32'(`CEC_REG_ID));
     check("STATUS", cec_regs_addr(1, 0), 32'(`CEC_REG_STATUS));
@@ -114,6 +121,8 @@ module cec_regs_tb;
       check("status block", cec_regs_addr(36, port), stat_reg(port, 4'd0));
       check("LOCK", cec_regs_addr(37, port), port_reg(port, `CEC_PREG_LOCK));
       check("LOCK_STATUS", cec_regs_addr(38, port), stat_reg(port, `CEC_STAT_LOCK));
+      check("AFE_STATE", cec_regs_addr(39, port), stat_reg(port, `CEC_STAT_AFE_STATE));
+      check("RX_LEVEL", cec_regs_addr(40, port), stat_reg(port, `CEC_STAT_RX_LEVEL));
     end
 
     taps = '0;
@@ -206,6 +215,58 @@ module cec_regs_tb;
     lock_status = '0;
     lock_status[`CEC_LOOP_LOCK_CLAMP] = 1'b1;
     check("LOCK_STATUS CLAMP", cec_regs_field(20), lock_status);
+
+    // AFE_STATE: n = -3, the even block 9 asks for a later phase and lower gain,
+    // the odd block 14 for an earlier phase only
+    afe_state = '0;
+    afe_state[`CEC_AFE_STATE_N] = -4'sd3;
+    afe_state[`CEC_AFE_STATE_PEND_EVEN] = 1'b1;
+    afe_state[`CEC_AFE_STATE_PEND_ODD] = 1'b1;
+    command = '0;
+    command[`CEC_AFE_CMD_PHASE] = `CEC_LOOP_CMD_UP;
+    command[`CEC_AFE_CMD_GAIN] = `CEC_LOOP_CMD_DOWN;
+    command[`CEC_AFE_CMD_BLOCK] = 4'd9;
+    afe_state[`CEC_AFE_STATE_EVEN] = command;
+    command = '0;
+    command[`CEC_AFE_CMD_PHASE] = `CEC_LOOP_CMD_DOWN;
+    command[`CEC_AFE_CMD_BLOCK] = 4'd14;
+    afe_state[`CEC_AFE_STATE_ODD] = command;
+    check("AFE_STATE N", 32'(cec_regs_decode(0, afe_state)), -32'sd3);
+    check("AFE_STATE even pending", 32'(cec_regs_decode(1, afe_state)), 32'd1);
+    check("AFE_STATE odd pending", 32'(cec_regs_decode(2, afe_state)), 32'd1);
+    check("AFE_STATE even phase", 32'(cec_regs_decode(3, afe_state)), 32'(`CEC_LOOP_CMD_UP));
+    check("AFE_STATE even gain", 32'(cec_regs_decode(4, afe_state)), 32'(`CEC_LOOP_CMD_DOWN));
+    check("AFE_STATE even block", 32'(cec_regs_decode(5, afe_state)), 32'd9);
+    check("AFE_STATE odd phase", 32'(cec_regs_decode(6, afe_state)), 32'(`CEC_LOOP_CMD_DOWN));
+    check("AFE_STATE odd gain", 32'(cec_regs_decode(7, afe_state)), 32'(`CEC_LOOP_CMD_NONE));
+    check("AFE_STATE odd block", 32'(cec_regs_decode(8, afe_state)), 32'd14);
+    afe_state = '0;
+    afe_state[`CEC_AFE_STATE_N] = 4'd7;
+    afe_state[`CEC_AFE_STATE_PEND_ODD] = 1'b1;
+    check("AFE_STATE N, top", 32'(cec_regs_decode(0, afe_state)), 32'd7);
+    check("AFE_STATE even pending, clear", 32'(cec_regs_decode(1, afe_state)), 32'd0);
+    check("AFE_STATE odd pending, alone", 32'(cec_regs_decode(2, afe_state)), 32'd1);
+    check("command code none", 32'(cec_regs_decode(13, 0)), 32'(`CEC_LOOP_CMD_NONE));
+    check("command code up", 32'(cec_regs_decode(14, 0)), 32'(`CEC_LOOP_CMD_UP));
+    check("command code down", 32'(cec_regs_decode(15, 0)), 32'(`CEC_LOOP_CMD_DOWN));
+
+    // RX_LEVEL: PEAK 9, MEAN 72, five blocks into the next group
+    rx_level = '0;
+    rx_level[`CEC_RX_LEVEL_PEAK] = 4'd9;
+    rx_level[`CEC_RX_LEVEL_MEAN] = 8'd72;
+    rx_level[`CEC_RX_LEVEL_COUNT] = 4'd5;
+    rx_level[`CEC_RX_LEVEL_VALID] = 1'b1;
+    check("RX_LEVEL PEAK", 32'(cec_regs_decode(9, rx_level)), 32'd9);
+    check("RX_LEVEL MEAN", 32'(cec_regs_decode(10, rx_level)), 32'd72);
+    check("RX_LEVEL COUNT", 32'(cec_regs_decode(11, rx_level)), 32'd5);
+    check("RX_LEVEL VALID", 32'(cec_regs_decode(12, rx_level)), 32'd1);
+    rx_level = '0;
+    rx_level[`CEC_RX_LEVEL_MEAN] = 8'd240;
+    rx_level[`CEC_RX_LEVEL_COUNT] = 4'd15;
+    check("RX_LEVEL MEAN, top", 32'(cec_regs_decode(10, rx_level)), 32'd240);
+    check("RX_LEVEL COUNT, top", 32'(cec_regs_decode(11, rx_level)), 32'd15);
+    check("RX_LEVEL VALID, clear", 32'(cec_regs_decode(12, rx_level)), 32'd0);
+    check("RX_LEVEL group", 32'(cec_regs_decode(16, 0)), 32'(`CEC_RX_LEVEL_BLOCKS));
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "register header does not match the register map");
