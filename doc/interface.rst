@@ -504,7 +504,8 @@ Bits   Field        Reset  Meaning
 The parts are coded as on the command lines (01 later or up, 11 earlier or
 down, 00 none), and the block number counts as TUSER bits 3:0 do, dropped
 blocks included. The fields of a command that is not pending read as zero, and
-so do bits 15:6.
+so do bits 15:6. A block whose loops make no command, with both parts 00 as in
+every training block, leaves nothing pending.
 
 The command of block k is pending from the cycle in which the loops write the
 state of block k, which is also the write from which AFE_GAIN and PHASE_POS
@@ -521,10 +522,11 @@ state until the strobe of symbol 183, AFE_GAIN shows n = -1 while AFE_STATE
 shows N = 0 with PEND_EVEN set, EVEN_GAIN = 11 and EVEN_BLOCK = 4. From that
 strobe on, AFE_STATE shows N = -1 and PEND_EVEN clear.
 
-A read whose first access cycle is cycle A shows every symbol that the
-interface takes with a strobe in cycle A or earlier and none after it, and
-every loop state write of cycle A + 1 or earlier and none after it. It ends
-four cycles after A.
+Let A be the first access cycle of the read, the first cycle with
+``s_apb_psel`` and ``s_apb_penable`` both high. The read shows every symbol
+that the interface takes with a strobe in cycle A or earlier and none after
+it, and every loop state write of cycle A + 1 or earlier and none after it.
+It ends four cycles after A.
 
 A stop freezes the word. From the cycle in which COMMIT_STATUS shows the
 commit of mode off accepted, AFE_STATE keeps N and the pending commands as they
@@ -573,8 +575,11 @@ afresh (datapath document, Timing and gain loops), starts the first group with
 every field at zero, so after it COUNT reads 1. After an enable the word keeps
 the previous run's values until that block has written its state, as the other
 loop words do, and it reads zero for a port that has not finished a block
-since reset. A read is answered like the other loop words and meets the
-block-end write in the same way (see Requests that meet).
+since reset. A read is answered like the other loop words. With A the first
+access cycle, it shows every loop state write of cycle A + 2 or earlier and
+none after it, and it ends five cycles after A. When the scheduler decides an
+issue in cycle A + 1, the read waits a cycle, shows the writes of cycle A + 3
+or earlier and ends six cycles after A (see Requests that meet).
 
 For example, a group in which twelve blocks peak at P = 3 and four at P = 9
 gives PEAK = 9 and MEAN = 72, a mean P of 4.5.
