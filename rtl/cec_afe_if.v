@@ -7,40 +7,46 @@
 // and the port's next CEC_CLIP_HOLD blocks are marked clipped as well.
 // It also holds the loops' pending AFE commands, two per port by block
 // parity, and drives each one in the slot that carries the last symbol of its
-// target block. The bus is registered first, the compensation multiply takes
-// two more cycles, and the symbol is written in the cycle its block is
-// announced. Every pin of the block buffer comes from a register, so a read
-// is requested a cycle ahead.
+// target block. The gain position and the pending commands are kept from a
+// stop to the next enable for the AFE_STATE status word. The bus is
+// registered first, the compensation multiply takes two more cycles, and the
+// symbol is written in the cycle its block is announced. Every pin of the
+// block buffer comes from a register, so a read is requested a cycle ahead.
 module cec_afe_if (
-    input  wire                       clk,
-    input  wire                       rst,
-    input  wire                       s_tdm_frame,
-    input  wire                       s_tdm_strobe,
-    input  wire [      `CEC_RX_W-1:0] s_tdm_rx,
-    input  wire [      `CEC_TX_W-1:0] s_tdm_tx,
-    input  wire [ `CEC_NUM_PORTS-1:0] port_run,
-    input  wire [ `CEC_NUM_PORTS-1:0] port_gen,
-    input  wire                       stop_valid,
-    input  wire [    `CEC_PORT_W-1:0] stop_port,
-    input  wire                       bb_rd_en,
-    input  wire [    `CEC_PORT_W-1:0] bb_rd_port,
-    input  wire [     `CEC_BUF_W-1:0] bb_rd_buf,
-    input  wire                       cmd_req_valid,
-    input  wire [    `CEC_PORT_W-1:0] cmd_req_port,
-    input  wire [                3:0] cmd_req_seq,
-    input  wire [`CEC_LOOP_CMD_W-1:0] cmd_req_phase,
-    input  wire [`CEC_LOOP_CMD_W-1:0] cmd_req_gain,
-    output reg                        m_cmd_valid,
-    output reg  [`CEC_LOOP_CMD_W-1:0] m_cmd_phase,
-    output reg  [`CEC_LOOP_CMD_W-1:0] m_cmd_gain,
-    output reg                        rdy_valid,
-    output reg  [    `CEC_PORT_W-1:0] rdy_port,
-    output reg  [     `CEC_BUF_W-1:0] rdy_buf,
-    output reg                        rdy_gen,
-    output reg                        rdy_clip,
-    output reg                        afe_sat_valid,
-    output reg  [    `CEC_PORT_W-1:0] afe_sat_port,
-    output wire [      `CEC_BB_W-1:0] bb_rd_data
+    input  wire                        clk,
+    input  wire                        rst,
+    input  wire                        s_tdm_frame,
+    input  wire                        s_tdm_strobe,
+    input  wire [       `CEC_RX_W-1:0] s_tdm_rx,
+    input  wire [       `CEC_TX_W-1:0] s_tdm_tx,
+    input  wire [  `CEC_NUM_PORTS-1:0] port_run,
+    input  wire [  `CEC_NUM_PORTS-1:0] port_gen,
+    input  wire                        stop_valid,
+    input  wire [     `CEC_PORT_W-1:0] stop_port,
+    input  wire                        bb_rd_en,
+    input  wire [     `CEC_PORT_W-1:0] bb_rd_port,
+    input  wire [      `CEC_BUF_W-1:0] bb_rd_buf,
+    input  wire                        cmd_req_valid,
+    input  wire [     `CEC_PORT_W-1:0] cmd_req_port,
+    input  wire [                 3:0] cmd_req_seq,
+    input  wire [ `CEC_LOOP_CMD_W-1:0] cmd_req_phase,
+    input  wire [ `CEC_LOOP_CMD_W-1:0] cmd_req_gain,
+    input  wire                        stat_rd_valid,
+    input  wire [     `CEC_PORT_W-1:0] stat_rd_port,
+    input  wire [`CEC_STAT_WORD_W-1:0] stat_rd_word,
+    output reg                         stat_rd_ack,
+    output reg  [ `CEC_APB_DATA_W-1:0] stat_rd_data,
+    output reg                         m_cmd_valid,
+    output reg  [ `CEC_LOOP_CMD_W-1:0] m_cmd_phase,
+    output reg  [ `CEC_LOOP_CMD_W-1:0] m_cmd_gain,
+    output reg                         rdy_valid,
+    output reg  [     `CEC_PORT_W-1:0] rdy_port,
+    output reg  [      `CEC_BUF_W-1:0] rdy_buf,
+    output reg                         rdy_gen,
+    output reg                         rdy_clip,
+    output reg                         afe_sat_valid,
+    output reg  [     `CEC_PORT_W-1:0] afe_sat_port,
+    output wire [       `CEC_BB_W-1:0] bb_rd_data
 );
 
   localparam PORTS = `CEC_NUM_PORTS;
@@ -128,6 +134,8 @@ module cec_afe_if (
   reg [N_W-1:0] gain_pos_reg[0:PORTS-1];
   reg [1:0] pend_valid_reg[0:PORTS-1];
   reg [2*ENTRY_W-1:0] pend_entry_reg[0:PORTS-1];
+  reg [N_W-1:0] held_pos_reg[0:PORTS-1];
+  reg [1:0] held_pend_reg[0:PORTS-1];
 
   // Symbol acceptance
   wire [`CEC_SYM_W-1:0] sym = sym_count_reg[slot_reg];
@@ -203,7 +211,8 @@ module cec_afe_if (
   generate
     for (port = 0; port < PORTS; port = port + 1) begin : g_port
       localparam [PORT_W-1:0] PORT_ID = port;
-      wire clear = !run_reg[port] || (stop_valid && stop_port == PORT_ID);
+      wire stop_now = stop_valid && stop_port == PORT_ID;
+      wire clear = !run_reg[port] || stop_now;
       wire take = accept && slot_reg == PORT_ID;
       wire request = cmd_req_valid && cmd_req_port == PORT_ID;
       wire clamped = wr_valid_reg && wr_sat_reg && wr_port_reg == PORT_ID;
@@ -275,6 +284,24 @@ module cec_afe_if (
           pend_entry_reg[port][cmd_req_seq[0]*ENTRY_W+:ENTRY_W] <= {
             cmd_req_seq, cmd_req_phase, cmd_req_gain
           };
+        end
+      end
+
+      // Position and commands left by a stop. A request after the stop comes
+      // from the slot that was issued before it and is kept as well. The
+      // entries need no copy, because only such a request writes them while
+      // the port is off, and it has the parity that no held command has.
+      wire [1:0] request_bits = {request && cmd_req_seq[0], request && !cmd_req_seq[0]};
+
+      always @(posedge clk) begin
+        if (rst) begin
+          held_pos_reg[port]  <= {N_W{1'b0}};
+          held_pend_reg[port] <= 2'b00;
+        end else if (run_reg[port] && stop_now) begin
+          held_pos_reg[port]  <= gain_pos_reg[port];
+          held_pend_reg[port] <= pend_valid_reg[port] | request_bits;
+        end else if (!run_reg[port]) begin
+          held_pend_reg[port] <= held_pend_reg[port] | request_bits;
         end
       end
     end
@@ -491,6 +518,66 @@ module cec_afe_if (
       .rd_addr(bb_rd_addr_reg),
       .rd_data(bb_rd_data)
   );
+
+  // AFE_STATE read: the port is registered, then its registers are picked,
+  // the live ones while it runs and the held ones once it has stopped
+  wire stat_mine = stat_rd_valid && stat_rd_word == `CEC_STAT_AFE_STATE;
+  reg stat_pick_reg;
+  reg [PORT_W-1:0] stat_port_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      stat_pick_reg <= 1'b0;
+    end else begin
+      stat_pick_reg <= stat_mine;
+    end
+    if (stat_mine) begin
+      stat_port_reg <= stat_rd_port;
+    end
+  end
+
+  wire stat_held = !run_reg[stat_port_reg];
+  wire [N_W-1:0] stat_pos = stat_held ? held_pos_reg[stat_port_reg] : gain_pos_reg[stat_port_reg];
+  wire [1:0] stat_pend = stat_held ? held_pend_reg[stat_port_reg] : pend_valid_reg[stat_port_reg];
+  wire [2*ENTRY_W-1:0] stat_entries = pend_entry_reg[stat_port_reg];
+
+  function automatic [`CEC_AFE_CMD_W-1:0] status_command;
+    input pending;
+    input [ENTRY_W-1:0] entry;
+    begin
+      status_command = {`CEC_AFE_CMD_W{1'b0}};
+      if (pending) begin
+        status_command[`CEC_AFE_CMD_PHASE] = entry[CMD_W+:CMD_W];
+        status_command[`CEC_AFE_CMD_GAIN]  = entry[0+:CMD_W];
+        status_command[`CEC_AFE_CMD_BLOCK] = entry[2*CMD_W+:SEQ_W];
+      end
+    end
+  endfunction
+
+  reg [`CEC_APB_DATA_W-1:0] stat_value;
+
+  always @(*) begin
+    stat_value = {`CEC_APB_DATA_W{1'b0}};
+    stat_value[`CEC_AFE_STATE_N] = stat_pos;
+    stat_value[`CEC_AFE_STATE_PEND_EVEN] = stat_pend[0];
+    stat_value[`CEC_AFE_STATE_PEND_ODD] = stat_pend[1];
+    stat_value[`CEC_AFE_STATE_EVEN] = status_command(stat_pend[0], stat_entries[0+:ENTRY_W]);
+    stat_value[`CEC_AFE_STATE_ODD] = status_command(stat_pend[1], stat_entries[ENTRY_W+:ENTRY_W]);
+  end
+
+  // The answers of all units are ORed, so the data is zero without the ack.
+  always @(posedge clk) begin
+    if (rst) begin
+      stat_rd_ack <= 1'b0;
+    end else begin
+      stat_rd_ack <= stat_pick_reg;
+    end
+    if (rst || !stat_pick_reg) begin
+      stat_rd_data <= {`CEC_APB_DATA_W{1'b0}};
+    end else begin
+      stat_rd_data <= stat_value;
+    end
+  end
 
   // Ready event and saturation event, in the cycle of the write
   always @(posedge clk) begin

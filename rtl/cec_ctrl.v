@@ -48,6 +48,8 @@ module cec_ctrl (
     input  wire [           `CEC_APB_DATA_W-1:0] stat_loops_data,
     input  wire                                  stat_mon_ack,
     input  wire [           `CEC_APB_DATA_W-1:0] stat_mon_data,
+    input  wire                                  stat_afe_ack,
+    input  wire [           `CEC_APB_DATA_W-1:0] stat_afe_data,
     input  wire                                  clear_done,
     input  wire                                  slot_busy,
     input  wire [                           6:0] lane_count,
@@ -80,9 +82,10 @@ module cec_ctrl (
   wire [SHADOW_W-1:0] shadow_word;
 
   // Status answers, one unit per word
-  wire stat_rd_ack = stat_loops_ack || stat_mon_ack;
+  wire stat_rd_ack = stat_loops_ack || stat_mon_ack || stat_afe_ack;
   wire [`CEC_APB_DATA_W-1:0] stat_rd_data = ({`CEC_APB_DATA_W{stat_loops_ack}} & stat_loops_data) |
-                                            ({`CEC_APB_DATA_W{stat_mon_ack}} & stat_mon_data);
+                                            ({`CEC_APB_DATA_W{stat_mon_ack}} & stat_mon_data) |
+                                            ({`CEC_APB_DATA_W{stat_afe_ack}} & stat_afe_data);
 
   cec_ctrl_apb u_apb (
       .clk            (clk),

@@ -204,7 +204,7 @@ module cec_top (
   wire conv_valid;
   wire [PORT_W-1:0] conv_port;
 
-  // Status-block reads and the answers of the loops and monitors
+  // Status-block reads and the answers of the AFE interface, loops and monitors
   wire stat_rd_valid;
   wire [PORT_W-1:0] stat_rd_port;
   wire [`CEC_STAT_WORD_W-1:0] stat_rd_word;
@@ -212,6 +212,8 @@ module cec_top (
   wire [`CEC_APB_DATA_W-1:0] loop_stat_rd_data;
   wire mon_stat_rd_ack;
   wire [`CEC_APB_DATA_W-1:0] mon_stat_rd_data;
+  wire afe_stat_rd_ack;
+  wire [`CEC_APB_DATA_W-1:0] afe_stat_rd_data;
 
   cec_ctrl u_ctrl (
       .clk            (clk),
@@ -254,6 +256,8 @@ module cec_top (
       .stat_loops_data(loop_stat_rd_data),
       .stat_mon_ack   (mon_stat_rd_ack),
       .stat_mon_data  (mon_stat_rd_data),
+      .stat_afe_ack   (afe_stat_rd_ack),
+      .stat_afe_data  (afe_stat_rd_data),
       .clear_done     (clear_done),
       .slot_busy      (slot_busy),
       .lane_count     (lane_count),
@@ -294,6 +298,11 @@ module cec_top (
       .cmd_req_seq  (cmd_req_seq),
       .cmd_req_phase(cmd_req_phase),
       .cmd_req_gain (cmd_req_gain),
+      .stat_rd_valid(stat_rd_valid),
+      .stat_rd_port (stat_rd_port),
+      .stat_rd_word (stat_rd_word),
+      .stat_rd_ack  (afe_stat_rd_ack),
+      .stat_rd_data (afe_stat_rd_data),
       .afe_sat_valid(afe_sat_valid),
       .afe_sat_port (afe_sat_port),
       .bb_rd_data   (bb_rd_data)

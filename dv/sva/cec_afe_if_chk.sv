@@ -3,38 +3,43 @@
 // Bound checker for the AFE interface: ready events, buffer order, block
 // buffer pins, clip marks and the delivery of the loops' commands
 module cec_afe_if_chk (
-    input wire                       clk,
-    input wire                       rst,
-    input wire [  `CEC_LOOP_N_W-1:0] gain_pos,
-    input wire                       cmd_taken,
-    input wire [`CEC_LOOP_CMD_W-1:0] cmd_taken_gain,
-    input wire                       s_tdm_frame,
-    input wire                       s_tdm_strobe,
-    input wire [      `CEC_RX_W-1:0] s_tdm_rx,
-    input wire [ `CEC_NUM_PORTS-1:0] port_run,
-    input wire                       stop_valid,
-    input wire [    `CEC_PORT_W-1:0] stop_port,
-    input wire                       cmd_req_valid,
-    input wire [    `CEC_PORT_W-1:0] cmd_req_port,
-    input wire [                3:0] cmd_req_seq,
-    input wire [`CEC_LOOP_CMD_W-1:0] cmd_req_phase,
-    input wire [`CEC_LOOP_CMD_W-1:0] cmd_req_gain,
-    input wire                       m_cmd_valid,
-    input wire [`CEC_LOOP_CMD_W-1:0] m_cmd_phase,
-    input wire [`CEC_LOOP_CMD_W-1:0] m_cmd_gain,
-    input wire                       rdy_valid,
-    input wire [    `CEC_PORT_W-1:0] rdy_port,
-    input wire [     `CEC_BUF_W-1:0] rdy_buf,
-    input wire                       rdy_clip,
-    input wire                       afe_sat_valid,
-    input wire [    `CEC_PORT_W-1:0] afe_sat_port,
-    input wire                       bb_rd_en,
-    input wire [    `CEC_PORT_W-1:0] bb_rd_port,
-    input wire [     `CEC_BUF_W-1:0] bb_rd_buf,
-    input wire                       ram_wr_en,
-    input wire [ `CEC_BB_ADDR_W-1:0] ram_wr_addr,
-    input wire                       ram_rd_en,
-    input wire [ `CEC_BB_ADDR_W-1:0] ram_rd_addr
+    input wire                        clk,
+    input wire                        rst,
+    input wire [   `CEC_LOOP_N_W-1:0] gain_pos,
+    input wire                        cmd_taken,
+    input wire [ `CEC_LOOP_CMD_W-1:0] cmd_taken_gain,
+    input wire                        s_tdm_frame,
+    input wire                        s_tdm_strobe,
+    input wire [       `CEC_RX_W-1:0] s_tdm_rx,
+    input wire [  `CEC_NUM_PORTS-1:0] port_run,
+    input wire                        stop_valid,
+    input wire [     `CEC_PORT_W-1:0] stop_port,
+    input wire                        cmd_req_valid,
+    input wire [     `CEC_PORT_W-1:0] cmd_req_port,
+    input wire [                 3:0] cmd_req_seq,
+    input wire [ `CEC_LOOP_CMD_W-1:0] cmd_req_phase,
+    input wire [ `CEC_LOOP_CMD_W-1:0] cmd_req_gain,
+    input wire                        m_cmd_valid,
+    input wire [ `CEC_LOOP_CMD_W-1:0] m_cmd_phase,
+    input wire [ `CEC_LOOP_CMD_W-1:0] m_cmd_gain,
+    input wire                        rdy_valid,
+    input wire [     `CEC_PORT_W-1:0] rdy_port,
+    input wire [      `CEC_BUF_W-1:0] rdy_buf,
+    input wire                        rdy_clip,
+    input wire                        afe_sat_valid,
+    input wire [     `CEC_PORT_W-1:0] afe_sat_port,
+    input wire                        bb_rd_en,
+    input wire [     `CEC_PORT_W-1:0] bb_rd_port,
+    input wire [      `CEC_BUF_W-1:0] bb_rd_buf,
+    input wire                        ram_wr_en,
+    input wire [  `CEC_BB_ADDR_W-1:0] ram_wr_addr,
+    input wire                        ram_rd_en,
+    input wire [  `CEC_BB_ADDR_W-1:0] ram_rd_addr,
+    input wire                        stat_rd_valid,
+    input wire [     `CEC_PORT_W-1:0] stat_rd_port,
+    input wire [`CEC_STAT_WORD_W-1:0] stat_rd_word,
+    input wire                        stat_rd_ack,
+    input wire [ `CEC_APB_DATA_W-1:0] stat_rd_data
 );
 
   localparam LAST_SLOT = `CEC_NUM_PORTS - 1;
@@ -67,6 +72,15 @@ module cec_afe_if_chk (
   reg [ENTRY_W-1:0] cmd_seen_entry;
   reg after_reset;
 
+  // AFE_STATE reference: the position and commands left by a stop, and the
+  // reads in flight
+  integer held_position[0:`CEC_NUM_PORTS-1];
+  reg [1:0] held_pend[0:`CEC_NUM_PORTS-1];
+  reg stat_asked;
+  reg [`CEC_PORT_W-1:0] stat_asked_port;
+  reg stat_due;
+  reg [`CEC_APB_DATA_W-1:0] stat_due_word;
+
   wire [`CEC_PORT_W-1:0] slot_now = s_tdm_frame ? {`CEC_PORT_W{1'b0}} :
       slot == LAST_SLOT[`CEC_PORT_W-1:0] ? {`CEC_PORT_W{1'b0}} : slot + 1'b1;
   wire stopped = stop_valid && stop_port == strobe_slot;
@@ -97,14 +111,18 @@ module cec_afe_if_chk (
         expect_rdy[stage] <= 1'b0;
         expect_wr[stage]  <= 1'b0;
       end
+      stat_asked <= 1'b0;
+      stat_due   <= 1'b0;
       for (port = 0; port < `CEC_NUM_PORTS; port = port + 1) begin
-        taken[port]        <= 4'd0;
-        block[port]        <= 4'd0;
-        next_buf[port]     <= {`CEC_BUF_W{1'b0}};
-        pend_valid[port]   <= 2'b00;
-        position[port]     <= 0;
-        since_gain[port]   <= 2'd3;
-        clip_history[port] <= {HOLD{1'b0}};
+        taken[port]         <= 4'd0;
+        block[port]         <= 4'd0;
+        next_buf[port]      <= {`CEC_BUF_W{1'b0}};
+        pend_valid[port]    <= 2'b00;
+        position[port]      <= 0;
+        since_gain[port]    <= 2'd3;
+        clip_history[port]  <= {HOLD{1'b0}};
+        held_position[port] <= 0;
+        held_pend[port]     <= 2'b00;
       end
       clamp_seen <= {`CEC_NUM_PORTS{1'b0}};
       full_seen  <= {`CEC_NUM_PORTS{1'b0}};
@@ -164,6 +182,20 @@ module cec_afe_if_chk (
       end else if (due && due_entry[1:0] == `CEC_LOOP_CMD_DOWN) begin
         position[strobe_slot] <= position[strobe_slot] - 1;
       end
+      // A stop of a running port leaves its position and pending commands,
+      // and a request while it is off joins them
+      stat_asked      <= stat_rd_valid && stat_rd_word == `CEC_STAT_AFE_STATE;
+      stat_asked_port <= stat_rd_port;
+      stat_due        <= stat_asked;
+      stat_due_word   <= status_word(stat_asked_port);
+      for (port = 0; port < `CEC_NUM_PORTS; port = port + 1) begin
+        if (run_before[port] && stop_valid && stop_port == port[`CEC_PORT_W-1:0]) begin
+          held_position[port] <= position[port];
+          held_pend[port] <= pend_valid[port] | request_bits(port);
+        end else if (!run_before[port]) begin
+          held_pend[port] <= held_pend[port] | request_bits(port);
+        end
+      end
       for (port = 0; port < `CEC_NUM_PORTS; port = port + 1) begin
         if (!run_before[port] || (stop_valid && stop_port == port[`CEC_PORT_W-1:0])) begin
           taken[port]        <= 4'd0;
@@ -179,6 +211,47 @@ module cec_afe_if_chk (
       end
     end
   end
+
+  function automatic [1:0] request_bits(input integer port);
+    request_bits = 2'b00;
+    if (cmd_req_valid && cmd_req_port == port[`CEC_PORT_W-1:0]) begin
+      request_bits[cmd_req_seq[0]] = 1'b1;
+    end
+  endfunction
+
+  function automatic [`CEC_AFE_CMD_W-1:0] status_command(input pending, input [ENTRY_W-1:0] entry);
+    status_command = '0;
+    if (pending) begin
+      status_command[`CEC_AFE_CMD_PHASE] = entry[`CEC_LOOP_CMD_W+:`CEC_LOOP_CMD_W];
+      status_command[`CEC_AFE_CMD_GAIN]  = entry[0+:`CEC_LOOP_CMD_W];
+      status_command[`CEC_AFE_CMD_BLOCK] = entry[2*`CEC_LOOP_CMD_W+:4];
+    end
+  endfunction
+
+  function automatic [`CEC_APB_DATA_W-1:0] status_word(input [`CEC_PORT_W-1:0] port);
+    reg [1:0] pending;
+    integer at;
+    begin
+      pending = run_before[port] ? pend_valid[port] : held_pend[port];
+      at = run_before[port] ? position[port] : held_position[port];
+      status_word = '0;
+      status_word[`CEC_AFE_STATE_N] = at[`CEC_LOOP_N_W-1:0];
+      status_word[`CEC_AFE_STATE_PEND_EVEN] = pending[0];
+      status_word[`CEC_AFE_STATE_PEND_ODD] = pending[1];
+      status_word[`CEC_AFE_STATE_EVEN] = status_command(pending[0], pend_entry[port][0]);
+      status_word[`CEC_AFE_STATE_ODD] = status_command(pending[1], pend_entry[port][1]);
+    end
+  endfunction
+
+  // AFE_STATE answers two cycles after the request from the state of the
+  // cycle between, and every other cycle the answer lines are quiet
+  a_stat_ack :
+  assert property (@(posedge clk) disable iff (rst || after_reset) stat_rd_ack == stat_due);
+  a_stat_word :
+  assert property (@(posedge clk) disable iff (rst || after_reset)
+      stat_rd_ack |-> stat_rd_data == stat_due_word);
+  a_stat_quiet :
+  assert property (@(posedge clk) disable iff (rst) !stat_rd_ack |-> stat_rd_data == '0);
 
   // One ready event per eight taken symbols, only for running ports
   a_rdy_count :
@@ -326,5 +399,10 @@ bind cec_afe_if cec_afe_if_chk u_afe_if_chk (
     .ram_wr_en     (bb_wr_en_reg),
     .ram_wr_addr   (bb_wr_addr_reg),
     .ram_rd_en     (bb_rd_en_reg),
-    .ram_rd_addr   (bb_rd_addr_reg)
+    .ram_rd_addr   (bb_rd_addr_reg),
+    .stat_rd_valid (stat_rd_valid),
+    .stat_rd_port  (stat_rd_port),
+    .stat_rd_word  (stat_rd_word),
+    .stat_rd_ack   (stat_rd_ack),
+    .stat_rd_data  (stat_rd_data)
 );

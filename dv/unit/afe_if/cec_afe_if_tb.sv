@@ -44,7 +44,12 @@ module cec_afe_if_tb;
   reg [3:0] cmd_req_seq = 0;
   reg [`CEC_LOOP_CMD_W-1:0] cmd_req_phase = 0;
   reg [`CEC_LOOP_CMD_W-1:0] cmd_req_gain = 0;
+  reg stat_rd_valid = 1'b0;
+  reg [`CEC_PORT_W-1:0] stat_rd_port = 0;
+  reg [`CEC_STAT_WORD_W-1:0] stat_rd_word = 0;
 
+  wire stat_rd_ack;
+  wire [`CEC_APB_DATA_W-1:0] stat_rd_data;
   wire m_cmd_valid;
   wire [`CEC_LOOP_CMD_W-1:0] m_cmd_phase;
   wire [`CEC_LOOP_CMD_W-1:0] m_cmd_gain;
@@ -78,6 +83,11 @@ module cec_afe_if_tb;
       .cmd_req_seq  (cmd_req_seq),
       .cmd_req_phase(cmd_req_phase),
       .cmd_req_gain (cmd_req_gain),
+      .stat_rd_valid(stat_rd_valid),
+      .stat_rd_port (stat_rd_port),
+      .stat_rd_word (stat_rd_word),
+      .stat_rd_ack  (stat_rd_ack),
+      .stat_rd_data (stat_rd_data),
       .m_cmd_valid  (m_cmd_valid),
       .m_cmd_phase  (m_cmd_phase),
       .m_cmd_gain   (m_cmd_gain),
@@ -125,6 +135,51 @@ module cec_afe_if_tb;
   reg [`CEC_LOOP_CMD_W-1:0] cmd_gain[0:4*PORTS-1];
   integer request_position[0:PORTS-1];
   integer last_gain_request[0:PORTS-1];
+
+  // AFE_STATE model. The live view follows the interface's registers: a
+  // symbol counts the cycle after its strobe, a request and a stop in their
+  // own cycle. A stop leaves the held view, which a later request joins.
+  integer st_pos[0:PORTS-1];
+  reg st_pend[0:2*PORTS-1];
+  reg [3:0] st_seq[0:2*PORTS-1];
+  reg [`CEC_LOOP_CMD_W-1:0] st_phase[0:2*PORTS-1];
+  reg [`CEC_LOOP_CMD_W-1:0] st_gain[0:2*PORTS-1];
+  integer held_pos[0:PORTS-1];
+  reg held_pend[0:2*PORTS-1];
+  integer stop_block[0:PORTS-1];
+  integer late_at[0:PORTS-1];
+
+  // Eighth symbols taken in this cycle and the one before, and the request of
+  // this cycle
+  reg take_now = 1'b0;
+  integer take_now_port = 0;
+  integer take_now_parity = 0;
+  integer take_now_step = 0;
+  reg take_prev = 1'b0;
+  integer take_prev_port = 0;
+  integer take_prev_parity = 0;
+  integer take_prev_step = 0;
+  reg req_now = 1'b0;
+  integer req_now_port = 0;
+  integer req_now_seq = 0;
+  reg [`CEC_LOOP_CMD_W-1:0] req_now_phase = 0;
+  reg [`CEC_LOOP_CMD_W-1:0] req_now_gain = 0;
+
+  // Status reads in flight, answered two cycles after the request
+  reg stat_expect[0:2];
+  reg [`CEC_APB_DATA_W-1:0] stat_expect_data[0:2];
+  integer stat_checked = 0;
+  integer cover_stat_reset = 0;
+  integer cover_stat_retire_seen = 0;
+  integer cover_stat_retire_next = 0;
+  integer cover_stat_request = 0;
+  integer cover_stat_gain = 0;
+  integer cover_stat_two = 0;
+  integer cover_stat_held = 0;
+  integer cover_stat_held_pos = 0;
+  integer cover_stat_late = 0;
+  integer cover_stat_enable = 0;
+  integer cover_stat_other = 0;
 
   // Expected ready and saturation events, by cycle modulo RING
   reg ring_rdy[0:RING-1];
@@ -317,14 +372,166 @@ module cec_afe_if_tb;
         last_gain_request[port] = k;
         request_position[port]  = request_position[port] + gain_step(part_gain);
       end
+      drive_request(port, k, part_phase, part_gain);
+    end
+  endtask
+
+  task drive_request(input integer port, input integer k, input [`CEC_LOOP_CMD_W-1:0] part_phase,
+                     input [`CEC_LOOP_CMD_W-1:0] part_gain);
+    begin
       cmd_req_valid <= 1'b1;
       cmd_req_port  <= port;
       cmd_req_seq   <= k;
       cmd_req_phase <= part_phase;
       cmd_req_gain  <= part_gain;
+      req_now = 1'b1;
+      req_now_port = port;
+      req_now_seq = k % 16;
+      req_now_phase = part_phase;
+      req_now_gain = part_gain;
     end
   endtask
 
+  // The request of the slot that was issued before a stop, made while the
+  // port is off. It is for the block before the one the stop cut short, and
+  // only when that block has asked for nothing yet.
+  task late_request(input integer port);
+    reg [`CEC_LOOP_CMD_W-1:0] part_phase;
+    reg [`CEC_LOOP_CMD_W-1:0] part_gain;
+    begin
+      part_phase = random_part(1 + rand_below(2));
+      part_gain  = rand_below(2) ? `CEC_LOOP_CMD_DOWN : `CEC_LOOP_CMD_NONE;
+      drive_request(port, stop_block[port] - 1, part_phase, part_gain);
+      cover_stat_late = cover_stat_late + 1;
+    end
+  endtask
+
+  // Interface registers at the end of this cycle
+  task status_update;
+    integer port;
+    integer parity;
+    reg request_here;
+    reg stop_here;
+    begin
+      if (req_now) begin
+        parity = req_now_seq % 2;
+        st_seq[2*req_now_port+parity] = req_now_seq;
+        st_phase[2*req_now_port+parity] = req_now_phase;
+        st_gain[2*req_now_port+parity] = req_now_gain;
+      end
+      for (port = 0; port < PORTS; port = port + 1) begin
+        request_here = req_now && req_now_port == port;
+        stop_here = stop_prev && stop_prev_port == port;
+        parity = req_now_seq % 2;
+        if (!run_prev[port] || stop_here) begin
+          if (run_prev[port]) begin
+            held_pos[port] = st_pos[port];
+            held_pend[2*port] = st_pend[2*port];
+            held_pend[2*port+1] = st_pend[2*port+1];
+          end
+          if (request_here) held_pend[2*port+parity] = 1'b1;
+          st_pos[port] = 0;
+          st_pend[2*port] = 1'b0;
+          st_pend[2*port+1] = 1'b0;
+        end else begin
+          if (take_prev && take_prev_port == port) begin
+            st_pend[2*port+take_prev_parity] = 1'b0;
+            st_pos[port] = st_pos[port] + take_prev_step;
+          end
+          if (request_here && !(take_prev && take_prev_port == port &&
+                                take_prev_parity == parity)) begin
+            st_pend[2*port+parity] = 1'b1;
+          end
+        end
+      end
+    end
+  endtask
+
+  function [`CEC_AFE_CMD_W-1:0] status_command(input integer index, input pending);
+    begin
+      status_command = 0;
+      if (pending) begin
+        status_command[`CEC_AFE_CMD_PHASE] = st_phase[index];
+        status_command[`CEC_AFE_CMD_GAIN]  = st_gain[index];
+        status_command[`CEC_AFE_CMD_BLOCK] = st_seq[index];
+      end
+    end
+  endfunction
+
+  // Expected AFE_STATE of a port in the next cycle, from the run bit that the
+  // interface registers in this one
+  function [`CEC_APB_DATA_W-1:0] status_word(input integer port);
+    integer pos;
+    reg even;
+    reg odd;
+    begin
+      pos = run_now[port] ? st_pos[port] : held_pos[port];
+      even = run_now[port] ? st_pend[2*port] : held_pend[2*port];
+      odd = run_now[port] ? st_pend[2*port+1] : held_pend[2*port+1];
+      status_word = 0;
+      status_word[`CEC_AFE_STATE_N] = pos;
+      status_word[`CEC_AFE_STATE_PEND_EVEN] = even;
+      status_word[`CEC_AFE_STATE_PEND_ODD] = odd;
+      status_word[`CEC_AFE_STATE_EVEN] = status_command(2 * port, even);
+      status_word[`CEC_AFE_STATE_ODD] = status_command(2 * port + 1, odd);
+    end
+  endfunction
+
+  // One status read a cycle: the port of this slot or of the one before,
+  // which meets its symbols and requests, or any port. Now and then another
+  // word, which the interface leaves unanswered.
+  task status_read;
+    integer port;
+    integer pick;
+    reg [`CEC_APB_DATA_W-1:0] expected;
+    begin
+      pick = rand_below(4);
+      port = pick == 0 ? cycle % PORTS :
+          pick == 1 ? (cycle + PORTS - 1) % PORTS : rand_below(PORTS);
+      for (pick = 0; pick < PORTS; pick = pick + 1) begin
+        if (run_now[pick] != run_prev[pick] && rand_below(2) == 0) port = pick;
+      end
+      stat_rd_valid <= 1'b1;
+      stat_rd_port  <= port;
+      stat_expect[0] = 1'b0;
+      stat_expect_data[0] = 0;
+      if (rand_below(10) == 0) begin
+        stat_rd_word <= rand_below(2) ? `CEC_STAT_AFE_GAIN : `CEC_STAT_RX_LEVEL;
+        cover_stat_other = cover_stat_other + 1;
+      end else begin
+        stat_rd_word <= `CEC_STAT_AFE_STATE;
+        expected = status_word(port);
+        stat_expect[0] = 1'b1;
+        stat_expect_data[0] = expected;
+        if (cycle == 0) cover_stat_reset = cover_stat_reset + 1;
+        if (take_prev && take_prev_port == port && !(stop_prev && stop_prev_port == port)) begin
+          cover_stat_retire_seen = cover_stat_retire_seen + 1;
+        end
+        if (take_now && take_now_port == port) cover_stat_retire_next = cover_stat_retire_next + 1;
+        if (req_now && req_now_port == port && run_now[port]) begin
+          cover_stat_request = cover_stat_request + 1;
+        end
+        if (expected[`CEC_AFE_STATE_EVEN] & 8'h0c || expected[`CEC_AFE_STATE_ODD] & 8'h0c) begin
+          cover_stat_gain = cover_stat_gain + 1;
+        end
+        if (expected[`CEC_AFE_STATE_PEND_EVEN] && expected[`CEC_AFE_STATE_PEND_ODD]) begin
+          cover_stat_two = cover_stat_two + 1;
+        end
+        if (!run_now[port] && expected[`CEC_AFE_STATE_PEND_ODD:`CEC_AFE_STATE_PEND_EVEN] != 0) begin
+          cover_stat_held = cover_stat_held + 1;
+        end
+        if (!run_now[port] && expected[`CEC_AFE_STATE_N] != 0) begin
+          cover_stat_held_pos = cover_stat_held_pos + 1;
+        end
+        if (run_now[port] && !run_prev[port] && run_count[port] > 1 &&
+            (held_pos[port] != 0 || held_pend[2*port] || held_pend[2*port+1])) begin
+          cover_stat_enable = cover_stat_enable + 1;
+        end
+      end
+    end
+  endtask
+
+  // Expected ready and saturation events, by cycle modulo RING
   // A symbol the interface takes: compensate, mark and assemble
   task take_symbol(input integer port, input integer sample, input [`CEC_TX_W-1:0] level);
     integer value;
@@ -385,7 +592,12 @@ module cec_afe_if_tb;
 
         // The command of block k rides with the last symbol of block k + 2
         k = block[port] - 2;
+        take_now = 1'b1;
+        take_now_port = port;
+        take_now_parity = block[port] % 2;
+        take_now_step = 0;
         if (k >= 0 && cmd_valid[4*port+k%4]) begin
+          take_now_step  = gain_step(cmd_gain[4*port+k%4]);
           position[port] = position[port] + gain_step(cmd_gain[4*port+k%4]);
           if (cmd_gain[4*port+k%4] != `CEC_LOOP_CMD_NONE) cover_gain = cover_gain + 1;
           cmd_valid[4*port+k%4] = 1'b0;
@@ -420,6 +632,13 @@ module cec_afe_if_tb;
           ring_wr[index] = 1'b0;
           if (offset == 1) cover_write_stop = cover_write_stop + 1;
         end
+      end
+      stop_block[port] = block[port];
+      if (random_port[port] && block[port] > 0 && !cmd_valid[4*port+(block[port]-1)%4] &&
+          rand_below(
+              2
+          ) == 0) begin
+        late_at[port] = cycle + 1 + rand_below(3);
       end
       clear_port(port);
       if (random_port[port]) begin
@@ -464,6 +683,13 @@ module cec_afe_if_tb;
       slot = cycle % PORTS;
       stop_valid <= 1'b0;
       cmd_req_valid <= 1'b0;
+      stat_rd_valid <= 1'b0;
+      take_prev = take_now;
+      take_prev_port = take_now_port;
+      take_prev_parity = take_now_parity;
+      take_prev_step = take_now_step;
+      take_now = 1'b0;
+      req_now = 1'b0;
 
       // Command lines of this slot, from the state of the cycle before
       k = block[slot] - 2;
@@ -492,6 +718,18 @@ module cec_afe_if_tb;
 
       for (port = 0; port < PORTS; port = port + 1) begin
         if (rand_below(3000) == 0) gen_now[port] = !gen_now[port];
+      end
+
+      // A late request waits for a cycle in which no running port can ask
+      for (port = 0; port < PORTS; port = port + 1) begin
+        if (late_at[port] != NONE && late_at[port] <= cycle && !req_now) begin
+          if (run_now[port]) begin
+            late_at[port] = NONE;
+          end else if (!random_port[slot] && slot != PORT_CLAMP) begin
+            late_request(port);
+            late_at[port] = NONE;
+          end
+        end
       end
 
       // Symbol of this slot
@@ -526,6 +764,8 @@ module cec_afe_if_tb;
       s_tdm_tx <= level;
       port_run <= run_now;
       port_gen <= gen_now;
+      status_update;
+      if (!finished) status_read;
       run_prev = run_now;
     end
   endtask
@@ -535,6 +775,10 @@ module cec_afe_if_tb;
   integer index;
   initial begin
     if ($value$plusargs("seed=%d", seed)) $display("seed %0d", seed);
+    for (index = 0; index < 3; index = index + 1) begin
+      stat_expect[index] = 1'b0;
+      stat_expect_data[index] = 0;
+    end
     for (index = 0; index < RING; index = index + 1) begin
       ring_rdy[index] = 1'b0;
       ring_sat[index] = 1'b0;
@@ -550,6 +794,17 @@ module cec_afe_if_tb;
       clamp_sym[port] = NONE;
       trace[port] = 0;
       trace_len[port] = 0;
+      st_pos[port] = 0;
+      held_pos[port] = 0;
+      stop_block[port] = 0;
+      late_at[port] = NONE;
+      for (pick = 0; pick < 2; pick = pick + 1) begin
+        st_pend[2*port+pick] = 1'b0;
+        held_pend[2*port+pick] = 1'b0;
+        st_seq[2*port+pick] = 0;
+        st_phase[2*port+pick] = 0;
+        st_gain[2*port+pick] = 0;
+      end
       clear_port(port);
     end
 
@@ -623,8 +878,23 @@ module cec_afe_if_tb;
     check_cover("full-scale strobes of stopped ports", cover_ignored_full);
     check_cover("saturation events", sat_count);
     check_cover("commands", cmd_count);
+    check_cover("AFE_STATE reads in the first cycle after reset", cover_stat_reset);
+    check_cover("AFE_STATE reads that see an eighth symbol taken", cover_stat_retire_seen);
+    check_cover("AFE_STATE reads one cycle before it", cover_stat_retire_next);
+    check_cover("AFE_STATE reads that meet a request", cover_stat_request);
+    check_cover("AFE_STATE reads with a gain part pending", cover_stat_gain);
+    check_cover("AFE_STATE reads with two commands pending", cover_stat_two);
+    check_cover("AFE_STATE reads of commands left by a stop", cover_stat_held);
+    check_cover("AFE_STATE reads of a position left by a stop", cover_stat_held_pos);
+    check_cover("requests after a stop", cover_stat_late);
+    check_cover("AFE_STATE reads at an enable after a stop", cover_stat_enable);
+    check_cover("reads of words of other units", cover_stat_other);
     $display("%0d ready events, %0d block words, %0d saturation events, %0d commands", ready_count,
              checked, sat_count, cmd_count);
+    $display(
+        "AFE_STATE: %0d reads, %0d see a take, %0d before one, %0d meet a request, %0d held, %0d late requests",
+        stat_checked, cover_stat_retire_seen, cover_stat_retire_next, cover_stat_request,
+        cover_stat_held, cover_stat_late);
     $display("hold: %0d held, %0d ends, %0d restarts, %0d clamp only, %0d stops inside",
              cover_held, cover_hold_end, cover_restart, cover_clamp_only, cover_stop_in_hold);
     if (errors == 0) begin
@@ -750,6 +1020,20 @@ module cec_afe_if_tb;
         errors = errors + 1;
       end
       if (m_cmd_valid && s_tdm_strobe) cmd_count = cmd_count + 1;
+
+      // Status answer of the read two cycles back
+      if (stat_rd_ack !== stat_expect[2] || stat_rd_data !== stat_expect_data[2]) begin
+        $display("FAIL: AFE_STATE ack %b data %08h, expected %b %08h at cycle %0d", stat_rd_ack,
+                 stat_rd_data, stat_expect[2], stat_expect_data[2], cycle);
+        errors = errors + 1;
+      end
+      if (stat_expect[2]) stat_checked = stat_checked + 1;
+      stat_expect[2] = stat_expect[1];
+      stat_expect_data[2] = stat_expect_data[1];
+      stat_expect[1] = stat_expect[0];
+      stat_expect_data[1] = stat_expect_data[0];
+      stat_expect[0] = 1'b0;
+      stat_expect_data[0] = 0;
     end
   end
 
