@@ -650,8 +650,9 @@ unit-loops              loops unit against a reference of the loop arithmetic: r
                         and without a slot, status reads checked in their answer
                         cycle, alone and one cycle before, in and after a request, 32
                         status reads aimed at the state write of their port (directly and
-                        behind a refused request, for both blocks of a pair) that must
-                        return the state after the block, and a
+                        behind a refused request, for both blocks of a pair, four of them
+                        of RX_LEVEL) that must return the state after the block, RX_LEVEL
+                        groups completed both first and later in a run, and a
                         run started from position 0 with CENTER 6 and WINDOW 2 and the
                         same blocks with WINDOW 0, each block also checked against the loop
                         part of the bit-exact model (design review L-26)
@@ -842,10 +843,24 @@ Port         Case
 Eight more ports take a symbol every one to three frames with random samples,
 full-scale samples, clamps, gain and phase commands within the loops' rules,
 generation bits and stops, some of them one to four cycles after an eighth
-strobe. The run fails unless it saw held blocks, the end of a hold, a clip
-inside a hold, a clamp-only clip, a stop inside a hold, a cancelled ready
-event and a write dropped by a stop in the cycle before the write. The seed
-is 7 unless ``+seed=N`` is given.
+strobe. After half of the stops that leave room for it, the block whose slot
+was issued before the stop asks for a command while the port is off. The run
+fails unless it saw held blocks, the end of a hold, a clip inside a hold, a
+clamp-only clip, a stop inside a hold, a cancelled ready event and a write
+dropped by a stop in the cycle before the write. The seed is 7 unless
+``+seed=N`` is given.
+
+The testbench also reads AFE_STATE in every cycle, of the port of the slot,
+of the port of the slot before, or of any port, and now and then a word of
+another unit, which must go unanswered. Its model of the word follows the
+interface's registers, in which a symbol counts in the cycle after its strobe
+and a request and a stop in their own cycle, and it keeps the held word from a
+stop to the next enable. Every answer is compared two cycles after its
+request, and the first read comes in the first cycle after reset. The run
+fails unless reads saw an eighth symbol in the cycle it counted and one cycle
+before, met a request, showed a pending gain part and two pending commands,
+showed commands and a position left by a stop, read a port in the cycle of
+its enable after a stop, and a request came while a port was off.
 
 Scheduler at the admission limit
 --------------------------------

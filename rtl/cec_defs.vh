@@ -295,7 +295,18 @@
 `define CEC_LOOP_ST_GAIN_VALID 160
 `define CEC_LOOP_ST_EDGE 161
 `define CEC_LOOP_ST_CLAMP 162
-`define CEC_LOOP_ST_W 163
+`define CEC_LOOP_ST_LEVEL 191:163
+`define CEC_LOOP_ST_W 192
+// Receive level within the loop state: the running group and the last
+// complete one
+`define CEC_LEVEL_SUM 7:0
+`define CEC_LEVEL_TOP 11:8
+`define CEC_LEVEL_COUNT 15:12
+`define CEC_LEVEL_MEAN 23:16
+`define CEC_LEVEL_PEAK 27:24
+`define CEC_LEVEL_VALID 28
+`define CEC_LEVEL_W 29
+`define CEC_LEVEL_SUM_W 8
 // Status words served by the loops
 `define CEC_LOOP_STAT_LIVE_GAIN 4'd0
 `define CEC_LOOP_STAT_AFE_GAIN 4'd1
@@ -303,6 +314,7 @@
 `define CEC_LOOP_STAT_INTEG 4'd3
 `define CEC_LOOP_STAT_ACC 4'd4
 `define CEC_LOOP_STAT_LOCK 4'd9
+`define CEC_LOOP_STAT_RX_LEVEL 4'd11
 `define CEC_LOOP_LOCK_EDGE 0
 `define CEC_LOOP_LOCK_CLAMP 1
 `define CEC_LOOP_WINDOW_W 6
@@ -430,7 +442,7 @@
 // Status block: word index within a port, answers at most ANSWER_MAX cycles
 // after the forwarded read
 `define CEC_STAT_WORD_W 4
-`define CEC_STAT_WORDS 10
+`define CEC_STAT_WORDS 12
 `define CEC_STAT_ANSWER_MAX 4
 `define CEC_STAT_LIVE_GAIN 4'd0
 `define CEC_STAT_AFE_GAIN 4'd1

@@ -8,6 +8,8 @@
 // precursor detector and the AGC sum at one symbol per cycle. After the
 // last beat the update stages produce the new state, which is written back
 // together with the AFE command request and the block's LOCK and SAT flags.
+// The state also keeps the receive level, the raw peaks of the port's blocks
+// in groups of CEC_RX_LEVEL_BLOCKS, for the RX_LEVEL status word.
 // A status read that would meet the write of its word takes the written word.
 module cec_loops (
     input  wire                        clk,
@@ -75,6 +77,10 @@ module cec_loops (
   localparam PAM_W = `CEC_PAM_W;
   localparam WINDOW_W = `CEC_LOOP_WINDOW_W;
   localparam POST_LAT = `CEC_POST_LAT;
+  localparam LEVEL_W = `CEC_LEVEL_W;
+  localparam SUM_W = `CEC_LEVEL_SUM_W;
+  localparam LEVEL_COUNT_W = 4;
+  localparam LEVEL_LAST = `CEC_RX_LEVEL_BLOCKS - 1;
 
   // Queued blocks per feedback phase. A phase holds at most three blocks
   // between slot issue and its last beat, because its z bundles arrive at
@@ -105,7 +111,8 @@ module cec_loops (
   localparam CTX_CENTER = CTX_WINDOW + WINDOW_W;
   localparam CTX_EDGE = CTX_CENTER + COUNT_W;
   localparam CTX_CLAMP = CTX_EDGE + 1;
-  localparam CTX_W = CTX_CLAMP + 1;
+  localparam CTX_LEVEL = CTX_CLAMP + 1;
+  localparam CTX_W = CTX_LEVEL + LEVEL_W;
 
   // Mean |level| of PAM-4 in Q7.8, doubled per PAM code
   localparam [AGC_TERM_W-1:0] MEAN_LEVEL_PAM4 = 2 << `CEC_SOFT_ROUND;
@@ -264,6 +271,7 @@ module cec_loops (
       issue_ctx[CTX_GAIN_VALID] = issue_gain_valid;
       issue_ctx[CTX_EDGE] = state_rd_data[`CEC_LOOP_ST_EDGE];
       issue_ctx[CTX_CLAMP] = state_rd_data[`CEC_LOOP_ST_CLAMP];
+      issue_ctx[CTX_LEVEL+:LEVEL_W] = state_rd_data[`CEC_LOOP_ST_LEVEL];
     end
     issue_ctx[CTX_PREV_OK] = issue_prev_ok;
     issue_ctx[CTX_PREV+:SYMBOL_W] = {
@@ -554,25 +562,59 @@ module cec_loops (
       .out_clamped    (update_clamped)
   );
 
-  // Port, block number and last symbol beside the update stages
+  // Receive level: the block's raw peak joins the running group, and the
+  // group's last block moves the sum and the largest peak to MEAN and PEAK
+  function automatic [LEVEL_W-1:0] level_step;
+    input [LEVEL_W-1:0] level;
+    input [PEAK_W-1:0] peak;
+    reg [ SUM_W-1:0] sum;
+    reg [PEAK_W-1:0] top;
+    begin
+      sum = level[`CEC_LEVEL_SUM] + {{(SUM_W - PEAK_W) {1'b0}}, peak};
+      top = peak > level[`CEC_LEVEL_TOP] ? peak : level[`CEC_LEVEL_TOP];
+      level_step = level;
+      if (level[`CEC_LEVEL_COUNT] == LEVEL_LAST[LEVEL_COUNT_W-1:0]) begin
+        level_step[`CEC_LEVEL_SUM]   = {SUM_W{1'b0}};
+        level_step[`CEC_LEVEL_TOP]   = {PEAK_W{1'b0}};
+        level_step[`CEC_LEVEL_COUNT] = {LEVEL_COUNT_W{1'b0}};
+        level_step[`CEC_LEVEL_MEAN]  = sum;
+        level_step[`CEC_LEVEL_PEAK]  = top;
+        level_step[`CEC_LEVEL_VALID] = 1'b1;
+      end else begin
+        level_step[`CEC_LEVEL_SUM]   = sum;
+        level_step[`CEC_LEVEL_TOP]   = top;
+        level_step[`CEC_LEVEL_COUNT] = level[`CEC_LEVEL_COUNT] + 1'b1;
+      end
+    end
+  endfunction
+
+  // Port, block number, last symbol and receive level beside the update stages
   localparam UPDATE_LAT = 4;
-  localparam TAG_W = PORT_W + SEQ_W + SYMBOL_W;
+  localparam TAG_W = PORT_W + SEQ_W + SYMBOL_W + LEVEL_W;
+  localparam TAG_LEVEL = 0;
+  localparam TAG_SYMBOL = TAG_LEVEL + LEVEL_W;
+  localparam TAG_SEQ = TAG_SYMBOL + SYMBOL_W;
+  localparam TAG_PORT = TAG_SEQ + SEQ_W;
 
   reg [TAG_W-1:0] tag_pipe_reg[0:UPDATE_LAT-1];
 
   always @(posedge clk) begin : tag_pipe
     integer stage;
     tag_pipe_reg[0] <= {
-      end_ctx[CTX_PORT+:PORT_W], end_ctx[CTX_SEQ+:SEQ_W], last_symbol_reg[end_phase_reg]
+      end_ctx[CTX_PORT+:PORT_W],
+      end_ctx[CTX_SEQ+:SEQ_W],
+      last_symbol_reg[end_phase_reg],
+      level_step(end_ctx[CTX_LEVEL+:LEVEL_W], end_ctx[CTX_PEAK+:PEAK_W])
     };
     for (stage = 1; stage < UPDATE_LAT; stage = stage + 1) begin
       tag_pipe_reg[stage] <= tag_pipe_reg[stage-1];
     end
   end
 
-  wire [  PORT_W-1:0] update_port = tag_pipe_reg[UPDATE_LAT-1][SEQ_W+SYMBOL_W+:PORT_W];
-  wire [   SEQ_W-1:0] update_seq = tag_pipe_reg[UPDATE_LAT-1][SYMBOL_W+:SEQ_W];
-  wire [SYMBOL_W-1:0] update_symbol = tag_pipe_reg[UPDATE_LAT-1][0+:SYMBOL_W];
+  wire [  PORT_W-1:0] update_port = tag_pipe_reg[UPDATE_LAT-1][TAG_PORT+:PORT_W];
+  wire [   SEQ_W-1:0] update_seq = tag_pipe_reg[UPDATE_LAT-1][TAG_SEQ+:SEQ_W];
+  wire [SYMBOL_W-1:0] update_symbol = tag_pipe_reg[UPDATE_LAT-1][TAG_SYMBOL+:SYMBOL_W];
+  wire [ LEVEL_W-1:0] update_level = tag_pipe_reg[UPDATE_LAT-1][TAG_LEVEL+:LEVEL_W];
 
   // Write of the next cycle
   reg [UPDATE_LAT-2:0] update_busy_reg;
@@ -586,7 +628,7 @@ module cec_loops (
   end
 
   assign write_next = update_busy_reg[UPDATE_LAT-2];
-  assign write_next_port = tag_pipe_reg[UPDATE_LAT-2][SEQ_W+SYMBOL_W+:PORT_W];
+  assign write_next_port = tag_pipe_reg[UPDATE_LAT-2][TAG_PORT+:PORT_W];
 
   // State write
   always @(*) begin
@@ -605,6 +647,7 @@ module cec_loops (
     state_wr_data[`CEC_LOOP_ST_GAIN_VALID] = update_gain_valid;
     state_wr_data[`CEC_LOOP_ST_EDGE] = update_edge;
     state_wr_data[`CEC_LOOP_ST_CLAMP] = update_clamp;
+    state_wr_data[`CEC_LOOP_ST_LEVEL] = update_level;
   end
 
   // Command request
@@ -647,7 +690,9 @@ module cec_loops (
   // after the wait. A read that meets the write of its word answers from the
   // written word, in the same time.
   wire stat_lock_word = stat_rd_word == `CEC_LOOP_STAT_LOCK;
-  wire stat_mine = stat_rd_valid && (stat_rd_word <= `CEC_LOOP_STAT_ACC || stat_lock_word);
+  wire stat_level_word = stat_rd_word == `CEC_LOOP_STAT_RX_LEVEL;
+  wire stat_mine = stat_rd_valid &&
+      (stat_rd_word <= `CEC_LOOP_STAT_ACC || stat_lock_word || stat_level_word);
 
   reg stat_wait_reg;
   reg [PORT_W-1:0] stat_port_reg;
@@ -718,8 +763,13 @@ module cec_loops (
     /* verilator lint_off UNUSEDSIGNAL */
     input [STATE_W-1:0] state;
     /* verilator lint_on UNUSEDSIGNAL */
+    // The running group is not shown.
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg [LEVEL_W-1:0] level;
+    /* verilator lint_on UNUSEDSIGNAL */
     begin
       status_value = {DATA_W{1'b0}};
+      level = state[`CEC_LOOP_ST_LEVEL];
       case (word)
         `CEC_LOOP_STAT_LIVE_GAIN: status_value[G_W-1:0] = state[`CEC_LOOP_ST_G];
         `CEC_LOOP_STAT_AFE_GAIN: begin
@@ -732,6 +782,12 @@ module cec_loops (
         end
         `CEC_LOOP_STAT_INTEG: status_value = state[`CEC_LOOP_ST_I];
         `CEC_LOOP_STAT_ACC: status_value = state[`CEC_LOOP_ST_A];
+        `CEC_LOOP_STAT_RX_LEVEL: begin
+          status_value[`CEC_RX_LEVEL_PEAK]  = level[`CEC_LEVEL_PEAK];
+          status_value[`CEC_RX_LEVEL_MEAN]  = level[`CEC_LEVEL_MEAN];
+          status_value[`CEC_RX_LEVEL_COUNT] = level[`CEC_LEVEL_COUNT];
+          status_value[`CEC_RX_LEVEL_VALID] = level[`CEC_LEVEL_VALID];
+        end
         // LOCK_STATUS, the only other word that is read here
         default: begin
           status_value[`CEC_LOOP_LOCK_EDGE]  = state[`CEC_LOOP_ST_EDGE];

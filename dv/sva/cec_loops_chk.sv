@@ -5,60 +5,63 @@
 // cool-down, and the links to the feedback unit and the scheduler
 
 module cec_loops_chk (
-    input logic                       clk,
-    input logic                       rst,
-    input logic                       slot_read,
-    input logic                       hist_job,
-    input logic [    `CEC_PORT_W-1:0] slot_port,
-    input logic                       slot_rd_valid,
-    input logic [    `CEC_PORT_W-1:0] slot_rd_port,
-    input logic                       ram_rd_en,
-    input logic [    `CEC_PORT_W-1:0] ram_rd_addr,
-    input logic                       slot_train,
-    input logic [    `CEC_GAIN_W-1:0] slot_gain,
-    input logic                       loop_gain_valid,
-    input logic [    `CEC_GAIN_W-1:0] loop_gain,
-    input logic                       issue_valid,
-    input logic                       issue_phase,
-    input logic                       issue_prev_ok,
-    input logic                       issue_gain_valid,
-    input logic [                2:0] tail_ptr_0,
-    input logic [                2:0] tail_ptr_1,
-    input logic [                2:0] beat_ptr_0,
-    input logic [                2:0] beat_ptr_1,
-    input logic [                2:0] free_ptr_0,
-    input logic [                2:0] free_ptr_1,
-    input logic [    `CEC_PORT_W-1:0] beat_port_0,
-    input logic [    `CEC_PORT_W-1:0] beat_port_1,
-    input logic [                3:0] beat_seq_0,
-    input logic [                3:0] beat_seq_1,
-    input logic                       b1_valid,
-    input logic [    `CEC_BEAT_W-1:0] b1_data,
-    input logic [     `CEC_SYM_W-1:0] b1_sym_count,
-    input logic                       b1_phase,
-    input logic [                1:0] marks_here,
-    input logic                       end_valid,
-    input logic                       end_phase,
-    input logic                       state_wr_en,
-    input logic [    `CEC_PORT_W-1:0] state_wr_port,
-    input logic [ `CEC_LOOP_ST_W-1:0] state_wr_data,
+    input logic                          clk,
+    input logic                          rst,
+    input logic                          slot_read,
+    input logic                          hist_job,
+    input logic [       `CEC_PORT_W-1:0] slot_port,
+    input logic                          slot_rd_valid,
+    input logic [       `CEC_PORT_W-1:0] slot_rd_port,
+    input logic                          ram_rd_en,
+    input logic [       `CEC_PORT_W-1:0] ram_rd_addr,
+    input logic                          slot_train,
+    input logic [       `CEC_GAIN_W-1:0] slot_gain,
+    input logic                          loop_gain_valid,
+    input logic [       `CEC_GAIN_W-1:0] loop_gain,
+    input logic                          issue_valid,
+    input logic                          issue_phase,
+    input logic                          issue_prev_ok,
+    input logic                          issue_gain_valid,
+    input logic                          issue_afresh,
+    input logic [       `CEC_PORT_W-1:0] issue_port,
+    input logic [    `CEC_BB_PEAK_W-1:0] issue_peak,
+    input logic [                   2:0] tail_ptr_0,
+    input logic [                   2:0] tail_ptr_1,
+    input logic [                   2:0] beat_ptr_0,
+    input logic [                   2:0] beat_ptr_1,
+    input logic [                   2:0] free_ptr_0,
+    input logic [                   2:0] free_ptr_1,
+    input logic [       `CEC_PORT_W-1:0] beat_port_0,
+    input logic [       `CEC_PORT_W-1:0] beat_port_1,
+    input logic [                   3:0] beat_seq_0,
+    input logic [                   3:0] beat_seq_1,
+    input logic                          b1_valid,
+    input logic [       `CEC_BEAT_W-1:0] b1_data,
+    input logic [        `CEC_SYM_W-1:0] b1_sym_count,
+    input logic                          b1_phase,
+    input logic [                   1:0] marks_here,
+    input logic                          end_valid,
+    input logic                          end_phase,
+    input logic                          state_wr_en,
+    input logic [       `CEC_PORT_W-1:0] state_wr_port,
+    input logic [    `CEC_LOOP_ST_W-1:0] state_wr_data,
     input logic [`CEC_LOOP_WINDOW_W-1:0] end_window,
-    input logic [`CEC_LOOP_COUNT_W-1:0] end_center,
-    input logic [`CEC_LOOP_COUNT_W-1:0] end_pos,
-    input logic                       cmd_req_valid,
-    input logic [    `CEC_PORT_W-1:0] cmd_req_port,
-    input logic [`CEC_LOOP_CMD_W-1:0] cmd_req_phase,
-    input logic                       loop_flag_valid,
-    input logic [    `CEC_PORT_W-1:0] loop_flag_port,
-    input logic                       loop_flag_lock,
-    input logic                       loop_flag_sat,
-    input logic                       post_done_valid,
-    input logic [    `CEC_PORT_W-1:0] post_done_port,
-    input logic                       stat_rd_valid,
-    input logic [`CEC_STAT_WORD_W-1:0] stat_rd_word,
-    input logic                       stat_rd_ack,
-    input logic [`CEC_APB_DATA_W-1:0] stat_rd_data,
-    input logic [ 8*`CEC_PORT_W-1:0] queue_ports
+    input logic [ `CEC_LOOP_COUNT_W-1:0] end_center,
+    input logic [ `CEC_LOOP_COUNT_W-1:0] end_pos,
+    input logic                          cmd_req_valid,
+    input logic [       `CEC_PORT_W-1:0] cmd_req_port,
+    input logic [   `CEC_LOOP_CMD_W-1:0] cmd_req_phase,
+    input logic                          loop_flag_valid,
+    input logic [       `CEC_PORT_W-1:0] loop_flag_port,
+    input logic                          loop_flag_lock,
+    input logic                          loop_flag_sat,
+    input logic                          post_done_valid,
+    input logic [       `CEC_PORT_W-1:0] post_done_port,
+    input logic                          stat_rd_valid,
+    input logic [  `CEC_STAT_WORD_W-1:0] stat_rd_word,
+    input logic                          stat_rd_ack,
+    input logic [   `CEC_APB_DATA_W-1:0] stat_rd_data,
+    input logic [     8*`CEC_PORT_W-1:0] queue_ports
 );
 
   // Property of the formal proof (dv/formal/cec_fb_formal.sv): the live
@@ -110,7 +113,8 @@ module cec_loops_chk (
   logic [`CEC_GAIN_W-1:0] train_gain[0:1];
   logic [1:0] drops_seen[NPORTS];
   logic [1:0] issue_drops;
-  wire loop_word = stat_rd_word <= `CEC_LOOP_STAT_ACC || stat_rd_word == `CEC_LOOP_STAT_LOCK;
+  wire loop_word = stat_rd_word <= `CEC_LOOP_STAT_ACC || stat_rd_word == `CEC_LOOP_STAT_LOCK ||
+      stat_rd_word == `CEC_LOOP_STAT_RX_LEVEL;
 
   always_ff @(posedge clk) begin
     train_gain[0] <= slot_gain;
@@ -129,7 +133,8 @@ module cec_loops_chk (
         drops_seen[slot_port] <= 2'd0;
         issue_drops <= drops_seen[slot_port];
       end
-      if (hist_job && drops_seen[slot_port] != 2'd3) drops_seen[slot_port] <= drops_seen[slot_port] + 2'd1;
+      if (hist_job && drops_seen[slot_port] != 2'd3)
+        drops_seen[slot_port] <= drops_seen[slot_port] + 2'd1;
       if (state_wr_en) in_flight[state_wr_port] <= 1'b0;
       if (cmd_req_valid) requested[cmd_req_port] <= 1'b1;
       for (int phase = 0; phase < 2; phase++) begin
@@ -195,8 +200,11 @@ module cec_loops_chk (
   // The scheduler requests every normal slot's state read in the cycle
   // before the slot, for the same port, and never in two cycles running
   a_slot_requested :
-  assert property (@(posedge clk) disable iff (rst)
-      slot_read |-> $past(slot_rd_valid) && $past(slot_rd_port) == slot_port);
+  assert property (@(posedge clk) disable iff (rst) slot_read |-> $past(
+      slot_rd_valid
+  ) && $past(
+      slot_rd_port
+  ) == slot_port);
   a_request_spacing :
   assert property (@(posedge clk) disable iff (rst) slot_rd_valid |-> !$past(slot_rd_valid));
 
@@ -231,6 +239,52 @@ module cec_loops_chk (
   ) || $past(
       stat_rd_valid, 4
   ));
+
+  // Receive level of each port as last written, and the level that its block
+  // in flight must write: the block's raw peak added to the running group of
+  // 16, or to an empty one when the block starts afresh
+  logic [`CEC_LEVEL_W-1:0] level_written[NPORTS];
+  logic [`CEC_LEVEL_W-1:0] level_due[NPORTS];
+  wire [`CEC_LEVEL_W-1:0] write_level = state_wr_data[`CEC_LOOP_ST_LEVEL];
+
+  function automatic logic [`CEC_LEVEL_W-1:0] level_after(input logic [`CEC_LEVEL_W-1:0] level,
+                                                          input int peak);
+    int sum = int'(level[`CEC_LEVEL_SUM]) + peak;
+    int top = peak > int'(level[`CEC_LEVEL_TOP]) ? peak : int'(level[`CEC_LEVEL_TOP]);
+    int count = int'(level[`CEC_LEVEL_COUNT]) + 1;
+    logic [`CEC_LEVEL_W-1:0] next_level = level;
+    if (count == `CEC_RX_LEVEL_BLOCKS) begin
+      next_level[`CEC_LEVEL_MEAN] = 8'(sum);
+      next_level[`CEC_LEVEL_PEAK] = 4'(top);
+      next_level[`CEC_LEVEL_VALID] = 1'b1;
+      sum = 0;
+      top = 0;
+      count = 0;
+    end
+    next_level[`CEC_LEVEL_SUM]   = 8'(sum);
+    next_level[`CEC_LEVEL_TOP]   = 4'(top);
+    next_level[`CEC_LEVEL_COUNT] = 4'(count);
+    return next_level;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (issue_valid) begin
+      level_due[issue_port] <=
+          level_after(issue_afresh ? '0 : level_written[issue_port], int'(issue_peak));
+    end
+    if (state_wr_en) level_written[state_wr_port] <= state_wr_data[`CEC_LOOP_ST_LEVEL];
+  end
+
+  a_level_write :
+  assert property (@(posedge clk) disable iff (rst)
+      state_wr_en |-> write_level == level_due[state_wr_port])
+  else
+    $error(
+        "port %0d receive level %h written, expected %h",
+        state_wr_port,
+        write_level,
+        level_due[state_wr_port]
+    );
 
   // Window and centre of each block, carried beside the four update stages
   // to its state write
@@ -310,60 +364,63 @@ module cec_loops_chk (
 endmodule
 
 bind cec_loops cec_loops_chk u_loops_chk (
-    .clk            (clk),
-    .rst            (rst),
-    .slot_read      (slot_read),
-    .hist_job       (hist_job),
-    .slot_port      (slot_desc[`CEC_DESC_PORT]),
-    .slot_rd_valid  (slot_rd_valid),
-    .slot_rd_port   (slot_rd_port),
-    .ram_rd_en      (read_en_reg),
-    .ram_rd_addr    (read_port_reg),
-    .slot_train     (slot_desc[`CEC_CFG_MODE] == `CEC_MODE_TRAIN),
-    .slot_gain      (slot_desc[`CEC_CFG_GAIN]),
+    .clk(clk),
+    .rst(rst),
+    .slot_read(slot_read),
+    .hist_job(hist_job),
+    .slot_port(slot_desc[`CEC_DESC_PORT]),
+    .slot_rd_valid(slot_rd_valid),
+    .slot_rd_port(slot_rd_port),
+    .ram_rd_en(read_en_reg),
+    .ram_rd_addr(read_port_reg),
+    .slot_train(slot_desc[`CEC_CFG_MODE] == `CEC_MODE_TRAIN),
+    .slot_gain(slot_desc[`CEC_CFG_GAIN]),
     .loop_gain_valid(loop_gain_valid),
-    .loop_gain      (loop_gain),
-    .issue_valid    (issue_valid_reg),
-    .issue_phase    (issue_phase),
-    .issue_prev_ok  (issue_prev_ok),
+    .loop_gain(loop_gain),
+    .issue_valid(issue_valid_reg),
+    .issue_phase(issue_phase),
+    .issue_prev_ok(issue_prev_ok),
     .issue_gain_valid(issue_gain_valid),
-    .tail_ptr_0     (tail_ptr_reg[0]),
-    .tail_ptr_1     (tail_ptr_reg[1]),
-    .beat_ptr_0     (beat_ptr_reg[0]),
-    .beat_ptr_1     (beat_ptr_reg[1]),
-    .free_ptr_0     (free_ptr_reg[0]),
-    .free_ptr_1     (free_ptr_reg[1]),
-    .beat_port_0    (beat_ctx_0[`CEC_PORT_W-1:0]),
-    .beat_port_1    (beat_ctx_1[`CEC_PORT_W-1:0]),
-    .beat_seq_0     (beat_ctx_0[`CEC_PORT_W+:4]),
-    .beat_seq_1     (beat_ctx_1[`CEC_PORT_W+:4]),
-    .b1_valid       (b1_valid_reg),
-    .b1_data        (b1_data_reg),
-    .b1_sym_count   (sym_count_reg[b1_phase]),
-    .b1_phase       (b1_phase),
-    .marks_here     (marks_here),
-    .end_valid      (end_valid_reg),
-    .end_phase      (end_phase_reg),
-    .state_wr_en    (state_wr_en),
-    .state_wr_port  (state_wr_port),
-    .state_wr_data  (state_wr_data),
-    .end_window     (end_ctx[CTX_WINDOW+:`CEC_LOOP_WINDOW_W]),
-    .end_center     (end_ctx[CTX_CENTER+:`CEC_LOOP_COUNT_W]),
-    .end_pos        (end_ctx[CTX_POS+:`CEC_LOOP_COUNT_W]),
-    .cmd_req_valid  (cmd_req_valid),
-    .cmd_req_port   (cmd_req_port),
-    .cmd_req_phase  (cmd_req_phase),
+    .issue_afresh(issue_afresh),
+    .issue_port(slot_desc[`CEC_DESC_PORT]),
+    .issue_peak(bb_rd_peak),
+    .tail_ptr_0(tail_ptr_reg[0]),
+    .tail_ptr_1(tail_ptr_reg[1]),
+    .beat_ptr_0(beat_ptr_reg[0]),
+    .beat_ptr_1(beat_ptr_reg[1]),
+    .free_ptr_0(free_ptr_reg[0]),
+    .free_ptr_1(free_ptr_reg[1]),
+    .beat_port_0(beat_ctx_0[`CEC_PORT_W-1:0]),
+    .beat_port_1(beat_ctx_1[`CEC_PORT_W-1:0]),
+    .beat_seq_0(beat_ctx_0[`CEC_PORT_W+:4]),
+    .beat_seq_1(beat_ctx_1[`CEC_PORT_W+:4]),
+    .b1_valid(b1_valid_reg),
+    .b1_data(b1_data_reg),
+    .b1_sym_count(sym_count_reg[b1_phase]),
+    .b1_phase(b1_phase),
+    .marks_here(marks_here),
+    .end_valid(end_valid_reg),
+    .end_phase(end_phase_reg),
+    .state_wr_en(state_wr_en),
+    .state_wr_port(state_wr_port),
+    .state_wr_data(state_wr_data),
+    .end_window(end_ctx[CTX_WINDOW+:`CEC_LOOP_WINDOW_W]),
+    .end_center(end_ctx[CTX_CENTER+:`CEC_LOOP_COUNT_W]),
+    .end_pos(end_ctx[CTX_POS+:`CEC_LOOP_COUNT_W]),
+    .cmd_req_valid(cmd_req_valid),
+    .cmd_req_port(cmd_req_port),
+    .cmd_req_phase(cmd_req_phase),
     .loop_flag_valid(loop_flag_valid),
-    .loop_flag_port (loop_flag_port),
-    .loop_flag_lock (loop_flag_lock),
-    .loop_flag_sat  (loop_flag_sat),
+    .loop_flag_port(loop_flag_port),
+    .loop_flag_lock(loop_flag_lock),
+    .loop_flag_sat(loop_flag_sat),
     .post_done_valid(post_done_valid),
-    .post_done_port (post_done_port),
-    .stat_rd_valid  (stat_rd_valid),
-    .stat_rd_word   (stat_rd_word),
-    .stat_rd_ack    (stat_rd_ack),
-    .stat_rd_data   (stat_rd_data),
-    .queue_ports    ({
+    .post_done_port(post_done_port),
+    .stat_rd_valid(stat_rd_valid),
+    .stat_rd_word(stat_rd_word),
+    .stat_rd_ack(stat_rd_ack),
+    .stat_rd_data(stat_rd_data),
+    .queue_ports({
       ctx_reg[7][`CEC_PORT_W-1:0],
       ctx_reg[6][`CEC_PORT_W-1:0],
       ctx_reg[5][`CEC_PORT_W-1:0],

@@ -106,6 +106,12 @@ module cec_loops_tb;
     bit gain_valid;
     bit at_edge;
     bit clamp;
+    int level_sum;
+    int level_top;
+    int level_count;
+    int level_mean;
+    int level_peak;
+    bit level_valid;
     bit seen;
   } state_t;
 
@@ -157,6 +163,8 @@ module cec_loops_tb;
   int clamps_high = 0;
   int clamp_clears = 0;
   int flags_seen = 0;
+  int level_groups = 0;
+  int level_fresh_groups = 0;
   bit restart_pending[PORTS];
   // Status read aimed at the state write of block 0 or 1 of the next pair
   int meet_block = -1;
@@ -166,6 +174,7 @@ module cec_loops_tb;
   int meets_seen = 0;
   int meets_late_seen = 0;
   int meets_changed = 0;
+  int meet_force = -1;
   // I1 of each port's last block, and its phase step: +1 or -1 sent, +2 or
   // -2 refused, 0 none
   longint last_integ1[PORTS];
@@ -250,8 +259,29 @@ module cec_loops_tb;
       s.gain_valid = 0;
       s.at_edge = 0;
       s.clamp = 0;
+      s.level_sum = 0;
+      s.level_top = 0;
+      s.level_count = 0;
+      s.level_mean = 0;
+      s.level_peak = 0;
+      s.level_valid = 0;
     end
     restart_pending[b.port] = 1'b0;
+
+    // Receive level, every block in groups of 16 raw peaks
+    s.level_sum += b.peak;
+    if (b.peak > s.level_top) s.level_top = b.peak;
+    s.level_count++;
+    if (s.level_count == `CEC_RX_LEVEL_BLOCKS) begin
+      if (!s.level_valid) level_fresh_groups++;
+      level_groups++;
+      s.level_mean  = s.level_sum;
+      s.level_peak  = s.level_top;
+      s.level_valid = 1'b1;
+      s.level_sum   = 0;
+      s.level_top   = 0;
+      s.level_count = 0;
+    end
     if (!fresh && b.drops_before == 0) begin
       prev_soft = s.last_soft;
       prev_dec  = s.last_dec;
@@ -552,14 +582,22 @@ module cec_loops_tb;
       2: return {16'(s.phase_steps), 16'(s.pos)};
       3: return 32'(s.integ);
       4: return 32'(s.acc);
+      `CEC_LOOP_STAT_RX_LEVEL: begin
+        logic [31:0] level = '0;
+        level[`CEC_RX_LEVEL_PEAK]  = 4'(s.level_peak);
+        level[`CEC_RX_LEVEL_MEAN]  = 8'(s.level_mean);
+        level[`CEC_RX_LEVEL_COUNT] = 4'(s.level_count);
+        level[`CEC_RX_LEVEL_VALID] = s.level_valid;
+        return level;
+      end
       default: return {30'h0, s.clamp, s.at_edge};
     endcase
   endfunction
 
   // One of the words that the loops answer
   function automatic int random_word();
-    int word = $urandom_range(0, 5);
-    return word == 5 ? `CEC_LOOP_STAT_LOCK : word;
+    int word = $urandom_range(0, 6);
+    return word == 5 ? `CEC_LOOP_STAT_LOCK : word == 6 ? `CEC_LOOP_STAT_RX_LEVEL : word;
   endfunction
 
   // Status answers due, each checked in exactly its cycle by the monitor
@@ -642,6 +680,12 @@ module cec_loops_tb;
     slot_rd_valid = 1'b0;
     wait_answers();
   endtask
+
+  // A word of another unit, or of none
+  function automatic int silent_word();
+    int word = $urandom_range(5, 14);
+    return word == 9 ? `CEC_STAT_AFE_STATE : word >= 11 ? word + 1 : word;
+  endfunction
 
   // A status word that another unit keeps gets no answer here
   task automatic read_silent(input int port, input int word);
@@ -748,7 +792,7 @@ module cec_loops_tb;
     fbs_done_valid = 1'b0;
 
     if (meet_block >= 0) begin
-      meet_word = random_word();
+      meet_word = meet_force >= 0 ? meet_force : random_word();
       meet_old  = status_word(b[meet_block].port, meet_word);
     end
     for (int i = 0; i < 2; i++) begin
@@ -797,10 +841,12 @@ module cec_loops_tb;
       port_b = (port_a + $urandom_range(1, PORTS - 1)) % PORTS;
       meet_block = k % 2;
       meet_late = k / 2 % 2;
+      meet_force = k / 4 == 2 ? `CEC_LOOP_STAT_RX_LEVEL : -1;
       run_pair(next_block(port_a, 0), next_block(port_b, 1));
       wait_answers();
     end
     meet_block = -1;
+    meet_force = -1;
     $display("loops: %0d status reads met the state write, %0d of them saw a changed word",
              meets_seen, meets_changed);
     check(meets_seen == 32 && meets_late_seen == 16, $sformatf(
@@ -1350,7 +1396,8 @@ module cec_loops_tb;
       if (pair % 8 == 0) begin
         for (int w = 0; w < 5; w++) read_status(port_a, w);
         read_status(port_a, `CEC_LOOP_STAT_LOCK);
-        read_silent(port_b, $urandom_range(0, 1) ? $urandom_range(5, 8) : $urandom_range(10, 15));
+        read_status(port_a, `CEC_LOOP_STAT_RX_LEVEL);
+        read_silent(port_b, silent_word());
       end
       if (pair % 8 == 4) begin
         for (int offset = -1; offset <= 1; offset++) begin
@@ -1374,6 +1421,10 @@ module cec_loops_tb;
     check(holds > 0 && restarts > 0,
           "gain steps held off and runs restarted after a dropped block 0");
     check(long_drop_runs > 0, "no run of 16 or more drops");
+    $display("loops: %0d receive level groups completed, %0d of them the first of a run",
+             level_groups, level_fresh_groups);
+    check(level_groups > level_fresh_groups && level_fresh_groups > 0,
+          "receive level groups did not complete both first and later in a run");
     $display(
         "loops: %0d flags, %0d refused later, %0d refused earlier, %0d EDGE clears, %0d clamps low, %0d clamps high, %0d CLAMP clears",
         flags_seen, refusals_later, refusals_earlier, edge_clears, clamps_low, clamps_high,
