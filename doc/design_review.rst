@@ -268,10 +268,21 @@ target.
      - medium
      - Interface text now says that the AFE's gain and phase at the enable are
        the new reference, that the status words count requests, and that a
-       port whose AFE gain or phase has moved is trained again. Open (optional
-       RTL): a status field with the interface's own n.
+       port whose AFE gain or phase has moved is trained again. The AFE_STATE
+       status word shows the interface's own n and the commands still
+       pending, keeps both from a stop to the next enable and reads zero from
+       that enable on, so software can tell how far AFE_GAIN and PHASE_POS
+       are ahead of the AFE before it enables the port again.
      - ``make top-loopdrop`` (stop after the loops moved n and the phase, then
-       re-enable); the residual echo after such a restart is not measured
+       re-enable); ``make top-afestate`` (AFE_STATE of four ports against
+       the model under traffic, with reads aimed at the strobes that carry
+       commands and at the loop state writes, a stop with a command pending
+       and the enable after it, and a reset in mid-traffic); ``make
+       unit-afe_if`` (a read in every cycle against the testbench's own
+       model of the interface, including reads that meet a request, an
+       eighth symbol, a stop and an enable); ``a_stat_word`` of the AFE
+       interface checker in every top-level test. The residual echo after
+       such a restart is not measured
    * - L-7
      - Block k in data mode asks for a later phase, and a commit to echo
        training takes effect from block k+1. The command rides with symbol
@@ -673,11 +684,12 @@ target.
        because no status word shows the receive level in data mode
        (RES_POWER and EST_POWER run only in echo training).
      - medium
-     - Open. The interface states that software starts the level step only
-       once the far end sends. No status word shows the receive level in
-       data mode, so the rule cannot be checked by software. A status field
-       with the largest raw peak since the last read would show this case
-       and those of L-29 and L-31.
+     - Fixed: the RX_LEVEL status word shows the largest raw peak and the
+       sum of the raw peaks of the port's last complete group of 16 blocks,
+       in the units of RAW_LOW and RAW_HIGH, in every mode. The interface
+       text says how software checks it before it commits AFE_GAIN_ON for
+       the level step. No run has measured yet which RX_LEVEL values tell
+       a silent far end from a sending one on the test loops.
      - ``make loop-run LOOP_LIST=silent`` (double model, 300 m loop,
        PAM-4 to PAM-32, 8 feedback taps, seed 1). With the far end silent
        the level step makes no gain command at any PAM order (echo peak
@@ -685,7 +697,13 @@ target.
        mode then puts a clipped sample into 1,240, 275, 81 and 34 of 20,480
        blocks (PAM-4 to PAM-32, without the CLIP hold), so 7,213, 1,836,
        563 and 238 blocks are clipped with the hold. With both ends on the
-       step takes one or two gain steps and no block clips after the rise
+       step takes one or two gain steps and no block clips after the rise.
+       ``make top-rxlevel`` (RX_LEVEL of four ports against the model in
+       data mode and echo training, with reads aimed at the loop state
+       writes, dropped blocks, a restart whose block 0 is dropped, and a
+       reset in mid-traffic); ``make unit-loops`` (RX_LEVEL against the
+       testbench's reference, including reads that meet the state write);
+       ``a_level_write`` of the loops checker in every top-level test
    * - L-31
      - A signal at 3.0 of full scale at n = 0. The AFE steps down every third
        block, and at n = -8 (a quarter of the gain) the raw peak is 0.75 of

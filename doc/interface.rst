@@ -282,8 +282,8 @@ loops of the datapath document no sample clips after a far-end rise of 3 dB
 once step 0 has run, and the largest sample in data mode was 0.73 of full
 scale. A quieter window than 256 blocks sees the rare peaks of echo and far
 end together too seldom, most at the higher PAM orders. Step 0 needs both
-ends on, so software starts it only once the far end sends, which RX_LEVEL
-shows (see RX_LEVEL), and a port whose
+ends on, so software starts it only once the far end sends, which it can
+check with RX_LEVEL (see RX_LEVEL), and a port whose
 AFE gain ends at n = -8 may still be clipping and has failed. The restart between step 0 and step 1 gives up the
 port's load and region, so no other port is committed in between.
 
