@@ -844,7 +844,8 @@ Eight more ports take a symbol every one to three frames with random samples,
 full-scale samples, clamps, gain and phase commands within the loops' rules,
 generation bits and stops, some of them one to four cycles after an eighth
 strobe. After half of the stops that leave room for it, the block whose slot
-was issued before the stop asks for a command while the port is off. The run
+was issued before the stop asks for a command, in the cycle of the stop or
+while the port is off. The run
 fails unless it saw held blocks, the end of a hold, a clip inside a hold, a
 clamp-only clip, a stop inside a hold, a cancelled ready event and a write
 dropped by a stop in the cycle before the write. The seed is 7 unless
@@ -860,7 +861,8 @@ request, and the first read comes in the first cycle after reset. The run
 fails unless reads saw an eighth symbol in the cycle it counted and one cycle
 before, met a request, showed a pending gain part and two pending commands,
 showed commands and a position left by a stop, read a port in the cycle of
-its enable after a stop, and a request came while a port was off.
+its enable after a stop, and a request came in the cycle of a stop and while
+a port was off.
 
 Scheduler at the admission limit
 --------------------------------

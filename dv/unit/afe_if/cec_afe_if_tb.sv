@@ -178,6 +178,7 @@ module cec_afe_if_tb;
   integer cover_stat_held = 0;
   integer cover_stat_held_pos = 0;
   integer cover_stat_late = 0;
+  integer cover_stat_late_stop = 0;
   integer cover_stat_enable = 0;
   integer cover_stat_other = 0;
 
@@ -392,8 +393,8 @@ module cec_afe_if_tb;
     end
   endtask
 
-  // The request of the slot that was issued before a stop, made while the
-  // port is off. It is for the block before the one the stop cut short, and
+  // The request of the slot that was issued before a stop, made in the cycle
+  // of the stop or while the port is off. It is for the block before the one the stop cut short, and
   // only when that block has asked for nothing yet.
   task late_request(input integer port);
     reg [`CEC_LOOP_CMD_W-1:0] part_phase;
@@ -403,6 +404,7 @@ module cec_afe_if_tb;
       part_gain  = rand_below(2) ? `CEC_LOOP_CMD_DOWN : `CEC_LOOP_CMD_NONE;
       drive_request(port, stop_block[port] - 1, part_phase, part_gain);
       cover_stat_late = cover_stat_late + 1;
+      if (stop_prev && stop_prev_port == port) cover_stat_late_stop = cover_stat_late_stop + 1;
     end
   endtask
 
@@ -638,7 +640,7 @@ module cec_afe_if_tb;
           rand_below(
               2
           ) == 0) begin
-        late_at[port] = cycle + 1 + rand_below(3);
+        late_at[port] = cycle + rand_below(4);
       end
       clear_port(port);
       if (random_port[port]) begin
@@ -887,6 +889,7 @@ module cec_afe_if_tb;
     check_cover("AFE_STATE reads of commands left by a stop", cover_stat_held);
     check_cover("AFE_STATE reads of a position left by a stop", cover_stat_held_pos);
     check_cover("requests after a stop", cover_stat_late);
+    check_cover("requests in the cycle of a stop", cover_stat_late_stop);
     check_cover("AFE_STATE reads at an enable after a stop", cover_stat_enable);
     check_cover("reads of words of other units", cover_stat_other);
     $display("%0d ready events, %0d block words, %0d saturation events, %0d commands", ready_count,
