@@ -155,6 +155,6 @@ Misses and limits:
 * The data-mode figures cover PAM-4 on all five test loops and PAM-16 on the 300 m and 1,200 m loops only, because elsewhere the double model makes decision errors (design review L-19 and Datapath, Data-mode figures).
 * On the 3.5 km and 6 km loops a drop of 3 dB met the 1,536-block MSE figure in 10 of 24 runs, and a phase step of four late on the 6 km loop failed to return in 3 of 6 seeds (design review L-24 and Datapath, Data-mode figures).
 * At the acquisition settings of `make top-loopphase` the hysteresis lets the phase wander past one step within 1,024 blocks, although the test's 256 blocks pass (design review L-21).
-* After a stop, AFE_GAIN and PHASE_POS can lead the AFE by two commands and no status word shows the AFE's own gain position, so a port whose AFE has moved is trained again, and a restart on old coefficients is not measured (design review L-6 and Interface, TDM bus).
-* The level step makes no gain command on the 300 m loop while the far end is silent, and no status word shows the receive level in data mode to check it (design review L-30 and Interface, Bring-up).
+* A restart in data mode on old coefficients after the AFE's gain or phase has moved is not measured; AFE_STATE shows the AFE's own gain position and pending commands, and the interface has such a port trained again (design review L-6 and Interface, Status block).
+* The level step makes no gain command on the 300 m loop while the far end is silent. RX_LEVEL shows the receive level for software to check first, but no run has measured which RX_LEVEL values tell a silent far end from a sending one on the test loops (design review L-30 and Interface, Status block).
 * A review left four minor points of the RTL: a second 32-bit carry chain in stage 4 of the timing loop's command share, about 219 flops of the feedback state unit loading under `fbw_valid`, no width check on the products of `cec_ff_lane_group`, and two copies of the adaptation sideband constants.
