@@ -47,7 +47,8 @@ Function                         Use
 ``cec_model_lms_word``           one coefficient update, for lane tests
 ``cec_model_mon_configure``      the MON word of a configuration, applied with it
 ``cec_model_mon_status``         a status word by its byte offset (0x14 to 0x3C), with
-                                 LOCK_STATUS (0x24) taken from the loops
+                                 LOCK_STATUS (0x24) and RX_LEVEL (0x2C) taken from the
+                                 loops and AFE_STATE (0x28) from the interface status
 ``cec_model_mon_marks``          far-end marked blocks of the port so far, for tests
 ================================ ======================================================
 
@@ -116,6 +117,13 @@ Function                         Use
 ``cec_model_rx_gain``            AFE gain position n that compensated the last block
 ``cec_model_loop_status``        status words LIVE_GAIN to LOOP_ACC
 ``cec_model_lock_status``        status word LOCK_STATUS
+``cec_model_rx_level``           status word RX_LEVEL
+``cec_model_afe_enable``         AFE_STATE: an accepted enable clears it
+``cec_model_afe_stop``           AFE_STATE: a stop, after which no strobe is taken
+``cec_model_afe_request``        AFE_STATE: the loops' state write of a block, with the
+                                 block's command
+``cec_model_afe_symbol``         AFE_STATE: a strobe taken, by symbol number in the run
+``cec_model_afe_status``         status word AFE_STATE
 ================================ ======================================================
 
 An enable marks the port's loop state for a fresh start and clears the
@@ -127,6 +135,19 @@ next data-mode block. A dropped block raises the port's drop count
 (saturating at 3), and the next processed block takes and clears it, so
 symbol -1 is used only after no drop and the gain hold-off only after at most
 one, however long the run of drops.
+
+Every block that reaches the loops adds its raw peak to the RX_LEVEL group, and
+the block that starts the loop state afresh also starts the group with every
+field at zero, so a dropped block 0 leaves the last run's word in place.
+
+AFE_STATE changes with events whose order only the engine's cycles give, a
+strobe against a loop state write, and the block model runs a block only when
+its beats have left the engine. The model therefore keeps the interface's n and
+its pending commands apart from the loop state, and the testbench applies the
+enables, stops, loop state writes (with the model's command of the block) and
+strobes to it in the order of their cycles before it compares a read. The n of
+this part and the n that compensated each block are the same count taken at
+different times.
 
 Monitors
 ~~~~~~~~
@@ -166,6 +187,12 @@ hold-off and drop count use the same shifts and thresholds. Its configuration
 carries REF and HOLD and holds the same equalizer taps, and the LOCK word, whose
 window it applies as the bit-exact model does. It keeps EDGE and CLAMP, and
 ``refused`` marks a block whose phase command the window refused.
+It counts the RX_LEVEL groups from the raw peaks as the bit-exact model does,
+restarted by the first block of a run that is not dropped, and
+``cec_double_rx_level`` returns the word, which ``make model-test`` compares
+with the bit-exact model's after every block of its random cases. Its pending
+gain steps stand in ``rx_delta`` without their phase parts and block numbers,
+so it has no AFE_STATE.
 
 The configuration also has ``echo_follow``, which is no register field and
 which the engine does not have. It is a trial of moving the echo taps with the
@@ -184,6 +211,7 @@ Function                         Use
 ``cec_double_block``             one block: decisions and soft values, with z and the
                                  estimate left in ``last_z`` and ``last_est``
 ``cec_double_drop``              one dropped block
+``cec_double_rx_level``          status word RX_LEVEL in the bit-exact model's format
 ================================ ======================================================
 
 Self-test

@@ -49,6 +49,17 @@ int cec_model_rx_gain(int port);
 void cec_model_loop_status(int port, int status[5]);
 int cec_model_lock_status(int port);
 
+/* Receive level, status word 0x2C */
+int cec_model_rx_level(int port);
+
+/* AFE interface status, word 0x28: enable, stop, the loops' state write of a block with its command and a strobe
+   taken by the interface, applied in the order of their cycles */
+void cec_model_afe_enable(int port);
+void cec_model_afe_stop(int port);
+void cec_model_afe_request(int port, long long block, int code);
+void cec_model_afe_symbol(int port, long long symbol);
+int cec_model_afe_status(int port);
+
 /* Monitors (cec_model_mon.c): MON register word, status words by byte offset, far-end marks so far */
 void cec_model_mon_init(void);
 void cec_model_mon_configure(int port, int mon_word);

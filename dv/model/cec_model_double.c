@@ -8,6 +8,7 @@
 #define SYMS 8
 #define HIST_MASK (CEC_DOUBLE_HIST_LEN - 1)
 #define GEAR_MAX 31
+#define LEVEL_BLOCKS 16
 #define RX_FULL 32768.0
 
 #define MODE_OFF 0
@@ -54,6 +55,7 @@ void cec_double_configure(struct cec_double_port *port, const struct cec_double_
     port->clamp = 0;
     port->refused = 0;
     port->last_phase = 0;
+    port->level_restart = 1;
     port->block = 0;
     port->cfg_first = 0;
     port->gear = 0;
@@ -121,6 +123,26 @@ static void loops(struct cec_double_port *p, int clip, double gain, const int de
   int held_off = p->gain_valid && p->drops < 2 && ((seq - p->gain_seq) & 15) >= 1 && ((seq - p->gain_seq) & 15) <= 2;
   int gain_cmd = 0;
   int s;
+
+  if (p->level_restart) {
+    p->level_restart = 0;
+    p->group_count = 0;
+    p->group_peak = 0;
+    p->group_sum = 0;
+    p->level_peak = 0;
+    p->level_mean = 0;
+    p->level_valid = 0;
+  }
+  if (p->peak > p->group_peak) p->group_peak = p->peak;
+  p->group_sum += p->peak;
+  if (++p->group_count == LEVEL_BLOCKS) {
+    p->level_peak = p->group_peak;
+    p->level_mean = p->group_sum;
+    p->level_valid = 1;
+    p->group_count = 0;
+    p->group_peak = 0;
+    p->group_sum = 0;
+  }
 
   p->command = 0;
   p->refused = 0;
@@ -301,4 +323,8 @@ void cec_double_drop(struct cec_double_port *p, const int rx[8], const int tx[8]
   p->mark_dropped = 1;
   p->mark_clipped = clip;
   end_block(p);
+}
+
+int cec_double_rx_level(const struct cec_double_port *p) {
+  return p->level_peak | (p->level_mean << 8) | (p->group_count << 16) | (p->level_valid << 24);
 }

@@ -92,6 +92,16 @@ struct cec_double_port {
   int edge;
   int clamp;
   int refused;
+
+  /* RX_LEVEL: raw peaks of the group being counted and the last complete group, restarted by the first block
+     of a run that is not dropped */
+  int level_restart;
+  int group_count;
+  int group_peak;
+  int group_sum;
+  int level_peak;
+  int level_mean;
+  int level_valid;
 };
 
 /* Clears everything, coefficients included, and sets the hold length to CEC_DOUBLE_CLIP_HOLD */
@@ -105,6 +115,9 @@ void cec_double_configure(struct cec_double_port *port, const struct cec_double_
 /* rx is the 16-bit receive code and tx the level, as for the bit-exact model */
 void cec_double_block(struct cec_double_port *port, const int rx[8], const int tx[8], int dec[8], double soft[8]);
 void cec_double_drop(struct cec_double_port *port, const int rx[8], const int tx[8]);
+
+/* Status word RX_LEVEL in the bit-exact model's format */
+int cec_double_rx_level(const struct cec_double_port *port);
 
 #ifdef __cplusplus
 }

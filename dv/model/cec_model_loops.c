@@ -23,6 +23,7 @@
 #define MEAN_LEVEL_SHIFT 9
 #define DROPS_MAX 3
 #define SOFT_FRAC 8
+#define LEVEL_BLOCKS 16
 
 /* LOOP register fields */
 #define LOOP_KP(w) ((w) & 31)
@@ -84,10 +85,29 @@ struct loop_state {
   long long rx_block;
   int peak;
 
+  /* RX_LEVEL: the group being counted and the last complete one */
+  int group_count;
+  int group_peak;
+  int group_sum;
+  int level_peak;
+  int level_mean;
+  int level_valid;
+
   int command;
 };
 
+/* AFE_STATE as the interface holds it. The testbench applies the strobes and the loops' state writes in the
+   order of their cycles, because the block model runs behind the engine. */
+struct afe_state {
+  int n;
+  int pending[2];
+  int code[2];
+  long long block[2];
+  int stopped;
+};
+
 static struct loop_state loops[CEC_MODEL_PORTS];
+static struct afe_state afe[CEC_MODEL_PORTS];
 
 static struct loop_state *loop_get(int port) {
   if (port < 0 || port >= CEC_MODEL_PORTS) {
@@ -111,7 +131,10 @@ static int magnitude(int value) { return value < 0 ? -value : value; }
 
 static int signed16(int value) { return ((value & 0xffff) ^ 0x8000) - 0x8000; }
 
-void cec_loops_init(void) { memset(loops, 0, sizeof(loops)); }
+void cec_loops_init(void) {
+  memset(loops, 0, sizeof(loops));
+  memset(afe, 0, sizeof(afe));
+}
 
 void cec_loops_enable(int port) {
   struct loop_state *l = loop_get(port);
@@ -228,6 +251,24 @@ int cec_loops_block(int port, long long block, int mode, int pam_code, int clipp
     l->gain_valid = 0;
     l->edge = 0;
     l->clamp = 0;
+    l->group_count = 0;
+    l->group_peak = 0;
+    l->group_sum = 0;
+    l->level_peak = 0;
+    l->level_mean = 0;
+    l->level_valid = 0;
+  }
+
+  /* Receive level of every block that reaches the loops */
+  if (l->peak > l->group_peak) l->group_peak = l->peak;
+  l->group_sum += l->peak;
+  if (++l->group_count == LEVEL_BLOCKS) {
+    l->level_peak = l->group_peak;
+    l->level_mean = l->group_sum;
+    l->level_valid = 1;
+    l->group_count = 0;
+    l->group_peak = 0;
+    l->group_sum = 0;
   }
 
   /* Symbol -1 is used only when no block was dropped since the last one here. After one drop the hold-off
@@ -331,4 +372,59 @@ void cec_model_loop_status(int port, int status[5]) {
 int cec_model_lock_status(int port) {
   struct loop_state *l = loop_get(port);
   return l->edge | (l->clamp << 1);
+}
+
+/* Status word 0x2C, RX_LEVEL */
+int cec_model_rx_level(int port) {
+  struct loop_state *l = loop_get(port);
+  return l->level_peak | (l->level_mean << 8) | (l->group_count << 16) | (l->level_valid << 24);
+}
+
+/* AFE_STATE events */
+static struct afe_state *afe_get(int port) {
+  (void)loop_get(port);
+  return &afe[port];
+}
+
+void cec_model_afe_enable(int port) { memset(afe_get(port), 0, sizeof(struct afe_state)); }
+
+void cec_model_afe_stop(int port) { afe_get(port)->stopped = 1; }
+
+/* The loops' state write of a block of the run, with the command it made */
+void cec_model_afe_request(int port, long long block, int code) {
+  struct afe_state *a = afe_get(port);
+  int parity = (int)(block & 1);
+  if (code == 0) return;
+  a->pending[parity] = 1;
+  a->code[parity] = code & 15;
+  a->block[parity] = block;
+}
+
+/* A strobe that the interface takes, by symbol number in the run. The last symbol of block k + 2 carries
+   the command of block k. */
+void cec_model_afe_symbol(int port, long long symbol) {
+  struct afe_state *a = afe_get(port);
+  long long block = symbol / 8 - 2;
+  int parity = (int)(block & 1);
+  int gain;
+  if (a->stopped || symbol % 8 != 7 || block < 0) return;
+  if (!a->pending[parity] || a->block[parity] != block) return;
+  gain = (a->code[parity] >> 2) & 3;
+  if (gain == STEP_UP) a->n++;
+  if (gain == STEP_DOWN) a->n--;
+  a->pending[parity] = 0;
+  a->code[parity] = 0;
+}
+
+/* Status word 0x28, AFE_STATE */
+int cec_model_afe_status(int port) {
+  struct afe_state *a = afe_get(port);
+  unsigned word = (unsigned)a->n & 15;
+  int parity;
+  for (parity = 0; parity < 2; parity++) {
+    if (!a->pending[parity]) continue;
+    word |= 1u << (4 + parity);
+    word |= ((unsigned)a->code[parity] | (((unsigned)a->block[parity] & SEQ_MASK) << 4)) << (16 + 8 * parity);
+  }
+  return (int)word;
 }

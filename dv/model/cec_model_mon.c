@@ -31,6 +31,8 @@
 #define STAT_EST_POWER 0x1c
 #define STAT_CONV 0x20
 #define STAT_LOCK 0x24
+#define STAT_AFE_STATE 0x28
+#define STAT_RX_LEVEL 0x2c
 
 struct mon_state {
   int config;
@@ -136,6 +138,8 @@ int cec_model_mon_status(int port, int offset) {
     case STAT_EST_POWER: return (int)(uint32_t)(m->est_avg >> AVG_FRAC);
     case STAT_CONV: return (m->conv_below & 1) | ((m->conv_count & 0xfff) << 16);
     case STAT_LOCK: return cec_model_lock_status(port);
+    case STAT_AFE_STATE: return cec_model_afe_status(port);
+    case STAT_RX_LEVEL: return cec_model_rx_level(port);
     default: return 0;
   }
 }

@@ -79,6 +79,21 @@ package cec_model_pkg;
     output int status[5]
   );
   import "DPI-C" function int cec_model_lock_status(input int port);
+  import "DPI-C" function int cec_model_rx_level(input int port);
+
+  // AFE interface status, events applied in the order of their cycles
+  import "DPI-C" function void cec_model_afe_enable(input int port);
+  import "DPI-C" function void cec_model_afe_stop(input int port);
+  import "DPI-C" function void cec_model_afe_request(
+    input int port,
+    input longint block,
+    input int code
+  );
+  import "DPI-C" function void cec_model_afe_symbol(
+    input int port,
+    input longint symbol
+  );
+  import "DPI-C" function int cec_model_afe_status(input int port);
 
   // Monitors: MON word of the configuration, status words by byte offset, far-end marks so far
   import "DPI-C" function void cec_model_mon_configure(

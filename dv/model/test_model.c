@@ -1091,6 +1091,79 @@ static void test_double_hold(void) {
 
 /* Bit-exact against double on small random cases */
 
+/* RX_LEVEL. Block k of the first run peaks at raw 2048 (k mod 8), so P = k mod 8 and a group of 16 has PEAK 7
+   and MEAN 2 x 28 = 56. A dropped block is not counted, and the first block of a new run starts afresh. */
+
+static void level_block(int port, int raw, int drop) {
+  const int zero[8] = {0};
+  int rx[8] = {0, 0, 0, 0, 0, 0, 0, 0};
+  int dec[8], soft[8], user[8];
+  rx[3] = -raw;
+  if (drop) cec_model_drop(port, rx, zero);
+  else cec_model_block(port, rx, zero, dec, soft, user);
+}
+
+static int level_word(int peak, int mean, int count, int valid) {
+  return peak | (mean << 8) | (count << 16) | (valid << 24);
+}
+
+static void test_rx_level(void) {
+  int k;
+  cec_model_init();
+  check_int(cec_model_rx_level(13), 0, "RX_LEVEL after reset");
+  loop_drop_setup(13, 0);
+  check_int(cec_model_rx_level(13), 0, "RX_LEVEL after the enable");
+  for (k = 0; k < 15; k++) level_block(13, 2048 * (k % 8), 0);
+  check_int(cec_model_rx_level(13), level_word(0, 0, 15, 0), "RX_LEVEL after 15 blocks");
+  level_block(13, 32767, 1);
+  check_int(cec_model_rx_level(13), level_word(0, 0, 15, 0), "RX_LEVEL keeps a dropped block out");
+  level_block(13, 2048 * 7 + 2047, 0);
+  check_int(cec_model_rx_level(13), level_word(7, 56, 0, 1), "RX_LEVEL after the first group");
+  level_block(13, 32768, 0);
+  check_int(cec_model_rx_level(13), level_word(7, 56, 1, 1), "RX_LEVEL counts a full-scale block");
+  for (k = 0; k < 15; k++) level_block(13, 32768, 0);
+  check_int(cec_model_rx_level(13), level_word(15, 240, 0, 1), "RX_LEVEL of a clipped group");
+
+  /* Stop and enable: the old values stay until the first block that reaches the loops, even after a drop */
+  cec_model_configure(13, 1536, 16, 8, 0, 1024, 0, 0, 1, 7, 2, 7, 14, 18, 10, 14, 1024, 0, 256);
+  cec_model_configure(13, 1536, 16, 8, 0, 1024, 1, 0, 1, 7, 2, 7, 14, 18, 10, 14, 1024, 0, 256);
+  level_block(13, 4096, 1);
+  check_int(cec_model_rx_level(13), level_word(15, 240, 0, 1), "RX_LEVEL kept over the enable and a drop");
+  level_block(13, 6144, 0);
+  check_int(cec_model_rx_level(13), level_word(0, 0, 1, 0), "RX_LEVEL afresh after the enable");
+}
+
+/* AFE_STATE. Commands of blocks 20 (gain down, phase later) and 21 (phase earlier) pend until symbols 183 and
+   191. A stop keeps N and the pending commands, a later request still adds one, and an enable clears all. */
+
+static void test_afe_state(void) {
+  long long symbol;
+  cec_model_init();
+  check_int(cec_model_afe_status(14), 0, "AFE_STATE after reset");
+  cec_model_afe_enable(14);
+  for (symbol = 0; symbol < 176; symbol++) cec_model_afe_symbol(14, symbol);
+  cec_model_afe_request(14, 19, 0);
+  cec_model_afe_request(14, 20, 13);
+  check_int(cec_model_afe_status(14), 0x4d0010, "AFE_STATE with block 20 pending");
+  for (; symbol < 183; symbol++) cec_model_afe_symbol(14, symbol);
+  cec_model_afe_request(14, 21, 3);
+  check_int(cec_model_afe_status(14), 0x534d0030, "AFE_STATE with blocks 20 and 21 pending");
+  cec_model_afe_symbol(14, symbol++);
+  check_int(cec_model_afe_status(14), 0x5300002f, "AFE_STATE after symbol 183");
+  for (; symbol < 192; symbol++) cec_model_afe_symbol(14, symbol);
+  check_int(cec_model_afe_status(14), 0xf, "AFE_STATE after symbol 191");
+
+  cec_model_afe_request(14, 22, 12);
+  cec_model_afe_stop(14);
+  cec_model_afe_request(14, 23, 1);
+  for (; symbol < 208; symbol++) cec_model_afe_symbol(14, symbol);
+  check_int(cec_model_afe_status(14), 0x716c003f, "AFE_STATE frozen by the stop");
+  cec_model_afe_enable(14);
+  check_int(cec_model_afe_status(14), 0, "AFE_STATE after the enable");
+  for (symbol = 0; symbol < 23; symbol++) cec_model_afe_symbol(14, symbol);
+  check_int(cec_model_afe_status(14), 0, "AFE_STATE ignores a command of the last run");
+}
+
 static unsigned long long rng_state;
 
 static unsigned long long rng_next(void) {
@@ -1131,7 +1204,7 @@ static void random_compare(int index, const struct random_case *rc) {
   double echo_path[HISTORY], far_path[3] = {1.0, 0.3, -0.1};
   int tx_line[BLOCKS * 8], far[BLOCKS * 8];
   double diff_power = 0.0, ref_power = 0.0;
-  int mismatches = 0, decisions = 0;
+  int mismatches = 0, decisions = 0, level_differ = 0;
   int base = 16 * rng_below(100);
   int offset, tap, k, s, i;
   char label[160];
@@ -1190,6 +1263,7 @@ static void random_compare(int index, const struct random_case *rc) {
     cec_model_block(11, rx, &tx_line[8 * k], dec, soft, user);
     cec_model_last_z(11, z, est);
     cec_double_block(dbl, rx, &tx_line[8 * k], ddec, dsoft);
+    level_differ += cec_model_rx_level(11) != cec_double_rx_level(dbl);
     if (k >= BLOCKS / 2) {
       for (s = 0; s < 8; s++) {
         double zf = z[s] / 1048576.0;
@@ -1208,6 +1282,9 @@ static void random_compare(int index, const struct random_case *rc) {
            rc->nec, rc->nff, rc->nfb, rc->mode, 4 << rc->pam_code, 10.0 * log10(diff_power / ref_power));
   printf("%s\n", label);
   check(diff_power <= 0.001 * ref_power, label);
+  snprintf(label, sizeof(label), "random case %d: RX_LEVEL of both models, last %08x", index,
+           cec_model_rx_level(11));
+  check(level_differ == 0 && (cec_model_rx_level(11) >> 24) == 1, label);
   if (rc->mode == MODE_DATA) {
     snprintf(label, sizeof(label), "random case %d: decisions agree (%d of %d differ)", index, mismatches, decisions);
     printf("%s\n", label);
@@ -1251,6 +1328,8 @@ int main(void) {
   test_clip_hold();
   test_clip_hold_loops();
   test_double_hold();
+  test_rx_level();
+  test_afe_state();
   test_random_consistency();
 
   printf("%d passed, %d failed\n", passed, failed);
