@@ -324,6 +324,7 @@ class cec_tb_env;
     tb_clear_done = 0;
     cec_model_init();
     loops.reset();
+    status_reset();
   endfunction
 
   function longint block_ready_cycle(int port, int start_sym, int block);
@@ -456,6 +457,7 @@ class cec_tb_env;
 
     loops.block(port, sb_next[port], sb_start[port], 0, dec, soft_value, user, sb_data[port],
                 sb_user[port], last_cycle);
+    status_block(port, sb_next[port]);
     for (int s = 0; s < 8; s++) if (user[s][5]) sb_sat_beats++;
     if (user[0][4]) sb_clipped_blocks++;
     if (user[0][6]) sb_train_blocks++;
@@ -659,6 +661,7 @@ class cec_tb_env;
       tb_pending[port] = 1;
       tb_enabling[port] = 1;
       tb_enable_start[port] = item.start_sym;
+      status_enable(port, item.start_sym);
     end else begin
       sb_event_t item;
       item.kind = EV_CFG;
@@ -768,9 +771,11 @@ class cec_tb_env;
   endtask
 
   `include "cec_tb_mon.svh"
+  `include "cec_tb_status.svh"
 
   // Report
   task report();
+    status_finish();
     $display("checks by group:");
     foreach (check_count[group])
       $display(

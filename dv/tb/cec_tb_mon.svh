@@ -14,10 +14,14 @@
     return `CEC_STAT_BASE + 16'(port) * `CEC_PORT_REG_STRIDE + 16'(offset);
   endfunction
 
-  // Words 0x14 to 0x24 against the model, and the words above them read as zero
+  // Words 0x14 to 0x2C against the model, and the words above them read as zero
   task mon_compare(input int port, input string when);
     bit [31:0] word;
     for (int offset = STAT_FIRST; offset < STAT_END; offset += 4) begin
+      if (offset == WORD_AFE_STATE || offset == WORD_RX_LEVEL) begin
+        status_read(port, offset, when, word);
+        continue;
+      end
       apb_read(status_addr(port, offset), word);
       check(word == 32'(cec_model_mon_status(port, offset)), "monitor", $sformatf(
             "port %0d status word 0x%02x %s: read %08x, model %08x",

@@ -268,6 +268,20 @@ package cec_tb_pkg;
   bit sink_stall = 0;
   int unsigned sink_seed = 1;
 
+  // Engine events for the status checks, recorded by cec_status_tap. A netlist build has no tap, and then
+  // tap_bound stays low and every status word check fails.
+  typedef struct {
+    longint cycle;
+    int port;
+    int word;
+    bit behind;
+  } stat_request_t;
+
+  bit tap_bound = 0;
+  longint tap_done[NUM_PORTS][$];
+  longint tap_stop[NUM_PORTS][$];
+  stat_request_t tap_requests[$];
+
   `include "cec_tb_plant.svh"
 
 cec_tb_plant plant;

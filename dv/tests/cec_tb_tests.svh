@@ -15,6 +15,7 @@ class cec_tb_tests extends cec_tb_env;
 
   // Called by the top at every slot_valid
   function void slot_seen(bit [`CEC_DESC_W-1:0] desc);
+    status_slot(desc);
     gear_slot(desc);
     loop_slot(desc);
     if (!desc[`CEC_DESC_HIST_ONLY]) begin
@@ -1366,6 +1367,7 @@ class cec_tb_tests extends cec_tb_env;
   `include "cec_tb_tests_bringup.svh"
   `include "cec_tb_tests_cov.svh"
   `include "cec_tb_tests_review.svh"
+  `include "cec_tb_tests_status.svh"
 
   task run_test(input string name);
     case (name)
@@ -1410,6 +1412,8 @@ class cec_tb_tests extends cec_tb_env;
       "relock": test_relock();
       "levelgap": test_levelgap();
       "enablebusy": test_enablebusy();
+      "afestate": test_afestate();
+      "rxlevel": test_rxlevel();
       default: begin
         $display("FAIL %s seed %0d: no such test", name, seed);
         $fatal(1, "unknown test");
