@@ -458,6 +458,33 @@ enablebusy    second commits to ports whose enable is pending, 100% sink ready. 
               1024 while the sink stalls, so that block 0 is dropped, and after the
               deadline PENDING must be clear and a change accepted. LOAD is read while
               ports 4 and 6 are pending
+afestate      AFE_STATE of 4 ports at PERIOD 1024 in data mode with their loops on, read
+              back to back under traffic. Every read is compared with the model's
+              interface status after the strobes of its first access cycle A and
+              earlier and the loop state writes of A + 1 and earlier, and reads are
+              aimed at A = S and S - 1 for the strobe S that carries a command and at
+              A + 1 = W and W + 1 for every loop state write W (design review L-6). Port
+              1 is stopped after block k + 1, where block k made a gain step, with mode
+              off landing on block k + 1's slot. Its word must then show the step
+              pending, N must equal the AFE's own gain steps, AFE_GAIN must equal N
+              plus the pending gain steps and PHASE_POS the AFE's phase plus the
+              pending phase steps. Port 2 is stopped and its word must hold while it is
+              off. Port 1 enabled again must read zero at once and N must follow the
+              AFE afterwards. Every read must end four cycles after A, words 0x30 to
+              0x3C must read zero after one wait state, and a read set up in the first
+              cycle after a reset in mid-traffic must read zero (``make top-afestate``)
+rxlevel       RX_LEVEL of 4 ports at PERIOD 1024 (levels 1.0 and 0.1 in data mode, 0.5 in
+              echo training with the far end silent, and one port in the level step),
+              read back to back under traffic and compared with the model's word after
+              the loop state writes that each read sees (A + 2, or A + 3 behind a state
+              read request). Reads are aimed so that the state RAM read falls in the
+              cycle of a loop state write and in the cycle before (design review
+              L-30). A sink stall drops blocks of every port, and port 2 is stopped and
+              enabled again in data mode while the sink stalls, so that block 0 of the
+              new run is dropped and the last run's word must stay until block 1. Reads
+              must end five or six cycles after A, the loud port must peak above the
+              quiet one, and a read set up in the first cycle after a reset in
+              mid-traffic must read zero (``make top-rxlevel``)
 farend        2 ports in echo training from zero echo taps with FE_RATIO 4 and RES_AVG 3.
               After 150 blocks the far end starts on one port in the middle of a block.
               Its blocks are marked, the region read at a pause and again after 20
