@@ -462,10 +462,11 @@ afestate      AFE_STATE of 4 ports at PERIOD 1024 in data mode with their loops 
               back to back under traffic. Every read is compared with the model's
               interface status after the strobes of its first access cycle A and
               earlier and the loop state writes of A + 1 and earlier, and reads are
-              aimed at A = S and S - 1 for the strobe S that carries a command and at
-              A + 1 = W and W + 1 for every loop state write W (design review L-6). Port
-              1 is stopped after block k + 1, where block k made a gain step, with mode
-              off landing on block k + 1's slot. Its word must then show the step
+              aimed so that a strobe that carries a command falls in A and in A + 1
+              and a loop state write in A + 1 and in A + 2 (design review L-6). Port 1
+              is stopped after block k + 1, where block k made a gain step, with mode
+              off landing on block k + 1's slot, so that block k + 1's command (at seed
+              1) is asked for after the stop. Its word must then show the step
               pending, N must equal the AFE's own gain steps, AFE_GAIN must equal N
               plus the pending gain steps and PHASE_POS the AFE's phase plus the
               pending phase steps. Port 2 is stopped and its word must hold while it is
@@ -476,10 +477,9 @@ afestate      AFE_STATE of 4 ports at PERIOD 1024 in data mode with their loops 
 rxlevel       RX_LEVEL of 4 ports at PERIOD 1024 (levels 1.0 and 0.1 in data mode, 0.5 in
               echo training with the far end silent, and one port in the level step),
               read back to back under traffic and compared with the model's word after
-              the loop state writes that each read sees (A + 2, or A + 3 behind a state
-              read request). Reads are aimed so that the state RAM read falls in the
-              cycle of a loop state write and in the cycle before (design review
-              L-30). A sink stall drops blocks of every port, and port 2 is stopped and
+              the loop state writes that each read sees (A + 2 and earlier, or A + 3
+              behind a state read request). Reads are aimed so that a loop state write
+              falls in A + 2 and in A + 3 (design review L-30). A sink stall drops blocks of every port, and port 2 is stopped and
               enabled again in data mode while the sink stalls, so that block 0 of the
               new run is dropped and the last run's word must stay until block 1. Reads
               must end five or six cycles after A, the loud port must peak above the
