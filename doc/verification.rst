@@ -161,8 +161,13 @@ changes them, so tests that leave them at their reset value never access them.
 Word 0x24 (LOCK_STATUS) is kept by the loops, and the model returns it among
 the monitor words.
 
-Status words are compared only while the port has no block in flight, because
-the model runs a block when its beats arrive and so lags the engine. Tests that
+Status words other than AFE_STATE and RX_LEVEL are compared only while the
+port has no block in flight, because the model runs a block when its beats
+arrive and so lags the engine. AFE_STATE and RX_LEVEL are compared at every
+read, at the cycle the interface document names, because the testbench feeds
+the model the enables, stops, strobes and loop state writes in cycle order
+(the loop state write is taken as ``fbs_done_valid`` plus the seven cycles of
+the datapath document's timing table). Tests that
 configure the monitors compare words 0x14 to 0x3C of every port's status block
 at the end, and the far-end and interrupt tests also compare them at their
 pauses. A sticky flag is cleared in the model at the same point as its write
