@@ -7,7 +7,7 @@ import sys
 from pathlib import Path
 
 SIGNOFF_LINE = re.compile(
-    r"^(?:(setup|hold) (slow|fast) (-?\d+\.\d+)|(nets|unrouted) (\d+)|die (\d+(?:\.\d+)?) (\d+(?:\.\d+)?)"
+    r"^(?:(setup|hold) (slow|fast) (-?\d+\.\d+)|(nets|unrouted|delay_cells) (\d+)|die (\d+(?:\.\d+)?) (\d+(?:\.\d+)?)"
     r"|power (VDD|VSS) ([01]))$"
 )
 RUN_LINE = re.compile(
@@ -16,7 +16,11 @@ RUN_LINE = re.compile(
 VIOLATIONS = re.compile(r"Number of violations = (\d+)")
 WORST_SLACK = re.compile(r"^worst slack (max|min) (-?\d+\.\d+)$")
 DESIGN_AREA = re.compile(r"^Design area (\d+(?:\.\d+)?) um\^2 (\d+(?:\.\d+)?)% utilization\.$")
-NEEDED = ["setup slow", "hold slow", "setup fast", "hold fast", "nets", "unrouted", "die", "power VDD", "power VSS"]
+LATENCY = re.compile(r"^clk_unit latency early (-?\d+\.\d+) late (-?\d+\.\d+) flops (\d+)$")
+HOLD_REPAIR = re.compile(r"^\[INFO RSZ-00(?:32\] Inserted (\d+) hold buffers|33\] No hold violations found)\.$", re.M)
+PARAMETERS = re.compile(r"^parameters (.+) defines (.+)$")
+NEEDED = ["setup slow", "hold slow", "setup fast", "hold fast", "nets", "unrouted", "delay_cells", "die", "power VDD",
+          "power VSS"]
 
 
 class Failure(Exception):
@@ -78,6 +82,35 @@ def parse_signoff(path):
     return figures
 
 
+def parameters(path):
+    found = [match.groups() for match in map(PARAMETERS.match, read_lines(path)) if match]
+    if not found:
+        raise Failure(f"no parameters in {path}")
+    return "parameters {} defines {}".format(*found[-1])
+
+
+def unit_latency(path):
+    # One line per timing repair, and sign-off keeps the last
+    latencies = []
+    for line in read_lines(path):
+        match = LATENCY.match(line)
+        if not match:
+            raise Failure(f"unparsed line in {path}: {line}")
+        latencies.append((float(match.group(1)), float(match.group(2))))
+    if not latencies:
+        raise Failure(f"no clk_unit latency in {path}")
+    return latencies[-1]
+
+
+def hold_buffers(path):
+    if not path.is_file():
+        raise Failure(f"missing {path}")
+    results = HOLD_REPAIR.findall(path.read_text())
+    if not results:
+        raise Failure(f"no hold repair result in {path}")
+    return sum(int(count or 0) for count in results)
+
+
 def route_violations(path):
     counts = VIOLATIONS.findall(path.read_text()) if path.is_file() else []
     if not counts:
@@ -131,7 +164,7 @@ def check_unit(folder):
     logs = folder.joinpath("logs", *base)
 
     run = parse_run(folder / "run.txt")
-    print(f"{unit:24} commit {source_commit(run)}")
+    print(f"{folder.name:24} commit {source_commit(run)}, {parameters(folder / 'sources.sha1')}")
     if "flow" not in run:
         stages = sorted(logs.glob("*.log"), key=lambda path: path.stat().st_mtime)
         last = stages[-1].name.split(".")[0] if stages else "synthesis"
@@ -148,6 +181,8 @@ def check_unit(folder):
     figures["area"], figures["utilization"] = design_area(logs / "6_report.log")
     figures["cells"] = cell_count(logs / "6_report.json")
     figures["minutes"] = run["minutes"]
+    figures["latency"] = unit_latency(reports / "clk_unit_latency.txt")
+    figures["hold buffers"] = [hold_buffers(logs / f"{step}.log") for step in ("4_1_cts", "5_1_grt")]
 
     # The flow prints two decimals
     flow_setup = finish_report(reports / "6_finish.rpt")
@@ -177,8 +212,10 @@ def main():
         return 1
 
     failed = 0
-    print(f"{'unit':24} {'cells':>7} {'area um2':>10} {'util':>5} {'setup slow':>10} {'hold fast':>9} "
-          f"{'setup fast':>10} {'hold slow':>9} {'drc':>4} {'unrouted':>8} {'min':>4}  result")
+    review = 0
+    print(f"{'unit':24} {'cells':>7} {'die um':>10} {'area um2':>10} {'util':>5} {'setup slow':>10} {'hold fast':>9} "
+          f"{'setup fast':>10} {'hold slow':>9} {'delay cells':>12} {'hold bufs cts+grt':>17} "
+          f"{'clk_unit early/late':>19} {'drc':>4} {'unrouted':>8} {'min':>4}  result")
     for folder in folders:
         try:
             figures, problems = check_unit(folder)
@@ -189,11 +226,22 @@ def main():
         if problems:
             failed += 1
         result = "FAIL " + ", ".join(problems) if problems else "pass"
-        print(f"{folder.name:24} {figures['cells']:>7} {figures['area']:>10.0f} {figures['utilization']:>4.0f}% "
-              f"{figures['setup slow']:>10.3f} {figures['hold fast']:>9.3f} {figures['setup fast']:>10.3f} "
-              f"{figures['hold slow']:>9.3f} {figures['drc']:>4} {figures['unrouted']:>8} "
-              f"{figures['minutes']:>4}  {result}")
-    print(f"{len(folders) - failed} passed, {failed} failed")
+
+        # Not a failure, but such a unit is looked at again
+        share = figures["delay_cells"] / figures["cells"]
+        if share > 0.1:
+            review += 1
+            result += ", REVIEW delay cells over a tenth of the cells"
+
+        die = "{:.0f}x{:.0f}".format(*figures["die"])
+        delay = f"{figures['delay_cells']} {share:.1%}"
+        buffers = "{}+{}".format(*figures["hold buffers"])
+        latency = "{:.3f}/{:.3f}".format(*figures["latency"])
+        print(f"{folder.name:24} {figures['cells']:>7} {die:>10} {figures['area']:>10.0f} "
+              f"{figures['utilization']:>4.0f}% {figures['setup slow']:>10.3f} {figures['hold fast']:>9.3f} "
+              f"{figures['setup fast']:>10.3f} {figures['hold slow']:>9.3f} {delay:>12} {buffers:>17} "
+              f"{latency:>19} {figures['drc']:>4} {figures['unrouted']:>8} {figures['minutes']:>4}  {result}")
+    print(f"{len(folders) - failed} passed, {failed} failed, {review} to review for hold repair")
     return 1 if failed else 0
 
 
