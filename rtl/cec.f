@@ -25,6 +25,7 @@ rtl/cec_mon.v
 rtl/cec_mon_phase.v
 rtl/cec_mon_power.v
 rtl/cec_mon_square.v
+rtl/cec_mon_state.v
 rtl/cec_out_mon.v
 rtl/cec_ram_1p.v
 rtl/cec_ram_2p.v

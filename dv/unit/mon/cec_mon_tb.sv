@@ -370,13 +370,13 @@ module cec_mon_tb;
       if (conv_port !== write_due[cycle].port[5:0]) fail("conv_port");
     end
     if (write_due.exists(cycle)) begin
-      if (u_dut.wr_valid !== 1'b1 || u_dut.wr_port !== write_due[cycle].port[5:0]) begin
+      if (u_dut.u_state.wr_valid !== 1'b1 || u_dut.wr_port !== write_due[cycle].port[5:0]) begin
         fail("block-end write missing");
-      end else if (u_dut.wr_state !== pack(write_due[cycle].state)) begin
+      end else if (u_dut.u_state.wr_state !== pack(write_due[cycle].state)) begin
         fail($sformatf(
              "port %0d state %h, want %h",
              write_due[cycle].port,
-             u_dut.wr_state,
+             u_dut.u_state.wr_state,
              pack(
                  write_due[cycle].state
              )
