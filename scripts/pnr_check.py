@@ -8,7 +8,7 @@ from pathlib import Path
 
 SIGNOFF_LINE = re.compile(
     r"^(?:(setup|hold) (slow|fast) (-?\d+\.\d+)|(nets|unrouted|delay_cells) (\d+)|die (\d+(?:\.\d+)?) (\d+(?:\.\d+)?)"
-    r"|power (VDD|VSS) ([01]))$"
+    r"|power (VDD|VSS) ([01])|reference (-?\d+\.\d+) (-?\d+\.\d+))$"
 )
 RUN_LINE = re.compile(
     r"^(?:started \S+ stop (\w+)|flow (\d+) minutes (\d+)|signoff (\d+)|commit ([0-9a-f]{40}) (clean|modified))$"
@@ -16,11 +16,10 @@ RUN_LINE = re.compile(
 VIOLATIONS = re.compile(r"Number of violations = (\d+)")
 WORST_SLACK = re.compile(r"^worst slack (max|min) (-?\d+\.\d+)$")
 DESIGN_AREA = re.compile(r"^Design area (\d+(?:\.\d+)?) um\^2 (\d+(?:\.\d+)?)% utilization\.$")
-LATENCY = re.compile(r"^clk_unit latency early (-?\d+\.\d+) late (-?\d+\.\d+) flops (\d+)$")
 HOLD_REPAIR = re.compile(r"^\[INFO RSZ-00(?:32\] Inserted (\d+) hold buffers|33\] No hold violations found)\.$", re.M)
 PARAMETERS = re.compile(r"^parameters (.+) defines (.+)$")
-NEEDED = ["setup slow", "hold slow", "setup fast", "hold fast", "nets", "unrouted", "delay_cells", "die", "power VDD",
-          "power VSS"]
+NEEDED = ["setup slow", "hold slow", "setup fast", "hold fast", "nets", "unrouted", "delay_cells", "reference", "die",
+          "power VDD", "power VSS"]
 
 
 class Failure(Exception):
@@ -74,8 +73,10 @@ def parse_signoff(path):
             figures[match.group(4)] = int(match.group(5))
         elif match.group(6):
             figures["die"] = (float(match.group(6)), float(match.group(7)))
-        else:
+        elif match.group(8):
             figures[f"power {match.group(8)}"] = int(match.group(9))
+        else:
+            figures["reference"] = (float(match.group(10)), float(match.group(11)))
     missing = [key for key in NEEDED if key not in figures]
     if missing:
         raise Failure(f"{path} has no {', '.join(missing)}")
@@ -87,19 +88,6 @@ def parameters(path):
     if not found:
         raise Failure(f"no parameters in {path}")
     return "parameters {} defines {}".format(*found[-1])
-
-
-def unit_latency(path):
-    # One line per timing repair, and sign-off keeps the last
-    latencies = []
-    for line in read_lines(path):
-        match = LATENCY.match(line)
-        if not match:
-            raise Failure(f"unparsed line in {path}: {line}")
-        latencies.append((float(match.group(1)), float(match.group(2))))
-    if not latencies:
-        raise Failure(f"no clk_unit latency in {path}")
-    return latencies[-1]
 
 
 def hold_buffers(path):
@@ -181,7 +169,6 @@ def check_unit(folder):
     figures["area"], figures["utilization"] = design_area(logs / "6_report.log")
     figures["cells"] = cell_count(logs / "6_report.json")
     figures["minutes"] = run["minutes"]
-    figures["latency"] = unit_latency(reports / "clk_unit_latency.txt")
     figures["hold buffers"] = [hold_buffers(logs / f"{step}.log") for step in ("4_1_cts", "5_1_grt")]
 
     # The flow prints two decimals
@@ -215,7 +202,7 @@ def main():
     review = 0
     print(f"{'unit':24} {'cells':>7} {'die um':>10} {'area um2':>10} {'util':>5} {'setup slow':>10} {'hold fast':>9} "
           f"{'setup fast':>10} {'hold slow':>9} {'delay cells':>12} {'hold bufs cts+grt':>17} "
-          f"{'clk_unit early/late':>19} {'drc':>4} {'unrouted':>8} {'min':>4}  result")
+          f"{'reference early/late':>20} {'drc':>4} {'unrouted':>8} {'min':>4}  result")
     for folder in folders:
         try:
             figures, problems = check_unit(folder)
@@ -236,11 +223,11 @@ def main():
         die = "{:.0f}x{:.0f}".format(*figures["die"])
         delay = f"{figures['delay_cells']} {share:.1%}"
         buffers = "{}+{}".format(*figures["hold buffers"])
-        latency = "{:.3f}/{:.3f}".format(*figures["latency"])
+        reference = "{:.3f}/{:.3f}".format(*figures["reference"])
         print(f"{folder.name:24} {figures['cells']:>7} {die:>10} {figures['area']:>10.0f} "
               f"{figures['utilization']:>4.0f}% {figures['setup slow']:>10.3f} {figures['hold fast']:>9.3f} "
               f"{figures['setup fast']:>10.3f} {figures['hold slow']:>9.3f} {delay:>12} {buffers:>17} "
-              f"{latency:>19} {figures['drc']:>4} {figures['unrouted']:>8} {figures['minutes']:>4}  {result}")
+              f"{reference:>20} {figures['drc']:>4} {figures['unrouted']:>8} {figures['minutes']:>4}  {result}")
     print(f"{len(folders) - failed} passed, {failed} failed, {review} to review for hold repair")
     return 1 if failed else 0
 
