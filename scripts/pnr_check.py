@@ -11,7 +11,8 @@ SIGNOFF_LINE = re.compile(
     r"|power (VDD|VSS) ([01])|reference (-?\d+\.\d+) (-?\d+\.\d+))$"
 )
 RUN_LINE = re.compile(
-    r"^(?:started \S+ stop (\w+)|flow (\d+) minutes (\d+)|signoff (\d+)|commit ([0-9a-f]{40}) (clean|modified))$"
+    r"^(?:started (?P<started>\S+) stop finish|flow (?P<flow>\d+) minutes (?P<minutes>\d+)|signoff (?P<signoff>\d+)"
+    r"|commit (?P<commit>[0-9a-f]{40}) (?P<tree>clean|modified))$"
 )
 VIOLATIONS = re.compile(r"Number of violations = (\d+)")
 WORST_SLACK = re.compile(r"^worst slack (max|min) (-?\d+\.\d+)$")
@@ -33,32 +34,18 @@ def read_lines(path):
 
 
 def parse_run(path):
-    # A resumed run appends its own lines, and its minutes add up
-    run = {"minutes": 0}
+    run = {}
     for line in read_lines(path):
         match = RUN_LINE.match(line)
         if not match:
             raise Failure(f"unparsed line in {path}: {line}")
-        if match.group(1):
-            run["stop"] = match.group(1)
-            run.pop("flow", None)
-            run.pop("signoff", None)
-        elif match.group(2):
-            run["flow"] = int(match.group(2))
-            run["minutes"] += int(match.group(3))
-        elif match.group(4):
-            run["signoff"] = int(match.group(4))
-        else:
-            run.setdefault("commits", []).append(f"{match.group(5)[:10]} {match.group(6)}")
-    return run
-
-
-def source_commit(run):
-    # A resumed run that was started again from another commit shows both
-    commits = list(dict.fromkeys(run.get("commits", [])))
-    if not commits:
+        fields = {name: value for name, value in match.groupdict().items() if value is not None}
+        if run.keys() & fields.keys():
+            raise Failure(f"repeated line in {path}: {line}")
+        run.update(fields)
+    if "commit" not in run:
         raise Failure("run record has no commit")
-    return ", then ".join(commits)
+    return run
 
 
 def parse_signoff(path):
@@ -152,23 +139,21 @@ def check_unit(folder):
     logs = folder.joinpath("logs", *base)
 
     run = parse_run(folder / "run.txt")
-    print(f"{folder.name:24} commit {source_commit(run)}, {parameters(folder / 'sources.sha1')}")
+    print(f"{folder.name:24} commit {run['commit'][:10]} {run['tree']}, {parameters(folder / 'sources.sha1')}")
     if "flow" not in run:
         stages = sorted(logs.glob("*.log"), key=lambda path: path.stat().st_mtime)
         last = stages[-1].name.split(".")[0] if stages else "synthesis"
         raise Failure(f"run not finished, last step {last}")
-    if run["flow"] != 0:
+    if run["flow"] != "0":
         raise Failure(f"flow failed (exit {run['flow']}) after {run['minutes']} minutes")
-    if run["stop"] != "finish":
-        raise Failure(f"stopped at {run['stop']} by request")
-    if run.get("signoff") != 0:
+    if run.get("signoff") != "0":
         raise Failure("sign-off report failed")
 
     figures = parse_signoff(reports / "pnr_signoff.rpt")
     figures["drc"] = route_violations(logs / "5_2_route.log")
     figures["area"], figures["utilization"] = design_area(logs / "6_report.log")
     figures["cells"] = cell_count(logs / "6_report.json")
-    figures["minutes"] = run["minutes"]
+    figures["minutes"] = int(run["minutes"])
     figures["hold buffers"] = [hold_buffers(logs / f"{step}.log") for step in ("4_1_cts", "5_1_grt")]
 
     # The flow prints two decimals
@@ -192,7 +177,10 @@ def check_unit(folder):
 
 
 def main():
-    root = Path(sys.argv[1] if len(sys.argv) > 1 else "build/pnr")
+    if len(sys.argv) != 2:
+        print("usage: pnr_check.py BUILD/pnr")
+        return 1
+    root = Path(sys.argv[1])
     folders = sorted(path for path in root.glob("*") if path.is_dir())
     if not folders:
         print(f"pnr_check: no runs in {root}")
