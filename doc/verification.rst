@@ -796,8 +796,9 @@ unit-loops              loops unit against a reference of the loop arithmetic: r
                         and without a slot, status reads checked in their answer
                         cycle, alone and one cycle before, in and after a request, 32
                         status reads aimed at the state write of their port (directly and
-                        behind a refused request, for both blocks of a pair) that must
-                        return the state after the block, and a
+                        behind a refused request, for both blocks of a pair, four of them
+                        of RX_LEVEL) that must return the state after the block, RX_LEVEL
+                        groups completed both first and later in a run, and a
                         run started from position 0 with CENTER 6 and WINDOW 2 and the
                         same blocks with WINDOW 0, each block also checked against the loop
                         part of the bit-exact model (design review L-26)
@@ -917,10 +918,26 @@ Port         Case
 Eight more ports take a symbol every one to three frames with random samples,
 full-scale samples, clamps, gain and phase commands within the loops' rules,
 generation bits and stops, some of them one to four cycles after an eighth
-strobe. The run fails unless it saw held blocks, the end of a hold, a clip
-inside a hold, a clamp-only clip, a stop inside a hold, a cancelled ready
-event and a write dropped by a stop in the cycle before the write. The seed
-is 7 unless ``+seed=N`` is given.
+strobe. After half of the stops that leave room for it, the block whose slot
+was issued before the stop asks for a command, in the cycle of the stop or
+while the port is off. The run
+fails unless it saw held blocks, the end of a hold, a clip inside a hold, a
+clamp-only clip, a stop inside a hold, a cancelled ready event and a write
+dropped by a stop in the cycle before the write. The seed is 7 unless
+``+seed=N`` is given.
+
+The testbench also reads AFE_STATE in every cycle, of the port of the slot,
+of the port of the slot before, or of any port, and now and then a word of
+another unit, which must go unanswered. Its model of the word follows the
+interface's registers, in which a symbol counts in the cycle after its strobe
+and a request and a stop in their own cycle, and it keeps the held word from a
+stop to the next enable. Every answer is compared two cycles after its
+request, and the first read comes in the first cycle after reset. The run
+fails unless reads saw an eighth symbol in the cycle it counted and one cycle
+before, met a request, showed a pending gain part and two pending commands,
+showed commands and a position left by a stop, read a port in the cycle of
+its enable after a stop, and a request came in the cycle of a stop and while
+a port was off.
 
 Scheduler at the admission limit
 --------------------------------
@@ -1065,7 +1082,9 @@ exactly. If the text occurs more than once in the file, the occurrence nearest
 the recorded line is taken, and if it no longer occurs the row is reported as
 "line gone". ``python3 scripts/mutants.py relocate`` writes the current line
 numbers back into the table. Rows are never removed. A row whose line is gone
-or that does not build (``dv/mutants/no_build.txt``) no longer counts, and
+no longer counts. A row that does not build is listed with its reason in
+``dv/mutants/no_build.txt``, and the runner neither runs nor counts it. A build
+error in a run is never a kill, and the run fails until the row is listed.
 ``python3 scripts/mutants.py draw --add N`` appends N new rows drawn the same
 way, from lines not yet in the table, so that control and data rows stay at
 half each. A new unit is opened to mutants by one line in ``units.txt`` (name,
@@ -1097,10 +1116,9 @@ and a wall-clock time-out are reported as such and never count as kills, and
 the cycle watchdog of a testbench is an ordinary test failure. A survivor must
 be listed in ``dv/mutants/survivors.txt`` or waived in
 ``dv/mutants/waivers.txt`` (at most two, each with its reason), otherwise the
-run fails. A listed survivor is not run again, because the two listed rows
-never reach a check (see below). ``run --search`` tries every test that
-contains the row's file, shortest first, and ``--update`` writes the first test
-that kills the row into its test column. The runner ends with the CPU time of
+run fails. A listed survivor is reported without being run. ``run --search``
+tries every test that contains the row's file, shortest first, and
+``--update`` writes the first test that kills the row into its test column. The runner ends with the CPU time of
 its baseline and of its rows, counted over every build and test it started.
 
 M41 clears the pool-access wait counter to all ones instead of zero, so a
@@ -1135,10 +1153,17 @@ Rows and results
 ~~~~~~~~~~~~~~~~
 
 The table holds 65 rows. The lines of fourteen are gone (M02, M03, M08, M10
-to M14, M27, M30, M32, M36, M43 and M49) and M28 does not build, so 50 rows
-count, 25 of them in control logic. M52 to M65 were drawn with ``draw --add
-14`` in place of the fourteen gone lines, seven in each class, and committed
-before they were run. M44, M46 and M48 had moved and were relocated.
+to M14, M27, M30, M32, M36, M43 and M49) and M28, M63 and M64 do not build, so
+48 rows count, 25 of them in control logic. M52 to M65 were drawn with ``draw
+--add 14`` in place of the fourteen gone lines, seven in each class, and
+committed before they were run. M44, M46 and M48 had moved and were relocated.
+M06, M33, M37, M39, M40, M51 and M54 moved with the admission logic into the
+submodules of ``cec_ctrl_admit`` and were re-pointed to their new files
+(``cec_ctrl_admit_eval.v``, ``cec_ctrl_admit_load.v`` and
+``cec_ctrl_admit_ports.v``), with their old and new text unchanged. On the
+split RTL, ``python3 scripts/mutants.py run --only
+M06,M33,M37,M39,M40,M51,M54 --workers 1`` reported M51 killed by top-review,
+the other five killed by top-commit and M54 waived, as before the split.
 
 ============================================= ====
 Result of ``make mutants`` and ``make equiv`` Rows
@@ -1146,7 +1171,6 @@ Result of ``make mutants`` and ``make equiv`` Rows
 killed by their test                          39
 proved equivalent                             7
 waived (M42, M54)                             2
-listed survivors, not run (M63, M64)          2
 ============================================= ====
 
 The new rows and the relocated ones were run with ``python3 scripts/mutants.py
@@ -1169,8 +1193,8 @@ M59 adapt      the held second job takes the first four symbols   unit-adapt
 M60 adapt      a third gradient pair past the ends of its vectors equivalent
 M61 ff_array   the final take is set in reset                     top-random
 M62 hist_store the row tag never toggles at a slot                top-random
-M63 fb_slicer  the feedback tap loop counts down                  listed survivor
-M64 adapt      the pipeline loop counts down                      listed survivor
+M63 fb_slicer  the feedback tap loop counts down                  no build
+M64 adapt      the pipeline loop counts down                      no build
 M65 adapt      word 6 takes the narrow echo regressors            unit-adapt
 === ========== ================================================== ===============
 
@@ -1180,21 +1204,15 @@ down, and the compensation then clamps. With M53 a clamped low sample comes out
 as zero instead of -32768, and the test failed on the bit-exact comparison of
 port 0's block 5.
 
-M63 and M64 turn a loop's increment into a decrement, so the loop ends only
-once its 32-bit index wraps. In M63 that happens in the feedback unit's
-combinational tap select, so every evaluation takes about 2^34 passes of the
-inner loop, and the random test ran into the runner's wall-clock limit (the
-row took 1,433 s) before any check. In M64 it happens on every clock of the
-gradient pipeline, and the adaptation testbench ended on a SIGKILL from
-outside after 98 s without a failed check. Neither outcome is a kill. The faults do change behavior,
-because the passes with a negative index write nothing, so M63 captures only
-feedback tap 0 and M64 leaves the gradient stages past the second unloaded.
-Yosys did not elaborate either file (M63 had not finished after five minutes,
-M64 ran out of memory at 2 GB), and no simulation reaches a check in a usable
-time. Both
-are listed in ``dv/mutants/survivors.txt`` and not run, so that ``make
-mutants`` neither waits out M63's limit nor grows M64's memory on a CI
-machine.
+M63 and M64 turn a loop's increment into a decrement, so the loop's index never
+reaches its bound. In M63 the loop is the feedback unit's combinational tap
+select, and in M64 it runs on every clock of the gradient pipeline. Yosys
+cannot elaborate either file (M63 had not finished after five minutes, M64 ran
+out of memory at 2 GB). The random test ran into the runner's wall-clock limit
+on M63 (the row took 1,433 s), and the adaptation testbench ended on a SIGKILL
+from outside after 98 s on M64, both before any check. Such a row is not
+synthesizable RTL, so both are listed in ``dv/mutants/no_build.txt`` with that
+reason, and ``make mutants`` neither runs nor counts them.
 
 M54 lets the divide state move on when either divider is done instead of both.
 The two dividers have the same widths, share their start and count alike from
@@ -1624,18 +1642,18 @@ As a check of the harnesses, copies of the RTL with a planted fault were run
 through the proof they should break. These are deliberate test bugs, applied
 to copies of the tree only, and none of them passed:
 
-================ ============================================== =============== ===================
-Copy of          Fault                                          Proof           Result
-================ ============================================== =============== ===================
-cec_coef_store   write-back steered to the other bank half      coef_store_meet pdr fails
-cec_coef_store   write-back writes all eight words of its half  coef_store_keep induction step fails
-cec_coef_store   gap requested one cycle later                  coef_store_pool induction step fails
-cec_coef_store   arrival cycle of a pool request not counted    coef_store_pool base case fails (wait
-                 toward the gap timeout                                         counter, step 8)
-cec_out_mon      credit_ok with room for seven beats            out_mon         induction step fails
-cec_out_mon      output stage refilled from the RAM on a pop    out_mon         induction step fails
-cec_ctrl_admit   overlap test misses a one-unit overlap         admit_region    induction step fails
-================ ============================================== =============== ===================
+====================== ============================================== =============== ===================
+Copy of                Fault                                          Proof           Result
+====================== ============================================== =============== ===================
+cec_coef_store         write-back steered to the other bank half      coef_store_meet pdr fails
+cec_coef_store         write-back writes all eight words of its half  coef_store_keep induction step fails
+cec_coef_store         gap requested one cycle later                  coef_store_pool induction step fails
+cec_coef_store         arrival cycle of a pool request not counted    coef_store_pool base case fails (wait
+                       toward the gap timeout                                         counter, step 8)
+cec_out_mon            credit_ok with room for seven beats            out_mon         induction step fails
+cec_out_mon            output stage refilled from the RAM on a pop    out_mon         induction step fails
+cec_ctrl_admit_entries overlap test misses a one-unit overlap         admit_region    induction step fails
+====================== ============================================== =============== ===================
 
 Where the induction step fails, the base case held to the proof's depth,
 because these faults need more cycles after reset than that depth to show,
