@@ -7,16 +7,20 @@ import sys
 from pathlib import Path
 
 SIGNOFF_LINE = re.compile(
-    r"^(?:(setup|hold) (slow|fast) (-?\d+\.\d+)|(nets|unrouted) (\d+)|die (\d+(?:\.\d+)?) (\d+(?:\.\d+)?)"
-    r"|power (VDD|VSS) ([01]))$"
+    r"^(?:(setup|hold) (slow|fast) (-?\d+\.\d+)|(nets|unrouted|delay_cells) (\d+)|die (\d+(?:\.\d+)?) (\d+(?:\.\d+)?)"
+    r"|power (VDD|VSS) ([01])|reference (-?\d+\.\d+) (-?\d+\.\d+))$"
 )
 RUN_LINE = re.compile(
-    r"^(?:started \S+ stop (\w+)|flow (\d+) minutes (\d+)|signoff (\d+)|commit ([0-9a-f]{40}) (clean|modified))$"
+    r"^(?:started (?P<started>\S+) stop finish|flow (?P<flow>\d+) minutes (?P<minutes>\d+)|signoff (?P<signoff>\d+)"
+    r"|commit (?P<commit>[0-9a-f]{40}) (?P<tree>clean|modified))$"
 )
 VIOLATIONS = re.compile(r"Number of violations = (\d+)")
 WORST_SLACK = re.compile(r"^worst slack (max|min) (-?\d+\.\d+)$")
 DESIGN_AREA = re.compile(r"^Design area (\d+(?:\.\d+)?) um\^2 (\d+(?:\.\d+)?)% utilization\.$")
-NEEDED = ["setup slow", "hold slow", "setup fast", "hold fast", "nets", "unrouted", "die", "power VDD", "power VSS"]
+HOLD_REPAIR = re.compile(r"^\[INFO RSZ-00(?:32\] Inserted (\d+) hold buffers|33\] No hold violations found)\.$", re.M)
+PARAMETERS = re.compile(r"^parameters (.+) defines (.+)$")
+NEEDED = ["setup slow", "hold slow", "setup fast", "hold fast", "nets", "unrouted", "delay_cells", "reference", "die",
+          "power VDD", "power VSS"]
 
 
 class Failure(Exception):
@@ -30,32 +34,18 @@ def read_lines(path):
 
 
 def parse_run(path):
-    # A resumed run appends its own lines, and its minutes add up
-    run = {"minutes": 0}
+    run = {}
     for line in read_lines(path):
         match = RUN_LINE.match(line)
         if not match:
             raise Failure(f"unparsed line in {path}: {line}")
-        if match.group(1):
-            run["stop"] = match.group(1)
-            run.pop("flow", None)
-            run.pop("signoff", None)
-        elif match.group(2):
-            run["flow"] = int(match.group(2))
-            run["minutes"] += int(match.group(3))
-        elif match.group(4):
-            run["signoff"] = int(match.group(4))
-        else:
-            run.setdefault("commits", []).append(f"{match.group(5)[:10]} {match.group(6)}")
-    return run
-
-
-def source_commit(run):
-    # A resumed run that was started again from another commit shows both
-    commits = list(dict.fromkeys(run.get("commits", [])))
-    if not commits:
+        fields = {name: value for name, value in match.groupdict().items() if value is not None}
+        if run.keys() & fields.keys():
+            raise Failure(f"repeated line in {path}: {line}")
+        run.update(fields)
+    if "commit" not in run:
         raise Failure("run record has no commit")
-    return ", then ".join(commits)
+    return run
 
 
 def parse_signoff(path):
@@ -70,12 +60,30 @@ def parse_signoff(path):
             figures[match.group(4)] = int(match.group(5))
         elif match.group(6):
             figures["die"] = (float(match.group(6)), float(match.group(7)))
-        else:
+        elif match.group(8):
             figures[f"power {match.group(8)}"] = int(match.group(9))
+        else:
+            figures["reference"] = (float(match.group(10)), float(match.group(11)))
     missing = [key for key in NEEDED if key not in figures]
     if missing:
         raise Failure(f"{path} has no {', '.join(missing)}")
     return figures
+
+
+def parameters(path):
+    found = [match.groups() for match in map(PARAMETERS.match, read_lines(path)) if match]
+    if not found:
+        raise Failure(f"no parameters in {path}")
+    return "parameters {} defines {}".format(*found[-1])
+
+
+def hold_buffers(path):
+    if not path.is_file():
+        raise Failure(f"missing {path}")
+    results = HOLD_REPAIR.findall(path.read_text())
+    if not results:
+        raise Failure(f"no hold repair result in {path}")
+    return sum(int(count or 0) for count in results)
 
 
 def route_violations(path):
@@ -131,23 +139,22 @@ def check_unit(folder):
     logs = folder.joinpath("logs", *base)
 
     run = parse_run(folder / "run.txt")
-    print(f"{unit:24} commit {source_commit(run)}")
+    print(f"{folder.name:24} commit {run['commit'][:10]} {run['tree']}, {parameters(folder / 'sources.sha1')}")
     if "flow" not in run:
         stages = sorted(logs.glob("*.log"), key=lambda path: path.stat().st_mtime)
         last = stages[-1].name.split(".")[0] if stages else "synthesis"
         raise Failure(f"run not finished, last step {last}")
-    if run["flow"] != 0:
+    if run["flow"] != "0":
         raise Failure(f"flow failed (exit {run['flow']}) after {run['minutes']} minutes")
-    if run["stop"] != "finish":
-        raise Failure(f"stopped at {run['stop']} by request")
-    if run.get("signoff") != 0:
+    if run.get("signoff") != "0":
         raise Failure("sign-off report failed")
 
     figures = parse_signoff(reports / "pnr_signoff.rpt")
     figures["drc"] = route_violations(logs / "5_2_route.log")
     figures["area"], figures["utilization"] = design_area(logs / "6_report.log")
     figures["cells"] = cell_count(logs / "6_report.json")
-    figures["minutes"] = run["minutes"]
+    figures["minutes"] = int(run["minutes"])
+    figures["hold buffers"] = [hold_buffers(logs / f"{step}.log") for step in ("4_1_cts", "5_1_grt")]
 
     # The flow prints two decimals
     flow_setup = finish_report(reports / "6_finish.rpt")
@@ -170,15 +177,20 @@ def check_unit(folder):
 
 
 def main():
-    root = Path(sys.argv[1] if len(sys.argv) > 1 else "build/pnr")
+    if len(sys.argv) != 2:
+        print("usage: pnr_check.py BUILD/pnr")
+        return 1
+    root = Path(sys.argv[1])
     folders = sorted(path for path in root.glob("*") if path.is_dir())
     if not folders:
         print(f"pnr_check: no runs in {root}")
         return 1
 
     failed = 0
-    print(f"{'unit':24} {'cells':>7} {'area um2':>10} {'util':>5} {'setup slow':>10} {'hold fast':>9} "
-          f"{'setup fast':>10} {'hold slow':>9} {'drc':>4} {'unrouted':>8} {'min':>4}  result")
+    review = 0
+    print(f"{'unit':24} {'cells':>7} {'die um':>10} {'area um2':>10} {'util':>5} {'setup slow':>10} {'hold fast':>9} "
+          f"{'setup fast':>10} {'hold slow':>9} {'delay cells':>12} {'hold bufs cts+grt':>17} "
+          f"{'reference early/late':>20} {'drc':>4} {'unrouted':>8} {'min':>4}  result")
     for folder in folders:
         try:
             figures, problems = check_unit(folder)
@@ -189,11 +201,22 @@ def main():
         if problems:
             failed += 1
         result = "FAIL " + ", ".join(problems) if problems else "pass"
-        print(f"{folder.name:24} {figures['cells']:>7} {figures['area']:>10.0f} {figures['utilization']:>4.0f}% "
-              f"{figures['setup slow']:>10.3f} {figures['hold fast']:>9.3f} {figures['setup fast']:>10.3f} "
-              f"{figures['hold slow']:>9.3f} {figures['drc']:>4} {figures['unrouted']:>8} "
-              f"{figures['minutes']:>4}  {result}")
-    print(f"{len(folders) - failed} passed, {failed} failed")
+
+        # Not a failure, but such a unit is looked at again
+        share = figures["delay_cells"] / figures["cells"]
+        if share > 0.1:
+            review += 1
+            result += ", REVIEW delay cells over a tenth of the cells"
+
+        die = "{:.0f}x{:.0f}".format(*figures["die"])
+        delay = f"{figures['delay_cells']} {share:.1%}"
+        buffers = "{}+{}".format(*figures["hold buffers"])
+        reference = "{:.3f}/{:.3f}".format(*figures["reference"])
+        print(f"{folder.name:24} {figures['cells']:>7} {die:>10} {figures['area']:>10.0f} "
+              f"{figures['utilization']:>4.0f}% {figures['setup slow']:>10.3f} {figures['hold fast']:>9.3f} "
+              f"{figures['setup fast']:>10.3f} {figures['hold slow']:>9.3f} {delay:>12} {buffers:>17} "
+              f"{reference:>20} {figures['drc']:>4} {figures['unrouted']:>8} {figures['minutes']:>4}  {result}")
+    print(f"{len(folders) - failed} passed, {failed} failed, {review} to review for hold repair")
     return 1 if failed else 0
 
 
