@@ -26,12 +26,13 @@ export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2
 # Units without macros are sized from their cell area. Macro units get a fixed
 # die with two stacks of macros, each macro above a channel (100 um unless
 # the unit gives another), and the logic between the stacks. The coefficient
-# store's 16 banks send two 192-bit rows to the middle, and the history
-# store's logic filled 74% of a 450 um middle, so both get wider middles.
+# store's 16 banks send two 192-bit rows to the middle, and the logic of the
+# history store and the AFE interface filled most of a middle of about 450 um,
+# so these three get wider middles.
 UNIT_DIE_cec_fb_state = 1760 1340
 UNIT_DIE_cec_coef_store = 1800 2860
 UNIT_CHANNEL_cec_coef_store = 140
-UNIT_DIE_cec_afe_if = 1900 960
+UNIT_DIE_cec_afe_if = 2600 960
 UNIT_DIE_cec_hist_store = 2600 960
 UNIT_DIE_cec_loops = 1900 960
 # Control's active configuration (8 macros) and shadow configuration (7 macros)
