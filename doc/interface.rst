@@ -317,6 +317,16 @@ the clamp on every test loop and PAM order in the double-precision model
 (``make loop-run LOOP_LIST=gain``). The datapath document gives the range of
 every case (Range of g).
 
+Steps 1 to 3 run the AGC with AGC_STEP = Sa, the smallest shift for which
+GAIN x 2^Sa is at least 2^(P+18), where P is the PAM code and GAIN is that of
+step 1. A port whose g settles at GAIN then has each AGC update remove between
+1/128 and 1/64 of the error of g, and less where g settles higher. The shift
+is never rounded to the nearest step, because an estimate just past a rounding
+step would then get twice the loop gain, and the wander of g that comes with
+it. For example, PAM-16 with GAIN 24,258 gives Sa = 6, since 24,258 x 2^5 =
+776,256 lies below 2^20 and 24,258 x 2^6 = 1,552,512 does not. The nearest
+step would have been 5.
+
 Step 2 runs with RES_AVG = 6. It asks for a 3 dB margin over the 60 dB
 target and for 16 reads in a row because RES_POWER then averages only 64
 blocks of a figure that is still falling, and at 60 dB it holds only tens of

@@ -226,6 +226,14 @@ static void take_command(struct plant *pl, int code) {
   }
 }
 
+/* The smallest AGC step with GAIN 2^Sa at least 2^(P+18), so that the AGC never runs above the loop gain of the
+   unrounded step */
+static int agc_shift(int pam_code, int gain) {
+  int shift = 0;
+  while (shift < 31 && ((long long)gain << shift) < (1LL << (pam_code + 18))) shift++;
+  return shift;
+}
+
 static int loop_word(const struct options *o, int pll, int agc_step) {
   return o->kp | (31 << 5) | (agc_step << 10) | (o->thresh << 15) | (pll << 28) | (1 << 29);
 }
@@ -760,7 +768,7 @@ int main(int argc, char **argv) {
   cfg.gain = (int)lround(256.0 * (levels - 1) / cursor);
   if (cfg.gain > GAIN_MAX) cfg.gain = GAIN_MAX;
   if (o.kp < 0) o.kp = 4 + 2 * o.pam_code;
-  if (o.agc_step < 0) o.agc_step = (int)lround(log2(8.0 * (512 << o.pam_code) * 64.0 / cfg.gain));
+  if (o.agc_step < 0) o.agc_step = agc_shift(o.pam_code, cfg.gain);
   if (o.ff_step < 0) o.ff_step = (int)lround(9.0 + log2(16.0 * farend_power * 0.7 * cfg.gain / 256.0 * o.nff));
   if (o.fb_step < 0) o.fb_step = 4 + 2 * o.pam_code;
   if (o.ff_track < 0) o.ff_track = o.ff_step + 4;

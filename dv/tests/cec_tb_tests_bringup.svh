@@ -108,8 +108,12 @@
   endfunction
 
   // Register settings of the three steps
+  // AGC step of Interface, "Bring-up": the smallest shift with GAIN 2^Sa at least 2^(P+18)
   function int agc_shift(int pam, int gain);
-    return clamp_shift(round_log2($pow(2.0, real'(pam + 18)) / real'(gain)));
+    int shift;
+    shift = 0;
+    while (shift < 31 && (longint'(gain) << shift) < (longint'(1) << (pam + 18))) shift++;
+    return shift;
   endfunction
 
   // The far-end power at the AFE includes the gain steps of step 0
@@ -132,11 +136,11 @@
   // Largest F of Datapath, "Data-mode figures" on each test loop (300 m, 2 km, 1,200 m, 3.5 km, 6 km)
   function real loop_residual(int loop_id);
     case (loop_id)
-      0: return 3.7e-4;
-      1: return 3.6e-3;
+      0: return 1.8e-4;
+      1: return 3.5e-3;
       2: return 2.9e-4;
       3: return 9.4e-4;
-      default: return 9.9e-4;
+      default: return 6.4e-4;
     endcase
   endfunction
 
