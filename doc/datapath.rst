@@ -1272,15 +1272,17 @@ STEP         ff start = final = Sf, fb      ec 2 to 7 (reset values)         ff 
 GEAR         interval 0, leakage 0          interval 1024                    interval 1024
 GAIN         estimate of 2^30 (M-1) /       256                              g read from LIVE_GAIN
              (p(0) C)
-LOOP         AGC_ON, AGC_STEP Sa            AGC_ON, PLL_ON, KP = 4 + 2P,     same as step 2
-                                            KI = 31, THRESH = 11
+LOOP         AGC_ON, AGC_STEP Sa            AGC_ON, AGC_STEP Sa, PLL_ON,     same as step 2
+                                            KP = 4 + 2P, KI = 31,
+                                            THRESH = 11
 MON          CONV_BLOCKS and CONV_EXP of    RES_AVG = 6                      as the port needs
              the interface document
 length       until CONV, at least 8,192     until 63 dB over APB, at least   from then on
              blocks                         60,000 symbols (7,500 blocks)
 ============ ============================== ================================ ================================
 
-Here P is the PAM code, G = round(log2(g / 256)) and Sa = round(log2(2^(P+18) / GAIN)).
+Here P is the PAM code, G = round(log2(g / 256)), and Sa is the AGC step of
+the interface document's bring-up rule, worked out from the GAIN of step 1.
 Sf = round(9 + log2(16 Pf g Nff / 256)), where Pf is the far-end power at the
 AFE in full scale squared, and Sb = 4 + 2P. Step 0 ends with a stop and a new
 enable, so the gain that the AFE reached in it becomes the reference of the
@@ -1307,7 +1309,9 @@ the step. The residual echo is taken as the bring-up test takes it, with the
 echo and the residual both passed through the equalizer taps that filtered
 each block. The cases that ``make loop-run`` runs with ``--echo-follow`` are a
 trial of the double model (see Residual echo after phase commands) and give
-none of the figures below.
+none of the figures below. The AGC step Sa of these runs is one step above
+the nearest one on the 300 m loop, at PAM-4 on the 2 km and 6 km loops, and
+at PAM-16 and 32 on the 3.5 km loop, and the nearest one elsewhere.
 
 ================================== ===================================================
 Figure                             Value
@@ -1318,22 +1322,23 @@ steady data mode                   PHASE_POS stays within one step of the phase 
                                    on average
 phase step of 4 late or early,     back within one step by block 1,024, and the MSE
 PAM-4                              within 1 dB from block 2,816, on all five loops
-                                   (not met on the 6 km loop without feedback taps,
-                                   see below)
-phase step of 4 of the line (far   back within one step by block 256 on four loops
-end only), PAM-4, 8 feedback taps  and by block 2,304 (early) and 5,120 (late) on
-                                   the 3.5 km loop, and the MSE within 1 dB from
-                                   block 256 (300 m), 768 (1,200 m) and 3,072 to
-                                   10,240 on the other three loops
-phase step of 4, PAM-16            back within one step by block 768 and the MSE
-                                   within 1 dB from block 9,472 on the 300 m and
+                                   (on the 6 km loop not at every seed, see below)
+phase step of 4 of the line (far   back within one step by block 256 on three loops,
+end only), PAM-4, 8 feedback taps  by block 2,304 (early) and 5,120 (late) on the
+                                   3.5 km loop and by block 3,072 (early) and 256
+                                   (late) on the 6 km loop, and the MSE within 1 dB
+                                   from block 1,280 to 1,792 (300 m), 768 (1,200 m)
+                                   and 3,328 to 14,336 on the other three loops
+phase step of 4, PAM-16            back within one step by block 1,280 and the MSE
+                                   within 1 dB from block 9,984 on the 300 m and
                                    1,200 m loops
 far-end level step of 3 dB         MSE within 1 dB from block 1,536 at PAM-4 on all
                                    five loops, up or down, and after a rise at PAM-16
-                                   from block 16,128 on the 300 m and 1,200 m loops
+                                   from block 15,360 on the 300 m and 1,200 m loops
                                    (not met after a rise on the 300 m loop, or after
-                                   a drop on the 3.5 km and 6 km loops, see below)
-residual echo in data mode         40.1 to 45.7 dB below the echo over 20,480 blocks
+                                   a drop on the 2 km, 3.5 km and 6 km loops, see
+                                   below)
+residual echo in data mode         40.1 to 47.5 dB below the echo over 20,480 blocks
                                    at PAM-4, and at PAM-16 on the 300 m and 1,200 m
                                    loops, and 33.3 to 41.2 dB over the lowest 768
                                    blocks, set by the phase commands (see Residual
@@ -1345,14 +1350,14 @@ samples peak near full scale clips after a 3 dB rise, its clipped blocks and
 the six held after each give no gradient and no loop update, and their own
 errors stay in the MSE for as long as the level stays up. The test loops put
 echo and far end together at a peak of 0.9 of full scale, and on the 300 m loop
-at PAM-4 about 6% of the blocks hold a clipped sample after the rise (1,240 to
-1,248 of 20,480 with ``--clip-hold=0``), so with the hold 7,176 to 7,213 blocks
+at PAM-4 about 6% of the blocks hold a clipped sample after the rise (1,245 to
+1,247 of 20,480 with ``--clip-hold=0``), so with the hold 7,194 to 7,209 blocks
 (35%) are clipped. The table's figure for that case comes from the first
 4,096-block mean within 1 dB, while the mean over the last 10,240 blocks of the
-run stays 1.7 to 1.8 dB above the level before the step. AFE_GAIN_ON in step 3
+run stays 2.5 to 2.6 dB above the level before the step. AFE_GAIN_ON in step 3
 does not help, because the compensation scales every sample back to the gain at
 enable, where it lies past full scale as before (``loop_run --afe-gain=0,15``
-clips 7,213 blocks with 8 feedback taps, as many as without it), so AFE_GAIN_ON
+clips 7,204 blocks with 8 feedback taps, as many as without it), so AFE_GAIN_ON
 stays off in step 3.
 
 Step 0 removes the clipping. ``make loop-run LOOP_LIST=level`` runs the level
@@ -1365,10 +1370,10 @@ after the rise:
 PAM       Clipped blocks   With step 0   MSE, without     With step 0    AFE steps
           without step 0                 step 0
 ========= ================ ============= ================ ============== ==========
-PAM-4     7,176 to 7,213   none          +1.7 to +1.8 dB  +0.6 to +0.9   -2
-PAM-8     1,836            none          +0.5             +0.3 to +0.4   -1
-PAM-16    556 to 564       none          +1.1 to +1.2     +1.0 to +1.1   -1
-PAM-32    231 to 245       none          +1.1 to +1.2     +1.1 to +1.2   -1
+PAM-4     7,194 to 7,209   none          +2.5 to +2.6 dB  +0.6 to +0.9   -2
+PAM-8     1,836            none          +0.2             +0.2           -1
+PAM-16    556              none          +1.0 to +1.1     +1.0 to +1.1   -1
+PAM-32    231              none          +1.2 to +1.5     +1.1 to +1.2   -1
 ========= ================ ============= ================ ============== ==========
 
 The MSE columns compare the last 10,240 blocks after the rise with the last
@@ -1413,11 +1418,11 @@ over the 20,480 blocks of steady data mode:
 =========== ================= =================
 Loop        PAM-4             PAM-16
 =========== ================= =================
-300 m       3.7e-4            3.4e-4 to 3.5e-4
+300 m       1.8e-4            1.7e-4
 1,200 m     2.5e-4 to 2.9e-4  2.4e-4 to 2.6e-4
-2 km        2.4e-3 to 3.6e-3  (no lock)
+2 km        2.2e-3 to 3.5e-3  (no lock)
 3.5 km      8.0e-4 to 9.4e-4  (decision errors)
-6 km        8.4e-4 to 9.9e-4  (decision errors)
+6 km        5.2e-4 to 6.4e-4  (decision errors)
 =========== ================= =================
 
 On the 1,200 m loop with 8 feedback taps and the noise raised, the model gave:
@@ -1430,11 +1435,12 @@ PAM-16    (no lock)    (no lock)    1.4e7        5.6e6        2.8e6
 ========= ============ ============ ============ ============ ============
 
 Over 20,480 blocks of steady data mode the MSE averaged over 4,096 blocks stays
-within 3.1 dB (PAM-4, 1.8 dB on all but the 3.5 km loop) and 1.8 dB (PAM-16,
+within 3.1 dB (PAM-4, 2.6 dB on all but the 3.5 km loop) and 2.2 dB (PAM-16,
 300 m and 1,200 m) of its lowest value. The hysteresis of the timing loop
 raised these spreads from 1.7 and 1.6 dB, because the loop now stays longer on
 each of the two steps either side of the lock, so fewer visits fall in one
-window.
+window. The slower AGC of the bring-up rule raised them again from 1.8 dB,
+mostly on the 300 m and 6 km loops, while it lowered their means.
 
 Over a few hundred blocks the MSE moves much more, and most of that comes from
 the AGC. Its fixed reference sees the levels of only eight symbols a block, so
@@ -1442,13 +1448,16 @@ g wanders around its mean, and a gain error of x gives every symbol a an error
 of x a. At PAM-16, where E[a²] is 85, an error of a few percent weighs as much
 as F. On the 1,200 m loop at seed 29, for example, g fell from 25,500 to 24,400
 over about 100 blocks while the timing loop made no command, and those blocks
-had an MSE near 2 x 10^7. The wander grows with the AGC's loop gain, so it
-depends on which side of a rounding step of Sa the estimate of GAIN falls. At
-PAM-16 Sa changes from 6 to 5 at GAIN = 2^14.5 (23,170). ``loop_run``
-estimates 21,250 for the PAM-16 port of the 1,200 m loop and runs it at
-Sa = 6, while the bring-up test estimates 24,258 for the same port and runs it
-at Sa = 5, where the AGC settles g at about 28,300 (``make bringup-seeds``).
-The data-mode figures above were measured at ``loop_run``'s Sa.
+had an MSE near 2 x 10^7. The wander grows with the AGC's loop gain, and
+this is why the bring-up rule takes the larger of the two shifts around
+log2(2^(P+18) / GAIN) rather than the nearest (interface document, Bring-up).
+With the nearest, Sa changes from 6 to 5 at GAIN = 2^14.5 (23,170) at PAM-16.
+``loop_run`` estimates 21,250 for the PAM-16 port of the 1,200 m loop and the
+bring-up test 24,258 for the same port, so the nearest step gave the test's
+port 5 and twice the loop gain of the double model's runs. The rule gives both
+Sa = 6. Where it lies one above the nearest step, F fell by about half, from
+3.7e-4 (PAM-4) and 3.4e-4 to 3.5e-4 (PAM-16) on the 300 m loop and from
+8.4e-4 to 9.9e-4 at PAM-4 on the 6 km loop (``make loop-run``).
 
 ``make loop-run LOOP_LIST=seeds`` runs the bring-up test's two 1,200 m ports
 with 8 feedback taps through step 0 and the cursor rule, with step 1 ended on
@@ -1469,8 +1478,9 @@ PAM-16    5, 6         -7.92 to +5.95 (8)  -6.12 to +3.54 (3)  0          -2.02 
 PAM-16    6, 8         -11.78 to +2.76 (0) -11.24 to +2.33 (0) 0          -7.42 to -1.81
 ========= ============ =================== =================== ========== =================
 
-So at the Sa that the bring-up test sets, a third of the seeds miss its MSE
-check on the PAM-16 port, and a quarter make decision errors. The step-1
+So at the nearest step, which the bring-up test used before the rule, a third
+of the seeds miss its MSE check on the PAM-16 port, and a quarter make
+decision errors. The rule gives the PAM-16 port Sa = 6, the second row. The step-1
 equalizer is not the cause. At PAM-16 step 1 first reached CONV after 3,700 to
 6,515 blocks over the same seeds (``--acquire=256``), so at full length every
 port had spent at least 1,677 blocks past that point when step 1 ended, after
@@ -1499,21 +1509,20 @@ after a drop took 5,120 blocks against 256 at Sa. On the RTL, ``make
 bringup-full`` at seed 2 passed with the testbench's data-mode AGC_STEP raised
 by one (a trial on a copy of the testbench, not part of the bring-up below),
 with the PAM-16 port of the 1,200 m loop 1.85 dB above the formula and no
-decision error. The bring-up keeps Sa in every step for now, because every
-data-mode figure of this document was measured at Sa and would have to be
-measured again, and the formula's F includes the AGC's share at
-``loop_run``'s Sa.
+decision error. These trials ran with Sa taken as the nearest step, before
+the bring-up rule, which raises Sa by one on the 300 m loop. The bring-up
+keeps Sa in every step.
 
 Every phase command moves the echo path seen through the equalizer, and the
 residual echo comes back only as fast as the canceller adapts. At THRESH = 11
-steady data mode makes 2 to 26 commands per 20,480 blocks at PAM-4 and 5 to 16
+steady data mode makes 2 to 22 commands per 20,480 blocks at PAM-4 and 4 to 16
 at PAM-16 on the 300 m and 1,200 m loops, as the loop steps between the two
 phases either side of the lock. Before the hysteresis it made 2 to 38 and 6 to
 26, and on the 1,200 m loop at an SNR of 25 dB it made 43, more than the
 figure allows (28 with the hysteresis). The rate is highest when the lock lies half way
 between two steps, where the detector's mean on either step is half its gain
-Kd. On the 3.5 km and 6 km loops the data-mode MSE is three to six times that
-of step 1, and on the 6 km loop at PAM-16 most of the difference comes from
+Kd. On the 3.5 km and 6 km loops the data-mode MSE is four to six times that
+of step 1 at PAM-4 and six to fifteen times at PAM-16, and on the 6 km loop at PAM-16 most of the difference comes from
 the commands: the MSE is 0.13 to 0.14 level² with the loop running (0.13 to
 0.15 before the hysteresis) and 0.023 to 0.024 with it open (``loop_run
 --open``). A larger THRESH sends fewer commands but slows the return from a
@@ -1526,18 +1535,21 @@ On the 6 km loop at PAM-4 the detector has a second zero four to five steps
 late, past which it drives the phase further late. A step of four late leaves
 the loop four or five steps from its lock, depending on which of its two steps
 it was on, and it then either comes back or runs to the end of the phase
-range. In ``make loop-run`` the case without feedback taps ran away, which
-fails the list. Over
-seeds 1 to 6 (``loop_run --seed``) it did not come back in 3 of 6 runs, both
-with and without the hysteresis.
+range. Without feedback taps it did not come back in 3 of 6 runs over seeds 1
+to 6 (``make loop-window``), with and without the hysteresis and at the AGC
+step of the bring-up rule as at the nearest one. At seed 1 it came back by
+block 1,024 under the rule, so ``make loop-run`` passes, and ran away at the
+nearest step.
 
 The lock needs decisions that are right. ``loop_run`` counts the decisions of
 data mode against the far-end symbols. In 163,328 symbols of steady data mode
 there was no decision error at PAM-4 on all five loops or at PAM-16 on the
 300 m and 1,200 m loops, and the lock and the figures above are shown for those
-cases only. PAM-16 on the 3.5 km and 6 km loops makes 2 to 6% decision errors,
-PAM-16 on the 2 km loop and PAM-32 on every loop make 2% to 80%, and their phase
-and MSE figures mean little. PAM orders by loop and SNR below gives the cases
+cases only. PAM-16 on the 3.5 km and 6 km loops makes 2 to 9% decision errors,
+PAM-16 on the 2 km loop and PAM-32 on the four longer loops make 38% to 80%,
+and their phase and MSE figures mean little. PAM-32 on the 300 m loop makes
+0.2% (1.6 to 1.9% at the nearest step, the AGC's wander being most of its
+floor). PAM orders by loop and SNR below gives the cases
 with step 0 and the cursor rule, and with the noise raised.
 
 Range of g
@@ -1559,21 +1571,21 @@ bits:
 Loop      PAM     C            Estimate  g         Margin
 ========= ======= ============ ========= ========= ===========
 300 m     4       2^22         2,084     2,223     41.4 dB
-300 m     8       2^22         4,090     4,389     35.5 dB
+300 m     8       2^22         4,090     4,313     35.7 dB
 300 m     16      2^22         8,764     9,393     28.9 dB
 300 m     32      2^22         18,114    19,507    22.6 dB
 1,200 m   4       2^22         4,250     5,842     33.0 dB
 1,200 m   8       2^22         9,916     13,685    25.7 dB
 1,200 m   16      2^22         21,250    29,050    19.1 dB
 1,200 m   32      2^22         43,916    60,434    12.8 dB
-2 km      4       2^22         15,491    27,199    19.7 dB
+2 km      4       2^22         15,491    26,820    19.8 dB
 2 km      8       2^22         36,147    63,682    12.3 dB
 2 km      16      2^23 - 1     77,460    71,672    11.3 dB
 2 km      32      2^23 - 1     160,083   142,470   5.3 dB
 3.5 km    4       2^22         11,153    14,341    25.2 dB
-3.5 km    8       2^22         26,023    34,225    17.7 dB
-3.5 km    16      2^22         55,766    73,087    11.1 dB
-3.5 km    32      2^23 - 1     115,249   76,062    10.8 dB
+3.5 km    8       2^22         26,023    33,570    17.9 dB
+3.5 km    16      2^22         55,766    71,205    11.3 dB
+3.5 km    32      2^23 - 1     115,249   74,423    10.9 dB
 6 km      4       2^22         9,850     11,785    26.9 dB
 6 km      8       2^22         19,329    23,306    21.0 dB
 6 km      16      2^22         41,420    49,585    14.5 dB
@@ -1771,14 +1783,15 @@ Loop      PAM-4                  PAM-8                  PAM-16             PAM-3
           feedback taps)
 2 km      30 dB (40 dB without   none                   none               none
           feedback taps)
-3.5 km    25 dB (30 dB without   none                   none               none
-          feedback taps)
+3.5 km    25 dB (30 dB without   default with 8 or 16   none               none
+          feedback taps)         feedback taps, none
+                                 without
 6 km      25 dB                  35 dB with 16          none               none
                                  feedback taps, none
                                  with 0 or 8
 ========= ====================== ====================== ================== ========
 
-At the default noise PAM-8 makes 40 to 81 errors on the 2 km loop, 2 to 15 on
+At the default noise PAM-8 makes 40 to 81 errors on the 2 km loop, 0 to 4 on
 the 3.5 km loop and 0 or 1 on the 6 km loop, and PAM-16 on the 300 m loop
 makes 0 or 1 at 40 dB. PAM-16 on the three long loops and PAM-32 on every loop
 make errors in 1% to 96% of the symbols at every SNR. At an SNR of 25 dB the
@@ -1813,7 +1826,7 @@ the residual echo was 37.7 dB below the echo over the first 256 blocks,
 46.8 dB after 2,048 blocks and 50.6 dB after 4,096 (``loop_run --open
 --step-phase=1 --echo-trace``). The residual echo of data mode is therefore
 set by the commands. With the timing loop open it is 61 dB on the 6 km loop at
-PAM-16 (``loop_run --open``), and with the loop running it is 40.1 to 45.7 dB
+PAM-16 (``loop_run --open``), and with the loop running it is 40.1 to 47.5 dB
 over 20,480 blocks and as low as 33.3 dB over 768 blocks (``make loop-run``,
 Data-mode figures). A window of the bring-up test that holds a command can
 therefore read below 40 dB, as two ports of an earlier ``make bringup-full``

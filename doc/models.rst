@@ -343,9 +343,9 @@ same harness on earlier versions of the double model, which are not kept.
 The run sets the steps from the constellation and the loop's level as the
 bring-up table does, and exits nonzero when the phase leaves the plant's range
 of one symbol either way. A case that does so fails its list, and the list
-names it at the end of its output. In ``steps`` the 6 km case at PAM-4 without
-feedback taps and a phase step of four late does so (datapath document,
-Data-mode figures). The ``window`` list makes an exception of its runs without
+names it at the end of its output. In ``steps`` no case does so at seed 1,
+but the 6 km case at PAM-4 without feedback taps and a phase step of four
+late does at other seeds (datapath document, Data-mode figures). The ``window`` list makes an exception of its runs without
 a window and ``burst`` of its runs without the CLIP hold, because those runs
 are there to show the phase leaving the range, and they print it instead. The
 run also prints the largest magnitudes of z, the echo
@@ -417,9 +417,10 @@ a step at both cursors, and PAM-16 on the 1,200 m loop through a receive path
 rule at SNRs of 25 to 40 dB and at the default noise. ``seeds`` runs the
 bring-up test's two 1,200 m ports with 8 feedback taps (PAM-4 and PAM-16) with
 step 0, the cursor rule, step 1 ended on CONV and 4,096 data blocks at seeds 1
-to 100. PAM-16 runs again at the bring-up test's AGC step (``--agc-step=5``),
-at that step with one more in data mode and with ``--agc-track=+2``, and each
-set closes with the ranges of its MSE figures against the formula and the
+to 100. PAM-16 runs again at AGC step 5 (``--agc-step=5``), at that step with
+one more in data mode, and with ``--agc-track=+2``. Step 5 is the nearest step
+to the bring-up test's estimate of GAIN, which the test used before the AGC
+step rule of the interface document. Each set closes with the ranges of its MSE figures against the formula and the
 counts of the seeds that miss the bring-up test's MSE and decision checks. They
 take half a minute (``gain``) to four minutes (``burst``) each.
 
@@ -455,7 +456,7 @@ In step 1 the timing loop is off, so CENTER is 0 in every run. Without a
 window the loop that comes back settles 4 or 5 steps early of CENTER, so a
 window of 3 cannot hold the whole step. Every run with the window ended with
 PHASE_POS at -3 and the AFE at +1, one step late of its phase in step 1, after
-85 to 175 refusals in the 20,480 blocks after the step. "Back" below is the
+88 to 173 refusals in the 20,480 blocks after the step. "Back" below is the
 runner's figure, the first block from which the phase stays within one step
 of its mean before the step. Runs that ended one step late of a mean below
 zero do not meet it.
@@ -463,31 +464,32 @@ zero do not meet it.
 ===== ===== =================================== ===================== =========
 Nfb   Seed  No window                           Window 3              Refused
 ===== ===== =================================== ===================== =========
-0     1     ran away (76 range errors)          not back              136
-0     2     back by block 1,024                 back by block 1,024   128
-0     3     back by block 1,024                 back by block 1,024   120
-0     4     ran away (79 range errors)          back by block 9,728   85
-0     5     ran away (90 range errors)          not back              148
-0     6     back by block 512                   back by block 512     113
-8     1     back by block 256                   back by block 256     174
-8     2     back by block 512                   back by block 512     123
-8     3     back by block 768                   back by block 768     116
-8     4     back by block 256                   back by block 256     111
-8     5     back by block 512                   not back              174
-8     6     back by block 256                   back by block 256     106
-16    1     back by block 256                   not back              175
-16    2     back by block 512                   back by block 512     122
-16    3     back by block 512                   back by block 512     117
-16    4     back by block 768                   back by block 768     110
-16    5     back by block 512                   not back              174
-16    6     back by block 512                   back by block 512     106
+0     1     back by block 1,024                 not back              167
+0     2     back by block 512                   back by block 512     136
+0     3     back by block 1,280                 back by block 1,280   124
+0     4     ran away (75 range errors)          back by block 9,728   88
+0     5     ran away (87 range errors)          not back              141
+0     6     ran away (83 range errors)          back by block 7,680   91
+8     1     back by block 256                   not back              164
+8     2     back by block 256                   back by block 256     129
+8     3     back by block 512                   back by block 512     120
+8     4     back by block 768                   back by block 768     129
+8     5     back by block 512                   not back              173
+8     6     back by block 512                   back by block 512     108
+16    1     back by block 256                   not back              164
+16    2     back by block 512                   back by block 512     128
+16    3     back by block 512                   back by block 512     121
+16    4     back by block 512                   back by block 768     131
+16    5     back by block 512                   not back              173
+16    6     back by block 1,024                 back by block 1,024   106
 ===== ===== =================================== ===================== =========
 
 In the three runs that ran away without a window, the window first stopped the
 loop at the late edge (PHASE_POS +3, the AFE seven steps late), where it
 refused later commands for about 6,500 to 9,500 blocks. The loop then turned
-and ran to the early edge (``--trace=512``). On the 300 m loop the step past
-the window left PHASE_POS at -3 with 117, 114 and 115 refusals for 0, 8 and 16
+and ran to the early edge (``--trace=512``, traced with the AGC step rounded
+to the nearest, before the bring-up rule). On the 300 m loop the step past the
+window left PHASE_POS at -3 with 117, 115 and 115 refusals for 0, 8 and 16
 feedback taps.
 
 Options
