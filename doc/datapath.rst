@@ -1425,6 +1425,12 @@ Loop        PAM-4             PAM-16
 6 km        5.2e-4 to 6.4e-4  (decision errors)
 =========== ================= =================
 
+Step 0 steps the AFE down on the 300 m and 6 km loops, which raises GAIN and
+in most of their cases lowers Sa by one. A port brought up through step 0 therefore has F =
+2.6e-4 (PAM-4) and 3.0e-4 (PAM-16) on the 300 m loop and 7.6e-4 to 7.9e-4 at
+PAM-4 on the 6 km loop (the runs with step 0 of ``make loop-run
+LOOP_LIST=level``), and the CONV threshold of the bring-up is taken from these.
+
 On the 1,200 m loop with 8 feedback taps and the noise raised, the model gave:
 
 ========= ============ ============ ============ ============ ============

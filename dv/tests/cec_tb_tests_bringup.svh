@@ -133,14 +133,15 @@
     return 4 + 2 * pam;
   endfunction
 
-  // Largest F of Datapath, "Data-mode figures" on each test loop (300 m, 2 km, 1,200 m, 3.5 km, 6 km)
+  // Largest F of Datapath, "Data-mode figures" on each test loop (300 m, 2 km, 1,200 m, 3.5 km, 6 km), for a port
+  // brought up through step 0
   function real loop_residual(int loop_id);
     case (loop_id)
-      0: return 1.8e-4;
+      0: return 3.0e-4;
       1: return 3.5e-3;
       2: return 2.9e-4;
       3: return 9.4e-4;
-      default: return 6.4e-4;
+      default: return 7.9e-4;
     endcase
   endfunction
 
