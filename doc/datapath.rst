@@ -1696,14 +1696,14 @@ Loop      PAM     Recovery       Errors in  Errors after the     Errors before
 1,200 m   PAM-8   2              3 to 9     none                 none
 1,200 m   PAM-16  3 to 94        8 to 11    0 or 1               none
 1,200 m   PAM-32  1 to 2         23 to 34   58,478 to 63,621     61,337 to 66,920
-2 km      PAM-4   3              9 to 15    none                 none
+2 km      PAM-4   3 to 15        7 to 16    none                 none
 2 km      PAM-8   3 to 73        15 to 18   21 to 53             40 to 81
 2 km      PAM-16  3              31 to 36   70,397 to 83,732     77,673 to 98,057
 2 km      PAM-32  3 to 10        40 to 42   117,531 to 124,114   124,841 to 130,830
 3.5 km    PAM-4   3              5 to 12    none                 none
-3.5 km    PAM-8   1 to 2         11 to 13   3 to 10              2 to 15
-3.5 km    PAM-16  1 to 2         12 to 18   3,859 to 5,560       5,902 to 9,397
-3.5 km    PAM-32  1 to 21        30 to 36   66,979 to 107,248    76,334 to 116,763
+3.5 km    PAM-8   2 to 3         11 to 14   0 to 7               0 to 4
+3.5 km    PAM-16  1 to 842       14 to 21   5,435 to 9,304       8,494 to 14,111
+3.5 km    PAM-32  2 to 13        28 to 41   57,209 to 103,272    67,371 to 120,908
 6 km      PAM-4   1 to 48        3 to 6     none                 none
 6 km      PAM-8   1 to 2         3 to 5     none                 0 or 1
 6 km      PAM-16  1 to 1,077     5 to 11    1,713 to 2,930       6,996 to 10,906
@@ -1729,7 +1729,7 @@ Loop      Recovery       Burst off      Errors after the held blocks
 ========= ============== ============== =============================
 300 m     1 to 14        0              none
 1,200 m   2 to 38        0 to 70        none
-2 km      2 to 3         0              none
+2 km      3 to 115       0 to 107       none
 3.5 km    2 to 424       0 to 423       none
 6 km      1 to 462       0 to 471       none
 ========= ============== ============== =============================
@@ -1746,7 +1746,7 @@ the run with the burst off when it misses.
 Without the hold (``--clip-hold=0``) the blocks after the burst adapt all
 three filters and update the AGC and the timing loop once each. Where g is
 large the AGC's shift is small, and one such block on the 2 km loop at PAM-4
-pulled g from 22,000 to 6,400. The decisions then went wrong, and the timing
+pulled g from 22,000 to 6,400 (at the nearest AGC step, one below the rule's). The decisions then went wrong, and the timing
 loop made 15 phase steps in the next 128 blocks. At PAM-4, with step 0, seed 1,
 over 0, 8 and 16 feedback taps and bursts of 1 and 8 blocks:
 
@@ -1755,8 +1755,9 @@ Loop      Recovery                        Decision errors after the burst
 ========= =============================== ==================================
 300 m     17 to 124 blocks                2 to 3, all in its first block
 1,200 m   646 to 2,582 blocks             4 to 5, all in its first 3 blocks
-2 km      8,101 to 20,361 blocks, or not  15,168 to 117,655 of 163,840
-          within 20,480 (3 of 6 runs)
+2 km      not within 20,480 blocks, and   54,024 to 117,609 of 163,840
+          3 of 6 runs out of the phase
+          range
 3.5 km    1,628 to 2,735 blocks, or not   923 to 106,390
           (the three 8-block bursts)
 6 km      919 to 2,259 blocks             1,732 to 2,958

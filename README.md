@@ -309,11 +309,11 @@ scheduler's earliest deadline and the bounded feedback unit (135 s each).
   from the double-precision model (`make loop-run`) and cover only the cases
   whose decisions are right there: PAM-4 on all five test loops and PAM-16 on
   the 300 m and 1,200 m loops. At PAM-16 on the longer loops and at PAM-32 the
-  decisions are 2% to 75% wrong. On the 2 km loop at PAM-32 the gain g sat at
+  decisions are 0.2% to 80% wrong. On the 2 km loop at PAM-32 the gain g sat at
   its clamp (design review L-17), which the bring-up's cursor rule avoids in
   the double model. The loop still steps between the two phases either side of its
   lock, less often since a command keeps
-  half the threshold in the accumulator (2 to 26 commands per 20,480 blocks at
+  half the threshold in the accumulator (2 to 22 commands per 20,480 blocks at
   PAM-4 in `make loop-run`, 2 to 38 before). Each command moves the echo path,
   so on the 6 km loop at PAM-16 the data-mode MSE is 0.13 to 0.14 level²
   against 0.024 with the loop open. The longer stays on each phase widen the
@@ -322,10 +322,12 @@ scheduler's earliest deadline and the bounded feedback unit (135 s each).
   level step.
 * The step figures on the long loops depend on the seed (design review L-24).
   On the 6 km loop at PAM-4 a phase step of four late did not come back in 3
-  of 6 seeds of `loop_run`, before and after the hysteresis, and in `make
-  loop-run` the case without feedback taps runs away, which fails that
-  target (its only failing case). A drop of 3 dB met the 1,536-block MSE
-  figure on the 3.5 km and 6 km loops in 10 of 24 runs.
+  of 6 seeds without feedback taps (`make loop-window`), before and after
+  the hysteresis and with either AGC step rule. At seed 1, the seed of `make
+  loop-run`, it comes back with the bring-up's AGC step rule, so that list
+  passes, but only at that seed. A drop of 3 dB met the 1,536-block MSE figure
+  on the 3.5 km and 6 km loops in 10 of 24 runs, and on the 2 km loop it
+  misses at seed 1 with 0 and 16 feedback taps (2,304 and 1,792 blocks).
 * The residual echo of data mode falls below 40 dB after phase commands
   (design review L-34). An earlier `make bringup-full` read 38.70 and
   37.62 dB on the two ports that made one and two commands in data mode. On
@@ -333,7 +335,7 @@ scheduler's earliest deadline and the bounded feedback unit (135 s each).
   ports that made one or two, just above the limit. Each command moves
   the echo seen through the equalizer by 30 to 38 dB below the echo, and at
   its data-mode step the canceller takes thousands of blocks to learn it
-  again. In `make loop-run` the residual echo is 40.1 to 45.7 dB below the
+  again. In `make loop-run` the residual echo is 40.1 to 47.5 dB below the
   echo over 20,480 blocks but 33.3 to 41.2 dB over the lowest 768 blocks. A
   larger echo step raises the canceller's own floor and does not help. Moving
   the echo taps with each command gained about 2 to 6 dB in the lowest 768
