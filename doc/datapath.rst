@@ -1461,9 +1461,10 @@ With the nearest, Sa changes from 6 to 5 at GAIN = 2^14.5 (23,170) at PAM-16.
 ``loop_run`` estimates 21,250 for the PAM-16 port of the 1,200 m loop and the
 bring-up test 24,258 for the same port, so the nearest step gave the test's
 port 5 and twice the loop gain of the double model's runs. The rule gives both
-Sa = 6. Where it lies one above the nearest step, F fell by about half, from
-3.7e-4 (PAM-4) and 3.4e-4 to 3.5e-4 (PAM-16) on the 300 m loop and from
-8.4e-4 to 9.9e-4 at PAM-4 on the 6 km loop (``make loop-run``).
+Sa = 6. Where it lies one above the nearest step, F fell by about half on the
+300 m loop, from 3.7e-4 (PAM-4) and 3.4e-4 to 3.5e-4 (PAM-16), by about a
+third at PAM-4 on the 6 km loop, from 8.4e-4 to 9.9e-4, and by a few percent
+at PAM-4 on the 2 km loop (``make loop-run``).
 
 ``make loop-run LOOP_LIST=seeds`` runs the bring-up test's two 1,200 m ports
 with 8 feedback taps through step 0 and the cursor rule, with step 1 ended on
