@@ -381,30 +381,14 @@ scheduler's earliest deadline and the bounded feedback unit (135 s each).
   4, 1,062 s for `make loopstep-full`).
   The MSE tolerance of 3 dB around the datapath formula and the drift limit of
   1 dB between 4,096-block means are the testbench's own.
-* `make bringup-seeds` fails at seed 2 on the PAM-16 port of the 1,200 m
-  loop with 8 feedback taps, whose MSE over the last 256 data-mode blocks ends
-  3.96 dB above the formula against the test's 3 dB, with no phase command
-  and the residual echo 51.13 dB below the echo. Every beat matched the model.
-  The cause is the AGC (datapath document, Data-mode figures), not the
-  bring-up order or its advance conditions. The AGC's fixed reference makes g
-  wander by a few percent over some hundred blocks, which at PAM-16 weighs as
-  much as the formula's F. The testbench's estimate of GAIN for this port
-  (24,258) lies above the rounding step of Sa at 23,170, so the port runs at
-  AGC_STEP 5, with twice the AGC loop gain of the double model's runs behind
-  F. At that step `make loop-run LOOP_LIST=seeds` misses the test's MSE check
-  at 33 of 100 seeds and makes decision errors at 27, against 9 and 1 at
-  AGC_STEP 6. In the double model step 1 reached CONV after 3,700 to 6,515
-  blocks, well within the 8,192-block minimum. An AGC_STEP two above Sa in
-  data mode removes the misses in the double model (none in 100 seeds) but
-  slows the return after a far-end level step past the 1,536-block figure.
-  One step above Sa keeps the PAM-4 returns within that figure in the double
-  model and leaves 8 of 100 seeds over 3 dB with no decision error, and with
-  it seed 2 of the RTL bring-up passed (+1.85 dB, a trial on a copy of the
-  testbench). The bring-up settings are unchanged in this release, because
-  the datapath document's data-mode figures were all measured at Sa. The PAM-4 port on the same loop
-  misses the 3 dB check at 3 of 100 seeds in the double model, and its MSE
-  at seed 1 of the RTL run is 2.01 dB above the formula, so the 256-block
-  window leaves little room for that port either.
+* `make bringup-seeds` fails at seed 4, where the PAM-16 port of the 1,200 m
+  loop reads its residual echo 39.52 dB below the echo after two phase
+  commands, against 40 dB (design review L-34). Seeds 1 to 3 pass. The
+  bring-up's AGC step now never rounds toward the larger loop gain (interface
+  document, Bring-up), so this port runs at AGC_STEP 6 and its MSE ends -0.34
+  to +1.60 dB from the formula at seeds 1 to 4, where seed 2 ended 3.96 dB
+  over it at AGC_STEP 5. In the double model it still misses the test's 3 dB
+  MSE check at 9 of 100 seeds (`make loop-run LOOP_LIST=seeds`).
 * The held CLIP mark is checked at the top level against the model in `make
   top-clip`, `top-irq`, `top-looptrain`, `top-loopclamp` and
   `top-clipdata`, and each of these fails on a copy whose model holds the mark
