@@ -1425,11 +1425,12 @@ Loop        PAM-4             PAM-16
 6 km        5.2e-4 to 6.4e-4  (decision errors)
 =========== ================= =================
 
-Step 0 steps the AFE down on the 300 m and 6 km loops, which raises GAIN and
-in most of their cases lowers Sa by one. A port brought up through step 0 therefore has F =
-2.6e-4 (PAM-4) and 3.0e-4 (PAM-16) on the 300 m loop and 7.6e-4 to 7.9e-4 at
-PAM-4 on the 6 km loop (the runs with step 0 of ``make loop-run
-LOOP_LIST=level``), and the CONV threshold of the bring-up is taken from these.
+Step 0 steps the AFE down on the 300 m and 6 km loops, which raises GAIN and in
+most of their cases lowers Sa by one. A port brought up through step 0
+therefore has F = 2.6e-4 (PAM-4) and 3.0e-4 (PAM-16) on the 300 m loop and
+7.6e-4 to 7.9e-4 at PAM-4 on the 6 km loop (the runs with step 0 of ``make
+loop-run LOOP_LIST=level``), and the CONV threshold of the bring-up is taken
+from these.
 
 On the 1,200 m loop with 8 feedback taps and the noise raised, the model gave:
 
@@ -1486,18 +1487,18 @@ PAM-16    6, 8         -11.78 to +2.76 (0) -11.24 to +2.33 (0) 0          -7.42 
 ========= ============ =================== =================== ========== =================
 
 So at the nearest step, which the bring-up test used before the rule, a third
-of the seeds miss its MSE check on the PAM-16 port, and a quarter make
-decision errors. The rule gives the PAM-16 port Sa = 6, the second row. The step-1
+of the seeds miss its MSE check on the PAM-16 port, and a quarter make decision
+errors. The rule gives the PAM-16 port Sa = 6, the second row. The step-1
 equalizer is not the cause. At PAM-16 step 1 first reached CONV after 3,700 to
 6,515 blocks over the same seeds (``--acquire=256``), so at full length every
 port had spent at least 1,677 blocks past that point when step 1 ended, after
 8,192 to 8,654 blocks. In the runs we traced, the equalizer stays near an MSE
 of 2.5 x 10^7 until shortly before CONV and then falls within about 1,000
 blocks to a floor 4 to 6 dB below the CONV threshold. The misses arise in data
-mode, where the AGC wanders as above and a phase command adds residual echo.
-In the PAM-16 run of seed 39 at Sa = 6, a phase command near block 640 left
-the residual echo 38.6 dB below the echo over blocks 768 to 1,023 while g rose
-by about 5%, and two decisions went wrong.
+mode, where the AGC wanders as above and a phase command adds residual echo. In
+the PAM-16 run of seed 39 at Sa = 6, a phase command near block 640 left the
+residual echo 38.6 dB below the echo over blocks 768 to 1,023 while g rose by
+about 5%, and two decisions went wrong.
 
 A slower AGC in data mode removes most of the spread, but it also slows the
 return from a far-end level step. With AGC_STEP two above Sa in data mode
@@ -1518,25 +1519,25 @@ by one (a trial on a copy of the testbench, not part of the bring-up below),
 with the PAM-16 port of the 1,200 m loop 1.85 dB above the formula and no
 decision error. These trials ran with Sa taken as the nearest step, before
 the bring-up rule, which raises Sa by one on the 300 m loop. The bring-up
-keeps Sa in every step.
+uses the same Sa in steps 1 to 3.
 
 Every phase command moves the echo path seen through the equalizer, and the
 residual echo comes back only as fast as the canceller adapts. At THRESH = 11
 steady data mode makes 2 to 22 commands per 20,480 blocks at PAM-4 and 4 to 16
 at PAM-16 on the 300 m and 1,200 m loops, as the loop steps between the two
 phases either side of the lock. Before the hysteresis it made 2 to 38 and 6 to
-26, and on the 1,200 m loop at an SNR of 25 dB it made 43, more than the
-figure allows (28 with the hysteresis). The rate is highest when the lock lies half way
-between two steps, where the detector's mean on either step is half its gain
-Kd. On the 3.5 km and 6 km loops the data-mode MSE is four to six times that
-of step 1 at PAM-4 and six to fifteen times at PAM-16, and on the 6 km loop at PAM-16 most of the difference comes from
-the commands: the MSE is 0.13 to 0.14 level² with the loop running (0.13 to
-0.15 before the hysteresis) and 0.023 to 0.024 with it open (``loop_run
---open``). A larger THRESH sends fewer commands but slows the return from a
-phase step as much. At THRESH = 12 a step of four at PAM-4 took up to 1,792
-blocks to come back within one step, and at PAM-16 on the 300 m and 1,200 m
-loops up to 1,536 (``loop_run --thresh=12``, before the hysteresis). We keep
-THRESH = 11.
+26, and on the 1,200 m loop at an SNR of 25 dB it made 43, more than the figure
+allows (28 with the hysteresis). The rate is highest when the lock lies half
+way between two steps, where the detector's mean on either step is half its
+gain Kd. On the 3.5 km and 6 km loops the data-mode MSE is four to six times
+that of step 1 at PAM-4 and six to fifteen times at PAM-16, and on the 6 km
+loop at PAM-16 most of the difference comes from the commands: the MSE is 0.13
+to 0.14 level² with the loop running (0.13 to 0.15 before the hysteresis) and
+0.023 to 0.024 with it open (``loop_run --open``). A larger THRESH sends fewer
+commands but slows the return from a phase step as much. At THRESH = 12 a step
+of four at PAM-4 took up to 1,792 blocks to come back within one step, and at
+PAM-16 on the 300 m and 1,200 m loops up to 1,536 (``loop_run --thresh=12``,
+before the hysteresis). We keep THRESH = 11.
 
 On the 6 km loop at PAM-4 the detector has a second zero four to five steps
 late, past which it drives the phase further late. A step of four late leaves
@@ -1550,14 +1551,14 @@ nearest step.
 
 The lock needs decisions that are right. ``loop_run`` counts the decisions of
 data mode against the far-end symbols. In 163,328 symbols of steady data mode
-there was no decision error at PAM-4 on all five loops or at PAM-16 on the
-300 m and 1,200 m loops, and the lock and the figures above are shown for those
+there was no decision error at PAM-4 on all five loops or at PAM-16 on the 300
+m and 1,200 m loops, and the lock and the figures above are shown for those
 cases only. PAM-16 on the 3.5 km and 6 km loops makes 2 to 9% decision errors,
 PAM-16 on the 2 km loop and PAM-32 on the four longer loops make 38% to 80%,
 and their phase and MSE figures mean little. PAM-32 on the 300 m loop makes
-0.2% (1.6 to 1.9% at the nearest step, the AGC's wander being most of its
-floor). PAM orders by loop and SNR below gives the cases
-with step 0 and the cursor rule, and with the noise raised.
+0.2%, against 1.6 to 1.9% at the nearest step, so most of its errors there come
+from the wander of g. PAM orders by loop and SNR below gives the cases with
+step 0 and the cursor rule, and with the noise raised.
 
 Range of g
 ~~~~~~~~~~
@@ -1744,12 +1745,13 @@ the held blocks. On the 1,200 m loop the runs with the burst off took 64 and
 70 blocks in 2 of 24 runs, so a test of the figure on that loop should look at
 the run with the burst off when it misses.
 
-Without the hold (``--clip-hold=0``) the blocks after the burst adapt all
-three filters and update the AGC and the timing loop once each. Where g is
-large the AGC's shift is small, and one such block on the 2 km loop at PAM-4
-pulled g from 22,000 to 6,400 (at the nearest AGC step, one below the rule's). The decisions then went wrong, and the timing
-loop made 15 phase steps in the next 128 blocks. At PAM-4, with step 0, seed 1,
-over 0, 8 and 16 feedback taps and bursts of 1 and 8 blocks:
+Without the hold (``--clip-hold=0``) the blocks after the burst adapt all three
+filters and update the AGC and the timing loop once each. Where g is large the
+AGC's shift is small, and one such block on the 2 km loop at PAM-4 pulled g
+from 22,000 to 6,400 (at the nearest AGC step, one below the rule's). The
+decisions then went wrong, and the timing loop made 15 phase steps in the next
+128 blocks. At PAM-4, with step 0, seed 1, over 0, 8 and 16 feedback taps and
+bursts of 1 and 8 blocks:
 
 ========= =============================== ==================================
 Loop      Recovery                        Decision errors after the burst
