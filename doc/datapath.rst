@@ -1270,15 +1270,17 @@ STEP         ff start = final = Sf, fb      ec 2 to 7 (reset values)         ff 
 GEAR         interval 0, leakage 0          interval 1024                    interval 1024
 GAIN         estimate of 2^30 (M-1) /       256                              g read from LIVE_GAIN
              (p(0) C)
-LOOP         AGC_ON, AGC_STEP Sa            AGC_ON, PLL_ON, KP = 4 + 2P,     same as step 2
-                                            KI = 31, THRESH = 11
+LOOP         AGC_ON, AGC_STEP Sa            AGC_ON, AGC_STEP Sa, PLL_ON,     same as step 2
+                                            KP = 4 + 2P, KI = 31,
+                                            THRESH = 11
 MON          CONV_BLOCKS and CONV_EXP of    RES_AVG = 6                      as the port needs
              the interface document
 length       until CONV, at least 8,192     until 63 dB over APB, at least   from then on
              blocks                         60,000 symbols (7,500 blocks)
 ============ ============================== ================================ ================================
 
-Here P is the PAM code, G = round(log2(g / 256)) and Sa = round(log2(2^(P+18) / GAIN)).
+Here P is the PAM code, G = round(log2(g / 256)), and Sa is the AGC step of
+the interface document's bring-up rule, worked out from the GAIN of step 1.
 Sf = round(9 + log2(16 Pf g Nff / 256)), where Pf is the far-end power at the
 AFE in full scale squared, and Sb = 4 + 2P. Step 0 ends with a stop and a new
 enable, so the gain that the AFE reached in it becomes the reference of the
@@ -1305,7 +1307,9 @@ the step. The residual echo is taken as the bring-up test takes it, with the
 echo and the residual both passed through the equalizer taps that filtered
 each block. The cases that ``make loop-run`` runs with ``--echo-follow`` are a
 trial of the double model (see Residual echo after phase commands) and give
-none of the figures below.
+none of the figures below. The AGC step Sa of these runs is one step above
+the nearest one on the 300 m loop, at PAM-4 on the 2 km and 6 km loops, and
+at PAM-16 and 32 on the 3.5 km loop, and the nearest one elsewhere.
 
 ================================== ===================================================
 Figure                             Value
@@ -1316,22 +1320,23 @@ steady data mode                   PHASE_POS stays within one step of the phase 
                                    on average
 phase step of 4 late or early,     back within one step by block 1,024, and the MSE
 PAM-4                              within 1 dB from block 2,816, on all five loops
-                                   (not met on the 6 km loop without feedback taps,
-                                   see below)
-phase step of 4 of the line (far   back within one step by block 256 on four loops
-end only), PAM-4, 8 feedback taps  and by block 2,304 (early) and 5,120 (late) on
-                                   the 3.5 km loop, and the MSE within 1 dB from
-                                   block 256 (300 m), 768 (1,200 m) and 3,072 to
-                                   10,240 on the other three loops
-phase step of 4, PAM-16            back within one step by block 768 and the MSE
-                                   within 1 dB from block 9,472 on the 300 m and
+                                   (on the 6 km loop not at every seed, see below)
+phase step of 4 of the line (far   back within one step by block 256 on three loops,
+end only), PAM-4, 8 feedback taps  by block 2,304 (early) and 5,120 (late) on the
+                                   3.5 km loop and by block 3,072 (early) and 256
+                                   (late) on the 6 km loop, and the MSE within 1 dB
+                                   from block 1,280 to 1,792 (300 m), 768 (1,200 m)
+                                   and 3,328 to 14,336 on the other three loops
+phase step of 4, PAM-16            back within one step by block 1,280 and the MSE
+                                   within 1 dB from block 9,984 on the 300 m and
                                    1,200 m loops
 far-end level step of 3 dB         MSE within 1 dB from block 1,536 at PAM-4 on all
                                    five loops, up or down, and after a rise at PAM-16
-                                   from block 16,128 on the 300 m and 1,200 m loops
+                                   from block 15,360 on the 300 m and 1,200 m loops
                                    (not met after a rise on the 300 m loop, or after
-                                   a drop on the 3.5 km and 6 km loops, see below)
-residual echo in data mode         40.1 to 45.7 dB below the echo over 20,480 blocks
+                                   a drop on the 2 km, 3.5 km and 6 km loops, see
+                                   below)
+residual echo in data mode         40.1 to 47.5 dB below the echo over 20,480 blocks
                                    at PAM-4, and at PAM-16 on the 300 m and 1,200 m
                                    loops, and 33.3 to 41.2 dB over the lowest 768
                                    blocks, set by the phase commands (see Residual
@@ -1343,14 +1348,14 @@ samples peak near full scale clips after a 3 dB rise, its clipped blocks and
 the six held after each give no gradient and no loop update, and their own
 errors stay in the MSE for as long as the level stays up. The test loops put
 echo and far end together at a peak of 0.9 of full scale, and on the 300 m loop
-at PAM-4 about 6% of the blocks hold a clipped sample after the rise (1,240 to
-1,248 of 20,480 with ``--clip-hold=0``), so with the hold 7,176 to 7,213 blocks
+at PAM-4 about 6% of the blocks hold a clipped sample after the rise (1,245 to
+1,247 of 20,480 with ``--clip-hold=0``), so with the hold 7,194 to 7,209 blocks
 (35%) are clipped. The table's figure for that case comes from the first
 4,096-block mean within 1 dB, while the mean over the last 10,240 blocks of the
-run stays 1.7 to 1.8 dB above the level before the step. AFE_GAIN_ON in step 3
+run stays 2.5 to 2.6 dB above the level before the step. AFE_GAIN_ON in step 3
 does not help, because the compensation scales every sample back to the gain at
 enable, where it lies past full scale as before (``loop_run --afe-gain=0,15``
-clips 7,213 blocks with 8 feedback taps, as many as without it), so AFE_GAIN_ON
+clips 7,204 blocks with 8 feedback taps, as many as without it), so AFE_GAIN_ON
 stays off in step 3.
 
 Step 0 removes the clipping. ``make loop-run LOOP_LIST=level`` runs the level
@@ -1363,10 +1368,10 @@ after the rise:
 PAM       Clipped blocks   With step 0   MSE, without     With step 0    AFE steps
           without step 0                 step 0
 ========= ================ ============= ================ ============== ==========
-PAM-4     7,176 to 7,213   none          +1.7 to +1.8 dB  +0.6 to +0.9   -2
-PAM-8     1,836            none          +0.5             +0.3 to +0.4   -1
-PAM-16    556 to 564       none          +1.1 to +1.2     +1.0 to +1.1   -1
-PAM-32    231 to 245       none          +1.1 to +1.2     +1.1 to +1.2   -1
+PAM-4     7,194 to 7,209   none          +2.5 to +2.6 dB  +0.6 to +0.9   -2
+PAM-8     1,836            none          +0.2             +0.2           -1
+PAM-16    556              none          +1.0 to +1.1     +1.0 to +1.1   -1
+PAM-32    231              none          +1.2 to +1.5     +1.1 to +1.2   -1
 ========= ================ ============= ================ ============== ==========
 
 The MSE columns compare the last 10,240 blocks after the rise with the last
@@ -1411,12 +1416,19 @@ over the 20,480 blocks of steady data mode:
 =========== ================= =================
 Loop        PAM-4             PAM-16
 =========== ================= =================
-300 m       3.7e-4            3.4e-4 to 3.5e-4
+300 m       1.8e-4            1.7e-4
 1,200 m     2.5e-4 to 2.9e-4  2.4e-4 to 2.6e-4
-2 km        2.4e-3 to 3.6e-3  (no lock)
+2 km        2.2e-3 to 3.5e-3  (no lock)
 3.5 km      8.0e-4 to 9.4e-4  (decision errors)
-6 km        8.4e-4 to 9.9e-4  (decision errors)
+6 km        5.2e-4 to 6.4e-4  (decision errors)
 =========== ================= =================
+
+Step 0 steps the AFE down on the 300 m and 6 km loops, which raises GAIN and in
+most of their cases lowers Sa by one. A port brought up through step 0
+therefore has F = 2.6e-4 (PAM-4) and 3.0e-4 (PAM-16) on the 300 m loop and
+7.6e-4 to 7.9e-4 at PAM-4 on the 6 km loop (the runs with step 0 of ``make
+loop-run LOOP_LIST=level``), and the CONV threshold of the bring-up is taken
+from these.
 
 On the 1,200 m loop with 8 feedback taps and the noise raised, the model gave:
 
@@ -1428,11 +1440,12 @@ PAM-16    (no lock)    (no lock)    1.4e7        5.6e6        2.8e6
 ========= ============ ============ ============ ============ ============
 
 Over 20,480 blocks of steady data mode the MSE averaged over 4,096 blocks stays
-within 3.1 dB (PAM-4, 1.8 dB on all but the 3.5 km loop) and 1.8 dB (PAM-16,
+within 3.1 dB (PAM-4, 2.6 dB on all but the 3.5 km loop) and 2.2 dB (PAM-16,
 300 m and 1,200 m) of its lowest value. The hysteresis of the timing loop
 raised these spreads from 1.7 and 1.6 dB, because the loop now stays longer on
 each of the two steps either side of the lock, so fewer visits fall in one
-window.
+window. The slower AGC of the bring-up rule raised them again from 1.8 dB,
+mostly on the 300 m and 6 km loops, while it lowered their means.
 
 Over a few hundred blocks the MSE moves much more, and most of that comes from
 the AGC. Its fixed reference sees the levels of only eight symbols a block, so
@@ -1440,13 +1453,17 @@ g wanders around its mean, and a gain error of x gives every symbol a an error
 of x a. At PAM-16, where E[a²] is 85, an error of a few percent weighs as much
 as F. On the 1,200 m loop at seed 29, for example, g fell from 25,500 to 24,400
 over about 100 blocks while the timing loop made no command, and those blocks
-had an MSE near 2 x 10^7. The wander grows with the AGC's loop gain, so it
-depends on which side of a rounding step of Sa the estimate of GAIN falls. At
-PAM-16 Sa changes from 6 to 5 at GAIN = 2^14.5 (23,170). ``loop_run``
-estimates 21,250 for the PAM-16 port of the 1,200 m loop and runs it at
-Sa = 6, while the bring-up test estimates 24,258 for the same port and runs it
-at Sa = 5, where the AGC settles g at about 28,300 (``make bringup-seeds``).
-The data-mode figures above were measured at ``loop_run``'s Sa.
+had an MSE near 2 x 10^7. The wander grows with the AGC's loop gain, and
+this is why the bring-up rule takes the larger of the two shifts around
+log2(2^(P+18) / GAIN) rather than the nearest (interface document, Bring-up).
+With the nearest, Sa changes from 6 to 5 at GAIN = 2^14.5 (23,170) at PAM-16.
+``loop_run`` estimates 21,250 for the PAM-16 port of the 1,200 m loop and the
+bring-up test 24,258 for the same port, so the nearest step gave the test's
+port 5 and twice the loop gain of the double model's runs. The rule gives both
+Sa = 6. Where it lies one above the nearest step, F fell by about half on the
+300 m loop, from 3.7e-4 (PAM-4) and 3.4e-4 to 3.5e-4 (PAM-16), by about a
+third at PAM-4 on the 6 km loop, from 8.4e-4 to 9.9e-4, and by a few percent
+at PAM-4 on the 2 km loop (``make loop-run``).
 
 ``make loop-run LOOP_LIST=seeds`` runs the bring-up test's two 1,200 m ports
 with 8 feedback taps through step 0 and the cursor rule, with step 1 ended on
@@ -1467,18 +1484,19 @@ PAM-16    5, 6         -7.92 to +5.95 (8)  -6.12 to +3.54 (3)  0          -2.02 
 PAM-16    6, 8         -11.78 to +2.76 (0) -11.24 to +2.33 (0) 0          -7.42 to -1.81
 ========= ============ =================== =================== ========== =================
 
-So at the Sa that the bring-up test sets, a third of the seeds miss its MSE
-check on the PAM-16 port, and a quarter make decision errors. The step-1
+So at the nearest step, which the bring-up test used before the rule, a third
+of the seeds miss its MSE check on the PAM-16 port, and a quarter make decision
+errors. The rule gives the PAM-16 port Sa = 6, the second row. The step-1
 equalizer is not the cause. At PAM-16 step 1 first reached CONV after 3,700 to
 6,515 blocks over the same seeds (``--acquire=256``), so at full length every
 port had spent at least 1,677 blocks past that point when step 1 ended, after
 8,192 to 8,654 blocks. In the runs we traced, the equalizer stays near an MSE
 of 2.5 x 10^7 until shortly before CONV and then falls within about 1,000
 blocks to a floor 4 to 6 dB below the CONV threshold. The misses arise in data
-mode, where the AGC wanders as above and a phase command adds residual echo.
-In the PAM-16 run of seed 39 at Sa = 6, a phase command near block 640 left
-the residual echo 38.6 dB below the echo over blocks 768 to 1,023 while g rose
-by about 5%, and two decisions went wrong.
+mode, where the AGC wanders as above and a phase command adds residual echo. In
+the PAM-16 run of seed 39 at Sa = 6, a phase command near block 640 left the
+residual echo 38.6 dB below the echo over blocks 768 to 1,023 while g rose by
+about 5%, and two decisions went wrong.
 
 A slower AGC in data mode removes most of the spread, but it also slows the
 return from a far-end level step. With AGC_STEP two above Sa in data mode
@@ -1497,46 +1515,48 @@ after a drop took 5,120 blocks against 256 at Sa. On the RTL, ``make
 bringup-full`` at seed 2 passed with the testbench's data-mode AGC_STEP raised
 by one (a trial on a copy of the testbench, not part of the bring-up below),
 with the PAM-16 port of the 1,200 m loop 1.85 dB above the formula and no
-decision error. The bring-up keeps Sa in every step for now, because every
-data-mode figure of this document was measured at Sa and would have to be
-measured again, and the formula's F includes the AGC's share at
-``loop_run``'s Sa.
+decision error. These trials ran with Sa taken as the nearest step, before
+the bring-up rule, which raises Sa by one on the 300 m loop. The bring-up
+uses the same Sa in steps 1 to 3.
 
 Every phase command moves the echo path seen through the equalizer, and the
 residual echo comes back only as fast as the canceller adapts. At THRESH = 11
-steady data mode makes 2 to 26 commands per 20,480 blocks at PAM-4 and 5 to 16
+steady data mode makes 2 to 22 commands per 20,480 blocks at PAM-4 and 4 to 16
 at PAM-16 on the 300 m and 1,200 m loops, as the loop steps between the two
 phases either side of the lock. Before the hysteresis it made 2 to 38 and 6 to
-26, and on the 1,200 m loop at an SNR of 25 dB it made 43, more than the
-figure allows (28 with the hysteresis). The rate is highest when the lock lies half way
-between two steps, where the detector's mean on either step is half its gain
-Kd. On the 3.5 km and 6 km loops the data-mode MSE is three to six times that
-of step 1, and on the 6 km loop at PAM-16 most of the difference comes from
-the commands: the MSE is 0.13 to 0.14 level² with the loop running (0.13 to
-0.15 before the hysteresis) and 0.023 to 0.024 with it open (``loop_run
---open``). A larger THRESH sends fewer commands but slows the return from a
-phase step as much. At THRESH = 12 a step of four at PAM-4 took up to 1,792
-blocks to come back within one step, and at PAM-16 on the 300 m and 1,200 m
-loops up to 1,536 (``loop_run --thresh=12``, before the hysteresis). We keep
-THRESH = 11.
+26, and on the 1,200 m loop at an SNR of 25 dB it made 43, more than the figure
+allows (28 with the hysteresis). The rate is highest when the lock lies half
+way between two steps, where the detector's mean on either step is half its
+gain Kd. On the 3.5 km and 6 km loops the data-mode MSE is four to six times
+that of step 1 at PAM-4 and six to fifteen times at PAM-16, and on the 6 km
+loop at PAM-16 most of the difference comes from the commands: the MSE is 0.13
+to 0.14 level² with the loop running (0.13 to 0.15 before the hysteresis) and
+0.023 to 0.024 with it open (``loop_run --open``). A larger THRESH sends fewer
+commands but slows the return from a phase step as much. At THRESH = 12 a step
+of four at PAM-4 took up to 1,792 blocks to come back within one step, and at
+PAM-16 on the 300 m and 1,200 m loops up to 1,536 (``loop_run --thresh=12``,
+before the hysteresis). We keep THRESH = 11.
 
 On the 6 km loop at PAM-4 the detector has a second zero four to five steps
 late, past which it drives the phase further late. A step of four late leaves
 the loop four or five steps from its lock, depending on which of its two steps
 it was on, and it then either comes back or runs to the end of the phase
-range. In ``make loop-run`` the case without feedback taps ran away, which
-fails the list. Over
-seeds 1 to 6 (``loop_run --seed``) it did not come back in 3 of 6 runs, both
-with and without the hysteresis.
+range. Without feedback taps it did not come back in 3 of 6 runs over seeds 1
+to 6 (``make loop-window``), with and without the hysteresis and at the AGC
+step of the bring-up rule as at the nearest one. At seed 1 it came back by
+block 1,024 under the rule, so ``make loop-run`` passes, and ran away at the
+nearest step.
 
 The lock needs decisions that are right. ``loop_run`` counts the decisions of
 data mode against the far-end symbols. In 163,328 symbols of steady data mode
-there was no decision error at PAM-4 on all five loops or at PAM-16 on the
-300 m and 1,200 m loops, and the lock and the figures above are shown for those
-cases only. PAM-16 on the 3.5 km and 6 km loops makes 2 to 6% decision errors,
-PAM-16 on the 2 km loop and PAM-32 on every loop make 2% to 80%, and their phase
-and MSE figures mean little. PAM orders by loop and SNR below gives the cases
-with step 0 and the cursor rule, and with the noise raised.
+there was no decision error at PAM-4 on all five loops or at PAM-16 on the 300
+m and 1,200 m loops, and the lock and the figures above are shown for those
+cases only. PAM-16 on the 3.5 km and 6 km loops makes 2 to 9% decision errors,
+PAM-16 on the 2 km loop and PAM-32 on the four longer loops make 38% to 80%,
+and their phase and MSE figures mean little. PAM-32 on the 300 m loop makes
+0.2%, against 1.6 to 1.9% at the nearest step, so most of its errors there come
+from the wander of g. PAM orders by loop and SNR below gives the cases with
+step 0 and the cursor rule, and with the noise raised.
 
 MSE after a far-end level step
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1651,21 +1671,21 @@ bits:
 Loop      PAM     C            Estimate  g         Margin
 ========= ======= ============ ========= ========= ===========
 300 m     4       2^22         2,084     2,223     41.4 dB
-300 m     8       2^22         4,090     4,389     35.5 dB
+300 m     8       2^22         4,090     4,313     35.7 dB
 300 m     16      2^22         8,764     9,393     28.9 dB
 300 m     32      2^22         18,114    19,507    22.6 dB
 1,200 m   4       2^22         4,250     5,842     33.0 dB
 1,200 m   8       2^22         9,916     13,685    25.7 dB
 1,200 m   16      2^22         21,250    29,050    19.1 dB
 1,200 m   32      2^22         43,916    60,434    12.8 dB
-2 km      4       2^22         15,491    27,199    19.7 dB
+2 km      4       2^22         15,491    26,820    19.8 dB
 2 km      8       2^22         36,147    63,682    12.3 dB
 2 km      16      2^23 - 1     77,460    71,672    11.3 dB
 2 km      32      2^23 - 1     160,083   142,470   5.3 dB
 3.5 km    4       2^22         11,153    14,341    25.2 dB
-3.5 km    8       2^22         26,023    34,225    17.7 dB
-3.5 km    16      2^22         55,766    73,087    11.1 dB
-3.5 km    32      2^23 - 1     115,249   76,062    10.8 dB
+3.5 km    8       2^22         26,023    33,570    17.9 dB
+3.5 km    16      2^22         55,766    71,205    11.3 dB
+3.5 km    32      2^23 - 1     115,249   74,423    10.9 dB
 6 km      4       2^22         9,850     11,785    26.9 dB
 6 km      8       2^22         19,329    23,306    21.0 dB
 6 km      16      2^22         41,420    49,585    14.5 dB
@@ -1769,14 +1789,14 @@ Loop      PAM     Recovery       Errors in  Errors after the     Errors before
 1,200 m   PAM-8   2              3 to 9     none                 none
 1,200 m   PAM-16  3 to 94        8 to 11    0 or 1               none
 1,200 m   PAM-32  1 to 2         23 to 34   58,478 to 63,621     61,337 to 66,920
-2 km      PAM-4   3              9 to 15    none                 none
+2 km      PAM-4   3 to 15        7 to 16    none                 none
 2 km      PAM-8   3 to 73        15 to 18   21 to 53             40 to 81
 2 km      PAM-16  3              31 to 36   70,397 to 83,732     77,673 to 98,057
 2 km      PAM-32  3 to 10        40 to 42   117,531 to 124,114   124,841 to 130,830
 3.5 km    PAM-4   3              5 to 12    none                 none
-3.5 km    PAM-8   1 to 2         11 to 13   3 to 10              2 to 15
-3.5 km    PAM-16  1 to 2         12 to 18   3,859 to 5,560       5,902 to 9,397
-3.5 km    PAM-32  1 to 21        30 to 36   66,979 to 107,248    76,334 to 116,763
+3.5 km    PAM-8   2 to 3         11 to 14   0 to 7               0 to 4
+3.5 km    PAM-16  1 to 842       14 to 21   5,435 to 9,304       8,494 to 14,111
+3.5 km    PAM-32  2 to 13        28 to 41   57,209 to 103,272    67,371 to 120,908
 6 km      PAM-4   1 to 48        3 to 6     none                 none
 6 km      PAM-8   1 to 2         3 to 5     none                 0 or 1
 6 km      PAM-16  1 to 1,077     5 to 11    1,713 to 2,930       6,996 to 10,906
@@ -1802,7 +1822,7 @@ Loop      Recovery       Burst off      Errors after the held blocks
 ========= ============== ============== =============================
 300 m     1 to 14        0              none
 1,200 m   2 to 38        0 to 70        none
-2 km      2 to 3         0              none
+2 km      3 to 115       0 to 107       none
 3.5 km    2 to 424       0 to 423       none
 6 km      1 to 462       0 to 471       none
 ========= ============== ============== =============================
@@ -1816,20 +1836,22 @@ the held blocks. On the 1,200 m loop the runs with the burst off took 64 and
 70 blocks in 2 of 24 runs, so a test of the figure on that loop should look at
 the run with the burst off when it misses.
 
-Without the hold (``--clip-hold=0``) the blocks after the burst adapt all
-three filters and update the AGC and the timing loop once each. Where g is
-large the AGC's shift is small, and one such block on the 2 km loop at PAM-4
-pulled g from 22,000 to 6,400. The decisions then went wrong, and the timing
-loop made 15 phase steps in the next 128 blocks. At PAM-4, with step 0, seed 1,
-over 0, 8 and 16 feedback taps and bursts of 1 and 8 blocks:
+Without the hold (``--clip-hold=0``) the blocks after the burst adapt all three
+filters and update the AGC and the timing loop once each. Where g is large the
+AGC's shift is small, and one such block on the 2 km loop at PAM-4 pulled g
+from 22,000 to 6,400 (at the nearest AGC step, one below the rule's). The
+decisions then went wrong, and the timing loop made 15 phase steps in the next
+128 blocks. At PAM-4, with step 0, seed 1, over 0, 8 and 16 feedback taps and
+bursts of 1 and 8 blocks:
 
 ========= =============================== ==================================
 Loop      Recovery                        Decision errors after the burst
 ========= =============================== ==================================
 300 m     17 to 124 blocks                2 to 3, all in its first block
 1,200 m   646 to 2,582 blocks             4 to 5, all in its first 3 blocks
-2 km      8,101 to 20,361 blocks, or not  15,168 to 117,655 of 163,840
-          within 20,480 (3 of 6 runs)
+2 km      not within 20,480 blocks, and   54,024 to 117,609 of 163,840
+          3 of 6 runs out of the phase
+          range
 3.5 km    1,628 to 2,735 blocks, or not   923 to 106,390
           (the three 8-block bursts)
 6 km      919 to 2,259 blocks             1,732 to 2,958
@@ -1862,14 +1884,15 @@ Loop      PAM-4                  PAM-8                  PAM-16             PAM-3
           feedback taps)
 2 km      30 dB (40 dB without   none                   none               none
           feedback taps)
-3.5 km    25 dB (30 dB without   none                   none               none
-          feedback taps)
+3.5 km    25 dB (30 dB without   default with 8 or 16   none               none
+          feedback taps)         feedback taps, none
+                                 without
 6 km      25 dB                  35 dB with 16          none               none
                                  feedback taps, none
                                  with 0 or 8
 ========= ====================== ====================== ================== ========
 
-At the default noise PAM-8 makes 40 to 81 errors on the 2 km loop, 2 to 15 on
+At the default noise PAM-8 makes 40 to 81 errors on the 2 km loop, 0 to 4 on
 the 3.5 km loop and 0 or 1 on the 6 km loop, and PAM-16 on the 300 m loop
 makes 0 or 1 at 40 dB. PAM-16 on the three long loops and PAM-32 on every loop
 make errors in 1% to 96% of the symbols at every SNR. At an SNR of 25 dB the
@@ -1904,7 +1927,7 @@ the residual echo was 37.7 dB below the echo over the first 256 blocks,
 46.8 dB after 2,048 blocks and 50.6 dB after 4,096 (``loop_run --open
 --step-phase=1 --echo-trace``). The residual echo of data mode is therefore
 set by the commands. With the timing loop open it is 61 dB on the 6 km loop at
-PAM-16 (``loop_run --open``), and with the loop running it is 40.1 to 45.7 dB
+PAM-16 (``loop_run --open``), and with the loop running it is 40.1 to 47.5 dB
 over 20,480 blocks and as low as 33.3 dB over 768 blocks (``make loop-run``,
 Data-mode figures). A window of the bring-up test that holds a command can
 therefore read below 40 dB, as two ports of an earlier ``make bringup-full``
