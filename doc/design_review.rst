@@ -476,7 +476,7 @@ target.
      - medium
      - Fixed: a command takes 2^(THRESH-1) out of A, so a step back needs 1.5
        times the threshold and a further step the same way half of it. In
-       ``make loop-run`` steady data mode sends 2 to 26 commands per 20,480
+       ``make loop-run`` steady data mode sends 2 to 22 commands per 20,480
        blocks at PAM-4 (2 to 38 before). Of the 42 phase-step cases that the
        figures cover, the phase came back sooner in 25 and later in 4, and
        the MSE sooner in 16 and later in 8, all within the datapath figures
@@ -642,12 +642,11 @@ target.
        hold.
      - ``make loop-run LOOP_LIST=window5`` (double model, seed 1): with
        WINDOW = 5 a step of four late or early on the five loops with 0, 8
-       and 16 feedback taps met both phase-step figures in each of the 29
-       cases that met them without a window, with no refusal in data mode
-       before or after the step. The 6 km loop without feedback taps, which
-       runs away after a step late without a window, stayed in range with
-       43 refusals and was back within one step only from block 10,752, so
-       it meets neither figure in either run. ``make loop-window`` runs
+       and 16 feedback taps met both phase-step figures in all 30 cases with
+       the bring-up's AGC step rule, with no refusal in data mode before or
+       after the step. At seeds 4 to 6 the 6 km loop without feedback taps
+       still runs away after a step late without a window (``make
+       loop-window``). ``make loop-window`` runs
        WINDOW = 3, where the refusals are intended
    * - L-29
      - The level step proposed ahead of step 1 runs data mode with every

@@ -935,16 +935,16 @@ since its run say so in the result.
      -
      - pass
    * - cec_coef_store
-     - whole, 16 macros
-     - 3ebf38a
-     - ideal edge
-     - 11,923
-     - 1.44, 47%
-     - -0.480
-     - 0.314
-     - 0.457
-     -
-     - miss (setup), RTL changed since
+     - whole, 16 macros, die 1,800 x 2,860 um
+     - a7bb1f9
+     - unit flop (0.53, 1.11 ns)
+     - 10,809
+     - 1.42, 29%
+     - 1.035
+     - 0.061
+     - 0.233
+     - 1,347
+     - pass, delay cells 12.5% of the cells (see Coefficient store)
    * - cec_afe_if
      - whole, 6 macros
      -
@@ -957,16 +957,16 @@ since its run say so in the result.
      -
      - no finished layout
    * - cec_hist_store
-     - whole, 6 macros
-     - 3ebf38a
-     - ideal edge
-     - 30,694
-     - 1.40, 74%
-     - -4.281
-     - 0.273
-     - 0.479
-     -
-     - miss (setup), RTL changed since
+     - whole, 6 macros, die 2,600 x 960 um
+     - a7bb1f9
+     - unit flop (0.54, 1.09 ns)
+     - 25,717
+     - 1.31, 56%
+     - 0.299
+     - 0.138
+     - 0.308
+     - 1,243
+     - pass
    * - cec_loops
      - whole, 6 macros
      - 96583dc
@@ -980,15 +980,15 @@ since its run say so in the result.
      - pass, RTL changed since
    * - cec_sched
      - whole
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - no finished layout
+     - b634ff8
+     - unit flop (0.38, 0.82 ns)
+     - 35,785
+     - 0.56, 43%
+     - 1.121
+     - 0.099
+     - 0.315
+     - 1,893
+     - pass
    * - cec_out_mon
      - whole
      - da54bdd

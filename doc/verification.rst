@@ -637,7 +637,7 @@ the test's own, taken from the datapath document's figures where it has one.
      - ``make top-bringuppam``
    * - Bring-up at full length (steps 1 and 2 at least 8,192 and 7,500 blocks and then until their conditions), the same ports with PAM-16 on the 1,200 m loop in place of the PAM-4 300 m port, seeds 1 to 4
      - echo training at least 60 dB, no decision error, MSE within 2 dB of the formula (the test allows 3 dB), residual echo in data mode 40 to 50 dB below the echo
-     - seeds 1, 3 and 4 pass, seed 2 misses; step 0 ended after 256 to 422 blocks (AFE 0 to -2 steps), step 1 after 8,192 to 8,541 and step 2 after 7,500 to 7,689; echo training 63.01 to 69.11 dB over APB and 69.10 to 82.68 dB by the testbench; the PAM-16 1,200 m port ends +0.86, +3.96 (misses), +1.35 and +2.49 dB from the formula's 1,711,740 at seeds 1 to 4, the PAM-4 1,200 m port +2.01, +1.70, -7.99 and +0.68 dB from 100,691 (seed 1 misses the 2 dB and passes the test), and the ports the test does not check against the formula -4.74 to -1.73 dB (PAM-16, 300 m, F = 3.7e-4) and -8.45 to +4.07 dB (PAM-4, 6 km, F = 9.9e-4); no decision error in 6,152 to 9,112 symbols per port; residual echo 40.31 to 62.50 dB below the echo; 0 to 2 phase commands per port; every beat bit-exact; measured on the RTL and testbench of commit ff8d066
+     - seeds 1 to 3 pass and seed 4 misses, with the bring-up's AGC step rule: at seed 4 the PAM-16 1,200 m port reads its residual echo 39.52 dB below the echo after two phase commands, against 40 dB (design review L-34); the PAM-16 1,200 m port now runs at AGC_STEP 6 and ends +1.60, +0.53, -0.34 and +1.19 dB from the formula's 1,711,740 at seeds 1 to 4, the PAM-4 1,200 m port -4.03, +1.70 and -7.93 dB from 100,691 at seeds 1 to 3; no decision error; every beat bit-exact. The step lengths, echo training and other ports' figures of this row were last read on the RTL and testbench of commit ff8d066, before the rule
      - ``make bringup-seeds``
    * - Residual echo in data mode (design review L-8)
      - 40 to 50 dB below the echo
