@@ -129,7 +129,7 @@ Known failures, each listed with the same line in `dv/known_failures.txt`:
 
 * `make top-loopagc`: the port whose AFE steps up five times ends 1.28 dB above its residual echo before the steps, against 1 dB, at about 0.25 LSB², where the measure moves by about 1 dB between windows (Verification, Measured figures).
 * `make echo-256`: the 256-tap case decay80 at PAM-16 ends 1.05 dB from the double-precision model, against 1 dB, from the 20-bit echo multiplicand and updates that round to zero (Models, Echo training run).
-* `make top-bringuppam` (outside `make test`): PAM-32 on the 300 m loop makes 136 decision errors in 6,144 data-mode symbols, and the double model makes 1.4% to 1.6% there at any feedback length but 1.1% at AGC_STEP 7 and 0.2% at AGC_STEP 8, so the AGC's wander of g sets much of that floor and the cause is not separated (Datapath, PAM orders by loop and SNR).
+* `make top-bringuppam` (outside `make test`): PAM-32 on the 300 m loop makes 136 decision errors in 6,144 data-mode symbols, and the double model makes 1.4% to 1.6% there at any feedback length but 1.1% at AGC_STEP 7 and 0.2% at AGC_STEP 8, so a slower AGC lowers that floor; the cause is not separated further (Datapath, PAM orders by loop and SNR).
 * `make top-bringupgain` (outside `make test`): PAM-16 on the 1,200 m loop through a receive path 10 dB quiet ends echo training at its time-out with 61.08 dB over APB against 63 dB, near the rounding of the receive samples (Datapath, Range of g).
 * `make bringup-seeds`: at seed 4 the PAM-16 port of the 1,200 m loop reads its residual echo 39.52 dB below the echo after two phase commands, against 40 dB (design review L-34); seeds 1 to 3 pass with the bring-up's AGC step rule (Datapath, Data-mode figures).
 * `make loopstep-full`: after the far-end level steps of 3 dB the MSE ends 1.51 dB above (rise, 300 m) and 1.28 dB below (drop, 1,200 m) its level before, against 1 dB, because the AGC's update does not scale with g, so its loop gain and the wander of g grow with the far-end amplitude (Datapath, MSE after a far-end level step).
