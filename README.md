@@ -82,7 +82,7 @@ Everything from `make echo-rtl` down runs outside CI. The verification and physi
 describe the tests and the synthesis, layout and netlist runs. Layout takes the row sequencer, feedback
 state, coefficient store, AFE interface, history store, loops, scheduler and output units whole, and
 the array, feedback unit, adaptation unit, monitors and control, which are above 40,000 cells, as their
-submodules, with control's admission module at 24 ports (Physical design, Layout).
+submodules, each at the size it has in the engine (Physical design, Layout).
 
 ## Measured results
 
@@ -96,7 +96,7 @@ submodules, with control's admission module at 24 ports (Physical design, Layout
 | Echo reduction and gap, 256 taps on paths up to 80 symbols | 60 dB, 1 dB | 68.39 to 69.22 dB, gap 0.46 to 1.05 dB (one case misses) | `make echo-256` |
 | Echo reduction on the RTL, 6 ports, 80 and 256 taps | at least 60 dB | 68.42 to 70.15 dB, every beat bit-exact | `make echo-rtl` |
 | Bit-exact over the parameter range | every beat | every beat of the 64 corners and a random round | `make top-sweep` |
-| Layout at 96 MHz, routed, no DRC violation, no negative slack at both corners | every unit | not every unit passes (Physical design, Layout results) | `make pnr`, `make pnr-check` |
+| Layout at 96 MHz, routed, no DRC violation, no negative slack at both corners | every unit | not every unit passes (Layout below) | `make pnr`, `make pnr-check` |
 | Whole engine synthesized and timed | timed at 96 MHz | 557,803 cells, 14.40 mm², +1.53 ns of setup slack before layout | `SYNTH_HIERARCHICAL=1 make synth UNIT=cec_top` |
 | Netlist runs a top-level test and leaves reset known from X | pass | every unit's netlist passes, every control output known | `make netlist-smoke`, `make netlist-xcheck` |
 | Line and branch coverage, cover points | 90%, every point | at least 94.9% and 91.7% per module, 68 of 68 | `make coverage` |
@@ -116,6 +116,30 @@ Layout results).
 | Phase step of 4 after 20,480 data blocks | within one step by block 1,024, MSE within 1 dB | met on both ports | `make loopstep-full` |
 | Clipping burst of 8 blocks in data mode | MSE within 1 dB of the twin from block 128 | -0.16 dB | `make top-clipdata` |
 | AGC from a 6 dB level error | residual echo within 1 dB of before | +0.09 dB (step down), +1.28 dB (steps up, misses) | `make top-loopagc` |
+
+## Layout
+
+Each unit is laid out alone by `make pnr UNIT=<module>` at 96 MHz, at the slow and fast corners, whole
+up to 40,000 cells and otherwise as the submodules it instantiates. A row gives the worst figures over
+the unit's runs, and the physical design document gives every run, its constraint and the cause of each
+miss (Physical design, Layout results). Runs from commit e749164 on count the port delays from the
+clock at one of the unit's own flops, and the earlier ones from the ideal clock edge or a fixed 0.5 ns.
+
+| Unit | Laid out | Commit | Cells | Die (µm), util. | Setup slow (ns) | Hold fast / slow (ns) | Hold delay cells | Result |
+|---|---|---|---|---|---|---|---|---|
+| cec_afe_if | whole, 6 macros | LAYOUT_AFE |
+| cec_ctrl | `cec_ctrl_tree` (length, period), `cec_ctrl_div` | 2b013ef, 96583dc | 951 to 17,044 | from cell area, 40 to 50% | 1.525 | 0.081 / 0.389 | | pass; `cec_ctrl_apb` and the six blocks of `cec_ctrl_admit` have no run |
+| cec_sched | whole | b634ff8 | 35,785 | 1,187 x 1,187, 43% | 1.121 | 0.099 / 0.315 | 1,893 | pass |
+| cec_coef_store | whole, 16 macros | a7bb1f9 | 10,809 | 1,800 x 2,860, 29% | 1.035 | 0.061 / 0.233 | 1,347 | pass |
+| cec_hist_store | whole, 6 macros | a7bb1f9 | 25,717 | 2,600 x 960, 56% | 0.299 | 0.138 / 0.308 | 1,243 | pass |
+| cec_ff_array | `cec_ff_sum`, `cec_ff_lane_group` (echo, equalizer) | before bbc9baf, da54bdd, 2b013ef | 4,936 to 23,904 | from cell area, 34 to 43% | 1.005 | 0.191 / 0.468 | | pass |
+| cec_fb_state | whole, 10 macros | 1b8faf9 | 8,317 | 1,760 x 1,340, 48% | 0.713 | 0.221 / 0.377 | | pass |
+| cec_fb_slicer | `cec_fb_phase`, `cec_fb_capture` | | | | | | | no run |
+| cec_adapt | `cec_adapt_lane`, `cec_adapt_exit`, `cec_adapt_grad` (narrow, wide), `cec_adapt_source` | 2b013ef, 96583dc | 2,806 to 21,989 | from cell area, 40 to 59% | 0.109 | -0.063 / 0.318 | | miss: `cec_adapt_source` hold at the fast corner |
+| cec_loops | whole, 6 macros | LAYOUT_LOOPS |
+| cec_out_mon | whole | da54bdd | 21,429 | from cell area, 45% | 1.504 | 0.197 / 0.474 | | pass |
+| cec_mon | `cec_mon_phase`, `cec_mon_state` | | | | | | | no run |
+| cec_row_seq | whole | 4fa843a | 970 | from cell area, 50% | 0.716 | 0.194 / 0.390 | | pass |
 
 ## Documents
 
@@ -138,7 +162,7 @@ Known failures, each listed with the same line in `dv/known_failures.txt`:
 
 Misses and limits:
 
-* Not every unit has a passing layout on the current RTL, so `make pnr-check` fails, and control's admission module is laid out at 24 ports (Physical design, Layout results).
+* Not every unit has a passing layout on the current RTL: `cec_ctrl_apb`, the six blocks of `cec_ctrl_admit`, `cec_fb_phase`, `cec_fb_capture`, `cec_mon_phase` and `cec_mon_state` have no run, and `cec_adapt_source` misses fast-corner hold by 0.063 ns under the fixed 0.5 ns port constraint (Layout above, Physical design, Layout results).
 * No KLayout DRC or LVS and no IR-drop analysis were run, and the gate-level runs have no cell delays (Physical design, Known limits).
 * The whole engine's netlist does not build in Verilator within 12 GB, so the smoke test runs one unit's netlist at a time (Physical design, Gate-level simulation).
 * The feedback phase's stages carry 27 or 28 logic cells, above the house limit of about 25, because their 30-bit sums map to carry chains (Physical design, Timing fixes).
