@@ -1188,56 +1188,45 @@ slack, which ``make pnr-check`` also prints, never came near zero.
 Coefficient store
 ^^^^^^^^^^^^^^^^^
 
-The run of commit 3ebf38a missed setup at the slow corner by 0.480 ns on a
-path from the input ``pool_req_addr[1]`` (3.125 ns of input delay), through
-five hold delay cells of about 4 ns in all and the bank select, to ``A_REN``
-of bank 15. Hold repair put those cells there because the input's minimum
-delay was counted from the ideal clock edge, ahead of the clock tree that
-reaches the macros. The store now registers the pool request (see Timing
-fixes), so no bank pin is driven from a port. On that RTL the earlier die of
-1300 x 2500 um with 100 um channels did not route globally (the router's
-error GRT-0183 at a density of 0.60, an overflow of 8 at 0.58, and GRT-0232
-with the congestion let through), which is why the die and the channels are
-now wider.
+The store passes on a die of 1,800 x 2,860 um with 140 um channels below its
+16 banks. The earlier die of 1,300 x 2,500 um with 100 um channels did not
+route globally, with the bank rows of both stacks crossing a 390 um middle.
+Hold repair adds 1,347 delay cells to the store's 9,500 other cells, more than
+a tenth of them. Of the delay cells in the final layout, 853 drive a logic
+gate, 223 another delay cell, 64 a macro pin and 198 a register (the request
+pipeline ``meta1_reg`` to ``meta3_reg`` and ``wb_words_reg``). The store's
+registers mostly feed the banks' data, mask, address and enable pins through
+the bank steering gates, and each of those 1,200 pins needs about 1 ns of hold
+at the slow corner with the repair margin of the macro clock pins on top, so
+we take the macros' hold time to be the main cause. We did not trace every
+chain to its endpoint. The worst hold
+slack at the fast corner (0.061 ns) lies below the flow's 0.2 ns margin on a
+path between the store's own registers.
 
 History store
 ^^^^^^^^^^^^^
 
-The run of commit 3ebf38a missed setup at the slow corner by 4.281 ns, from
-the receive line macro's read data (6.57 ns of access) through three gates,
-one of them a weak cell driving 0.35 pF with a 5.2 ns slew, and three
-multiplexers into the window register ``win_rx``. The window is now cut so
-that the macro output passes one cut multiplexer and two gates (see Timing
-fixes). On that RTL global routing left +0.06 ns on the fixed path, from a
-transmit line macro into ``win_tx``, but detailed routing did not finish. The
-logic filled 74% of the 450 um middle of the earlier 2100 x 960 um die, which
-is why the die is now wider. The unit still
-addresses its line macros at cycle 0 from ``slot_valid`` and a 48-way select
-on the descriptor's port.
+The store passes on a die of 2,600 x 960 um. On the earlier die of 2,100 x
+960 um its logic filled 74% of the 450 um middle between the macro stacks, and
+the worst path then ran from the receive line macro's read data through a weak
+cell driving 0.35 pF into the window register ``win_rx``. The window is now
+cut so that the macro output passes one cut multiplexer and two gates (see
+Timing fixes). The worst setup path (+0.299 ns at the slow corner) still runs
+from a line macro into the window. The unit addresses its line macros at cycle
+0 from ``slot_valid`` and a 48-way select on the descriptor's port.
 
 AFE interface
 ^^^^^^^^^^^^^
 
-The AFE interface has no finished layout. Both runs were stopped in the
-detailed router's pin access, and both addressed the block buffer from the
-input ports. The second passed global routing with 0.07 ns of setup slack at
-the slow corner on the output ``bb_rd_data``, which leaves the unit straight
-from the block buffer macro: 1.08 ns of clock latency at the macro, 5.45 ns of
-read access and 0.7 ns of wire and buffers against the 3.125 ns output
-budget. The interface now drives its block buffer macro from registers only
-(see Timing fixes), but ``bb_rd_data`` still leaves straight from the macro.
+LAYOUT_AFE_TEXT
 
 Scheduler
 ^^^^^^^^^
 
-The scheduler fits whole (33,602 cells in the synthesis of its layout run) but has no finished
-layout, because both runs were stopped in detailed routing. Global routing
-placed it at 43% utilization on 0.557 mm² with no overflow and +0.14 ns of
-setup slack. The worst path runs from the input ``per_rd_data[3]`` into a
-queue entry through 15 logic cells, three buffers and five hold delay cells of
-about 3.3 ns in all, which hold repair added because the input's minimum delay
-was counted from the ideal clock edge. The worst path between registers had
-1.10 ns of slack.
+The scheduler passes whole, at 43% utilization. Hold repair adds 1,893 delay
+cells, 5.3% of its cells. The worst setup path runs from the input
+``per_rd_data`` into a queue entry, and the worst hold path at the fast corner
+(0.099 ns) lies below the flow's 0.2 ns margin.
 
 Feedback capture banks
 ^^^^^^^^^^^^^^^^^^^^^^
@@ -1265,14 +1254,19 @@ admission module's run these were not on the worst paths.
 Admission module
 ^^^^^^^^^^^^^^^^
 
-The run at 24 ports missed setup at the slow corner by 0.068 ns. The worst
-path runs from the input ``port_active[6]`` through eight logic cells of the
-release pick into ``release_port``, and nine hold delay cells make 6.0 ns of
-its 7.9 ns. Hold repair inserted 9,240 delay cells at 5,494 endpoints into the
-37,074 cells of synthesis, because the 0.5 ns hold margin of the macro units
-applied to every path, and where a short and a long path share a net, the
-delay cells on it delay both. The unit latency constraint leaves 0.2 ns on
-those paths and gives the extra hold to the macro pins alone.
+``cec_ctrl_admit`` is now six blocks around its two trees, each of them well
+under 40,000 cells at 48 ports (``cec_ctrl_admit_entries`` 18,162 cells,
+``cec_ctrl_admit_tables`` 11,303, ``cec_ctrl_admit_load`` 3,558,
+``cec_ctrl_admit_ports`` 3,124, ``cec_ctrl_admit_eval`` 2,135 and
+``cec_ctrl_admit_active`` 239 with the eight active configuration macros, in
+``make synth``), so each can be laid out at the engine's size. None of them
+has been laid out yet. The module's only layout, at 24 ports before the split,
+missed setup at the slow corner by 0.068 ns on the input ``port_active`` into
+the release pick, through nine hold delay cells that the 0.5 ns hold margin of
+the macro units had put on a net shared by a short and a long path. That
+margin is gone (see Constraints). ``cfg_rd_port`` drives the address pins of
+the active configuration macros without a register, and before layout it has
+-1.24 ns of hold slack, which layout must repair.
 
 Adaptation source module
 ^^^^^^^^^^^^^^^^^^^^^^^^
