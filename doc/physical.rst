@@ -946,16 +946,16 @@ since its run say so in the result.
      - 1,347
      - pass, delay cells 12.5% of the cells (see Coefficient store)
    * - cec_afe_if
-     - whole, 6 macros
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - no finished layout
+     - whole, 6 macros, die 2,600 x 960 um
+     - 254f7b9
+     - unit flop (0.47, 0.99 ns)
+     - 20,673
+     - 0.91, 39%
+     - 1.142
+     - 0.159
+     - 0.222
+     - 381
+     - pass
    * - cec_hist_store
      - whole, 6 macros, die 2,600 x 960 um
      - a7bb1f9
@@ -1218,7 +1218,15 @@ from a line macro into the window. The unit addresses its line macros at cycle
 AFE interface
 ^^^^^^^^^^^^^
 
-LAYOUT_AFE_TEXT
+The interface passes on a die of 2,600 x 960 um. On the earlier die of 1,900 x
+960 um its logic took most of the 410 um middle between the macro stacks,
+global routing needed extra iterations to clear its overflow, and detailed
+routing detoured enough nets that the extracted layout missed setup at the
+slow corner by 1.581 ns. That path ran from ``tdm_rx_reg`` into
+``part_mid_reg`` through size-1 cells driving up to 0.17 pF, where global
+routing had estimated -0.024 ns. Hold repair adds 381 delay cells, 1.8% of the
+cells. The interface drives its block buffer macro from registers only (see
+Timing fixes), but ``bb_rd_data`` still leaves straight from the macro.
 
 Scheduler
 ^^^^^^^^^
