@@ -122,7 +122,7 @@ Layout results).
 Each unit is laid out alone by `make pnr UNIT=<module>` at 96 MHz, at the slow and fast corners, whole
 up to 40,000 cells and otherwise as the submodules it instantiates. A row gives the worst figures over
 the unit's runs, and the physical design document gives every run, its constraint and the cause of each
-miss (Physical design, Layout results). Runs from commit e749164 on count the port delays from the
+miss (Physical design, Layout results). Runs from commit a7bb1f9 on count the port delays from the
 clock at one of the unit's own flops, and the earlier ones from the ideal clock edge or a fixed 0.5 ns.
 
 | Unit | Laid out | Commit | Cells | Die (µm), util. | Setup slow (ns) | Hold fast / slow (ns) | Hold delay cells | Result |
