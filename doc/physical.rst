@@ -968,16 +968,16 @@ since its run say so in the result.
      - 1,243
      - pass
    * - cec_loops
-     - whole, 6 macros
-     - 96583dc
-     - fixed 0.5 ns
-     - 28,081
-     - 1.05, 62%
-     - 0.733
-     - 0.098
-     - 0.520
-     - 7,150
-     - pass, RTL changed since
+     - whole, 6 macros, die 1,900 x 960 um
+     - b34399f
+     - unit flop (0.46, 0.91 ns)
+     - 25,364
+     - 1.01, 59%
+     - 1.581
+     - 0.175
+     - 0.283
+     - 2,453
+     - pass
    * - cec_sched
      - whole
      - b634ff8
@@ -1290,15 +1290,11 @@ flops. Hold repair left this path alone, and we have not found why.
 Loops unit
 ^^^^^^^^^^
 
-The loops unit passes at commit 96583dc. Hold repair inserted 7,150 delay
-cells at 3,622 endpoints, and the chains start at a flip-flop for 3,240 of
-them, at a logic cell for 2,876 and at an input port or its buffer for 314,
-so most sit between the unit's own registers under the 0.5 ns margin of the
-macro units. The worst setup path is the input ``slot_desc`` into the context
-queue, and the worst hold path the output ``stat_rd_data``, driven straight
-from a flop. The unit has since gained a 3-bit valid pipe and a 32-bit answer
-register, so that a status read never meets the state write, which has not
-been laid out.
+The loops unit passes with the RX_LEVEL field in its state, at 59%
+utilization of its 1,900 x 960 um die. Hold repair adds 2,453 delay cells,
+9.7% of the cells, against 7,150 under the 0.5 ns margin that the macro units
+used to have on every path. The worst hold path at the fast corner (0.175 ns)
+lies below the flow's 0.2 ns margin.
 
 Gate-level simulation
 ---------------------
