@@ -286,36 +286,33 @@ macros need up to 0.34 ns of hold at the fast corner, which a flop driving a
 macro pin directly does not give with an ideal clock.
 
 The figures below come from ``SYNTH_HIERARCHICAL=1 make synth UNIT=cec_top``
-on commit 759c591, with the earlier constraint in which ``clk_unit`` had a
-fixed latency of 0.5 ns. The cell count includes the macros. The gate-level
-runs use this netlist.
+on commit 361ef20, the release's RTL, with the port reference constraint. The
+cell count includes the macros. The gate-level runs use this netlist.
 
 ================================== ==========================================
 Figure                             Whole engine
 ================================== ==========================================
-cells                              557,803
-of which buffers                   87,512
-of which flip-flops                55,586
+cells                              561,191
+of which buffers                   88,787
+of which flip-flops                56,356
 SRAM macros                        65 (16 of 1P 512x32, 6 of 1P 512x64, 43 of 2P 256x32)
-area                               14.40 mm², of which 6.32 mm² macros
-setup slack as synthesized         +1.53 ns
-setup slack rebuffered             +2.77 ns (63,479 buffers added in 45,261 nets)
-hold slack                         -0.73 ns (ideal clock, see above)
-run time                           33.8 min, 4.41 GB peak in Yosys
+area                               14.51 mm², of which 6.32 mm² macros
+setup slack as synthesized         +2.316 ns
+setup slack rebuffered             +2.759 ns
+hold slack                         -1.240 ns (ideal clock, see above)
+run time                           27.8 min in Yosys, 4.44 GB peak
 ================================== ==========================================
 
-The worst path as synthesized is a stage of the feedback phase, from
-``terms4_reg`` to ``low_half5_reg`` of phase 0, through 32 logic cells and 24
-buffers, arriving at 8.70 ns. After rebuffering the worst path runs from a
-transmit history line macro to the window register of the history store
-(``win_tx``), arriving at 7.45 ns, of which 6.31 ns is the macro's read
-access. The rest is the window multiplexer (three cells), two gates and the
-register's load enable. The worst hold path is an output driven straight from
-a flop, which the unit's own clock latency covers once the clock is
-propagated. ABC used 32 delay cells (``sg13g2_dlygate4sd2_1``) as buffers, one
-in each update lane of the adaptation unit, which ``scripts/synth_units.py``
-lists with the latches, of which there are none. Repeated runs of the same
-RTL differ by a few hundred cells.
+The worst path as synthesized runs from ``free_ptr_reg`` of the loops unit to
+``s1_m_p_reg`` of its update stage, with 2.316 ns to spare. In the run of commit
+759c591 the worst paths were a stage of the feedback phase as synthesized and,
+after rebuffering, a transmit history line macro into the window register of
+the history store (``win_tx``), of which 6.31 ns was the macro's read access.
+The worst hold path is an output driven straight from a flop, which the unit's
+own clock latency covers once the clock is propagated. ABC used 29 delay cells
+(``sg13g2_dlygate4sd1_1`` and ``sg13g2_dlygate4sd2_1``) as buffers, which
+``scripts/synth_units.py`` lists with the latches, of which there are none.
+Repeated runs of the same RTL differ by a few hundred cells.
 
 The units' shares are summed over each unit's own submodules, and the area
 includes the unit's macros. ``scripts/synth_units.py`` prints this table from
@@ -325,20 +322,20 @@ Liberty files.
 ============== ======= ========== =============== ==========
 Unit           Cells   Area (mm²) Of which macros Flip-flops
 ============== ======= ========== =============== ==========
-cec_ctrl       75,699  2.66       1.44            10,957
-cec_ff_array   146,693 1.77       0               7,096
-cec_mon        55,209  1.40       0.58            5,704
+cec_ctrl       72,675  2.66       1.44            11,053
+cec_ff_array   149,308 1.80       0               7,096
+cec_mon        55,012  1.40       0.58            5,704
 cec_coef_store 4,103   1.34       1.28            707
-cec_adapt      96,816  1.31       0               6,752
-cec_hist_store 19,292  1.23       0.90            3,099
-cec_fb_slicer  74,943  1.06       0               6,647
+cec_adapt      96,497  1.29       0               6,752
+cec_hist_store 18,960  1.24       0.90            3,099
+cec_fb_slicer  75,107  1.07       0               6,649
 cec_fb_state   1,645   1.00       0.96            548
-cec_loops      15,754  0.89       0.58            3,533
-cec_afe_if     13,306  0.81       0.58            2,319
-cec_sched      32,971  0.54       0               4,592
-cec_out_mon    20,652  0.38       0               3,577
+cec_loops      16,993  0.92       0.58            3,881
+cec_afe_if     15,938  0.86       0.58            2,643
+cec_sched      33,013  0.54       0               4,592
+cec_out_mon    21,220  0.37       0               3,577
 cec_row_seq    720     0.01       0               55
-cec_top        557,803 14.40      6.32            55,586
+cec_top        561,191 14.51      6.32            56,356
 ============== ======= ========== =============== ==========
 
 The feed-forward array is the largest logic, with the longest logic in one
@@ -1344,9 +1341,12 @@ and STATUS.READY must then be set. ``+reset_cycles=N`` holds reset longer.
 ``make netlist-xcheck-fault`` runs the same check on a copy with a deliberate
 test bug (Verification, Gate-level runs), which must fail it.
 
-The runs below were made on the netlist of commit 759c591 (see Synthesis
-results), with the smoke test of that commit, so every unit's netlist ran the
-same 9,605 checks as the RTL.
+The X checks below were made on the netlist of commit 361ef20 (see Synthesis
+results). The smoke test row is from the netlist of commit 759c591, with the
+smoke test of that commit, where every unit's netlist ran the same 9,605
+checks as the RTL. On the netlist of 361ef20 the smoke test passed for
+``cec_ff_array``, ``cec_adapt``, ``cec_fb_slicer`` and ``cec_ctrl``, and the
+other nine units were not run to the end.
 
 ================================ ==============================================
 Run                              Result

@@ -97,8 +97,8 @@ submodules, each at the size it has in the engine (Physical design, Layout).
 | Echo reduction on the RTL, 6 ports, 80 and 256 taps | at least 60 dB | 68.42 to 70.15 dB, every beat bit-exact | `make echo-rtl` |
 | Bit-exact over the parameter range | every beat | every beat of the 64 corners and a random round | `make top-sweep` |
 | Layout at 96 MHz, routed, no DRC violation, no negative slack at both corners | every unit | not every unit passes (Layout below) | `make pnr`, `make pnr-check` |
-| Whole engine synthesized and timed | timed at 96 MHz | 557,803 cells, 14.40 mm², +1.53 ns of setup slack before layout | `SYNTH_HIERARCHICAL=1 make synth UNIT=cec_top` |
-| Netlist runs a top-level test and leaves reset known from X | pass | every unit's netlist passes, every control output known | `make netlist-smoke`, `make netlist-xcheck` |
+| Whole engine synthesized and timed | timed at 96 MHz | 561,191 cells, 14.51 mm², +2.316 ns of setup slack before layout (commit 361ef20) | `SYNTH_HIERARCHICAL=1 make synth UNIT=cec_top` |
+| Netlist runs a top-level test and leaves reset known from X | pass | every control output known (361ef20); smoke test passed by every unit's netlist at 759c591, and by 4 of 13 at 361ef20, the rest not run to the end | `make netlist-smoke`, `make netlist-xcheck` |
 | Line and branch coverage, cover points | 90%, every point | at least 94.9% and 91.7% per module, 68 of 68 | `make coverage` |
 | Formal proofs | every task passes | 12 of 12, four of them bounded | `make formal` |
 | Mutants | each killed, equivalent or waived (two at most) | of 48 counted rows, 39 killed, 7 equivalent, 2 waived | `make mutants` |
