@@ -1247,7 +1247,7 @@ run.
 Monitors and control's register access
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-``cec_mon_phase`` (29,759 cells) has no finished layout. Its one run stopped
+The monitors' own logic is now the module ``cec_mon_state`` (1,619 cells and the six state RAM macros in ``make synth``), which holds the state RAM, its valid bits, the slot contexts that read it, the select of the block-end write and the status reads, so it is laid out like any other submodule, on a die of 1,900 x 960 um. It has not been laid out yet. ``cec_mon_phase`` (29,759 cells) has no finished layout. Its one run stopped
 in synthesis, which alone takes under three minutes with the layout settings,
 and the cause was not found. ``cec_ctrl_apb``
 (5,627 cells, 7 macros) has not been run. Its inputs ``s_apb_paddr`` and

@@ -35,6 +35,7 @@ UNIT_CHANNEL_cec_coef_store = 140
 UNIT_DIE_cec_afe_if = 2600 960
 UNIT_DIE_cec_hist_store = 2600 960
 UNIT_DIE_cec_loops = 1900 960
+UNIT_DIE_cec_mon_state = 1900 960
 # Control's active configuration (8 macros) and shadow configuration (7 macros)
 UNIT_DIE_cec_ctrl_admit_active = 1600 1140
 UNIT_DIE_cec_ctrl_apb = 1760 1100
