@@ -841,11 +841,12 @@ Unit            Die (um)     Channel (um) Macros  Reason for the size
 cec_fb_state    1760 x 1340  100          10
 cec_coef_store  1800 x 2860  140          16      the 16 banks send two 192-bit rows to
                                                   the logic in the middle
-cec_afe_if      1900 x 960   100          6
+cec_afe_if      2600 x 960   100          6       its logic took most of a 410 um middle
 cec_hist_store  2600 x 960   100          6       its logic filled 74% of a 450 um middle
 cec_loops       1900 x 960   100          6
-cec_ctrl_admit  2400 x 1140  100          8       four macros a stack, 894 um of logic
-                                                  between the stacks
+cec_mon_state   1900 x 960   100          6       as the loops unit, not laid out yet
+cec_ctrl_admit_ 1600 x 1140  100          8       four macros a stack, 239 cells of logic,
+active                                            not laid out yet
 cec_ctrl_apb    1760 x 1100  100          7       four and three macros a stack
 =============== ============ ============ ======= =========================================
 
