@@ -835,20 +835,20 @@ macro, so that the tie cells and buffers of a pin are placed beside it. The
 flow's own macro placer put two pin edges into one channel and kept the
 channels free of cells, and global routing overflowed there.
 
-=============== ============ ============ ======= =========================================
-Unit            Die (um)     Channel (um) Macros  Reason for the size
-=============== ============ ============ ======= =========================================
-cec_fb_state    1760 x 1340  100          10
-cec_coef_store  1800 x 2860  140          16      the 16 banks send two 192-bit rows to
-                                                  the logic in the middle
-cec_afe_if      2600 x 960   100          6       its logic took most of a 410 um middle
-cec_hist_store  2600 x 960   100          6       its logic filled 74% of a 450 um middle
-cec_loops       1900 x 960   100          6
-cec_mon_state   1900 x 960   100          6       as the loops unit, not laid out yet
-cec_ctrl_admit_ 1600 x 1140  100          8       four macros a stack, 239 cells of logic,
-active                                            not laid out yet
-cec_ctrl_apb    1760 x 1100  100          7       four and three macros a stack
-=============== ============ ============ ======= =========================================
+====================== ============ ============ ======= =========================================
+Unit                   Die (um)     Channel (um) Macros  Reason for the size
+====================== ============ ============ ======= =========================================
+cec_fb_state           1760 x 1340  100          10
+cec_coef_store         1800 x 2860  140          16      the 16 banks send two 192-bit rows to
+                                                         the logic in the middle
+cec_afe_if             2600 x 960   100          6       its logic took most of a 410 um middle
+cec_hist_store         2600 x 960   100          6       its logic filled 74% of a 450 um middle
+cec_loops              1900 x 960   100          6
+cec_mon_state          1900 x 960   100          6       as the loops unit, not laid out yet
+cec_ctrl_admit_active  1600 x 1140  100          8       four macros a stack, 239 cells of logic,
+                                                         not laid out yet
+cec_ctrl_apb           1760 x 1100  100          7       four and three macros a stack
+====================== ============ ============ ======= =========================================
 
 Units without macros are sized from their cell area at 40% core utilization.
 
