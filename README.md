@@ -111,7 +111,7 @@ Layout results).
 | Figure | Checked | Measured | Make target |
 |---|---|---|---|
 | Timing loop acquisition from 8 phase steps | within one step by block 64 | from block 13 (late) and 15 (early) | `make top-loopphase` |
-| Bring-up from reset of 4 ports among 44 reference ports | 60 dB of echo training, no decision error from data-mode block 256 | 63.30 to 63.72 dB over APB, no decision error | `make top-bringup` |
+| Bring-up from reset of 4 ports among 44 reference ports | 60 dB of echo training, no decision error from data-mode block 256 | 63.63 to 63.74 dB over APB, no decision error | `make top-bringup` |
 | Data mode for 20,480 blocks after bring-up, PAM-4 on the 1,200 m loop | no decision error, at most one phase command per 500 blocks | none in 161,792 symbols, 14 commands, MSE 0.26 dB over the formula | `make longrun-full` |
 | Phase step of 4 after 20,480 data blocks | within one step by block 1,024, MSE within 1 dB | met on both ports | `make loopstep-full` |
 | Clipping burst of 8 blocks in data mode | MSE within 1 dB of the twin from block 128 | -0.16 dB | `make top-clipdata` |
