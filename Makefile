@@ -415,5 +415,7 @@ else
 	@status=0; for unit in $(PNR_UNITS); do syn/pnr.sh $$unit || status=1; done; exit $$status
 endif
 
+# PNR_RUNS takes run folders or folders of runs from other checkouts
+PNR_RUNS ?= $(BUILD)/pnr
 pnr-check:
-	python3 scripts/pnr_check.py $(BUILD)/pnr
+	python3 scripts/pnr_check.py $(PNR_RUNS)

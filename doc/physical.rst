@@ -783,7 +783,8 @@ the run names what it lays out. ``COUNT 96`` of the trees is twice the 48
 ports.
 
 ``make pnr-check`` runs ``scripts/pnr_check.py`` over every folder in
-``build/pnr/``. For each run it prints the commit, the parameters and defines,
+``build/pnr/``, or over the run folders and folders of runs given in
+``PNR_RUNS``, so that runs made in several checkouts are read together. For each run it prints the commit, the parameters and defines,
 and the figures of the sign-off report, the last violation count of the
 detailed router in ``5_2_route.log``, the design area in ``6_report.log``, the
 cell count in ``6_report.json``, the hold buffers that clock tree synthesis and

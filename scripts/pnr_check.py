@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Check every layout run under build/pnr and print one line per unit."""
+"""Check layout runs and print one line per unit run."""
 
 import json
 import re
@@ -177,14 +177,20 @@ def check_unit(folder):
 
 
 def main():
-    if len(sys.argv) != 2:
-        print("usage: pnr_check.py BUILD/pnr")
+    # Each argument is one run folder or a folder of runs (build/pnr)
+    if len(sys.argv) < 2:
+        print("usage: pnr_check.py RUN_OR_BUILD_PNR...")
         return 1
-    root = Path(sys.argv[1])
-    folders = sorted(path for path in root.glob("*") if path.is_dir())
-    if not folders:
-        print(f"pnr_check: no runs in {root}")
-        return 1
+    folders = []
+    for root in map(Path, sys.argv[1:]):
+        if (root / "run.txt").is_file():
+            folders.append(root)
+            continue
+        found = sorted(path for path in root.glob("*") if path.is_dir())
+        if not found:
+            print(f"pnr_check: no runs in {root}")
+            return 1
+        folders += found
 
     failed = 0
     review = 0

@@ -75,7 +75,7 @@ make lint elab test coverage formal mutants
 | `make bringup-full`, `make longrun-full`, `make loopstep-full`, `make bringup-seeds` | the bring-up, long-run and step tests at full length, the first at seeds 1 to 4 in the last |
 | `make loops` | regenerates the loop responses in `dv/tests/cases` |
 | `make synth` | synthesis and pre-layout timing of one unit (`UNIT=`) or the whole engine |
-| `make pnr`, `make pnr-check` | layout of one unit (`UNIT=`, `PNR_TAG`, `PNR_PARAMS`, `PNR_DEFINES`), and the check of every layout run |
+| `make pnr`, `make pnr-check` | layout of one unit (`UNIT=`, `PNR_TAG`, `PNR_PARAMS`, `PNR_DEFINES`), and the check of the layout runs in `build/pnr` or `PNR_RUNS` |
 | `make netlist-smoke`, `make netlist-xcheck` | the smoke test with each unit's netlist in the RTL top, and the netlist in Icarus from X through reset |
 
 Everything from `make echo-rtl` down runs outside CI. The verification and physical design documents
