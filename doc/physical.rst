@@ -1343,12 +1343,9 @@ and STATUS.READY must then be set. ``+reset_cycles=N`` holds reset longer.
 ``make netlist-xcheck-fault`` runs the same check on a copy with a deliberate
 test bug (Verification, Gate-level runs), which must fail it.
 
-The X checks below were made on the netlist of commit 361ef20 (see Synthesis
-results). The smoke test row is from the netlist of commit 759c591, with the
-smoke test of that commit, where every unit's netlist ran the same 9,605
-checks as the RTL. On the netlist of 361ef20 the smoke test passed for
-``cec_ff_array``, ``cec_adapt``, ``cec_fb_slicer`` and ``cec_ctrl``, and the
-other nine units were not run to the end.
+Both runs below were made on the netlist of commit 361ef20 (see Synthesis
+results), whose ``rtl/`` is that of the release. Every unit's netlist ran the
+same 9,605 checks as the RTL.
 
 ================================ ==============================================
 Run                              Result
@@ -1367,9 +1364,7 @@ Known limits
 
 * Not every unit has a passing layout (Layout results), and no passing run has
   been repeated under the unit latency constraint.
-* ``cec_ctrl_admit`` is laid out at 24 ports, which keeps its kinds of path
-  but not their full depth, and the parents' own logic of the units laid out
-  by submodules is not laid out.
+* The parents' own logic of the units laid out by submodules is not laid out.
 * No KLayout DRC or LVS has been run on the layouts, so the DRC figures are
   those of the detailed router. The power grid was checked for connectivity
   only, and no IR drop analysis was run.
