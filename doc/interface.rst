@@ -383,8 +383,8 @@ Offset  Name         Type Fields                                       Reset
 0x04    TAPS         RW   [8:0] Nec; [21:16] Nff; [28:24] Nfb           80, 24, 8
 0x08    POOL_BASE    RW   [12:0] first pool word of the region          0
 0x0C    MODE         RW   [1:0] mode; [5:4] PAM; [9:8] decimation;      off, PAM-16, D = 2,
-                          [14:12] freeze (ec, ff, fb); [21:16] REF;     REF = 0, HOLD = 0
-                          [22] HOLD
+                          [12] freeze ec; [13] freeze ff; [14] freeze   REF = 0, HOLD = 0
+                          fb; [21:16] REF; [22] HOLD
 0x10    STEP         RW   [4:0] ec start; [9:5] ec final; [14:10] ff    2, 7, 14, 18,
                           start; [19:15] ff final; [24:20] fb start;    10, 14
                           [29:25] fb final
@@ -600,6 +600,9 @@ Software can check that the far end sends before it relies on the level step.
 It enables the port for step 0 with AFE_GAIN_ON clear, waits for VALID and
 compares PEAK and MEAN with the level of its own echo alone, and then commits
 AFE_GAIN_ON, which starts the step.
+
+Pool window
+~~~~~~~~~~~
 
 The pool window at 0x8000 + 4A, for A from 0 to 6143, reads and writes pool
 word A in bits [23:0].
