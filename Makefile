@@ -106,7 +106,8 @@ echo-default: echo-build
 echo-256: echo-build
 	$(BUILD)/model/echo_run --long-taps
 
-# Register header against the RTL register map
+# Register header against the RTL register map, and against the register
+# tables of the interface document
 $(BUILD)/regs/Vcec_regs_tb: sw/cec_regs.h dv/tests/regs/cec_regs_tb.sv dv/tests/regs/cec_regs_dpi.c rtl/cec_defs.vh
 	@mkdir -p $(BUILD)/regs
 	$(VTB) -Mdir $(BUILD)/regs --top-module cec_regs_tb dv/tests/regs/cec_regs_tb.sv dv/tests/regs/cec_regs_dpi.c
@@ -115,6 +116,7 @@ regs-test-build: $(BUILD)/regs/Vcec_regs_tb
 
 regs-test: regs-test-build
 	@mkdir -p $(COV_DIR)
+	python3 dv/tests/regs/doc_regs.py doc/interface.rst sw/cec_regs.h $(BUILD)/regs/doc
 	$(BUILD)/regs/Vcec_regs_tb $(COV_FILE)
 
 # The mutant runs rebuild the unit and top-level testbenches of make test after a

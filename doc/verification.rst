@@ -837,7 +837,9 @@ unit-loops              loops unit against a reference of the loop arithmetic: r
 unit-sched              see Scheduler at the admission limit
 unit-mon                see Monitor unit testbench
 unit-afe_if             see AFE interface block assembly
-regs-test               offsets and fields of the register header against ``cec_defs.vh``
+regs-test               offsets and fields of the register header against ``cec_defs.vh``,
+                        and against the register tables and codes of the interface
+                        document (``dv/tests/regs/doc_regs.py``)
 model-test              self-test of the C models
 echo-default, echo-256  echo training run of both models, 80-tap and 256-tap cases
 syn-top-NAME            the top-level test NAME on the synthesis RAM wrappers (see below)
