@@ -42,13 +42,14 @@ is Verilog-2005 for one 96 MHz clock on IHP SG13G2.
   decimation, per-filter freeze and round-half-to-even updates.
 * Timing loop (precursor detector, PI filter with hysteresis, AFE phase steps of 1/64 symbol, phase
   window with LOCK), AGC and AFE gain loop (steps of 1.5 dB), with each receive sample compensated
-  back to the gain at enable. A clipped block and the six after it adapt nothing and move no loop.
+  back to the gain at enable. A clipped block and the six after it adapt nothing, and a clipped block
+  moves no loop but can still lower the AFE gain.
 * Monitors per port: MSE, residual echo and echo estimate power, far-end detection in echo
   training, convergence, and sticky flags with maskable interrupts.
 * APB4 register map with shadow configuration committed at the block boundary, admission (ranges,
   pool fit, overlap, load and blocking), per-port status block and performance counters.
 * Bit-exact C model, double-precision model, behavioral AFE on generated RLC loop responses, and
-  bound assertion checkers on every unit. `sw/cec_regs.h` is the register header.
+  bound assertion checkers on every unit but the row sequencer, whose reads the top-level checker covers. `sw/cec_regs.h` is the register header.
 
 ## Build and test
 
@@ -78,10 +79,10 @@ make lint elab test coverage formal mutants
 | `make pnr`, `make pnr-check` | layout of one unit (`UNIT=`, `PNR_TAG`, `PNR_PARAMS`, `PNR_DEFINES`), and the check of the layout runs in `build/pnr` or `PNR_RUNS` |
 | `make netlist-smoke`, `make netlist-xcheck` | the smoke test with each unit's netlist in the RTL top, and the netlist in Icarus from X through reset |
 
-Everything from `make echo-rtl` down runs outside CI. The verification and physical design documents
+`make echo` and everything from `make echo-rtl` down run outside CI. The verification and physical design documents
 describe the tests and the synthesis, layout and netlist runs. Layout takes the row sequencer, feedback
-state, coefficient store, AFE interface, history store, loops, scheduler and output units whole, and
-the array, feedback unit, adaptation unit, monitors and control, which are above 40,000 cells, as their
+state, coefficient store, AFE interface, history store, loops, scheduler and output units whole (the
+scheduler and every submodule by `UNIT=`, the rest also by plain `make pnr`), and the array, feedback unit, adaptation unit, monitors and control, which are above 40,000 cells, as their
 submodules, each at the size it has in the engine (Physical design, Layout).
 
 ## Measured results
@@ -91,7 +92,7 @@ submodules, each at the size it has in the engine (Physical design, Layout).
 | Reference load, overruns and late blocks over 2 ms | none | none in 12,001 blocks, every slot 14 cycles | `make top-refload` |
 | Reference load, busy fraction | 87.5% | 87.50% (168,007 of 192,003 cycles) | `make top-refload` |
 | Reference load, productive lane-cycles | at least 78% | 81.25% | `make top-refload` |
-| Echo reduction by 60,000 symbols, 80 taps | at least 60 dB | 68.89 to 69.68 dB over 14 cases | `make echo-default` |
+| Echo reduction by 60,000 symbols, 80 taps, bit-exact C model | at least 60 dB | 68.89 to 69.68 dB over 14 cases | `make echo-default` |
 | Gap to the double-precision model, 80 taps | within 1 dB | 0.13 to 0.46 dB | `make echo-default` |
 | Echo reduction and gap, 256 taps on paths up to 80 symbols | 60 dB, 1 dB | 68.39 to 69.22 dB, gap 0.46 to 1.05 dB (one case misses) | `make echo-256` |
 | Echo reduction on the RTL, 6 ports, 80 and 256 taps | at least 60 dB | 68.42 to 70.15 dB, every beat bit-exact | `make echo-rtl` |
@@ -100,7 +101,7 @@ submodules, each at the size it has in the engine (Physical design, Layout).
 | Whole engine synthesized and timed | timed at 96 MHz | 561,191 cells, 14.51 mm², +2.316 ns of setup slack before layout (commit 361ef20) | `SYNTH_HIERARCHICAL=1 make synth UNIT=cec_top` |
 | Netlist runs a top-level test and leaves reset known from X | pass | every control output known, and the smoke test passed by all 13 units' netlists (361ef20) | `make netlist-smoke`, `make netlist-xcheck` |
 | Line and branch coverage, cover points | 90%, every point | at least 94.9% and 91.7% per module, 68 of 68 | `make coverage` |
-| Formal proofs | every task passes | 12 of 12, four of them bounded | `make formal` |
+| Formal proofs | every task passes | 12 of 12 tasks (nine proofs, four of them bounded, and three cover tasks) | `make formal` |
 | Mutants | each killed, equivalent or waived (two at most) | of 48 counted rows, 39 killed, 7 equivalent, 2 waived | `make mutants` |
 
 The main data-mode and loop figures below were checked on the RTL at seed 1, with every beat
