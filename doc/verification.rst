@@ -661,7 +661,7 @@ the test's own, taken from the datapath document's figures where it has one.
      - ``make top-loopstep``
    * - Phase step of 4 late or early after 20,480 data blocks, PAM-4, 2 ports
      - PHASE_POS means back within one step by block 1,024, MSE within 1 dB from block 2,816
-     - within one step from block 1,024 (means -4.79 to -4.00 and 4.00, around locks at -4 and 4); MSE -28.16 dB before and -28.27 dB after, -29.40 dB and -28.54 dB; every beat bit-exact
+     - within one step from block 1,024 (means -4.79 to -4.00 and 4.00, around locks at -4 and 4); MSE -28.16 dB before and -28.27 dB after, -29.37 dB and -28.55 dB; every beat bit-exact (seed 1)
      - ``make loopstep-full``
    * - Far-end level step of -3 dB and +3 dB after 20,480 data blocks, PAM-4
      - MSE within 1 dB from block 1,536
@@ -712,11 +712,11 @@ two steps down, so the +3 dB step no longer clips (0 of 6,916 blocks, 509
 without step 0). The best figures of the other runs were +0.89 dB after the
 rise (with a 64-block level step, which passes that step) and -1.26 dB after
 the drop (0.85 dB before step 0 was added). The MSE thus follows the far-end level by
-about half its change in both directions, which clipping cannot explain and
-which would fit a misadjustment of the equalizer and feedback filter that
-grows with the signal power under fixed step shifts. That cause has not been
-separated, and the 4,096-block means of steady data mode move by up to
-1.8 dB on their own. The MSE tolerance of 3 dB around the datapath formula
+about half its change in both directions, which clipping cannot explain. The
+cause is the AGC, whose update does not scale with g, so its loop gain and
+the wander of g grow with the far-end amplitude (Datapath, MSE after a
+far-end level step). The 4,096-block means of steady data mode also move by
+up to 1.8 dB on their own. The MSE tolerance of 3 dB around the datapath formula
 and the drift limit of 1 dB between 4,096-block means are the testbench's
 own. One full-length run takes 13 to 18 minutes of CPU (806 to 843 s for
 ``make bringup-full`` at seeds 1, 3 and 4, 1,062 s for ``make
