@@ -1111,15 +1111,15 @@ since its run say so in the result.
      - miss (hold)
    * - cec_mon
      - ``cec_mon_phase``
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - no finished layout
+     - 6b3bcf0
+     - unit flop (0.34, 0.72 ns)
+     - 28,117
+     - 0.41, 39%
+     - 0.431
+     - 0.143
+     - 0.341
+     - 544
+     - pass
    * - cec_ctrl
      - ``cec_ctrl_admit``, 24 ports, 8 macros
      - 96583dc
