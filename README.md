@@ -139,7 +139,7 @@ clock at one of the unit's own flops, and the earlier ones from the ideal clock 
 | cec_adapt | `cec_adapt_lane`, `cec_adapt_exit`, `cec_adapt_grad` (narrow, wide), `cec_adapt_source` | 2b013ef, 96583dc | 2,806 to 21,989 | from cell area, 40 to 59% | 0.109 | -0.063 / 0.318 | | miss: `cec_adapt_source` hold at the fast corner |
 | cec_loops | whole, 6 macros | b34399f | 25,364 | 1,900 x 960, 59% | 1.581 | 0.175 / 0.283 | 2,453 | pass |
 | cec_out_mon | whole | da54bdd | 21,429 | from cell area, 45% | 1.504 | 0.197 / 0.474 | | pass |
-| cec_mon | `cec_mon_phase`, `cec_mon_state` | | | | | | | no run |
+| cec_mon | `cec_mon_phase` | 6b3bcf0 | 28,117 | from cell area, 39% | 0.431 | 0.143 / 0.341 | 544 | pass; `cec_mon_state` has no run |
 | cec_row_seq | whole | 4fa843a | 970 | from cell area, 50% | 0.716 | 0.194 / 0.390 | | pass |
 
 ## Documents
