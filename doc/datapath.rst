@@ -5,29 +5,29 @@ Crocus-EC runs one port block per slot. A slot reads the port's coefficient
 rows, one row per cycle, and the 64-lane array filters the block's eight
 symbols while the adaptation unit updates the same rows and writes them back.
 The block's eight z values then go to the feedback unit, which decides the
-symbols, and the decisions leave on the output stream. The names of widths
-and fields are those of ``cec_defs.vh``.
+symbols, and the decisions leave on the output stream. Widths and fields are
+named as in ``cec_defs.vh``.
 
 Row format
 ----------
 
-A port's coefficients occupy R rows of eight 24-bit words, starting at its pool
-base. Row c sits at pool words base + 8c to base + 8c + 7, and it feeds cycle c
-of the slot (or cycles 4j and 4j+1 in the two-cycle mode below).
+A port's coefficients occupy R rows of eight 24-bit words from its pool base.
+Row c is pool words base + 8c to base + 8c + 7 and feeds cycle c of the slot
+(cycles 4j and 4j+1 in the two-cycle mode below).
 
 Words 0 to 5 of row c hold echo taps h(6c) to h(6c+5), and words 6 and 7 hold
 equalizer taps f(2c) and f(2c+1). A word whose tap lies past the end of its
-filter is free. Free words take the feedback taps b(1) to b(Nfb) in order,
-scanning rows upward and words 0 to 7 within a row, until all are placed. The
-free words left over are padding. Padding reads as whatever the pool holds, is
-never used by any filter and is never written by the engine.
+filter is free. The feedback taps b(1) to b(Nfb) fill the free words in order,
+rows upward and words 0 to 7 within a row. Free words left over are padding,
+which no filter uses and the engine never writes, and which reads as whatever
+the pool holds.
 
 .. code-block:: text
 
    R = max(ceil(Nec/6), ceil(Nff/2), ceil((Nec + Nff + Nfb)/8))
 
-The third term guarantees room for the feedback taps. A region starts on a
-multiple of 16 words and reserves 16 x ceil(R/2) words.
+The third term makes room for the feedback taps. A region starts on a multiple
+of 16 words and reserves 16 x ceil(R/2) words.
 
 ================ ==== ========= ==================================================
 Lengths          R    Reserved  Placement
@@ -38,7 +38,7 @@ Lengths          R    Reserved  Placement
 (48, 48, 16)     24   192       b1-b6 row 8, b7-b12 row 9, b13-b16 row 10 words 0-3
 ================ ==== ========= ==================================================
 
-The reference layout in full:
+The reference layout (80, 24, 8) in full:
 
 ========= ======================= ===================
 Row       Words 0-5               Words 6-7
@@ -48,41 +48,43 @@ Row       Words 0-5               Words 6-7
 13        h78, h79, b3 to b6      b7, b8
 ========= ======================= ===================
 
-In a row, the feedback tap index of a free word is the number of free words in
-all earlier rows plus its rank among the free words of its own row. The row
+The feedback tap index of a free word is the number of free words in all
+earlier rows plus its rank among the free words of its own row. The row
 sequencer keeps that count as a running sum, so no row needs a search.
 
 Row cadence and slot length
 ---------------------------
 
 The gradient decimation D (1, 2, 4 or 8) keeps the errors of symbols s with
-s mod D = 0, so it keeps 8/D errors per block. The 32 adaptation lanes handle
-eight words times four errors in a cycle.
+s mod D = 0, which is 8/D errors per block. The 32 adaptation lanes handle
+eight words times four errors in a cycle, so:
 
-* D of 2 or more: row c is read at slot cycle c.
-* D = 1: rows 2j and 2j+1 are read at slot cycles 4j and 4j+1. The adaptation
-  holds the second row for two cycles.
+* at D of 2 or more, row c is read at slot cycle c,
+* at D = 1, rows 2j and 2j+1 are read at slot cycles 4j and 4j+1, and the
+  adaptation holds the second row for two cycles.
 
 .. code-block:: text
 
    L = max(8, R) rounded up to even          (D >= 2)
    L = max(8, 2R) rounded up to even         (D = 1)
 
-Every row c is read on a cycle whose parity equals c mod 2, because slots start
-on even cycles. The reference (80, 24, 8) at D = 2 has R = L = 14.
+Slots start on even cycles, so row c is always read on a cycle whose parity
+is c mod 2. The reference (80, 24, 8) at D = 2 has R = L = 14.
 
 Coefficient banks
 -----------------
 
-Pool word A lives in bank A mod 16 at bank address A >> 4. Row c of a region is
-entirely in banks 0 to 7 (c even) or 8 to 15 (c odd). A row is written back
-exactly WB_DELAY = 13 cycles after it was read. Because WB_DELAY is odd, a
-write-back never uses the half that is read in the same cycle. A pool access
-from APB is registered in the store and served in the first cycle after its
-arrival in which its bank is neither read nor written, so with an idle bank
-the response comes 3 cycles after the request. If it has waited 512 cycles,
-counting its arrival cycle, the store raises a gap request and the scheduler
-leaves the next two cycles free of row reads before the next slot.
+Pool word A lives in bank A mod 16 at bank address A >> 4, so row c of a region
+lies entirely in banks 0 to 7 (c even) or 8 to 15 (c odd). A row is written
+back exactly WB_DELAY = 13 cycles after its read. WB_DELAY is odd, so a
+write-back never uses the half that is read in the same cycle.
+
+A pool access from APB is registered in the store and served in the first
+cycle after its arrival in which its bank is neither read nor written. With an
+idle bank the response comes 3 cycles after the request. Once an access has
+waited 512 cycles, counting its arrival cycle, the store raises a gap request
+and the scheduler keeps the next two cycles free of row reads before the next
+slot.
 
 After reset the store writes zero to all 384 addresses of every bank, all banks
 in parallel, and raises clear-done after the last write. Commits and pool
@@ -91,13 +93,13 @@ accesses wait for clear-done.
 Arithmetic
 ----------
 
-All shifts of signed values are arithmetic. ``rnd(v, n)`` is round half up,
-(v + 2^(n-1)) >> n, and rnd(v, 0) = v. The coefficient update alone uses
+All shifts of signed values are arithmetic. ``rnd(v, n)`` rounds half up,
+(v + 2^(n-1)) >> n, with rnd(v, 0) = v. Only the coefficient update uses
 ``rnde(v, n)``, round half to even, which is
 (v + 2^(n-1) - 1 + ((v >> n) & 1)) >> n with rnde(v, 0) = v. For example
-rnde(24, 4) = 2, rnde(40, 4) = 2 and rnde(-8, 4) = 0. ``sat(v, w)`` clamps v to the signed
-w-bit range and, when it clamps, sets the port's saturation flag. Every sum
-below is formed exactly, so the order of additions never matters.
+rnde(24, 4) = 2, rnde(40, 4) = 2 and rnde(-8, 4) = 0. ``sat(v, w)`` clamps v to
+the signed w-bit range and, when it clamps, sets the port's saturation flag.
+Every sum below is formed exactly, so the order of additions does not matter.
 
 ==================== ======= ================ ===========================================
 Value                Bits    Format           Notes
@@ -124,7 +126,7 @@ step, leakage        5       shift counts     leakage 0 means none
 ==================== ======= ================ ===========================================
 
 P is the port's PAM code (0 for PAM-4 up to 3 for PAM-32). The echo words are
-scaled to levels divided by 2^(P+1), which keeps every PAM order's echo taps at
+scaled to levels divided by 2^(P+1). This keeps every PAM order's echo taps at
 the same resolution relative to the echo and makes the canceller's loop gain
 independent of the constellation. For symbol n = 8k + s of block k:
 
@@ -143,10 +145,10 @@ independent of the constellation. For symbol n = 8k + s of block k:
    eg(s)     = sat(e(s), 20)
    soft(s)   = sat(rnd(y(s), 8), 16)
 
-The decision q is the slicer output and goes to the output stream in both
-modes. The stored decision d, used by the feedback filter and the gradients,
-is zero in echo training. Samples, levels and decisions from before the port
-was enabled read as zero.
+The slicer output q goes to the output stream in both modes. The stored
+decision d, which the feedback filter and the gradients use, is zero in echo
+training. Samples, levels and decisions from before the port was enabled read
+as zero.
 
 The slot of block k updates each word with the errors of block k-1:
 
@@ -158,55 +160,100 @@ The slot of block k updates each word with the errors of block k-1:
    c'       = sat(c - leak + sign * delta, 24)
 
 Here v is x for an echo tap, r for an equalizer tap and the stored decision d
-for a feedback tap b_j (with i = j), and sign is +1 for echo and feedback taps
-and -1 for equalizer taps. The delta is zero, and leakage still applies, in the
-first slot after enable, in the first slot under a new configuration, and when
-block k-1 was dropped, clipped or marked far-end. A frozen filter's words and
-padding words are not written.
+for a feedback tap b_j (with i = j). The sign is +1 for echo and feedback taps
+and -1 for equalizer taps. The delta is zero, while leakage still applies, in
+the first slot after enable, in the first slot under a new configuration, and
+when block k-1 was dropped, clipped or marked far-end. The words of a frozen
+filter and padding words are not written.
 
-The update rounds ties to even because, once the gear has reached a fine
-step, most updates of a converged filter are a fraction of one word LSB and a
-tie is one of the few that move the word at all. Rounding every tie up then
-moves every small tap the same way, and the idle taps of a long canceller
-drift away from zero.
+The update rounds ties to even because, once the gear has reached a fine step,
+most updates of a converged filter are a fraction of one word LSB, and a tie is
+one of the few that move the word at all. Rounding every tie up would move
+every small tap the same way, and the idle taps of a long canceller would drift
+away from zero.
 
 The shift is the filter's step for equalizer and feedback taps, and the step
 plus P + 1 for echo taps, so it reaches 35 at most. Each filter's step is
-min(final, start + gear), where gear is the port's gear offset. The gear offset starts at zero at enable and grows by one after every
-``interval`` blocks of the port, dropped blocks included, up to 31. The port
-counts blocks since the last step and steps when that count reaches the
-interval of the block just issued, so a commit that shortens the interval
-steps at the next block. An interval of zero holds the offset and the count
-where they are. A configuration change keeps the offset and the count, and only
-an enable resets them.
+min(final, start + gear), where gear is the port's gear offset. The offset is
+zero at enable and grows by one after every ``interval`` blocks of the port,
+dropped blocks included, up to 31. The port counts blocks since the last step
+and steps when that count reaches the interval of the block just issued, so a
+commit that shortens the interval steps at the next block. An interval of zero
+holds the offset and the count. A configuration change keeps both, and only an
+enable resets them.
 
 Why 60 dB is reachable
 ~~~~~~~~~~~~~~~~~~~~~~
 
-With the equalizer at a unit cursor, z is r minus the echo estimate, in units of
-2^-20 of full scale. An echo that peaks at 0.4 of full scale has an rms near 0.1.
-Without the PAM scaling, the echo multiplicand would resolve 2^-19 of full scale
-per level, and 80 taps carrying PAM-32 levels (rms 18.5) would leave a
+With the equalizer at a unit cursor, z is r minus the echo estimate in units of
+2^-20 of full scale. An echo that peaks at 0.4 of full scale has an rms near
+0.1. Without the PAM scaling the echo multiplicand would resolve 2^-19 of full
+scale per level, and 80 taps carrying PAM-32 levels (rms 18.5) would leave a
 quantization residual of 18.5 x sqrt(80) x 2^-19 / sqrt(12) = 9e-5 of full
 scale, only 61 dB below that echo. With levels scaled by 2^-(P+1) the
-multiplicand resolves 2^-(20+P) per level, which moves the residual to about 80
-dB below the echo for every PAM order. With 256 taps the residual is 5 dB
-higher, about 75 dB below the echo, and the double-precision model has no such
-floor, so a 256-tap canceller ends further from that model than an 80-tap one
-on the same path. The four bits of each stored word below
-the multiplicand hold the small LMS increments. The gradient error resolves
-2^-16 of a level, so at g = 1 an error 60 dB below a 0.1 rms echo is still about
-6 LSBs. The receive sample limits the floor at 2^-15 / sqrt(12), about 75 dB
-below a 0.1 rms echo.
+multiplicand resolves 2^-(20+P) per level, which moves the residual to about
+80 dB below the echo for every PAM order. With 256 taps it is 5 dB higher,
+about 75 dB below the echo. The double-precision model has no such floor, so a
+256-tap canceller ends further from that model than an 80-tap one on the same
+path.
+
+The four bits of each stored word below the multiplicand hold the small LMS
+increments. The gradient error resolves 2^-16 of a level, so at g = 1 an error
+60 dB below a 0.1 rms echo is still about 6 LSBs. The receive sample sets a
+floor of 2^-15 / sqrt(12), about 75 dB below a 0.1 rms echo.
 
 ``make echo`` runs both models on generated echo paths and reports the
 reduction reached by 60,000 symbols. The models document gives its table.
 
+Ready events and stops
+----------------------
+
+The AFE interface raises ``rdy_valid`` exactly AFE_RDY_LAT = 4 cycles after the
+strobe of a block's eighth symbol, in the cycle in which that symbol is written
+to the block buffer, so a read requested with the event or later returns the
+whole block. Two of the four cycles are the gain compensation multiply. The
+scheduler timestamps the event with ``now``, reads the block's PERIOD through
+the period read port of control (``per_rd_port``, ``per_rd_gen``,
+``per_rd_data`` the next cycle) and sets the deadline to
+now - AFE_RDY_LAT + PERIOD / 2, which is the interface's deadline.
+
+The block then takes a fixed path to the earliest slot that can carry it:
+
+=================== ======== ==================================================
+Latency             Cycles   Path
+=================== ======== ==================================================
+AFE_RDY_LAT         4        last strobe to ``rdy_valid``, through the gain
+                             compensation
+SCHED_RDY_LAT       2        ``rdy_valid`` to the port queue, after the period read
+PICK_LEAD           6        queue to ``slot_valid``, through the three-stage pick,
+                             the configuration read and the issue decision
+BLOCK_LEAD          12       the sum, last strobe to the earliest slot
+=================== ======== ==================================================
+
+An idle engine therefore starts a block 12 cycles after its last strobe, or 13
+when that falls on an odd cycle. A slot picked in those cycles cannot see the
+block, so behind a long slot just picked the block waits up to
+Lmax + BLOCK_LEAD cycles before the earliest-deadline order reaches it. The
+admission blocking term charges exactly that. ``CEC_BLOCK_LEAD`` is defined as
+the sum of the three names, so a change to any of them moves the admission
+rule with it.
+
+When control accepts a mode-off commit, it drops ``port_run`` and pulses
+``stop_valid``, and the AFE interface discards the partial block. The write
+enable of a symbol is registered from the last stop check, so a symbol of the
+port is not written to the block buffer when the stop comes in any cycle from
+its strobe to the cycle before its write. A stop in the write cycle itself
+comes too late for the symbol, and the scheduler then drops the ready event of
+that cycle. The scheduler discards the port's ready blocks, ignores its later
+ready events while ``port_run`` is low and clears its block counters. Control
+waits STOP_SETTLE = 4 cycles and then until ``port_active`` of the port is low
+before it releases the port's load and regions.
+
 Slot timing
 -----------
 
-The scheduler presents a descriptor in the slot's first cycle t0 (always an
-even cycle). Cycle numbers below are relative to t0.
+The scheduler presents a descriptor in the slot's first cycle t0, which is
+always even. Cycles below are relative to t0.
 
 =============================== ===========================================
 Event                           Cycle
@@ -227,126 +274,83 @@ history append                  before cycle L
 next slot                       L (or L + 2 after a gap request)
 =============================== ===========================================
 
-The scheduler reads the picked port's configuration three cycles before t0,
-and control returns it from a register, so the issue decision at t0 - 1 works on
-a pick made two cycles earlier. The decision re-checks the pick (queue, cool-down,
-stop, generation and due state) and leaves the boundary empty when the check
-fails. A history-only job lasts only two cycles, so its pop is not yet visible
-to the history-only pick for the next boundary, and that pick leaves the port
-out. If the job is not issued after all, for example because a forced gap took
-the boundary, the pick that left it out is not used either.
+Control returns the picked port's configuration from a register, two cycles
+after the scheduler's read at t0 - 3, so the issue decision at t0 - 1 works on
+a pick made two cycles earlier. The decision re-checks the pick (queue,
+cool-down, stop, generation and due state) and leaves the boundary empty when
+the check fails.
 
-A history-only job (HIST_ONLY set) lasts two cycles. Its block buffer read is
-made at cycle -1, in the cycle of the issue decision, so the block is in a
-register of the history store at cycle 0 and is appended to both history
-lines from there at cycle 1. The AFE interface registers the read address,
-so the scheduler requests that read at cycle -2 (``job_rd_valid``), from the
-pick that the issue decision will take in the next cycle. Its port's head
-block cannot change in between, because queues pop only in decision cycles.
-A job that the re-check then refuses leaves a read that nothing uses, because
-its boundary starts nothing and every later slot or job reads its own block.
-The job also writes the port's feedback state for block k as dropped (zero
-decisions, zero errors). It takes no
-feedback phase and produces no output. A slot appends its own block from the register that
-the windows use, which holds it from cycle 2 to the next slot's cycle 1, so
-no line macro takes its data straight from the block buffer macro.
+The state read request (``slot_rd_valid``, ``slot_rd_port``,
+``slot_rd_buf``) is made at t0 - 1 from the registered pick, before the
+re-check. The feedback state store registers the address then and reads the
+word at the end of cycle 0, and the data leaves at cycle 2. The loops unit and
+the monitors read their state RAMs at cycle 0 from the same request. The
+history store passes ``slot_rd_buf`` on as the slot's block buffer read
+request, so the AFE interface also reads the block at cycle 0 from a
+registered address. A pick that the re-check refuses leaves reads that nothing
+takes, because ``fbs_valid`` follows only an issued slot.
 
-The feedback state store reads a normal slot's word at the end of cycle 0
-from an address that it registered at cycle -1, when the scheduler requests
-the read (``slot_rd_valid``) from its registered pick, again before the
-re-check. A refused pick leaves a read whose data is never taken, because
-``fbs_valid`` follows only an issued slot. Block exits and history-only jobs
-pass through a write register too, so the state RAM is written in the cycle
-of ``fbs_done_valid``, and no RAM pin of the store is driven from an input
-port. The data still leaves at cycle 2. The loops unit and the monitors take
-the same request for their state RAMs, which they read at cycle 0 as well, and
-a history-only job has no request because none of them reads state for it.
-The request also carries the slot's buffer (``slot_rd_buf``), and the history
-store passes it on as the slot's block buffer read request, so the AFE
-interface reads the block at cycle 0 from a registered address. A refused
-pick leaves a block buffer read too, which nothing takes.
+A slot appends its own block to the history from the register that the windows
+use, which holds it from cycle 2 to the next slot's cycle 1, so no line macro
+takes its data straight from the block buffer macro.
 
-Array pipeline
---------------
+A history-only job (HIST_ONLY set) lasts two cycles. The AFE interface
+registers the read address, so the scheduler requests the job's block buffer
+read at cycle -2 (``job_rd_valid``) from the pick that the issue decision will
+take in the next cycle. The port's head block cannot change in between,
+because queues pop only in decision cycles. The block is read at cycle -1,
+sits in a register of the history store at cycle 0 and is appended to both
+history lines at cycle 1. The job writes the port's feedback state for block k
+as dropped (zero decisions, zero errors), takes no feedback phase and produces
+no output. It makes no state read request, because no unit reads state for it.
+Because the job is so short, its pop is not yet visible to the history-only
+pick for the next boundary, and that pick leaves the port out. If the job is
+not issued after all, for example because a forced gap took the boundary, the
+pick that left the port out is not used either.
 
-A row spends seven register stages in the array. Its multiplies take the first
-three of them, and the multiply itself is split in two. The coefficient
-operand is cut into an unsigned low part and a signed high part, each lane
-forms the two partial products in stage 2, and stage 3 adds the high one,
-shifted, to the low one, so each stage compresses half as many partial
-products as a whole 16 x 18 multiply would.
+Block exits and history-only jobs pass through a write register in the
+feedback state store, so the state RAM is written in the cycle of
+``fbs_done_valid`` and no RAM pin of the store is driven from an input port.
 
-===== ======================= ===========================================================
-Stage Registers               Work
-===== ======================= ===========================================================
-1     operands, windows       echo operand word >> 4, equalizer operand word >> 6, zero
-                              for words of another kind
-2     partial products        echo: x times operand bits 9:0 and times bits 19:10;
-                              equalizer: r times operand bits 8:0 and times bits 17:9
-3     products                high partial product shifted left by 10 (echo) or 9
-                              (equalizer), plus the low one
-4     row sums                per symbol, six echo products and two equalizer products
-5     accumulators            the slot's first row loads, later rows add
-6     final sums              after the last row: rnd(ff_acc, 11), ec_acc kept
-7     z bundle                rnd(ec_acc, P), subtract, saturate, ``z_valid``
-===== ======================= ===========================================================
-
-Stage numbers count cycles from the row at the lanes (read cycle + ROW_LAT),
-so ``z_valid`` rises 7 cycles after the slot's last row reaches the lanes.
-
-Stages 1 to 3 of the eight lanes of one row word form the lane group module
-``cec_ff_lane_group``, and stages 4 to 7 form the summing module
-``cec_ff_sum``. Words 0 to 5 use the lane group with the echo parameters
-(6-bit levels, a 20-bit operand from bit 4, a 10-bit low part) and words 6 and
-7 with the equalizer parameters (16-bit samples, an 18-bit operand from bit 6,
-a 9-bit low part). Each group registers its own operand and its own eight
-levels or samples of the window.
-Stage 1 loads on every cycle, because stages 2 and 3 take a row only under
-their own enables, so ``row_valid`` gates no datapath register.
-
-The load enables of stages 2 and 3 are kept as one register per row word
-(eight lanes each), and those of stages 4 to 7 and the accumulator's load or
-add select as one register per symbol. Every copy is loaded from the same
-control pipeline, and the array's bound checker asserts that all copies equal
-the valid bit they stand for. Each copy sits in its own always block with a
-``keep`` attribute, because synthesis merges identical flops otherwise.
-
-Feedback symbol pipeline
+Cool-down and state RAMs
 ------------------------
 
-A feedback phase issues one symbol every two cycles into a ten-stage
-pipeline. The gain multiply takes three stages, split as in the array: g times
-the unsigned low 12 bits of z and g times the signed high 12 bits in the
-first, their sum in the second, and the rounding and saturation of gz in the
-third. The DFE terms of b3 to b16, two half sums, the subtraction from gz and
-the subtraction of the b2 term follow, and the last two stages form the
-two-cycle decision loop (the term of b1, then the slicer). The beat, the
-stored decision and the error of a symbol leave one cycle after the slicer.
-The b2 term is formed in the stage before its subtraction, beside the
-subtraction from gz. That works because decision n-2 is already in the
-block's decision store while symbol n is in that earlier stage, and it leaves
-a plain 30-bit subtraction for the stage after.
+The feedback state store, the loops unit and the monitors each keep one state
+word per port in a two-port SRAM. A normal slot's word is read at t0 from the
+request at t0 - 1 (Slot timing), and each unit writes it once per block. The
+loops unit and the monitors drive every pin of their state RAM from a register
+of the unit.
 
-Each phase has its capture banks in a module beside it (``cec_fb_capture``).
-A phase decides the start of a block one cycle ahead, from the next state of
-its capture banks, its step counter and the cycle parity, so the start leaves
-a flop and has three copies for the loads of z and the gain. The capture
-banks' output select (``run_bank_reg``, about 600 loads) has six copies, one
-per group of bank outputs.
+A port cools down from the cycle its slot or history-only job issues until
+``post_done_valid`` names it. The loops unit raises ``post_done_valid``
+exactly CEC_POST_LAT = 14 cycles after every ``fbs_done_valid``, with the same
+port, for slots and history-only jobs alike. The last write of a block is the monitors' block-end write, 13
+cycles after ``fbs_done_valid``, and the SRAM macro returns no defined word for
+a read in the cycle of a write to the same word, so CEC_POST_LAT must be at
+least 14. By then the feedback state, the loop state and the monitor state of
+the block have all been written, and the coefficient write-backs and the
+history append landed earlier. The port's next slot therefore sees every write
+of the previous block, even from a scheduler that issues it in the cycle in
+which ``post_done_valid`` arrives. The loops unit and the monitors each assert
+that their own write of a block comes in an earlier cycle than its
+``post_done_valid``.
 
-The DFE terms select their decisions by symbol through two copies of the
-symbol register, one per half sum. The load of the taps, older decisions and
-block fields at bank release uses three registered enables (taps b1 to b8,
-taps b9 to b16, decisions and fields), which fire in the same cycle as the
-release. In the adaptation unit, whose held rows, lane sources, regressor
-selects and sideband pipeline sit in ``cec_adapt_source`` and whose exit line
-sits in ``cec_adapt_exit``, the held-row select and the held-row load
-have four copies each (words 0 to 3, words 4 to 7, the transmit window with
-the row fields, the receive window). Each load is the row valid bit and its
-group's own registered pairing flag, so no single gate drives all 480 held
-registers. The gradient sums take one accumulate select per word. The bound
-checkers of both units assert that the copies agree, and every copy has a
-``keep`` attribute as in the array.
+Because of the cool-down an issued slot's state read never meets its port's
+write. A status read can, and so can a state read request that the scheduler
+then refuses, so the loops unit and the monitors drop every RAM read that
+meets the write of the same port.
+
+The loops unit and the monitors answer status reads in the same way. The read
+address register takes a status request (``stat_rd_valid``) in its own cycle,
+or in the next cycle when the scheduler's state read request
+(``slot_rd_valid``) comes in the same cycle, and the RAM is read in the cycle
+after the load. ``stat_rd_ack`` with ``stat_rd_data`` follows two cycles after
+the RAM read, so three cycles after the request, or four behind a state read
+request. The scheduler requests only in its decision cycles, which are never
+adjacent, so the answer is never later than ``CEC_STAT_ANSWER_MAX``. A status
+read whose RAM read is dropped because it meets the port's write takes its
+answer from the word being written. It returns the values after that block,
+three or four cycles after the request as usual.
 
 Descriptor
 ----------
@@ -370,16 +374,101 @@ GEAR_OFS    gear offset for this block
 CLIP        the block clips (a full-scale sample in it or in one of the six before it)
 =========== ===================================================================
 
+Array pipeline
+--------------
+
+A row spends seven register stages in the array, and its multiplies take the
+first three. Each multiply is split in two: the coefficient operand is cut into
+an unsigned low part and a signed high part, each lane forms the two partial
+products in stage 2, and stage 3 adds the shifted high one to the low one. Each
+stage then compresses half as many partial products as a whole 16 x 18
+multiply would.
+
+===== ======================= ===========================================================
+Stage Registers               Work
+===== ======================= ===========================================================
+1     operands, windows       echo operand word >> 4, equalizer operand word >> 6, zero
+                              for words of another kind
+2     partial products        echo: x times operand bits 9:0 and times bits 19:10;
+                              equalizer: r times operand bits 8:0 and times bits 17:9
+3     products                high partial product shifted left by 10 (echo) or 9
+                              (equalizer), plus the low one
+4     row sums                per symbol, six echo products and two equalizer products
+5     accumulators            the slot's first row loads, later rows add
+6     final sums              after the last row: rnd(ff_acc, 11), ec_acc kept
+7     z bundle                rnd(ec_acc, P), subtract, saturate, ``z_valid``
+===== ======================= ===========================================================
+
+Stages count cycles from the row at the lanes (read cycle + ROW_LAT), so
+``z_valid`` rises 7 cycles after the slot's last row reaches the lanes.
+
+Stages 1 to 3 of the eight lanes of one row word form ``cec_ff_lane_group``,
+and stages 4 to 7 form ``cec_ff_sum``. Words 0 to 5 use the lane group with the
+echo parameters (6-bit levels, a 20-bit operand from bit 4, a 10-bit low part),
+and words 6 and 7 with the equalizer parameters (16-bit samples, an 18-bit
+operand from bit 6, a 9-bit low part). Each group registers its own operand and
+its own eight levels or samples of the window. Stage 1 loads on every cycle,
+because stages 2 and 3 take a row only under their own enables, so
+``row_valid`` gates no datapath register.
+
+The load enables of stages 2 and 3 are kept as one register per row word
+(eight lanes each), and those of stages 4 to 7 and the accumulator's load or
+add select as one register per symbol. Every copy is loaded from the same
+control pipeline, and the array's bound checker asserts that all copies equal
+the valid bit they stand for. Each copy sits in its own always block with a
+``keep`` attribute, because synthesis would merge the identical flops
+otherwise.
+
+Feedback symbol pipeline
+------------------------
+
+A feedback phase issues one symbol every two cycles into a ten-stage
+pipeline. The gain multiply takes the first three stages, split as in the
+array: g times the unsigned low 12 bits of z and g times the signed high 12
+bits, then their sum, then the rounding and saturation of gz. The DFE terms of
+b3 to b16, two half sums, the subtraction from gz and the subtraction of the b2
+term follow, and the last two stages form the two-cycle decision loop (the term
+of b1, then the slicer).
+
+The beat, the stored decision and the error of a symbol leave one cycle after
+the slicer. The b2 term is formed in the stage before its subtraction, beside
+the subtraction from gz. That works because decision n-2 is already in the
+block's decision store while symbol n is in that earlier stage, and it leaves a
+plain 30-bit subtraction for the stage after.
+
+Each phase has its capture banks in a module beside it (``cec_fb_capture``). A
+phase decides the start of a block one cycle ahead, from the next state of its
+capture banks, its step counter and the cycle parity, so the start leaves a
+flop and has three copies for the loads of z and the gain. The capture banks'
+output select (``run_bank_reg``, about 600 loads) has six copies, one per group
+of bank outputs.
+
+The DFE terms select their decisions by symbol through two copies of the
+symbol register, one per half sum. At bank release the taps, older decisions
+and block fields load under three registered enables (taps b1 to b8, taps b9 to
+b16, decisions and fields), which fire in the same cycle as the release.
+
+In the adaptation unit the held rows, lane sources, regressor selects and
+sideband pipeline sit in ``cec_adapt_source`` and the exit line in
+``cec_adapt_exit``. The held-row select and the held-row load have four copies
+each (words 0 to 3, words 4 to 7, the transmit window with the row fields, the
+receive window). Each load is the row valid bit and its group's own registered
+pairing flag, so no single gate drives all 480 held registers. The gradient
+sums take one accumulate select per word. The bound checkers of both units
+assert that the copies agree, and every copy has a ``keep`` attribute as in the
+array.
+
 Feedback state
 --------------
 
 Each port has one feedback-state word. Decision group g (bits 48g+47 to 48g)
-holds the stored decisions of the last block whose number is g modulo 3, symbol
-s at bits 48g+6s+5 to 48g+6s. The error field holds eg(s) of the last block at
-bits 144+20s+19 to 144+20s, and the three marks describe the last block. At
-block exit the feedback unit writes one group, the errors and the marks, with a
-bit mask. A history-only job writes the same fields with zeros and the dropped
-mark. Groups of blocks older than the port's enable are masked to zero by FILL.
+holds the stored decisions of the last block whose number is g modulo 3, with
+symbol s at bits 48g+6s+5 to 48g+6s. The error field holds eg(s) of the last
+block at bits 144+20s+19 to 144+20s, and the three marks describe the last
+block. At block exit the feedback unit writes one group, the errors and the
+marks under a bit mask. A history-only job writes the same fields with zeros
+and the dropped mark. FILL masks to zero the groups of blocks older than the
+port's enable.
 
 Monitors
 --------
@@ -388,10 +477,10 @@ The monitors keep four running figures per port: the mean square error at the
 slicer (MSE), the residual echo power and the echo estimate power during echo
 training, and a convergence count. They also watch each training block for
 far-end speech. All of it is computed from values the datapath already
-produces, so the monitors never change a decision, an error or a coefficient.
-The one exception is the far-end mark, which the feedback unit ORs into the
-FAREND mark of the block's feedback state, so the adaptation then skips that
-block's gradient as it does for a clipped block.
+produces, and the monitors change no decision, error or coefficient, with one
+exception. The far-end mark is ORed into the FAREND mark of the block's
+feedback state, so the adaptation skips that block's gradient as it does for a
+clipped block.
 
 Per-port state
 ~~~~~~~~~~~~~~
@@ -415,19 +504,19 @@ conv_count   12   consecutive blocks with the MSE average below the threshold,
 The status words show the integer part of each average, bits 47:16.
 
 Every job whose descriptor has FILL = 0 or CFG_FIRST set, history-only jobs
-included, restarts its port's state: the block works from an all-zero state,
+included, restarts its port's state. The block works from an all-zero state,
 and the port's status words read zero from the cycle after the job's issue
-until the next block-end write of the port. An enable and every accepted commit therefore
-start the averages, the far-end reference and the convergence count afresh.
-After reset every port reads zero.
+until the port's next block-end write. An enable and every accepted commit
+therefore start the averages, the far-end reference and the convergence count
+afresh. After reset every port reads zero.
 
 Block values
 ~~~~~~~~~~~~
 
 For every block that the array filters, the monitors square its eight z values
-and eight echo estimates exactly, and at block exit they square the eight
-gradient errors eg(s) of the feedback-state write (``fbw_err``). Each block
-value is the sum of eight exact squares, shifted and saturated once:
+and eight echo estimates exactly. At block exit they square the eight gradient
+errors eg(s) of the feedback-state write (``fbw_err``). Each block value is the
+sum of eight exact squares, shifted and saturated once:
 
 .. code-block:: text
 
@@ -435,11 +524,9 @@ value is the sum of eight exact squares, shifted and saturated once:
    E = min((sum over s of est(s)^2) >> 9, 2^32 - 1)    echo estimate power, same units
    M = min((sum over s of eg(s)^2)  >> 9, 2^32 - 1)    MSE, 2^-26 level²
 
-The shift by 9 divides by eight for the mean and drops six fraction bits. With z
-and est in Q3.20, R and E are in units of 2^-34 of full scale squared, so a
-value of 2^32 would be a quarter of full scale squared (an rms of half full
-scale). With eg in Q3.16, M is in units of 2^-26 level squared. The clamps
-set no flag.
+The shift by 9 divides by eight for the mean and drops six fraction bits. With
+z and est in Q3.20, a value of 2^32 in R or E is a quarter of full scale
+squared (an rms of half full scale). The clamps set no flag.
 
 Averages
 ~~~~~~~~
@@ -453,9 +540,9 @@ bits. With block value B, state A and shift k (0 to 15):
    later blocks:                 A' = A + (((B << 16) - A) >>> k)
 
 The difference is formed in 49 signed bits and shifted arithmetically, so it
-rounds toward minus infinity. A' always lies between A and B << 16, so it
-needs no clamp, and for a constant B the integer part settles at B or B - 1.
-With k = 0 the average is the last block value.
+rounds toward minus infinity. A' always lies between A and B << 16 and needs
+no clamp, and for a constant B the integer part settles at B or B - 1. With
+k = 0 the average is the last block value.
 
 ===================== ============ =========== ==============================================
 Average               Value        Shift k     Updated by
@@ -467,11 +554,11 @@ res_avg, est_avg      R, E         RES_AVG     echo-training blocks that are nei
 
 "First block after a restart" means mse_seeded = 0 for mse_avg and
 avg_count = 0 for res_avg and est_avg. An update sets mse_seeded, or raises
-avg_count by one up to 16. The shifts and the other MON fields are those of the
-block's own descriptor. A clipped block is one whose descriptor has CLIP set.
-A dropped block (history-only job) updates nothing, and neither does a block in
-the other mode, so the training averages keep their last values through data
-mode and the MSE keeps its value through training.
+avg_count by one up to 16. The shifts and the other MON fields are those of
+the block's own descriptor, and a clipped block is one whose descriptor has
+CLIP set. A dropped block (history-only job) updates nothing, and neither does
+a block of the other mode, so the training averages keep their last values
+through data mode and the MSE keeps its value through training.
 
 Far-end detection
 ~~~~~~~~~~~~~~~~~
@@ -481,19 +568,18 @@ In echo training a block is marked far-end when all of these hold:
 * FE_RATIO is not zero,
 * the block is not clipped,
 * avg_count is 16 (at least 16 training blocks averaged since the restart),
-* R > (res_avg >> 16) << FE_RATIO, with the left side and the right side
-  compared exactly in 48 bits.
+* R > (res_avg >> 16) << FE_RATIO, with both sides compared exactly in 48 bits.
 
 FE_RATIO = r therefore marks a block whose residual power exceeds the average
 by more than 3r dB. A marked block does not update res_avg, est_avg or
 avg_count, so the reference stays at the level before the far end started and
 every block stays marked until the far end stops. A lasting rise of the
 residual for another reason, such as a changed echo path, keeps the blocks
-marked as well, until a commit of the port restarts the state. The 16 blocks give the echo
-path time to fill after an enable. Without them the first blocks of training,
-whose residual still grows, would be marked and would never be averaged. A
-data-mode block is never marked, and FE_RATIO = 0 (the reset value of MON)
-turns the detector off.
+marked as well, until a commit of the port restarts the state. The 16 blocks
+give the echo path time to fill after an enable, because the first blocks of
+training, whose residual still grows, would otherwise be marked and never
+averaged. A data-mode block is never marked, and FE_RATIO = 0 (the reset value
+of MON) turns the detector off.
 
 Convergence
 ~~~~~~~~~~~
@@ -506,8 +592,8 @@ CONV_BLOCKS - 1 to CONV_BLOCKS sets the port's sticky CONV flag. CONV_BLOCKS =
 that do not update mse_avg leave conv_below and conv_count as they are, so a
 dropped block neither breaks nor extends a run.
 
-For example, a PAM-16 port has a mean symbol power of 85 level². With CONV_EXP
-= 23 the threshold is 2^23 x 2^-26 = 0.125 level², which is an SNR at the
+For example, a PAM-16 port has a mean symbol power of 85 level². With
+CONV_EXP = 23 the threshold is 2^23 x 2^-26 = 0.125 level², an SNR at the
 slicer of 28.3 dB, and CONV_BLOCKS = 1000 sets the flag once the average has
 stayed below it for 1000 data blocks in a row.
 
@@ -515,7 +601,7 @@ Timing
 ~~~~~~
 
 The monitors keep the contexts of the two feedback phases apart and square
-one symbol per cycle in each phase. Times are counted from the cycle in which
+one symbol per cycle in each phase. Times count from the cycle in which
 ``z_valid`` is high (Z) and from the cycle of the block's ``fbw_valid`` (X).
 
 =================================================== ===================================
@@ -530,28 +616,18 @@ CONV flag set, new values seen by a state RAM read  X + 15
 =================================================== ===================================
 
 ``fe_valid`` is raised for every block that has a z bundle, with ``fe_mark``
-low unless the block is marked, and ``fe_phase`` repeats ``z_phase``. Block exit
-is never earlier than Z + 16, so the mark has always reached the feedback
-unit's capture bank by then, and the monitors have finished the block's
-training averages. Because ``fbs_done_valid`` follows ``fbw_valid`` by
-one cycle, the write is made 13 cycles after ``fbs_done_valid``. The end of
-cool-down (``post_done_valid``, CEC_POST_LAT cycles after ``fbs_done_valid``)
-must come after the write, because the state RAM gives no defined word for a
-read in the cycle of a write to the same word. That needs CEC_POST_LAT >= 14,
-and only then does the port's next slot read the new state.
+low unless the block is marked, and ``fe_phase`` repeats ``z_phase``. Block
+exit is never earlier than Z + 16, so by then the mark has reached the feedback
+unit's capture bank and the monitors have finished the block's training
+averages. ``fbs_done_valid`` follows ``fbw_valid`` by one cycle, so the
+block-end write comes 13 cycles after ``fbs_done_valid``, one cycle before
+``post_done_valid`` (Cool-down and state RAMs).
 
 Status words
 ~~~~~~~~~~~~
 
 The monitors answer status reads of words 0x14 to 0x20 of a port's status
-block. Every pin of the state RAM is driven from a register of the unit. The
-read address register takes a status request (``stat_rd_valid``) in its own
-cycle, or in the next cycle when the scheduler's state read request
-(``slot_rd_valid``) comes in the same cycle, and the RAM is read in the cycle
-after the load. ``stat_rd_ack`` with ``stat_rd_data`` follows two cycles after
-the RAM read, so three cycles after the request, or four behind a state read
-request. The scheduler never requests in two cycles running, so the answer
-is never later than ``CEC_STAT_ANSWER_MAX``.
+block:
 
 ====== ========== ==================================================================
 Word   Name       Contents
@@ -562,20 +638,12 @@ Word   Name       Contents
 0x20   CONV       [0] conv_below, [27:16] conv_count
 ====== ========== ==================================================================
 
-A status read whose RAM read would fall in the cycle of the port's block-end
-write (a request at X + 13, or at X + 12 behind a state read request) does not
-read the RAM. The monitors take the status word from the state being written,
-so the read returns the values after that block, three or four cycles after
-the request as usual. For example, a CONV read that meets the write of a
-block that ends a run of 1,000 blocks below the threshold shows 1,000 and
-bit 0 set.
-
-The two-port SRAM macro returns no defined word for a read of the word being
-written, so the monitors drop every state RAM read that meets the block-end
-write of the same port. Only a status read or a state read request that the
-scheduler then refuses can meet it, because the cool-down keeps every issued
-slot's read after the write. ``a_no_read_on_write`` in the
-monitors' checker asserts it.
+Status reads are served as Cool-down and state RAMs describes. A status read
+meets the block-end write when it is requested at X + 13, or at X + 12 behind a
+state read request, and then returns the values after that block. For example,
+a CONV read that meets the write of a block that ends a run of 1,000 blocks
+below the threshold shows 1,000 and bit 0 set. ``a_no_read_on_write`` in the
+monitors' checker asserts that no state RAM read meets the write of its word.
 
 Echo reduction
 ~~~~~~~~~~~~~~
@@ -589,12 +657,532 @@ and in the same units, so software takes the echo reduction as
 
 It compares the power of the echo the canceller subtracts with the power of
 what is left at the summing point. With the far end silent and the canceller
-converged, the estimate is close to the echo and the figure approaches the
-echo return loss enhancement, limited by the noise at the receiver. For
-example, an echo of 0.1 of full scale rms gives EST_POWER near 0.01 x 2^34 =
-1.7e8, and a residual of 1e-4 of full scale rms gives RES_POWER near 172, so
-the reduction reads 60 dB. The figure means little while the far end speaks,
-which is why marked blocks are left out of both averages.
+converged, the estimate is close to the echo and the figure approaches the echo
+return loss enhancement, limited by the noise at the receiver. For example, an
+echo of 0.1 of full scale rms gives EST_POWER near 0.01 x 2^34 = 1.7e8, and a
+residual of 1e-4 of full scale rms gives RES_POWER near 172, so the reduction
+reads 60 dB. The figure means little while the far end speaks, which is why
+marked blocks are left out of both averages.
+
+Timing and gain loops
+---------------------
+
+Every port has a timing loop and two gain loops. The timing loop correlates
+each slicer error with the next decision, which measures the first precursor at
+the slicer, and a PI filter moves the AFE's sampling phase in steps of 1/64 of
+the symbol period until that precursor is zero. The AGC trims the gain g in
+front of the slicer. The AFE gain loop steps the analog gain by 2^(1/4) (about
+1.5 dB) when the raw samples get too large or too small for the converter. All
+three run once per block in data mode only, the first two from the block's
+output beats and the third from its raw peak.
+
+The card is the timing master, so a port's receive signal has no frequency
+offset, and the integrator of the PI filter is usually left off (KI = 31).
+
+AFE gain compensation
+~~~~~~~~~~~~~~~~~~~~~
+
+An AFE gain step would change every sample that the echo canceller and the
+equalizer have been trained on. The AFE interface therefore keeps n, the net
+AFE gain position of each port in steps since its enable (signed, -8 to +7),
+and scales every receive sample back to the gain at enable before it enters
+the block buffer:
+
+.. code-block:: text
+
+   r_comp = sat(rnd(r_raw * C[n], 14), 16)
+   C[n]   = round(2^14 * 2^(-n/4))
+
+============ ======= ======= ======= ======= ======= ======= ======= =======
+n            -8      -7      -6      -5      -4      -3      -2      -1
+C[n]         65536   55109   46341   38968   32768   27554   23170   19484
+n            0       1       2       3       4       5       6       7
+C[n]         16384   13777   11585   9742    8192    6889    5793    4871
+============ ======= ======= ======= ======= ======= ======= ======= =======
+
+C is a 17-bit unsigned constant, and r_raw * C is formed exactly. At n = 0 the
+result equals r_raw, so a port that never steps its AFE gain sees exactly the
+samples of the bus. The history, the filters and the slicer all see r_comp.
+
+n starts at zero when the port is enabled and changes only when the interface
+drives a gain command for the port (Interface, TDM bus). A command up adds one
+and a command down subtracts one, from the next symbol of the port on, and the
+sample that travels with the command still uses the old n. The interface
+clamps n to -8 and +7, and the loops never ask past the clamp.
+
+A block is clipped when one of its samples is at full scale on the bus
+(r_raw = 32767 or -32768), or when the sat clamps one of its samples, that is
+when rnd(r_raw * C[n], 14) lies outside -32768 to 32767. A value that lands on
+full scale without a clamp does not count. A block is also clipped when any of
+the port's CEC_CLIP_HOLD (6) blocks before it was clipped by one of its own
+samples, because the equalizer windows (up to Nff - 1 = 47 samples) and the
+feedback decisions of those blocks still hold the clipped samples. The blocks
+are counted in block order, dropped blocks included, and the hold restarts at
+zero when the port is enabled. A held block does not start a hold of its own,
+so the hold ends six blocks after the last block with a clipped sample.
+
+Every case has the same effect. The ready event and the descriptor carry CLIP,
+the port's CLIP flag is set, TUSER bit 4 is set on every beat of the block, the
+block's feedback-state marks carry CLIP, and the block gives no gradient and no
+loop update. A clamp also raises a saturation event from the AFE interface to
+the output unit, which sets the port's SAT flag but no TUSER bit 5.
+
+We count a clamp as a clip because the compensation hides an overload that the
+AFE gain loop has stepped away from. A signal at 1.1 of full scale clips the
+bus at n = 0. After two steps down the bus is clean, but r_comp is clamped in
+every block, and without the rule those blocks would adapt the filters on a
+clamped signal that at n = 0 would have been skipped.
+
+Block buffer word
+~~~~~~~~~~~~~~~~~
+
+The block buffer word is 192 bits (CEC_BB_W). Bits 175 to 0 hold the eight
+symbols with r_comp in place of the bus sample, bits 179 to 176 hold the
+block's raw peak, and bits 191 to 180 are zero:
+
+.. code-block:: text
+
+   peak = min(max over s = 0..7 of |r_raw(s)|, 32767) >> 11       (0 to 15)
+
+The peak is written together with the eighth symbol.
+
+Loop arithmetic
+~~~~~~~~~~~~~~~
+
+The loops use the soft value soft(s) (Q7.8) and the slicer decision q(s) of
+each symbol as they appear on the output beats, and q is the slicer output in
+both modes. ``rnd`` and ``sat`` are those of Arithmetic, P is the PAM code of
+the block's configuration, and every sum is exact. For block k of a port:
+
+.. code-block:: text
+
+   m  = sum over s = 0..7 of q(s) * (2^8 q(s-1) - soft(s-1))            (25 bits)
+   a  = sum over s = 0..7 of 2^(P+9) - |soft(s)|                       (20 bits)
+
+The bracket is minus the slicer error of symbol s-1 in Q7.8, so m correlates
+that error with the next decision, and a negative m means that the AFE samples
+late. Symbol -1 is the last symbol of the port's previous block, taken from the
+loop state, when the block does not start afresh and no block of the port was
+dropped since that one (see Blocks that do not update). Otherwise
+soft(-1) = q(-1) = 0. Timing detector and lock point below describes the
+detector, its lock point and the equalizer taps it needs held.
+
+The AGC compares every soft value with 2^(P+1) = M/2 slicer levels, the mean
+absolute level of PAM-M when the M levels are equally likely. In Q7.8 that is
+2^(P+9), so 512 for PAM-4 and 4096 for PAM-32. We use this fixed reference and
+not the decision, because a decision-directed AGC has a false lock at PAM-4. At
+half the gain the levels sit at +-0.5 and +-1.5, all four are decided as +-1,
+and the sum of ``|q(s)| - |soft(s)|`` averages zero. The fixed reference needs
+the levels to be equally likely over the blocks that the AGC averages.
+
+A data-mode block whose marks, as the feedback unit writes them at block exit
+(``fbw_marks``), show neither CLIP nor FAREND is an update block:
+
+.. code-block:: text
+
+   PI filter (update block and PLL_ON):
+     I1 = sat(I + rnd(m, KI), 32)
+     A1 = sat(A + rnd(m, KP) + I1, 32)
+     d  = (pos - CENTER) mod 2^16, as a signed 16-bit value
+     if A1 >=  2^THRESH:
+       if WINDOW > 0 and d >= WINDOW:  refused,   A' = A1 - H, I' = min(I1, 0)
+       else:                           command 01 (later),   A' = A1 - H, I' = I1
+     elif A1 <= -2^THRESH:
+       if WINDOW > 0 and d <= -WINDOW: refused,   A' = A1 + H, I' = max(I1, 0)
+       else:                           command 11 (earlier), A' = A1 + H, I' = I1
+     else:                             no phase command,     A' = A1,     I' = I1
+     where H = 2^(THRESH-1), or 1 at THRESH = 0
+   otherwise I' = I, A' = A and no phase command.
+   EDGE' = 1 if refused, 0 if a phase command is sent, EDGE otherwise.
+
+   AGC (update block and AGC_ON):
+     s  = g(k) + rnd(a, AGC_STEP)
+     g' = min(max(s, 1), 2^18 - 1)
+     CLAMP' = 1 if s < 1 or s > 2^18 - 1, else 0
+   otherwise CLAMP' = CLAMP.
+
+   AFE gain step (data-mode block without FAREND, AFE_GAIN_ON, not held off):
+     if peak >= RAW_HIGH and n > -8:                 gain command 11 (down), n' = n - 1
+     elif no CLIP and peak < RAW_LOW and n < 7:      gain command 01 (up),   n' = n + 1
+     else:                                           no gain command
+   otherwise no gain command.
+
+Here n is the loop state's own n, pos its phase position, peak the block's raw
+peak from the block buffer word, and WINDOW and CENTER the fields of the
+block's LOCK register. KP, KI, AGC_STEP and THRESH are shift counts from 0 to
+31. KI = 31 holds I, because rnd(m, 31) is zero for every 25-bit m. A1 never
+reaches 2^31, so THRESH = 31 gives no later command, but it still gives an
+earlier command once A1 has saturated at -2^31, so only PLL_ON turns the phase
+commands off. A clipped data-mode block may still step the AFE gain down,
+because a port that clips in every block would otherwise never leave clipping,
+but it never steps the gain up.
+
+A refused command takes H out of A exactly as a sent one does, so the
+accumulator does not wind up against the window edge, and a loop pinned there
+refuses again each time A crosses the threshold. A refusal also clears the
+part of the integrator that pushes past the edge, because with KI below 31 the
+integrator would otherwise keep growing while the loop is held and never
+unwind once the lock comes back (design review L-27). Every refusal sets the
+port's LOCK flag through ``loop_flag_lock``, and every AGC update that clamps
+sets SAT through ``loop_flag_sat``. As an example, take CENTER = 0 and
+WINDOW = 3 with the phase position at 3. A later command is refused (d = 3),
+an earlier one is sent and leaves the position at 2, and a later command is
+then sent again, to 3.
+
+A command takes only half the threshold out of A, which gives the phase loop
+its hysteresis. After a later command A holds about 2^(THRESH-1), so the next
+later command needs another 2^(THRESH-1) and an earlier one needs A to fall by
+1.5 x 2^THRESH. The lock rarely sits exactly on one of the AFE's phase steps,
+so the detector's mean is not zero on either neighbouring step, and a loop that
+took the whole threshold out would step back and forth between them at a rate
+set by that mean. The hysteresis cuts that rate by about a third and lets a run
+of steps the same way, as after a phase step of the line, go twice as fast
+(Data-mode figures gives the command counts). For example, at THRESH = 11 a
+later command at A1 = 2,100 leaves A' = 1,076. Another later command comes when
+A reaches 2,048 again, while an earlier one waits for -2,048, 3,124 below.
+
+The gain step is chosen from the raw peak only, and g is not changed by it. The
+compensation keeps the signal at the filters and the slicer where it was, so a
+correction of g by the step ratio would move the slicer levels instead.
+
+Gain step hold-off
+~~~~~~~~~~~~~~~~~~
+
+A gain command of block k reaches the AFE from block k+3, so blocks k+1 and
+k+2 were sampled at the old gain and would ask for the same step again. Such a
+block is held off and makes no gain command, and its phase command is not
+affected. The loop state keeps gain SEQ, the SEQ of the last block that made a
+gain command, and a gain valid bit:
+
+.. code-block:: text
+
+   held off = gain valid and drops < 2 and (SEQ - gain SEQ) mod 16 is 1 or 2
+
+   block makes a gain command:   gain SEQ' = SEQ, gain valid' = 1
+   block is held off:            gain SEQ' = gain SEQ, gain valid' = 1
+   any other block:              gain SEQ' = gain SEQ, gain valid' = 0
+
+These rules apply to every block that reaches the loops, in either mode. drops
+is the port's drop count (Blocks that do not update). After one dropped block
+the SEQ difference is still exact, so when block k+1 is dropped, block k+2 is
+held off and block k+3 is not. After two or more the last gain command is
+already in effect, and a SEQ difference that has wrapped round to 1 or 2 never
+holds a block off. For example, with RAW_LOW = 8, RAW_HIGH = 12 and a raw peak
+of 25000 (peak 12), block k steps down, blocks k+1 and k+2 still read 12 and
+are held off, and block k+3 reads about 21000 (peak 10), so the gain settles
+after one step.
+
+Gain of a block and start of a run
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The gain that block k hands to the feedback unit, and the g that it writes back
+to the loop state, are:
+
+.. code-block:: text
+
+   g(k) = g of the loop state                 data mode, AGC_ON, not afresh
+   g(k) = GAIN of the block's configuration   otherwise
+
+   g' from the AGC                            update block with AGC_ON
+   g' = g(k)                                  any other data-mode block
+   g' = g of the loop state                   echo-training block
+
+With AGC_ON clear the GAIN register sets the gain block by block, and echo
+training always runs at GAIN. The gain that the AGC reached waits in the loop
+state during training and is used again from the next data-mode block with
+AGC_ON. For example, a port whose AGC has raised g to 1024 is committed to echo
+training with AGC_ON still set. Its training blocks use GAIN (say 256), so the
+echo gradients keep the scale the steps were set for, and its first data-mode
+block after training uses 1024 again.
+
+A new configuration does not restart the loops. A block starts afresh when it
+is the first block of a run to reach the loops: block 0 after an enable
+(FILL = 0), or, when block 0 was dropped, the port's next normal slot. The
+history-only job of block 0 (FILL = 0) sets a restart bit of the port in the
+loops unit, and the port's next normal slot starts afresh and clears it, as
+does any normal slot with FILL = 0. A block that starts afresh uses the initial
+state in place of the port's loop state word: g = GAIN of its configuration,
+I = A = 0, n = 0, phase position and counts zero, no last symbol, and gain
+valid, EDGE and CLAMP clear. Block 1 after a dropped block 0 thus starts
+exactly as block 0 would have.
+
+Blocks that do not update
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* An echo-training block uses GAIN as g(k), keeps the loop state's g, I, A and
+  n, sends no command and still stores its last symbol. With d = 0 its error
+  is g(k) times z.
+* A data-mode block marked CLIP or FAREND keeps g, I and A, sends no phase
+  command and still stores its last symbol. A FAREND mark also blocks the gain
+  step, and a CLIP mark allows only a step down.
+* A dropped block never reaches the loops, but its history-only job raises the
+  port's drop count by one, saturating at 3. The port's next normal slot takes
+  the count at issue and clears it. A block with a count of 1 or more uses zero
+  for symbol -1, and a block with a count of 2 or more is never held off, so
+  no run of drops, 16 or more included, leaves a stale symbol -1 or a stale
+  hold-off. The 48 counts are registers beside the restart bits and are cleared
+  by reset.
+
+Loop state
+~~~~~~~~~~
+
+Each port's loop state is one RAM word of 163 bits, read at slot issue (normal
+slots only) and written once, after the block's last output beat. The 48
+restart bits and the 48 drop counts of two bits are registers beside the RAM.
+
+==================== ====== ======================================================
+Field                Bits   Meaning
+==================== ====== ======================================================
+g                    18     g' of the block, UQ10.8
+I                    32     integrator, signed
+A                    32     phase accumulator, signed
+n                    4      AFE gain position after every command sent so far
+phase position       16     later commands minus earlier commands, wraps
+phase steps          16     phase commands sent, wraps
+gain steps           16     gain commands sent, wraps
+last soft            16     soft(7) of the block
+last decision        6      q(7) of the block
+gain SEQ             4      SEQ of the last block that made a gain command
+gain valid           1      gain SEQ can still hold off a block
+EDGE                 1      the window refused a phase command since the last one sent
+CLAMP                1      the last AGC update clamped g
+==================== ====== ======================================================
+
+"Sent" means requested from the AFE interface. Every request reaches the AFE
+unless the port is stopped first, and a stop ends the run of the loops too.
+
+Commands
+~~~~~~~~
+
+A block makes at most one request, which carries the phase and the gain
+command together, and only when one of them is not 00. The AFE interface keeps
+two pending commands per port, one for even and one for odd block numbers. The
+command of block k is driven with symbol 8(k+2)+7, the last symbol of block
+k+2, and the AFE applies it from the first symbol of block k+3. The command
+lines are registered, so the request must reach the interface at least two
+cycles before the port's TDM slot that carries symbol 8(k+2)+7.
+
+Block k is issued before its deadline, one block period after it is ready.
+Symbols arrive only in the port's own TDM slot, so the slot of symbol
+8(k+2)+7 comes no earlier than one block period minus 47 cycles after that
+deadline. At the shortest block period of 512 cycles the request therefore has
+more than 460 cycles after the deadline, which covers the longest slot (86
+cycles), the feedback unit and the update stages several times over. The AFE
+interface checker asserts that every request of a running port arrives before
+its target block ends and is then driven with that block's last symbol.
+
+A loop step therefore shows in block k+3 at the earliest. The loop state has
+already counted it at the end of block k, so n in the loop state runs up to two
+blocks ahead of the interface's n.
+
+Unit timing
+~~~~~~~~~~~
+
+Relative to the slot's first cycle t0 and to the feedback unit's
+``fbs_done_valid`` of the block:
+
+=================================== =============================================
+Event                               Cycle
+=================================== =============================================
+loop state read request             t0 - 1 (``slot_rd_valid``)
+loop state read                     t0 (normal slots)
+restart bit set                     t0 (history-only job with FILL = 0)
+raw peak leaves the block buffer    t0 + 1
+loop_gain_valid to the feedback     t0 + 2, with fbs_valid
+unit
+block's last beat                   fbs_done_valid - 1 in the feedback unit
+loop state write, command request,  last beat + 8
+loop flags
+post_done_valid                     fbs_done_valid + CEC_POST_LAT (14)
+=================================== =============================================
+
+The read address register of the loop state RAM is loaded from the scheduler's
+request (``slot_rd_valid``, ``slot_rd_port``) at t0 - 1 and from a status read
+in any other cycle, and the write comes straight from the output registers of
+the update stages. Status reads are served as Cool-down and state RAMs
+describes. A read returns the state written by the port's last block, and zero
+for a port that has not finished a block since reset. After an enable the words
+keep the previous run's values until the first block of the new run has
+written its state, even when that block starts afresh.
+
+The update stages show the write a cycle ahead, so the unit drops a read that
+would meet the write of the same word while it still registers the read
+enable. A status read meets the write when it is requested at last beat + 7,
+or + 6 behind a state read request. ``a_no_read_on_write`` and
+``a_slot_ram_read`` in the loops checker assert both rules.
+
+Timing detector and lock point
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Let c be the response from a far-end symbol to the slicer input, formed by the
+line, the AFE phase, the equalizer and g, with c(0) = 1 at the cursor, c(-1)
+the first precursor and c(1) the first post-cursor. The slicer error of symbol
+n-1 holds c(-1) a(n), and the feedback filter does not touch it, because it
+only subtracts terms of decisions older than the symbol it corrects. For
+independent equally likely symbols and correct decisions the mean of m is
+therefore
+
+.. code-block:: text
+
+   E[m] = -8 * 256 * E[q^2] * c(-1)
+
+whatever the feedback taps are doing. The timing loop locks where c(-1) = 0,
+the sampling phase at which the first precursor at the slicer input vanishes.
+The equalizer taps before the cursor shape c(-1) as much as the phase does, so
+while the timing loop runs they are held at the values that the equalizer
+learned before (Equalizer reference tap), and the lock is then unique. The taps
+after the cursor change c(-1) only through the second precursor of the line,
+which is below 2% of the cursor on every test loop, and the feedback taps not
+at all.
+
+We do not use a Mueller-Muller detector. On the soft value it sees
+c(1) - b1 - c(-1), so an adapting first feedback tap moves its zero. Its
+unbiased forms, on g z before the feedback filter or on the slicer input with
+the term of b1 added back, fail on the test loops in the double model. With
+the equalizer at a unit cursor both run to the end of the phase range as soon
+as the feedback filter adapts, because the precursor that such an equalizer
+leaves (c(-1) up to 0.38 on the 2 km loop) makes the decisions too poor. With
+adapting precursor taps they have no lock at all, because the taps null c(-1)
+and the detector then chases c(1) = 0, which these pulses do not reach.
+
+Equalizer reference tap
+~~~~~~~~~~~~~~~~~~~~~~~
+
+MODE.REF names one equalizer tap f(REF) as the cursor, and MODE.HOLD keeps it.
+In a data-mode block of a port with HOLD set, the adaptation unit writes back
+neither the gradient nor the leakage of f(REF), and with PLL_ON also set it
+holds f(0) to f(REF-1) in the same way. The words are read and used as usual,
+and their write enables are cleared as for a frozen filter, so the held words
+stay exactly as software wrote them or as the last adapting block left them.
+Echo-training blocks and ports with HOLD clear are not affected, and a REF at
+or past Nff holds nothing but the taps below it.
+
+The held cursor leaves the gain to the AGC alone. When the cursor adapts, the
+equalizer and g trade gain freely, and in the double model g ran down to its
+floor of 1 while the equalizer taps grew. The held precursor taps remove the
+family of equilibria between the equalizer and the phase. With REF = 0 only the
+cursor is held, and the lock is the line's own zero of the precursor, which
+lies 50 to 64 or more phase steps early on the test loops, so REF must leave
+room for the precursor taps. We use REF = 3.
+
+Timing loop acquisition
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The detector gain Kd is the mean of -m per block for a sampling instant one
+phase step late. With E[q^2] the mean square level (5 for PAM-4),
+
+.. code-block:: text
+
+   Kd = 8 * 256 * E[q^2] * (c(-1) at one step late - c(-1) at the lock)
+
+A Nyquist (sinc) pulse at PAM-4 gives Kd = 160.
+
+The acquisition test uses PAM-4 in data mode with no feedback taps, the AGC and
+AFE gain loops off, and LOOP with PLL_ON, KP = 3, KI = 31 and THRESH = 8. The
+equalizer is frozen with f(1) = 2^22 and f(0) = -2^22 p(-1) / p(0), where p is
+the plant's far-end pulse at the reference phase, so that c(-1) is zero there
+and the cursor is f(1). On the 300 m loop this gives Kd = 95. The AFE starts
+eight phase steps late or early. The test passes when PHASE_POS reads -8 plus
+or minus 1 (or +8 plus or minus 1) by block 64 after the enable and stays
+within that range to the end of the run, and the plant's pulse gives a Kd
+between 60 and 320.
+
+We worked this loop block by block with a linear detector (m = -Kd times the
+offset in steps) and the three-block delay of every command. Each command takes
+128 out of A, so a run of commands the same way needs only 128 each. For Kd
+from 60 to 170 the offset is within one step by block 30 (Kd = 60 is the
+slowest, Kd = 95 takes 19 blocks), and it never passes zero. From Kd = 175 on,
+the commands come faster than the delay lets the detector see their effect, and
+the offset passes zero by up to five steps (at Kd = 320) before it is within
+one step by block 32. The data-mode settings of the bring-up divide the loop
+gain by 16 or more, so there the same holds for a Kd up to 2,800.
+
+Bring-up
+~~~~~~~~
+
+Software brings a port up in four steps. A level step first sets the AFE gain
+so that the receive samples have room to rise. The equalizer then learns, at
+whatever phase the AFE has, with the timing loop off. The canceller is trained
+through that equalizer with the far end silent, and the port goes to data mode
+with every filter adapting and both loops on. No phase step comes between
+training and data mode, because the lock is the phase at which the equalizer
+was learned.
+
+The compensation scales every sample back to the AFE gain at enable, so the
+AFE gain loop cannot make room once the filters are learned, and step 0 makes
+it before anything is learned. With both transmitters on, the port runs in
+data mode with every filter frozen and only the AFE gain loop on:
+
+============ ===================================================================
+Setting      0. Level step
+============ ===================================================================
+line         far end on, own transmitter on
+mode         data
+MODE         freeze ec, ff and fb
+LOOP         AFE_GAIN_ON, RAW_LOW = 0, RAW_HIGH = 11, PLL_ON and AGC_ON clear
+length       until the gain step count of AFE_GAIN is unchanged for 256 blocks
+then         commit mode off, wait until STOPPING clears, enable for step 1
+============ ===================================================================
+
+The AFE steps down by 1.5 dB after every block whose raw peak is 11 or more
+(0.6875 of full scale), apart from the two blocks of hold-off after each step,
+and never steps up. The enable of step 1 restarts n at zero, so the lower AFE
+gain becomes the reference of the compensation, and p(0) and Pf below are
+those at that gain, where every step down has divided p(0) by 2^(1/4).
+
+The cursor C that step 1 writes to f(REF), and the GAIN that goes with it,
+follow the cursor rule of Interface, Bring-up. Range of g gives its reason.
+
+============ ============================== ================================ ================================
+Setting      1. Equalizer acquisition       2. Echo training                 3. Data mode
+============ ============================== ================================ ================================
+line         far end on, own transmitter    far end silent, own transmitter  both on
+             silent                         on
+mode         data                           echo training                    data
+TAPS         Nec at least the echo span     same                             same
+             plus Nff - 1
+pool         f(REF) = C, other equalizer    equalizer and feedback taps as   as left by step 2
+             and feedback taps 0            step 1 left them
+MODE         REF = 3, HOLD, freeze ec       REF = 3, HOLD, freeze ff and fb  REF = 3, HOLD, no freeze
+STEP         ff start = final = Sf, fb      ec 2 to 7 (reset values)         ff Sf + 4, fb Sb + 4, ec 7 + G
+             start = final = Sb
+GEAR         interval 0, leakage 0          interval 1024                    interval 1024
+GAIN         estimate of 2^30 (M-1) /       256                              g read from LIVE_GAIN
+             (p(0) C)
+LOOP         AGC_ON, AGC_STEP Sa            AGC_ON, AGC_STEP Sa, PLL_ON,     same as step 2
+                                            KP = 4 + 2P, KI = 31,
+                                            THRESH = 11
+MON          CONV_BLOCKS and CONV_EXP of    RES_AVG = 6                      as the port needs
+             Interface, Bring-up
+length       until CONV, at least 8,192     until 63 dB over APB, at least   from then on
+             blocks                         60,000 symbols (7,500 blocks)
+============ ============================== ================================ ================================
+
+Here P is the PAM code, G = round(log2(g / 256)), and Sa is the AGC step of the
+bring-up rule of Interface, Bring-up, worked out from the GAIN of step 1 and
+used in steps 1 to 3. Sf = round(9 + log2(16 Pf g Nff / 256)), where Pf is the
+far-end power at the AFE in full scale squared, and Sb = 4 + 2P. Step 1 holds
+the gear at zero so that step 2 starts its own gear shift. In step 2 the loops
+are held by the mode, so PLL_ON takes effect from step 3. Interface, Bring-up
+gives the condition that ends each step and its time-out.
+
+The echo step of step 3 is raised by G because the slicer error is g times
+larger than in training, where g is 256. Without it the canceller diverged in
+every PAM-16 and PAM-32 run of the double model.
+
+Phase steps and the echo path
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A phase step moves the sampling instant of the echo as well as that of the
+far-end signal, and unlike a gain step it is not compensated. Every echo tap
+changes by about the step times the slope of the echo response at that tap.
+For an echo whose energy lies below half the symbol rate the change is at most
+pi/64 of the path, so one step can raise the residual echo of a canceller at
+60 dB to about 26 dB below the echo until the data-mode adaptation has
+followed. The bring-up therefore makes no phase step between training and data
+mode, and in data mode the steps are rare (at most about one per 800 blocks at
+THRESH = 11) and the canceller adapts through them (Residual echo after phase
+commands). A port whose echo filter is frozen in data mode keeps PLL_ON clear.
 
 Signals between units
 ---------------------
@@ -728,52 +1316,44 @@ down to bit 0.
 Loops, AFE interface and feedback capture
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-================== ======= ========= ==========================================================
-Signal             Width   From, to  Meaning
-================== ======= ========= ==========================================================
-loop_gain_valid    1       loops,    gain of a normal slot, exactly t0 + 2 (with fbs_valid)
-                           fb
-loop_gain_phase    1                 feedback phase of the slot (descriptor PHASE)
-loop_gain          18                g(k), UQ10.8
-cmd_req_valid      1       loops,    a command for block cmd_req_seq + 2 of the port
-                           afe_if
+================== ======= ==================== ================================================================
+Signal             Width   From, to             Meaning
+================== ======= ==================== ================================================================
+loop_gain_valid    1       loops to fb          gain of a normal slot, exactly t0 + 2 (with fbs_valid)
+loop_gain_phase    1                            feedback phase of the slot (descriptor PHASE)
+loop_gain          18                           g(k), UQ10.8
+cmd_req_valid      1       loops to afe_if      a command for block cmd_req_seq + 2 of the port
 cmd_req_port       6
-cmd_req_seq        4                 SEQ of the block that made the command
-cmd_req_phase      2                 00 none, 01 later, 11 earlier
-cmd_req_gain       2                 00 none, 01 up, 11 down
-afe_sat_valid      1       afe_if,   a compensated sample was clamped
-                           out_mon
+cmd_req_seq        4                            SEQ of the block that made the command
+cmd_req_phase      2                            00 none, 01 later, 11 earlier
+cmd_req_gain       2                            00 none, 01 up, 11 down
+afe_sat_valid      1       afe_if to out_mon    a compensated sample was clamped
 afe_sat_port       6
-loop_flag_valid    1       loops,    a block's loop update raised a flag, with the loop state write
-                           out_mon
+loop_flag_valid    1       loops to out_mon     a block's loop update raised a flag, with the loop state write
 loop_flag_port     6
-loop_flag_lock     1                 the window refused the block's phase command (LOCK flag),
-                                     zero without loop_flag_valid
-loop_flag_sat      1                 the AGC clamped the block's g' (SAT flag), zero without
-                                     loop_flag_valid
-fe_valid           1       mon,      far-end decision of a block, exactly CEC_FE_LAT (12)
-                           fb        cycles after the block's z_valid
-fe_phase           1                 feedback phase of the block (z_phase)
-fe_mark            1                 the block is far-end; ORed into FAREND of fbw_marks
-stat_rd_valid      1       ctrl,     status read of the block at 0x2000 + 0x40 p (pulse)
-                           loops,
-                           mon
+loop_flag_lock     1                            the window refused the block's phase command (LOCK flag), zero
+                                                without loop_flag_valid
+loop_flag_sat      1                            the AGC clamped the block's g' (SAT flag), zero without
+                                                loop_flag_valid
+fe_valid           1       mon to fb            far-end decision of a block, exactly CEC_FE_LAT (12) cycles
+                                                after the block's z_valid
+fe_phase           1                            feedback phase of the block (z_phase)
+fe_mark            1                            the block is far-end, ORed into FAREND of fbw_marks
+stat_rd_valid      1       ctrl to loops, mon   status read of the block at 0x2000 + 0x40 p (pulse)
 stat_rd_port       6
-stat_rd_word       4                 word index, byte offset / 4
-stat_rd_ack        1       loops,    answer for words 0 to 4 and 9, three or four cycles later
-                           ctrl
-stat_rd_data       32                word value with stat_rd_ack, zero otherwise
-================== ======= ========= ==========================================================
+stat_rd_word       4                            word index, byte offset / 4
+stat_rd_ack        1       loops to ctrl        answer for words 0 to 4 and 9, three or four cycles later
+stat_rd_data       32                           word value with stat_rd_ack, zero otherwise
+================== ======= ==================== ================================================================
 
-The feedback unit takes the gain of a block from ``loop_gain``, captured by
-phase into the slot's capture bank as ``fbs_data`` is, and not from the
-descriptor's GAIN. The far-end mark is captured by phase as well and belongs to
-the block whose ``z_valid`` of that phase came last, because the z bundles of
-one phase are at least 16 cycles apart. It reaches ``fbw_marks`` at that
-block's exit, which is never earlier than z_valid + 16.
+The feedback unit takes a block's gain from ``loop_gain``, captured by phase
+into the slot's capture bank as ``fbs_data`` is, and not from the descriptor's
+GAIN. The far-end mark is captured by phase as well. It belongs to the block
+whose ``z_valid`` of that phase came last, because the z bundles of one phase
+are at least 16 cycles apart, and it reaches ``fbw_marks`` at that block's
+exit, never earlier than z_valid + 16.
 
-The loops unit answers words 0 to 4 and 9 (LIVE_GAIN, AFE_GAIN, PHASE_POS,
-LOOP_INTEG, LOOP_ACC and LOCK_STATUS) and stays silent for the others:
+The loops unit answers words 0 to 4 and 9 and stays silent for the others:
 
 ====== =========== ====================================================
 Word   Name        Fields
@@ -786,583 +1366,223 @@ Word   Name        Fields
 9      LOCK_STATUS [0] EDGE; [1] CLAMP
 ====== =========== ====================================================
 
-Ready events and stops
-----------------------
-
-The AFE interface raises ``rdy_valid`` exactly AFE_RDY_LAT = 4 cycles after the
-strobe of a block's eighth symbol, in the cycle in which that symbol is
-written to the block buffer, so a read requested with the event or later
-returns the whole block. Two of the four cycles are the gain compensation
-multiply. The scheduler timestamps the event with ``now`` and sets the deadline to
-now - AFE_RDY_LAT + PERIOD / 2, which is the interface's deadline. It reads the
-block's PERIOD through the period read port of control (``per_rd_port``,
-``per_rd_gen``, ``per_rd_data`` the next cycle).
-
-The block then takes a fixed path to the earliest slot that can carry it:
-
-=================== ======== ==================================================
-Latency             Cycles   Path
-=================== ======== ==================================================
-AFE_RDY_LAT         4        last strobe to ``rdy_valid``, through the gain
-                             compensation
-SCHED_RDY_LAT       2        ``rdy_valid`` to the port queue, after the period read
-PICK_LEAD           6        queue to ``slot_valid``, through the three-stage pick,
-                             the configuration read and the issue decision
-BLOCK_LEAD          12       the sum, last strobe to the earliest slot
-=================== ======== ==================================================
-
-An idle engine therefore starts a block 12 cycles after its last strobe, or 13
-when that falls on an odd cycle. A slot picked in those cycles cannot see the
-block, so with a long slot just picked the block waits up to Lmax + BLOCK_LEAD
-cycles before the earliest-deadline order reaches it. The admission blocking
-term charges exactly that, and ``CEC_BLOCK_LEAD`` is defined as the sum of the
-three names, so a change to any of them moves the admission rule with it.
-
-When control accepts a mode-off commit, it drops ``port_run`` and pulses
-``stop_valid``. The AFE interface discards the partial block. A symbol of the
-port is not written to the block buffer when the stop comes in any cycle from
-its strobe to the cycle before its write, because the write enable is
-registered from the last stop check. A stop in the write cycle itself comes
-too late for the symbol, and then the scheduler drops the ready event of that
-cycle. The scheduler discards the port's ready blocks, ignores its later ready events while
-``port_run`` is low, and clears its block counters. Control waits
-STOP_SETTLE = 4 cycles and then until ``port_active`` of the port is low before
-it releases the port's load and regions.
-
-Cool-down
----------
-
-A port cools down from the cycle its slot or history-only job issues until
-``post_done_valid`` names it. The loops unit raises ``post_done_valid`` exactly
-CEC_POST_LAT = 14 cycles after every ``fbs_done_valid``, with the same port, for
-slots and history-only jobs alike. By then the feedback state, the loop state and
-the monitor state of the block have all been written, and the coefficient
-write-backs and the history append landed even earlier, so every read of a
-port's state in its next slot sees the previous block's writes. The loops unit
-and the monitors each assert that their own write of a block comes in an
-earlier cycle than its ``post_done_valid``.
-
-The last of these writes is the monitors' block-end write, 13 cycles after
-``fbs_done_valid``. The SRAM macro gives no defined word for a read in the cycle
-of a write to the same word, so ``post_done_valid`` comes one cycle later, at 14. The port's
-next slot then sees every write, even from a scheduler that issues it in the
-cycle in which ``post_done_valid`` arrives.
-
-Timing and gain loops
+Data-mode performance
 ---------------------
-
-Every port has a timing loop and two gain loops. The timing loop correlates
-each slicer error with the next decision, which measures the first precursor at
-the slicer, and a PI filter moves the AFE's sampling phase in steps of 1/64 of
-the symbol period until that precursor is zero. The AGC trims the gain g in front of the
-slicer. The AFE gain loop steps the analog gain by 2^(1/4) (about 1.5 dB) when
-the raw samples get too large or too small for the converter. All three run
-once per block in data mode only, the first two from the block's output beats
-and the third from its raw peak.
-
-The card is the timing master, so a port's receive signal has no frequency
-offset, and the integrator of the PI filter is usually left off (KI = 31).
-
-AFE gain compensation
-~~~~~~~~~~~~~~~~~~~~~
-
-An AFE gain step would change every sample that the echo canceller and the
-equalizer have been trained on. The AFE interface therefore keeps n, the net
-AFE gain position of each port in steps since its enable (signed, -8 to +7),
-and scales every receive sample back to the gain at enable before it enters
-the block buffer:
-
-.. code-block:: text
-
-   r_comp = sat(rnd(r_raw * C[n], 14), 16)
-   C[n]   = round(2^14 * 2^(-n/4))
-
-============ ======= ======= ======= ======= ======= ======= ======= =======
-n            -8      -7      -6      -5      -4      -3      -2      -1
-C[n]         65536   55109   46341   38968   32768   27554   23170   19484
-n            0       1       2       3       4       5       6       7
-C[n]         16384   13777   11585   9742    8192    6889    5793    4871
-============ ======= ======= ======= ======= ======= ======= ======= =======
-
-C is a 17-bit unsigned constant, and r_raw * C is formed exactly. At n = 0 the
-result equals r_raw, so a port that never steps its AFE gain sees exactly the
-samples of the bus. The history, the filters and the slicer all see r_comp.
-
-A block is clipped when one of its samples is at full scale on the bus
-(r_raw = 32767 or -32768) or when the sat clamps one of its samples, that is
-when rnd(r_raw * C[n], 14) lies outside -32768 to 32767. A value that lands on
-full scale without a clamp does not count. A block is also clipped when any
-of the port's CEC_CLIP_HOLD (6) blocks before it was clipped by one of its own
-samples, because the equalizer windows (up to Nff - 1 = 47 samples) and the
-feedback decisions of those blocks still hold the clipped samples. The blocks
-are counted in block order, dropped blocks included, and the hold restarts
-at zero when the port is enabled. A held block does not start a hold of its
-own, so the hold ends six blocks after the last block with a clipped sample.
-Every case has exactly the same
-effect: the ready event and the descriptor carry CLIP, the port's CLIP flag is
-set, TUSER bit 4 is set on every beat of the block, the block's feedback-state
-marks carry CLIP, and the block gives no gradient and no loop update. A clamp
-also raises a saturation event from the AFE interface to the output unit,
-which sets the port's SAT flag, but it sets no TUSER bit 5.
-
-We count a clamp as a clip because the compensation hides an overload that
-the AFE gain loop has stepped away from. A signal at 1.1 of full scale clips
-the bus at n = 0. After two steps down the bus is clean, but r_comp is clamped
-in every block, and without the rule those blocks would adapt the filters on
-a clamped signal that at n = 0 would have been skipped.
-
-n starts at zero when the port is enabled and changes only when the interface
-drives a gain command for the port (see the interface document, TDM bus). A
-command up adds one and a command down subtracts one, from the next symbol of
-the port on. The sample that travels with the command still uses the old n.
-The interface clamps n to -8 and +7, and the loops never ask past the clamp.
-
-Block buffer word
-~~~~~~~~~~~~~~~~~
-
-The block buffer word is 192 bits (CEC_BB_W). Bits 175 to 0 hold the eight
-symbols as before, with r_comp in place of the bus sample. Bits 179 to 176 hold
-the block's raw peak, and bits 191 to 180 are zero:
-
-.. code-block:: text
-
-   peak = min(max over s = 0..7 of |r_raw(s)|, 32767) >> 11       (0 to 15)
-
-The peak is written together with the eighth symbol.
-
-Loop arithmetic
-~~~~~~~~~~~~~~~
-
-The loops use the soft value soft(s) (Q7.8) and the slicer decision q(s) of
-each symbol, as they appear on the output beats. q is the slicer output in both
-modes. ``rnd`` and ``sat`` are those of the arithmetic section, P is the PAM
-code of the block's configuration, and every sum is exact. For block k of a
-port:
-
-.. code-block:: text
-
-   m  = sum over s = 0..7 of q(s) * (2^8 q(s-1) - soft(s-1))            (25 bits)
-   a  = sum over s = 0..7 of 2^(P+9) - |soft(s)|                       (20 bits)
-
-The bracket is minus the slicer error of symbol s-1 in Q7.8, so m correlates
-that error with the next decision. Symbol -1 is the last symbol of the port's
-previous block, taken from the loop state, when the block does not start
-afresh and no block of the port was dropped since that one (see below).
-Otherwise soft(-1) = q(-1) = 0. A negative m means that the AFE samples late.
-The detector, its lock point and the taps that the equalizer must hold for it
-are described under Timing detector and lock point.
-
-The AGC compares every soft value with 2^(P+1) = M/2 slicer levels, which is
-the mean absolute level over the M levels of PAM-M when they are equally likely.
-In Q7.8 that is 2^(P+9), so 512 for PAM-4 and 4096 for PAM-32. We use this
-fixed reference rather than the decision, because a decision-directed AGC has
-a false lock at PAM-4. At half the gain the levels sit at +-0.5 and +-1.5, all
-four are decided as +-1, and the sum of ``|q(s)| - |soft(s)|`` averages zero. The
-fixed reference needs the levels to be equally likely over the blocks that the
-AGC averages.
-
-The block updates the loops when it is a data-mode block whose marks, as the
-feedback unit writes them at block exit (``fbw_marks``), show neither CLIP nor
-FAREND. Such a block is called an update block below.
-
-.. code-block:: text
-
-   PI filter (update block and PLL_ON):
-     I1 = sat(I + rnd(m, KI), 32)
-     A1 = sat(A + rnd(m, KP) + I1, 32)
-     d  = (pos - CENTER) mod 2^16, as a signed 16-bit value
-     if A1 >=  2^THRESH:
-       if WINDOW > 0 and d >= WINDOW:  refused,   A' = A1 - H, I' = min(I1, 0)
-       else:                           command 01 (later),   A' = A1 - H, I' = I1
-     elif A1 <= -2^THRESH:
-       if WINDOW > 0 and d <= -WINDOW: refused,   A' = A1 + H, I' = max(I1, 0)
-       else:                           command 11 (earlier), A' = A1 + H, I' = I1
-     else:                             no phase command,     A' = A1,     I' = I1
-     where H = 2^(THRESH-1), or 1 at THRESH = 0
-   otherwise I' = I, A' = A and no phase command.
-   EDGE' = 1 if refused, 0 if a phase command is sent, EDGE otherwise.
-
-   AGC (update block and AGC_ON):
-     s  = g(k) + rnd(a, AGC_STEP)
-     g' = min(max(s, 1), 2^18 - 1)
-     CLAMP' = 1 if s < 1 or s > 2^18 - 1, else 0
-   otherwise CLAMP' = CLAMP.
-
-   AFE gain step (data-mode block without FAREND, AFE_GAIN_ON, not held off):
-     if peak >= RAW_HIGH and n > -8:                 gain command 11 (down), n' = n - 1
-     elif no CLIP and peak < RAW_LOW and n < 7:      gain command 01 (up),   n' = n + 1
-     else:                                           no gain command
-   otherwise no gain command.
-
-Here n is the loop state's own n, pos its phase position, peak the block's raw
-peak from the block buffer word, and WINDOW and CENTER the fields of the
-block's LOCK register. KP, KI, AGC_STEP and THRESH are shift counts from 0 to 31.
-KI = 31 holds I at its value, because rnd(m, 31) is zero for every 25-bit m.
-A1 never reaches 2^31, so THRESH = 31 gives no later command. It still gives
-an earlier command once A1 has saturated at -2^31, so only PLL_ON turns the
-phase commands off. A clipped data-mode block may still step the AFE gain
-down, because a port that clips in every block would otherwise never leave
-clipping. It never steps the gain up.
-
-A refused command takes H out of A exactly as a sent one does, so the
-accumulator never winds up against the window edge, and a loop pinned there
-refuses again each time A crosses the threshold. A refusal also clears the
-part of the integrator that pushes past the edge, because with KI below 31 the
-integrator would otherwise keep growing while the loop is held and never
-unwind once the lock comes back (design review L-27). Every refusal sets the
-port's LOCK flag through ``loop_flag_lock``, and every AGC update that clamps
-sets SAT through ``loop_flag_sat``. As an example, take CENTER = 0 and
-WINDOW = 3 with the phase position at 3. A later command is refused (d = 3),
-an earlier one is sent and leaves the position at 2, and a later command is
-then sent again, to 3.
-
-A command takes only half the threshold out of A, which gives the phase loop
-its hysteresis. After a later command A holds about 2^(THRESH-1), so the next
-later command needs another 2^(THRESH-1) and an earlier one needs A to fall by
-1.5 x 2^THRESH. The lock rarely sits exactly on one of the AFE's phase steps,
-so the detector's mean is never zero on either neighbouring step, and a loop
-that takes the whole threshold out steps back and forth between them at a rate
-set by that mean. The hysteresis cuts that rate by about a third and
-lets a run of steps the same way, as after a phase step of the line, go twice
-as fast. For example, at THRESH = 11 a later command at A1 = 2,100 leaves
-A' = 1,076. Another later command comes when A reaches 2,048 again, while an
-earlier one waits for -2,048, 3,124 below.
-
-The gain step is chosen from the raw peak only, and g is not changed by it.
-The compensation keeps the signal at the filters and the slicer where it was,
-so a correction of g by the step ratio would move the slicer levels instead.
-
-Gain step hold-off
-~~~~~~~~~~~~~~~~~~
-
-A gain command of block k reaches the AFE from block k+3, so blocks k+1 and
-k+2 were sampled at the old gain and would ask for the same step again. Such a
-block is held off, and it makes no gain command. Its phase command is not
-affected. The loop state keeps gain SEQ, the SEQ of the last block that made a
-gain command, and a gain valid bit:
-
-.. code-block:: text
-
-   held off = gain valid and drops < 2 and (SEQ - gain SEQ) mod 16 is 1 or 2
-
-   block makes a gain command:   gain SEQ' = SEQ, gain valid' = 1
-   block is held off:            gain SEQ' = gain SEQ, gain valid' = 1
-   any other block:              gain SEQ' = gain SEQ, gain valid' = 0
-
-These rules apply to every block that reaches the loops, in either mode.
-Here drops is the port's drop count described under Blocks that do not
-update. After one dropped block the SEQ difference is still exact, so when
-block k+1 is dropped, block k+2 is held off and block k+3 is not. After two or
-more, the last gain command is already in effect, and a SEQ difference that has
-wrapped round to 1 or 2 never holds a block off. As an example, take RAW_LOW = 8, RAW_HIGH
-= 12 and a raw peak of 25000 (peak 12). Block k steps down, blocks k+1 and k+2
-still read 12 and are held off, and block k+3 reads about 21000 (peak 10), so
-the gain settles after one step.
-
-Gain of a block and start of a run
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The gain that block k hands to the feedback unit is
-
-.. code-block:: text
-
-   g(k) = g of the loop state                 data mode, AGC_ON, not afresh
-   g(k) = GAIN of the block's configuration   otherwise
-
-and the g that the block writes back to the loop state is
-
-.. code-block:: text
-
-   g' from the AGC                            update block with AGC_ON
-   g' = g(k)                                  any other data-mode block
-   g' = g of the loop state                   echo-training block
-
-With AGC_ON clear the GAIN register therefore sets the gain block by block, as
-before, and echo training always runs at GAIN. The gain that the AGC reached
-waits in the loop state during training and is used again from the next
-data-mode block with AGC_ON. For example, a port whose AGC has raised g to 1024
-is committed to echo training with AGC_ON still set. Its training blocks use
-GAIN (say 256), so the echo gradients keep the scale the steps were set for,
-and its first data-mode block after training uses 1024 again.
-
-A new configuration does not restart the loops. A block starts afresh when it
-is the first block of a run to reach the loops: block 0 after an enable
-(FILL = 0), or, when block 0 was dropped, the port's next normal slot. The
-history-only job of block 0 (FILL = 0) sets a restart bit of the port in the
-loops unit, and the port's next normal slot starts afresh and clears it. Any
-normal slot with FILL = 0 clears it as well. A block that starts afresh uses
-the initial state in place of the port's loop state word: g = GAIN of its
-configuration, I = A = 0, n = 0, phase position and counts zero, no last
-symbol, and gain valid, EDGE and CLAMP clear. So block 1 after a dropped block 0 starts exactly
-as block 0 would have.
-
-Blocks that do not update
-~~~~~~~~~~~~~~~~~~~~~~~~~
-
-* An echo-training block uses GAIN as g(k), keeps the loop state's g, I, A and
-  n, sends no command and still stores its last symbol. With d = 0 its error
-  is g(k) times z, so training always runs at the gain of its configuration.
-* A data-mode block marked CLIP or FAREND keeps g, I and A, sends no phase
-  command and still stores its last symbol. A FAREND mark also blocks the gain
-  step, and a CLIP mark allows only a step down.
-* A dropped block never reaches the loops, but its history-only job raises the
-  port's drop count by one, saturating at 3. The port's next normal slot takes
-  the count at issue and clears it. A block with a count of 1 or more uses zero
-  for symbol -1, and a block with a count of 2 or more is never held off. So
-  any run of drops, 16 or more included, leaves neither a stale symbol -1 nor a
-  stale hold-off. The 48 counts are registers beside the restart bits and are
-  cleared by reset.
-
-Loop state
-~~~~~~~~~~
-
-Each port's loop state is one RAM word of 163 bits, read at slot issue (normal
-slots only) and written once, after the block's last output beat. The 48
-restart bits and the 48 drop counts of two bits are registers beside the RAM.
-
-==================== ====== ======================================================
-Field                Bits   Meaning
-==================== ====== ======================================================
-g                    18     g' of the block, UQ10.8
-I                    32     integrator, signed
-A                    32     phase accumulator, signed
-n                    4      AFE gain position after every command sent so far
-phase position       16     later commands minus earlier commands, wraps
-phase steps          16     phase commands sent, wraps
-gain steps           16     gain commands sent, wraps
-last soft            16     soft(7) of the block
-last decision        6      q(7) of the block
-gain SEQ             4      SEQ of the last block that made a gain command
-gain valid           1      gain SEQ can still hold off a block
-EDGE                 1      the window refused a phase command since the last one sent
-CLAMP                1      the last AGC update clamped g
-==================== ====== ======================================================
-
-"Sent" means requested from the AFE interface. Every request reaches the AFE
-unless the port is stopped first, and a stop ends the run of the loops too.
-
-Commands
-~~~~~~~~
-
-At most one request is made per block, carrying the phase and the gain command
-together, and only when one of them is not 00. The AFE interface keeps two
-pending commands per port, one for even and one for odd block numbers. The
-command of block k is driven with symbol 8(k+2)+7, the last symbol of block
-k+2, and the AFE applies it from the first symbol of block k+3. The request
-must reach the interface at least two cycles before the port's TDM slot that
-carries symbol 8(k+2)+7, because the command lines are registered. Block k is
-issued before its deadline, one block period after it is ready. Symbols arrive
-only in the port's own TDM slot, so the slot of symbol 8(k+2)+7 comes no
-earlier than one block period minus 47 cycles after that deadline. At the
-shortest block period of 512 cycles the request therefore has more than 460
-cycles after the deadline, which covers the longest slot (86 cycles), the
-feedback unit and the update stages several times over. The AFE interface
-checker asserts that every request of a running port arrives before its target
-block ends and is then driven with that block's last symbol.
-
-A loop step therefore shows in block k+3 at the earliest. The loop state has
-already counted it at the end of block k, so n in the loop state runs up to two
-blocks ahead of the interface's n.
-
-Timing detector and lock point
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-Let c be the response from a far-end symbol to the slicer input, formed by the
-line, the AFE phase, the equalizer and g, with c(0) = 1 at the cursor, c(-1) the
-first precursor and c(1) the first post-cursor. The slicer error of symbol n-1
-holds c(-1) a(n), and the feedback filter never touches it, because it only
-subtracts terms of decisions older than the symbol it corrects. For independent
-equally likely symbols and correct decisions the mean of m is therefore
-
-.. code-block:: text
-
-   E[m] = -8 * 256 * E[q^2] * c(-1)
-
-whatever the feedback taps are doing. A Mueller-Muller detector on the soft
-value sees c(1) - b1 - c(-1) instead, so an adapting first feedback tap moves
-its zero. The unbiased forms, on g z before the feedback filter or on the
-slicer input with the term of b1 added back, do not work on the test loops
-either. With the equalizer at a unit cursor both run to the end of the phase
-range in the double model as soon as the feedback filter adapts, because the
-precursor that such an equalizer leaves (c(-1) up to 0.38 on the 2 km loop)
-makes the decisions too poor. With adapting precursor taps they have no lock
-at all, because the taps null c(-1) and the detector then chases c(1) = 0,
-which these pulses do not reach.
-
-The timing loop locks where c(-1) = 0, the sampling phase at which the first
-precursor at the slicer input vanishes. The equalizer taps before the cursor
-shape c(-1) as much as the phase does, so while the timing loop runs they are
-held at the values that the equalizer learned before (see below), and the lock
-is then unique. The taps after the cursor change c(-1) only through the second
-precursor of the line, which is below 2% of the cursor on every test loop, and
-the feedback taps not at all.
-
-Equalizer reference tap
-~~~~~~~~~~~~~~~~~~~~~~~
-
-MODE.REF names one equalizer tap f(REF) as the cursor, and MODE.HOLD keeps it.
-In a data-mode block of a port with HOLD set, the adaptation unit writes back
-neither the gradient nor the leakage of f(REF), and with PLL_ON also set it
-holds f(0) to f(REF-1) in the same way. The words are read and used as usual,
-and their write enables are cleared as for a frozen filter, so the held words
-stay exactly as software wrote them or as the last adapting block left them.
-Echo-training blocks and ports with HOLD clear are not affected, and a REF at or
-past Nff holds nothing but the taps below it.
-
-The held cursor gives the gain to the AGC alone. When the cursor adapts, the
-equalizer and g trade gain freely, and in the double model g ran down to its
-floor of 1 while the equalizer taps grew. The held precursor taps remove the
-family of equilibria between the equalizer and the phase described above.
-With REF = 0 nothing but the cursor is held, and the lock is the line's own
-zero of the precursor, which lies 50 to 64 or more phase steps early on the test
-loops, so REF must leave room for the precursor taps. We use REF = 3.
-
-Bring-up
-~~~~~~~~
-
-Software brings a port up in four steps. A level step first sets the AFE
-gain so that the receive samples have room to rise. The equalizer then learns,
-at whatever phase the AFE has, with the timing loop off. The canceller is
-trained through that equalizer with the far end silent, and the port goes to
-data mode with every filter adapting and both loops on. No phase step comes
-between training and data mode, because the lock is the phase at which the
-equalizer was learned.
-
-The compensation scales every sample back to the AFE gain at enable, so the
-AFE gain loop cannot make room once the filters are learned. Step 0 makes it
-before anything is learned. With both transmitters on, the port runs in data
-mode with every filter frozen and only the AFE gain loop on:
-
-============ ===================================================================
-Setting      0. Level step
-============ ===================================================================
-line         far end on, own transmitter on
-mode         data
-MODE         freeze ec, ff and fb
-LOOP         AFE_GAIN_ON, RAW_LOW = 0, RAW_HIGH = 11, PLL_ON and AGC_ON clear
-length       until the gain step count of AFE_GAIN is unchanged for 256 blocks
-then         commit mode off, wait until STOPPING clears, enable for step 1
-============ ===================================================================
-
-The AFE steps down by 1.5 dB after every block whose raw peak is 11 or more
-(0.6875 of full scale), apart from the two blocks of hold-off after each step,
-and never steps up. The enable of step 1 restarts n at zero, so the lower AFE
-gain becomes the reference of the compensation. Software takes p(0) and Pf of
-step 1 at that gain, where every step down has divided p(0) by 2^(1/4).
-
-The cursor C that step 1 writes to f(REF), and the GAIN that goes with it,
-follow the cursor rule of the interface document (Bring-up). Range of g below
-gives its reason.
-
-============ ============================== ================================ ================================
-Setting      1. Equalizer acquisition       2. Echo training                 3. Data mode
-============ ============================== ================================ ================================
-line         far end on, own transmitter    far end silent, own transmitter  both on
-             silent                         on
-mode         data                           echo training                    data
-TAPS         Nec at least the echo span     same                             same
-             plus Nff - 1
-pool         f(REF) = C, other equalizer    equalizer and feedback taps as   as left by step 2
-             and feedback taps 0            step 1 left them
-MODE         REF = 3, HOLD, freeze ec       REF = 3, HOLD, freeze ff and fb  REF = 3, HOLD, no freeze
-STEP         ff start = final = Sf, fb      ec 2 to 7 (reset values)         ff Sf + 4, fb Sb + 4, ec 7 + G
-             start = final = Sb
-GEAR         interval 0, leakage 0          interval 1024                    interval 1024
-GAIN         estimate of 2^30 (M-1) /       256                              g read from LIVE_GAIN
-             (p(0) C)
-LOOP         AGC_ON, AGC_STEP Sa            AGC_ON, AGC_STEP Sa, PLL_ON,     same as step 2
-                                            KP = 4 + 2P, KI = 31,
-                                            THRESH = 11
-MON          CONV_BLOCKS and CONV_EXP of    RES_AVG = 6                      as the port needs
-             the interface document
-length       until CONV, at least 8,192     until 63 dB over APB, at least   from then on
-             blocks                         60,000 symbols (7,500 blocks)
-============ ============================== ================================ ================================
-
-Here P is the PAM code, G = round(log2(g / 256)), and Sa is the AGC step of
-the interface document's bring-up rule, worked out from the GAIN of step 1.
-Sf = round(9 + log2(16 Pf g Nff / 256)), where Pf is the far-end power at the
-AFE in full scale squared, and Sb = 4 + 2P. Step 0 ends with a stop and a new
-enable, so the gain that the AFE reached in it becomes the reference of the
-compensation, and p(0) and Pf are those at that gain. Step 1 holds the gear at
-zero so that step 2 starts its own gear shift. The interface document gives
-the condition that ends each step and its time-out (Bring-up). In step 2 the
-loops are held by the mode, so PLL_ON takes effect from step 3. The echo step
-of step 3 is raised by G because the slicer error is g times larger than in
-training, where g is 256. Without it the canceller diverged in every PAM-16
-and PAM-32 run of the double model.
 
 Data-mode figures
 ~~~~~~~~~~~~~~~~~
 
 These figures come from ``make loop-run``, which runs the double-precision
-model with its loops closed through a plant built like the testbench's, on the
-five RLC loops of the test cases (300 m, 1,200 m, 2 km, 3.5 km and 6 km) at
-PAM-4, 16 and 32 with 0, 8 and 16 feedback taps, the noise 70 dB below the
-echo, and the settings above. Each figure holds for all three feedback lengths. A step is
-applied after 20,480 blocks of data mode and followed for 20,480 more. The
-phase figures count PHASE_POS in 256-block means, and the MSE figures compare
-the mean over the next 4,096 blocks with the mean over the 4,096 blocks before
-the step. The residual echo is taken as the bring-up test takes it, with the
-echo and the residual both passed through the equalizer taps that filtered
-each block. The cases that ``make loop-run`` runs with ``--echo-follow`` are a
-trial of the double model (see Residual echo after phase commands) and give
-none of the figures below. The AGC step Sa of these runs is one step above
-the nearest one on the 300 m loop, at PAM-4 on the 2 km and 6 km loops, and
-at PAM-16 and 32 on the 3.5 km loop, and the nearest one elsewhere.
+model with its loops closed through a plant built like the testbench's. It
+covers the five RLC loops of the test cases (300 m, 1,200 m, 2 km, 3.5 km and
+6 km) at PAM-4, 16 and 32 with 0, 8 and 16 feedback taps, with the noise 70 dB
+below the echo and the settings of Bring-up. Each figure holds for all three
+feedback lengths. A step is applied after 20,480 blocks of data mode and
+followed for 20,480 more. The phase figures count PHASE_POS in 256-block
+means, and the MSE figures compare the mean over the next 4,096 blocks with the
+mean over the 4,096 blocks before the step. The residual echo is taken as the
+bring-up test takes it, with the echo and the residual both passed through the
+equalizer taps that filtered each block. The AGC step Sa of these runs is one
+step above the nearest one on the 300 m loop, at PAM-4 on the 2 km and 6 km
+loops, and at PAM-16 and 32 on the 3.5 km loop, and the nearest one elsewhere.
+The table's runs leave out step 0 of the bring-up (Far-end level steps gives
+the difference). The cases that ``make loop-run`` runs with ``--echo-follow``
+are a trial of the double model (Residual echo after phase commands) and give
+none of the figures.
 
-================================== ===================================================
-Figure                             Value
-================================== ===================================================
-steady data mode                   PHASE_POS stays within one step of the phase at the
-                                   end of step 1 (two adjacent values) for 20,480
-                                   blocks, with at most one command per 500 blocks
-                                   on average
-phase step of 4 late or early,     back within one step by block 1,024, and the MSE
-PAM-4                              within 1 dB from block 2,816, on all five loops
-                                   (on the 6 km loop not at every seed, see below)
-phase step of 4 of the line (far   back within one step by block 256 on three loops,
-end only), PAM-4, 8 feedback taps  by block 2,304 (early) and 5,120 (late) on the
-                                   3.5 km loop and by block 3,072 (early) and 256
-                                   (late) on the 6 km loop, and the MSE within 1 dB
-                                   from block 1,280 to 1,792 (300 m), 768 (1,200 m)
-                                   and 3,328 to 14,336 on the other three loops
-phase step of 4, PAM-16            back within one step by block 1,280 and the MSE
-                                   within 1 dB from block 9,984 on the 300 m and
-                                   1,200 m loops
-far-end level step of 3 dB         MSE within 1 dB from block 1,536 at PAM-4 on all
-                                   five loops, up or down, and after a rise at PAM-16
-                                   from block 15,360 on the 300 m and 1,200 m loops
-                                   (not met after a rise on the 300 m loop, or after
-                                   a drop on the 2 km, 3.5 km and 6 km loops, see
-                                   below)
-residual echo in data mode         40.1 to 47.5 dB below the echo over 20,480 blocks
-                                   at PAM-4, and at PAM-16 on the 300 m and 1,200 m
-                                   loops, and 33.3 to 41.2 dB over the lowest 768
-                                   blocks, set by the phase commands (see Residual
-                                   echo after phase commands)
-================================== ===================================================
+====================================== =========================================================================
+Figure                                 Value
+====================================== =========================================================================
+steady data mode                       PHASE_POS stays within one step of the phase at the end of step 1 (two
+                                       adjacent values) for 20,480 blocks, with at most one command per 500
+                                       blocks on average
+phase step of 4 late or early, PAM-4   back within one step by block 1,024, and the MSE within 1 dB from block
+                                       2,816, on all five loops (on the 6 km loop not at every seed, see below)
+phase step of 4 of the line (far end   back within one step by block 256 on three loops, by block 2,304 (early)
+only), PAM-4, 8 feedback taps          and 5,120 (late) on the 3.5 km loop and by block 3,072 (early) and 256
+                                       (late) on the 6 km loop, and the MSE within 1 dB from block 1,280 to
+                                       1,792 (300 m), 768 (1,200 m) and 3,328 to 14,336 on the other three loops
+phase step of 4, PAM-16                back within one step by block 1,280 and the MSE within 1 dB from block
+                                       9,984 on the 300 m and 1,200 m loops
+far-end level step of 3 dB             MSE within 1 dB from block 1,536 at PAM-4 on all five loops, up or down,
+                                       and after a rise at PAM-16 from block 15,360 on the 300 m and 1,200 m
+                                       loops (not met after a rise on the 300 m loop, or after a drop on the
+                                       2 km, 3.5 km and 6 km loops, see below)
+residual echo in data mode             40.1 to 47.5 dB below the echo over 20,480 blocks at PAM-4, and at PAM-16
+                                       on the 300 m and 1,200 m loops, and 33.3 to 41.2 dB over the lowest 768
+                                       blocks, set by the phase commands (see Residual echo after phase
+                                       commands)
+====================================== =========================================================================
 
-The table's runs leave out step 0 of the bring-up. Without it a port whose
-samples peak near full scale clips after a 3 dB rise, its clipped blocks and
-the six held after each give no gradient and no loop update, and their own
-errors stay in the MSE for as long as the level stays up. The test loops put
-echo and far end together at a peak of 0.9 of full scale, and on the 300 m loop
-at PAM-4 about 6% of the blocks hold a clipped sample after the rise (1,245 to
-1,247 of 20,480 with ``--clip-hold=0``), so with the hold 7,194 to 7,209 blocks
-(35%) are clipped. The table's figure for that case comes from the first
-4,096-block mean within 1 dB, while the mean over the last 10,240 blocks of the
-run stays 2.5 to 2.6 dB above the level before the step. AFE_GAIN_ON in step 3
-does not help, because the compensation scales every sample back to the gain at
-enable, where it lies past full scale as before (``loop_run --afe-gain=0,15``
-clips 7,204 blocks with 8 feedback taps, as many as without it), so AFE_GAIN_ON
-stays off in step 3.
+The lock needs decisions that are right, so the figures cover only the cases
+without decision errors. ``loop_run`` counts the decisions of data mode against
+the far-end symbols. In 163,328 symbols of steady data mode there was no
+decision error at PAM-4 on all five loops or at PAM-16 on the 300 m and 1,200 m
+loops. PAM-16 on the 3.5 km and 6 km loops makes 2 to 9% decision errors, and
+PAM-16 on the 2 km loop and PAM-32 on the four longer loops make 38% to 80%, so
+their phase and MSE figures mean little. PAM-32 on the 300 m loop makes 0.2%,
+against 1.6 to 1.9% at the nearest AGC step, so most of its errors there come
+from the wander of g. PAM orders by loop and SNR gives the cases with step 0
+and the cursor rule, and with the noise raised.
+
+Steady data mode
+^^^^^^^^^^^^^^^^
+
+The MSE register (in 2^-26 level²) settles near
+
+.. code-block:: text
+
+   MSE = 2^26 * E[q^2] * (2.5 * 10^(-SNR/10) + F)
+
+where SNR is the far-end power over the noise power at the AFE in dB and F is
+the residual of the equalizer, the feedback filter and the canceller in steady
+data mode. A port is within 2 dB of the formula. The runs gave these values of
+F over 0, 8 and 16 feedback taps, from the MSE over the 20,480 blocks of steady
+data mode:
+
+=========== ================= =================
+Loop        PAM-4             PAM-16
+=========== ================= =================
+300 m       1.8e-4            1.7e-4
+1,200 m     2.5e-4 to 2.9e-4  2.4e-4 to 2.6e-4
+2 km        2.2e-3 to 3.5e-3  (no lock)
+3.5 km      8.0e-4 to 9.4e-4  (decision errors)
+6 km        5.2e-4 to 6.4e-4  (decision errors)
+=========== ================= =================
+
+Step 0 steps the AFE down on the 300 m and 6 km loops, which raises GAIN and in
+most of their cases lowers Sa by one. A port brought up through step 0
+therefore has F = 2.6e-4 (PAM-4) and 3.0e-4 (PAM-16) on the 300 m loop and
+7.6e-4 to 7.9e-4 at PAM-4 on the 6 km loop (the runs with step 0 of ``make
+loop-run LOOP_LIST=level``). The CONV threshold of the bring-up is taken from
+these.
+
+On the 1,200 m loop with 8 feedback taps and the noise raised, the model gave
+these MSE values:
+
+========= ============ ============ ============ ============ ============
+PAM       SNR 20 dB    25 dB        30 dB        35 dB        40 dB
+========= ============ ============ ============ ============ ============
+PAM-4     7.2e6        2.4e6        8.3e5        3.3e5        1.7e5
+PAM-16    (no lock)    (no lock)    1.4e7        5.6e6        2.8e6
+========= ============ ============ ============ ============ ============
+
+Over 20,480 blocks of steady data mode the MSE averaged over 4,096 blocks stays
+within 3.1 dB (PAM-4, 2.6 dB on all but the 3.5 km loop) and 2.2 dB (PAM-16,
+300 m and 1,200 m) of its lowest value. The hysteresis of the timing loop
+widens this spread (from 1.7 and 1.6 dB without it), because the loop stays
+longer on each of the two steps either side of the lock and fewer visits fall
+in one window. The slower AGC of the bring-up rule widened it again (from
+1.8 dB), mostly on the 300 m and 6 km loops, while it lowered the means.
+
+Over a few hundred blocks the MSE moves much more, and most of that comes from
+the AGC. Its fixed reference sees the levels of only eight symbols a block, so
+g wanders around its mean, and a gain error of x gives every symbol a an error
+of x a. At PAM-16, where E[a²] is 85, an error of a few percent weighs as much
+as F. On the 1,200 m loop at seed 29, for example, g fell from 25,500 to 24,400
+over about 100 blocks while the timing loop made no command, and those blocks
+had an MSE near 2 x 10^7.
+
+The wander grows with the AGC's loop gain, so the bring-up rule of Interface,
+Bring-up takes the larger of the two shifts around log2(2^(P+18) / GAIN) and
+not the nearest. Where the rule lies one above the nearest step, F fell by
+about half on the 300 m loop, from 3.7e-4 (PAM-4) and 3.4e-4 to 3.5e-4
+(PAM-16), by about a third at PAM-4 on the 6 km loop, from 8.4e-4 to 9.9e-4,
+and by a few percent at PAM-4 on the 2 km loop (``make loop-run``). The nearest
+step also changes from 6 to 5 at GAIN = 2^14.5 (23,170) at PAM-16, between the
+21,250 that ``loop_run`` estimates for the PAM-16 port of the 1,200 m loop and
+the 24,258 of the bring-up test, so it gave the test's port twice the loop gain
+of the double model's runs. The rule gives both Sa = 6.
+
+``make loop-run LOOP_LIST=seeds`` runs the bring-up test's two 1,200 m ports
+with 8 feedback taps through step 0 and the cursor rule, with step 1 ended on
+CONV, at seeds 1 to 100. It compares the data-mode MSE with the formula
+(F = 3.0e-4, as the test takes it) over the two windows that the test checks on
+the port that enters data mode last, and over 4,096 blocks. The counts in
+parentheses are the seeds more than 3 dB over the formula:
+
+========= ============ =================== =================== ========== =================
+PAM       AGC_STEP,    Blocks 768 to       Blocks 256 to       Seeds with 4,096-block
+          steps 1 to 3 1,023 (dB)          1,023 (dB)          decision   means (dB)
+                                                               errors
+========= ============ =================== =================== ========== =================
+PAM-4     6, 6         -6.27 to +3.72 (3)  -4.26 to +3.14 (1)  0          -2.29 to +1.43
+PAM-16    6, 6         -7.61 to +6.28 (9)  -5.66 to +3.60 (5)  1          -2.01 to +1.60
+PAM-16    5, 5         -3.73 to +8.03 (33) -2.38 to +4.92 (20) 27         +0.92 to +3.59
+PAM-16    5, 6         -7.92 to +5.95 (8)  -6.12 to +3.54 (3)  0          -2.02 to +1.92
+PAM-16    6, 8         -11.78 to +2.76 (0) -11.24 to +2.33 (0) 0          -7.42 to -1.81
+========= ============ =================== =================== ========== =================
+
+At the nearest step (5, 5) a third of the seeds miss the test's MSE check on
+the PAM-16 port and a quarter make decision errors. The rule gives that port
+Sa = 6, the second row.
+
+The step-1 equalizer is not the cause of the misses. At PAM-16 step 1 first
+reached CONV after 3,700 to 6,515 blocks over the same seeds (``--acquire=256``),
+so every port had spent at least 1,677 blocks past that point when step 1 ended
+at full length, after 8,192 to 8,654 blocks. In the runs we traced, the
+equalizer stays near an MSE of 2.5 x 10^7 until shortly before CONV and then
+falls within about 1,000 blocks to a floor 4 to 6 dB below the CONV threshold.
+The misses arise in data mode, where the AGC wanders and a phase command adds
+residual echo. In the PAM-16 run of seed 39 at Sa = 6, a phase command near
+block 640 left the residual echo 38.6 dB below the echo over blocks 768 to
+1,023 while g rose by about 5%, and two decisions went wrong.
+
+Phase commands
+^^^^^^^^^^^^^^
+
+Every phase command moves the echo path seen through the equalizer, and the
+residual echo comes back only as fast as the canceller adapts. At THRESH = 11
+steady data mode makes 2 to 22 commands per 20,480 blocks at PAM-4 and 4 to 16
+at PAM-16 on the 300 m and 1,200 m loops, as the loop steps between the two
+phases either side of the lock, and 28 on the 1,200 m loop at an SNR of 25 dB.
+Without the hysteresis it made 2 to 38 and 6 to 26, and 43 at that SNR, more
+than the figure allows. The rate is highest when the lock lies half way between
+two steps, where the detector's mean on either step is half its gain Kd.
+
+On the 3.5 km and 6 km loops the data-mode MSE is four to six times that of
+step 1 at PAM-4 and six to fifteen times at PAM-16. On the 6 km loop at PAM-16
+most of the difference comes from the commands, because the MSE is 0.13 to
+0.14 level² with the loop running and 0.023 to 0.024 with it open
+(``loop_run --open``).
+
+We keep THRESH = 11. A larger THRESH sends fewer commands but slows the return
+from a phase step as much. At THRESH = 12 (``loop_run --thresh=12``, without
+the hysteresis) a step of four at PAM-4 took up to 1,792 blocks to come back
+within one step, and at PAM-16 on the 300 m and 1,200 m loops up to 1,536.
+
+On the 6 km loop at PAM-4 the detector has a second zero four to five steps
+late, past which it drives the phase further late. A step of four late leaves
+the loop four or five steps from its lock, depending on which of its two steps
+it was on, and it then either comes back or runs to the end of the phase range.
+Without feedback taps it did not come back in 3 of 6 runs over seeds 1 to 6
+(``make loop-window``), with and without the hysteresis and at the AGC step of
+the bring-up rule as at the nearest one. At seed 1 it came back by block 1,024
+under the rule, where it ran away at the nearest step, so ``make loop-run``
+passes.
+
+Far-end level steps
+^^^^^^^^^^^^^^^^^^^
+
+Step 0 of the bring-up is there for the rise. Without it a port whose samples
+peak near full scale clips after a 3 dB rise, and its clipped blocks and the
+six held after each give no gradient and no loop update while their own errors
+stay in the MSE. The test loops put echo and far end together at a peak of 0.9
+of full scale. On the 300 m loop at PAM-4 about 6% of the blocks then hold a
+clipped sample after the rise (1,245 to 1,247 of 20,480 with
+``--clip-hold=0``), so with the hold 7,194 to 7,209 blocks (35%) are clipped.
+The figure of Data-mode figures for that case comes from the first 4,096-block
+mean within 1 dB, while the mean over the last 10,240 blocks of the run stays 2.5 to 2.6 dB
+above the level before the step. AFE_GAIN_ON in step 3 does not help, because
+the compensation scales every sample back to the gain at enable, where it lies
+past full scale as before (``loop_run --afe-gain=0,15`` clips 7,204 blocks with
+8 feedback taps, as many as without it), so it stays off in step 3.
 
 Step 0 removes the clipping. ``make loop-run LOOP_LIST=level`` runs the level
 steps of 3 dB on all five loops at PAM-4, 8, 16 and 32 with 0, 8 and 16
-feedback taps, with and without step 0, where the runs with step 0 see the
-same symbols and noise from step 1 on. Only the 300 m loop clips, and only
-after the rise:
+feedback taps, with and without step 0, and the runs with step 0 see the same
+symbols and noise from step 1 on. Only the 300 m loop clips, and only after the
+rise:
 
 ========= ================ ============= ================ ============== ==========
 PAM       Clipped blocks   With step 0   MSE, without     With step 0    AFE steps
@@ -1382,18 +1602,18 @@ at PAM-8 to PAM-32) and leaves the other loops where they are, where every
 figure is the same as without it. It ends after 256 to 355 blocks.
 
 Over the 20,480 blocks of steady data mode after step 0 the largest receive
-sample was 0.73 of full scale (300 m loop at PAM-8, and 3.5 km loop at PAM-4
-where step 0 made no step), 2.8 dB below full scale, and after the rise 0.93.
-Without step 0 it was 0.90, and 1.0 after the rise. A window of blocks sees
-the rare peaks of echo and far end together less often the higher the PAM
-order, so step 0 cannot promise 3 dB. With 64 blocks in place of 256 the 6 km
-loop at PAM-8 made no step and later peaked at 0.85 of full scale.
+sample was 0.73 of full scale (300 m loop at PAM-8, and 3.5 km loop at PAM-4,
+where step 0 made no step), 2.8 dB below full scale, and 0.93 after the rise.
+Without step 0 it was 0.90, and 1.0 after the rise. A window of blocks sees the
+rare peaks of echo and far end together less often the higher the PAM order,
+so step 0 cannot promise 3 dB. With 64 blocks in place of 256 the 6 km loop at
+PAM-8 made no step and later peaked at 0.85 of full scale.
 
-On the 3.5 km and 6 km loops at PAM-4 the 4,096-block MSE means of steady
-data mode vary by up to 3.1 dB, so whether one window after a drop of 3 dB
-lies within 1 dB is largely chance. Over seeds 1 to 4 (``loop_run --seed``)
-the drop met the 1,536-block figure in 10 of 24 runs on those two loops, and
-in 12 of 24 before the hysteresis of the timing loop was added.
+On the 3.5 km and 6 km loops at PAM-4 the 4,096-block MSE means of steady data
+mode vary by up to 3.1 dB, so whether one window after a drop of 3 dB lies
+within 1 dB is largely chance. Over seeds 1 to 4 (``loop_run --seed``) the drop
+met the 1,536-block figure in 10 of 24 runs on those two loops (12 of 24
+without the hysteresis).
 
 We take the slow PAM-16 recovery to be the canceller's. A phase step changes
 the echo path seen through the equalizer, and at PAM-16 the residual echo that
@@ -1401,171 +1621,30 @@ the step leaves weighs more against the smaller slicer error, so the MSE would
 return only as fast as the canceller adapts at its data-mode step. The runs do
 not separate this from the slow equalizer steps of data mode.
 
-The MSE register (in 2^-26 level²) settles near
-
-.. code-block:: text
-
-   MSE = 2^26 * E[q^2] * (2.5 * 10^(-SNR/10) + F)
-
-where SNR is the far-end power over the noise power at the AFE in dB and F is
-the residual of the equalizer, the feedback filter and the canceller in steady
-data mode. A port is within 2 dB of the formula. With the settings above and
-0, 8 or 16 feedback taps the runs gave these values of F, taken from the MSE
-over the 20,480 blocks of steady data mode:
-
-=========== ================= =================
-Loop        PAM-4             PAM-16
-=========== ================= =================
-300 m       1.8e-4            1.7e-4
-1,200 m     2.5e-4 to 2.9e-4  2.4e-4 to 2.6e-4
-2 km        2.2e-3 to 3.5e-3  (no lock)
-3.5 km      8.0e-4 to 9.4e-4  (decision errors)
-6 km        5.2e-4 to 6.4e-4  (decision errors)
-=========== ================= =================
-
-Step 0 steps the AFE down on the 300 m and 6 km loops, which raises GAIN and in
-most of their cases lowers Sa by one. A port brought up through step 0
-therefore has F = 2.6e-4 (PAM-4) and 3.0e-4 (PAM-16) on the 300 m loop and
-7.6e-4 to 7.9e-4 at PAM-4 on the 6 km loop (the runs with step 0 of ``make
-loop-run LOOP_LIST=level``), and the CONV threshold of the bring-up is taken
-from these.
-
-On the 1,200 m loop with 8 feedback taps and the noise raised, the model gave:
-
-========= ============ ============ ============ ============ ============
-PAM       SNR 20 dB    25 dB        30 dB        35 dB        40 dB
-========= ============ ============ ============ ============ ============
-PAM-4     7.2e6        2.4e6        8.3e5        3.3e5        1.7e5
-PAM-16    (no lock)    (no lock)    1.4e7        5.6e6        2.8e6
-========= ============ ============ ============ ============ ============
-
-Over 20,480 blocks of steady data mode the MSE averaged over 4,096 blocks stays
-within 3.1 dB (PAM-4, 2.6 dB on all but the 3.5 km loop) and 2.2 dB (PAM-16,
-300 m and 1,200 m) of its lowest value. The hysteresis of the timing loop
-raised these spreads from 1.7 and 1.6 dB, because the loop now stays longer on
-each of the two steps either side of the lock, so fewer visits fall in one
-window. The slower AGC of the bring-up rule raised them again from 1.8 dB,
-mostly on the 300 m and 6 km loops, while it lowered their means.
-
-Over a few hundred blocks the MSE moves much more, and most of that comes from
-the AGC. Its fixed reference sees the levels of only eight symbols a block, so
-g wanders around its mean, and a gain error of x gives every symbol a an error
-of x a. At PAM-16, where E[a²] is 85, an error of a few percent weighs as much
-as F. On the 1,200 m loop at seed 29, for example, g fell from 25,500 to 24,400
-over about 100 blocks while the timing loop made no command, and those blocks
-had an MSE near 2 x 10^7. The wander grows with the AGC's loop gain, and
-this is why the bring-up rule takes the larger of the two shifts around
-log2(2^(P+18) / GAIN) rather than the nearest (interface document, Bring-up).
-With the nearest, Sa changes from 6 to 5 at GAIN = 2^14.5 (23,170) at PAM-16.
-``loop_run`` estimates 21,250 for the PAM-16 port of the 1,200 m loop and the
-bring-up test 24,258 for the same port, so the nearest step gave the test's
-port 5 and twice the loop gain of the double model's runs. The rule gives both
-Sa = 6. Where it lies one above the nearest step, F fell by about half on the
-300 m loop, from 3.7e-4 (PAM-4) and 3.4e-4 to 3.5e-4 (PAM-16), by about a
-third at PAM-4 on the 6 km loop, from 8.4e-4 to 9.9e-4, and by a few percent
-at PAM-4 on the 2 km loop (``make loop-run``).
-
-``make loop-run LOOP_LIST=seeds`` runs the bring-up test's two 1,200 m ports
-with 8 feedback taps through step 0 and the cursor rule, with step 1 ended on
-CONV, at seeds 1 to 100. It compares the data-mode MSE with the formula
-(F = 3.0e-4, as the test takes it) over the two windows that the test checks
-on the port that enters data mode last, and over 4,096 blocks. The counts in
-parentheses are the seeds more than 3 dB over the formula:
-
-========= ============ =================== =================== ========== =================
-PAM       AGC_STEP,    Blocks 768 to       Blocks 256 to       Seeds with 4,096-block
-          steps 1 to 3 1,023 (dB)          1,023 (dB)          decision   means (dB)
-                                                               errors
-========= ============ =================== =================== ========== =================
-PAM-4     6, 6         -6.27 to +3.72 (3)  -4.26 to +3.14 (1)  0          -2.29 to +1.43
-PAM-16    6, 6         -7.61 to +6.28 (9)  -5.66 to +3.60 (5)  1          -2.01 to +1.60
-PAM-16    5, 5         -3.73 to +8.03 (33) -2.38 to +4.92 (20) 27         +0.92 to +3.59
-PAM-16    5, 6         -7.92 to +5.95 (8)  -6.12 to +3.54 (3)  0          -2.02 to +1.92
-PAM-16    6, 8         -11.78 to +2.76 (0) -11.24 to +2.33 (0) 0          -7.42 to -1.81
-========= ============ =================== =================== ========== =================
-
-So at the nearest step, which the bring-up test used before the rule, a third
-of the seeds miss its MSE check on the PAM-16 port, and a quarter make decision
-errors. The rule gives the PAM-16 port Sa = 6, the second row. The step-1
-equalizer is not the cause. At PAM-16 step 1 first reached CONV after 3,700 to
-6,515 blocks over the same seeds (``--acquire=256``), so at full length every
-port had spent at least 1,677 blocks past that point when step 1 ended, after
-8,192 to 8,654 blocks. In the runs we traced, the equalizer stays near an MSE
-of 2.5 x 10^7 until shortly before CONV and then falls within about 1,000
-blocks to a floor 4 to 6 dB below the CONV threshold. The misses arise in data
-mode, where the AGC wanders as above and a phase command adds residual echo. In
-the PAM-16 run of seed 39 at Sa = 6, a phase command near block 640 left the
-residual echo 38.6 dB below the echo over blocks 768 to 1,023 while g rose by
-about 5%, and two decisions went wrong.
-
-A slower AGC in data mode removes most of the spread, but it also slows the
-return from a far-end level step. With AGC_STEP two above Sa in data mode
-(``loop_run --agc-track=+2`` on the PAM-4 and PAM-16 cases of the ``steps``
-list, seed 1) steady data mode comes 3.4 to 4.1 dB lower on the 1,200 m loop
-and 5.6 to 6.1 dB lower on the 300 m loop, and between 0.3 dB higher and
-1.4 dB lower on the longer loops. At PAM-4 the MSE then came back within 1 dB
-of its level before a 3 dB level step from block 1,024 to 2,304 on the
-1,200 m loop, from block 6,144, from block 7,936 or never after a drop on the
-6 km loop, and never after a rise on the 300 m loop with feedback taps,
-against the 1,536 blocks of the level-step figure. One step above Sa costs
-less. With ``--agc-track=+1`` and 8 feedback taps (seed 1) the PAM-4 MSE came
-back within 1 dB of its level before a 3 dB step from block 256 to 1,280 on
-every loop, within the figure, while at PAM-16 on the 300 m loop the return
-after a drop took 5,120 blocks against 256 at Sa. On the RTL, ``make
-bringup-full`` at seed 2 passed with the testbench's data-mode AGC_STEP raised
-by one (a trial on a copy of the testbench, not part of the bring-up below),
-with the PAM-16 port of the 1,200 m loop 1.85 dB above the formula and no
-decision error. These trials ran with Sa taken as the nearest step, before
-the bring-up rule, which raises Sa by one on the 300 m loop. The bring-up
-uses the same Sa in steps 1 to 3.
-
-Every phase command moves the echo path seen through the equalizer, and the
-residual echo comes back only as fast as the canceller adapts. At THRESH = 11
-steady data mode makes 2 to 22 commands per 20,480 blocks at PAM-4 and 4 to 16
-at PAM-16 on the 300 m and 1,200 m loops, as the loop steps between the two
-phases either side of the lock. Before the hysteresis it made 2 to 38 and 6 to
-26, and on the 1,200 m loop at an SNR of 25 dB it made 43, more than the figure
-allows (28 with the hysteresis). The rate is highest when the lock lies half
-way between two steps, where the detector's mean on either step is half its
-gain Kd. On the 3.5 km and 6 km loops the data-mode MSE is four to six times
-that of step 1 at PAM-4 and six to fifteen times at PAM-16, and on the 6 km
-loop at PAM-16 most of the difference comes from the commands: the MSE is 0.13
-to 0.14 level² with the loop running (0.13 to 0.15 before the hysteresis) and
-0.023 to 0.024 with it open (``loop_run --open``). A larger THRESH sends fewer
-commands but slows the return from a phase step as much. At THRESH = 12 a step
-of four at PAM-4 took up to 1,792 blocks to come back within one step, and at
-PAM-16 on the 300 m and 1,200 m loops up to 1,536 (``loop_run --thresh=12``,
-before the hysteresis). We keep THRESH = 11.
-
-On the 6 km loop at PAM-4 the detector has a second zero four to five steps
-late, past which it drives the phase further late. A step of four late leaves
-the loop four or five steps from its lock, depending on which of its two steps
-it was on, and it then either comes back or runs to the end of the phase
-range. Without feedback taps it did not come back in 3 of 6 runs over seeds 1
-to 6 (``make loop-window``), with and without the hysteresis and at the AGC
-step of the bring-up rule as at the nearest one. At seed 1 it came back by
-block 1,024 under the rule, so ``make loop-run`` passes, and ran away at the
-nearest step.
-
-The lock needs decisions that are right. ``loop_run`` counts the decisions of
-data mode against the far-end symbols. In 163,328 symbols of steady data mode
-there was no decision error at PAM-4 on all five loops or at PAM-16 on the 300
-m and 1,200 m loops, and the lock and the figures above are shown for those
-cases only. PAM-16 on the 3.5 km and 6 km loops makes 2 to 9% decision errors,
-PAM-16 on the 2 km loop and PAM-32 on the four longer loops make 38% to 80%,
-and their phase and MSE figures mean little. PAM-32 on the 300 m loop makes
-0.2%, against 1.6 to 1.9% at the nearest step, so most of its errors there come
-from the wander of g. PAM orders by loop and SNR below gives the cases with
-step 0 and the cursor rule, and with the noise raised.
+A slower AGC in data mode removes most of the spread of the MSE, but data mode
+keeps the AGC step Sa, because a slower AGC slows the return from a far-end
+level step past the figure. Two steps above Sa (``loop_run
+--agc-track=+2``, PAM-4 and PAM-16 cases of the ``steps`` list, seed 1) made
+steady data mode 3.4 to 4.1 dB lower on the 1,200 m loop and 5.6 to 6.1 dB
+lower on the 300 m loop, but at PAM-4 the MSE came back within 1 dB of its
+level before a 3 dB step only from block 1,024 to 2,304 on the 1,200 m loop,
+from block 6,144, from block 7,936 or never after a drop on the 6 km loop, and
+never after a rise on the 300 m loop with feedback taps. One step above Sa
+(``--agc-track=+1``, 8 feedback taps) kept PAM-4 within the figure, but at
+PAM-16 on the 300 m loop the return after a drop took 5,120 blocks against 256.
+On the RTL, ``make bringup-full`` at seed 2 passed with the data-mode AGC_STEP
+raised by one on a copy of the testbench, with the PAM-16 port of the 1,200 m
+loop 1.85 dB above the formula and no decision error. These trials took Sa as
+the nearest step.
 
 MSE after a far-end level step
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 On the 300 m and 1,200 m loops the data-mode MSE follows the far-end level. A
 rise of 3 dB raises it and a drop lowers it, by about half the step, and
-``make loopstep-full`` misses its check of 1 dB for that reason. There the
-MSE ends 1.51 dB higher after the rise on the 300 m loop and 1.28 dB lower
-after the drop on the 1,200 m loop.
+``make loopstep-full`` misses its check of 1 dB for that reason. There the MSE
+ends 1.51 dB higher after the rise on the 300 m loop and 1.28 dB lower after
+the drop on the 1,200 m loop.
 
 The cause is the AGC. Every update adds rnd(a, AGC_STEP) to g, an amount that
 does not depend on g, while the g at which the AGC settles is inversely
@@ -1573,23 +1652,23 @@ proportional to the far-end amplitude. The share of g that an update moves,
 which is the AGC's loop gain, therefore grows with the amplitude, by 1.5 dB for
 a rise of 3 dB. The wander of g grows with the square root of the loop gain,
 and at PAM-4 on these loops that wander makes up most of the MSE (Data-mode
-figures). On the 300 m loop at PAM-4 with 8 feedback taps, for example, the
-rms deviation of g from its mean was 1.48% before the step, 1.65% after a rise
-and 1.10% after a drop. A gain error of 1.48% alone gives 1.1 x 10^-3 level²
-at PAM-4, where E[a²] is 5, and the MSE of that case was 1.15 x 10^-3 level².
+figures). On the 300 m loop at PAM-4 with 8 feedback taps, for example, the rms
+deviation of g from its mean was 1.48% before the step, 1.65% after a rise and
+1.10% after a drop. A gain error of 1.48% alone gives 1.1 x 10^-3 level² at
+PAM-4, where E[a²] is 5, and the MSE of that case was 1.15 x 10^-3 level².
 
-We first suspected the equalizer. Its gradient error is in slicer levels and
-its regressor is the receive sample, so its effective step is proportional to
-g times the receive power, which also grows with the amplitude. Two trials of
-the double model, neither of them in the engine, tell the two apart.
+The equalizer's effective step also grows with the amplitude, because its
+gradient error is in slicer levels and its regressor is the receive sample, so
+the step is proportional to g times the receive power. Two trials of the
+double model, neither of them in the engine, tell the two causes apart.
 ``loop_run --ff-gain`` scales the equalizer gradient of every data-mode block
 by g over its value at the start of data mode, which holds the equalizer's
-effective step where data mode began. ``loop_run --agc-gain`` scales the AGC
-update in the same way. The table gives the MSE over the 4,096 blocks from
-block 1,536 after the step, which is the window of the step test, less the
-same window of a run with a step of 0 dB that sees the same symbols and noise.
-Each range covers 0, 8 and 16 feedback taps, with step 0 of the bring-up
-(``make loop-run LOOP_LIST=levelcause`` runs these cases on all five loops):
+effective step where data mode began, and ``loop_run --agc-gain`` scales the
+AGC update in the same way. The table gives the MSE over the 4,096 blocks from
+block 1,536 after the step, which is the window of the step test, less the same
+window of a run with a step of 0 dB that sees the same symbols and noise. Each
+range covers 0, 8 and 16 feedback taps, with step 0 of the bring-up (``make
+loop-run LOOP_LIST=levelcause`` runs these cases on all five loops):
 
 ========= ======= ======= ================ ================ ================
 Loop      PAM     Step    Engine (dB)      ``--ff-gain``    ``--agc-gain``
@@ -1606,66 +1685,61 @@ Loop      PAM     Step    Engine (dB)      ``--ff-gain``    ``--agc-gain``
 
 The equalizer trial moves no figure by more than 0.05 dB, so the equalizer's
 step is not the cause and the engine keeps its gradient. With the AGC update
-scaled by g the step moves the MSE by 0.42 dB at most. A slower AGC does not
-remove the effect. At one AGC step more, which halves the loop gain
-(``--agc-step=8`` on the 300 m loop and 7 on the 1,200 m loop), the PAM-4 MSE
-still moved by +1.02 to +1.92 dB after a rise and by -1.22 to +0.08 dB after a
-drop, and by 0.57 dB at most with the AGC trial. At PAM-16 the steps
-cost 4 to 699 decision errors in the 20,480 blocks after them in the engine,
-where the runs without a step made at most one, and 19 to 563 with the AGC
-trial.
+scaled by g the step moves the MSE by 0.42 dB at most. One AGC step more, which
+halves the loop gain (``--agc-step=8`` on the 300 m loop and 7 on the 1,200 m
+loop), does not remove the effect. The PAM-4 MSE still moved by +1.02 to
++1.92 dB after a rise and by -1.22 to +0.08 dB after a drop, and by 0.57 dB at
+most with the AGC trial. At PAM-16 the steps cost 4 to 699 decision errors in
+the 20,480 blocks after them in the engine, where the runs without a step made
+at most one, and 19 to 563 with the AGC trial.
 
 On the 2 km, 3.5 km and 6 km loops the MSE moves the other way. At PAM-4 it
 rose by 0.9 to 3.2 dB after a drop and fell by 0.4 to 1.6 dB after a rise, and
-with the AGC trial by 0.8 to 3.5 dB and 0.6 to 2.3 dB. We did not take these
-runs apart. On these loops
-the noise and the residual echo weigh more against the far-end signal, and
-neither moves with the level, which fits an MSE that follows the SNR at the
-slicer.
+with the AGC trial by 0.8 to 3.5 dB and 0.6 to 2.3 dB. These runs were not
+taken apart. On these loops the noise and the residual echo weigh more against
+the far-end signal, and neither moves with the level, which fits an MSE that
+follows the SNR at the slicer.
 
 The check of 1 dB between two 4,096-block windows is also tight against the
 wander of the means alone. In the runs with a step of 0 dB the window from
 block 1,536 lay 1.6 to 2.1 dB below the 4,096 blocks before it at PAM-4 on the
 300 m and 1,200 m loops, and 2.5 to 3.2 dB above them at PAM-16, in the engine
 and in the AGC trial alike. Even with the AGC changed, the step test's check
-would therefore pass or fail with the seed.
+would pass or fail with the seed.
 
-An AGC update proportional to g, a g 2^-(P+18) in place of rnd(a, AGC_STEP),
-keeps for every g the loop gain that Sa gives at g = GAIN, without the
-rounding of Sa. In the double model (``loop_run --agc-mult``, the update
-scaled by g over 2^(P+18-AGC_STEP)) it gave -0.42 to +0.20 dB at PAM-4 and
--0.10 to +0.08 dB at PAM-16 in the table's cases. On the 1,200 m loop at PAM-16
-it made 1 to 6 decision errors in steady data mode, where the engine made
-none, because with g near 26,000 it runs there at 1.6 times the loop gain of
-the engine's AGC_STEP of 6. It needs a multiply of a by g in the loops unit
-once per block, it changes the meaning of AGC_STEP and the bring-up's rule for
-it, and it would move every data-mode figure of this document, so the engine
-keeps the additive update for now.
+The engine keeps the additive AGC update. An update proportional to g
+(``loop_run --agc-mult``, a g 2^-(P+18) in place of rnd(a, AGC_STEP)) keeps the
+loop gain that Sa gives at g = GAIN for every g and gave -0.42 to +0.20 dB at
+PAM-4 and -0.10 to +0.08 dB at PAM-16 in the table's cases. It made 1 to 6
+decision errors in steady data mode on the 1,200 m loop at PAM-16, where the
+engine made none, because with g near 26,000 it runs at 1.6 times the loop gain
+of AGC_STEP 6 there. It would also need a multiply of a by g in the loops unit,
+change the meaning of AGC_STEP and its bring-up rule, and move every data-mode
+figure.
 
 The runs are the PAM-4 and PAM-16 cases of ``make loop-run LOOP_LIST=level``
-with step 0 (``--level=11,256``) at seed 1 and with AGC_STEP =
+with step 0 (``--level=11,256``) at seed 1, with AGC_STEP =
 round(log2(2^(P+18) / GAIN)), which is 7 on the 300 m loop and 6 on the
-1,200 m loop at both PAM orders. Each case ran with ``--step-db=3``, ``-3``
-and ``0``, and again with ``--ff-gain``, ``--agc-gain`` or ``--agc-mult``, and
-the PAM-4 cases of the 300 m and 1,200 m loops once more at the larger AGC
-step. ``loop_run`` prints the window as "step MSE over blocks 1536 to 5631"
-and the wander of g over the second half of each stage as "step g over the
-last 10240 blocks".
+1,200 m loop at both PAM orders. Each case ran with ``--step-db=3``, ``-3`` and
+``0``, and again with ``--ff-gain``, ``--agc-gain`` or ``--agc-mult``, and the
+PAM-4 cases of the 300 m and 1,200 m loops once more at the larger AGC step.
+``loop_run`` prints the window as "step MSE over blocks 1536 to 5631" and the
+wander of g over the second half of each stage as "step g over the last 10240
+blocks".
 
 Range of g
 ~~~~~~~~~~
 
-g brings the far-end cursor at the slicer to one level, so it grows with
-M - 1, with the loss of the loop and with every AFE step of step 0. With the
-unit cursor the 2 km loop at PAM-32 needs about 285,000, past the clamp of
+g brings the far-end cursor at the slicer to one level, so it grows with M - 1,
+with the loss of the loop and with every AFE step of step 0. With the unit
+cursor the 2 km loop at PAM-32 needs about 285,000, past the clamp of
 2^18 - 1 = 262,143, and g sat at the clamp from the end of step 1, which left
 the slicer input about 3 dB below the levels (design review L-17). The cursor
-C = 2^23 - 1 of the bring-up halves every g. It leaves the decisions alone:
-``make loop-run LOOP_LIST=gain`` runs every loop, PAM order and feedback
-length with both cursors. Of the 60 cases where g stayed off the clamp, 57
-gave the same decision errors at both cursors and the other three came within
-12%, because GAIN rounds differently. With the bring-up rule g keeps its 18
-bits:
+C = 2^23 - 1 of the bring-up halves every g and leaves the decisions alone.
+``make loop-run LOOP_LIST=gain`` runs every loop, PAM order and feedback length
+with both cursors. Of the 60 cases where g stayed off the clamp, 57 gave the
+same decision errors at both cursors, and the other three came within 12%
+because GAIN rounds differently. With the bring-up rule g keeps its 18 bits:
 
 ========= ======= ============ ========= ========= ===========
 Loop      PAM     C            Estimate  g         Margin
@@ -1701,14 +1775,15 @@ below about 121,000 with the unit cursor, and the larger cursor serves
 estimates up to about 280,000.
 
 Every case of the table where the rule applies makes decision errors (PAM
-orders by loop and SNR below). So the list also runs PAM-16 on the 1,200 m
-loop through a receive path 10 dB quiet (``loop_run --rx-db=-10``, which
-scales far end, echo and noise alike). Its estimate is 67,200 (76,754 by the
-testbench's own estimate), so the rule applies. With 0, 8 and 16 feedback taps g peaked at 92,532 with the unit
-cursor and 46,266 with the larger one (15.1 dB under the clamp), and both
-cursors gave the same decisions (1, 1 and 0 errors in 163,328 symbols). The
-path is kept no quieter than it must be, because every decibel of it takes
-echo training closer to the rounding of the 16-bit receive samples.
+orders by loop and SNR), so the list also runs PAM-16 on the 1,200 m loop
+through a receive path 10 dB quiet (``loop_run --rx-db=-10``, which scales far
+end, echo and noise alike). Its estimate is 67,200 (76,754 by the testbench's
+own estimate), so the rule applies. With 0, 8 and 16 feedback taps g peaked at
+92,532 with the unit cursor and 46,266 with the larger one (15.1 dB under the
+clamp), and both cursors gave the same decisions (1, 1 and 0 errors in 163,328
+symbols). The path is kept no quieter than it must be, because every decibel
+of it takes echo training closer to the rounding of the 16-bit receive
+samples.
 
 The larger cursor doubles what is in full scale at the equalizer's output,
 that is z and the echo estimate, and with them the echo taps, which the
@@ -1731,14 +1806,16 @@ feedback taps                    2          0.36      0.36         14.9 dB
 
 The sum of the equalizer tap magnitudes bounds the equalizer's part of z for
 any samples, so z cannot reach its limit through the equalizer on these loops
-even with every sample at full scale. Widening g by one bit (UQ11.8, clamp
-2^19 - 1) would give the 2 km loop at PAM-32 the same 5.3 dB with the unit
-cursor, but it changes GAIN, LIVE_GAIN, the loop state and the gain multiply,
-where the cursor rule changes only the bring-up. At PAM-32 on the 2 km loop
-the decisions stay wrong with either cursor (69% to 80% of them).
+even with every sample at full scale.
 
-``make top-bringupgain`` brings the quiet case above up on the RTL with C =
-2^23 - 1, every beat checked against the bit-exact model. Its equalizer
+We do not widen g by one bit (UQ11.8, clamp 2^19 - 1). It would give the 2 km
+loop at PAM-32 the same 5.3 dB with the unit cursor, but it changes GAIN,
+LIVE_GAIN, the loop state and the gain multiply, where the cursor rule changes
+only the bring-up. At PAM-32 on the 2 km loop the decisions stay wrong with
+either cursor (69% to 80% of them).
+
+``make top-bringupgain`` brings the quiet case above up on the RTL with
+C = 2^23 - 1, every beat checked against the bit-exact model. Its equalizer
 learns with g well under the clamp, but its echo training does not reach the
 63 dB that ends step 2 (Verification, Measured figures), so the larger cursor
 has run on the RTL in steps 1 and 2 but not in data mode.
@@ -1746,34 +1823,34 @@ has run on the RTL in steps 1 and 2 but not in data mode.
 Clipping burst in data mode
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A burst of clipped samples does most of its harm after it ends. The blocks
-that follow it are clean, but their equalizer windows (Nff - 1 = 23 symbols at
-Nff = 24) and feedback decisions still hold the burst, so their errors are
-tens to thousands of level². The engine therefore holds the CLIP mark for the
-six blocks after a block with a clipped sample (AFE gain compensation), and
-those blocks give no gradient, no loop update and no phase command. Six covers
-ceil((Nff - 1) / 8) for every Nff up to 48, because the AFE interface does not
-know the port's Nff. A port with a short equalizer gives up a few more blocks
-of gradient than it needs (design review L-33).
+A burst of clipped samples does most of its harm after it ends. The blocks that
+follow it are clean, but their equalizer windows (Nff - 1 = 23 symbols at
+Nff = 24) and feedback decisions still hold the burst, so their errors are tens
+to thousands of level². The engine therefore holds the CLIP mark for the six
+blocks after a block with a clipped sample (AFE gain compensation), and those
+blocks give no gradient, no loop update and no phase command. The AFE interface
+does not know the port's Nff, so the hold is six blocks, which covers
+ceil((Nff - 1) / 8) for every Nff up to 48. A port with a short equalizer gives
+up a few more blocks of gradient than it needs (design review L-33).
 
 After a clipping burst in data mode the MSE is back within 1 dB within 128
 blocks of the burst's end, with no decision error after the held blocks. This
 holds at PAM-4 on the 300 m, 1,200 m and 2 km loops and at PAM-8 on the 300 m
-and 1,200 m loops, for a port brought up as above (step 0 included). The runs
-below came back within 73 blocks on these loops, and the figure leaves room
-for the 16-block mean's own wander, which took up to 70 blocks on the 1,200 m
-loop with no burst at all.
+and 1,200 m loops, for a port brought up with all four steps of Bring-up. The
+runs below came back within 73 blocks on these loops, and the figure leaves
+room for the 16-block mean's own wander, which took up to 70 blocks on the
+1,200 m loop with no burst at all.
 
 ``loop_run --burst=N,6`` adds twice full scale, with a random sign, to every
 sample of N blocks after 20,480 blocks of data mode, so every sample of the
-burst clips. ``make loop-run LOOP_LIST=burst`` runs bursts of 1 and 8 blocks
-on every loop, PAM order and feedback length, with and without step 0, once
-with the hold and once without it (``--clip-hold=0``). The recovery counts
-blocks from the end of the burst to the first block from which the mean MSE of
-the next 16 blocks is within 1 dB of the mean of the 4,096 blocks before the
-burst. The decision errors are counted against the far-end symbols up to 20,480
-blocks from the start of the burst, and those before it over the 20,480 blocks
-of steady data mode. With step 0, seed 1, 0, 8 and 16 feedback taps and both
+burst clips. ``make loop-run LOOP_LIST=burst`` runs bursts of 1 and 8 blocks on
+every loop, PAM order and feedback length, with and without step 0, once with
+the hold and once without it (``--clip-hold=0``). The recovery counts blocks
+from the end of the burst to the first block from which the mean MSE of the
+next 16 blocks is within 1 dB of the mean of the 4,096 blocks before the burst.
+Decision errors are counted against the far-end symbols up to 20,480 blocks
+from the start of the burst, and those before it over the 20,480 blocks of
+steady data mode. With step 0, seed 1, 0, 8 and 16 feedback taps and both
 burst lengths the runs gave:
 
 ========= ======= ============== ========== ==================== ==================
@@ -1804,18 +1881,18 @@ Loop      PAM     Recovery       Errors in  Errors after the     Errors before
 ========= ======= ============== ========== ==================== ==================
 
 At PAM-4 the decision errors after the burst all fall in the first three held
-blocks, most of them in the first. Where steady data mode already makes
-errors, the port makes about as many after the burst as before it, and its
-recovery means little. PAM-8 on the 6 km loop met the figure, but its steady
-data mode makes an error in some runs, so the figure leaves it out. PAM-16 on
-the 300 m and 1,200 m loops came back within 94 blocks, and 2 of its 12 runs
-made one decision error, 4,733 and 9,355 blocks after the burst.
+blocks, most of them in the first. Where steady data mode already makes errors,
+the port makes about as many after the burst as before it, and its recovery
+means little. PAM-8 on the 6 km loop met the figure, but its steady data mode
+makes an error in some runs, so the figure leaves it out. PAM-16 on the 300 m
+and 1,200 m loops came back within 94 blocks, and 2 of its 12 runs made one
+decision error, 4,733 and 9,355 blocks after the burst.
 
-The list also runs PAM-4 on every loop with seeds 1 to 4, each run once more
-with the burst off (``--burst=N,off``), which draws the same symbols and noise
-and adds nothing. The recovery of that run shows how long the 16-block mean
-takes to come within 1 dB when nothing has happened. Over 0, 8 and 16 feedback
-taps and both burst lengths (24 runs a loop):
+The list also runs PAM-4 on every loop at seeds 1 to 4, each run once more with
+the burst off (``--burst=N,off``), which draws the same symbols and noise and
+adds nothing. The recovery of that run shows how long the 16-block mean takes
+to come within 1 dB when nothing has happened. Over 0, 8 and 16 feedback taps
+and both burst lengths (24 runs a loop):
 
 ========= ============== ============== =============================
 Loop      Recovery       Burst off      Errors after the held blocks
@@ -1827,40 +1904,27 @@ Loop      Recovery       Burst off      Errors after the held blocks
 6 km      1 to 462       0 to 471       none
 ========= ============== ============== =============================
 
-On the 3.5 km and 6 km loops the 16-block MSE wanders by more than 1 dB on
-its own (their 4,096-block means of steady data mode already vary by up to
-3.1 dB), and 4 of the 24 runs on each loop took 182 to 462 blocks, as long as
-the same runs with the burst off, give or take 55 blocks. The figure therefore
-leaves these loops out, although no run on them made a decision error after
-the held blocks. On the 1,200 m loop the runs with the burst off took 64 and
-70 blocks in 2 of 24 runs, so a test of the figure on that loop should look at
-the run with the burst off when it misses.
+On the 3.5 km and 6 km loops the 16-block MSE wanders by more than 1 dB on its
+own (their 4,096-block means of steady data mode already vary by up to 3.1 dB),
+and 4 of the 24 runs on each loop took 182 to 462 blocks, as long as the same
+runs with the burst off, give or take 55 blocks. The figure therefore leaves
+these loops out, although no run on them made a decision error after the held
+blocks. On the 1,200 m loop the runs with the burst off took 64 and 70 blocks
+in 2 of 24 runs, so a test of the figure on that loop should look at the run
+with the burst off when it misses.
 
-Without the hold (``--clip-hold=0``) the blocks after the burst adapt all three
-filters and update the AGC and the timing loop once each. Where g is large the
-AGC's shift is small, and one such block on the 2 km loop at PAM-4 pulled g
-from 22,000 to 6,400 (at the nearest AGC step, one below the rule's). The
-decisions then went wrong, and the timing loop made 15 phase steps in the next
-128 blocks. At PAM-4, with step 0, seed 1, over 0, 8 and 16 feedback taps and
-bursts of 1 and 8 blocks:
-
-========= =============================== ==================================
-Loop      Recovery                        Decision errors after the burst
-========= =============================== ==================================
-300 m     17 to 124 blocks                2 to 3, all in its first block
-1,200 m   646 to 2,582 blocks             4 to 5, all in its first 3 blocks
-2 km      not within 20,480 blocks, and   54,024 to 117,609 of 163,840
-          3 of 6 runs out of the phase
-          range
-3.5 km    1,628 to 2,735 blocks, or not   923 to 106,390
-          (the three 8-block bursts)
-6 km      919 to 2,259 blocks             1,732 to 2,958
-========= =============================== ==================================
-
-PAM-8 on the 2 km and 3.5 km loops lost its decisions too, and PAM-16 on the
-1,200 m loop took up to 11,819 blocks. Holding only the loops, or only the
-gradients, was not enough (on the 2 km loop the lock was lost, or took 1,105
-blocks and 1,840 errors).
+The hold is needed. Without it (``--clip-hold=0``) the blocks after the burst
+adapt all three filters and update the AGC and the timing loop once each, and
+where g is large the AGC's shift is small. One such block on the 2 km loop at
+PAM-4 pulled g from 22,000 to 6,400 (at the nearest AGC step), the decisions
+went wrong, and the timing loop made 15 phase steps in the next 128 blocks. At
+PAM-4 with step 0 and seed 1, the recovery took 17 to 124 blocks on the 300 m
+loop, 646 to 2,582 on the 1,200 m loop and 919 to 2,259 on the 6 km loop, the
+3.5 km loop did not recover after the 8-block bursts, and the 2 km loop not at
+all, with 3 of 6 runs leaving the phase range. PAM-8 on the 2 km and 3.5 km
+loops lost its decisions too, and PAM-16 on the 1,200 m loop took up to 11,819
+blocks. Holding only the loops, or only the gradients, was not enough (on the
+2 km loop the lock was lost, or took 1,105 blocks and 1,840 errors).
 
 PAM orders by loop and SNR
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1868,11 +1932,10 @@ PAM orders by loop and SNR
 ``make loop-run LOOP_LIST=snr`` brings every loop up at every PAM order with
 step 0 and the cursor rule, at an SNR of 25, 30, 35 and 40 dB and at the
 default noise 70 dB below the echo, which is an SNR of 81.0, 74.9, 61.2, 60.3
-and 57.9 dB on the five loops. SNR is the far-end power over the noise power
-at the AFE. The table gives the lowest SNR from which no run made a decision
-error in the 163,328 symbols of steady data mode, for 0, 8 and 16 feedback
-taps alike unless the cell says otherwise. None means errors at every SNR
-run.
+and 57.9 dB on the five loops. SNR is the far-end power over the noise power at
+the AFE. The table gives the lowest SNR from which no run made a decision error
+in the 163,328 symbols of steady data mode, for 0, 8 and 16 feedback taps alike
+unless the cell says otherwise. None means errors at every SNR run.
 
 ========= ====================== ====================== ================== ========
 Loop      PAM-4                  PAM-8                  PAM-16             PAM-32
@@ -1899,20 +1962,6 @@ make errors in 1% to 96% of the symbols at every SNR. At an SNR of 25 dB the
 phase ran to the end of the plant's range at PAM-8 to PAM-32 on the 2 km loop
 and at PAM-16 and PAM-32 on the 6 km loop, and at 30 dB at PAM-32 on the 6 km
 loop, which fails the list.
-
-Phase steps and the echo path
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-A phase step moves the sampling instant of the echo as well as that of the
-far-end signal, and unlike a gain step it is not compensated. Every echo tap
-changes by about the step times the slope of the echo response at that tap.
-For an echo whose energy lies below half the symbol rate the change is at most
-pi/64 of the path, so one step can raise the residual echo of a canceller at
-60 dB to about 26 dB below the echo until the data-mode adaptation has
-followed. The bring-up above therefore makes no phase step between training
-and data mode, and in data mode the steps are rare (at most about one per 800
-blocks at THRESH = 11) and the canceller adapts through them (see below). A
-port whose echo filter is frozen in data mode keeps PLL_ON clear.
 
 Residual echo after phase commands
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1999,78 +2048,3 @@ alone, the trial brought the phase back within one step by block 256 on all
 five loops (5,120 blocks on the 3.5 km loop without it), and the MSE came back
 from block 0 to 9,728 against 256 to 10,240. Until that trade-off is settled
 the engine is built without the rule.
-
-Timing loop acquisition
-~~~~~~~~~~~~~~~~~~~~~~~
-
-The detector gain Kd is the mean of -m per block for a sampling instant one
-phase step late. With E[q^2] the mean square level (5 for PAM-4),
-
-.. code-block:: text
-
-   Kd = 8 * 256 * E[q^2] * (c(-1) at one step late - c(-1) at the lock)
-
-A Nyquist (sinc) pulse at PAM-4 gives Kd = 160. The acquisition test uses
-PAM-4 in data mode with no feedback taps, AGC and AFE gain loops off, and LOOP
-with PLL_ON, KP = 3, KI = 31 and THRESH = 8. The equalizer is frozen with
-f(1) = 2^22 and f(0) = -2^22 p(-1) / p(0), where p is the plant's far-end pulse
-at the reference phase, so that c(-1) is zero there and the cursor is f(1). On
-the 300 m loop this gives Kd = 95. The AFE starts eight phase steps late or
-early. We worked this loop block by block with a linear detector (m = -Kd times
-the offset in steps) and the three-block delay of every command. Each command
-takes 128 out of A, so a run of commands the same way needs only 128 each. For
-Kd from 60 to 170 the offset is within one step by block 30 (Kd = 60 is the
-slowest, Kd = 95 takes 19 blocks), and it never passes zero. From Kd = 175 on,
-the commands come faster than the delay lets the detector see their effect,
-and the offset passes zero by up to five steps (at Kd = 320) before it is
-within one step by block 32. The data-mode settings of the bring-up divide the
-loop gain by 16 or more, so there the same holds for a Kd up to 2,800.
-
-The test passes when PHASE_POS reads -8 plus or minus 1 (or +8 plus or minus
-1) by block 64 after the enable and stays within that range to the end of the
-run, and the plant's pulse gives a Kd between 60 and 320.
-
-Unit timing
-~~~~~~~~~~~
-
-Relative to the slot's first cycle t0, and to the feedback unit's
-``fbs_done_valid`` of the block:
-
-=================================== =============================================
-Event                               Cycle
-=================================== =============================================
-loop state read request             t0 - 1 (``slot_rd_valid``)
-loop state read                     t0 (normal slots)
-restart bit set                     t0 (history-only job with FILL = 0)
-raw peak leaves the block buffer    t0 + 1
-loop_gain_valid to the feedback     t0 + 2, with fbs_valid
-unit
-block's last beat                   fbs_done_valid - 1 in the feedback unit
-loop state write, command request,  last beat + 8
-loop flags
-post_done_valid                     fbs_done_valid + CEC_POST_LAT (14)
-=================================== =============================================
-
-Every pin of the loop state RAM is driven from a register of the unit. The
-read address register is loaded from the scheduler's request (``slot_rd_valid``,
-``slot_rd_port``) at t0 - 1 and from a status read in any other cycle, and the
-write comes straight from the output registers of the update stages. A status
-read is therefore answered three cycles after ``stat_rd_valid``, or four when
-``slot_rd_valid`` comes in the same cycle. The scheduler requests only in its
-decision cycles, which are never adjacent, so the answer is never later than
-``CEC_STAT_ANSWER_MAX``. It returns the state written by the port's
-last block, and zero for a port that has not finished a block since reset.
-A status read whose RAM read would come in the cycle of the port's state write
-(a request at last beat + 7, or + 6 behind a state read request) returns the
-state being written, that is the values after that block, in the same three or
-four cycles.
-
-The two-port SRAM macro returns no defined word for a read of the word being
-written. The update stages show the write a cycle ahead, so the unit drops any
-read that would meet the write of the same word while it still registers the
-read enable, and a status read takes its answer from the write instead. An
-issued slot never meets the write because of the cool-down, so only a refused
-state read request is dropped that way. ``a_no_read_on_write`` and
-``a_slot_ram_read`` in the loops checker assert both.
-After an enable the words keep the previous run's values until the first block
-of the new run has written its state, even when that block starts afresh.
