@@ -378,11 +378,11 @@ Array pipeline
 --------------
 
 A row spends seven register stages in the array, and its multiplies take the
-first three. Each multiply is split in two: the coefficient operand is cut into
-an unsigned low part and a signed high part, each lane forms the two partial
-products in stage 2, and stage 3 adds the shifted high one to the low one. Each
-stage then compresses half as many partial products as a whole 16 x 18
-multiply would.
+first three. Each multiply is split in two. The coefficient operand is cut
+into an unsigned low part and a signed high part, each lane forms the two
+partial products in stage 2, and stage 3 adds the shifted high one to the low
+one. Each stage then compresses half as many partial products as a whole
+16 x 18 multiply would.
 
 ===== ======================= ===========================================================
 Stage Registers               Work
@@ -408,42 +408,35 @@ echo parameters (6-bit levels, a 20-bit operand from bit 4, a 10-bit low part),
 and words 6 and 7 with the equalizer parameters (16-bit samples, an 18-bit
 operand from bit 6, a 9-bit low part). Each group registers its own operand and
 its own eight levels or samples of the window. Stage 1 loads on every cycle,
-because stages 2 and 3 take a row only under their own enables, so
-``row_valid`` gates no datapath register.
+and stages 2 and 3 take a row only under their own enables, so ``row_valid``
+gates no datapath register.
 
-The load enables of stages 2 and 3 are kept as one register per row word
-(eight lanes each), and those of stages 4 to 7 and the accumulator's load or
-add select as one register per symbol. Every copy is loaded from the same
-control pipeline, and the array's bound checker asserts that all copies equal
-the valid bit they stand for. Each copy sits in its own always block with a
-``keep`` attribute, because synthesis would merge the identical flops
-otherwise.
+The load enables of stages 2 and 3 are kept as one register per row word, and
+those of stages 4 to 7 and the accumulator's load or add select as one register
+per symbol. All are loaded from the same control pipeline, and the array's
+bound checker asserts that every copy equals the valid bit it stands for.
 
 Feedback symbol pipeline
 ------------------------
 
 A feedback phase issues one symbol every two cycles into a ten-stage
-pipeline. The gain multiply takes the first three stages, split as in the
-array: g times the unsigned low 12 bits of z and g times the signed high 12
-bits, then their sum, then the rounding and saturation of gz. The DFE terms of
-b3 to b16, two half sums, the subtraction from gz and the subtraction of the b2
-term follow, and the last two stages form the two-cycle decision loop (the term
-of b1, then the slicer).
+pipeline. The gain multiply takes the first three stages and is split as in
+the array. The first forms g times the unsigned low 12 bits of z and g times
+the signed high 12 bits, the second their sum, and the third the rounding and
+saturation of gz. The DFE terms of b3 to b16, two half sums, the subtraction
+from gz and the subtraction of the b2 term follow, and the last two stages form
+the two-cycle decision loop (the term of b1, then the slicer).
 
 The beat, the stored decision and the error of a symbol leave one cycle after
 the slicer. The b2 term is formed in the stage before its subtraction, beside
-the subtraction from gz. That works because decision n-2 is already in the
-block's decision store while symbol n is in that earlier stage, and it leaves a
-plain 30-bit subtraction for the stage after.
+the subtraction from gz, because decision n-2 is already in the block's
+decision store while symbol n is in that stage. That leaves a plain 30-bit
+subtraction for the stage after.
 
-Each phase has its capture banks in a module beside it (``cec_fb_capture``). A
-phase decides the start of a block one cycle ahead, from the next state of its
+Each phase has its capture banks in ``cec_fb_capture`` beside it. A phase
+decides the start of a block one cycle ahead, from the next state of its
 capture banks, its step counter and the cycle parity, so the start leaves a
-flop and has three copies for the loads of z and the gain. The capture banks'
-output select (``run_bank_reg``, about 600 loads) has six copies, one per group
-of bank outputs.
-
-The DFE terms select their decisions by symbol through two copies of the
+flop. The DFE terms select their decisions by symbol through two copies of the
 symbol register, one per half sum. At bank release the taps, older decisions
 and block fields load under three registered enables (taps b1 to b8, taps b9 to
 b16, decisions and fields), which fire in the same cycle as the release.
@@ -452,11 +445,13 @@ In the adaptation unit the held rows, lane sources, regressor selects and
 sideband pipeline sit in ``cec_adapt_source`` and the exit line in
 ``cec_adapt_exit``. The held-row select and the held-row load have four copies
 each (words 0 to 3, words 4 to 7, the transmit window with the row fields, the
-receive window). Each load is the row valid bit and its group's own registered
-pairing flag, so no single gate drives all 480 held registers. The gradient
-sums take one accumulate select per word. The bound checkers of both units
-assert that the copies agree, and every copy has a ``keep`` attribute as in the
-array.
+receive window), and each load is the row valid bit and its group's own
+registered pairing flag. The gradient sums take one accumulate select per word.
+
+Physical design, Timing fixes, gives the reasons for these copies and for those
+of the phase start and of the capture banks' output select. Every copy has a
+``keep`` attribute, and the bound checkers of the array, the feedback unit and
+the adaptation unit assert that the copies agree.
 
 Feedback state
 --------------
@@ -473,9 +468,9 @@ port's enable.
 Monitors
 --------
 
-The monitors keep four running figures per port: the mean square error at the
-slicer (MSE), the residual echo power and the echo estimate power during echo
-training, and a convergence count. They also watch each training block for
+The monitors keep four running figures per port. These are the mean square
+error at the slicer (MSE), the residual echo power and the echo estimate power
+during echo training, and a convergence count. They also watch each training block for
 far-end speech. All of it is computed from values the datapath already
 produces, and the monitors change no decision, error or coefficient, with one
 exception. The far-end mark is ORed into the FAREND mark of the block's
