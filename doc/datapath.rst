@@ -1032,13 +1032,11 @@ at all.
 
 We do not use a Mueller-Muller detector. On the soft value it sees
 c(1) - b1 - c(-1), so an adapting first feedback tap moves its zero. Its
-unbiased forms, on g z before the feedback filter or on the slicer input with
-the term of b1 added back, fail on the test loops in the double model. With
-the equalizer at a unit cursor both run to the end of the phase range as soon
-as the feedback filter adapts, because the precursor that such an equalizer
-leaves (c(-1) up to 0.38 on the 2 km loop) makes the decisions too poor. With
-adapting precursor taps they have no lock at all, because the taps null c(-1)
-and the detector then chases c(1) = 0, which these pulses do not reach.
+unbiased forms (on g z, or on the slicer input with the term of b1 added back)
+ran to the end of the phase range in the double model once the feedback filter
+adapted, with the equalizer at a unit cursor (c(-1) up to 0.38 on the 2 km
+loop), and had no lock at all with adapting precursor taps, which null c(-1)
+and leave the detector chasing c(1) = 0.
 
 Equalizer reference tap
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1616,21 +1614,18 @@ the step leaves weighs more against the smaller slicer error, so the MSE would
 return only as fast as the canceller adapts at its data-mode step. The runs do
 not separate this from the slow equalizer steps of data mode.
 
-A slower AGC in data mode removes most of the spread of the MSE, but data mode
-keeps the AGC step Sa, because a slower AGC slows the return from a far-end
-level step past the figure. Two steps above Sa (``loop_run
---agc-track=+2``, PAM-4 and PAM-16 cases of the ``steps`` list, seed 1) made
-steady data mode 3.4 to 4.1 dB lower on the 1,200 m loop and 5.6 to 6.1 dB
-lower on the 300 m loop, but at PAM-4 the MSE came back within 1 dB of its
-level before a 3 dB step only from block 1,024 to 2,304 on the 1,200 m loop,
-from block 6,144, from block 7,936 or never after a drop on the 6 km loop, and
-never after a rise on the 300 m loop with feedback taps. One step above Sa
-(``--agc-track=+1``, 8 feedback taps) kept PAM-4 within the figure, but at
-PAM-16 on the 300 m loop the return after a drop took 5,120 blocks against 256.
-On the RTL, ``make bringup-full`` at seed 2 passed with the data-mode AGC_STEP
-raised by one on a copy of the testbench, with the PAM-16 port of the 1,200 m
-loop 1.85 dB above the formula and no decision error. These trials took Sa as
-the nearest step.
+We do not slow the AGC in data mode. Two steps above Sa removed most of the
+spread of the MSE and made steady data mode 3.4 to 4.1 dB lower on the 1,200 m
+loop and 5.6 to 6.1 dB lower on the 300 m loop, but after a 3 dB level step the
+PAM-4 MSE then came back within 1 dB only from block 1,024 to 2,304 on the
+1,200 m loop, from block 6,144, 7,936 or never after a drop on the 6 km loop,
+and never after a rise on the 300 m loop with feedback taps (``loop_run
+--agc-track=+2``, PAM-4 and PAM-16 cases of the ``steps`` list, seed 1). One
+step above Sa (``--agc-track=+1``) took 5,120 blocks against 256 after a drop
+at PAM-16 on the 300 m loop. On the RTL, ``make bringup-full`` at seed 2 passed
+with the data-mode AGC_STEP raised by one on a copy of the testbench, with the
+PAM-16 port of the 1,200 m loop 1.85 dB above the formula. These trials took
+Sa as the nearest step.
 
 MSE after a far-end level step
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1703,14 +1698,11 @@ and in the AGC trial alike. Even with the AGC changed, the step test's check
 would pass or fail with the seed.
 
 The engine keeps the additive AGC update. An update proportional to g
-(``loop_run --agc-mult``, a g 2^-(P+18) in place of rnd(a, AGC_STEP)) keeps the
-loop gain that Sa gives at g = GAIN for every g and gave -0.42 to +0.20 dB at
-PAM-4 and -0.10 to +0.08 dB at PAM-16 in the table's cases. It made 1 to 6
-decision errors in steady data mode on the 1,200 m loop at PAM-16, where the
-engine made none, because with g near 26,000 it runs at 1.6 times the loop gain
-of AGC_STEP 6 there. It would also need a multiply of a by g in the loops unit,
-change the meaning of AGC_STEP and its bring-up rule, and move every data-mode
-figure.
+(``loop_run --agc-mult``) removes most of the effect (-0.42 to +0.20 dB at
+PAM-4 and -0.10 to +0.08 dB at PAM-16 in the table's cases), but it made 1 to 6
+decision errors in steady data mode on the 1,200 m loop at PAM-16, where it
+runs at 1.6 times the loop gain of AGC_STEP 6. It would also need a multiply in
+the loops unit and a new meaning of AGC_STEP and of its bring-up rule.
 
 The runs are the PAM-4 and PAM-16 cases of ``make loop-run LOOP_LIST=level``
 with step 0 (``--level=11,256``) at seed 1, with AGC_STEP =
@@ -1909,16 +1901,14 @@ in 2 of 24 runs, so a test of the figure on that loop should look at the run
 with the burst off when it misses.
 
 The hold is needed. Without it (``--clip-hold=0``) the blocks after the burst
-adapt all three filters and update the AGC and the timing loop once each, and
-where g is large the AGC's shift is small. One such block on the 2 km loop at
-PAM-4 pulled g from 22,000 to 6,400 (at the nearest AGC step), the decisions
-went wrong, and the timing loop made 15 phase steps in the next 128 blocks. At
-PAM-4 with step 0 and seed 1, the recovery took 17 to 124 blocks on the 300 m
-loop, 646 to 2,582 on the 1,200 m loop and 919 to 2,259 on the 6 km loop, the
-3.5 km loop did not recover after the 8-block bursts, and the 2 km loop not at
-all, with 3 of 6 runs leaving the phase range. PAM-8 on the 2 km and 3.5 km
-loops lost its decisions too, and PAM-16 on the 1,200 m loop took up to 11,819
-blocks. Holding only the loops, or only the gradients, was not enough (on the
+adapt all three filters and update both loops, and where g is large one such
+block can pull it far off (from 22,000 to 6,400 on the 2 km loop at PAM-4, at
+the nearest AGC step). At PAM-4 with step 0 and seed 1 the recovery then took
+17 to 124 blocks on the 300 m loop, 646 to 2,582 on the 1,200 m loop and 919 to
+2,259 on the 6 km loop. The 3.5 km loop did not recover after the 8-block
+bursts, and the 2 km loop lost its decisions and left the phase range in 3 of 6
+runs. PAM-8 on the 2 km and 3.5 km loops lost its decisions too, and PAM-16 on
+the 1,200 m loop took up to 11,819 blocks. Holding only the loops, or only the gradients, was not enough (on the
 2 km loop the lock was lost, or took 1,105 blocks and 1,840 errors).
 
 PAM orders by loop and SNR
