@@ -921,7 +921,7 @@ Blocks that do not update
 Loop state
 ~~~~~~~~~~
 
-Each port's loop state is one RAM word of 163 bits, read at slot issue (normal
+Each port's loop state is one RAM word of 192 bits, read at slot issue (normal
 slots only) and written once, after the block's last output beat. The 48
 restart bits and the 48 drop counts of two bits are registers beside the RAM.
 
@@ -941,7 +941,17 @@ gain SEQ             4      SEQ of the last block that made a gain command
 gain valid           1      gain SEQ can still hold off a block
 EDGE                 1      the window refused a phase command since the last one sent
 CLAMP                1      the last AGC update clamped g
+level sum            8      sum of the raw peaks P of the current group
+level top            4      largest P of the current group
+level count          4      blocks of the current group so far
+level mean           8      sum of P over the last complete group (RX_LEVEL MEAN)
+level peak           4      largest P of the last complete group (RX_LEVEL PEAK)
+level valid          1      a group of ``CEC_RX_LEVEL_BLOCKS`` has completed in this run
 ==================== ====== ======================================================
+
+The level fields follow the interface document (Status block, RX_LEVEL). At
+the 16th block of a group the sum and largest P move to mean and peak, and
+sum, top and count start again from zero.
 
 "Sent" means requested from the AFE interface. Every request reaches the AFE
 unless the port is stopped first, and a stop ends the run of the loops too.
@@ -1332,10 +1342,11 @@ fe_valid           1       mon to fb            far-end decision of a block, exa
                                                 after the block's z_valid
 fe_phase           1                            feedback phase of the block (z_phase)
 fe_mark            1                            the block is far-end, ORed into FAREND of fbw_marks
-stat_rd_valid      1       ctrl to loops, mon   status read of the block at 0x2000 + 0x40 p (pulse)
+stat_rd_valid      1       ctrl to loops, mon,  status read of the block at 0x2000 + 0x40 p (pulse)
+                           afe_if
 stat_rd_port       6
 stat_rd_word       4                            word index, byte offset / 4
-stat_rd_ack        1       loops to ctrl        answer for words 0 to 4 and 9, three or four cycles later
+stat_rd_ack        1       loops to ctrl        answer for words 0 to 4, 9 and 11, three to five cycles later
 stat_rd_data       32                           word value with stat_rd_ack, zero otherwise
 ================== ======= ==================== ================================================================
 
@@ -1346,7 +1357,9 @@ whose ``z_valid`` of that phase came last, because the z bundles of one phase
 are at least 16 cycles apart, and it reaches ``fbw_marks`` at that block's
 exit, never earlier than z_valid + 16.
 
-The loops unit answers words 0 to 4 and 9 and stays silent for the others:
+The loops unit answers words 0 to 4, 9 and 11 and stays silent for the others.
+The AFE interface answers word 10 (AFE_STATE) on the same link, as the
+interface document gives it (Status block, AFE_STATE):
 
 ====== =========== ====================================================
 Word   Name        Fields
@@ -1357,6 +1370,8 @@ Word   Name        Fields
 3      LOOP_INTEG  [31:0] I
 4      LOOP_ACC    [31:0] A
 9      LOCK_STATUS [0] EDGE; [1] CLAMP
+11     RX_LEVEL    [3:0] level peak; [15:8] level mean; [19:16] level
+                   count; [24] level valid
 ====== =========== ====================================================
 
 Data-mode performance
