@@ -23,7 +23,10 @@ echo-rtl``, ``make loop-run``, ``make loop-window``, ``make top-bringuppam``,
 ``make top-bringupgain``, the full-length ``make bringup-full``, ``make
 longrun-full`` and ``make loopstep-full``, and ``make bringup-seeds``. A run
 of ``loop_run`` with its own options is named as such and is not a make
-target.
+target. A case of ``make loop-run`` fails only when the phase leaves the
+plant's range. The window lists and the silent list check their own figures
+as well, and every other figure that a row takes from ``loop_run`` is read
+from its output.
 
 .. list-table::
    :header-rows: 1
@@ -67,9 +70,10 @@ target.
      - ``make echo-default`` (both C models, 80 echo taps on paths up to 80
        symbols with the equalizer frozen at a unit cursor at f(0), at least
        60 dB by 60,000 symbols); ``make top-echo`` (the same setting on the
-       RTL for 10,000 symbols) and ``make echo-rtl`` (60,000 symbols, at least
-       60 dB on every port); ``make top-bringup`` (104 echo taps for echo
-       paths of 80 symbols and Nff = 24, in data mode)
+       RTL for 10,000 symbols, bit-exact, with no figure checked) and ``make
+       echo-rtl`` (60,000 symbols, at least 60 dB on every port); ``make
+       top-bringup`` (104 echo taps for echo paths of 80 symbols and
+       Nff = 24, in data mode)
    * - DR-4
      - Committing (80, 22, 8) over (80, 24, 8) at the same base made b1 and b2
        read the old f22 and f23.
@@ -367,7 +371,7 @@ target.
        state.
      - ``make model-test`` (runs of 1 to 33 drops); ``make unit-loops``
        (random runs of 16 to 20 drops against the reference); ``make
-       top-loopdrop``
+       top-loopdrop`` (a single dropped block 0)
    * - L-14
      - Data mode with the feedback filter adapting. The Mueller-Muller
        detector on the soft value has its zero at c(1) - b1 = c(-1), and b1
@@ -780,10 +784,11 @@ target.
        the MSE took 6,400 blocks or more to come back on the 3.5 km and 6 km
        loops against at most 2,560. The engine does not have it (datapath
        document, Residual echo after phase commands).
-     - ``make bringup-full`` (failed once, listed), ``make bringup-seeds``
-       (40.31 dB and above on commit ff8d066); ``make loop-run`` (double
-       model, five loops, with the trial in its ``--echo-follow`` cases);
-       ``loop_run --seed=1`` to 4 with and without ``--echo-follow``
+     - ``make bringup-full`` (failed once), ``make bringup-seeds``
+       (40.31 dB and above on commit ff8d066, listed as failing at seed 4);
+       ``make loop-run`` (double model, five loops, with the trial in its
+       ``--echo-follow`` cases); ``loop_run --seed=1`` to 4 with and without
+       ``--echo-follow``
    * - A-1
      - The scheduler's block counters sit in a 48 x 34 table that is written
        in the cycle after the issue decision. A stop of the port one, two,
