@@ -18,6 +18,7 @@ class cec_tb_tests extends cec_tb_env;
     status_slot(desc);
     gear_slot(desc);
     loop_slot(desc);
+    overrun_slot(desc);
     if (!desc[`CEC_DESC_HIST_ONLY]) begin
       int len;
       len = int'(desc[`CEC_CFG_LEN]);
@@ -339,19 +340,37 @@ class cec_tb_tests extends cec_tb_env;
     finish_traffic();
   endtask
 
+  // Normal slots that follow a history-only job of their own port
+  bit hist_was_last[NUM_PORTS];
+  int slots_after_hist = 0;
+
+  function void overrun_slot(bit [`CEC_DESC_W-1:0] desc);
+    int port;
+    port = int'(desc[`CEC_DESC_PORT]);
+    if (port >= NUM_PORTS) return;
+    if (!desc[`CEC_DESC_HIST_ONLY] && hist_was_last[port]) slots_after_hist++;
+    hist_was_last[port] = desc[`CEC_DESC_HIST_ONLY];
+  endfunction
+
   // backpressure: a sink stall into overruns, then recovery
   task test_backpressure();
+    localparam int PORTS = 16;
+    localparam int RECOVERY_CYCLES = 30_000;
+    cec_cfg_t cfg;
     bit [31:0] word;
     int drops_before;
+    int drops_stalled[PORTS];
+    int blocks_stalled[PORTS];
     watchdog_limit = 400_000;
     wait_ready();
     apb_write(REG_IRQ_ENABLE, 32'h1);
     sink_ready_percent = 90;
-    for (int p = 0; p < 16; p++) start_port(p, reference_cfg(p), p, 4.0);
+    for (int p = 0; p < PORTS; p++) start_port(p, reference_cfg(p), p, 4.0);
     settle_all();
     run_cycles(20_000);
     check(!vif.irq, "irq", "interrupt before any overrun");
     drops_before = sb_total_drops;
+    slots_after_hist = 0;
 
     sink_stall   = 1;
     run_cycles(3072);
@@ -362,10 +381,26 @@ class cec_tb_tests extends cec_tb_env;
     check(vif.irq, "irq", "irq low after overruns with the overrun cause enabled");
     apb_read(REG_IRQ_PORTS_LO, word);
     check(word[15:0] != 0, "irq", "IRQ_PORTS_LO shows no port after overruns");
-    run_cycles(30_000);
+    for (int p = 0; p < PORTS; p++) begin
+      drops_stalled[p]  = sb_drops[p];
+      blocks_stalled[p] = sb_blocks[p];
+    end
+    run_cycles(RECOVERY_CYCLES);
     check(sb_total_drops > drops_before, "stimulus", "the stall made no overrun");
+    check(slots_after_hist > 0, "stimulus", "no port issued a block right after its own history-only job");
+
+    // Every port delivers each block of a PERIOD / 2 cycle block period again, compared with the model
+    for (int p = 0; p < PORTS; p++) begin
+      cfg = reference_cfg(p);
+      check(sb_drops[p] == drops_stalled[p], "recovery", $sformatf(
+            "port %0d dropped %0d blocks after the stall had ended", p, sb_drops[p] - drops_stalled[p]));
+      check(sb_blocks[p] - blocks_stalled[p] >= RECOVERY_CYCLES / (cfg.period / 2) - 1,
+            "recovery", $sformatf("port %0d delivered %0d blocks in the %0d cycles after the stall", p,
+            sb_blocks[p] - blocks_stalled[p], RECOVERY_CYCLES));
+    end
     finish_traffic();
-    $display("backpressure: %0d drops detected", sb_total_drops - drops_before);
+    $display("backpressure: %0d drops detected, %0d slots right after a history-only job of their port",
+             sb_total_drops - drops_before, slots_after_hist);
   endtask
 
   // commit: every refusal reason with the design review's cases
