@@ -997,6 +997,12 @@
       $display("loopstep: port %0d %s: residual echo %.2f dB below the echo before, %.2f dB after, %0d of %0d blocks clipped from the step on",
                p, what, bring_echo_db(p, at - step_window, at - 1), bring_echo_db(p, at + after, at + after +
                step_window - 1), clipped, loops.trace[p].size() - at);
+
+      // Step 0 leaves room for a far-end rise of 3 dB, and no sample may clip after it
+      if (level_db[p] > 0.0)
+        check(clipped == 0, "step-clip", $sformatf("port %0d %s: %0d of %0d blocks clipped from the step on", p,
+              what, clipped, loops.trace[p].size() - at));
+
       // The short run steps after 768 data-mode blocks, before the MSE has settled, so only the full run
       // compares the MSE around the step
       if (full_length)
