@@ -19,6 +19,7 @@ class cec_tb_tests extends cec_tb_env;
     gear_slot(desc);
     loop_slot(desc);
     overrun_slot(desc);
+    decim_slot(desc);
     if (!desc[`CEC_DESC_HIST_ONLY]) begin
       int len;
       len = int'(desc[`CEC_CFG_LEN]);
@@ -152,6 +153,21 @@ class cec_tb_tests extends cec_tb_env;
     end
   endtask
 
+  // Slots of decimation code 0 that start inside the write-back of a slot of another code, or the reverse
+  int decim_prev = -1;
+  longint decim_prev_end = 0;
+  int decim_meets = 0;
+
+  function void decim_slot(bit [`CEC_DESC_W-1:0] desc);
+    int code;
+    if (desc[`CEC_DESC_HIST_ONLY]) return;
+    code = int'(desc[`CEC_CFG_DECIM]);
+    if (decim_prev >= 0 && (code == 0) != (decim_prev == 0) && cycle_now() < decim_prev_end + `CEC_WB_DELAY)
+      decim_meets++;
+    decim_prev = code;
+    decim_prev_end = cycle_now() + longint'(desc[`CEC_CFG_LEN]);
+  endfunction
+
   // random: corners and random configurations with adaptation on
   function cec_cfg_t corner_cfg(int round, int index, int base);
     cec_cfg_t cfg;
@@ -274,6 +290,8 @@ class cec_tb_tests extends cec_tb_env;
       disable_all();
     end
     finish_traffic();
+    $display("random: %0d slots of decimation code 0 next to slots of other codes", decim_meets);
+    check(decim_meets > 0, "stimulus", "no slot of decimation code 0 met the write-back of another code");
   endtask
 
   // refload: the reference load over 2 ms
