@@ -145,8 +145,8 @@ from its output.
        are chosen from the raw sample level.
      - ``make top-loopagc`` (AFE steps down on one port and up on the other
        after training, every beat bit-exact; the residual echo after the steps
-       is within 1 dB of before them on the first port and 1.29 dB above it on
-       the second, a known issue)
+       is within 1 dB of before them on the first port and 1.28 dB above it on
+       the second at seed 1, a known issue)
    * - R-2
      - Block k+1 could read the gain before the loops unit had written block
        k's update, so a port's output depended on the other ports' load.
