@@ -1175,6 +1175,17 @@ since its run say so in the result.
      - 0.391
      -
      - pass
+   * - cec_ctrl
+     - ``cec_ctrl_admit_entries``, 48 ports
+     - 6b3bcf0
+     - unit flop (0.40, 0.84 ns)
+     - 27,221
+     - 0.46, 49%
+     - 1.517
+     - 0.116
+     - 0.345
+     - 1,455
+     - pass
 
 The parameters of each run are those of the command table above. The
 sources of every passing run are those of the current RTL except where the
