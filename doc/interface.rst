@@ -18,10 +18,13 @@ rst                 in    1      synchronous reset, active high
 s_tdm_frame         in    1      this cycle carries TDM slot 0
 s_tdm_strobe        in    1      this slot carries a new symbol for its port
 s_tdm_rx            in    16     receive sample, two's complement Q0.15
-s_tdm_tx            in    6      transmit level, two's complement integer
+s_tdm_tx            in    6      transmit level, two's complement integer, odd
+                                 within +-(M-1) or 0 (see TDM bus)
 m_cmd_valid         out   1      a command for the port of the current slot
-m_cmd_phase         out   2      sampling phase step: 01 later, 11 earlier
-m_cmd_gain          out   2      AFE gain step: 01 up, 11 down
+m_cmd_phase         out   2      sampling phase step: 01 later, 11 earlier,
+                                 00 none, 10 never driven
+m_cmd_gain          out   2      AFE gain step: 01 up, 11 down, 00 none,
+                                 10 never driven
 s_apb_psel          in    1      APB4
 s_apb_penable       in    1
 s_apb_pwrite        in    1
@@ -41,14 +44,24 @@ m_axis_tuser        out   8
 irq                 out   1      level interrupt, active high
 =================== ===== ====== ===============================================
 
+Every output comes from a register. Only ``s_apb_pready``, ``s_apb_pslverr``
+and ``irq`` pass through a gate after it, which holds them low while ``rst`` is
+high, so ``rst`` is the only input with a combinational path to an output. In
+particular ``s_apb_pready``, ``s_apb_prdata`` and ``s_apb_pslverr`` never
+follow ``s_apb_psel``, ``s_apb_penable`` or ``s_apb_paddr`` within a cycle, and
+``m_axis_tvalid`` and the beat never follow ``m_axis_tready``, so an integrator
+can register or retime either bus without a loop through the engine.
+
 Reset
 -----
 
 Reset is taken on a rising edge of ``clk`` while ``rst`` is high and resets the
-whole engine. While it is high, ``s_apb_pready``, ``s_apb_pslverr``,
-``m_axis_tvalid``, ``m_cmd_valid`` and ``irq`` are low and the TDM bus is
-ignored, so no port accepts a transfer. After reset every port is off, every
-shadow register holds its reset value, every flag and counter is clear and the
+whole engine, and one such edge is enough. ``s_apb_pready``,
+``s_apb_pslverr`` and ``irq`` are low in every cycle in which ``rst`` is high.
+``m_axis_tvalid`` and ``m_cmd_valid`` fall with the first reset edge, so they
+can still be high in the cycle in which ``rst`` rises. The TDM bus is ignored
+while ``rst`` is high, so no port accepts a transfer. After reset every port
+is off, every shadow register holds its reset value, every flag and counter is clear and the
 output FIFO is empty. The coefficient pool is then cleared to zero, which takes
 384 cycles. Registers can be accessed from the first cycle after reset. Pool
 accesses wait (``s_apb_pready`` low) until the clear has finished, and a commit
@@ -65,6 +78,15 @@ count at 0. When ``s_tdm_strobe`` is high in slot i, the cycle carries the next
 receive sample and transmit level of port i. Strobes of a port that is off or
 stopping are ignored. Since the shortest symbol period is 64 cycles, a port has
 at most one symbol per frame.
+
+The transmit level is the symbol that the port's own transmitter sends, an odd
+integer within +-(M-1) for PAM-M (-3 to 3 for PAM-4, -31 to 31 for PAM-32), or
+0 while the transmitter is silent, as in step 1 of the bring-up. The engine
+does not check it. Any other 6-bit value is used as the two's complement
+integer it codes, in the history, the echo estimate and the echo gradient, and
+raises no flag of its own. No product or sum wraps on such a value, although
+the echo estimate can then saturate (SAT). The canceller's figures hold only
+for the values above, and the testbench drives no others.
 
 .. code-block:: text
 
@@ -160,7 +182,9 @@ clear right after reset. ``s_apb_pslverr`` is raised, with ``s_apb_pready``, for
 * a write to COMMIT while a commit is still being evaluated, or with a port
   number above 47.
 
-Writes to read-only registers are ignored and return no error.
+An access that gets PSLVERR ends after one wait state, as a register access
+does, and a read that gets it returns zero. Writes to read-only registers are
+ignored and return no error.
 
 AXI4-Stream
 -----------
@@ -171,8 +195,9 @@ stable data until ``m_axis_tready`` is high.
 ============ ======== ============================================================
 Field        Bits     Meaning
 ============ ======== ============================================================
-TDATA        15:0     soft value, Q7.8 slicer levels
-TDATA        21:16    slicer decision (odd level), also in echo training
+TDATA        15:0     soft value, Q7.8 slicer levels, two's complement
+TDATA        21:16    slicer decision (odd level), two's complement, also in
+                      echo training
 TDATA        31:22    zero
 TDEST        5:0      port
 TLAST                 symbol 7 of the block
@@ -274,25 +299,41 @@ The port runs in data mode with every filter frozen and only the AFE gain
 loop on, with RAW_LOW = 0 and RAW_HIGH = 11. The AFE therefore steps its gain
 down while a block's raw peak is 11 or more (0.6875 of full scale) and never
 steps it up. Once the count stands still, software commits mode off, waits
-for PORT_STATUS.STOPPING to clear and enables the port again for step 1. That
-enable starts n at zero, so the AFE's new gain becomes the reference of the
-gain compensation and the filters learn at it. Without step 0, a port whose
-echo and far end peak near full scale clips after a far-end rise of 3 dB, and
-the AFE gain loop cannot remove those clips later, because the compensation
-scales every sample back to the gain at enable (see TDM bus). On the test
+for PORT_STATUS.STOPPING to clear and enables the port again for step 1. It
+waits at most 100,000 cycles. A port that is still stopping then has failed and
+stays off, because every commit to it is refused as BUSY until STOPPING
+clears. The enable of step 1 starts n at zero, so the AFE's new gain becomes
+the reference of the gain compensation and the filters learn at it. Without
+step 0, a port whose echo and far end peak near full scale clips after a
+far-end rise of 3 dB, and the AFE gain loop cannot remove those clips later,
+because the compensation scales every sample back to the gain at enable (see
+TDM bus). On the test
 loops of the datapath document no sample clips after a far-end rise of 3 dB
 once step 0 has run, and the largest sample in data mode was 0.73 of full
 scale. A quieter window than 256 blocks sees the rare peaks of echo and far
 end together too seldom, most at the higher PAM orders. Step 0 needs both
 ends on, so software starts it only once the far end sends, which it can
 check with RX_LEVEL (see RX_LEVEL), and a port whose
-AFE gain ends at n = -8 may still be clipping and has failed. The restart between step 0 and step 1 gives up the
-port's load and region, so no other port is committed in between.
+AFE gain ends at n = -8 may still be clipping and has failed. The restart
+between step 0 and step 1 gives up the port's load and region, so no other
+port is committed in between.
 
-Steps 1 to 3 follow each other by commits of the running port. For step 1,
-MON sets CONV_BLOCKS = 256 and CONV_EXP = round(log2(MSE)) + 1, where MSE is
-the level that the datapath document gives for steady data mode (Data-mode
-figures), so that the threshold lies 1.5 to 4.5 dB above it. For example,
+The coefficients are kept across a stop, and echo training starts from the
+echo taps that the region holds. Before the enable of step 0, software
+therefore writes the whole region of the port: f(REF) = C of the cursor rule
+below, worked out for the AFE gain of the enable, and zero in every other
+word, echo taps and unused words included.
+Step 0 freezes every filter, so the region still holds these words when the
+port is off before step 1. Software then works the cursor rule out again for
+the AFE gain that step 0 left and writes the region once more only if C has
+changed.
+
+Steps 1 to 3 follow each other by commits of the running port. MON has
+MSE_AVG = 4 and FE_RATIO = 0 in every step, and RES_AVG = 4 in every step but
+step 2. For step 1, MON also sets CONV_BLOCKS = 256 and CONV_EXP =
+round(log2(MSE)) + 1, where MSE is the level that the datapath document gives
+for steady data mode (Data-mode figures), so that the threshold lies 1.5 to
+4.5 dB above it. For example,
 PAM-4 on a loop with F = 2.9e-4 and a far-end SNR of 75 dB gives MSE =
 97,300, CONV_EXP = 18 and a threshold of 262,144. Software reads the count
 rather than the sticky CONV flag, because the count shows that the MSE
@@ -338,6 +379,21 @@ target and for 16 reads in a row because RES_POWER then averages only 64
 blocks of a figure that is still falling, and at 60 dB it holds only tens of
 counts (about 0.3 dB per count).
 
+Every step, data mode included, is committed with LOCK = 0, so the phase
+window stays off during the bring-up, and the bring-up test runs without it.
+Software that wants the window commits it later in data mode (see LOCK).
+
+No register gives p(0), the far-end power Pf that sets the equalizer step of
+the datapath document, or the steady data-mode MSE, which depends on the
+line's far-end SNR and its residual F. The line card's software must supply
+them from its own line design, for example as a table of values per loop
+class and PAM order taken at the AFE gain of the enable. After step 0, p(0)
+is multiplied by 2^(n/4) and Pf by 2^(n/2), where n (zero or negative) is the
+gain position that AFE_GAIN shows at the end of step 0. A wrong p(0) moves
+GAIN, Sa and the margin of g under its clamp (datapath document, Range of g).
+A CONV_EXP set too low keeps step 1 from ending before its time-out, and one
+set too high ends it before the equalizer has learned. The bring-up test takes all three from its plant model.
+
 Registers
 ---------
 
@@ -347,34 +403,53 @@ as zero.
 Global registers
 ~~~~~~~~~~~~~~~~
 
-======= ================ ==== =====================================================
-Offset  Name             Type Fields
-======= ================ ==== =====================================================
-0x000   ID               RO   0x0CEC0100
-0x004   STATUS           RO   [0] READY, pool clear finished; [1] EVALUATING, a commit is in evaluation
-0x008   LOAD             RO   [16:0] utilization U charged to all ports, Q0.16
-0x00C   BLOCKING         RO   [16:0] blocking term of the last evaluation that reached the load checks, Q0.16
-0x010   COMMIT           WO   [5:0] port; starts the commit of that port's shadow registers
-0x014   COMMIT_STATUS    RO   [5:0] port; [9:8] result; [15:12] reason
-0x020   IRQ_STATUS       RW   [0] OVERRUN, [1] SAT, [2] CLIP, [3] FAREND, [5] CONV, [6] LOCK: OR over ports, read-only; [4] COMMIT, write 1 to clear
-0x024   IRQ_ENABLE       RW   [6:0] enables for the bits of IRQ_STATUS
-0x028   IRQ_PORTS_LO     RO   [31:0] ports 0-31 with an enabled flag set
-0x02C   IRQ_PORTS_HI     RO   [15:0] ports 32-47 with an enabled flag set
-0x040   PERF_CYCLES      RO   cycles since the last PERF_CLEAR
-0x044   PERF_BUSY        RO   cycles occupied by slots and history-only jobs
-0x048   PERF_LANES       RO   productive lane-cycles (one per lane per cycle that multiplies a tap)
-0x04C   PERF_CLEAR       WO   any write clears the three counters
-======= ================ ==== =====================================================
+======= ================ ==== ============================================= ===========
+Offset  Name             Type Fields                                        Reset
+======= ================ ==== ============================================= ===========
+0x000   ID               RO   0x0CEC0100                                    0x0CEC0100
+0x004   STATUS           RO   [0] READY, pool clear finished; [1]           0
+                              EVALUATING, a commit is in evaluation
+0x008   LOAD             RO   [16:0] utilization U charged to all ports,    0
+                              Q0.16
+0x00C   BLOCKING         RO   [16:0] blocking term of the last evaluation   0
+                              that reached the load checks, Q0.16
+0x010   COMMIT           WO   [5:0] port; starts the commit of that port's  reads 0
+                              shadow registers
+0x014   COMMIT_STATUS    RO   [5:0] port; [9:8] result; [15:12] reason      0
+0x020   IRQ_STATUS       RW   [0] OVERRUN, [1] SAT, [2] CLIP, [3] FAREND,   0
+                              [5] CONV, [6] LOCK: OR over ports,
+                              read-only; [4] COMMIT, write 1 to clear
+0x024   IRQ_ENABLE       RW   [6:0] enables for the bits of IRQ_STATUS      0
+0x028   IRQ_PORTS_LO     RO   [31:0] ports 0-31 with an enabled flag set    0
+0x02C   IRQ_PORTS_HI     RO   [15:0] ports 32-47 with an enabled flag set   0
+0x040   PERF_CYCLES      RO   cycles since reset or the last PERF_CLEAR     0, counting
+0x044   PERF_BUSY        RO   cycles occupied by slots and history-only     0
+                              jobs
+0x048   PERF_LANES       RO   productive lane-cycles (one per lane per      0
+                              cycle that multiplies a tap)
+0x04C   PERF_CLEAR       WO   any write clears the three counters           reads 0
+======= ================ ==== ============================================= ===========
 
-The commit result is 0 before the first commit, 1 while evaluating, 2 accepted
-and 3 refused. The performance counters wrap at 2^32.
+Every global register holds its reset value from the first cycle after a reset
+edge, so COMMIT_STATUS reads port 0, result 0 and reason 0 until the first
+commit. The commit result is 0 before the first commit, 1 while evaluating,
+2 accepted and 3 refused. A read of COMMIT or PERF_CLEAR returns zero and has
+no effect.
+
+The performance counters are zero in the first cycle after a reset edge and in
+the cycle after the first access cycle of a PERF_CLEAR write. PERF_CYCLES then
+grows by one every cycle, and a read returns the count of its own first access
+cycle. A read of PERF_CYCLES that is set up in the first cycle after reset has
+its first access cycle in the second and returns 1. The counters wrap at 2^32.
 
 Per-port registers
 ~~~~~~~~~~~~~~~~~~
 
 Port p has 16 words at 0x1000 + 0x40 p. Ten of them (0x00 to 0x1C, 0x28 and
 0x2C) are shadow registers. They are read and written freely and take effect only
-through a commit.
+through a commit. PORT_STATUS and OVERRUNS (0x20 and 0x24) are kept by the
+engine. Words 0x30 to 0x3C map to no register, so an access to them gets
+PSLVERR and a read returns zero (see APB4).
 
 ======= ============ ==== ============================================ =================
 Offset  Name         Type Fields                                       Reset
@@ -383,8 +458,8 @@ Offset  Name         Type Fields                                       Reset
 0x04    TAPS         RW   [8:0] Nec; [21:16] Nff; [28:24] Nfb           80, 24, 8
 0x08    POOL_BASE    RW   [12:0] first pool word of the region          0
 0x0C    MODE         RW   [1:0] mode; [5:4] PAM; [9:8] decimation;      off, PAM-16, D = 2,
-                          [12] freeze ec; [13] freeze ff; [14] freeze   REF = 0, HOLD = 0
-                          fb; [21:16] REF; [22] HOLD
+                          [12] freeze ec; [13] freeze ff; [14] freeze   no freeze, REF = 0,
+                          fb; [21:16] REF; [22] HOLD                    HOLD = 0
 0x10    STEP         RW   [4:0] ec start; [9:5] ec final; [14:10] ff    2, 7, 14, 18,
                           start; [19:15] ff final; [24:20] fb start;    10, 14
                           [29:25] fb final
@@ -599,7 +674,13 @@ gives PEAK = 9 and MEAN = 72, a mean P of 4.5.
 Software can check that the far end sends before it relies on the level step.
 It enables the port for step 0 with AFE_GAIN_ON clear, waits for VALID and
 compares PEAK and MEAN with the level of its own echo alone, and then commits
-AFE_GAIN_ON, which starts the step.
+AFE_GAIN_ON, which starts the step. VALID is set once 16 blocks have reached
+the loops, about 17 block periods after the enable when no block is dropped,
+so software waits at most 32 block periods. A port without VALID by then, or
+without the far end in its level, has failed and is switched off. The check
+is optional. The bring-up test leaves it out and starts step 0 with
+AFE_GAIN_ON set, because its far end sends from the enable, so no test runs
+it.
 
 Pool window
 ~~~~~~~~~~~

@@ -305,8 +305,11 @@ def main():
 
     # Global registers
     seen_globals = set()
-    for line, (offset, name, access, cell) in table("Global registers", "Offset"):
+    for line, row in table("Global registers", "Offset"):
+        offset, name, access, cell = row[:4]
         macro = "CEC_" + name
+        if len(row) != 5 or not row[4]:
+            fail(f"line {line}: global register {name} has no reset value")
         seen_globals.add(macro)
         if not re.fullmatch(r"0x[0-9A-F]+", offset):
             fail(f"line {line}: offset '{offset}' of {name} does not parse")
