@@ -725,6 +725,172 @@ class cec_tb_tests extends cec_tb_env;
           ));
   endtask
 
+  // resetregs: a reset of one clock edge under traffic, then every global register and the per-port and status
+  // blocks of one port read from the first cycle after it, against the reset values of the interface document
+  localparam int RESET_PORT = 37;
+
+  task reset_read(input string name, input bit [15:0] addr, input bit [31:0] want, input bit want_error = 0,
+                  input int waits = 1);
+    bit [31:0] value;
+    bit error;
+    apb_access(1'b0, addr, 32'h0, value, error, 0);
+    check(value == want && error == want_error, "reset-value", $sformatf(
+          "%s (0x%04x) reads %08x with PSLVERR %0d, want %08x with PSLVERR %0d", name, addr, value, error, want,
+          want_error));
+    if (waits >= 0)
+      check(apb_done_cycle - apb_start_cycle - 1 == waits, "reset-waits", $sformatf(
+            "%s took %0d wait states, want %0d", name, apb_done_cycle - apb_start_cycle - 1, waits));
+    check(!vif.irq && !vif.m_axis_tvalid && !vif.m_cmd_valid, "reset-value", $sformatf(
+          "irq, TVALID or m_cmd_valid high at the read of %s", name));
+  endtask
+
+  task test_resetregs();
+    localparam bit [15:0] SHADOW_OFFSET[10] = '{'h00, 'h04, 'h08, 'h0c, 'h10, 'h14, 'h18, 'h1c, 'h28, 'h2c};
+    localparam bit [31:0] SHADOW_BITS[10] = '{
+        32'h0000_ffff,
+        32'h1f3f_01ff,
+        32'h0000_1fff,
+        32'h007f_7333,
+        32'h3fff_ffff,
+        32'h001f_ffff,
+        32'h0003_ffff,
+        32'h7fff_ffff,
+        32'h1fff_ffff,
+        32'hffff_003f
+    };
+    cec_cfg_t cfg;
+    bit [31:0] word;
+    bit error;
+    int reason;
+    longint reset_mark;
+    bit [15:0] block;
+    bit [15:0] status;
+    watchdog_limit = 200_000;
+    wait_ready();
+
+    // Every global register away from its reset value
+    apb_write(16'h0024, 32'h7f);
+    for (int i = 0; i < 2; i++) begin
+      int port;
+      port = (i == 0) ? 3 : RESET_PORT;
+      cfg = reference_cfg(port);
+      cfg.gain = 200_000;
+      start_port(port, cfg, i);
+    end
+    run_cycles(4_000);
+    sink_stall = 1;
+    run_cycles(8_000);
+    cfg = reference_cfg(40);
+    cfg.mode = 2;
+    cfg.period = 100;
+    write_shadow(40, cfg);
+    commit(40, cfg, reason, REASON_RANGE, 1, 1);
+    for (int w = 0; w < 10; w++) apb_write(port_reg(RESET_PORT, SHADOW_OFFSET[w]), 32'hffff_ffff);
+
+    // State before the reset
+    apb_read(16'h0014, word);
+    check(word == (32'd40 | (32'd3 << 8) | (32'd1 << 12)), "stimulus", $sformatf("COMMIT_STATUS %08x", word));
+    apb_read(16'h0020, word);
+    check(word[0] && word[1] && word[4], "stimulus", $sformatf("IRQ_STATUS %08x before the reset", word));
+    apb_read(16'h0024, word);
+    check(word == 32'h7f, "stimulus", $sformatf("IRQ_ENABLE %08x before the reset", word));
+    apb_read(16'h0028, word);
+    check(word == 32'h8, "stimulus", $sformatf("IRQ_PORTS_LO %08x before the reset", word));
+    apb_read(16'h002c, word);
+    check(word == 32'h20, "stimulus", $sformatf("IRQ_PORTS_HI %08x before the reset", word));
+    for (bit [15:0] addr = 16'h0008; addr <= 16'h000c; addr += 4) begin
+      apb_read(addr, word);
+      check(word != 0, "stimulus", $sformatf("0x%04x reads zero before the reset", addr));
+    end
+    for (bit [15:0] addr = 16'h0040; addr <= 16'h0048; addr += 4) begin
+      apb_read(addr, word);
+      check(word != 0, "stimulus", $sformatf("0x%04x reads zero before the reset", addr));
+    end
+    for (int w = 0; w < 10; w++) begin
+      apb_read(port_reg(RESET_PORT, SHADOW_OFFSET[w]), word);
+      check(word == SHADOW_BITS[w], "shadow-bits", $sformatf(
+            "shadow word 0x%02x of port %0d reads %08x after a write of ones, want %08x", SHADOW_OFFSET[w],
+            RESET_PORT, word, SHADOW_BITS[w]));
+    end
+    apb_read(port_reg(RESET_PORT, PREG_STATUS), word);
+    check(word[0] && word[1] && word[11:10] == 2, "stimulus", $sformatf("PORT_STATUS %08x before the reset", word));
+    apb_read(port_reg(RESET_PORT, PREG_OVERRUNS), word);
+    check(word != 0, "stimulus", "no overrun before the reset");
+    apb_read(stat_reg(RESET_PORT, STAT_LIVE_GAIN), word);
+    check(word != 0, "stimulus", "LIVE_GAIN reads zero before the reset");
+    @(posedge vif.clk);
+    check(vif.irq && vif.m_axis_tvalid, "stimulus", "irq or TVALID low before the reset");
+
+    // Reset for exactly one rising edge
+    vif.rst <= 1'b1;
+    @(posedge vif.clk);
+    check(!vif.irq, "reset", "irq high while rst is high");
+    reset_mark = vif.cycle;
+    sb_reset();
+    plant.stop_all();
+    sink_stall = 0;
+    vif.rst <= 1'b0;
+
+    // Global registers from the first cycle after it
+    reset_read("ID", 16'h0000, 32'h0cec_0100);
+    reset_read("STATUS", 16'h0004, 32'h0);
+    reset_read("LOAD", 16'h0008, 32'h0);
+    reset_read("BLOCKING", 16'h000c, 32'h0);
+    reset_read("COMMIT", 16'h0010, 32'h0);
+    reset_read("COMMIT_STATUS", 16'h0014, 32'h0);
+    reset_read("word 0x018", 16'h0018, 32'h0, 1);
+    reset_read("word 0x01C", 16'h001c, 32'h0, 1);
+    reset_read("IRQ_STATUS", 16'h0020, 32'h0);
+    reset_read("IRQ_ENABLE", 16'h0024, 32'h0);
+    reset_read("IRQ_PORTS_LO", 16'h0028, 32'h0);
+    reset_read("IRQ_PORTS_HI", 16'h002c, 32'h0);
+    for (bit [15:0] addr = 16'h0030; addr <= 16'h003c; addr += 4)
+      reset_read($sformatf("word 0x%03x", addr), addr, 32'h0, 1);
+    apb_access(1'b0, 16'h0040, 32'h0, word, error, 0);
+    check(word == 32'(apb_start_cycle - reset_mark) && !error, "reset-value", $sformatf(
+          "PERF_CYCLES reads %0d in the cycle %0d after reset", word, apb_start_cycle - reset_mark));
+    reset_read("PERF_BUSY", 16'h0044, 32'h0);
+    reset_read("PERF_LANES", 16'h0048, 32'h0);
+    reset_read("PERF_CLEAR", 16'h004c, 32'h0);
+    apb_access(1'b0, 16'h0040, 32'h0, word, error, 0);
+    check(word == 32'(apb_start_cycle - reset_mark) && !error, "reset-value", $sformatf(
+          "PERF_CYCLES reads %0d in the cycle %0d after reset, after a read of PERF_CLEAR", word,
+          apb_start_cycle - reset_mark));
+    reset_read("word 0x050", 16'h0050, 32'h0, 1);
+
+    // Per-port block of the port, with the reset column of the per-port table
+    block = 16'h1000 + 16'(RESET_PORT) * 16'h40;
+    reset_read("PERIOD", block + 16'h00, 32'd1536, 0, 2);
+    reset_read("TAPS", block + 16'h04, 32'd80 | (32'd24 << 16) | (32'd8 << 24), 0, 2);
+    reset_read("POOL_BASE", block + 16'h08, 32'h0, 0, 2);
+    reset_read("MODE", block + 16'h0c, (32'd2 << 4) | (32'd1 << 8), 0, 2);
+    reset_read("STEP", block + 16'h10, 32'd2 | (32'd7 << 5) | (32'd14 << 10) | (32'd18 << 15) | (32'd10 << 20) |
+               (32'd14 << 25), 0, 2);
+    reset_read("GEAR", block + 16'h14, 32'd1024, 0, 2);
+    reset_read("GAIN", block + 16'h18, 32'd256, 0, 2);
+    reset_read("LOOP", block + 16'h1c, 32'h0, 0, 2);
+    reset_read("PORT_STATUS", block + 16'h20, 32'h0);
+    reset_read("OVERRUNS", block + 16'h24, 32'h0);
+    reset_read("MON", block + 16'h28, 32'h0, 0, 2);
+    reset_read("LOCK", block + 16'h2c, 32'h0, 0, 2);
+    for (bit [15:0] offset = 16'h30; offset <= 16'h3c; offset += 4)
+      reset_read($sformatf("per-port word 0x%02x", offset), block + offset, 32'h0, 1);
+
+    // Status block of the port
+    status = 16'h2000 + 16'(RESET_PORT) * 16'h40;
+    for (bit [15:0] offset = 16'h00; offset <= 16'h2c; offset += 4)
+      reset_read($sformatf("status word 0x%02x", offset), status + offset, 32'h0, 0, -1);
+    for (bit [15:0] offset = 16'h30; offset <= 16'h3c; offset += 4)
+      reset_read($sformatf("status word 0x%02x", offset), status + offset, 32'h0);
+
+    // The engine runs after the short reset
+    wait_ready();
+    start_port(RESET_PORT, reference_cfg(RESET_PORT), 1);
+    run_cycles(10_000);
+    finish_traffic();
+    check(sb_total_blocks > 8, "progress", $sformatf("%0d blocks after reset", sb_total_blocks));
+  endtask
+
   // disable: mode off mid-block, a quick re-enable and another port's overlapping commit (DR-7)
   task test_disable();
     cec_cfg_t cfg;
@@ -1378,6 +1544,7 @@ class cec_tb_tests extends cec_tb_env;
       "commit": test_commit();
       "odd": test_odd();
       "reset": test_reset();
+      "resetregs": test_resetregs();
       "disable": test_disable();
       "retap": test_retap();
       "clip": test_clip();
