@@ -280,7 +280,9 @@ entering data mode unlearned. The datapath document gives the register
 values of every step (Timing and gain loops, Bring-up). Every step except
 data mode has a time-out, counted in block periods (PERIOD / 2 cycles) from the
 commit that started it. A port that reaches its time-out has failed, and
-software switches it off.
+software switches it off. After a reset, software waits for STATUS.READY
+before the first commit of step 0 (see Reset). READY is set 384 cycles after
+the reset, and an engine that shows no READY after 2,000 cycles has failed.
 
 =========================== ===================================== ================================================== ========
 Step                        Line                                  Ends when                                          Time-out
