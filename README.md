@@ -97,6 +97,7 @@ submodules, each at the size it has in the engine (Physical design, Layout).
 | Echo reduction and gap, 256 taps on paths up to 80 symbols | 60 dB, 1 dB | 68.39 to 69.22 dB, gap 0.46 to 1.05 dB (one case misses) | `make echo-256` |
 | Echo reduction on the RTL, 6 ports, 80 and 256 taps | at least 60 dB | 68.42 to 70.15 dB, every beat bit-exact | `make echo-rtl` |
 | Bit-exact over the parameter range | every beat | every beat of the 64 corners and a random round | `make top-sweep` |
+| Reset of one clock edge, then register reads from the first cycle after it | the interface document's reset values | every global register and one port's configuration and status words as documented | `make top-resetregs` |
 | Layout at 96 MHz, routed, no DRC violation, no negative slack at both corners | every unit | not every unit passes (Layout below) | `make pnr`, `make pnr-check` |
 | Whole engine synthesized and timed | timed at 96 MHz | 561,191 cells, 14.51 mm², +2.316 ns of setup slack before layout (commit 361ef20) | `SYNTH_HIERARCHICAL=1 make synth UNIT=cec_top` |
 | Netlist runs a top-level test and leaves reset known from X | pass | every control output known, and the smoke test passed by all 13 units' netlists (361ef20) | `make netlist-smoke`, `make netlist-xcheck` |
