@@ -1189,17 +1189,93 @@ Coefficient store
 The store passes on a die of 1,800 x 2,860 um with 140 um channels below its
 16 banks. The earlier die of 1,300 x 2,500 um with 100 um channels did not
 route globally, with the bank rows of both stacks crossing a 390 um middle.
-Hold repair adds 1,347 delay cells to the store's 9,500 other cells, more than
-a tenth of them. Of the delay cells in the final layout, 853 drive a logic
-gate, 223 another delay cell, 64 a macro pin and 198 a register (the request
-pipeline ``meta1_reg`` to ``meta3_reg`` and ``wb_words_reg``). The store's
-registers mostly feed the banks' data, mask, address and enable pins through
-the bank steering gates, and each of those 1,200 pins needs about 1 ns of hold
-at the slow corner with the repair margin of the macro clock pins on top, so
-we take the macros' hold time to be the main cause. We did not trace every
-chain to its endpoint. The worst hold
-slack at the fast corner (0.061 ns) lies below the flow's 0.2 ns margin on a
-path between the store's own registers.
+Hold repair adds 1,347 delay cells (all ``sg13g2_dlygate4sd3_1``) to the
+store's 9,462 other cells, more than a tenth of them, so we traced them on
+the final layout of the run in the results table (``make pnr
+UNIT=cec_coef_store``, commit a7bb1f9). The layout was timed in OpenROAD with
+its extracted parasitics and without the hold uncertainty of the macro clock
+pins, as at sign-off. Each delay cell is counted at the endpoint of the worst
+hold path through it. The slack without padding was measured on the same
+layout with every delay cell cut out of its net, and the start of that path
+decides the row of a register endpoint. The banks have 576 timed input pins
+(24 data bits, 9 address bits and 3 enables each), because the bit mask and
+the upper 8 data bits are tied off.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 10 12 19 19
+
+   * - Endpoint
+     - Timed pins
+     - Delay cells
+     - Failing without delay cells
+     - Worst slack without delay cells, fast / slow (ns)
+     - Worst slack of the padded pins at sign-off, fast / slow (ns)
+   * - bank data (``A_DIN``)
+     - 384
+     - 661
+     - 126
+     - -0.166 / -0.428
+     - 0.310 / 0.620
+   * - bank address (``A_ADDR``)
+     - 144
+     - 63
+     - 2
+     - -0.277 / -0.348
+     - 0.434 / 1.392
+   * - bank enables (``A_MEN``, ``A_WEN``, ``A_REN``)
+     - 48
+     - 28
+     - 2
+     - -0.043 / 0.019
+     - 0.350 / 1.107
+   * - registers fed by input ports
+     - 319
+     - 397
+     - 0
+     - 0.106 / 0.199
+     - 0.201 / 0.484
+   * - registers fed by registers
+     - 388
+     - 160
+     - 0
+     - 0.110 / 0.277
+     - 0.205 / 0.498
+   * - output ports
+     - 290
+     - 38
+     - 0
+     - 0.019 / 0.232
+     - 0.301 / 0.839
+
+Only the bank pins need the cells. 130 of them fail hold without padding, by
+up to 0.43 ns at the slow corner (``A_DIN[6]`` of bank 11, from
+``wb_words_reg[78]``), and one cell on each of them would bring all to zero
+except one address pin, which needs two. The cause is the macros' own hold
+time. On that pin it is 0.88 ns at the slow corner, against 0.48 ns of
+clock-to-output and bank steering from the register, and the clock reaches the
+bank only 0.02 ns after the register. The clock tree is balanced, with the
+clock at 0.46 to 0.61 ns at every macro and flop at the fast corner, so the
+lag of the macro clock adds little. The other 620 or so cells at bank pins
+meet the repair target of 0.5 ns there, which is the flow's margin plus the
+uncertainty of the macro clock pins. Extraction took at least 0.19 ns of that
+target in this unit, because the padded bank pin with least slack at sign-off
+(0.31 ns) had at least 0.5 ns on the global-route estimate that repair worked
+on.
+
+The 595 cells at registers and output ports are margin only. Every one of
+those paths meets hold at sign-off without them, by at least 0.11 ns at a
+register and 0.02 ns at an output. Most sit between an input port and the
+register that takes it (``wb_words_reg``, ``meta1_reg``, ``pool_wdata_reg``
+and ``wb_addr_reg``), where the minimum input delay of 0.1 ns after the
+reference flop's clock leaves 0.1 to 0.2 ns of hold. Most of the rest are in
+the shift stages ``meta1_reg`` to ``meta3_reg``. No input port reaches a bank
+pin except through a register. Repair uses only the one delay cell, which adds
+0.26 ns at the fast corner and 0.62 ns at the slow corner, so a path 0.05 to
+0.1 ns short of the 0.2 ns margin ends at 0.3 to 0.7 ns at the fast corner.
+The worst hold slack at the fast corner (0.061 ns) is on the output
+``row_fb_idx[11]``, which ``meta3_reg`` drives without padding, and repair saw
+it above the margin on the global-route estimate.
 
 History store
 ^^^^^^^^^^^^^
