@@ -88,6 +88,7 @@ struct options {
   int ec_extra;
   int echo_trace;
   int echo_follow;
+  int phase_hold;
   int ff_gain;
   int agc_gain;
   int raw_low;
@@ -257,6 +258,93 @@ static void run_block(struct cec_double_port *port, struct plant *pl, int tx[8],
   if (pl->burst_blocks > 0) pl->burst_blocks--;
 }
 
+/* Phase hold, a trial of bring-up software in data mode that uses only LOOP_ACC, the MSE word, the LOCK register
+   and the refusals it makes. Once the accumulator has come half way to a step, software commits a window of one
+   step whose edge is the present position on that side, so the loop dithers no more. A refusal less than gap
+   blocks after the last one, or two refusals in a row with the MSE 10 dB over its reference, mean a real phase
+   step: software commits the configured LOCK again and holds anew after 1,024 blocks, once no command has come
+   for 128 and the MSE is within 3 dB of the reference. */
+struct phase_hold {
+  int gap;
+  int state;
+  int base_lock;
+  int refusals;
+  long long refused_at;
+  long long released_at;
+  long long last_command;
+  int commits;
+  int releases;
+  double fast;
+  double slow;
+  int high;
+};
+
+enum { HOLD_OFF, HOLD_WATCH, HOLD_ON, HOLD_RELEASED };
+
+static struct phase_hold hold;
+
+static void commit_lock(struct cec_double_port *port, int lock) {
+  struct cec_double_config c = port->cfg;
+  c.lock = lock;
+  cec_double_configure(port, &c);
+  hold.commits++;
+}
+
+static void phase_hold_block(struct cec_double_port *port) {
+  long long now = port->block;
+  double half = ldexp(1.0, (((unsigned)port->cfg.loop >> 15) & 31) - 1), block_mse = 0.0;
+  int quiet, s;
+
+  /* MSE of 64 blocks against a reference of 1,024 that stands still while the MSE is 3 dB above it */
+  for (s = 0; s < 8; s++) block_mse += port->err[s] * port->err[s] / 8.0;
+  hold.fast = hold.fast == 0.0 ? block_mse : hold.fast + (block_mse - hold.fast) / 64.0;
+  if (hold.slow == 0.0) hold.slow = block_mse;
+  quiet = hold.fast < 2.0 * hold.slow;
+  if (quiet && hold.state != HOLD_RELEASED) hold.slow += (block_mse - hold.slow) / 1024.0;
+  if (port->command & 3) hold.last_command = now;
+
+  switch (hold.state) {
+    case HOLD_WATCH:
+      if (quiet && fabs(port->acc) >= half) {
+        int center = port->acc > 0 ? port->phase_pos - 1 : port->phase_pos + 1;
+        commit_lock(port, 1 | ((center & 0xffff) << 16));
+        hold.state = HOLD_ON;
+        hold.refusals = 0;
+        hold.high = 0;
+      }
+      break;
+
+    /* A step inside the window means the accumulator leaned the wrong way, so watch it again without the window */
+    case HOLD_ON:
+      if (port->command & 3) {
+        commit_lock(port, hold.base_lock);
+        hold.state = HOLD_WATCH;
+      } else if (port->refused) {
+        int high = hold.fast > 10.0 * hold.slow;
+        if ((hold.refusals > 0 && now - hold.refused_at < hold.gap) || (high && hold.high)) {
+          commit_lock(port, hold.base_lock);
+          hold.state = HOLD_RELEASED;
+          hold.released_at = now;
+          hold.releases++;
+        }
+        hold.refusals++;
+        hold.refused_at = now;
+        hold.high = high;
+      }
+      break;
+
+    /* An MSE that has not come back within 8,192 blocks becomes the new reference */
+    case HOLD_RELEASED:
+      if (now - hold.released_at >= 8192) {
+        hold.slow = hold.fast;
+        hold.state = HOLD_WATCH;
+      } else if (now - hold.released_at >= 1024 && now - hold.last_command >= 128 && quiet) {
+        hold.state = HOLD_WATCH;
+      }
+      break;
+  }
+}
+
 static double fmax_abs(double a, double b) { return fabs(b) > a ? fabs(b) : a; }
 
 /* Largest magnitudes of the values and taps whose formats the cursor scales. The sums bound |est| (echo taps times
@@ -324,6 +412,7 @@ static long long run_stage(struct cec_double_port *port, struct plant *pl, const
 
     memcpy(ff, port->ff, sizeof(ff));
     run_block(port, pl, tx, dec, soft);
+    if (hold.state != HOLD_OFF) phase_hold_block(port);
     if (port->command & 3) st->phase_commands++;
     if ((port->command & 3) && w < MAX_WINDOWS) st->commands[w]++;
     if (port->command & 12) st->gain_commands++;
@@ -646,6 +735,14 @@ int main(int argc, char **argv) {
     else if (!strncmp(a, "--ec-extra=", 11)) o.ec_extra = atoi(a + 11);
     else if (!strncmp(a, "--echo-trace", 12)) o.echo_trace = 1;
     else if (!strcmp(a, "--echo-follow")) o.echo_follow = 1;
+    else if (!strcmp(a, "--phase-hold")) o.phase_hold = 128;
+    else if (!strncmp(a, "--phase-hold=", 13)) {
+      o.phase_hold = atoi(a + 13);
+      if (o.phase_hold < 1) {
+        fprintf(stderr, "loop_run: --phase-hold takes the largest gap in blocks between refusals of a phase step\n");
+        return 2;
+      }
+    }
     else if (!strcmp(a, "--ff-gain")) o.ff_gain = 1;
     else if (!strcmp(a, "--agc-gain")) o.agc_gain = 1;
     else if (!strcmp(a, "--agc-mult")) o.agc_gain = 2;
@@ -878,6 +975,14 @@ int main(int argc, char **argv) {
   cec_double_configure(port, &cfg);
   pl.farend_on = 1;
   if (o.echo_follow) printf("data mode: echo taps follow the phase commands (trial, not in the engine)\n");
+  if (o.phase_hold) {
+    hold.gap = o.phase_hold;
+    hold.state = HOLD_WATCH;
+    hold.base_lock = cfg.lock;
+    printf("data mode: software holds the phase with LOCK, released by two refusals within %d blocks or two in a row "
+           "with the MSE 10 dB up (trial)\n",
+           o.phase_hold);
+  }
   if (o.ff_gain) printf("data mode: equalizer gradient scaled by g over %.1f (trial)\n", cfg.ff_gain_ref);
   if (o.agc_gain) printf("data mode: AGC update scaled by g over %.1f (trial)\n", cfg.agc_gain_ref);
   printf("data mode: GAIN %d, echo step %d, one phase step moves the echo through the equalizer by %.2f dB "
@@ -973,6 +1078,7 @@ int main(int argc, char **argv) {
            o.step_phase, o.step_db, phase_block, mse_block);
     for (i = 0; i < 8 && i < st->windows; i++) printf("  window %d: phase %+6.2f MSE %.3e\n", i, st->phase[i], st->mse[i]);
   }
+  if (o.phase_hold) printf("hold     %d LOCK commits, %d releases\n", hold.commits, hold.releases);
   printf("final phase %+d PHASE_POS %+d g %.1f AFE gain %+d range errors %d\n", pl.phase, port->phase_pos,
          port->gain, pl.afe_gain, pl.range_errors);
   free(port);
