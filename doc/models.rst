@@ -383,6 +383,11 @@ estimate, gz, y and the taps in each stage, and the g that the port needs.
 ``--line-step`` (the phase step moves the far-end signal and not the echo),
 ``--open`` (timing loop off in data mode), ``--ec-extra`` (added to the
 data-mode echo step shift), ``--echo-follow`` (the trial above, in data mode),
+``--phase-hold[=GAP]`` (a trial of bring-up software in data mode: once LOOP_ACC
+has come half way to a step, a LOCK window of one step whose edge is the
+present position refuses that step, and two refusals fewer than GAP blocks
+apart, 128 unless given, or two in a row with the MSE 10 dB over its mean,
+restore the configured LOCK for at least 1,024 blocks),
 ``--afe-gain=LOW,HIGH`` (AFE_GAIN_ON with RAW_LOW and RAW_HIGH in data mode),
 ``--window=W`` (LOCK with WINDOW = W from step 2 on, and CENTER the phase
 position at the end of step 1), ``--seed``, ``--trace`` and ``--echo-trace``
@@ -451,6 +456,11 @@ to the bring-up test's estimate of GAIN, which the test used before the AGC
 step rule of the interface document. Each set closes with the ranges of its MSE figures against the formula and the
 counts of the seeds that miss the bring-up test's MSE and decision checks. They
 take half a minute (``gain``) to four minutes (``burst``) each.
+
+``hold`` runs the residual-echo cases of the data-mode figures (PAM-4 on every
+loop, PAM-16 on the 300 m and 1,200 m loops, 0, 8 and 16 feedback taps, seeds
+1 to 4) without and with ``--phase-hold``, then the cases of ``steps`` and the
+window pairs of ``window5`` with it.
 
 ``window5`` runs the phase steps of four late and early at PAM-4 on every loop
 with 0, 8 and 16 feedback taps, once with a window of 5 and once without one.
