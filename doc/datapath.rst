@@ -2048,3 +2048,20 @@ alone, the trial brought the phase back within one step by block 256 on all
 five loops (5,120 blocks on the 3.5 km loop without it), and the MSE came back
 from block 0 to 9,728 against 256 to 10,240. Until that trade-off is settled
 the engine is built without the rule.
+
+Holding the phase in software removes the commands instead. Once LOOP_ACC has
+come half way to a step and the MSE is within 3 dB of its long-run mean, the
+software commits a LOCK window of one step with the present position at its
+edge, so the step that would start the dither is refused. Two refusals less
+than 128 blocks apart, or two in a row with the MSE 10 dB above its mean,
+restore the configured LOCK, and the hold is taken again after at least 1,024
+blocks without a command for the last 128. With this hold the residual echo
+over the lowest 768 blocks of data mode was 44.7 to 61.1 dB on every loop and
+PAM order of the table above, seeds 1 to 4 with 0, 8 and 16 feedback taps, and
+no run made a decision error (``make loop-run LOOP_LIST=hold``, which runs the
+double model with ``--phase-hold``). After a step of four of the sampling phase
+on the 3.5 km and 6 km loops the phase came back within one step only by block
+2,304 and 3,328 in some runs, against 1,024, and after a phase step of four on
+the 1,200 m loop at PAM-16, seed 4, the MSE did not come back within 1 dB.
+The release waits for a second refusal, which is too slow, so the bring-up
+does not use the hold.
