@@ -782,10 +782,15 @@ from its output.
        1,200 m and 6 km loops in the double model, but left the 300 m and
        3.5 km loops below 40 dB, and after a phase step that no command made
        the MSE took 6,400 blocks or more to come back on the 3.5 km and 6 km
-       loops against at most 2,560. The engine does not have it (datapath
-       document, Residual echo after phase commands).
+       loops against at most 2,560. The engine does not have it. Holding the
+       phase in software with a LOCK window of one step kept 44.7 dB or more
+       over the lowest 768 blocks on every loop, but slowed the return from
+       phase steps of four on the 3.5 km and 6 km loops past 1,024 blocks, so
+       the bring-up does not use it either (datapath document, Residual echo
+       after phase commands).
      - ``make bringup-full`` (failed once), ``make bringup-seeds``
-       (40.31 dB and above on commit ff8d066, listed as failing at seed 4);
+       (seed 4 reads 39.52 dB with the AGC step rule, listed);
+       ``make loop-run LOOP_LIST=hold`` (the phase-hold trial);
        ``make loop-run`` (double model, five loops, with the trial in its
        ``--echo-follow`` cases); ``loop_run --seed=1`` to 4 with and without
        ``--echo-follow``
