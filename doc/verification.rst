@@ -52,32 +52,29 @@ Plant
 ~~~~~
 
 Symbol n of a port is due n x PERIOD / 16 cycles after the port was started
-and goes out in the port's next TDM slot. The transmit level is a random odd
-level of the port's PAM order. The receive sample is the sum of the echo (the
-transmit levels scaled to a unit peak and convolved with the loop's echo
-response), the far-end signal (an independent PAM sequence through the loop's
-far-end response, when enabled) and noise, times the port's gain, rounded and
-clipped to 16 bits. A test can force a burst of full-scale samples. Every
-symbol is recorded with the cycle in which the engine samples it, with its
-echo part and with the far-end symbol sent with it, so that decisions can be
-compared with the far end. A test can silence the port's own transmitter
-(level 0 on the bus, no echo) and switch the far end on or off from a chosen
-symbol, and it can step the sampling phase by whole 1/64 steps and scale the
-far-end signal from a chosen symbol. The noise is given as an rms in receive
-LSBs, and the bring-up tests set it 70 dB below the echo, as the datapath
-document's figures assume, which puts the far-end SNR at 58 to 81 dB on the
-test loops.
+and goes out in the port's next TDM slot, with a random odd level of the
+port's PAM order. The receive sample is the echo (the transmit levels scaled to
+a unit peak through the loop's echo response) plus the far-end signal (an
+independent PAM sequence through the loop's far-end response) plus noise,
+times the port's gain, rounded and clipped to 16 bits. Each symbol is recorded
+with the cycle in which the engine samples it, its echo part and the far-end
+symbol sent with it, so that decisions can be compared with the far end. A
+test can force a burst of full-scale samples, silence the port's own
+transmitter (level 0 on the bus, no echo), switch the far end on or off, step
+the sampling phase by whole 1/64 steps and scale the far-end signal, each from
+a chosen symbol. The noise is an rms in receive LSBs. The bring-up tests put
+it 70 dB below the echo, as the datapath document's figures assume, which
+gives a far-end SNR of 58 to 81 dB on the test loops.
 
-The loop responses are made by ``python3 dv/gen/loops.py`` (make loops, which
-installs SciPy first) and are kept in ``dv/tests/cases``. The generator models
-a twisted pair by its per-unit-length R, L, G and C with skin effect, forms the
-line's ABCD matrix, and drives it through a hybrid whose 100-ohm balance does
-not match the line's input impedance. The difference between the line voltage
-and the balance replica is the echo path, and the voltage across the far-end
-load is the insertion response. Both are taken for an NRZ pulse through
-third-order transmit and receive filters, sampled at the symbol rate at the
-far-end main cursor, and scaled together so that the echo plus the far-end
-signal peaks at 0.9 of full scale for a unit transmit peak.
+``python3 dv/gen/loops.py`` (``make loops``, which installs SciPy first) makes
+the loop responses in ``dv/tests/cases``. It models a twisted pair by its
+per-unit-length R, L, G and C with skin effect and drives the line's ABCD
+matrix through a hybrid whose 100-ohm balance does not match the line's input
+impedance. The line voltage less the balance replica is the echo path, and the
+voltage across the far-end load is the insertion response. Both are taken for
+an NRZ pulse through third-order transmit and receive filters, sampled at the
+symbol rate at the far-end main cursor, and scaled together so that echo plus
+far-end signal peaks at 0.9 of full scale for a unit transmit peak.
 
 ======================= ====== ======== ======
 Loop                    Pair   Length   PERIOD
@@ -89,28 +86,26 @@ loop_g05_long.txt       0.5 mm 3500 m   6144
 loop_g06_long.txt       0.6 mm 6000 m   48000
 ======================= ====== ======== ======
 
-A loop file holds 80 echo taps and 16 far-end taps. Any loop can be given to any
-port, and the PERIOD only says at which symbol rate the file was sampled.
+A loop file holds 80 echo taps and 16 far-end taps. Any loop can be given to
+any port, and the PERIOD only says at which symbol rate it was sampled.
 
 Commits
 ~~~~~~~
 
-A configuration change of a running port is written to the shadow registers,
-and the COMMIT write is issued right after the strobe of the first symbol of one
-of the port's blocks. The testbench then polls COMMIT_STATUS until it shows the
-result. Because the next block starts eight symbol periods later, the change
-applies from the next block. The testbench checks that no block of the port
-starts between the COMMIT write and the poll that saw the result, and tells the
-model the new configuration from that block on. An enable is committed while
-the plant sends nothing for the port, and the plant starts the port after the
-result, so block 0 begins with the first symbol sent.
+A change of a running port is written to the shadow registers, and COMMIT is
+written right after the strobe of the first symbol of one of the port's
+blocks. The testbench polls COMMIT_STATUS for the result, checks that no block
+of the port started in between, and tells the model the new configuration from
+the next block on, which starts eight symbol periods later. An enable is
+committed while the plant sends nothing for the port, and the plant starts the
+port after the result, so block 0 begins with the first symbol sent.
 
 Before every commit the testbench works out the expected result from the checks
-of Interface, "Commit and admission", in their order. It keeps its own copy of
-every port's charged load, slot length, PERIOD and reserved regions, with both
-configurations while a change is pending. The reason read back must match. A
-test waits for PORT_STATUS.PENDING and STOPPING to clear before it relies on a
-change having landed.
+of Interface, "Commit and admission", in their order, and the reason read back
+must match. It keeps its own copy of every port's charged load, slot length,
+PERIOD and reserved regions, with both configurations while a change is
+pending. A test waits for PORT_STATUS.PENDING and STOPPING to clear before it
+relies on a change having landed.
 
 An enable is pending from its acceptance, and a second commit of a mode other
 than off is predicted BUSY until block 0 of the port is issued or dropped. The
@@ -120,25 +115,25 @@ least two TDM frames away and a slot starts no earlier than 12 cycles after a
 block's last strobe, while the evaluation ends within 64 cycles. It takes the
 enable as landed once all eight beats of block 0 have been delivered or 64
 cycles have passed after its deadline. The 64 cycles allow for the drop to
-reach PENDING. A commit that falls between the two waits until one of them
-holds, and a synchronized commit then waits for the next block start again. A
-port that never sends a symbol stays pending, so a change of it is BUSY until
-it is switched off.
+reach PENDING. They also mean that an enable which ends up to 64 cycles late
+after a dropped block 0 passes ``make top-enablebusy``. A commit that falls between the two
+waits until one of them holds, and a synchronized commit then waits for the
+next block start again. A port that never sends a symbol stays pending, so a
+change of it is BUSY until it is switched off.
 
 Scoreboard
 ~~~~~~~~~~
 
-Beats are grouped by TDEST into blocks of eight. The first beat's TUSER block
-number is compared with the next expected block of the port, and every block
-skipped is a drop. The model is told of it with ``cec_model_drop``, and the
-count must equal the port's OVERRUNS register at the end. The model is then run
-on the block with ``cec_model_block``, and decision, soft value, TUSER and
-TLAST must match for all eight beats. At the end of a test the plant stops and
-the output drains. Every block that was complete but never delivered then
-counts as a drop, and OVERRUNS, the six sticky flags of every port and all
-6144 pool words (read over the APB window) are compared with the model.
-IRQ_STATUS, IRQ_PORTS_LO and IRQ_PORTS_HI and the ``irq`` pin are then
-compared with what the model's flags and the IRQ_ENABLE read back give.
+Beats are grouped by TDEST into blocks of eight. Every block skipped in the
+first beat's TUSER block number is a drop, which the model is told of
+(``cec_model_drop``) and which must show in the port's OVERRUNS at the end. The
+model then runs the block (``cec_model_block``), and decision, soft value,
+TUSER and TLAST must match for all eight beats. At the end of a test the plant
+stops and the output drains, every complete block never delivered counts as a
+drop, and OVERRUNS, the six sticky flags of every port and all 6144 pool words
+(read over the APB window) are compared with the model. IRQ_STATUS,
+IRQ_PORTS_LO, IRQ_PORTS_HI and the ``irq`` pin must then agree with the
+model's flags and the IRQ_ENABLE read back.
 
 The loop trace also works out the clip of every block from the plant's bus
 samples and the compensation at the AFE's gain position, with the hold length
@@ -154,25 +149,23 @@ Monitors
 
 The model keeps each port's monitor state as the datapath document specifies
 it and marks far-end blocks itself, so a marked block's missing gradient is
-part of every bit-exact comparison. The MON register is written with the rest
-of the shadow configuration and reaches the model with the configuration at
-its block boundary. The testbench writes MON, LOOP and LOCK only when a test
-changes them, so tests that leave them at their reset value never access them.
-Word 0x24 (LOCK_STATUS) is kept by the loops, and the model returns it among
-the monitor words.
+part of every bit-exact comparison. MON reaches the model with the rest of the
+configuration at its block boundary. The testbench writes MON, LOOP and LOCK
+only in tests that change them. Word 0x24 (LOCK_STATUS) is kept by the loops,
+and the model returns it among the monitor words.
 
 Status words other than AFE_STATE and RX_LEVEL are compared only while the
 port has no block in flight, because the model runs a block when its beats
 arrive and so lags the engine. AFE_STATE and RX_LEVEL are compared at every
 read, at the cycle the interface document names, because the testbench feeds
-the model the enables, stops, strobes and loop state writes in cycle order
-(the loop state write is taken as ``fbs_done_valid`` plus the seven cycles of
-the datapath document's timing table). Tests that
-configure the monitors compare words 0x14 to 0x3C of every port's status block
-at the end, and the far-end and interrupt tests also compare them at their
-pauses. A sticky flag is cleared in the model at the same point as its write
-of one to PORT_STATUS, so the far-end and interrupt tests clear flags only
-while the port is paused.
+the model the enables, stops, strobes and loop state writes in cycle order.
+The loop state write is taken as ``fbs_done_valid`` plus the seven cycles of
+the datapath document's timing table. Tests that configure the monitors
+compare words 0x14 to 0x3C of every port's status block at the end, and the
+far-end and interrupt tests also compare them at their pauses. A sticky flag
+is cleared in the model at the same point as its write of one to
+PORT_STATUS, so the far-end and interrupt tests clear flags only while the
+port is paused.
 
 Invariants
 ~~~~~~~~~~
@@ -200,9 +193,9 @@ never overlap                   every write-back is the row read WB_DELAY cycles
 No accumulator wraps silently   the bound checker of every summing module of the array asserts
                                 that each accumulation stays in the signed 40-bit range
                                 (``ec_acc_no_wrap``, ``ff_acc_no_wrap``). The later sums are
-                                checked by the scoreboard: a wrap gives values or a TUSER
-                                saturation bit that differ from the model, which saturates as
-                                specified
+                                checked by the scoreboard, because a wrap gives values or a
+                                TUSER saturation bit that differ from the model, which
+                                saturates as specified
 =============================== ==================================================================
 
 The checker also requires the stream to hold stable while stalled, PSLVERR
@@ -212,17 +205,17 @@ while reset is taken.
 Tests
 -----
 
-Every test but bringuppam and bringupgain is run by ``make test``. The bring-up
-tests move each port on when the condition of its step holds (Interface, "Bring-up"), so
-their bring-up lasts as long as their ports need. In ``make test`` they apply
-only those conditions and shorten data mode, so that each takes a few minutes
-of CPU (200 s for ``make top-bringup``). ``make bringup-full``, ``make
-longrun-full`` and ``make loopstep-full`` run them outside CI with data mode at
-the datapath document's lengths, and there steps 1 and 2 also last at least
-the specification's 8,192 blocks of equalizer acquisition and 60,000 symbols
-(7,500 blocks) of echo training. ``make bringup-seeds`` runs ``make
-bringup-full`` at seeds 1 to 4, two at a time, with one log per seed in
-``build/seeds``.
+Each top-level test runs alone with ``make top-NAME``, and ``make test`` runs
+all of them but bringuppam and bringupgain. The bring-up tests move each port
+on when the condition of its step holds (Interface, "Bring-up"). In ``make
+test`` they apply only those conditions and shorten data mode, so that each
+takes a few minutes of CPU (200 s for ``make top-bringup``). ``make
+bringup-full``, ``make longrun-full`` and ``make loopstep-full`` run them
+outside CI with data mode at the datapath document's lengths, and there steps
+1 and 2 also last at least the specification's 8,192 blocks of equalizer
+acquisition and 60,000 symbols (7,500 blocks) of echo training. ``make
+bringup-seeds`` runs ``make bringup-full`` at seeds 1 to 4, two at a time,
+with one log per seed in ``build/seeds``.
 
 ============= ================================ ================================
 Test          Data mode in ``make test``       Data mode in the full run
@@ -235,346 +228,291 @@ loopstep      768 blocks before the steps and  20,480 blocks before the steps
 
 The counts start once the last port of the test has entered data mode. The
 twin ports of clipdata, which must change step in the same block, run steps 1
-and 2 for a fixed 1,024 and 1,536 blocks instead of to their conditions. The
-minimum lengths of steps 1 and 2 can be set with ``+equalizer_blocks=N`` and
-``+train_blocks=N``. The smoke test takes ``+freeze=N`` to
-choose which filters adapt (7, all frozen, by default), the random test
-takes ``+rounds=N`` and ``+round_cycles=N`` (3 rounds of 120,000 cycles by
-default), the sweep test takes ``+rounds=N`` random rounds after its corner
-rounds and ``+round_cycles=N`` for every round (1 and 100,000 by default),
-the echo test takes ``+symbols=N`` (10,000 by default), and the clipping test
-takes ``+clip_lead=N`` data-mode blocks before the burst and ``+clip_tail=N``
-blocks after it (512 and 256 by default) and prints the MSE of every
-128-block window of both ports.
+and 2 for a fixed 1,024 and 1,536 blocks instead of to their conditions.
 
-============= ==========================================================================
+The minimum lengths of steps 1 and 2 can be set with ``+equalizer_blocks=N``
+and ``+train_blocks=N``. Other options are ``+freeze=N`` of smoke (the freeze
+bits, 7 or all frozen by default), ``+rounds=N`` and ``+round_cycles=N`` of random (3 rounds
+of 120,000 cycles) and of sweep (random rounds after the corner rounds and
+cycles of every round, 1 and 100,000), ``+symbols=N`` of echo (10,000), and
+``+clip_lead=N`` and ``+clip_tail=N`` of clipdata (data-mode blocks before and
+after the burst, 512 and 256).
+
+============= ========================================================================================================
 Test          Stimulus and checks
-============= ==========================================================================
-smoke         2 ports at PERIOD 1024 with (80, 24, 8), filters frozen, random
-              coefficients, 80% sink ready, at least 200 blocks each and no drops
-random        rounds of 3 to 10 ports with adaptation on and 75% sink ready. The first
-              round has all eight corners of the tap lengths at PERIOD 1024 and 48000,
-              every PAM order and decimation code, and the 86-cycle slot. Later rounds
-              draw corners and random values of PERIOD, lengths, PAM order, decimation,
-              mode, steps, gear, leakage and gain, with the far end on in data mode.
-              Halfway through a round one running port changes its PERIOD, steps, gear,
-              freeze bits and mode between two of its blocks
-refload       48 ports at PERIOD 1536 with (80, 24, 8) and decimation code 1, LOAD 57360
-              and BLOCKING as the admission rule gives it, then 2 ms (192,000 cycles) measured with the PERF
-              counters: no overruns, the last beat of every block accepted before its
-              port's next block is ready, busy fraction 0.875 within one block period's
-              slots (672 / PERF_CYCLES), every slot 14 cycles and slots at least 14
-              cycles apart, productive lane fraction at least 0.78
-backpressure  16 reference ports and a sink stall of 3072 cycles. Overruns must occur,
-              with the OVERRUN interrupt, IRQ_STATUS and IRQ_PORTS_LO, and the ports
-              stay bit-exact for 30,000 cycles after the recovery (design review DR-2)
-commit        every refusal reason with its code: CLEARING right after reset, RANGE at
-              each limit with the accepted boundary beside it, ALIGN, POOL with 32
-              regions of 192 words filling the pool exactly (DR-9), OVERLAP, INPLACE
-              (DR-4), LOAD with 47 reference ports and a long fast port, BLOCKING with
-              the DR-8 set, a 32 kbaud port of R = 43 among fast ports up to the load
-              limit accepted, BUSY while a change is pending and while stopping, and
-              mode off accepted with out-of-range fields. It also reads and writes LOOP,
-              MON and LOCK (reset value, stored bits, no effect on the other shadow
-              words), checks that all three reach the slot descriptor after a commit,
-              reads all 16 words of a status block (no PSLVERR, unserved words zero,
-              answer within ANSWER_MAX + 3 cycles), writes one (ignored), reads the
-              block of port 48 (PSLVERR) and reads back IRQ_ENABLE bits 0 to 6
+============= ========================================================================================================
+smoke         2 ports at PERIOD 1024 with (80, 24, 8), filters frozen, random coefficients, 80% sink ready, at least
+              200 blocks each and no drops
+random        rounds of 3 to 10 ports with adaptation on and 75% sink ready. The first round has all eight corners of
+              the tap lengths at PERIOD 1024 and 48000, every PAM order and decimation code, and the 86-cycle slot.
+              Later rounds draw corners and random values of PERIOD, lengths, PAM order, decimation, mode, steps,
+              gear, leakage and gain, with the far end on in data mode. Halfway through a round one running port
+              changes its PERIOD, steps, gear, freeze bits and mode between two of its blocks
+refload       48 ports at PERIOD 1536 with (80, 24, 8) and decimation code 1, LOAD 57360 and BLOCKING as the admission
+              rule gives it, then 2 ms (192,000 cycles) measured with the PERF counters: no overruns, the last beat of
+              every block accepted before its port's next block is ready, busy fraction 0.875 within one block
+              period's slots (672 / PERF_CYCLES), every slot 14 cycles and slots at least 14 cycles apart, productive
+              lane fraction at least 0.78
+backpressure  16 reference ports and a sink stall of 3072 cycles. Overruns must occur, with the OVERRUN interrupt,
+              IRQ_STATUS and IRQ_PORTS_LO, and the ports stay bit-exact for 30,000 cycles after the recovery (design
+              review DR-2)
+commit        every refusal reason with its code: CLEARING right after reset, RANGE at each limit with the accepted
+              boundary beside it, ALIGN, POOL with 32 regions of 192 words filling the pool exactly (DR-9), OVERLAP,
+              INPLACE (DR-4), LOAD with 47 reference ports and a long fast port, BLOCKING with the DR-8 set, a 32
+              kbaud port of R = 43 among fast ports up to the load limit accepted, BUSY while a change is pending and
+              while stopping, and mode off accepted with out-of-range fields. It also reads and writes LOOP, MON and
+              LOCK (reset value, stored bits, no effect on the other shadow words), checks that all three reach the
+              slot descriptor after a commit, reads all 16 words of a status block (no PSLVERR, unserved words zero,
+              answer within ANSWER_MAX + 3 cycles), writes one (ignored), reads the block of port 48 (PSLVERR) and
+              reads back IRQ_ENABLE bits 0 to 6
 odd           5 ports of different rates, lengths and modes, 70% sink ready
-reset         reset in mid-traffic with an APB access held open: outputs low during
-              reset, an ID read set up in the first cycle after reset completes after
-              one wait state, STATUS.READY low, a commit refused as CLEARING, a pool read
-              done no earlier than 384 cycles after reset and reading zero, then 4 new
-              ports bit-exact
-disable       mode off committed 3 cycles after a slot of the port issues, an immediate
-              re-enable refused as BUSY and another port's commit of the same region
-              refused as OVERLAP, then the region given to the other port and the first
-              port enabled elsewhere (DR-7)
-retap         48 reference ports, a new region filled over APB under full traffic, one
-              port's tap lengths and base changed, another port's base moved, an in-place
-              change refused, no overruns, every APB access done within 600 cycles
-              (DR-4, DR-5)
-clip          2 ports in echo training with the equalizer frozen and a burst of 12
-              full-scale samples on port 1, which clips 2 blocks and holds 6 more. Port 1
-              is paused after the third held block: PORT_STATUS.CLIP set on that port
-              only, IRQ_STATUS.CLIP, ``irq`` and IRQ_PORTS_LO, with the flags and
-              status words compared with the model. CLIP is cleared there and must be
-              set again by the three held blocks after the pause, with ``irq`` high,
-              TUSER bit 4 on the last held block and not on the block after it, and
-              CLIP must stay clear once it is cleared after the hold
-slowfast      1 port at PERIOD 48000 (32 kbaud) with (256, 24, 8), so R = 43 and L = 44,
-              among 45 ports at PERIOD 1024 with (60, 8, 0) and L = 10, all in data
-              mode at decimation code 1 with 100% sink ready. The admission rules give
-              LOAD 57,721 and a blocking sum of 65,145 against 65,536, so one more fast
-              port would be refused. LOAD must read back as the rules give it, and
-              over 80,000 cycles no block may overrun or finish late, with at least 3
-              blocks from the slow port (design review DR-8)
-echo          6 ports at PERIOD 1024 with the far end silent and noise 70 dB below the
-              echo: one per PAM order with 80 echo taps, each on its own loop, and
-              PAM-4 on the 6 km loop and PAM-16 on the 2 km loop with 256 echo taps.
-              Echo training from zero echo taps with the equalizer frozen at a unit
-              cursor on f(0) and the feedback frozen, decimation code 1, the reset
-              STEP and GEAR values (read back after reset) and g = 256. Each port
-              sends exactly ``+symbols=N`` symbols (10,000 by default) and prints its
-              echo reduction over the last 2,000. With N of 60,000 or more every port
-              must reach 60 dB. MON averages the training powers with
-              shift 4 and sets CONV_BLOCKS and CONV_EXP. At the end the status words,
-              the CONV flag and 10 log10(EST_POWER / RES_POWER) are read over APB, the
-              words and the flag compared with the model and the figure printed
-gear          1 port in echo training with echo steps 2 to 31 and gear interval 2, then
-              interval 0 for 30 blocks, then 1, then 6 and 2 once the count has passed 2.
-              The descriptor's GEAR_OFS of every slot and the model's offset after every
-              block must follow the rule of Datapath, "Arithmetic", recomputed in the
-              testbench
-review        design review R-3: a change committed after a port's symbols stopped stays
-              pending, keeps both regions reserved (OVERLAP) and makes a second change BUSY,
-              then mode off is accepted, clears PENDING at once and frees both regions for
-              two other ports. R-6: a port with L = 86 among 34 silent reference ports,
-              its change to L = 44 held pending, a reference port refused as BLOCKING until
-              the change lands and then accepted, with LOAD and BLOCKING read back
-loopphase     2 ports in data mode at PAM-4 with the equalizer frozen at two taps that null
-              the first precursor at the reference phase (cursor f(1)), PLL_ON, KP 3,
-              KI 31 and THRESH 8, the AFE 8 phase steps late on port 0 and early on port
-              1. The plant's pulse must give Kd of 60 to 320, PHASE_POS must reach the
-              lock within one step by block 64 and stay there, and the slicer error must
-              fall by at least 1 dB. The AFE's phase must equal PHASE_POS less the
-              commands of the last blocks whose carrying symbol was not yet sent. The
+reset         reset in mid-traffic with an APB access held open: outputs low during reset, an ID read set up in the
+              first cycle after reset completes after one wait state, STATUS.READY low, a commit refused as CLEARING,
+              a pool read done no earlier than 384 cycles after reset and reading zero, then 4 new ports bit-exact
+disable       mode off committed 3 cycles after a slot of the port issues, an immediate re-enable refused as BUSY and
+              another port's commit of the same region refused as OVERLAP, then the region given to the other port and
+              the first port enabled elsewhere (DR-7)
+retap         48 reference ports, a new region filled over APB under full traffic, one port's tap lengths and base
+              changed, another port's base moved, an in-place change refused, no overruns, every APB access done
+              within 600 cycles (DR-4, DR-5)
+clip          2 ports in echo training with the equalizer frozen and a burst of 12 full-scale samples on port 1, which
+              clips 2 blocks and holds 6 more. Port 1 is paused after the third held block: PORT_STATUS.CLIP set on
+              that port only, IRQ_STATUS.CLIP, ``irq`` and IRQ_PORTS_LO, with the flags and status words compared with
+              the model. CLIP is cleared there and must be set again by the three held blocks after the pause, with
+              ``irq`` high, TUSER bit 4 on the last held block and not on the block after it, and CLIP must stay clear
+              once it is cleared after the hold
+slowfast      1 port at PERIOD 48000 (32 kbaud) with (256, 24, 8), so R = 43 and L = 44, among 45 ports at PERIOD 1024
+              with (60, 8, 0) and L = 10, all in data mode at decimation code 1 with 100% sink ready. The admission
+              rules give LOAD 57,721 and a blocking sum of 65,145 against 65,536, so one more fast port would be
+              refused. LOAD must read back as the rules give it, and over 80,000 cycles no block may overrun or finish
+              late, with at least 3 blocks from the slow port (design review DR-8)
+echo          6 ports at PERIOD 1024 with the far end silent and noise 70 dB below the echo: one per PAM order with 80
+              echo taps, each on its own loop, and PAM-4 on the 6 km loop and PAM-16 on the 2 km loop with 256 echo
+              taps. Echo training from zero echo taps with the equalizer frozen at a unit cursor on f(0) and the
+              feedback frozen, decimation code 1, the reset STEP and GEAR values (read back after reset) and g = 256.
+              Each port sends exactly ``+symbols=N`` symbols and prints its echo reduction over the last 2,000. With N
+              of 60,000 or more every port must reach 60 dB. MON averages the training powers with shift 4 and sets
+              CONV_BLOCKS and CONV_EXP. At the end the status words, the CONV flag and 10 log10(EST_POWER / RES_POWER)
+              are read over APB, the words and the flag compared with the model and the figure printed
+gear          1 port in echo training with echo steps 2 to 31 and gear interval 2, then interval 0 for 30 blocks, then
+              1, then 6 and 2 once the count has passed 2. The descriptor's GEAR_OFS of every slot and the model's
+              offset after every block must follow the rule of Datapath, "Arithmetic", recomputed in the testbench
+review        design review R-3: a change committed after a port's symbols stopped stays pending, keeps both regions
+              reserved (OVERLAP) and makes a second change BUSY, then mode off is accepted, clears PENDING at once and
+              frees both regions for two other ports. R-6: a port with L = 86 among 34 silent reference ports, its
+              change to L = 44 held pending, a reference port refused as BLOCKING until the change lands and then
+              accepted, with LOAD and BLOCKING read back
+loopphase     2 ports in data mode at PAM-4 with the equalizer frozen at two taps that null the first precursor at the
+              reference phase (cursor f(1)), PLL_ON, KP 3, KI 31 and THRESH 8, the AFE 8 phase steps late on port 0
+              and early on port 1. The plant's pulse must give Kd of 60 to 320, PHASE_POS must reach the lock within
+              one step by block 64 and stay there, and the slicer error must fall by at least 1 dB. The AFE's phase
+              must equal PHASE_POS less the commands of the last blocks whose carrying symbol was not yet sent. The
               other loop tests use the same equalizer
-loopagc       2 ports trained to at least 60 dB, then data mode with g 6 dB high on port
-              0 (raw level near full scale, AFE steps down) and 6 dB low on port 1 (raw
-              level low, AFE steps up). At the end g must be within 1 dB of the ideal,
-              and the residual echo, with the rounding of the bus and compensated samples,
-              within 1 dB of its level before the steps
-loopmode      1 port with all loops on through training, data, training and data.
-              Training blocks leave the loop state alone, their soft values are those of
-              GAIN (computed from z), LIVE_GAIN read in training is the AGC's g, and the
-              first data block after training uses it
-looptrain     a raw level that asks for a gain step in every block and a clip burst in
-              training: no command in training, then exactly 7 steps up to the clamp in
-              data mode. A second burst of 10 samples at the clamp must step the gain
-              down once, and the single step back up must come from the first block
-              after the hold, with no phase command and no step up from a clipped or
-              held block
-loopload      the reference load with all three loops on every port: no overruns, no
-              late block, commands on every port
-loopcool      one 1.5 Mbaud port alone and then among 31 more with sink stalls that hold
-              its blocks to just before the deadline: its beats and commands must not
-              change
-loopstat      the six loop status words (0 to 4 and LOCK_STATUS) of 2 ports over APB
-              against the model, and words 10 to 15 and an unused port reading zero
-looplock      acquisition as in loopphase with the phase window set: a port eight steps
-              late under WINDOW 3 around CENTER 0 and one eight steps early under
-              WINDOW 5 around CENTER -2 must stop at the window edge (PHASE_POS -3 and
-              3), with the AFE never moved past it, EDGE and the LOCK flag set, and a
-              third port with GAIN 200,000 and AGC_STEP 0 makes the AGC clamp g (CLAMP
-              and SAT). Status words, flags and commands are compared with the model,
-              and LOCK alone enabled in IRQ_ENABLE must raise irq until it is cleared
-lockwin       5 ports as in loopphase, paused three times so that the engine's words and flags
-              can be compared with the model. Ports 0 and 1 start eight steps late and
-              early under WINDOW 3 around CENTER 0 and port 2 starts late and outside
-              WINDOW 2 around CENTER -4. At the first pause PHASE_POS must sit at the
-              window edge (-3, 3, -6) with EDGE and LOCK set, IRQ_STATUS bit 6 set,
-              ``irq`` low until IRQ_ENABLE bit 6 is set, then high with IRQ_PORTS_LO
-              naming ports 0 to 2, and LOCK of port 2 must survive ones written to the
-              other flags and clear with a one to bit 5. The line of ports 0 and 1 then
-              moves eight steps towards CENTER, and at the second pause their loops must
-              have sent a command back inside the window, which clears EDGE while LOCK
-              stays set until it is cleared, and port 2 must have set LOCK again.
-              Port 2, still at its edge, then commits WINDOW 6 around the same CENTER,
-              which takes in its lock, and must settle within one step of it (-8) with
-              EDGE clear, no new LOCK flag and no command past the wider window.
-              Every phase command that the AFE took must keep the window or move towards
-              CENTER. Port 3 has WINDOW 0 and CENTER -5, and its beats and commands must
-              equal those of port 4, which gets the same symbols with LOCK at its reset
-              value. The test also checks the reset value of LOCK on ports 0 and 47, its
-              fields (0xFFFF003F after writing ones), that a LOCK write leaves LOOP, MON
-              and GAIN as they were, and LOCK_STATUS of a port never enabled
-gainclamp     the AGC at both ends of g with the filters frozen and the own transmitter
-              silent. Port 0 starts at GAIN 2^18 - 1 - 3,072 with AGC_STEP 4 on a silent
-              line: after block 0 CLAMP and SAT are clear, after 24 more blocks g reads
-              2^18 - 1 with CLAMP and SAT set, and once SAT is cleared a far end 2.5 times
-              too loud for that g must pull g down with CLAMP and SAT clear. Port 1
-              starts at GAIN 4,000 on a level that needs about 1,300, with AGC_STEP 0, and is paused after
-              every block until CLAMP has been read set (with g = 1 and SAT) and then
-              clear. No beat may carry TUSER bit 5, so SAT comes from the clamp alone
-loopdrop      a port whose loops moved n, the phase and the integrator is stopped and
-              enabled again under a stalled sink, so that block 0 is dropped. The next
-              block starts afresh: exactly 7 gain steps up to the clamp, and the status
-              words read GAIN, n 7 with 7 steps, and zero phase, integrator and
-              accumulator, and LOCK_STATUS as the model has it (design review L-2)
-relock        3 ports acquire as in loopphase from six steps early with no window, and
-              ports 0 and 1 then commit WINDOW 2 around the PHASE_POS read over APB.
-              All three are stopped, the AFE then samples three steps late (ports 0 and
-              2) or early (port 1), and they are enabled again, ports 0 and 1 with that
-              LOCK still committed and port 2 with LOCK zero (design review L-26).
-              PHASE_POS must restart within one step of zero. Port 0 must refuse
-              earlier commands (EDGE and LOCK) with its AFE taking none, port 1 must
-              take the later commands to within one step of its lock, no command that
-              the AFE takes may move away from CENTER outside the window, and port 2
-              must be back within one step of its lock by block 64 with no refusal.
+loopagc       2 ports trained to at least 60 dB, then data mode with g 6 dB high on port 0 (raw level near full scale,
+              AFE steps down) and 6 dB low on port 1 (raw level low, AFE steps up). At the end g must be within 1 dB
+              of the ideal, and the residual echo, with the rounding of the bus and compensated samples, within 1 dB
+              of its level before the steps
+loopmode      1 port with all loops on through training, data, training and data. Training blocks leave the loop state
+              alone, their soft values are those of GAIN (computed from z), LIVE_GAIN read in training is the AGC's g,
+              and the first data block after training uses it
+looptrain     a raw level that asks for a gain step in every block and a clip burst in training: no command in
+              training, then exactly 7 steps up to the clamp in data mode. A second burst of 10 samples at the clamp
+              must step the gain down once, and the single step back up must come from the first block after the hold,
+              with no phase command and no step up from a clipped or held block
+loopload      the reference load with all three loops on every port: no overruns, no late block, commands on every
+              port
+loopcool      one 1.5 Mbaud port alone and then among 31 more with sink stalls that hold its blocks to just before the
+              deadline: its beats and commands must not change
+loopstat      the six loop status words (0 to 4 and LOCK_STATUS) of 2 ports over APB against the model, and words 10
+              to 15 and an unused port reading zero
+looplock      acquisition as in loopphase with the phase window set: a port eight steps late under WINDOW 3 around
+              CENTER 0 and one eight steps early under WINDOW 5 around CENTER -2 must stop at the window edge
+              (PHASE_POS -3 and 3), with the AFE never moved past it, EDGE and the LOCK flag set, and a third port
+              with GAIN 200,000 and AGC_STEP 0 makes the AGC clamp g (CLAMP and SAT). Status words, flags and commands
+              are compared with the model, and LOCK alone enabled in IRQ_ENABLE must raise irq until it is cleared
+lockwin       5 ports as in loopphase, paused three times so that the engine's words and flags can be compared with
+              the model. Ports 0 and 1 start eight steps late and early under WINDOW 3 around CENTER 0 and port 2
+              starts late and outside WINDOW 2 around CENTER -4. At the first pause PHASE_POS must sit at the window
+              edge (-3, 3, -6) with EDGE and LOCK set, IRQ_STATUS bit 6 set, ``irq`` low until IRQ_ENABLE bit 6 is
+              set, then high with IRQ_PORTS_LO naming ports 0 to 2, and LOCK of port 2 must survive ones written to
+              the other flags and clear with a one to bit 5. The line of ports 0 and 1 then moves eight steps towards
+              CENTER, and at the second pause their loops must have sent a command back inside the window, which
+              clears EDGE while LOCK stays set until it is cleared, and port 2 must have set LOCK again. Port 2, still
+              at its edge, then commits WINDOW 6 around the same CENTER, which takes in its lock, and must settle
+              within one step of it (-8) with EDGE clear, no new LOCK flag and no command past the wider window. Every
+              phase command that the AFE took must keep the window or move towards CENTER. Port 3 has WINDOW 0 and
+              CENTER -5, and its beats and commands must equal those of port 4, which gets the same symbols with LOCK
+              at its reset value. The test also checks the reset value of LOCK on ports 0 and 47, its fields
+              (0xFFFF003F after writing ones), that a LOCK write leaves LOOP, MON and GAIN as they were, and
+              LOCK_STATUS of a port never enabled
+gainclamp     the AGC at both ends of g with the filters frozen and the own transmitter silent. Port 0 starts at GAIN
+              2^18 - 1 - 3,072 with AGC_STEP 4 on a silent line: after block 0 CLAMP and SAT are clear, after 24 more
+              blocks g reads 2^18 - 1 with CLAMP and SAT set, and once SAT is cleared a far end 2.5 times too loud for
+              that g must pull g down with CLAMP and SAT clear. Port 1 starts at GAIN 4,000 on a level that needs
+              about 1,300, with AGC_STEP 0, and is paused after every block until CLAMP has been read set (with g = 1
+              and SAT) and then clear. No beat may carry TUSER bit 5, so SAT comes from the clamp alone
+loopdrop      a port whose loops moved n, the phase and the integrator is stopped and enabled again under a stalled
+              sink, so that block 0 is dropped. The next block starts afresh: exactly 7 gain steps up to the clamp,
+              and the status words read GAIN, n 7 with 7 steps, and zero phase, integrator and accumulator, and
+              LOCK_STATUS as the model has it (design review L-2)
+relock        3 ports acquire as in loopphase from six steps early with no window, and ports 0 and 1 then commit
+              WINDOW 2 around the PHASE_POS read over APB. All three are stopped, the AFE then samples three steps
+              late (ports 0 and 2) or early (port 1), and they are enabled again, ports 0 and 1 with that LOCK still
+              committed and port 2 with LOCK zero (design review L-26). PHASE_POS must restart within one step of
+              zero. Port 0 must refuse earlier commands (EDGE and LOCK) with its AFE taking none, port 1 must take the
+              later commands to within one step of its lock, no command that the AFE takes may move away from CENTER
+              outside the window, and port 2 must be back within one step of its lock by block 64 with no refusal.
               Status words and flags are compared with the model
-loopclamp     a signal at 1.5 of full scale makes the AFE step down until the bus is
-              clean, after which the compensation clamps. Clamped blocks and the blocks
-              held after them must carry TUSER bit 4, and CLIP and SAT must be set
-              (L-4). The line then goes quiet, so that the last hold ends. No clipped or
-              held block may send a phase command or a step up, and the loop status
-              words at the end must equal the model's
-sweep         the 64 corners of the parameter range in rounds that admission accepts,
-              then random rounds strictly between the corners (see below). Adaptation
-              on, random steps, gear, leakage and gain, far end on in data mode, 85% sink
-              ready. Every refused candidate is committed and must give the reason the
-              rules give. After each round the round's pool words are compared with the
-              model, and every corner must have delivered 50 blocks (PERIOD 1024) or 3
-              (PERIOD 48000)
-freeze        a 32 kbaud port in data mode with adaptation on among 24 fast ports. The
-              sink stalls just before one of its blocks is ready, so that block's slot
-              waits, and all filters are frozen before it issues. PENDING must stay set
-              past the old slot's write-back and clear only with the first frozen block.
-              The region is then rewritten over APB under traffic, read back, read again
-              after three frozen blocks, and the port is unfrozen. Later blocks are
-              bit-exact on the new words, and the model takes them after the first frozen
+loopclamp     a signal at 1.5 of full scale makes the AFE step down until the bus is clean, after which the
+              compensation clamps. Clamped blocks and the blocks held after them must carry TUSER bit 4, and CLIP and
+              SAT must be set (L-4). The line then goes quiet, so that the last hold ends. No clipped or held block
+              may send a phase command or a step up, and the loop status words at the end must equal the model's
+sweep         the 64 corners of the parameter range in rounds that admission accepts, then random rounds strictly
+              between the corners (Parameter sweep below). Adaptation on, random steps, gear, leakage and gain, far
+              end on in data mode, 85% sink ready. Every refused candidate is committed and must give the reason the
+              rules give. After each round the round's pool words are compared with the model, and every corner must
+              have delivered 50 blocks (PERIOD 1024) or 3 (PERIOD 48000)
+freeze        a 32 kbaud port in data mode with adaptation on among 24 fast ports. The sink stalls just before one of
+              its blocks is ready, so that block's slot waits, and all filters are frozen before it issues. PENDING
+              must stay set past the old slot's write-back and clear only with the first frozen block. The region is
+              then rewritten over APB under traffic, read back, read again after three frozen blocks, and the port is
+              unfrozen. Later blocks are bit-exact on the new words, and the model takes them after the first frozen
               block
-evalcommit    a COMMIT write back to back with the COMMIT of an accepted enable, and one
-              with the COMMIT of a refused change of the same running port, each followed
-              by a COMMIT_STATUS read that still shows the first evaluation. Both second
-              writes must get PSLVERR, the first results must be as predicted, and the
-              second port must stay off until its own later commit
-levelgap      46 reference ports (LOAD 54,970), one of them with traffic, and ports 0 and
-              1 at PERIOD 1024 with L = 20 (u = 2,560), port 0 in the level step (design
-              review L-32). Port 1's enable is refused as LOAD while port 0 runs. Port 0
-              then commits mode off and waits for STOPPING to clear, port 1 is enabled in
-              that gap, and port 0's enable for step 1 must be refused as LOAD. The same
-              gap is then taken by port 1's enable on port 0's region, after which port
-              0 must be refused as OVERLAP, ahead of LOAD, and by a change of reference
-              port 2 to PERIOD 1024 at decimation code 0 (u = 3,584), after which it must
-              be refused as LOAD. Last the restart with nothing committed in between is
-              accepted. LOAD and PORT_STATUS are read after each step
-enablebusy    second commits to ports whose enable is pending, 100% sink ready. Port 5
-              is enabled in data mode and committed again to echo training with another
-              gain once seven symbols of block 0 are out. The sink holds block 0's
-              beats, so the commit must wait for block 0's deadline, and it must then be
-              accepted and land. Port 4 is committed again while fewer than six symbols
-              of block 0 are out, once with other steps, gain and mode and once with 300
-              echo taps. Both must be BUSY (BUSY ahead of RANGE) with PENDING set and
-              mode 2, PENDING must be clear after block 0's deadline, and 16 blocks must
-              match the model under the first configuration. Port 6 is enabled without
-              symbols and must still be pending and BUSY 20,000 cycles later, and its
-              mode off must be accepted and leave it off. Port 7 is enabled at PERIOD
-              1024 while the sink stalls, so that block 0 is dropped, and after the
-              deadline PENDING must be clear and a change accepted. LOAD is read while
-              ports 4 and 6 are pending
-afestate      AFE_STATE of 4 ports at PERIOD 1024 in data mode with their loops on, read
-              back to back under traffic. Every read is compared with the model's
-              interface status after the strobes of its first access cycle A and
-              earlier and the loop state writes of A + 1 and earlier, and reads are
-              aimed so that a strobe that carries a command falls in A and in A + 1
-              and a loop state write in A + 1 and in A + 2 (design review L-6). Port 1
-              is stopped after block k + 1, where block k made a gain step, with mode
-              off landing on block k + 1's slot, so that block k + 1's command (at seed
-              1) is asked for after the stop. Its word must then show the step
-              pending, N must equal the AFE's own gain steps, AFE_GAIN must equal N
-              plus the pending gain steps and PHASE_POS the AFE's phase plus the
-              pending phase steps. Port 2 is stopped and its word must hold while it is
-              off. Port 1 enabled again must read zero at once and N must follow the
-              AFE afterwards. Every read must end four cycles after A, words 0x30 to
-              0x3C must read zero after one wait state, and a read set up in the first
-              cycle after a reset in mid-traffic must read zero (``make top-afestate``)
-rxlevel       RX_LEVEL of 4 ports at PERIOD 1024 (levels 1.0 and 0.1 in data mode, 0.5 in
-              echo training with the far end silent, and one port in the level step),
-              read back to back under traffic and compared with the model's word after
-              the loop state writes that each read sees (A + 2 and earlier, or A + 3
-              behind a state read request). Reads are aimed so that a loop state write
-              falls in A + 2 and in A + 3 (design review L-30). A sink stall drops blocks of every port, and port 2 is stopped and
-              enabled again in data mode while the sink stalls, so that block 0 of the
-              new run is dropped and the last run's word must stay until block 1. Reads
-              must end five or six cycles after A, the loud port must peak above the
-              quiet one, and a read set up in the first cycle after a reset in
-              mid-traffic must read zero (``make top-rxlevel``)
-farend        2 ports in echo training from zero echo taps with FE_RATIO 4 and RES_AVG 3.
-              After 150 blocks the far end starts on one port in the middle of a block.
-              Its blocks are marked, the region read at a pause and again after 20
-              marked blocks must not change, FAREND and ``irq`` rise with the FAREND
-              cause enabled and fall after a write of one. After the far end stops at
-              most 3 more blocks are marked and the echo taps adapt again. The other
-              port is never marked
-irq           OVERRUN, SAT, CLIP, FAREND and CONV each raised on its own port (10, 35,
-              12, 40 and 47) while the others are paused, then COMMIT. For each cause:
-              ``irq`` low with no cause enabled and with every other cause enabled, high
-              with its own cause, IRQ_ENABLE read back, IRQ_PORTS_LO and IRQ_PORTS_HI
-              naming the port, a write of one to the other flags leaving it set and a
-              write of one to its own bit clearing it. COMMIT is not cleared by a zero
-              and is cleared by a one. The CLIP case runs twice, paused inside the hold
-              after a burst and again after its last held block, so the second case's
-              flag comes from held blocks alone, and CLIP must stay clear after the hold
-bringup       4 ports brought up from reset among 44 reference ports at PERIOD 1536, in the
-              four steps of Interface, "Bring-up", with the settings of Datapath,
-              "Bring-up", worked out from the plant: PAM-4 on the 1,200 m loop with 8
-              feedback taps, PAM-16 on the 300 m loop with 16, PAM-4 on the 6 km loop
-              with 16 and PAM-4 on the 300 m loop with 8 (PAM-16 on the 1,200 m loop in
-              the full run). The testbench polls every port once a block period and
-              moves it on when its step's condition holds, and a step that reaches its
-              time-out fails the test. At the end of step 0 AFE_GAIN must read the gain
-              steps that the AFE took. At the end of step 2 EST_POWER over RES_POWER
-              read over APB and the testbench's own measure over the last 64 training
-              blocks must both be at least 60 dB. In data mode, from block 256 on,
-              every decision must equal the far-end symbol sent five symbols earlier
-              (line cursor plus REF), the 256-block means of PHASE_POS must stay within
-              one step of the value at the end of step 1, with at most one phase
-              command per 500 blocks, the residual echo must be at least 40 dB below
-              the echo, and on the 1,200 m port with 8 feedback taps the MSE must lie
-              within 3 dB of the specification's formula. Data mode runs until the last
-              port has had 1,024 blocks of it. Step 1 takes its cursor and GAIN by the
-              cursor rule of Interface, "Bring-up". In every block of every bring-up
-              port, from step 0 to the end, g in the model's loop state (which the
-              engine holds, because every beat matched) must lie above 1 and below its
-              clamp of 2^18 - 1 with CLAMP clear. At the end LOCK_STATUS.CLAMP must read
-              clear over APB, and PORT_STATUS.SAT too unless step 0, a saturated beat or
-              a sample clamped by the compensation explains it
-bringuppam    PAM-8 and PAM-32 on the 300 m loop with 16 feedback taps, brought up among
-              46 reference ports with the steps and checks of bringup (no MSE check).
-              It runs with ``make top-bringuppam`` and not in ``make test``, whose CI
-              budget has no room for another bring-up
-bringupgain   1 port at PAM-16 on the 1,200 m loop with 16 feedback taps at PERIOD 1024,
-              with the plant's far end, echo and noise 10 dB below their levels, so that
-              the estimate of GAIN passes 2^16 and step 1 writes f(REF) = 2^23 - 1. It runs
-              the four steps and the data-mode checks of bringup, with the MSE check, and
-              the checks of g, CLAMP and SAT, and f(REF) must still hold 2^23 - 1 at the
-              end. It runs with ``make top-bringupgain`` and not in ``make test``,
-              because step 1 alone takes about 8,000 blocks
-longrun       1 port at PAM-4 on the 1,200 m loop at PERIOD 1024 through the same four steps
-              and then 2,048 data-mode blocks with the data-mode checks of bringup. The
-              full run adds 20,480 data-mode blocks and requires the MSE of every
-              4,096-block window after convergence to stay within 1 dB of the first.
-              It checks g, CLAMP and SAT as bringup does
-loopstep      4 ports at PAM-4 (1,200 m and 300 m, 8 and 16 feedback taps) through the same
-              four steps. In data mode the plant's sampling phase moves by 4 steps on two
-              ports (late, early) and the far-end level by 3 dB on the other two (down,
-              up). The 256-block means of PHASE_POS must be back within one step of the
-              lock from block 1,024 after the step. The full run steps after 20,480
-              data-mode blocks and also requires the MSE over the 4,096 blocks from block
-              2,816 (phase) or 1,536 (level) after the step to lie within 1 dB of the
-              4,096 blocks before it. The short run steps once every port has had 768
-              data-mode blocks, before the MSE has settled, checks PHASE_POS from block 1,024 to 2,047
-              after the step and only prints the MSE of the 512 blocks before the step
-              and of the last 512. It checks g, CLAMP and SAT as bringup does, and the
-              clip marks as every test does, but with seed 1 no block of its run clips
-clipdata      2 ports brought up as in longrun on the same line with the same symbols and
-              noise, started in the same frame and stepped in the same block, so that they
-              stay exact twins (every beat equal before the burst). After 512 data-mode
-              blocks the far end of port 0 is 8 times as loud for 8 blocks, which must
-              clip exactly those blocks on the bus, and TUSER bit 4 must be set on every
-              beat of them and of the 6 held blocks after them and on no other beat, with
-              PORT_STATUS.CLIP clear before the burst and set after it. The MSE of port 0
-              over the 128 blocks from block 128 after the burst must lie within 1 dB of
-              the twin's over the same blocks, both from the model's errors and from the
-              mean of the MSE status words read after every block, and port 0 must make
-              no decision error against the far-end symbols after the held blocks. The
-              twin stands for the level before the burst (see Clipping burst below)
-freezeall     8 ports in data mode with adaptation on, port p with the freeze bits p, so
-              every combination runs. Beats and the pool must match the model, every
-              word of a frozen filter and every padding word must keep its loaded value,
-              and the echo taps of each port whose canceller adapts must move
-============= ==========================================================================
+evalcommit    a COMMIT write back to back with the COMMIT of an accepted enable, and one with the COMMIT of a refused
+              change of the same running port, each followed by a COMMIT_STATUS read that still shows the first
+              evaluation. Both second writes must get PSLVERR, the first results must be as predicted, and the second
+              port must stay off until its own later commit
+levelgap      46 reference ports (LOAD 54,970), one of them with traffic, and ports 0 and 1 at PERIOD 1024 with L = 20
+              (u = 2,560), port 0 in the level step (design review L-32). Port 1's enable is refused as LOAD while
+              port 0 runs. Port 0 then commits mode off and waits for STOPPING to clear, port 1 is enabled in that
+              gap, and port 0's enable for step 1 must be refused as LOAD. The same gap is then taken by port 1's
+              enable on port 0's region, after which port 0 must be refused as OVERLAP, ahead of LOAD, and by a change
+              of reference port 2 to PERIOD 1024 at decimation code 0 (u = 3,584), after which it must be refused as
+              LOAD. Last the restart with nothing committed in between is accepted. LOAD and PORT_STATUS are read
+              after each step
+enablebusy    second commits to ports whose enable is pending, 100% sink ready. Port 5 is enabled in data mode and
+              committed again to echo training with another gain once seven symbols of block 0 are out. The sink holds
+              block 0's beats, so the commit must wait for block 0's deadline, and it must then be accepted and land.
+              Port 4 is committed again while fewer than six symbols of block 0 are out, once with other steps, gain
+              and mode and once with 300 echo taps. Both must be BUSY (BUSY ahead of RANGE) with PENDING set and mode
+              2, PENDING must be clear after block 0's deadline, and 16 blocks must match the model under the first
+              configuration. Port 6 is enabled without symbols and must still be pending and BUSY 20,000 cycles later,
+              and its mode off must be accepted and leave it off. Port 7 is enabled at PERIOD 1024 while the sink
+              stalls, so that block 0 is dropped, and after the deadline PENDING must be clear and a change accepted.
+              LOAD is read while ports 4 and 6 are pending
+afestate      AFE_STATE of 4 ports at PERIOD 1024 in data mode with their loops on, read back to back under traffic.
+              Every read is compared with the model's interface status after the strobes of its first access cycle A
+              and earlier and the loop state writes of A + 1 and earlier, and reads are aimed so that a strobe that
+              carries a command falls in A and in A + 1 and a loop state write in A + 1 and in A + 2 (design review
+              L-6). Port 1 is stopped after block k + 1, where block k made a gain step, with mode off landing on
+              block k + 1's slot, so that block k + 1's command (at seed 1) is asked for after the stop. Its word must
+              then show the step pending, N must equal the AFE's own gain steps, AFE_GAIN must equal N plus the
+              pending gain steps and PHASE_POS the AFE's phase plus the pending phase steps. Port 2 is stopped and its
+              word must hold while it is off. Port 1 enabled again must read zero at once and N must follow the AFE
+              afterwards. Every read must end four cycles after A, words 0x30 to 0x3C must read zero after one wait
+              state, and a read set up in the first cycle after a reset in mid-traffic must read zero
+rxlevel       RX_LEVEL of 4 ports at PERIOD 1024 (levels 1.0 and 0.1 in data mode, 0.5 in echo training with the far
+              end silent, and one port in the level step), read back to back under traffic and compared with the
+              model's word after the loop state writes that each read sees (A + 2 and earlier, or A + 3 behind a state
+              read request). Reads are aimed so that a loop state write falls in A + 2 and in A + 3 (design review
+              L-30). A sink stall drops blocks of every port, and port 2 is stopped and enabled again in data mode
+              while the sink stalls, so that block 0 of the new run is dropped and the last run's word must stay until
+              block 1. Reads must end five or six cycles after A, the loud port must peak above the quiet one, and a
+              read set up in the first cycle after a reset in mid-traffic must read zero
+farend        2 ports in echo training from zero echo taps with FE_RATIO 4 and RES_AVG 3. After 150 blocks the far end
+              starts on one port in the middle of a block. Its blocks are marked, the region read at a pause and again
+              after 20 marked blocks must not change, FAREND and ``irq`` rise with the FAREND cause enabled and fall
+              after a write of one. After the far end stops at most 3 more blocks are marked and the echo taps adapt
+              again. The other port is never marked
+irq           OVERRUN, SAT, CLIP, FAREND and CONV each raised on its own port (10, 35, 12, 40 and 47) while the others
+              are paused, then COMMIT. For each cause: ``irq`` low with no cause enabled and with every other cause
+              enabled, high with its own cause, IRQ_ENABLE read back, IRQ_PORTS_LO and IRQ_PORTS_HI naming the port, a
+              write of one to the other flags leaving it set and a write of one to its own bit clearing it. COMMIT is
+              not cleared by a zero and is cleared by a one. The CLIP case runs twice, paused inside the hold after a
+              burst and again after its last held block, so the second case's flag comes from held blocks alone, and
+              CLIP must stay clear after the hold
+bringup       4 ports brought up from reset among 44 reference ports at PERIOD 1536, in the four steps of Interface,
+              "Bring-up", with the settings of Datapath, "Bring-up", worked out from the plant: PAM-4 on the 1,200 m
+              loop with 8 feedback taps, PAM-16 on the 300 m loop with 16, PAM-4 on the 6 km loop with 16 and PAM-4 on
+              the 300 m loop with 8 (PAM-16 on the 1,200 m loop in the full run). Step 1 takes its cursor and GAIN by
+              the cursor rule of Interface, "Bring-up". The testbench polls every port once a block period and moves
+              it on when its step's condition holds, and a step that reaches its time-out fails the test. At the end
+              of step 0 AFE_GAIN must read the gain steps that the AFE took. At the end of step 2 EST_POWER over
+              RES_POWER read over APB and the testbench's own measure over the last 64 training blocks must both be at
+              least 60 dB. In data mode, from block 256 on, every decision must equal the far-end symbol sent five
+              symbols earlier (line cursor plus REF), the 256-block means of PHASE_POS must stay within one step of
+              the value at the end of step 1, with at most one phase command per 500 blocks, the residual echo must be
+              at least 40 dB below the echo, and on the 1,200 m port with 8 feedback taps the MSE must lie within 3 dB
+              of the specification's formula. Data mode runs until the last port has had 1,024 blocks of it. In every
+              block of every bring-up port, from step 0 to the end, g in the model's loop state (which the engine
+              holds, because every beat matched) must lie above 1 and below its clamp of 2^18 - 1 with CLAMP clear. At
+              the end LOCK_STATUS.CLAMP must read clear over APB, and PORT_STATUS.SAT too unless step 0, a saturated
+              beat or a sample clamped by the compensation explains it
+bringuppam    PAM-8 and PAM-32 on the 300 m loop with 16 feedback taps, brought up among 46 reference ports with the
+              steps and checks of bringup (no MSE check). It runs with ``make top-bringuppam`` and not in ``make
+              test``, whose CI budget has no room for another bring-up
+bringupgain   1 port at PAM-16 on the 1,200 m loop with 16 feedback taps at PERIOD 1024, with the plant's far end,
+              echo and noise 10 dB below their levels, so that the estimate of GAIN passes 2^16 and step 1 writes
+              f(REF) = 2^23 - 1. It runs the four steps and the data-mode checks of bringup with the MSE check and the
+              checks of g, CLAMP and SAT, and f(REF) must still hold 2^23 - 1 at the end. It runs with ``make
+              top-bringupgain`` and not in ``make test``, because step 1 alone takes about 8,000 blocks
+longrun       1 port at PAM-4 on the 1,200 m loop at PERIOD 1024 through the same four steps and then 2,048 data-mode
+              blocks with the data-mode checks of bringup. The full run adds 20,480 data-mode blocks and requires the
+              MSE of every 4,096-block window after convergence to stay within 1 dB of the first. It checks g, CLAMP
+              and SAT as bringup does
+loopstep      4 ports at PAM-4 (1,200 m and 300 m, 8 and 16 feedback taps) through the same four steps. In data mode
+              the plant's sampling phase moves by 4 steps on two ports (late, early) and the far-end level by 3 dB on
+              the other two (down, up). The 256-block means of PHASE_POS must be back within one step of the lock from
+              block 1,024 after the step. The full run steps after 20,480 data-mode blocks and also requires the MSE
+              over the 4,096 blocks from block 2,816 (phase) or 1,536 (level) after the step to lie within 1 dB of the
+              4,096 blocks before it. The short run steps once every port has had 768 data-mode blocks, before the MSE
+              has settled, checks PHASE_POS from block 1,024 to 2,047 after the step and only prints the MSE of the
+              512 blocks before the step and of the last 512. It checks g, CLAMP and SAT as bringup does, and the clip
+              marks as every test does, but with seed 1 no block of its run clips
+clipdata      2 ports brought up as in longrun on the same line with the same symbols and noise, started in the same
+              frame and stepped in the same block, so that they stay exact twins (every beat equal before the burst).
+              After 512 data-mode blocks the far end of port 0 is 8 times as loud for 8 blocks, which must clip
+              exactly those blocks on the bus, and TUSER bit 4 must be set on every beat of them and of the 6 held
+              blocks after them and on no other beat, with PORT_STATUS.CLIP clear before the burst and set after it.
+              The MSE of port 0 over the 128 blocks from block 128 after the burst must lie within 1 dB of the twin's
+              over the same blocks, both from the model's errors and from the mean of the MSE status words read after
+              every block, and port 0 must make no decision error against the far-end symbols after the held blocks.
+              It prints the MSE of every 128-block window of both ports (Clipping burst below)
+freezeall     8 ports in data mode with adaptation on, port p with the freeze bits p, so every combination runs. Beats
+              and the pool must match the model, every word of a frozen filter and every padding word must keep its
+              loaded value, and the echo taps of each port whose canceller adapts must move
+============= ========================================================================================================
+
+Parameter sweep
+~~~~~~~~~~~~~~~
+
+The corners are every combination of PERIOD 1024 and 48000, 16 and 256 echo
+taps, 8 and 48 equalizer taps, 0 and 16 feedback taps and the four PAM orders.
+The decimation code of a corner is the number of its upper values plus its PAM
+code, modulo 4, so every tap set at each rate runs all four codes over the PAM
+orders. Half of the corners run in echo training and half in data mode.
+
+Corners are tried heaviest first. Each one is placed after the last region of
+the round and kept if the testbench's admission rules accept it, and a corner
+that does not fit in the pool waits for the next round without a commit. No
+corner is refused on its own, so every round places at least one. Admission
+refuses combinations for two reasons:
+
+* BLOCKING. A PERIOD 1024 corner with 256 echo taps at decimation code 0 has
+  L = 86, the longest slot. Its blocking term is ceil((86 + CEC_BLOCK_LEAD) x
+  2^17 / 1024), which is 12544 at the lead of 12 cycles and, with the gap
+  reserve of 256, leaves 52736 for the utilization. The four such corners
+  charge 44032 together. Once a round holding them is near that limit, every
+  further corner is refused, slow ones included.
+* LOAD. Without that slot, a round is full at 58982, which about ten fast
+  corners with 256 echo taps (5632 each at L = 44) reach.
+
+The 352-word regions of the 256-tap corners also limit a round to 17 of them.
+With seed 1, ``make top-sweep`` placed the 64 corners in four rounds of 9, 15,
+30 and 10 corners and committed 95 refused candidates (80 BLOCKING, 15 LOAD),
+and its random round placed 29 ports. These counts were read with a lead of 4
+cycles and have not been read again at 12. The run prints every refusal with
+its configuration.
 
 Measured figures
 ~~~~~~~~~~~~~~~~
@@ -593,7 +531,7 @@ the test's own, taken from the datapath document's figures where it has one.
      - Make target
    * - Echo reduction on the RTL, 6 ports PAM-4 to PAM-32, 80 and 256 taps, 60,000 symbols
      - at least 60 dB
-     - 68.42 to 70.15 dB (69.88 and 69.16 dB on the two 256-tap ports), every beat bit-exact
+     - 68.42 to 70.15 dB (69.88 and 69.16 dB on the two 256-tap ports)
      - ``make echo-rtl``
    * - Timing loop, 8 phase steps early or late
      - settled within one step by block 64
@@ -601,47 +539,51 @@ the test's own, taken from the datapath document's figures where it has one.
      - ``make top-loopphase``
    * - AGC from a 6 dB level error, AFE step compensated
      - residual echo within 1 dB of before the step
-     - +0.09 dB (step down), +1.28 dB (steps up, misses), seed 1
+     - +0.09 dB (step down), +1.28 dB (steps up, misses)
      - ``make top-loopagc``
    * - Bring-up step 0, AFE gain with both ends on, 4 ports
      - AFE_GAIN reads the steps the AFE took, n above -8, and no sample of the last 256 blocks reaches 22,528 (raw peak 11)
-     - 0, -1, -2 and -2 steps after 256 to 401 blocks, largest samples 17,330 to 22,361 (seed 1)
+     - 0, -1, -2 and -2 steps after 256 to 401 blocks, largest samples 17,330 to 22,361
      - ``make top-bringup``
    * - Bring-up from reset among 44 reference ports at PERIOD 1536, 4 ports (PAM-4 and PAM-16, 8 and 16 feedback taps), echo training
      - at least 60 dB over APB and by the testbench at the end of step 2, which ends at 63 dB over APB
-     - 63.30 to 63.72 dB over APB and 70.90 to 75.24 dB by the testbench after 1,104 to 1,158 blocks (seed 1); every beat of the 48 ports bit-exact
+     - 63.30 to 63.72 dB over APB and 70.90 to 75.24 dB by the testbench after 1,104 to 1,158 blocks, every beat of the 48 ports bit-exact
      - ``make top-bringup``
    * - Bring-up, decisions against the far-end symbols from data-mode block 256
      - no error
-     - none in 6,152 to 34,016 symbols per port (seed 1)
+     - none in 6,152 to 34,016 symbols per port
      - ``make top-bringup``
    * - Bring-up, PHASE_POS in data mode, 256-block means
      - within one step of the end of step 1, at most one phase command per 500 blocks
-     - means -1.00 to 0.00 on all 4 ports, 0 to 5 phase commands in 1,025 to 4,508 data blocks (seed 1)
+     - means -1.00 to 0.00 on all 4 ports, 0 to 5 phase commands in 1,025 to 4,508 data blocks
      - ``make top-bringup``
    * - Bring-up, MSE of PAM-4 on the 1,200 m loop with 8 feedback taps
      - within 2 dB of 2^26 E[q²] (2.5 x 10^(-SNR/10) + F) = 100,691, the datapath document's level for steady data mode (the test allows 3 dB at its shortened length)
-     - 148,830 (+1.70 dB, seed 1); 1.11e6, 367,490 and 48,358 on the other ports, which the test does not check against the formula
+     - 148,830 (+1.70 dB), and 1.11e6, 367,490 and 48,358 on the other ports, which the test does not check against the formula
      - ``make top-bringup``
-   * - g against its clamp of 2^18 - 1 in every block of the bring-up, long-run and step tests (design review L-17)
+   * - g against its clamp of 2^18 - 1 in every block (design review L-17)
      - off the clamp and CLAMP clear in every block, LOCK_STATUS.CLAMP clear at the end
-     - largest g 10,958 (27.58 dB under the clamp) in bring-up, 5,401 in the long run and 7,388 in the step test, CLAMP never set (seed 1); SAT read set at the end only on the two bring-up ports where step 0 had set it. At full length (seed 1) 29,749 (18.90 dB under the clamp, the PAM-16 port of the 1,200 m loop) in bring-up, 5,438 in the long run and 7,492 in the step test, CLAMP never set, SAT set at the end only on the three bring-up ports where step 0 had set it
-     - ``make top-bringup``, ``make top-longrun``, ``make top-loopstep``, ``make bringup-full``, ``make longrun-full``, ``make loopstep-full``
+     - largest g 10,958 (27.58 dB under the clamp) in bring-up, 5,401 in the long run and 7,388 in the step test, CLAMP never set, SAT read set at the end only on the two bring-up ports where step 0 had set it
+     - ``make top-bringup``, ``make top-longrun``, ``make top-loopstep``
+   * - g against its clamp at full length
+     - as above
+     - largest g 29,749 (18.90 dB under the clamp, the PAM-16 port of the 1,200 m loop) in bring-up, 5,438 in the long run and 7,492 in the step test, CLAMP never set, SAT set at the end only on the three bring-up ports where step 0 had set it
+     - ``make bringup-full``, ``make longrun-full``, ``make loopstep-full``
    * - Bring-up with the cursor 2^23 - 1, PAM-16 on the 1,200 m loop with 16 feedback taps through a receive path 10 dB quiet (estimate 76,754)
      - no decision error from data-mode block 256, every beat bit-exact, g off its clamp
-     - equalizer learned after 8,082 blocks, g 32,471 to 43,305 (15.64 dB under the clamp), every beat bit-exact, but echo training ended at its time-out of 15,000 blocks with 61.08 dB over APB against the 63 dB of step 2, so the port never reached data mode (misses, seed 1)
+     - misses: the equalizer learned after 8,082 blocks and g stayed at 32,471 to 43,305 (15.64 dB under the clamp), but echo training ended at its time-out of 15,000 blocks with 61.08 dB over APB against the 63 dB of step 2, so the port never reached data mode
      - ``make top-bringupgain``
    * - Bring-up of PAM-8 and PAM-32 on the 300 m loop with 16 feedback taps among 46 reference ports
      - no decision error from data-mode block 256, every beat bit-exact
-     - PAM-8 none in 38,640 symbols; PAM-32 136 errors in 6,144 symbols (misses); every beat bit-exact; measured with the 64-block level step on the RTL before this release's loop, store and CLIP changes
+     - PAM-8 none in 38,640 symbols, PAM-32 136 errors in 6,144 symbols (misses). Measured with the 64-block level step on the RTL before this release's loop, store and CLIP changes
      - ``make top-bringuppam``
    * - Bring-up at full length (steps 1 and 2 at least 8,192 and 7,500 blocks and then until their conditions), the same ports with PAM-16 on the 1,200 m loop in place of the PAM-4 300 m port, seeds 1 to 4
      - echo training at least 60 dB, no decision error, MSE within 2 dB of the formula (the test allows 3 dB), residual echo in data mode 40 to 50 dB below the echo
-     - seeds 1 to 3 pass and seed 4 misses, with the bring-up's AGC step rule: at seed 4 the PAM-16 1,200 m port reads its residual echo 39.52 dB below the echo after two phase commands, against 40 dB (design review L-34); the PAM-16 1,200 m port now runs at AGC_STEP 6 and ends +1.60, +0.53, -0.34 and +1.19 dB from the formula's 1,711,740 at seeds 1 to 4, the PAM-4 1,200 m port -4.03, +1.70 and -7.93 dB from 100,691 at seeds 1 to 3; no decision error; every beat bit-exact. The step lengths, echo training and other ports' figures of this row were last read on the RTL and testbench of commit ff8d066, before the rule
+     - seeds 1 to 3 pass and seed 4 misses with the bring-up's AGC step rule. At seed 4 the PAM-16 1,200 m port reads its residual echo 39.52 dB below the echo after two phase commands, against 40 dB (design review L-34). That port runs at AGC_STEP 6 and ends +1.60, +0.53, -0.34 and +1.19 dB from the formula's 1,711,740 at seeds 1 to 4, and the PAM-4 1,200 m port -4.03, +1.70 and -7.93 dB from 100,691 at seeds 1 to 3. No decision error. The step lengths, echo training and other ports' figures of this run were last read on the RTL and testbench of commit ff8d066, before the rule
      - ``make bringup-seeds``
    * - Residual echo in data mode (design review L-8)
      - 40 to 50 dB below the echo
-     - 42.65 to 50.14 dB in bring-up and 43.45 dB in the long run (seed 1); at full length 40.31 to 62.50 dB in bring-up (seeds 1 to 4) and 45.47 dB in the long run (seed 1)
+     - 42.65 to 50.14 dB in bring-up and 43.45 dB in the long run. At full length 40.31 to 62.50 dB in bring-up (seeds 1 to 4) and 45.47 dB in the long run
      - ``make top-bringup``, ``make top-longrun``, ``make bringup-seeds``, ``make longrun-full``
    * - Echo training in the long-run and step tests, 5 ports PAM-4 on the 300 m and 1,200 m loops, until 63 dB over APB
      - at least 60 dB over APB and by the testbench
@@ -653,7 +595,7 @@ the test's own, taken from the datapath document's figures where it has one.
      - ``make top-longrun``
    * - Data mode for 20,480 blocks after bring-up, 1 port PAM-4 on the 1,200 m loop
      - no decision error, PHASE_POS 256-block means within one step, at most one phase command per 500 blocks on average, 4,096-block MSE means within 1 dB (our figure)
-     - no error in 161,792 symbols, means -1.00 to 0.00, 14 phase commands, MSE 106,896 (0.26 dB over the formula's 100,691), largest change of the 4,096-block MSE means 0.94 dB, residual echo 45.47 dB below the echo, echo training 65.28 dB over APB and 70.23 dB by the testbench, every beat bit-exact (seed 1)
+     - no error in 161,792 symbols, means -1.00 to 0.00, 14 phase commands, MSE 106,896 (0.26 dB over the formula's 100,691), largest change of the 4,096-block MSE means 0.94 dB, echo training 65.28 dB over APB and 70.23 dB by the testbench
      - ``make longrun-full``
    * - Phase step of 4 late or early, PAM-4
      - PHASE_POS means back within one step by block 1,024
@@ -661,26 +603,27 @@ the test's own, taken from the datapath document's figures where it has one.
      - ``make top-loopstep``
    * - Phase step of 4 late or early after 20,480 data blocks, PAM-4, 2 ports
      - PHASE_POS means back within one step by block 1,024, MSE within 1 dB from block 2,816
-     - within one step from block 1,024 (means -4.79 to -4.00 and 4.00, around locks at -4 and 4); MSE -28.16 dB before and -28.27 dB after, -29.40 dB and -28.54 dB; every beat bit-exact
+     - within one step from block 1,024 (means -4.79 to -4.00 and 4.00, around locks at -4 and 4), MSE -28.16 dB before and -28.27 dB after on one port, -29.40 dB and -28.54 dB on the other
      - ``make loopstep-full``
    * - Far-end level step of -3 dB and +3 dB after 20,480 data blocks, PAM-4
      - MSE within 1 dB from block 1,536
-     - -30.08 dB before and -31.36 dB after on the 1,200 m loop (-3 dB step, 1.28 dB, misses); -29.61 dB before and -28.10 dB after on the 300 m loop (+3 dB step, 1.51 dB, misses), where step 0 had set the AFE two steps down and no block clipped (509 clipped without step 0); every beat bit-exact
+     - misses on both ports: -30.08 dB before and -31.36 dB after on the 1,200 m loop (-3 dB step, 1.28 dB), -29.61 dB before and -28.10 dB after on the 300 m loop (+3 dB step, 1.51 dB), where step 0 had set the AFE two steps down and no block clipped (509 clipped without step 0)
      - ``make loopstep-full``
 
-The residual echo z is not visible at the engine's ports, so the RTL echo
-figure is computed from the model's z for each block, which stands because
-every output beat of the run matched the model. ``make test`` runs the same
-test for 10,000 symbols, where the echo reduction read over APB (10 log of
-EST_POWER over RES_POWER) agrees with the testbench's figure to within
-2.7 dB, the residual power words being only 12 to 856 counts.
+The residual echo z is not visible at the engine's ports, so the echo test
+takes the residual from the bit-exact model's z after each block
+(``cec_model_last_z``) and the echo power from the plant's echo part before
+noise and rounding. The figure stands for the engine because every output
+beat of the run matched the model. ``make test`` runs the same test for
+10,000 symbols, where the echo reduction read over APB (10 log of EST_POWER
+over RES_POWER) agrees with the testbench's figure to within 2.7 dB, the
+residual power words being only 12 to 856 counts.
 
 In ``make top-loopagc`` the port whose AFE steps up five times ends with its
 residual echo at -6.04 to -4.76 dB LSB² against its level before the steps.
 That is about 0.25 LSB², where the measure moves by about 1 dB between
-windows. With the testbench's earlier admission prediction the same seed read
-six steps and +1.29 dB, and seed 2 passed (+0.20 dB). Seed 2 has not been run
-since.
+windows. Seed 2 passed (+0.20 dB) on an earlier admission prediction of the
+testbench and has not been run since.
 
 The PAM-32 errors of ``make top-bringuppam`` are the equalizer's. The
 double-precision model makes 1.4% to 1.6% errors in the same case (``loop_run
@@ -695,49 +638,42 @@ plant's own level makes decision errors in the double model (Datapath, Range
 of g). Ten decibels is the least whole number that makes the cursor rule apply
 in both the double model and the testbench.
 
-In ``make test`` the bring-up tests end each step on its condition alone, so
-echo training ends near 63 dB over APB after about 1,100 blocks, and the
-ports that reach data mode first spend longer in it, with up to three phase
-commands. Those ports end 41.00 to 45.54 dB below the echo (``make
-top-bringup``, seeds 1 and 2), against 49.00 to 52.04 dB on the ports without
-a command. In ``make top-loopstep`` the two ports of the level steps end 39.17
-and 38.74 dB below the echo, which that test prints but does not check. At
-full length an earlier ``make bringup-full`` read 38.70 and 37.62 dB on the
-two ports that made one and two commands in data mode, and ``make
-bringup-seeds`` on commit ff8d066 read 40.31 to 44.90 dB on the four ports
-that made one or two (design review L-34).
+Each phase command in data mode moves the echo path and so raises the
+residual echo. In ``make top-bringup`` (seeds 1 and 2), where echo training
+ends near 63 dB over APB after about 1,100 blocks and the ports that reach
+data mode first spend longer in it, the ports with up to three phase commands
+end 41.00 to 45.54 dB below the echo, against 49.00 to 52.04 dB on the ports
+without a command. ``make bringup-seeds`` on commit ff8d066 read 40.31 to
+44.90 dB on the four ports that made one or two commands (design review
+L-34). In ``make top-loopstep`` the two ports of the level steps end 39.17 and
+38.74 dB below the echo, which that test prints but does not check.
 
-In ``make loopstep-full`` step 0 of the bring-up sets the AFE of the 300 m port
-two steps down, so the +3 dB step no longer clips (0 of 6,916 blocks, 509
-without step 0). The best figures of the other runs were +0.89 dB after the
-rise (with a 64-block level step, which passes that step) and -1.26 dB after
-the drop (0.85 dB before step 0 was added). The MSE thus follows the far-end level by
-about half its change in both directions, which clipping cannot explain and
-which would fit a misadjustment of the equalizer and feedback filter that
-grows with the signal power under fixed step shifts. That cause has not been
-separated, and the 4,096-block means of steady data mode move by up to
-1.8 dB on their own. The MSE tolerance of 3 dB around the datapath formula
-and the drift limit of 1 dB between 4,096-block means are the testbench's
-own. One full-length run takes 13 to 18 minutes of CPU (806 to 843 s for
-``make bringup-full`` at seeds 1, 3 and 4, 1,062 s for ``make
-loopstep-full``).
+The far-end level steps of ``make loopstep-full`` move the MSE by about half
+the step in the direction of the step. The cause is the AGC, whose update
+does not scale with g, so its loop gain and the wander of g grow with the
+far-end amplitude (Datapath, "MSE after a far-end level step"). Clipping is
+not the cause, because step 0 of the bring-up sets the AFE of the 300 m port
+two steps down and the +3 dB step then clips none of its 6,916 blocks.
+
+The MSE tolerance of 3 dB around the datapath formula and the drift limit of
+1 dB between 4,096-block means are the testbench's own, and the 4,096-block
+means of steady data mode move by up to 1.8 dB on their own. One full-length
+run takes 13 to 18 minutes of CPU (806 to 843 s for ``make bringup-full`` at
+seeds 1, 3 and 4, 1,062 s for ``make loopstep-full``).
 
 Clipping burst
 ~~~~~~~~~~~~~~
 
 ``make top-clipdata`` compares the port that clips with a twin rather than
 with its own level before the burst, because the 128-block MSE means of
-steady data mode move by several dB from one window to the next. With seed 1
-the twin's means ranged from -24.91 to -29.63 dB over the 768 blocks around
-the burst. The twin gets the same symbols, so its window holds the same noise
-and the same far-end pattern as the port's, and the difference is the burst's
-own effect. A phase command that one of the two ports makes and the other
-does not also moves their difference, by up to about 2 dB for a few hundred
-blocks.
-
-The test checks the window from block 128 after the burst, the recovery
-figure of the datapath document (Clipping burst in data mode), which it holds
-as ``CLIP_RECOVERY_BLOCKS``. The runs gave:
+steady data mode move by several dB from one window to the next (-24.91 to
+-29.63 dB for the twin over the 768 blocks around the burst at seed 1). The
+twin gets the same symbols and noise, so the difference is the burst's own
+effect, except that a phase command that only one of the two ports makes
+moves it by up to about 2 dB for a few hundred blocks. The test checks the
+window from block 128 after the burst, the recovery figure of the datapath
+document (Clipping burst in data mode), which it holds as
+``CLIP_RECOVERY_BLOCKS``. The runs gave:
 
 ================================== ================ ================
 Figure                             Seed 1           Seed 2
@@ -757,22 +693,21 @@ decision errors in the held blocks 4                2
 decision errors after them         none             none
 ================================== ================ ================
 
-The first block after the burst still decides on the burst's samples in its
-equalizer window, so its errors are large (15.9 dB level² on seed 2), and
-the testbench's first window within 1 dB therefore starts one block after the
-burst. The status words leave that block out, because the hold marks it
-clipped.
+The first block after the burst still has the burst's samples in its
+equalizer window, so its errors are large (15.9 dB level² on seed 2) and the
+testbench's first window within 1 dB starts one block later. The status words
+leave that block out, because the hold marks it clipped.
 
 Hold length probes
 ~~~~~~~~~~~~~~~~~~
 
 To show that the top-level checks of the held CLIP mark can fail, we built the
-testbench on two copies of the tree whose bit-exact model holds the mark for 1
-and for 12 blocks in place of the 6 of the specification. These are
-deliberate test bugs in copies, never a switch in the product. Against the
-hold of 1 the engine holds too long, and against the hold of 12 it looks like
-an engine that drops the second half of the hold. Each of the four tests
-below failed at seed 1, in these check groups (failed checks in parentheses):
+testbench on two copies of the tree whose model holds the mark for 1 and for
+12 blocks in place of the 6 of the specification. These are deliberate test
+bugs in copies, never a switch in the product. Against the hold of 1 the
+engine holds too long, and against the hold of 12 it looks like an engine that
+drops the second half of the hold. Each of the four tests below failed at seed
+1, in these check groups (failed checks in parentheses):
 
 ========== ======================================== ========================================
 Test       Model hold 1                             Model hold 12
@@ -793,55 +728,49 @@ loopclamp  bit-exact (65), clip-mark (26),          bit-exact (6), clip-mark (6)
 With the hold of 12 the clip test's engine did not set CLIP again after the
 clear, which is what a hold cut short looks like at PORT_STATUS and ``irq``.
 The loopstep test was not probed, because none of its blocks clips at seed 1
-and the hold length changes none of its expected values.
+and the hold length changes none of its expected values. That test also only
+prints the residual echo after its level steps (Measured figures).
 
 Unit and model tests
 ~~~~~~~~~~~~~~~~~~~~
 
-``make test`` also runs these targets. The scheduler, monitor and AFE
-interface testbenches are described below, and the model tests in the models
-document.
+``make test`` also runs these targets. The model tests are described in the
+models document.
 
-======================= =====================================================================
+======================= ==========================================================================================
 Target                  Stimulus and checks
-======================= =====================================================================
-unit-coef_store         row sequencer and coefficient store against the testbench's own pool
-                        model and row layout: the row format examples at every decimation
-                        code, random lengths and row counts, pool traffic, the clear over
-                        random bank contents with a pool access from the first cycle, every
-                        bank busy so that accesses need forced gaps, and a reset in
-                        mid-traffic; pool requests also come in the cycle right after a
-                        response, and the fastest access must take exactly 3 cycles. An
-                        access whose bank is read or written back in each of the 512
-                        cycles from its arrival must see the gap request rise in the next
-                        cycle, and the request must not rise at any other point of a wait
+======================= ==========================================================================================
+unit-coef_store         row sequencer and coefficient store against the testbench's own pool model and row layout:
+                        the row format examples at every decimation code, random lengths and row counts, pool
+                        traffic, the clear over random bank contents with a pool access from the first cycle,
+                        every bank busy so that accesses need forced gaps, and a reset in mid-traffic. Pool
+                        requests also come in the cycle right after a response, and the fastest access must take
+                        exactly 3 cycles. An access whose bank is read or written back in each of the 512 cycles
+                        from its arrival must see the gap request rise in the next cycle, and the request must not
+                        rise at any other point of a wait
 syn-unit-coef_store     the same testbench on the synthesis RAM wrappers and macro models
-unit-adapt              adaptation unit against the update formula of the arithmetic section:
-                        back-to-back slots on alternating phases with random descriptors,
-                        feedback-state words and rows, history-only jobs, forced gaps,
-                        held equalizer words and a reset in mid-traffic
-unit-loops              loops unit against a reference of the loop arithmetic: random blocks,
-                        drops (runs of 16 to 20 among them), re-enables with block 0
-                        dropped, the THRESH = 31 case, the phase window at both edges and
-                        with a centre that wraps d, the AGC clamp at both ends of g, the
-                        LOCK and SAT flags, the post-done delay, state read requests with
-                        and without a slot, status reads checked in their answer
-                        cycle, alone and one cycle before, in and after a request, 32
-                        status reads aimed at the state write of their port (directly and
-                        behind a refused request, for both blocks of a pair, four of them
-                        of RX_LEVEL) that must return the state after the block, RX_LEVEL
-                        groups completed both first and later in a run, and a
-                        run started from position 0 with CENTER 6 and WINDOW 2 and the
-                        same blocks with WINDOW 0, each block also checked against the loop
-                        part of the bit-exact model (design review L-26)
-unit-sched              see Scheduler at the admission limit
-unit-mon                see Monitor unit testbench
-unit-afe_if             see AFE interface block assembly
+unit-adapt              adaptation unit against the update formula of the arithmetic section: back-to-back slots
+                        on alternating phases with random descriptors, feedback-state words and rows, history-only
+                        jobs, forced gaps, held equalizer words and a reset in mid-traffic
+unit-loops              loops unit against a reference of the loop arithmetic: random blocks, drops (runs of 16 to
+                        20 among them), re-enables with block 0 dropped, the THRESH = 31 case, the phase window at
+                        both edges and with a centre that wraps d, the AGC clamp at both ends of g, the LOCK and
+                        SAT flags, the post-done delay, and state read requests with and without a slot. Status
+                        reads are checked in their answer cycle, alone and one cycle before, in and after a
+                        request. 32 status reads are aimed at the state write of their port (directly and behind a
+                        refused request, for both blocks of a pair, four of them of RX_LEVEL) and must return the
+                        state after the block. RX_LEVEL groups are completed both first and later in a run. A run
+                        started from position 0 with CENTER 6 and WINDOW 2 and the same blocks with WINDOW 0 also
+                        check each block against the loop part of the bit-exact model (design review L-26)
+unit-sched              Scheduler at the admission limit below
+unit-mon                Monitor unit testbench below
+unit-afe_if             AFE interface block assembly below
 regs-test               offsets and fields of the register header against ``cec_defs.vh``
 model-test              self-test of the C models
 echo-default, echo-256  echo training run of both models, 80-tap and 256-tap cases
-syn-top-NAME            the top-level test NAME on the synthesis RAM wrappers (see below)
-======================= =====================================================================
+syn-top-NAME            the top-level test NAME on the synthesis RAM wrappers (Tests on the synthesis RAM wrappers
+                        below)
+======================= ==========================================================================================
 
 The references of the loops and monitor testbenches were written by the
 designers of those units, so they are not independent of the RTL. The
@@ -850,129 +779,8 @@ the independent check of both units, and the restart case of the loops
 testbench also runs each of its blocks through the loop part of the
 bit-exact model.
 
-Tests on the synthesis RAM wrappers
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-``make syn-tb-build`` builds the top-level testbench with the synthesis RAM
-wrappers, which put every RAM above 4,096 bits into SG13G2 macros, on our cycle
-models of the macros (Physical design, RAM macros), and ``make
-syn-top-NAME`` runs one test on it. Where the behavioral two-port wrapper
-returns the old word for a read of the word being written in that cycle, the
-macro model returns X. Verilator has no X, so that word becomes one random
-value for the whole run, chosen by the seed, and a test fails only if the
-engine uses the word and the value changes what the test checks. A word that
-was never written starts random in both builds. With ``PLUSARGS=+ram_collisions``
-the two-port models print every read that meets a write, with its cycle and
-macro. The models have no access or setup times.
-
-``make test`` runs sixteen tests on this build, those that drive the RAMs
-hardest for their CPU time: smoke, random, refload, freeze, retap, relock,
-levelgap, backpressure, reset, review, freezeall, disable, loopdrop, commit,
-loopstat and longrun. They fill and rewrite the pool over APB under traffic,
-stop and restart ports and their loops, reset the engine in mid-traffic, run
-the reference load and random configurations, and read the loop status words.
-Together they take about 300 s of CPU. Every other top-level test of ``make
-test`` except loopagc, a known failure on the behavioral wrappers, passed on
-this build once at seed 1, all but bringup on the RTL before the fix below
-(bringup, loopstep, clipdata, sweep, echo,
-loopload, looplock, odd, slowfast, loopcool, lockwin, irq, farend, loopphase,
-loopmode, looptrain, clip, evalcommit, gear, gainclamp and loopclamp), and
-they stay out of ``make test`` for CI time.
-
-These runs found that a status read over APB could reach the state RAM of the
-loops unit or of the monitors in the cycle in which the unit wrote the same
-port's word, which the macro leaves undefined. In ``make syn-top-longrun`` a
-read of AFE_GAIN returned 0x909D000B and kept step 0 from ending, and in
-``make syn-top-bringup`` a read of CONV returned a count of 1,575 blocks and
-ended step 1 early. Both units now drop any state RAM read that meets a write
-of the same word and answer such a status read from the word being written
-(Interface, Requests that meet). ``a_no_read_on_write`` in both checkers
-asserts that no state RAM read meets a write of its address, both unit
-testbenches aim status reads at the write, and with ``PLUSARGS=+ram_collisions``
-no read of any two-port macro met a write in either test. A change that starts
-relying on the old word is caught only where a test makes the two meet.
-
-Monitor unit testbench
-~~~~~~~~~~~~~~~~~~~~~~
-
-``make unit-mon`` (``dv/unit/mon``) drives ``cec_mon`` alone with 6,000 rounds
-of two slots, their z bundles and block exits on ten ports, with random MON
-settings, clipped blocks, far-end bursts, restarts by FILL = 0 and CFG_FIRST
-(history-only jobs included) and status reads of every word. Every slot's
-state read request (``slot_rd_valid``) comes in the cycle before the slot, as
-the scheduler gives it, and some requests are left without a slot, as after a
-refused pick. Its reference follows the Monitors section of the datapath
-document and checks every far-end mark, every block-end state word, every
-CONV event and every status answer in its cycle, three cycles after the
-request or four behind a state read request. A quarter of the status reads
-that can are aimed at the port whose block-end write comes in their RAM read
-cycle, and those must return the state after the block. A quarter of the
-blocks that can be marked put the residual power exactly at the threshold or
-one above it. The run fails if it saw no mark, no CONV event, no status
-answer, no request without a slot, or no status read that met the write
-directly and behind a request.
-
-AFE interface block assembly
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-``make unit-afe_if`` (``dv/unit/afe_if``) runs ``cec_afe_if`` alone in Icarus,
-because a four-state simulator shows two drivers of one net as X. The
-testbench keeps its own model of each port: the gain position n, the
-compensated samples, the block word, the clip of each block and the pending
-commands. It checks every ready event in the cycle AFE_RDY_LAT after the
-eighth strobe (port, buffer, generation bit and clip bit), requests a read of
-the block in that cycle and compares the whole 192-bit word two cycles later,
-and checks every saturation event and the command lines in every cycle. It
-also watches the block buffer's pins. Every taken symbol must be written, at
-its port's address, AFE_RDY_LAT cycles after its strobe, unless a stop of the
-port came in one of the three cycles before, and no word may be read in the
-cycle it is written.
-
-Four ports run directed cases, and their clip bits are also compared with a
-fixed sequence:
-
-============ ===================================================================
-Port         Case
-============ ===================================================================
-0            one block with a full-scale sample, then eight clean blocks (the
-             next six are marked, the seventh is not)
-29           full-scale samples in blocks 1 and 4, the second on the eighth
-             symbol, so the hold restarts from block 4 and ends after block 10
-47           a gain step down for block 0, so n = -1 from block 3, then samples
-             that the compensation clamps in blocks 4 (eighth symbol) and 12.
-             Block 3 holds 27554, which lands on 32767 without a clamp and
-             does not clip
-13           a stop inside a hold and a re-enable (the new run is clean), and a
-             stop two cycles after an eighth strobe, which cancels that ready
-             event. Full-scale strobes while the port is off are ignored
-============ ===================================================================
-
-Eight more ports take a symbol every one to three frames with random samples,
-full-scale samples, clamps, gain and phase commands within the loops' rules,
-generation bits and stops, some of them one to four cycles after an eighth
-strobe. After half of the stops that leave room for it, the block whose slot
-was issued before the stop asks for a command, in the cycle of the stop or
-while the port is off. The run
-fails unless it saw held blocks, the end of a hold, a clip inside a hold, a
-clamp-only clip, a stop inside a hold, a cancelled ready event and a write
-dropped by a stop in the cycle before the write. The seed is 7 unless
-``+seed=N`` is given.
-
-The testbench also reads AFE_STATE in every cycle, of the port of the slot,
-of the port of the slot before, or of any port, and now and then a word of
-another unit, which must go unanswered. Its model of the word follows the
-interface's registers, in which a symbol counts in the cycle after its strobe
-and a request and a stop in their own cycle, and it keeps the held word from a
-stop to the next enable. Every answer is compared two cycles after its
-request, and the first read comes in the first cycle after reset. The run
-fails unless reads saw an eighth symbol in the cycle it counted and one cycle
-before, met a request, showed a pending gain part and two pending commands,
-showed commands and a position left by a stop, read a port in the cycle of
-its enable after a stop, and a request came in the cycle of a stop and while
-a port was off.
-
 Scheduler at the admission limit
---------------------------------
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The scheduler's unit testbench (``make unit-sched``) drives the scheduler and
 the output unit with its own model of the ports, one TDM slot per cycle, and
@@ -1002,6 +810,11 @@ a burst (five in 110,000 cycles), and the test counts these meetings. The 32
 kbaud port meets the burst once in its 40,000 cycles. Forced pool gaps are
 taken as often as the scheduler allows.
 
+The admission limit therefore rests on a simulation of the worst phasing we
+know, not on a proof. The testbench's cool-down ends 35 cycles after the slot
+and leaves out the 14 cycles (CEC_POST_LAT) that the loops and monitors add
+to it (design review L-1).
+
 Four directed cases stop a port one to four cycles after its issue decision,
 30 times each, and re-enable it from block 0. At one cycle the stop meets the
 write of the port's block-counter word, and the testbench's model checks the
@@ -1009,36 +822,131 @@ FILL, SEQ, MOD3, GEAR_OFS and CFG_FIRST of the blocks that follow (design
 review A-1). The stop is aimed from the scheduler's ``slot_rd_valid`` output,
 and a case fails unless every stop follows an issued slot.
 
-Parameter sweep
-~~~~~~~~~~~~~~~
+A directed case for M04 of the mutant table gives a port at PERIOD 2056 its
+next block about 20 cycles before the waiting block's deadline, and holds the
+credit low until a cycle swept around that push, so on some trials the
+waiting block issues in the cycle the next one is pushed. The case fails
+unless this happens at least once, and with M04 applied it fails on the block
+order (checked with the testbench cut down to this case).
 
-The corners are every combination of PERIOD 1024 and 48000, 16 and 256 echo
-taps, 8 and 48 equalizer taps, 0 and 16 feedback taps and the four PAM orders.
-The decimation code of a corner is the number of its upper values plus its PAM
-code, modulo 4, so every tap set at each rate runs all four codes over the PAM
-orders. Half of the corners run in echo training and half in data mode.
+Monitor unit testbench
+~~~~~~~~~~~~~~~~~~~~~~
 
-Corners are tried heaviest first. Each one is placed after the last region of
-the round and kept if the testbench's admission rules accept it, and a corner
-that does not fit in the pool waits for the next round without a commit. No
-corner is refused on its own, so every round places at least one. Admission
-refuses combinations for two reasons:
+``make unit-mon`` (``dv/unit/mon``) drives ``cec_mon`` alone with 6,000 rounds
+of two slots, their z bundles and block exits on ten ports, with random MON
+settings, clipped blocks, far-end bursts, restarts by FILL = 0 and CFG_FIRST
+(history-only jobs included) and status reads of every word. Every slot's
+state read request (``slot_rd_valid``) comes in the cycle before the slot, as
+the scheduler gives it, and some requests are left without a slot, as after a
+refused pick. Its reference follows the Monitors section of the datapath
+document and checks every far-end mark, every block-end state word, every
+CONV event and every status answer in its cycle, three cycles after the
+request or four behind a state read request. A quarter of the status reads
+that can are aimed at the port whose block-end write comes in their RAM read
+cycle, and those must return the state after the block. A quarter of the
+blocks that can be marked put the residual power exactly at the threshold or
+one above it. The run fails if it saw no mark, no CONV event, no status
+answer, no request without a slot, or no status read that met the write
+directly and behind a request.
 
-* BLOCKING. A PERIOD 1024 corner with 256 echo taps at decimation code 0 has
-  L = 86, the longest slot. Its blocking term is ceil((86 + CEC_BLOCK_LEAD) x
-  2^17 / 1024), which is 12544 at the lead of 12 cycles and, with the gap
-  reserve of 256, leaves 52736 for the utilization. The four such corners
-  charge 44032 together. Once a round holding them is near that limit, every
-  further corner is refused, slow ones included.
-* LOAD. Without that slot, a round is full at 58982, which about ten fast
-  corners with 256 echo taps (5632 each at L = 44) reach.
+AFE interface block assembly
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The 352-word regions of the 256-tap corners also limit a round to 17 of them.
-With seed 1, ``make top-sweep`` placed the 64 corners in four rounds of 9, 15,
-30 and 10 corners and committed 95 refused candidates (80 BLOCKING, 15 LOAD),
-and its random round placed 29 ports. These counts were read when the lead was
-4 cycles, and the rounds have not been counted again at 12. The run prints
-every refusal with its configuration.
+``make unit-afe_if`` (``dv/unit/afe_if``) runs ``cec_afe_if`` alone in Icarus,
+because a four-state simulator shows two drivers of one net as X. The seed is
+7 unless ``+seed=N`` is given. The testbench models each port's gain position
+n, compensated samples, block word, clip of each block and pending commands.
+It checks every ready event in the cycle AFE_RDY_LAT after the eighth strobe
+(port, buffer, generation bit and clip bit), reads the block in that cycle
+and compares the whole 192-bit word two cycles later, and checks every
+saturation event and the command lines in every cycle. On the block buffer's
+pins every taken symbol must be written at its port's address AFE_RDY_LAT
+cycles after its strobe, unless a stop of the port came in one of the three
+cycles before, and no word may be read in the cycle it is written.
+
+Four ports run directed cases, and their clip bits are also compared with a
+fixed sequence:
+
+============ ===================================================================
+Port         Case
+============ ===================================================================
+0            one block with a full-scale sample, then eight clean blocks (the
+             next six are marked, the seventh is not)
+29           full-scale samples in blocks 1 and 4, the second on the eighth
+             symbol, so the hold restarts from block 4 and ends after block 10
+47           a gain step down for block 0, so n = -1 from block 3, then samples
+             that the compensation clamps in blocks 4 (eighth symbol) and 12.
+             Block 3 holds 27554, which lands on 32767 without a clamp and
+             does not clip
+13           a stop inside a hold and a re-enable (the new run is clean), and a
+             stop two cycles after an eighth strobe, which cancels that ready
+             event. Full-scale strobes while the port is off are ignored
+============ ===================================================================
+
+Eight more ports take a symbol every one to three frames with random samples,
+full-scale samples, clamps, gain and phase commands within the loops' rules,
+generation bits and stops, some of them one to four cycles after an eighth
+strobe. After half of the stops that leave room for it, the block whose slot
+was issued before the stop asks for a command, in the cycle of the stop or
+while the port is off. The run fails unless it saw held blocks, the end of a
+hold, a clip inside a hold, a clamp-only clip, a stop inside a hold, a
+cancelled ready event and a write dropped by a stop in the cycle before the
+write.
+
+The testbench also reads AFE_STATE in every cycle (of the port of the slot,
+of the port of the slot before, or of any port) and now and then a word of
+another unit, which must go unanswered. Its model of the word follows the
+interface's registers, in which a symbol counts in the cycle after its strobe
+and a request and a stop in their own cycle, and holds the word from a stop
+to the next enable. Every answer is compared two cycles after its request, and
+the first read comes in the first cycle after reset. The run fails unless
+reads saw an eighth symbol in the cycle it counted and one cycle before, met
+a request, showed a pending gain part and two pending commands, showed
+commands and a position left by a stop, and read a port in the cycle of its
+enable after a stop, and unless a request came in the cycle of a stop and
+while a port was off.
+
+Tests on the synthesis RAM wrappers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make syn-tb-build`` builds the top-level testbench with the synthesis RAM
+wrappers, which put every RAM above 4,096 bits into SG13G2 macros, on our cycle
+models of the macros (Physical design, RAM macros), and ``make
+syn-top-NAME`` runs one test on it. Where the behavioral two-port wrapper
+returns the old word for a read of the word being written in that cycle, the
+macro model returns X. Verilator has no X, so that word becomes one random
+value for the whole run, chosen by the seed, and a test fails only if the
+engine uses the word and the value changes what the test checks. A word that
+was never written starts random in both builds. With
+``PLUSARGS=+ram_collisions`` the two-port models print every read that meets
+a write, with its cycle and macro. The models have no access or setup times.
+
+``make test`` runs sixteen tests on this build, those that drive the RAMs
+hardest for their CPU time: smoke, random, refload, freeze, retap, relock,
+levelgap, backpressure, reset, review, freezeall, disable, loopdrop, commit,
+loopstat and longrun. They fill and rewrite the pool over APB under traffic,
+stop and restart ports and their loops, reset the engine in mid-traffic, run
+the reference load and random configurations, and read the loop status words,
+in about 300 s of CPU together. The other top-level tests stay out of ``make
+test`` for CI time. Each of them but loopagc, a known failure on the
+behavioral wrappers, passed on this build once at seed 1 (bringup, loopstep,
+clipdata, sweep, echo, loopload, looplock, odd, slowfast, loopcool, lockwin,
+irq, farend, loopphase, loopmode, looptrain, clip, evalcommit, gear,
+gainclamp and loopclamp), all but bringup on the RTL before the fix below.
+
+That fix came from these runs. A status read over APB could reach the state
+RAM of the loops unit or of the monitors in the cycle in which the unit wrote
+the same port's word, which the macro leaves undefined (a read of AFE_GAIN
+returned 0x909D000B in ``make syn-top-longrun`` and kept step 0 from ending,
+and a read of CONV returned 1,575 blocks in ``make syn-top-bringup`` and ended
+step 1 early). Both units now drop any state RAM read that meets a write of
+the same word and answer such a status read from the word being written
+(Interface, Requests that meet). ``a_no_read_on_write`` in both checkers
+asserts that no state RAM read meets a write of its address, both unit
+testbenches aim status reads at the write, and with
+``PLUSARGS=+ram_collisions`` no read of any two-port macro met a write in
+either test. A change that starts relying on the old word is caught only
+where a test makes the two meet.
 
 Running the tests
 -----------------
@@ -1051,17 +959,18 @@ test starts as soon as its own build has finished. The longest tests
 reference load and freeze) start ahead of the others, so that no worker is
 left alone with a long test at the end. The run prints one line per build and
 per test with its wall-clock and CPU time, then a summary, and it exits
-non-zero if any test fails. The testbench C++ is compiled through ccache, with
-its cache in ``build/ccache``, so the Verilator runtime and the C models are
-compiled once for all builds. A test whose build fails, that crashes or that
-runs past 30 minutes counts as failed. A test listed in ``dv/known_failures.txt`` (make target and
-reason, the same line as in the README's known issues) still runs, and its
-failure is reported without failing the run.
+non-zero if any test fails. A test whose build fails, that crashes or that
+runs past 30 minutes counts as failed. A test listed in
+``dv/known_failures.txt`` (make target and reason, the same line as in the
+README's known issues) still runs, and its failure is reported without
+failing the run.
 
-The scheduler testbench is built with its loops rolled (``--unroll-count 4``),
-as in the mutant runs. Its coverage build then takes 111 s of CPU in place of
-377 s, its run 54 s in place of 44 s, and its output and coverage data are the
-same.
+The testbench C++ is compiled through ccache (``build/ccache``), so the
+Verilator runtime and the C models are compiled once for all builds. The
+scheduler testbench is built with its loops rolled (``--unroll-count 4``),
+because Verilator inlines its cycle task at each of a dozen calls. Its
+coverage build then takes 111 s of CPU in place of 377 s and its run 54 s in
+place of 44 s, with the same output and coverage data.
 
 Continuous integration
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1095,9 +1004,11 @@ Step                                        Two cores, commit 759c591     Result
 whole run                                   39.8 min                      pass
 =========================================== ============================= ============================================
 
-The longest single jobs of the third step were the scheduler's queue proof
-(261 s), the equivalence proof of M60 (310 s) and the proofs of the
-scheduler's earliest deadline and the bounded feedback unit (135 s each).
+The two listed survivors of that run were M63 and M64, which are now listed as
+rows that do not build (Rows and results). The longest single jobs of the
+third step were the scheduler's queue proof (261 s), the equivalence proof of
+M60 (310 s) and the proofs of the scheduler's earliest deadline and the
+bounded feedback unit (135 s each).
 
 Mutants
 -------
@@ -1107,93 +1018,102 @@ are deliberate test bugs applied only to copies of the tree. The lines were
 drawn with shuf over the units listed in ``dv/mutants/units.txt``, half of them
 in control logic, and each line's fault comes from a fixed list of operators.
 A row gives the file, the line, the old and new text and the test that catches
-the fault.
+the fault. The table was committed before any of its rows was run, and rows
+are never removed.
 
-The runner finds a row's line by its old text, which must match a whole line
-exactly. If the text occurs more than once in the file, the occurrence nearest
-the recorded line is taken, and if it no longer occurs the row is reported as
-"line gone". ``python3 scripts/mutants.py relocate`` writes the current line
-numbers back into the table. Rows are never removed. A row whose line is gone
-no longer counts. A row that does not build is listed with its reason in
-``dv/mutants/no_build.txt``, and the runner neither runs nor counts it. A build
-error in a run is never a kill, and the run fails until the row is listed.
-``python3 scripts/mutants.py draw --add N`` appends N new rows drawn the same
-way, from lines not yet in the table, so that control and data rows stay at
-half each. A new unit is opened to mutants by one line in ``units.txt`` (name,
-class, test for new rows, and any sub-module file stems), and its rows join
-``make mutants`` once the unit is listed in ``dv/mutants/ci_units.txt``.
+The runner (``scripts/mutants.py``) finds a row's line by its old text, which
+must match a whole line exactly. If the text occurs more than once in the
+file, the occurrence nearest the recorded line is taken.
+``python3 scripts/mutants.py relocate`` writes the current line numbers back
+into the table. A row that does not build is listed with its reason in
+``dv/mutants/no_build.txt``, and the runner neither runs nor counts it. A
+build error in a run is never a kill, and the run fails until the row is
+listed. ``python3 scripts/mutants.py draw --add N`` appends N new rows drawn
+the same way, from lines not yet in the table, so that control and data rows
+stay at half each. A new unit is opened to mutants by one line in
+``units.txt`` (name, class, test for new rows, and any sub-module file
+stems), and its rows join ``make mutants`` once the unit is listed in
+``dv/mutants/ci_units.txt``.
 
 ``make mutants`` copies the tree once per worker, one worker per usable core.
-For each row it applies the fault, rebuilds the row's testbench and runs the
-row's test. The test is stopped at its first line that starts with ``FAIL``,
-``ERROR``, ``[cycle] ERROR`` or Verilator's ``%Error``, and that line is
-printed with the row. Every testbench prints such a line only on its way to a
-failing exit (a failed check, an assertion or the cycle watchdog), so the
-outcome is the one the whole run would give. The scheduler testbench, for
-example, no longer runs its remaining cases once one has failed. A mutant is
-built exactly as ``make test`` builds the testbench, with coverage. The unit and
-top-level testbenches are split into small files (``VTB_SPLIT``) and compiled
-through ccache, so a rebuild compiles only the pieces of the changed module
-again, and the scheduler testbench keeps its loops rolled (see Running the
-tests), because Verilator inlines its cycle task at each of a dozen calls and
-with every 48-port loop unrolled its C++ came to 46 MB against 10 MB rolled.
-The C++ stays at ``-O1``. A top-level build at ``-O0`` saves little once the
-cache is warm, and its random test with M21 applied had not finished after ten
-minutes on a loaded machine, against 53 s for the clean test at ``-O1``. Before
-the rows, every test in use is built on the clean tree, which after ``make
-test`` costs only the Verilator runs and the links, and run there unless
-``make test`` passed it on unchanged sources. A test that fails there kills
-nothing. A row counts as killed only when its test fails. A build error
-and a wall-clock time-out are reported as such and never count as kills, and
-the cycle watchdog of a testbench is an ordinary test failure. A survivor must
-be listed in ``dv/mutants/survivors.txt`` or waived in
-``dv/mutants/waivers.txt`` (at most two, each with its reason), otherwise the
-run fails. A listed survivor is reported without being run. ``run --search``
-tries every test that contains the row's file, shortest first, and
-``--update`` writes the first test that kills the row into its test column. The runner ends with the CPU time of
-its baseline and of its rows, counted over every build and test it started.
+Before the rows, every test in use is built on the clean tree, which after
+``make test`` costs only the Verilator runs and the links, and run there
+unless ``make test`` passed it on unchanged sources. A test that fails there
+kills nothing. For each row the runner applies the fault, rebuilds the row's
+testbench and runs the row's test. The test is stopped at its first line that
+starts with ``FAIL``, ``ERROR``, ``[cycle] ERROR`` or Verilator's ``%Error``,
+and that line is printed with the row. Every testbench prints such a line only
+on its way to a failing exit (a failed check, an assertion or the cycle
+watchdog), so the outcome is the one the whole run would give. A row counts as
+killed only when its test fails. A build error and a wall-clock time-out are
+reported as such and never count as kills, and the cycle watchdog of a
+testbench is an ordinary test failure. A survivor must be listed in
+``dv/mutants/survivors.txt`` or waived in ``dv/mutants/waivers.txt`` (at most
+two, each with its reason), otherwise the run fails. A listed survivor is
+reported without being run. ``run --search`` tries every test that contains
+the row's file, shortest first, and ``--update`` writes the first test that
+kills the row into its test column. The runner ends with the CPU time of its
+baseline and of its rows, counted over every build and test it started.
 
-M41 clears the pool-access wait counter to all ones instead of zero, so a
-waiting access starts from the wrapped value and its gap request rises in the
-513th cycle of the wait instead of the 512th. The coefficient store testbench
-tracks the bank of each access against its own row reads and write-backs. When
-the bank was busy in every cycle from the arrival on, it requires the request
-to rise exactly 512 cycles after the arrival. With M41 applied,
-``python3 scripts/mutants.py run --only M41`` reported the row killed by
-unit-coef_store, which failed at the first access that waited under full load.
+A mutant is built exactly as ``make test`` builds the testbench, with
+coverage and at ``-O1``. The unit and top-level testbenches are split into
+small files (``VTB_SPLIT``) and compiled through ccache, so a rebuild
+compiles only the pieces of the changed module again. Sharing these builds
+took ``python3 scripts/mutants.py run --ci --workers 2`` from 652 s to 497 s
+of CPU for its rows and its clean builds from 137 s to 21 s of wall time, with
+the same result on every row, while the split made the builds of ``make
+test`` 95 s of CPU longer (327 s against 232 s).
 
-The mutants were built without coverage until they took over the builds of
-``make test``. We compared both ways on two clones of the tree, side by side
-on the shared machine while it was otherwise nearly idle. In each clone the
-testbenches of the mutant rows were built as ``make test`` builds them and
-their twelve tests were run, and then ``python3 scripts/mutants.py run --ci
---workers 2``. With builds of its own the run took 652 s of CPU, its clean
-builds 137 s of wall time, and with those of ``make test`` it took 497 s and
-21 s, with the same result on every row. The split made the builds of the
-top-level testbench and of the five unit testbenches 95 s of CPU longer (327 s
-against 232 s). The twelve tests ran in the same time, and the coverage data
-of the eleven that write it were identical in both clones.
-
-The scheduler testbench has a directed case for M04. A port at PERIOD 2056
-sees its next block about 20 cycles before the waiting block's deadline, and
-the credit is held low until a cycle swept around that push, so on some trials
-the waiting block issues in the cycle the next one is pushed. The case fails
-unless this happens at least once, and with M04 applied it fails on the block
-order (checked with the testbench cut down to this case).
+Two mutants have checks aimed at them. M41 clears the pool-access wait counter
+to all ones instead of zero, so a waiting access starts from the wrapped value
+and its gap request rises in the 513th cycle of the wait instead of the 512th.
+The coefficient store testbench tracks the bank of each access against its own
+row reads and write-backs, and when the bank was busy in every cycle from the
+arrival on it requires the request to rise exactly 512 cycles after the
+arrival. ``python3 scripts/mutants.py run --only M41`` reported the row killed
+by unit-coef_store, which failed at the first access that waited under full
+load. M04 has a directed case in the scheduler testbench (Scheduler at the
+admission limit).
 
 Rows and results
 ~~~~~~~~~~~~~~~~
 
 The table holds 65 rows. The lines of fourteen are gone (M02, M03, M08, M10
 to M14, M27, M30, M32, M36, M43 and M49) and M28, M63 and M64 do not build, so
-48 rows count, 25 of them in control logic. M52 to M65 were drawn with ``draw
---add 14`` in place of the fourteen gone lines, seven in each class, and
-committed before they were run. M44, M46 and M48 had moved and were relocated.
-M06, M33, M37, M39, M40, M51 and M54 moved with the admission logic into the
-submodules of ``cec_ctrl_admit`` and were re-pointed to their new files
-(``cec_ctrl_admit_eval.v``, ``cec_ctrl_admit_load.v`` and
-``cec_ctrl_admit_ports.v``), with their old and new text unchanged. On the
-split RTL, ``python3 scripts/mutants.py run --only
+48 rows count, 25 of them in control logic.
+
+A row whose line is gone counts as having left the table, although it stays
+in the file so that its number is never given to another row. ``relocate``
+prints it as "line gone" and leaves its file and line as they were, and
+``make mutants`` reports it as "line gone" without applying, building or
+running it. It is neither a kill nor a survivor and does not fail the run,
+and ``draw --add`` leaves it out when it balances the two classes. Every one
+of the fourteen lines was removed by a change of the RTL, and none of the old
+texts occurs in any file of ``rtl/``, so there was nothing to re-point when
+the admission logic moved into the submodules of ``cec_ctrl_admit``:
+
+====================================== ==========================================================
+Rows                                   Change that removed the line
+====================================== ==========================================================
+M02, M03, M08, M10, M12, M13 and M14   resets dropped from data registers that are always loaded
+                                       before they are read
+M32 and M36                            control's per-port tables moved into RAMs
+M27                                    coefficient update rounded half to even
+M30                                    held-row selects of the adaptation unit kept per group
+M43                                    the loops' default state word dropped, because every
+                                       field overwrites it
+M11                                    the scheduler's pick tree given empty nodes for the small
+                                       sizes of the formal proofs, and its proof file removed
+M49                                    the monitors' pending-exit flag moved into their checker
+====================================== ==========================================================
+
+M52 to M65 were drawn with ``draw --add 14`` in place of the fourteen gone
+lines, seven in each class, and committed before they were run. M44, M46 and
+M48 had moved and were relocated. M06, M33, M37, M39, M40, M51 and M54 moved
+with the admission logic into the submodules of ``cec_ctrl_admit`` and were
+re-pointed to their new files (``cec_ctrl_admit_eval.v``,
+``cec_ctrl_admit_load.v`` and ``cec_ctrl_admit_ports.v``) with their old and
+new text unchanged. On the split RTL, ``python3 scripts/mutants.py run --only
 M06,M33,M37,M39,M40,M51,M54 --workers 1`` reported M51 killed by top-review,
 the other five killed by top-commit and M54 waived, as before the split.
 
@@ -1206,7 +1126,7 @@ waived (M42, M54)                             2
 ============================================= ====
 
 The new rows and the relocated ones were run with ``python3 scripts/mutants.py
-run --only ... --workers 2``.
+run --only ... --workers 2``:
 
 === ========== ================================================== ===============
 Row Unit       Fault                                              Result
@@ -1249,32 +1169,16 @@ reason, and ``make mutants`` neither runs nor counts them.
 M54 lets the divide state move on when either divider is done instead of both.
 The two dividers have the same widths, share their start and count alike from
 reset, so their done flags always agree and the mutant is equivalent by
-reading. Its eqy proof did not finish (see ``dv/mutants/waivers.txt``), so the
-row is waived, which with M42 uses both waivers.
+reading. Its eqy proof did not finish (``dv/mutants/waivers.txt``), so the row
+is waived, which with M42 uses both waivers.
 
-We measured what the new rows add to the third CI step. ``python3
-scripts/mutants.py run --only M52,...,M65 --workers 2`` was run on an empty
-ccache, so every mutated piece was compiled from scratch while the unchanged
-pieces came from the baseline build, as they come from ``make test`` in CI.
-The runner then skips M54, M55, M60, M63 and M64, and M54 was run on its own
-once its proof had been given up.
-
-=================================================== ===========
-Part                                                CPU time
-=================================================== ===========
-nine simulated rows (two workers, load about 11)    362 s
-M54, waived and so still run                        25 s
-``make equiv-M55``                                  6 s
-``make equiv-M60``                                  498 s
-total                                               891 s
-=================================================== ===========
-
-The mutants start only once the proofs have passed, so M60's 429 s of wall
-time on two jobs also lengthens that step. The first run, over the new and the
-relocated rows, gave 1,219 s for its rows, but that figure includes the three
-relocated rows, M63's wall-clock limit and M64's run. The whole of ``.ci/run``
-with these rows took 39.8 minutes on two cores, of which the third step took
-21.0 minutes (see Continuous integration).
+The new rows add 891 s of CPU to the third CI step: 362 s for the nine
+simulated rows (``python3 scripts/mutants.py run --only M52,...,M65 --workers
+2`` on an empty ccache, with the unchanged pieces from the baseline build and
+a load of about 11), 25 s for M54, which is waived and so still run, 6 s for
+``make equiv-M55`` and 498 s for ``make equiv-M60``. The mutants start only
+once the proofs have passed, so M60's 429 s of wall time on two jobs also
+lengthens that step.
 
 Equivalence proofs
 ~~~~~~~~~~~~~~~~~~
@@ -1300,15 +1204,10 @@ M55   cec_row_seq    behind the engine's reset, abc pdr (unbounded)
 M60   cec_adapt_grad one partition per bit, abc pdr (unbounded)
 ===== ============== =========================================================
 
-M47 was first proved by SAT induction, which took 60 s of CPU for its one
-partition (``make equiv-M47``). abc pdr proves the same partition in 2 s, and
-a copy of the gate with the cross product shifted one place too little fails
-it. On M01, M07 and M17 pdr took 7 to 15 times as long as SAT induction, so
-they keep it.
-
-M11's line left the scheduler's pick tree when the tree was given empty
-nodes for the small sizes of the formal proofs, so the row counts as gone and
-its proof file was removed.
+abc pdr proves M47 in 2 s against 60 s of CPU for SAT induction (``make
+equiv-M47``), and a gate with the cross product shifted one place too little
+fails it. On M01, M07 and M17 pdr took 7 to 15 times as long as SAT
+induction, so they keep it.
 
 M01 widens the zero padding of the block-buffer read address, and the sum is
 truncated back to the same address. Its proof maps the interface's per-port
@@ -1316,13 +1215,6 @@ arrays to flops and leaves eqy to split the design by output, because one
 partition of the whole unit had not finished after ten minutes. It takes about
 three minutes. As a check of the setup, a copy that adds one to the same
 address fails the proof.
-
-M15 runs the block-buffer mask loop one lane too far, so the ninth lane drives
-the mask bits of the raw-peak field beside their real driver. Verilator keeps
-one of the two values, so no Verilator test sees it. ``make unit-afe_if`` runs
-the AFE interface alone in Icarus, whose four-state nets turn the conflict
-into X. It compares every block-buffer word with the word of its own model,
-which fails on the X in the peak field.
 
 M05 sets the due flag of the empty second queue entry after a pop. At the
 port's own outputs that is visible, because ``head_due`` can differ while the
@@ -1333,8 +1225,8 @@ the port in the first cycle and masks the outputs in that cycle. The due
 flags, the count, the pop and the reset are left unmatched, so their gold and
 gate copies stay inside one partition and the property is proved over every
 cycle. As a check of the setups, a copy with a fault that does change behavior
-(the due flag of a push and pop on a one-block queue set instead of cleared) and
-the row M35 both fail their proofs.
+(the due flag of a push and pop on a one-block queue set instead of cleared)
+and the row M35 both fail their proofs.
 
 M55 sets the row sequencer's paired flag in reset. The flag only matters while
 a row stream is busy, and a stream starts only with a slot, which writes the
@@ -1352,48 +1244,57 @@ the four multipliers then have to be matched. Split by bits, abc merges the
 identical cones and the proof took 429 s of wall time and 498 s of CPU over
 1,068 partitions. No faulty copy was run against this setup.
 
+M15 is caught only in Icarus. It runs the block-buffer mask loop one lane
+too far, so the ninth lane drives the mask bits of the raw-peak field beside
+their real driver. Verilator keeps one of the two values, so no Verilator test
+sees it. ``make unit-afe_if`` runs the AFE interface alone in Icarus, whose
+four-state nets turn the conflict into X, and it compares every block-buffer
+word with the word of its own model, which fails on the X in the peak field.
+
 Formal proofs
 -------------
 
 ``make formal`` runs every SymbiYosys file in ``dv/formal`` (``*.sby``), as
 many tasks at once as there are cores and the scheduler, feedback and load
-proofs first, each in its own folder under ``build/formal`` and under a
-wall-clock limit of ``FORMAL_TIMEOUT`` seconds (3600 by default), and the
-files of the coefficient store, admission and output proofs set 1,200 s of
-their own. Each task's line gives its wall-clock and CPU time. The run fails
-unless every task ends in PASS, so a missing tool, an error, a time-out or an
-undecided proof fails it, and on a heavily loaded machine a task can miss its
-limit. Each proof reads the RTL unchanged through
-``read_slang`` together with a small harness (``dv/formal/*_formal.sv``), which
-drives the unit's inputs the way its neighbours do and states the properties as
-immediate assertions. Every property also has a concurrent mirror in the
-unit's bound checker, so the simulation tests check it at full size.
+proofs first, each in its own folder under ``build/formal``. Every task runs
+under a wall-clock limit of ``FORMAL_TIMEOUT`` seconds (3600 by default), and
+the files of the coefficient store, admission and output proofs set 1,200 s
+of their own. Each task's line gives its wall-clock and CPU time. The run
+fails unless every task ends in PASS, so a missing tool, an error, a time-out
+or an undecided proof fails it, and on a heavily loaded machine a task can
+miss its limit.
 
-Two mirrors compute the same values as their proofs in a cheaper form, because
-at full size they took most of the top-level simulation time. The scheduler
-checker finds the earliest eligible port in one scan, keeping the lower port
-on a tie, where the proof compares every pair of ports. The control checker
-compares every pair of its 96 reserved regions only at time zero and when an
-input of the comparison changes, where always_comb would evaluate them in
-every cycle. This cuts ``make top-bringup`` from 1,383 s to 425 s of CPU with
-the same output and coverage data.
+Each proof reads the RTL unchanged through ``read_slang`` together with a
+small harness (``dv/formal/*_formal.sv``), which drives the unit's inputs the
+way its neighbours do and states the properties as immediate assertions.
+Every property also has a concurrent mirror in the unit's bound checker, so
+the simulation tests check it at full size. Two mirrors compute the same
+values as their proofs in a cheaper form, because at full size they took most
+of the top-level simulation time. The scheduler checker finds the earliest
+eligible port in one scan, keeping the lower port on a tie, where the proof
+compares every pair of ports. The control checker compares every pair of its
+96 reserved regions only at time zero and when an input of the comparison
+changes, where always_comb would evaluate them in every cycle. This cuts
+``make top-bringup`` from 1,383 s to 425 s of CPU with the same output and
+coverage data.
 
-The scheduler and feedback proofs below are bounded. The scheduler did not
-close unbounded with abc pdr at 4 ports and 7- or 8-bit timestamps within ten
-to fifteen minutes, and k-induction would need invariants that tie the
-harness's queues to the RTL's, which we have not written. The feedback proof
-has not been run unbounded with its final harness.
+Four proofs are bounded: the scheduler's queue and earliest-deadline tasks,
+the feedback task and the load sum of admission. The scheduler did not close
+unbounded with abc pdr at 4 ports and 7- or 8-bit timestamps within ten to
+fifteen minutes, and k-induction would need invariants that tie the harness's
+queues to the RTL's, which we have not written. The feedback proof has not
+been run unbounded with its final harness.
 
 Sizes
 ~~~~~
 
 The port count, the port index width and the timestamp width are `ifndef
-defaults in ``cec_defs.vh``, which the proofs set on the command line. The
-scheduler's pick tree and its history-only pick pad the ports that a small
-count leaves empty, so the tree keeps its three stages. We checked with Yosys
-(``equiv_make``, ``equiv_simple -seq 2``, ``equiv_induct``) that the scheduler
-at 48 ports after this change is equivalent to the one before it, with all
-15,047 equivalence points proved.
+defaults in ``cec_defs.vh``, which the proofs set on the Yosys command line,
+so the shipped build is unchanged. The scheduler's pick tree and its
+history-only pick pad the ports that a small count leaves empty, so the tree
+keeps its three stages. Yosys (``equiv_make``, ``equiv_simple -seq 2``,
+``equiv_induct``) proved all 15,047 equivalence points between the scheduler
+at 48 ports with this padding and the one without it.
 
 =================== ===================== ===== ========== ========= ======== ======== =====
 Task                Units                 Ports Port index Timestamp Block    Slot     Depth
@@ -1412,18 +1313,18 @@ full size it is 512 cycles or more against a cool-down of at most about L + 50
 cycles, and the scheduler proofs keep that order by scaling the cool-down with
 the block period (see the assumptions below).
 
-The depths are chosen as follows. In the queue task the first block of a port is
-ready by cycle 3, its deadline is at most cycle 31, and it must be gone by
+The depths are chosen as follows. In the queue task the first block of a port
+is ready by cycle 3, its deadline is at most cycle 31, and it must be gone by
 cycle 55. The port's next block is ready from cycle 25, so 72 cycles cover a
 block from ready to drop, a queue of two blocks and the second block's
-deadline. In the earliest-deadline task all four ports can be running and ready by cycle 6, and
-40 cycles cover the first three slot decisions among them, including ties. In
-the feedback task a slot of L = 16 issued at cycle 2 has its z bundle at cycle 27,
-its block exit near cycle 55 and the end of its cool-down near cycle 70, so 80
-cycles cover an early block of each port, its exit from both the feedback unit
-and the loops queue, and the next slot of the same port issued in the cycle its
-cool-down ends. Blocks issued later in the run have no successor within the
-depth.
+deadline. In the earliest-deadline task all four ports can be running and
+ready by cycle 6, and 40 cycles cover the first three slot decisions among
+them, including ties. In the feedback task a slot of L = 16 issued at cycle 2
+has its z bundle at cycle 27, its block exit near cycle 55 and the end of its
+cool-down near cycle 70, so 80 cycles cover an early block of each port, its
+exit from both the feedback unit and the loops queue, and the next slot of the
+same port issued in the cycle its cool-down ends. Blocks issued later in the
+run have no successor within the depth.
 
 Scheduler
 ~~~~~~~~~
@@ -1460,8 +1361,7 @@ port)                                                had a waiting block, were n
 ==================================================== ===============================
 
 The queue task asserts the first five and the earliest-deadline task the last
-one.
-Together the first three say that every accepted ready block is issued or
+one. Together the first three say that every accepted ready block is issued or
 dropped exactly once, in order, unless a stop discards it. The pick and issue
 path that the two-cycle configuration read brought (pick two cycles before the
 decision, the re-check, the stale history-only pick) lies inside all of them.
@@ -1537,22 +1437,25 @@ Task                Depth    Engine          Result    Wall time  CPU time
 ``cec_fb_bounded``  80       abc bmc3        PASS      67 s       66 s
 =================== ======== =============== ========= ========== ==========
 
-Each task runs on the fastest engine we found. The earliest-deadline task
-took 320 s of CPU on abc bmc3 against 47 s on bitwuzla, and the queue and
-feedback tasks 93 s and 64 s on abc bmc3 against 104 s and 138 s on
-bitwuzla. yices, boolector and btormc were slower on all three. Two copies of
-``cec_sched_edf`` with a deliberate test bug each, one where a compare lets the
-later deadline win and one where a tie goes to the higher port, fail the
-earliest-deadline property at step 12 on both engines.
+Each task runs on the fastest engine we found. On abc bmc3 against bitwuzla
+the earliest-deadline task took 320 s of CPU against 47 s, and the queue and
+feedback tasks 93 s and 64 s against 104 s and 138 s. yices, boolector and
+btormc were slower on all three.
 
-Two probes showed that the proofs reach the cases they are about. A copy of the
-scheduler harness that also asserts that no block is dropped while a second
-block of its port waits fails at cycle 28 of the queue task, so drops and
-full queues lie within its depth. A copy of the feedback harness that frees a
-port at ``fbs_done_valid`` instead of ``post_done_valid`` fails the loops
-queue property at cycle 59. The mirrors in the bound checkers held in ``make
-unit-sched`` and in the top-level tests smoke, refload, odd, backpressure and
-reset.
+Copies with a deliberate test bug show that the proofs can fail and reach the
+cases they are about:
+
+* two copies of ``cec_sched_edf``, one where a compare lets the later
+  deadline win and one where a tie goes to the higher port, fail the
+  earliest-deadline property at step 12 on both engines
+* a copy of the scheduler harness that also asserts that no block is dropped
+  while a second block of its port waits fails at cycle 28 of the queue task,
+  so drops and full queues lie within its depth
+* a copy of the feedback harness that frees a port at ``fbs_done_valid``
+  instead of ``post_done_valid`` fails the loops queue property at cycle 59
+
+The mirrors in the bound checkers held in ``make unit-sched`` and in the
+top-level tests smoke, refload, odd, backpressure and reset.
 
 Limits
 ~~~~~~
@@ -1568,18 +1471,12 @@ fixes the z latency at its maximum.
 Coefficient store, admission and output
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Three units have proofs of their own in ``dv/formal``. Each harness
-(``cec_coef_store_formal.sv``, ``cec_ctrl_admit_formal.sv``,
-``cec_out_mon_formal.sv``) instantiates the unit at a small size, drives its
-inputs the way the neighbouring units do and states the properties as
-immediate assertions, which is the form Yosys takes. One ``.sby`` file runs
-each group of properties, and ``sby -f dv/formal/NAME.sby`` runs it from the
-top of the tree. The same properties run in every simulation as concurrent
-assertions (the ``f_`` block at the top of ``cec_coef_store_chk``,
-``cec_ctrl_chk`` and ``cec_out_mon_chk``).
-
-The sizes are set on the Yosys command line through the guarded defines of
-``cec_defs.vh``, so the shipped build is unchanged:
+The harnesses of these three units are ``cec_coef_store_formal.sv``,
+``cec_ctrl_admit_formal.sv`` and ``cec_out_mon_formal.sv``. One ``.sby`` file
+runs each group of properties (``sby -f dv/formal/NAME.sby`` from the top of
+the tree), and their mirrors are the ``f_`` blocks at the top of
+``cec_coef_store_chk``, ``cec_ctrl_chk`` and ``cec_out_mon_chk``. The sizes
+are set through the same guarded defines:
 
 =============== ==============================================================
 Harness         Size
@@ -1602,7 +1499,7 @@ properties hold for any evaluation length and for loads up to 255 per port.
 The loads are kept that small because the bounded run of the load sum gets
 ten cycles deeper with them, and the regions do not depend on them.
 
-The properties, each with the name it has in the table below:
+The properties are these:
 
 * Bank steering. A row read and a write-back are never due on one bank in one
   cycle. Every read reaches its bank half as a read of its row, every masked
@@ -1628,6 +1525,10 @@ The properties, each with the name it has in the table below:
 * Beat order and credits. A tracked beat leaves exactly once, at its place in
   the write order and unchanged. No beat meets a full FIFO, and the credit
   count equals the held plus reserved beats and never exceeds the FIFO.
+  Because every beat leaves at its place in the write order, the blocks of
+  one port leave in the order the feedback unit wrote them.
+
+Times are wall-clock seconds of ``sby -f`` with at most two proofs running:
 
 =========================== ================== =========== ================= ========
 Property                    File               Engine      Depth             Time
@@ -1643,32 +1544,32 @@ Beat order and credits      out_mon            k-induction unbounded, k = 12 5 s
 The k-induction proofs carry extra assertions in their harnesses that make
 the properties inductive (the position of the tracked beat, the wait counter
 of the store, the evaluation and release stages of admission). They are
-proved along with the properties.
+proved along with the properties. The pool bound runs on bitwuzla, which took
+5 s of CPU against 77 s on yices. The other k-induction proofs run on yices,
+which was faster on the regions (29 s against 34 s). The cover runs
+(``coef_store_cover``, ``admit_cover``, ``out_mon_cover``) took 25 s, 22 s and
+3 s. They show that the harnesses are not vacuous, because they reach a
+forced gap with a pool request waiting, a pool access answered after the gap
+timeout, a write-back of the tracked word, two running ports with a pending
+change, a release with a load left, a full FIFO and a tracked beat leaving a
+full FIFO.
 
 The load sum is proved only to a depth of 30 cycles from reset, which is a
 bounded proof and not enough for the property as stated. It runs on
-bitwuzla, which reached the depth in 270 s (table above) and passed in the
-last two-core CI run (Continuous integration), but in an earlier two-core CI
-run and in one run alone on a loaded machine it reached only step 27 within
-the 1,200 s limit of its file, so the task can fail on a loaded machine. With the dividers
-free an evaluation takes about 11 cycles, so 30 cycles hold two commits with
-every outcome and the issues, pending ends and stops that fit between them,
-and the cover run reaches two running ports with a pending change at cycle 24
-and a release at cycle 26. Longer sequences, a release after a change and
-loads near the admission limit are not covered. k-induction runs of the same
+bitwuzla, which reached the depth in 270 s and passed in the last two-core CI
+run (Continuous integration). In an earlier two-core CI run and in one run
+alone on a loaded machine it reached only step 27 within the 1,200 s limit of
+its file, so the task can fail on a loaded machine. With the dividers free an
+evaluation takes about 11 cycles, so 30 cycles hold two commits with every
+outcome and the issues, pending ends and stops that fit between them, and the
+cover run reaches two running ports with a pending change at cycle 24 and a
+release at cycle 26. Longer sequences, a release after a change and loads
+near the admission limit are not covered. k-induction runs of the same
 harness with k from 5 to 16, on two and on three ports, with yices and
 bitwuzla, and short abc pdr runs did not decide within the two to five
 minutes each was given, and a bounded run slows to about a minute a cycle
 past cycle 25, so the unbounded proof stays open. The property runs in every
 simulation as ``f_sum_now`` and ``f_load_reg`` of ``cec_ctrl_chk``.
-
-Because every beat leaves at its place in the write order, the blocks of one
-port leave in the order the feedback unit wrote them. The cover runs
-(``coef_store_cover``, ``admit_cover``, ``out_mon_cover``) show that the
-harnesses are not vacuous. They reach a forced gap with a pool request
-waiting, a pool access answered after the gap timeout, a write-back of the
-tracked word, two running ports with a pending change, a release with a load
-left, a full FIFO and a tracked beat leaving a full FIFO.
 
 As a check of the harnesses, copies of the RTL with a planted fault were run
 through the proof they should break. These are deliberate test bugs, applied
@@ -1680,6 +1581,7 @@ Copy of                Fault                                          Proof     
 cec_coef_store         write-back steered to the other bank half      coef_store_meet pdr fails
 cec_coef_store         write-back writes all eight words of its half  coef_store_keep induction step fails
 cec_coef_store         gap requested one cycle later                  coef_store_pool induction step fails
+                                                                                      (bitwuzla and yices)
 cec_coef_store         arrival cycle of a pool request not counted    coef_store_pool base case fails (wait
                        toward the gap timeout                                         counter, step 8)
 cec_out_mon            credit_ok with room for seven beats            out_mon         induction step fails
@@ -1723,21 +1625,21 @@ The bound of the pool access follows from the store alone. The request waits
 G cycles before it asks for a gap, a slot of up to Lmax cycles may start in
 that cycle, the gap frees every bank once in its two cycles, and the response
 comes two cycles after the bank access. At full size the same sum is 512 + 86
-+ 4 = 602 cycles from request to response.
++ 4 = 602 cycles from request to response. The store registers the request,
+but the copy is valid from the second cycle of the request while the banks
+are freed by a gap no earlier than G cycles after it, so a request served in
+a gap is served in the same cycle as without the register. The store counts
+the arrival cycle toward the gap timeout for this reason, and the copy in the
+table above that leaves the arrival cycle out fails the proof. An access whose
+bank is idle takes 3 cycles from request to response, and a request whose
+bank was idle only in its arrival cycle waits for the next idle cycle or the
+gap.
 
-Registering the request did not move this bound. The copy is valid from the
-second cycle of the request, while the banks are freed by a gap no earlier
-than G cycles after it, so a request served in a gap is served in the same
-cycle as before. The store counts the arrival cycle toward the gap timeout
-for this reason, and the copy of the RTL in the table above that leaves the
-arrival cycle out fails the proof. An access whose bank is idle takes one
-cycle more than before (3 cycles from request to response), and a request
-whose bank was idle only in its arrival cycle now waits for the next idle
-cycle or the gap. It is an upper bound and not shown
-to be reached: the longest slots run at decimation code 0, whose row reads
-leave bank cycles free, and a cover of the bound was not reached within 48
-cycles at the small size. The proof therefore neither confirms nor refutes the
-600 cycles that the Interface document (APB4) states for the whole access.
+The bound is an upper bound and not shown to be reached. The longest slots
+run at decimation code 0, whose row reads leave bank cycles free, and a cover
+of the bound was not reached within 48 cycles at the small size. The proof
+therefore neither confirms nor refutes the 600 cycles that the Interface
+document (APB4) states for the whole access.
 
 The admission proofs use the unit's own port states (``port_run``,
 ``port_stopping`` and whether a change is still charged twice) and the load
@@ -1745,13 +1647,6 @@ term that the unit computed for each configuration. They check the regions,
 the running sums, the port table and the release of every port, and not the
 divider, whose quotients the commit test compares with the testbench's own
 admission arithmetic.
-
-Times are wall-clock seconds of ``sby -f`` with at most two proofs running.
-The cover runs took 25 s (store), 22 s (admission) and 3 s (output). The pool
-bound runs on bitwuzla, which took 5 s of CPU against 77 s on yices, and a
-copy with the gap requested one cycle later fails its induction step on both
-solvers. The other k-induction proofs run on yices, which was faster on the
-regions (29 s against 34 s).
 
 Coverage
 --------
@@ -1761,11 +1656,11 @@ cover properties of the bound checkers (``--coverage-line --coverage-user``,
 no toggle coverage). ``dv/coverage/cec_cov.vlt`` turns the line and branch
 points off in every file under ``dv/``, so only the RTL carries them, while the
 checkers' cover properties stay. ``make test`` therefore collects the coverage
-as it runs the tests. Each simulation writes its own data file, named after its
-make target (``build/cov/top-commit.dat``). The C-model tests write none. The
-runs outside CI (``make bringup-full``, ``make netlist-engine``) name their file
-in the same way, because a testbench built with coverage and started without a
-file name writes ``coverage.dat`` into the working folder.
+as it runs the tests, and each simulation writes its own data file, named
+after its make target (``build/cov/top-commit.dat``). The C-model tests write
+none. The runs outside CI (``make bringup-full``, ``make netlist-engine``)
+name their file the same way, because a testbench built with coverage and
+started without a file name writes ``coverage.dat`` into the working folder.
 
 ``make coverage`` uses the data of the last ``make test`` and runs it first if
 its test list (``build/logs/tests.txt``) is missing. ``scripts/coverage.py``
@@ -1773,13 +1668,13 @@ merges the files with ``verilator_coverage --write`` into
 ``build/cov/merged.dat``, reads the merged file and prints the lines and
 branches of every RTL module and the count of every cover point. It fails when:
 
-* a test of the run has no result, or failed without being a known failure,
-* a test that passed wrote no data, or data older than the run,
-* a line of a data file cannot be parsed,
+* a test of the run has no result, or failed without being a known failure
+* a test that passed wrote no data, or data older than the run
+* a line of a data file cannot be parsed
 * a module has less than 90% of its lines or less than 90% of its branches
-  covered,
-* an exclusion matches no coverage point,
-* a cover point was never hit.
+  covered
+* an exclusion matches no coverage point
+* a cover point was never hit
 
 A known failure that reached its end checks and stopped on ``$fatal`` has
 written no data, and the report names it as left out.
@@ -1812,6 +1707,9 @@ cec_sched_port 60, 75 a push into a queue that holds two blocks. The third block
                105    block's deadline, so the first has been issued or dropped by then
 ============== ====== =================================================================
 
+The four exclusions of ``cec_sched_port`` rest on this reasoning and not on a
+proof.
+
 Cover points
 ~~~~~~~~~~~~
 
@@ -1819,8 +1717,8 @@ The cover properties sit in one block at the end of each checker. A cover in
 a generate loop would be counted once over all its copies, so every bin is
 written out. The last column names the tests whose data hit the point in the
 run of the results below, top-level tests by their ``+test`` name. The
-scoreboard's counts (blocks, drops, saturated beats, clipped and training
-blocks) are printed at the end of every test.
+scoreboard also prints its counts (blocks, drops, saturated beats, clipped and
+training blocks) at the end of every test.
 
 ================== ===================== ====================================================== =========================================
 Checker            Cover                 Event                                                  Hit by
@@ -1898,11 +1796,10 @@ cec_sched_chk      c_overrun_hist_job    overrun issued as a history-only job   
 Results
 ~~~~~~~
 
-``make coverage`` after ``make test`` (seed 1), in the last run of
-``.ci/run`` described under Continuous integration, gave these figures, with the exclusions
-above. Every cover point in the table above was hit. The data of
-``top-loopagc`` is missing from them, because that known failure ends on
-``$fatal``.
+``make coverage`` after ``make test`` (seed 1), in the run of ``.ci/run``
+described under Continuous integration, gave these figures with the
+exclusions above, and every cover point of the table above was hit. The data
+of ``top-loopagc`` is missing, because that known failure ends on ``$fatal``.
 
 ================= ======= ====== ======== ======
 Module            Lines   %      Branches %
@@ -1974,19 +1871,18 @@ The synthesized netlist runs the smoke test in Verilator, one unit at a time
 in the RTL top (``make netlist-smoke``), and the whole engine's netlist runs a
 reset check from X in Icarus (``make netlist-xcheck``), both outside CI. The
 physical design document describes how the netlist and the cell models are put
-together and gives the results. The reset check is our own testbench,
-``dv/netlist/cec_netlist_xcheck_tb.v``. It checks the engine's valid, ready and
-error outputs in every cycle from the first after a reset of one edge to cycle
-700, across the pool clear, and a few register reads against values of the
-register map.
+together and gives the results (Gate-level simulation). The reset check is our
+own testbench, ``dv/netlist/cec_netlist_xcheck_tb.v``. It checks the engine's
+valid, ready and error outputs in every cycle from the first after a reset of
+one edge to cycle 700, across the pool clear, and a few register reads against
+values of the register map.
 
 To show that the reset check can fail, ``make netlist-xcheck-fault`` runs it on
 a copy of the netlist in ``build/netlist-x/fault`` with a deliberate test bug.
 The flop that drives ``m_axis_tvalid`` takes its own output as D, so it is
 never reset and keeps the X it starts with. The target passes only if the check
 fails and names ``m_axis_tvalid``, and the faulty copy is made in the build
-folder only. The physical design document gives the results (Gate-level
-simulation).
+folder only.
 
 Limits of the testbench
 -----------------------
@@ -2005,17 +1901,13 @@ loop checks compare every command taken with the model's command for that
 symbol, check that gain steps of a port are at least 24 symbols apart (the
 hold-off of two blocks), and work out each block's clip from the bus samples
 and the AFE's gain position since the enable, with the hold of six blocks
-counted over dropped blocks too, against TUSER bit 4. The residual
-echo of the loop tests is the plant's echo, scaled by the compensation, minus
-the model's echo estimate. The figure with sample rounding uses the
-compensated bus sample minus the plant's far-end and noise part instead. With
-``+afe_from_model`` the plant ignores the command lines and takes the model's
-commands, which runs a loop test's stimulus against the model alone. Such a
-run always fails.
+counted over dropped blocks too, against TUSER bit 4. The residual echo of the
+loop tests is the plant's echo, scaled by the compensation, minus the model's
+echo estimate. The figure with sample rounding uses the compensated bus sample
+minus the plant's far-end and noise part instead. With ``+afe_from_model`` the
+plant ignores the command lines and takes the model's commands, which runs a
+loop test's stimulus against the model alone. Such a run always fails.
 
-The engine's z is not visible at the ports, so the echo test measures the
-residual on z of the bit-exact model (``cec_model_last_z``) after each block.
-The figure holds for the engine only because every output beat of the run
-matched the model. The echo power is the plant's echo part before noise and
-rounding.
-
+The engine's z is not visible at the ports, so every residual echo figure
+comes from the bit-exact model's z and holds for the engine only because every
+output beat of the run matched the model (Measured figures).
