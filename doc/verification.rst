@@ -206,43 +206,25 @@ Tests
 -----
 
 Each top-level test runs alone with ``make top-NAME``, and ``make test`` runs
-all of them but bringuppam and bringupgain. The bring-up tests move each port
-on when the condition of its step holds (Interface, "Bring-up"). In ``make
-test`` they apply only those conditions and shorten data mode, so that each
-takes a few minutes of CPU (200 s for ``make top-bringup``). ``make
-bringup-full``, ``make longrun-full`` and ``make loopstep-full`` run them
-outside CI with data mode at the datapath document's lengths, and there steps
-1 and 2 also last at least the specification's 8,192 blocks of equalizer
-acquisition and 60,000 symbols (7,500 blocks) of echo training. ``make
-bringup-seeds`` runs ``make bringup-full`` at seeds 1 to 4, two at a time,
-with one log per seed in ``build/seeds``.
+all of them but bringuppam and bringupgain. Some tests take options:
+``+freeze=N`` of smoke (the freeze bits, 7 or all frozen by default),
+``+rounds=N`` and ``+round_cycles=N`` of random (3 rounds of 120,000 cycles)
+and of sweep (random rounds after the corner rounds and cycles of every round,
+1 and 100,000), ``+symbols=N`` of echo (10,000), ``+clip_lead=N`` and
+``+clip_tail=N`` of clipdata (data-mode blocks before and after the burst, 512
+and 256), and ``+equalizer_blocks=N`` and ``+train_blocks=N`` of the bring-up
+tests (the minimum lengths of steps 1 and 2).
 
-============= ================================ ================================
-Test          Data mode in ``make test``       Data mode in the full run
-============= ================================ ================================
-bringup       1,024 blocks                     1,024 blocks
-longrun       2,048 blocks                     20,480 blocks
-loopstep      768 blocks before the steps and  20,480 blocks before the steps
-              2,048 after                      and 6,912 after
-============= ================================ ================================
-
-The counts start once the last port of the test has entered data mode. The
-twin ports of clipdata, which must change step in the same block, run steps 1
-and 2 for a fixed 1,024 and 1,536 blocks instead of to their conditions.
-
-The minimum lengths of steps 1 and 2 can be set with ``+equalizer_blocks=N``
-and ``+train_blocks=N``. Other options are ``+freeze=N`` of smoke (the freeze
-bits, 7 or all frozen by default), ``+rounds=N`` and ``+round_cycles=N`` of random (3 rounds
-of 120,000 cycles) and of sweep (random rounds after the corner rounds and
-cycles of every round, 1 and 100,000), ``+symbols=N`` of echo (10,000), and
-``+clip_lead=N`` and ``+clip_tail=N`` of clipdata (data-mode blocks before and
-after the burst, 512 and 256).
+The table runs from plain traffic and load through configuration changes,
+overload and reset, the monitors, the loops and the status words to the
+bring-up tests.
 
 ============= ========================================================================================================
 Test          Stimulus and checks
 ============= ========================================================================================================
 smoke         2 ports at PERIOD 1024 with (80, 24, 8), filters frozen, random coefficients, 80% sink ready, at least
               200 blocks each and no drops
+odd           5 ports of different rates, lengths and modes, 70% sink ready
 random        rounds of 3 to 10 ports with adaptation on and 75% sink ready. The first round has all eight corners of
               the tap lengths at PERIOD 1024 and 48000, every PAM order and decimation code, and the 86-cycle slot.
               Later rounds draw corners and random values of PERIOD, lengths, PAM order, decimation, mode, steps,
@@ -253,9 +235,30 @@ refload       48 ports at PERIOD 1536 with (80, 24, 8) and decimation code 1, LO
               every block accepted before its port's next block is ready, busy fraction 0.875 within one block
               period's slots (672 / PERF_CYCLES), every slot 14 cycles and slots at least 14 cycles apart, productive
               lane fraction at least 0.78
-backpressure  16 reference ports and a sink stall of 3072 cycles. Overruns must occur, with the OVERRUN interrupt,
-              IRQ_STATUS and IRQ_PORTS_LO, and the ports stay bit-exact for 30,000 cycles after the recovery (design
-              review DR-2)
+slowfast      1 port at PERIOD 48000 (32 kbaud) with (256, 24, 8), so R = 43 and L = 44, among 45 ports at PERIOD 1024
+              with (60, 8, 0) and L = 10, all in data mode at decimation code 1 with 100% sink ready. The admission
+              rules give LOAD 57,721 and a blocking sum of 65,145 against 65,536, so one more fast port would be
+              refused. LOAD must read back as the rules give it, and over 80,000 cycles no block may overrun or finish
+              late, with at least 3 blocks from the slow port (design review DR-8)
+sweep         the 64 corners of the parameter range in rounds that admission accepts, then random rounds strictly
+              between the corners (Parameter sweep below). Adaptation on, random steps, gear, leakage and gain, far
+              end on in data mode, 85% sink ready. Every refused candidate is committed and must give the reason the
+              rules give. After each round the round's pool words are compared with the model, and every corner must
+              have delivered 50 blocks (PERIOD 1024) or 3 (PERIOD 48000)
+freezeall     8 ports in data mode with adaptation on, port p with the freeze bits p, so every combination runs. Beats
+              and the pool must match the model, every word of a frozen filter and every padding word must keep its
+              loaded value, and the echo taps of each port whose canceller adapts must move
+gear          1 port in echo training with echo steps 2 to 31 and gear interval 2, then interval 0 for 30 blocks, then
+              1, then 6 and 2 once the count has passed 2. The descriptor's GEAR_OFS of every slot and the model's
+              offset after every block must follow the rule of Datapath, "Arithmetic", recomputed in the testbench
+echo          6 ports at PERIOD 1024 with the far end silent and noise 70 dB below the echo: one per PAM order with 80
+              echo taps, each on its own loop, and PAM-4 on the 6 km loop and PAM-16 on the 2 km loop with 256 echo
+              taps. Echo training from zero echo taps with the equalizer frozen at a unit cursor on f(0) and the
+              feedback frozen, decimation code 1, the reset STEP and GEAR values (read back after reset) and g = 256.
+              Each port sends exactly ``+symbols=N`` symbols and prints its echo reduction over the last 2,000. With N
+              of 60,000 or more every port must reach 60 dB. MON averages the training powers with shift 4 and sets
+              CONV_BLOCKS and CONV_EXP. At the end the status words, the CONV flag and 10 log10(EST_POWER / RES_POWER)
+              are read over APB, the words and the flag compared with the model and the figure printed
 commit        every refusal reason with its code: CLEARING right after reset, RANGE at each limit with the accepted
               boundary beside it, ALIGN, POOL with 32 regions of 192 words filling the pool exactly (DR-9), OVERLAP,
               INPLACE (DR-4), LOAD with 47 reference ports and a long fast port, BLOCKING with the DR-8 set, a 32
@@ -265,43 +268,69 @@ commit        every refusal reason with its code: CLEARING right after reset, RA
               slot descriptor after a commit, reads all 16 words of a status block (no PSLVERR, unserved words zero,
               answer within ANSWER_MAX + 3 cycles), writes one (ignored), reads the block of port 48 (PSLVERR) and
               reads back IRQ_ENABLE bits 0 to 6
-odd           5 ports of different rates, lengths and modes, 70% sink ready
-reset         reset in mid-traffic with an APB access held open: outputs low during reset, an ID read set up in the
-              first cycle after reset completes after one wait state, STATUS.READY low, a commit refused as CLEARING,
-              a pool read done no earlier than 384 cycles after reset and reading zero, then 4 new ports bit-exact
 disable       mode off committed 3 cycles after a slot of the port issues, an immediate re-enable refused as BUSY and
               another port's commit of the same region refused as OVERLAP, then the region given to the other port and
               the first port enabled elsewhere (DR-7)
 retap         48 reference ports, a new region filled over APB under full traffic, one port's tap lengths and base
               changed, another port's base moved, an in-place change refused, no overruns, every APB access done
               within 600 cycles (DR-4, DR-5)
+review        design review R-3: a change committed after a port's symbols stopped stays pending, keeps both regions
+              reserved (OVERLAP) and makes a second change BUSY, then mode off is accepted, clears PENDING at once and
+              frees both regions for two other ports. R-6: a port with L = 86 among 34 silent reference ports, its
+              change to L = 44 held pending, a reference port refused as BLOCKING until the change lands and then
+              accepted, with LOAD and BLOCKING read back
+evalcommit    a COMMIT write back to back with the COMMIT of an accepted enable, and one with the COMMIT of a refused
+              change of the same running port, each followed by a COMMIT_STATUS read that still shows the first
+              evaluation. Both second writes must get PSLVERR, the first results must be as predicted, and the second
+              port must stay off until its own later commit
+levelgap      46 reference ports (LOAD 54,970), one of them with traffic, and ports 0 and 1 at PERIOD 1024 with L = 20
+              (u = 2,560), port 0 in the level step (design review L-32). Port 1's enable is refused as LOAD while
+              port 0 runs. Port 0 then commits mode off and waits for STOPPING to clear, port 1 is enabled in that
+              gap, and port 0's enable for step 1 must be refused as LOAD. The same gap is then taken by port 1's
+              enable on port 0's region, after which port 0 must be refused as OVERLAP, ahead of LOAD, and by a change
+              of reference port 2 to PERIOD 1024 at decimation code 0 (u = 3,584), after which it must be refused as
+              LOAD. Last the restart with nothing committed in between is accepted. LOAD and PORT_STATUS are read
+              after each step
+enablebusy    second commits to ports whose enable is pending, 100% sink ready. Port 5 is enabled in data mode and
+              committed again to echo training with another gain once seven symbols of block 0 are out. The sink holds
+              block 0's beats, so the commit must wait for block 0's deadline, and it must then be accepted and land.
+              Port 4 is committed again while fewer than six symbols of block 0 are out, once with other steps, gain
+              and mode and once with 300 echo taps. Both must be BUSY (BUSY ahead of RANGE) with PENDING set and mode
+              2, PENDING must be clear after block 0's deadline, and 16 blocks must match the model under the first
+              configuration. Port 6 is enabled without symbols and must still be pending and BUSY 20,000 cycles later,
+              and its mode off must be accepted and leave it off. Port 7 is enabled at PERIOD 1024 while the sink
+              stalls, so that block 0 is dropped, and after the deadline PENDING must be clear and a change accepted.
+              LOAD is read while ports 4 and 6 are pending
+freeze        a 32 kbaud port in data mode with adaptation on among 24 fast ports. The sink stalls just before one of
+              its blocks is ready, so that block's slot waits, and all filters are frozen before it issues. PENDING
+              must stay set past the old slot's write-back and clear only with the first frozen block. The region is
+              then rewritten over APB under traffic, read back, read again after three frozen blocks, and the port is
+              unfrozen. Later blocks are bit-exact on the new words, and the model takes them after the first frozen
+              block
+backpressure  16 reference ports and a sink stall of 3072 cycles. Overruns must occur, with the OVERRUN interrupt,
+              IRQ_STATUS and IRQ_PORTS_LO, and the ports stay bit-exact for 30,000 cycles after the recovery (design
+              review DR-2)
+reset         reset in mid-traffic with an APB access held open: outputs low during reset, an ID read set up in the
+              first cycle after reset completes after one wait state, STATUS.READY low, a commit refused as CLEARING,
+              a pool read done no earlier than 384 cycles after reset and reading zero, then 4 new ports bit-exact
 clip          2 ports in echo training with the equalizer frozen and a burst of 12 full-scale samples on port 1, which
               clips 2 blocks and holds 6 more. Port 1 is paused after the third held block: PORT_STATUS.CLIP set on
               that port only, IRQ_STATUS.CLIP, ``irq`` and IRQ_PORTS_LO, with the flags and status words compared with
               the model. CLIP is cleared there and must be set again by the three held blocks after the pause, with
               ``irq`` high, TUSER bit 4 on the last held block and not on the block after it, and CLIP must stay clear
               once it is cleared after the hold
-slowfast      1 port at PERIOD 48000 (32 kbaud) with (256, 24, 8), so R = 43 and L = 44, among 45 ports at PERIOD 1024
-              with (60, 8, 0) and L = 10, all in data mode at decimation code 1 with 100% sink ready. The admission
-              rules give LOAD 57,721 and a blocking sum of 65,145 against 65,536, so one more fast port would be
-              refused. LOAD must read back as the rules give it, and over 80,000 cycles no block may overrun or finish
-              late, with at least 3 blocks from the slow port (design review DR-8)
-echo          6 ports at PERIOD 1024 with the far end silent and noise 70 dB below the echo: one per PAM order with 80
-              echo taps, each on its own loop, and PAM-4 on the 6 km loop and PAM-16 on the 2 km loop with 256 echo
-              taps. Echo training from zero echo taps with the equalizer frozen at a unit cursor on f(0) and the
-              feedback frozen, decimation code 1, the reset STEP and GEAR values (read back after reset) and g = 256.
-              Each port sends exactly ``+symbols=N`` symbols and prints its echo reduction over the last 2,000. With N
-              of 60,000 or more every port must reach 60 dB. MON averages the training powers with shift 4 and sets
-              CONV_BLOCKS and CONV_EXP. At the end the status words, the CONV flag and 10 log10(EST_POWER / RES_POWER)
-              are read over APB, the words and the flag compared with the model and the figure printed
-gear          1 port in echo training with echo steps 2 to 31 and gear interval 2, then interval 0 for 30 blocks, then
-              1, then 6 and 2 once the count has passed 2. The descriptor's GEAR_OFS of every slot and the model's
-              offset after every block must follow the rule of Datapath, "Arithmetic", recomputed in the testbench
-review        design review R-3: a change committed after a port's symbols stopped stays pending, keeps both regions
-              reserved (OVERLAP) and makes a second change BUSY, then mode off is accepted, clears PENDING at once and
-              frees both regions for two other ports. R-6: a port with L = 86 among 34 silent reference ports, its
-              change to L = 44 held pending, a reference port refused as BLOCKING until the change lands and then
-              accepted, with LOAD and BLOCKING read back
+farend        2 ports in echo training from zero echo taps with FE_RATIO 4 and RES_AVG 3. After 150 blocks the far end
+              starts on one port in the middle of a block. Its blocks are marked, the region read at a pause and again
+              after 20 marked blocks must not change, FAREND and ``irq`` rise with the FAREND cause enabled and fall
+              after a write of one. After the far end stops at most 3 more blocks are marked and the echo taps adapt
+              again. The other port is never marked
+irq           OVERRUN, SAT, CLIP, FAREND and CONV each raised on its own port (10, 35, 12, 40 and 47) while the others
+              are paused, then COMMIT. For each cause: ``irq`` low with no cause enabled and with every other cause
+              enabled, high with its own cause, IRQ_ENABLE read back, IRQ_PORTS_LO and IRQ_PORTS_HI naming the port, a
+              write of one to the other flags leaving it set and a write of one to its own bit clearing it. COMMIT is
+              not cleared by a zero and is cleared by a one. The CLIP case runs twice, paused inside the hold after a
+              burst and again after its last held block, so the second case's flag comes from held blocks alone, and
+              CLIP must stay clear after the hold
 loopphase     2 ports in data mode at PAM-4 with the equalizer frozen at two taps that null the first precursor at the
               reference phase (cursor f(1)), PLL_ON, KP 3, KI 31 and THRESH 8, the AFE 8 phase steps late on port 0
               and early on port 1. The plant's pulse must give Kd of 60 to 320, PHASE_POS must reach the lock within
@@ -367,39 +396,6 @@ loopclamp     a signal at 1.5 of full scale makes the AFE step down until the bu
               compensation clamps. Clamped blocks and the blocks held after them must carry TUSER bit 4, and CLIP and
               SAT must be set (L-4). The line then goes quiet, so that the last hold ends. No clipped or held block
               may send a phase command or a step up, and the loop status words at the end must equal the model's
-sweep         the 64 corners of the parameter range in rounds that admission accepts, then random rounds strictly
-              between the corners (Parameter sweep below). Adaptation on, random steps, gear, leakage and gain, far
-              end on in data mode, 85% sink ready. Every refused candidate is committed and must give the reason the
-              rules give. After each round the round's pool words are compared with the model, and every corner must
-              have delivered 50 blocks (PERIOD 1024) or 3 (PERIOD 48000)
-freeze        a 32 kbaud port in data mode with adaptation on among 24 fast ports. The sink stalls just before one of
-              its blocks is ready, so that block's slot waits, and all filters are frozen before it issues. PENDING
-              must stay set past the old slot's write-back and clear only with the first frozen block. The region is
-              then rewritten over APB under traffic, read back, read again after three frozen blocks, and the port is
-              unfrozen. Later blocks are bit-exact on the new words, and the model takes them after the first frozen
-              block
-evalcommit    a COMMIT write back to back with the COMMIT of an accepted enable, and one with the COMMIT of a refused
-              change of the same running port, each followed by a COMMIT_STATUS read that still shows the first
-              evaluation. Both second writes must get PSLVERR, the first results must be as predicted, and the second
-              port must stay off until its own later commit
-levelgap      46 reference ports (LOAD 54,970), one of them with traffic, and ports 0 and 1 at PERIOD 1024 with L = 20
-              (u = 2,560), port 0 in the level step (design review L-32). Port 1's enable is refused as LOAD while
-              port 0 runs. Port 0 then commits mode off and waits for STOPPING to clear, port 1 is enabled in that
-              gap, and port 0's enable for step 1 must be refused as LOAD. The same gap is then taken by port 1's
-              enable on port 0's region, after which port 0 must be refused as OVERLAP, ahead of LOAD, and by a change
-              of reference port 2 to PERIOD 1024 at decimation code 0 (u = 3,584), after which it must be refused as
-              LOAD. Last the restart with nothing committed in between is accepted. LOAD and PORT_STATUS are read
-              after each step
-enablebusy    second commits to ports whose enable is pending, 100% sink ready. Port 5 is enabled in data mode and
-              committed again to echo training with another gain once seven symbols of block 0 are out. The sink holds
-              block 0's beats, so the commit must wait for block 0's deadline, and it must then be accepted and land.
-              Port 4 is committed again while fewer than six symbols of block 0 are out, once with other steps, gain
-              and mode and once with 300 echo taps. Both must be BUSY (BUSY ahead of RANGE) with PENDING set and mode
-              2, PENDING must be clear after block 0's deadline, and 16 blocks must match the model under the first
-              configuration. Port 6 is enabled without symbols and must still be pending and BUSY 20,000 cycles later,
-              and its mode off must be accepted and leave it off. Port 7 is enabled at PERIOD 1024 while the sink
-              stalls, so that block 0 is dropped, and after the deadline PENDING must be clear and a change accepted.
-              LOAD is read while ports 4 and 6 are pending
 afestate      AFE_STATE of 4 ports at PERIOD 1024 in data mode with their loops on, read back to back under traffic.
               Every read is compared with the model's interface status after the strobes of its first access cycle A
               and earlier and the loop state writes of A + 1 and earlier, and reads are aimed so that a strobe that
@@ -419,18 +415,6 @@ rxlevel       RX_LEVEL of 4 ports at PERIOD 1024 (levels 1.0 and 0.1 in data mod
               while the sink stalls, so that block 0 of the new run is dropped and the last run's word must stay until
               block 1. Reads must end five or six cycles after A, the loud port must peak above the quiet one, and a
               read set up in the first cycle after a reset in mid-traffic must read zero
-farend        2 ports in echo training from zero echo taps with FE_RATIO 4 and RES_AVG 3. After 150 blocks the far end
-              starts on one port in the middle of a block. Its blocks are marked, the region read at a pause and again
-              after 20 marked blocks must not change, FAREND and ``irq`` rise with the FAREND cause enabled and fall
-              after a write of one. After the far end stops at most 3 more blocks are marked and the echo taps adapt
-              again. The other port is never marked
-irq           OVERRUN, SAT, CLIP, FAREND and CONV each raised on its own port (10, 35, 12, 40 and 47) while the others
-              are paused, then COMMIT. For each cause: ``irq`` low with no cause enabled and with every other cause
-              enabled, high with its own cause, IRQ_ENABLE read back, IRQ_PORTS_LO and IRQ_PORTS_HI naming the port, a
-              write of one to the other flags leaving it set and a write of one to its own bit clearing it. COMMIT is
-              not cleared by a zero and is cleared by a one. The CLIP case runs twice, paused inside the hold after a
-              burst and again after its last held block, so the second case's flag comes from held blocks alone, and
-              CLIP must stay clear after the hold
 bringup       4 ports brought up from reset among 44 reference ports at PERIOD 1536, in the four steps of Interface,
               "Bring-up", with the settings of Datapath, "Bring-up", worked out from the plant: PAM-4 on the 1,200 m
               loop with 8 feedback taps, PAM-16 on the 300 m loop with 16, PAM-4 on the 6 km loop with 16 and PAM-4 on
@@ -478,10 +462,30 @@ clipdata      2 ports brought up as in longrun on the same line with the same sy
               over the same blocks, both from the model's errors and from the mean of the MSE status words read after
               every block, and port 0 must make no decision error against the far-end symbols after the held blocks.
               It prints the MSE of every 128-block window of both ports (Clipping burst below)
-freezeall     8 ports in data mode with adaptation on, port p with the freeze bits p, so every combination runs. Beats
-              and the pool must match the model, every word of a frozen filter and every padding word must keep its
-              loaded value, and the echo taps of each port whose canceller adapts must move
 ============= ========================================================================================================
+
+The bring-up tests move each port on when the condition of its step holds
+(Interface, "Bring-up"). In ``make test`` they apply only those conditions and
+shorten data mode, so that each takes a few minutes of CPU (200 s for ``make
+top-bringup``). ``make bringup-full``, ``make longrun-full`` and ``make
+loopstep-full`` run them outside CI with data mode at the datapath document's
+lengths, and there steps 1 and 2 also last at least the specification's 8,192
+blocks of equalizer acquisition and 60,000 symbols (7,500 blocks) of echo
+training. ``make bringup-seeds`` runs ``make bringup-full`` at seeds 1 to 4,
+two at a time, with one log per seed in ``build/seeds``.
+
+============= ================================ ================================
+Test          Data mode in ``make test``       Data mode in the full run
+============= ================================ ================================
+bringup       1,024 blocks                     1,024 blocks
+longrun       2,048 blocks                     20,480 blocks
+loopstep      768 blocks before the steps and  20,480 blocks before the steps
+              2,048 after                      and 6,912 after
+============= ================================ ================================
+
+The counts start once the last port of the test has entered data mode. The
+twin ports of clipdata, which must change step in the same block, run steps 1
+and 2 for a fixed 1,024 and 1,536 blocks instead of to their conditions.
 
 Parameter sweep
 ~~~~~~~~~~~~~~~
