@@ -116,17 +116,18 @@ block's last strobe, while the evaluation ends within 64 cycles. It takes the
 enable as landed once all eight beats of block 0 have been delivered or 64
 cycles have passed after its deadline. The 64 cycles allow for the drop to
 reach PENDING. They also mean that an enable which ends up to 64 cycles late
-after a dropped block 0 passes ``make top-enablebusy``. A commit that falls between the two
-waits until one of them holds, and a synchronized commit then waits for the
-next block start again. A port that never sends a symbol stays pending, so a
-change of it is BUSY until it is switched off.
+after a dropped block 0 passes ``make top-enablebusy``. A commit that falls
+between the two waits until one of them holds, and a synchronized commit then
+waits for the next block start again. A port that never sends a symbol stays
+pending, so a change of it is BUSY until it is switched off.
 
 Scoreboard
 ~~~~~~~~~~
 
-Beats are grouped by TDEST into blocks of eight. Every block skipped in the
-first beat's TUSER block number is a drop, which the model is told of
-(``cec_model_drop``) and which must show in the port's OVERRUNS at the end. The
+Beats are grouped by TDEST into blocks of eight. The first beat's TUSER block
+number is compared with the port's next expected block, and every block
+skipped is a drop, which the model is told of (``cec_model_drop``) and which
+must show in the port's OVERRUNS at the end. The
 model then runs the block (``cec_model_block``), and decision, soft value,
 TUSER and TLAST must match for all eight beats. At the end of a test the plant
 stops and the output drains, every complete block never delivered counts as a
@@ -1022,8 +1023,7 @@ are deliberate test bugs applied only to copies of the tree. The lines were
 drawn with shuf over the units listed in ``dv/mutants/units.txt``, half of them
 in control logic, and each line's fault comes from a fixed list of operators.
 A row gives the file, the line, the old and new text and the test that catches
-the fault. The table was committed before any of its rows was run, and rows
-are never removed.
+the fault. Rows are never removed.
 
 The runner (``scripts/mutants.py``) finds a row's line by its old text, which
 must match a whole line exactly. If the text occurs more than once in the
@@ -1062,22 +1062,30 @@ baseline and of its rows, counted over every build and test it started.
 A mutant is built exactly as ``make test`` builds the testbench, with
 coverage and at ``-O1``. The unit and top-level testbenches are split into
 small files (``VTB_SPLIT``) and compiled through ccache, so a rebuild
-compiles only the pieces of the changed module again. Sharing these builds
-took ``python3 scripts/mutants.py run --ci --workers 2`` from 652 s to 497 s
-of CPU for its rows and its clean builds from 137 s to 21 s of wall time, with
-the same result on every row, while the split made the builds of ``make
-test`` 95 s of CPU longer (327 s against 232 s).
+compiles only the pieces of the changed module again. On two clones side by
+side on an otherwise nearly idle machine, sharing these builds took ``python3
+scripts/mutants.py run --ci --workers 2`` from 652 s to 497 s of CPU for its
+rows and its clean builds from 137 s to 21 s of wall time, with the same
+result on every row, while the split made the builds of the top-level and the
+five unit testbenches 95 s of CPU longer (327 s against 232 s).
 
-Two mutants have checks aimed at them. M41 clears the pool-access wait counter
-to all ones instead of zero, so a waiting access starts from the wrapped value
-and its gap request rises in the 513th cycle of the wait instead of the 512th.
-The coefficient store testbench tracks the bank of each access against its own
-row reads and write-backs, and when the bank was busy in every cycle from the
-arrival on it requires the request to rise exactly 512 cycles after the
-arrival. ``python3 scripts/mutants.py run --only M41`` reported the row killed
-by unit-coef_store, which failed at the first access that waited under full
-load. M04 has a directed case in the scheduler testbench (Scheduler at the
-admission limit).
+Three mutants are caught by checks aimed at them. M41 clears the pool-access
+wait counter to all ones instead of zero, so a waiting access starts from the
+wrapped value and its gap request rises in the 513th cycle of the wait instead
+of the 512th. The coefficient store testbench tracks the bank of each access
+against its own row reads and write-backs, and when the bank was busy in every
+cycle from the arrival on it requires the request to rise exactly 512 cycles
+after the arrival. ``python3 scripts/mutants.py run --only M41`` reported the
+row killed by unit-coef_store, which failed at the first access that waited
+under full load. M04 has a directed case in the scheduler testbench (Scheduler
+at the admission limit).
+
+M15 runs the block-buffer mask loop one lane too far, so the ninth lane drives
+the mask bits of the raw-peak field beside their real driver. Verilator keeps
+one of the two values, so no Verilator test sees it. ``make unit-afe_if`` runs
+the AFE interface alone in Icarus, whose four-state nets turn the conflict into
+X, and it compares every block-buffer word with the word of its own model,
+which fails on the X in the peak field.
 
 Rows and results
 ~~~~~~~~~~~~~~~~
@@ -1247,13 +1255,6 @@ induction nor abc pdr had finished after ten minutes, because both copies of
 the four multipliers then have to be matched. Split by bits, abc merges the
 identical cones and the proof took 429 s of wall time and 498 s of CPU over
 1,068 partitions. No faulty copy was run against this setup.
-
-M15 is caught only in Icarus. It runs the block-buffer mask loop one lane
-too far, so the ninth lane drives the mask bits of the raw-peak field beside
-their real driver. Verilator keeps one of the two values, so no Verilator test
-sees it. ``make unit-afe_if`` runs the AFE interface alone in Icarus, whose
-four-state nets turn the conflict into X, and it compares every block-buffer
-word with the word of its own model, which fails on the X in the peak field.
 
 Formal proofs
 -------------
