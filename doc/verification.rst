@@ -1476,9 +1476,9 @@ fixes the z latency at its maximum.
 Coefficient store, admission and output
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The harnesses of these three units are ``cec_coef_store_formal.sv``,
-``cec_ctrl_admit_formal.sv`` and ``cec_out_mon_formal.sv``. One ``.sby`` file
-runs each group of properties (``sby -f dv/formal/NAME.sby`` from the top of
+The coefficient store, admission and output units have harnesses of their own
+(``cec_coef_store_formal.sv``, ``cec_ctrl_admit_formal.sv`` and
+``cec_out_mon_formal.sv``). One ``.sby`` file runs each group of properties (``sby -f dv/formal/NAME.sby`` from the top of
 the tree), and their mirrors are the ``f_`` blocks at the top of
 ``cec_coef_store_chk``, ``cec_ctrl_chk`` and ``cec_out_mon_chk``. The sizes
 are set through the same guarded defines:
