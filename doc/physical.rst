@@ -783,7 +783,8 @@ the run names what it lays out. ``COUNT 96`` of the trees is twice the 48
 ports.
 
 ``make pnr-check`` runs ``scripts/pnr_check.py`` over every folder in
-``build/pnr/``. For each run it prints the commit, the parameters and defines,
+``build/pnr/``, or over the run folders and folders of runs given in
+``PNR_RUNS``, so that runs made in several checkouts are read together. For each run it prints the commit, the parameters and defines,
 and the figures of the sign-off report, the last violation count of the
 detailed router in ``5_2_route.log``, the design area in ``6_report.log``, the
 cell count in ``6_report.json``, the hold buffers that clock tree synthesis and
@@ -1110,15 +1111,15 @@ since its run say so in the result.
      - miss (hold)
    * - cec_mon
      - ``cec_mon_phase``
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - no finished layout
+     - 6b3bcf0
+     - unit flop (0.34, 0.72 ns)
+     - 28,117
+     - 0.41, 39%
+     - 0.431
+     - 0.143
+     - 0.341
+     - 544
+     - pass
    * - cec_ctrl
      - ``cec_ctrl_admit``, 24 ports, 8 macros
      - 96583dc
@@ -1173,6 +1174,17 @@ since its run say so in the result.
      - 0.196
      - 0.391
      -
+     - pass
+   * - cec_ctrl
+     - ``cec_ctrl_admit_entries``, 48 ports
+     - 6b3bcf0
+     - unit flop (0.40, 0.84 ns)
+     - 27,221
+     - 0.46, 49%
+     - 1.517
+     - 0.116
+     - 0.345
+     - 1,455
      - pass
 
 The parameters of each run are those of the command table above. The
@@ -1342,12 +1354,9 @@ and STATUS.READY must then be set. ``+reset_cycles=N`` holds reset longer.
 ``make netlist-xcheck-fault`` runs the same check on a copy with a deliberate
 test bug (Verification, Gate-level runs), which must fail it.
 
-The X checks below were made on the netlist of commit 361ef20 (see Synthesis
-results). The smoke test row is from the netlist of commit 759c591, with the
-smoke test of that commit, where every unit's netlist ran the same 9,605
-checks as the RTL. On the netlist of 361ef20 the smoke test passed for
-``cec_ff_array``, ``cec_adapt``, ``cec_fb_slicer`` and ``cec_ctrl``, and the
-other nine units were not run to the end.
+Both runs below were made on the netlist of commit 361ef20 (see Synthesis
+results), whose ``rtl/`` is that of the release. Every unit's netlist ran the
+same 9,605 checks as the RTL.
 
 ================================ ==============================================
 Run                              Result
@@ -1366,9 +1375,7 @@ Known limits
 
 * Not every unit has a passing layout (Layout results), and no passing run has
   been repeated under the unit latency constraint.
-* ``cec_ctrl_admit`` is laid out at 24 ports, which keeps its kinds of path
-  but not their full depth, and the parents' own logic of the units laid out
-  by submodules is not laid out.
+* The parents' own logic of the units laid out by submodules is not laid out.
 * No KLayout DRC or LVS has been run on the layouts, so the DRC figures are
   those of the detailed router. The power grid was checked for connectivity
   only, and no IR drop analysis was run.

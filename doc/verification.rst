@@ -230,7 +230,9 @@ random        rounds of 3 to 10 ports with adaptation on and 75% sink ready. The
               the tap lengths at PERIOD 1024 and 48000, every PAM order and decimation code, and the 86-cycle slot.
               Later rounds draw corners and random values of PERIOD, lengths, PAM order, decimation, mode, steps,
               gear, leakage and gain, with the far end on in data mode. Halfway through a round one running port
-              changes its PERIOD, steps, gear, freeze bits and mode between two of its blocks
+              changes its PERIOD, steps, gear, freeze bits and mode between two of its blocks. At least one slot of
+              decimation code 0 must start within WB_DELAY cycles of the end of a slot of another code, or the
+              reverse, so that the two meet at the write-back
 refload       48 ports at PERIOD 1536 with (80, 24, 8) and decimation code 1, LOAD 57360 and BLOCKING as the admission
               rule gives it, then 2 ms (192,000 cycles) measured with the PERF counters: no overruns, the last beat of
               every block accepted before its port's next block is ready, busy fraction 0.875 within one block
@@ -309,8 +311,9 @@ freeze        a 32 kbaud port in data mode with adaptation on among 24 fast port
               unfrozen. Later blocks are bit-exact on the new words, and the model takes them after the first frozen
               block
 backpressure  16 reference ports and a sink stall of 3072 cycles. Overruns must occur, with the OVERRUN interrupt,
-              IRQ_STATUS and IRQ_PORTS_LO, and the ports stay bit-exact for 30,000 cycles after the recovery (design
-              review DR-2)
+              IRQ_STATUS and IRQ_PORTS_LO, and some port must issue a block right after its own history-only job. In
+              the 30,000 cycles after the stall every port must stay bit-exact, drop no further block and deliver at
+              least 30,000 / (PERIOD / 2) - 1 blocks (design review DR-2)
 reset         reset in mid-traffic with an APB access held open: outputs low during reset, an ID read set up in the
               first cycle after reset completes after one wait state, STATUS.READY low, a commit refused as CLEARING,
               a pool read done no earlier than 384 cycles after reset and reading zero, then 4 new ports bit-exact
@@ -452,8 +455,9 @@ loopstep      4 ports at PAM-4 (1,200 m and 300 m, 8 and 16 feedback taps) throu
               over the 4,096 blocks from block 2,816 (phase) or 1,536 (level) after the step to lie within 1 dB of the
               4,096 blocks before it. The short run steps once every port has had 768 data-mode blocks, before the MSE
               has settled, checks PHASE_POS from block 1,024 to 2,047 after the step and only prints the MSE of the
-              512 blocks before the step and of the last 512. It checks g, CLAMP and SAT as bringup does, and the clip
-              marks as every test does, but with seed 1 no block of its run clips
+              512 blocks before the step and of the last 512. No block of the +3 dB port may clip from the step on. It
+              checks g, CLAMP and SAT as bringup does, and the clip marks as every test does, but with seed 1 no block
+              of its run clips
 clipdata      2 ports brought up as in longrun on the same line with the same symbols and noise, started in the same
               frame and stepped in the same block, so that they stay exact twins (every beat equal before the burst).
               After 512 data-mode blocks the far end of port 0 is 8 times as loud for 8 blocks, which must clip
@@ -548,11 +552,11 @@ the test's own, taken from the datapath document's figures where it has one.
      - ``make top-loopagc``
    * - Bring-up step 0, AFE gain with both ends on, 4 ports
      - AFE_GAIN reads the steps the AFE took, n above -8, and no sample of the last 256 blocks reaches 22,528 (raw peak 11)
-     - 0, -1, -2 and -2 steps after 256 to 401 blocks, largest samples 17,330 to 22,361
+     - 0, -1, -2 and -2 steps after 256 to 402 blocks, largest samples 17,330 to 22,361
      - ``make top-bringup``
    * - Bring-up from reset among 44 reference ports at PERIOD 1536, 4 ports (PAM-4 and PAM-16, 8 and 16 feedback taps), echo training
      - at least 60 dB over APB and by the testbench at the end of step 2, which ends at 63 dB over APB
-     - 63.30 to 63.72 dB over APB and 70.90 to 75.24 dB by the testbench after 1,104 to 1,158 blocks, every beat of the 48 ports bit-exact
+     - 63.63 to 63.74 dB over APB and 69.39 to 75.24 dB by the testbench after 1,104 to 1,155 blocks, every beat of the 48 ports bit-exact
      - ``make top-bringup``
    * - Bring-up, decisions against the far-end symbols from data-mode block 256
      - no error
@@ -564,11 +568,11 @@ the test's own, taken from the datapath document's figures where it has one.
      - ``make top-bringup``
    * - Bring-up, MSE of PAM-4 on the 1,200 m loop with 8 feedback taps
      - within 2 dB of 2^26 E[q²] (2.5 x 10^(-SNR/10) + F) = 100,691, the datapath document's level for steady data mode (the test allows 3 dB at its shortened length)
-     - 148,830 (+1.70 dB), and 1.11e6, 367,490 and 48,358 on the other ports, which the test does not check against the formula
+     - 145,940 (+1.61 dB), and 1,112,304, 367,490 and 76,576 on the other ports, which the test does not check against the formula
      - ``make top-bringup``
    * - g against its clamp of 2^18 - 1 in every block (design review L-17)
      - off the clamp and CLAMP clear in every block, LOCK_STATUS.CLAMP clear at the end
-     - largest g 10,958 (27.58 dB under the clamp) in bring-up, 5,401 in the long run and 7,388 in the step test, CLAMP never set, SAT read set at the end only on the two bring-up ports where step 0 had set it
+     - largest g 10,938 (27.59 dB under the clamp) in bring-up, 5,401 in the long run and 7,388 in the step test, CLAMP never set, SAT read set at the end only on the two bring-up ports where step 0 had set it
      - ``make top-bringup``, ``make top-longrun``, ``make top-loopstep``
    * - g against its clamp at full length
      - as above
@@ -608,7 +612,7 @@ the test's own, taken from the datapath document's figures where it has one.
      - ``make top-loopstep``
    * - Phase step of 4 late or early after 20,480 data blocks, PAM-4, 2 ports
      - PHASE_POS means back within one step by block 1,024, MSE within 1 dB from block 2,816
-     - within one step from block 1,024 (means -4.79 to -4.00 and 4.00, around locks at -4 and 4), MSE -28.16 dB before and -28.27 dB after on one port, -29.40 dB and -28.54 dB on the other
+     - within one step from block 1,024 (means -4.79 to -4.00 and 4.00, around locks at -4 and 4), MSE -28.16 dB before and -28.27 dB after on one port, -29.37 dB and -28.55 dB on the other
      - ``make loopstep-full``
    * - Far-end level step of -3 dB and +3 dB after 20,480 data blocks, PAM-4
      - MSE within 1 dB from block 1,536
@@ -770,7 +774,8 @@ unit-loops              loops unit against a reference of the loop arithmetic: r
 unit-sched              Scheduler at the admission limit below
 unit-mon                Monitor unit testbench below
 unit-afe_if             AFE interface block assembly below
-regs-test               offsets and fields of the register header against ``cec_defs.vh``
+regs-test               offsets and fields of the register header against ``cec_defs.vh``, and against the
+                        register tables and codes of the interface document (``dv/tests/regs/doc_regs.py``)
 model-test              self-test of the C models
 echo-default, echo-256  echo training run of both models, 80-tap and 256-tap cases
 syn-top-NAME            the top-level test NAME on the synthesis RAM wrappers (Tests on the synthesis RAM wrappers
