@@ -317,6 +317,12 @@ backpressure  16 reference ports and a sink stall of 3072 cycles. Overruns must 
 reset         reset in mid-traffic with an APB access held open: outputs low during reset, an ID read set up in the
               first cycle after reset completes after one wait state, STATUS.READY low, a commit refused as CLEARING,
               a pool read done no earlier than 384 cycles after reset and reading zero, then 4 new ports bit-exact
+resetregs     every global register and the shadow words, flags and counters of port 37 set away from their reset
+              values under traffic (a port at GAIN 200,000, a stalled sink, a commit refused as RANGE), then a reset
+              of exactly one rising edge. From the first cycle after it every global register, the unmapped global and
+              per-port words and port 37's per-port and status blocks must give the reset value, PSLVERR and wait
+              states of the interface document, which the test holds, with irq, TVALID and ``m_cmd_valid`` low and
+              PERF_CYCLES counting from the reset. Port 37 is then enabled again and its blocks checked
 clip          2 ports in echo training with the equalizer frozen and a burst of 12 full-scale samples on port 1, which
               clips 2 blocks and holds 6 more. Port 1 is paused after the third held block: PORT_STATUS.CLIP set on
               that port only, IRQ_STATUS.CLIP, ``irq`` and IRQ_PORTS_LO, with the flags and status words compared with
@@ -938,11 +944,12 @@ loopstat and longrun. They fill and rewrite the pool over APB under traffic,
 stop and restart ports and their loops, reset the engine in mid-traffic, run
 the reference load and random configurations, and read the loop status words,
 in about 300 s of CPU together. The other top-level tests stay out of ``make
-test`` for CI time. Each of them but loopagc, a known failure on the
-behavioral wrappers, passed on this build once at seed 1 (bringup, loopstep,
-clipdata, sweep, echo, loopload, looplock, odd, slowfast, loopcool, lockwin,
-irq, farend, loopphase, loopmode, looptrain, clip, evalcommit, gear,
-gainclamp and loopclamp), all but bringup on the RTL before the fix below.
+test`` for CI time. Of these, bringup, loopstep, clipdata, sweep, echo,
+loopload, looplock, odd, slowfast, loopcool, lockwin, irq, farend, loopphase,
+loopmode, looptrain, clip, evalcommit, gear, gainclamp and loopclamp passed
+on this build once at seed 1, all but bringup on the RTL before the fix below.
+The tests enablebusy, afestate, rxlevel and resetregs have not been run on it,
+and loopagc is a known failure on the behavioral wrappers.
 
 That fix came from these runs. A status read over APB could reach the state
 RAM of the loops unit or of the monitors in the cycle in which the unit wrote
