@@ -1456,11 +1456,11 @@ Task                Depth    Engine          Result    Wall time  CPU time
 
 Each task runs on the fastest engine we found. On abc bmc3 against bitwuzla
 the earliest-deadline task took 320 s of CPU against 47 s, and the queue and
-feedback tasks 93 s and 64 s against 104 s and 138 s. yices, boolector and
-btormc were slower on all three.
+feedback tasks 93 s and 64 s against 104 s and 138 s. The yices, boolector
+and btormc engines were slower on all three.
 
-Copies with a deliberate test bug show that the proofs can fail and reach the
-cases they are about:
+Copies with a deliberate test bug or a probe show that the proofs can fail and
+that they reach the cases they are about:
 
 * two copies of ``cec_sched_edf``, one where a compare lets the later
   deadline win and one where a tie goes to the higher port, fail the
