@@ -72,7 +72,7 @@ make lint elab test coverage formal mutants
 | `make mutants` | the eqy proofs of the equivalent mutants (`make equiv`), then the mutant rows against their tests |
 | `make top-NAME`, `make unit-NAME`, `make syn-top-NAME` | one top-level or unit test, or a top-level test on the synthesis RAM wrappers (`SEED=N`) |
 | `make echo`, `make echo-rtl` | the echo-training run of both C models, and the RTL echo test for 60,000 symbols |
-| `make loop-run`, `make loop-window` | the closed-loop runs of the double-precision model (`LOOP_LIST=steps`, `level`, `levelcause`, `burst`, `gain`, `snr`, `seeds`, `window5` or `silent`, one case file each in `dv/tests/cases`) |
+| `make loop-run`, `make loop-window` | the closed-loop runs of the double-precision model (`LOOP_LIST=steps`, `level`, `levelcause`, `hold`, `burst`, `gain`, `snr`, `seeds`, `window5` or `silent`, one case file each in `dv/tests/cases`) |
 | `make bringup-full`, `make longrun-full`, `make loopstep-full`, `make bringup-seeds` | the bring-up, long-run and step tests at full length, the first at seeds 1 to 4 in the last |
 | `make loops` | regenerates the loop responses in `dv/tests/cases` |
 | `make synth` | synthesis and pre-layout timing of one unit (`UNIT=`) or the whole engine |
