@@ -1045,15 +1045,15 @@ since its run say so in the result.
      - not run
    * - cec_fb_slicer
      - ``cec_fb_capture``
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - no finished layout
+     - 6b3bcf0
+     - unit flop (0.29, 0.60 ns)
+     - 10,817
+     - 0.17, 52%
+     - 2.298
+     - 0.172
+     - 0.388
+     - 1,317
+     - pass, delay cells 12.2% of the cells (see Feedback capture banks)
    * - cec_adapt
      - ``cec_adapt_lane``
      - 2b013ef
@@ -1185,6 +1185,17 @@ since its run say so in the result.
      - 0.116
      - 0.345
      - 1,455
+     - pass
+   * - cec_ctrl
+     - ``cec_ctrl_admit_tables``, 48 ports
+     - 6b3bcf0
+     - unit flop (0.33, 0.72 ns)
+     - 15,890
+     - 0.34, 45%
+     - 1.746
+     - 0.140
+     - 0.423
+     - 56
      - pass
 
 The parameters of each run are those of the command table above. The
