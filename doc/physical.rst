@@ -1197,6 +1197,28 @@ since its run say so in the result.
      - 0.423
      - 56
      - pass
+   * - cec_ctrl
+     - ``cec_ctrl_admit_load``, 48 ports
+     - 6b3bcf0
+     - unit flop (0.19, 0.42 ns)
+     - 4,003
+     - 0.054, 44%
+     - 3.233
+     - 0.178
+     - 0.422
+     - 79
+     - pass
+   * - cec_ctrl
+     - ``cec_ctrl_admit_eval``, 48 ports
+     - 6b3bcf0
+     - unit flop (0.19, 0.41 ns)
+     - 3,569
+     - 0.053, 55%
+     - 1.853
+     - 0.181
+     - 0.372
+     - 303
+     - pass
 
 The parameters of each run are those of the command table above. The
 sources of every passing run are those of the current RTL except where the
