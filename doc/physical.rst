@@ -1325,13 +1325,87 @@ cells, 5.3% of its cells. The worst setup path runs from the input
 Feedback capture banks
 ^^^^^^^^^^^^^^^^^^^^^^
 
-``cec_fb_capture`` has no finished layout. Its detailed routing reached no
-violation after ten iterations, and the run was stopped in the antenna repair
-that follows, after global routing had reported 0.64 ns of setup slack. Hold
-repair added 1,212 buffers for 1,080 endpoints to the 8,073 cells of
-synthesis, 507 of them in chains that start at an input port, whose minimum
-delay was counted from the ideal clock edge. ``cec_fb_phase`` has not been
-run.
+``cec_fb_capture`` passes with 2.298 ns of setup slack at the slow corner and
+0.172 ns and 0.388 ns of hold slack at the fast and slow corners (``make pnr
+UNIT=cec_fb_capture``, commit 6b3bcf0, 10,817 cells). Hold repair adds 1,317
+delay cells (all ``sg13g2_dlygate4sd3_1``, 1,305 after clock tree synthesis
+and 12 after global routing), 12.2% of the cells, so we traced them as in the
+coefficient store. The final layout was timed in OpenROAD with its extracted
+parasitics, as at sign-off, and again with every delay cell cut out of its
+net. Each cell is counted on the worst hold path through it, and the start and
+end of that path decide its row. The timing without cells gives the former
+loads of a cell no wire, so it errs on the low side for hold.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 24 9 13 17 17
+
+   * - Endpoint
+     - Start
+     - Delay cells
+     - Below 0.2 ns without delay cells
+     - Worst slack without delay cells, fast / slow (ns)
+     - Worst slack of the padded endpoints at sign-off, fast / slow (ns)
+   * - registers fed by input ports
+     - ``z_values``
+     - 1
+     - 0 of 1,259
+     - 0.212 / 0.388
+     - 0.206 / 0.499
+   * - registers fed by registers
+     - ``bank_old_reg`` (183 cells), ``bank_info_reg``, ``bank_fill_reg``
+     - 186
+     - 191 of 1,259
+     - 0.183 / 0.434
+     - 0.272 / 0.546
+   * - output ``bank_taps``
+     - ``bank_taps_reg``
+     - 573
+     - 287 of 288
+     - 0.055 / 0.371
+     - 0.176 / 0.564
+   * - output ``bank_z``
+     - ``bank_z_reg``
+     - 373
+     - 191 of 192
+     - 0.048 / 0.360
+     - 0.174 / 0.559
+   * - other outputs
+     - ``bank_old_reg``, ``bank_gain_reg``, ``bank_info_reg``,
+       ``bank_zsat_reg``, ``bank_ready_reg``, ``mark_exit_reg``
+     - 184
+     - 140 of 140
+     - 0.052 / 0.373
+     - 0.204 / 0.640
+
+No delay cell is needed to pass sign-off. With all of them cut out, the worst
+hold slack is still 0.048 ns at the fast corner (output ``bank_z[116]``) and
+0.360 ns at the slow corner, so every cell only lifts a path to the 0.2 ns
+repair margin. Most of them sit on the bank outputs. An output leaves a bank
+register through the run bank multiplexer and the output buffer, and the
+minimum output delay of -0.1 ns requires it to change no earlier than 0.1 ns
+after the clock reaches the reference flop (``bank_fill_reg[0]``, 0.293 ns at
+the fast corner). At ``bank_z[116]`` the register is clocked at 0.228 ns, and
+clock-to-output (0.117 ns), the multiplexer (0.058 ns) and the buffer (0.038
+ns) bring the data to the port only 0.148 ns after the reference clock. The
+worst hold slack at sign-off (0.172 ns) is on ``bank_z[121]``, which repair
+left without a cell. One cell after the multiplexer (0.25 ns at the fast
+corner) would lift every output above the margin, but at 512 ports repair put
+a second one on the output of one bank's register. The cells at registers fed
+by registers sit on the enable loop of ``bank_old_reg``, whose output returns
+through its enable logic to its own input with 0.18 to 0.2 ns of hold slack.
+
+The input ports need no padding in this run. The worst hold path from an input
+port keeps 0.212 ns at the fast corner without any cell. It runs from
+``z_values[76]`` through the input buffer (0.041 ns) and the enable multiplexer
+(0.067 ns) into ``bank_z_reg[268]``, which is clocked only 0.017 ns after the
+reference flop and has a hold time of -0.020 ns. The clock reaches every flop
+between 0.226 ns and 0.311 ns at the fast corner, so no capture register is
+clocked much later than the reference. The one cell on an input path, before
+the input buffer of ``z_values[53]``, is not needed either, since that path
+keeps 0.229 ns without it. The 507 input-port chains of the earlier,
+unfinished run came from minimum input delays counted from the ideal clock
+edge rather than from the clock at the unit's own flops.
 
 Monitors and control's register access
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
