@@ -1219,6 +1219,17 @@ since its run say so in the result.
      - 0.372
      - 303
      - pass
+   * - cec_ctrl
+     - ``cec_ctrl_admit_active``, 48 ports, 8 macros, die 1,600 x 1,140 um
+     - 6b3bcf0
+     - unit flop (0.48, 0.83 ns)
+     - 4,209
+     - 0.82, 48%
+     - 2.738
+     - 0.239
+     - 0.443
+     - 840
+     - pass, delay cells 20% of the cells (see Admission module)
 
 The parameters of each run are those of the command table above. The
 sources of every passing run are those of the current RTL except where the
