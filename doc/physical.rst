@@ -765,9 +765,11 @@ which the flow passes to slang. Both settings are written to the run's
      - ``make pnr UNIT=cec_mon_phase``
      - 2 phases
    * - cec_ctrl
-     - ``make pnr UNIT=cec_ctrl_admit PNR_TAG=ports24
-       PNR_DEFINES="CEC_NUM_PORTS=24"``, ``make pnr UNIT=cec_ctrl_apb``
-     - admission at 24 ports, register access
+     - ``make pnr UNIT=cec_ctrl_admit_eval``, and likewise
+       ``cec_ctrl_admit_load``, ``cec_ctrl_admit_tables``,
+       ``cec_ctrl_admit_ports``, ``cec_ctrl_admit_entries`` and
+       ``cec_ctrl_admit_active``, ``make pnr UNIT=cec_ctrl_apb``
+     - the six admission blocks at 48 ports, register access
    * - cec_ctrl
      - ``make pnr UNIT=cec_ctrl_tree PNR_TAG=period PNR_PARAMS="WIDTH 16
        COUNT 96 TAKE_MIN 1"`` and ``PNR_TAG=length PNR_PARAMS="WIDTH 7
