@@ -1268,6 +1268,30 @@ the four multipliers then have to be matched. Split by bits, abc merges the
 identical cones and the proof took 429 s of wall time and 498 s of CPU over
 1,068 partitions. No faulty copy was run against this setup.
 
+Module splits
+~~~~~~~~~~~~~
+
+For layout, the monitors' state RAM, valid bits, slot contexts and status
+reads were moved from ``cec_mon`` into ``cec_mon_state``, and
+``cec_ctrl_admit`` was divided into its evaluation, load, table, port, entry
+and active-copy blocks. We proved with eqy that each unit at 48 ports behaves
+as it did before its split, with the RTL of the commit before the split as gold
+and the release RTL as gate, both flattened, with the RAM wrappers as black
+boxes and the outputs compared at the unit's ports. Every gold net is matched
+to the same name at the gate's top or inside the block that now holds it, and
+abc pdr proved all 336 partitions of ``cec_mon`` in 216 s of CPU and all 2,314
+of ``cec_ctrl_admit`` in 1,167 s. Both sides are read with ``insbuf off`` and an
+``opt_merge`` after the flatten, because the split gives one net several names
+and leaves copies of the same logic in two blocks. As checks of the setup, four
+copies of the new RTL with deliberate test bugs failed the proof: the monitors'
+restart no longer zeroing ``issue_zero_reg``, the monitors' RAM read no longer
+dropped when it meets the write, the overlap check counting touching regions,
+and the excess table's read enable without ``release_read``. The proof needs the
+old RTL from version control and a generated list of matched names, so it was
+run once and is not a make target. eqy's sat strategy (depth 5) accepted two of
+those faulty copies in this setup, because its base case starts from undefined
+flops, so these proofs use pdr.
+
 Formal proofs
 -------------
 
