@@ -1157,8 +1157,8 @@ LOOP         AGC_ON, AGC_STEP Sa            AGC_ON, AGC_STEP Sa, PLL_ON,     sam
                                             THRESH = 11
 MON          CONV_BLOCKS and CONV_EXP of    RES_AVG = 6                      as the port needs
              Interface, Bring-up
-length       until CONV, at least 8,192     until 63 dB over APB, at least   from then on
-             blocks                         60,000 symbols (7,500 blocks)
+length       until CONV, with the minimum   until 63 dB over APB, with the   from then on
+             of Interface, Bring-up         minimum of Interface, Bring-up
 ============ ============================== ================================ ================================
 
 Here P is the PAM code, G = round(log2(g / 256)), and Sa is the AGC step of the

@@ -290,11 +290,20 @@ Step                        Line                                  Ends when     
 0. Level                    own transmitter and far end on        the gain-step count of AFE_GAIN has not changed    1,024
                                                                   for 256 block periods, with n above -8
 1. Equalizer acquisition    far end on, own transmitter silent    the count in the CONV status word has reached      16,384
-                                                                  CONV_BLOCKS
+                                                                  CONV_BLOCKS, and at least 8,192 block periods
+                                                                  have passed
 2. Echo training            own transmitter on, far end silent    10 log10(EST_POWER / RES_POWER) is at least 63 dB  15,000
-                                                                  in 16 reads in a row, one every block period
+                                                                  in 16 reads in a row, one every block period,
+                                                                  and at least 7,500 block periods (60,000
+                                                                  symbols) have passed
 3. Data mode                both on
 =========================== ===================================== ================================================== ========
+
+Steps 1 and 2 end only once both their condition and their minimum length
+are met, and the minimum lengths are part of the procedure. The short
+top-level test (``make top-bringup``) ends the steps on their conditions alone
+to keep its length, while ``make bringup-full`` and ``make bringup-seeds``
+apply the minimum lengths.
 
 Step 0 sets the AFE gain so that the receive samples have room to rise.
 The port runs in data mode with every filter frozen and only the AFE gain
