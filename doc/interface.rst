@@ -278,11 +278,15 @@ Software brings a port up in four steps and moves it from one step to the
 next on what it reads over APB, so a slow port takes longer rather than
 entering data mode unlearned. The datapath document gives the register
 values of every step (Timing and gain loops, Bring-up). Every step except
-data mode has a time-out, counted in block periods (PERIOD / 2 cycles) from the
-commit that started it. A port that reaches its time-out has failed, and
-software switches it off. After a reset, software waits for STATUS.READY
-before the first commit of step 0 (see Reset). READY is set 384 cycles after
-the reset, and an engine that shows no READY after 2,000 cycles has failed.
+data mode has a time-out, and a port that reaches it has failed and is switched
+off by software. A step's time-out and its minimum length are counted in block
+periods (PERIOD / 2 cycles) from the first read of PORT_STATUS after the step's
+commit that shows both PENDING and STOPPING clear. By then the first block
+under the step's configuration has been issued or dropped, which after an
+enable takes at most about two block periods (see Commit and admission). After
+a reset, software waits for STATUS.READY before the first commit of step 0 (see
+Reset). READY is set 384 cycles after the reset, and an engine that shows no
+READY after 2,000 cycles has failed.
 
 =========================== ===================================== ================================================== ========
 Step                        Line                                  Ends when                                          Time-out
@@ -303,7 +307,11 @@ Steps 1 and 2 end only once both their condition and their minimum length
 are met, and the minimum lengths are part of the procedure. The short
 top-level test (``make top-bringup``) ends the steps on their conditions alone
 to keep its length, while ``make bringup-full`` and ``make bringup-seeds``
-apply the minimum lengths.
+apply the minimum lengths. The bring-up test counts steps 0 and 1 from the
+read of COMMIT_STATUS that shows their enable accepted, up to about two block
+periods before PENDING clears. Its time-outs of those steps therefore come no
+later than the ones above, but in the full runs its step 1 can end up to two
+block periods short of the minimum.
 
 Step 0 sets the AFE gain so that the receive samples have room to rise.
 The port runs in data mode with every filter frozen and only the AFE gain
