@@ -347,13 +347,19 @@ port is off before step 1. Software then works the cursor rule out again for
 the AFE gain that step 0 left and writes the region once more only if C has
 changed.
 
-Steps 1 to 3 follow each other by commits of the running port. MON has
-MSE_AVG = 4 and FE_RATIO = 0 in every step, and RES_AVG = 4 in every step but
-step 2. For step 1, MON also sets CONV_BLOCKS = 256 and CONV_EXP =
+Steps 1 to 3 follow each other by commits of the running port. After every
+commit of the procedure, software waits for PENDING and STOPPING to clear
+before it commits the port again, as the bring-up test does, because a commit
+to a port that is still pending or stopping is refused as BUSY. The test also
+writes each commit of a running port just after one of its block starts, but
+only its scoreboard needs that, and software need not align its commits with
+the port's blocks.
+
+MON has MSE_AVG = 4 and FE_RATIO = 0 in every step, and RES_AVG = 4 in every
+step but step 2. For step 1, MON also sets CONV_BLOCKS = 256 and CONV_EXP =
 round(log2(MSE)) + 1, where MSE is the level that the datapath document gives
 for steady data mode (Data-mode figures), so that the threshold lies 1.5 to
-4.5 dB above it. For example,
-PAM-4 on a loop with F = 2.9e-4 and a far-end SNR of 75 dB gives MSE =
+4.5 dB above it. For example, PAM-4 on a loop with F = 2.9e-4 and a far-end SNR of 75 dB gives MSE =
 97,300, CONV_EXP = 18 and a threshold of 262,144. Software reads the count
 rather than the sticky CONV flag, because the count shows that the MSE
 average is below the threshold now, while the flag may have been set long
