@@ -355,6 +355,16 @@ writes each commit of a running port just after one of its block starts, but
 only its scoreboard needs that, and software need not align its commits with
 the port's blocks.
 
+The engine has no hold on the line, so the line states of the table are a
+requirement on the line card's software. Through its own line protocol with
+the far end, and its own transmitter, it must make each step's line state
+hold from the first block under the step's configuration, which is the first
+block whose first symbol arrives after the commit is accepted (see Commit and
+admission). In particular, the far end must fall silent with the first block
+of step 2 and send again from the first block of step 3. The bring-up test
+switches its plant's line at exactly that block, so a line that changes
+blocks early or late is not covered by the bring-up tests.
+
 MON has MSE_AVG = 4 and FE_RATIO = 0 in every step, and RES_AVG = 4 in every
 step but step 2. For step 1, MON also sets CONV_BLOCKS = 256 and CONV_EXP =
 round(log2(MSE)) + 1, where MSE is the level that the datapath document gives
