@@ -594,6 +594,12 @@
     gain_range_blocks(index, "step 0");
     bring_level_sat[index] = cec_model_flags(index) >> `CEC_FLAG_SAT & 1;
 
+    // A port whose AFE gain ended at n = -8 has failed and stays off
+    if (bring_afe_steps[index] <= -8) begin
+      bring_failed[index] = 1;
+      return;
+    end
+
     // Step 0 froze every tap, so the region still holds the cursor of the enable and is rewritten only when
     // the AFE steps of step 0 have moved the estimate across the cursor rule's limit
     plant.tx_silent[index] = 1;
