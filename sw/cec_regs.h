@@ -163,6 +163,33 @@
 #define CEC_REASON_BUSY 8u
 #define CEC_REASON_CLEARING 9u
 
+/* Reset values of the global and per-port registers */
+#define CEC_ID_RESET CEC_ID_VALUE
+#define CEC_STATUS_RESET 0u
+#define CEC_LOAD_RESET 0u
+#define CEC_BLOCKING_RESET 0u
+#define CEC_COMMIT_STATUS_RESET 0u
+#define CEC_IRQ_STATUS_RESET 0u
+#define CEC_IRQ_ENABLE_RESET 0u
+#define CEC_IRQ_PORTS_LO_RESET 0u
+#define CEC_IRQ_PORTS_HI_RESET 0u
+#define CEC_PERF_CYCLES_RESET 0u
+#define CEC_PERF_BUSY_RESET 0u
+#define CEC_PERF_LANES_RESET 0u
+
+#define CEC_PERIOD_RESET 1536u
+#define CEC_TAPS_RESET CEC_TAPS_VALUE(80u, 24u, 8u)
+#define CEC_POOL_BASE_RESET 0u
+#define CEC_MODE_RESET (CEC_MODE_VALUE(CEC_MODE_OFF, 2u, 1u, 0u) | CEC_MODE_REF(0u, 0u))
+#define CEC_STEP_RESET CEC_STEP_VALUE(2u, 7u, 14u, 18u, 10u, 14u)
+#define CEC_GEAR_RESET CEC_GEAR_VALUE(1024u, 0u)
+#define CEC_GAIN_RESET 256u
+#define CEC_LOOP_RESET 0u
+#define CEC_PORT_STATUS_RESET 0u
+#define CEC_OVERRUNS_RESET 0u
+#define CEC_MON_RESET 0u
+#define CEC_LOCK_RESET 0u
+
 /* Interrupt status bits */
 #define CEC_IRQ_OVERRUN (1u << 0)
 #define CEC_IRQ_SAT (1u << 1)

@@ -202,7 +202,8 @@ def mask_of(high, low):
 def header_values(header, build):
     """Offsets and helper values, taken from the header by a compiled program"""
     text = open(header).read()
-    globals_ = re.findall(r"^#define (CEC_\w+) (0x[0-9a-fA-F]+)u\s*$", text, re.M)
+    globals_ = [(name, value) for name, value in re.findall(r"^#define (CEC_\w+) (0x[0-9a-fA-F]+)u\s*$", text, re.M)
+                if not name.endswith("_RESET")]
     port_regs = re.findall(r"^#define (CEC_\w+)\(p\) \(CEC_PORT_BASE\(p\) \+ 0x[0-9a-fA-F]+u\)", text, re.M)
     stat_regs = re.findall(r"^#define (CEC_STAT_\w+)\(p\) \(CEC_STAT_BASE\(p\) \+ 0x[0-9a-fA-F]+u\)", text, re.M)
     program = ["#include <stdio.h>", "#include <stdint.h>", '#include "cec_regs.h"', "int main(void) {",
@@ -231,6 +232,9 @@ def header_values(header, build):
     for _, names in CODE_TEXT:
         for name in names:
             emit(name, name)
+    resets = re.findall(r"^#define (CEC_\w+_RESET) ", text, re.M)
+    for name in resets:
+        emit(name, name)
     program += ["  return 0;", "}", ""]
 
     os.makedirs(build, exist_ok=True)
@@ -249,7 +253,7 @@ def header_values(header, build):
     for line in run.stdout.splitlines():
         key, value = line.rsplit(" ", 1)
         values[key] = int(value)
-    return values, [n for n, _ in globals_], port_regs, stat_regs
+    return values, [n for n, _ in globals_], port_regs, stat_regs, resets
 
 
 def check_field(values, register, high, low, name, signed):
@@ -285,13 +289,114 @@ def field_list(cell):
     return [(high, low, name, name in marked) for high, low, name in parse_fields(cell)]
 
 
+# Names in a Reset cell that stand for a field of another name
+RESET_ALIASES = {"D": "decimation"}
+ORDINALS = {"first": 1, "second": 2, "fourth": 4, "eighth": 8}
+
+
+def reset_codes(flat):
+    """Codes of the MODE fields named in a Reset cell, from the text below the per-port table"""
+    codes = {}
+    found = re.search(r"Mode is (\d+) off, (\d+) echo training, (\d+) data", flat)
+    if found:
+        for name, code in zip(("off", "echo training", "data"), found.groups()):
+            codes[("mode", name)] = int(code)
+    found = re.search(r"PAM codes (\d+) to \d+ select PAM-(\d+), (\d+), (\d+) and (\d+)", flat)
+    if found:
+        for code, order in enumerate(found.groups()[1:], int(found.group(1))):
+            codes[("PAM", int(order))] = code
+    found = re.search(r"Decimation codes (\d+) to \d+ keep every (\w+), (\w+), (\w+) or (\w+) error", flat)
+    if found:
+        for code, word in enumerate(found.groups()[1:], int(found.group(1))):
+            if word in ORDINALS:
+                codes[("decimation", ORDINALS[word])] = code
+    return codes
+
+
+def reset_word(fields, cell, codes):
+    """Reset word of a register from its Reset cell, or None for a write-only register that reads a constant.
+    Returns (word, error)."""
+    cell = re.sub(r"\s+", " ", cell).strip()
+    if re.fullmatch(r"reads \S+", cell):
+        return None, None
+    cell = re.sub(r" \([^)]*\)$", "", cell)
+    cell = re.sub(r", counting$", "", cell)
+    number = r"0x[0-9A-Fa-f]+|\d+"
+    parts = [part.strip() for part in cell.split(",")]
+    values = {}
+    if len(parts) == 1 and re.fullmatch(number, parts[0]):
+        value = int(parts[0], 0)
+        if len(fields) == 0:
+            return value, None
+        if len(fields) == 1:
+            values[fields[0][2]] = value
+        elif value != 0:
+            return None, f"a single reset value {cell} for {len(fields)} fields"
+        else:
+            return 0, None
+    elif all(re.fullmatch(number, part) for part in parts):
+        if len(parts) != len(fields):
+            return None, f"{len(parts)} reset values for {len(fields)} fields"
+        for (_, _, name, _), part in zip(fields, parts):
+            values[name] = int(part, 0)
+    else:
+        names = [name for _, _, name, _ in fields]
+        for part in parts:
+            named = re.fullmatch(r"(\w+) = (" + number + r")", part)
+            pam = re.fullmatch(r"PAM-(\d+)", part)
+            if named:
+                name = RESET_ALIASES.get(named.group(1), named.group(1))
+                value = int(named.group(2), 0)
+                if name == "decimation":
+                    if ("decimation", value) not in codes:
+                        return None, f"no decimation code for D = {value}"
+                    value = codes[("decimation", value)]
+                values[name] = value
+            elif pam:
+                if ("PAM", int(pam.group(1))) not in codes:
+                    return None, f"no PAM code for {part}"
+                values["PAM"] = codes[("PAM", int(pam.group(1)))]
+            elif part == "no freeze":
+                for name in names:
+                    if name.startswith("freeze "):
+                        values[name] = 0
+            elif ("mode", part) in codes:
+                values["mode"] = codes[("mode", part)]
+            else:
+                return None, f"reset item '{part}' does not parse"
+        missing = [name for name in names if name not in values]
+        if missing:
+            return None, f"no reset value for {', '.join(missing)}"
+    word = 0
+    for high, low, name, _ in fields:
+        if name not in values:
+            return None, f"no reset value for {name}"
+        value = values.pop(name)
+        if value < 0 or value >= 1 << (high - low + 1):
+            return None, f"reset value {value} of {name} does not fit bits [{high}:{low}]"
+        word |= value << low
+    if values:
+        return None, f"reset value for unknown field {', '.join(values)}"
+    return word, None
+
+
+def check_reset(values, register, word, line):
+    macro = f"CEC_{register}_RESET"
+    if macro not in values:
+        fail(f"line {line}: {register} has a reset value in the document and no {macro} in the header")
+    elif values[macro] & FULL != word:
+        fail(f"{register}: document reset 0x{word:08x}, header {macro} 0x{values[macro] & FULL:08x}")
+
+
 def main():
     if len(sys.argv) != 4:
         sys.exit("usage: doc_regs.py DOCUMENT HEADER BUILD_DIR")
     document, header, build = sys.argv[1:]
     text = open(document).read()
     tables = parse_tables(text)
-    values, header_globals, header_ports, header_stats = header_values(header, build)
+    values, header_globals, header_ports, header_stats, header_resets = header_values(header, build)
+    codes = reset_codes(re.sub(r"\s+", " ", text))
+    reset_rows = set()
     checked = 0
 
     def table(title, first):
@@ -321,6 +426,16 @@ def main():
         if access not in ("RO", "WO", "RW"):
             fail(f"line {line}: access '{access}' of {name} does not parse")
         checked += 1
+        if len(row) == 5 and row[4]:
+            word, error = reset_word([] if name == "ID" else field_list(cell), row[4], codes)
+            if error:
+                fail(f"line {line}: reset of {name}: {error}")
+            elif word is None and access != "WO":
+                fail(f"line {line}: {name} is not write-only but has no reset value")
+            elif word is not None:
+                checked += 1
+                reset_rows.add(f"CEC_{name}_RESET")
+                check_reset(values, name, word, line)
         if name == "ID":
             if values.get("CEC_ID_VALUE") != int(cell, 16):
                 fail(f"ID: document value {cell}, header {values.get('CEC_ID_VALUE')}")
@@ -382,6 +497,16 @@ def main():
                 fail(f"{name}: document offset {offset}, header 0x{values[macro]:02x}")
             if title == "Per-port registers" and row[2] not in ("RO", "WO", "RW"):
                 fail(f"line {line}: access '{row[2]}' of {name} does not parse")
+            if title == "Per-port registers":
+                word, error = reset_word(field_list(cell), row[4] if len(row) == 5 else "", codes)
+                if error:
+                    fail(f"line {line}: reset of {name}: {error}")
+                elif word is None and row[2] != "WO":
+                    fail(f"line {line}: {name} is not write-only but has no reset value")
+                elif word is not None:
+                    checked += 1
+                    reset_rows.add(f"CEC_{name}_RESET")
+                    check_reset(values, name, word, line)
             # AFE_STATE and RX_LEVEL are checked against their own tables below
             if name in ("AFE_STATE", "RX_LEVEL"):
                 continue
@@ -416,6 +541,12 @@ def main():
             for high, low, field, _ in field_list(summary.get(name, "")):
                 if (high, low) not in in_table:
                     fail(f"RX_LEVEL.{field}: bits [{high}:{low}] of the status block are not in the RX_LEVEL table")
+
+    for macro in header_resets:
+        if macro not in reset_rows:
+            fail(f"header {macro} has no reset value in the document's global or per-port registers")
+    if not codes:
+        fail("no mode, PAM or decimation codes in the document's text")
 
     # Refusal reasons
     for line, (number, reason, _) in table("Commit and admission", "#"):
