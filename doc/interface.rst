@@ -349,18 +349,18 @@ changed.
 
 Steps 1 to 3 follow each other by commits of the running port. After every
 commit of the procedure, software waits for PENDING and STOPPING to clear
-before it commits the port again, as the bring-up test does, because a commit
-to a port that is still pending or stopping is refused as BUSY. The test also
-writes each commit of a running port just after one of its block starts, but
-only its scoreboard needs that, and software need not align its commits with
-the port's blocks.
+before it commits the port again, because a commit to a port that is still
+pending or stopping is refused as BUSY. The bring-up test waits this way after
+mode off and after each commit to a running port. It also writes each commit
+of a running port just after one of its block starts, but only its scoreboard
+needs that, and software need not align its commits with the port's blocks.
 
 The engine has no hold on the line, so the line states of the table are a
 requirement on the line card's software. Through its own line protocol with
 the far end, and its own transmitter, it must make each step's line state
-hold from the first block under the step's configuration, which is the first
-block whose first symbol arrives after the commit is accepted (see Commit and
-admission). In particular, the far end must fall silent with the first block
+hold from the first block under the step's configuration. That is block 0
+after an enable, and otherwise the first block whose first symbol arrives
+after the commit is accepted (see Commit and admission). In particular, the far end must fall silent with the first block
 of step 2 and send again from the first block of step 3. The bring-up test
 switches its plant's line at exactly that block, so a line that changes
 blocks early or late is not covered by the bring-up tests.
