@@ -278,11 +278,15 @@ Software brings a port up in four steps and moves it from one step to the
 next on what it reads over APB, so a slow port takes longer rather than
 entering data mode unlearned. The datapath document gives the register
 values of every step (Timing and gain loops, Bring-up). Every step except
-data mode has a time-out, counted in block periods (PERIOD / 2 cycles) from the
-commit that started it. A port that reaches its time-out has failed, and
-software switches it off. After a reset, software waits for STATUS.READY
-before the first commit of step 0 (see Reset). READY is set 384 cycles after
-the reset, and an engine that shows no READY after 2,000 cycles has failed.
+data mode has a time-out, and a port that reaches it has failed and is switched
+off by software. A step's time-out and its minimum length are counted in block
+periods (PERIOD / 2 cycles) from the first read of PORT_STATUS after the step's
+commit that shows both PENDING and STOPPING clear. By then the first block
+under the step's configuration has been issued or dropped, which after an
+enable takes at most about two block periods (see Commit and admission). After
+a reset, software waits for STATUS.READY before the first commit of step 0 (see
+Reset). READY is set 384 cycles after the reset, and an engine that shows no
+READY after 2,000 cycles has failed.
 
 =========================== ===================================== ================================================== ========
 Step                        Line                                  Ends when                                          Time-out
@@ -290,11 +294,24 @@ Step                        Line                                  Ends when     
 0. Level                    own transmitter and far end on        the gain-step count of AFE_GAIN has not changed    1,024
                                                                   for 256 block periods, with n above -8
 1. Equalizer acquisition    far end on, own transmitter silent    the count in the CONV status word has reached      16,384
-                                                                  CONV_BLOCKS
+                                                                  CONV_BLOCKS, and at least 8,192 block periods
+                                                                  have passed
 2. Echo training            own transmitter on, far end silent    10 log10(EST_POWER / RES_POWER) is at least 63 dB  15,000
-                                                                  in 16 reads in a row, one every block period
+                                                                  in 16 reads in a row, one every block period,
+                                                                  and at least 7,500 block periods (60,000
+                                                                  symbols) have passed
 3. Data mode                both on
 =========================== ===================================== ================================================== ========
+
+Steps 1 and 2 end only once both their condition and their minimum length
+are met, and the minimum lengths are part of the procedure. The short
+top-level test (``make top-bringup``) ends the steps on their conditions alone
+to keep its length, while ``make bringup-full`` and ``make bringup-seeds``
+apply the minimum lengths. The bring-up test counts steps 0 and 1 from the
+read of COMMIT_STATUS that shows their enable accepted, up to about two block
+periods before PENDING clears. Its time-outs of those steps therefore come no
+later than the ones above, but in the full runs its step 1 can end up to two
+block periods short of the minimum.
 
 Step 0 sets the AFE gain so that the receive samples have room to rise.
 The port runs in data mode with every filter frozen and only the AFE gain
@@ -330,13 +347,29 @@ port is off before step 1. Software then works the cursor rule out again for
 the AFE gain that step 0 left and writes the region once more only if C has
 changed.
 
-Steps 1 to 3 follow each other by commits of the running port. MON has
-MSE_AVG = 4 and FE_RATIO = 0 in every step, and RES_AVG = 4 in every step but
-step 2. For step 1, MON also sets CONV_BLOCKS = 256 and CONV_EXP =
+Steps 1 to 3 follow each other by commits of the running port. After every
+commit of the procedure, software waits for PENDING and STOPPING to clear
+before it commits the port again, because a commit to a port that is still
+pending or stopping is refused as BUSY. The bring-up test waits this way after
+mode off and after each commit to a running port. It also writes each commit
+of a running port just after one of its block starts, but only its scoreboard
+needs that, and software need not align its commits with the port's blocks.
+
+The engine has no hold on the line, so the line states of the table are a
+requirement on the line card's software. Through its own line protocol with
+the far end, and its own transmitter, it must make each step's line state
+hold from the first block under the step's configuration. That is block 0
+after an enable, and otherwise the first block whose first symbol arrives
+after the commit is accepted (see Commit and admission). In particular, the far end must fall silent with the first block
+of step 2 and send again from the first block of step 3. The bring-up test
+switches its plant's line at exactly that block, so a line that changes
+blocks early or late is not covered by the bring-up tests.
+
+MON has MSE_AVG = 4 and FE_RATIO = 0 in every step, and RES_AVG = 4 in every
+step but step 2. For step 1, MON also sets CONV_BLOCKS = 256 and CONV_EXP =
 round(log2(MSE)) + 1, where MSE is the level that the datapath document gives
 for steady data mode (Data-mode figures), so that the threshold lies 1.5 to
-4.5 dB above it. For example,
-PAM-4 on a loop with F = 2.9e-4 and a far-end SNR of 75 dB gives MSE =
+4.5 dB above it. For example, PAM-4 on a loop with F = 2.9e-4 and a far-end SNR of 75 dB gives MSE =
 97,300, CONV_EXP = 18 and a threshold of 262,144. Software reads the count
 rather than the sticky CONV flag, because the count shows that the MSE
 average is below the threshold now, while the flag may have been set long
