@@ -431,7 +431,9 @@ bringup       4 ports brought up from reset among 44 reference ports at PERIOD 1
               the 300 m loop with 8 (PAM-16 on the 1,200 m loop in the full run). Step 1 takes its cursor and GAIN by
               the cursor rule of Interface, "Bring-up". The testbench polls every port once a block period and moves
               it on when its step's condition holds, and a step that reaches its time-out fails the test. At the end
-              of step 0 AFE_GAIN must read the gain steps that the AFE took. At the end of step 2 EST_POWER over
+              of step 0 AFE_GAIN must read the gain steps that the AFE took, and a port whose step 0 ends at n = -8
+              fails a check and is left off, as the interface document requires, while the other ports go on. At the
+              end of step 2 EST_POWER over
               RES_POWER read over APB and the testbench's own measure over the last 64 training blocks must both be at
               least 60 dB. In data mode, from block 256 on, every decision must equal the far-end symbol sent five
               symbols earlier (line cursor plus REF), the 256-block means of PHASE_POS must stay within one step of
@@ -780,8 +782,9 @@ unit-loops              loops unit against a reference of the loop arithmetic: r
 unit-sched              Scheduler at the admission limit below
 unit-mon                Monitor unit testbench below
 unit-afe_if             AFE interface block assembly below
-regs-test               offsets and fields of the register header against ``cec_defs.vh``, and against the
-                        register tables and codes of the interface document (``dv/tests/regs/doc_regs.py``)
+regs-test               offsets and fields of the register header against ``cec_defs.vh``, and its offsets,
+                        fields, codes and reset values against the register tables of the interface document
+                        (``dv/tests/regs/doc_regs.py``)
 model-test              self-test of the C models
 echo-default, echo-256  echo training run of both models, 80-tap and 256-tap cases
 syn-top-NAME            the top-level test NAME on the synthesis RAM wrappers (Tests on the synthesis RAM wrappers
