@@ -183,4 +183,8 @@ Misses and limits:
 * At the acquisition settings of `make top-loopphase` the hysteresis lets the phase wander past one step within 1,024 blocks, although the test's 256 blocks pass (design review L-21).
 * A restart in data mode on old coefficients after the AFE's gain or phase has moved is not measured; AFE_STATE shows the AFE's own gain position and pending commands, and the interface has such a port trained again (design review L-6 and Interface, Status block).
 * The level step makes no gain command on the 300 m loop while the far end is silent. RX_LEVEL shows the receive level for software to check first, but no run has measured which RX_LEVEL values tell a silent far end from a sending one on the test loops (design review L-30 and Interface, Status block).
+* The bring-up needs p(0), the far-end power and the steady data-mode MSE of each port, which no register gives, so the line card's software must supply them per loop class and PAM order; the testbench takes them from its plant model (Interface, Bring-up).
+* The bring-up's 32-block time-out of the RX_LEVEL.VALID wait and values of `s_tdm_tx` outside the allowed set are not exercised by any test, and in the full-length runs step 1 can end up to two block periods short of its 8,192-block minimum counted from the document's origin (Interface, Bring-up).
+* `make loop-run` fails a case only when the phase leaves the plant's range or a window case misses its own figure, so the MSE and recovery figures of its other lists are printed, not checked (design review, introduction).
+* Hold repair pads every path to the flow's 0.2 ns margin above the 0.1 ns port budget: none of the 1,317 delay cells of `cec_fb_capture` and about 595 of the 1,347 of `cec_coef_store` are needed at sign-off (Physical design, Layout results).
 * A review left four minor points of the RTL: a second 32-bit carry chain in stage 4 of the timing loop's command share, about 219 flops of the feedback state unit loading under `fbw_valid`, no width check on the products of `cec_ff_lane_group`, and two copies of the adaptation sideband constants.
