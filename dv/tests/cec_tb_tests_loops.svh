@@ -828,8 +828,84 @@
     return count;
   endfunction
 
+  // Commit as soon as the scoreboard has traced a data-mode block whose loops made a command, without
+  // waiting for a block start. The commit then takes effect from the block after next, so the command is
+  // still pending when training starts. A block traced too late for that is passed over.
+  task commit_after_command(input int port, input cec_cfg_t cfg, input int limit_blocks);
+    int traced;
+    int last;
+    int reason;
+    int symbol;
+    longint next_start;
+    traced = loops.trace[port].size();
+    last = traced + limit_blocks;
+    while (traced < last) begin
+      @(posedge vif.clk);
+      if (loops.trace[port].size() == traced) continue;
+      traced = loops.trace[port].size();
+      if (loops.trace[port][traced-1].training || loops.trace[port][traced-1].code == 0) continue;
+
+      // Shadow writes, COMMIT and the result poll take about 100 cycles
+      symbol = sb_start[port] + 8 * traced - 1;
+      next_start = plant.cycle_log[port][symbol] + 9 * cfg.period / 16;
+      if (next_start - vif.cycle > 200) break;
+    end
+    commit(port, cfg, reason, -1, 0);
+    check(reason == REASON_NONE, "commit", $sformatf("port %0d refused with %0d", port, reason));
+    settle(port);
+  endtask
+
+  // Commands of the last two data-mode blocks before block first, the first training block. Each must be
+  // taken with symbol 8(k+2)+7 of a training block and move the plant's phase or gain from block k+3.
+  // Returns how many landed that way and counts the commands that did not.
+  function int landed_in_training(int port, int first, output int faults);
+    int start;
+    int landed;
+    start = sb_start[port];
+    landed = 0;
+    faults = 0;
+    for (int k = first - 2; k < first; k++) begin
+      int symbol;
+      int code;
+      int taken;
+      int driven;
+      int phase_moved;
+      int gain_moved;
+      if (k < 0 || loops.trace[port][k].training || loops.trace[port][k].code == 0) continue;
+      code = loops.trace[port][k].code;
+      symbol = start + 8 * (k + 2) + 7;
+
+      // Taken once, with the model's code, in a training block
+      taken = 0;
+      foreach (plant.cmd_taken[port][i])
+      if (plant.cmd_taken[port][i].symbol == symbol && plant.cmd_taken[port][i].code == code) taken++;
+      driven = 0;
+      foreach (plant.cmd_driven[port][i])
+      if (plant.cmd_driven[port][i].valid && plant.cmd_driven[port][i].code == code &&
+          plant.cmd_driven[port][i].cycle > plant.cycle_log[port][start+8*first] &&
+          plant.cmd_driven[port][i].cycle <= plant.cycle_log[port][symbol])
+        driven++;
+
+      // Plant position across the first symbol of block k+3
+      phase_moved = plant.phase_log[port][symbol+1] - plant.phase_log[port][symbol];
+      gain_moved = plant.afe_gain_log[port][symbol+1] - plant.afe_gain_log[port][symbol];
+      $display("loopmode: block %0d (data) made %04b, taken %0d times with symbol %0d in block %0d, driven in %0d cycles, phase moved %0d and gain %0d from block %0d",
+               k, 4'(code), taken, symbol, k + 2, driven, phase_moved, gain_moved, k + 3);
+      if (taken == 1 && driven > 0 && loops.trace[port][k+2].training && loops.trace[port][k+3].training &&
+          phase_moved == step_of(code[1:0]) && gain_moved == step_of(code[3:2]))
+        landed++;
+      else faults++;
+    end
+    return landed;
+  endfunction
+
+  function int step_of(bit [1:0] part);
+    return (part == 2'b01) ? 1 : (part == 2'b11) ? -1 : 0;
+  endfunction
+
   // loopmode: all three loops on across training, data, training and data. Training runs at GAIN, and
-  // the AGC's g waits in the loop state for the next data-mode block.
+  // the AGC's g waits in the loop state for the next data-mode block. The change back to training is
+  // committed just after a data block that made a command, which the AFE then takes in training.
   task test_loopmode();
     cec_cfg_t cfg;
     int lock;
@@ -839,6 +915,8 @@
     bit [31:0] kept;
     int differ;
     int due;
+    int landed;
+    int faults;
     watchdog_limit = 800_000;
     wait_ready();
     sink_ready_percent = 85;
@@ -852,8 +930,12 @@
     commit_loops(0, cfg);
     change[0] = sb_events_block(0);
     run_blocks(0, 48);
+
+    // The loops have often settled by now. A line four steps later gives them commands to send near the
+    // change to training.
+    plant.port_step(0, plant.sent[0], 4, 1.0);
     cfg.mode = 1;
-    commit_loops(0, cfg);
+    commit_after_command(0, cfg, 24);
     change[1] = sb_events_block(0);
     run_blocks(0, 4);
     apb_read(STAT_BASE, kept);
@@ -884,6 +966,14 @@
     foreach (loops.expect_code[0][symbol]) if (symbol < plant.sent[0]) due++;
     check(loops.commands_taken(0, 15) == due, "loop-mode", $sformatf(
           "the AFE took %0d commands, the model made %0d that were due", loops.commands_taken(0, 15), due));
+
+    // A data-mode command still pending at the change to training reaches the AFE in a training block
+    landed = landed_in_training(0, change[1], faults);
+    check(loops.trace[0][change[1]].training && !loops.trace[0][change[1]-1].training, "loop-mode", $sformatf(
+          "block %0d is not the first training block", change[1]));
+    check(faults == 0, "loop-mode", $sformatf(
+          "%0d commands of the last two data blocks did not move the AFE from their block + 3", faults));
+    check(landed > 0, "stimulus", "no command of the last two data blocks landed in a training block");
 
     // Soft values of the training blocks from GAIN, and of the first data block after them from the kept g
     differ = soft_mismatches(0, 0, change[0] - 1, cfg.gain) + soft_mismatches(0, change[1], change[2] - 1, cfg.gain);
