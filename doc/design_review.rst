@@ -297,7 +297,10 @@ from its output.
        blocks can land in the first three training blocks. DR-6 covers
        commands made by training blocks.
      - ``make top-loopmode`` (data to training and back with the loops on,
-       every command checked against the model)
+       every command checked against the model). The change to training is
+       committed just after a data block that made a command, and the AFE
+       must take that command with symbol 8(k+2)+7 in a training block and
+       move its phase or gain from block k+3.
    * - L-8
      - A port trained to 60 dB enters data mode eight phase steps late, as in
        the acquisition test. The timing loop moves the sampling instant by
