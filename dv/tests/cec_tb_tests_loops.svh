@@ -845,7 +845,7 @@
       traced = loops.trace[port].size();
       if (loops.trace[port][traced-1].training || loops.trace[port][traced-1].code == 0) continue;
 
-      // Shadow writes, COMMIT and the result poll take about 100 cycles
+      // Room for the shadow writes, COMMIT and the result poll before the block after next starts
       symbol = sb_start[port] + 8 * traced - 1;
       next_start = plant.cycle_log[port][symbol] + 9 * cfg.period / 16;
       if (next_start - vif.cycle > 200) break;
