@@ -353,7 +353,10 @@ loopagc       2 ports trained to at least 60 dB, then data mode with g 6 dB high
               of its level before the steps
 loopmode      1 port with all loops on through training, data, training and data. Training blocks leave the loop state
               alone, their soft values are those of GAIN (computed from z), LIVE_GAIN read in training is the AGC's g,
-              and the first data block after training uses it
+              and the first data block after training uses it. After 48 data blocks the line moves four phase steps
+              late, and the commit to training is written right after a data block whose loops made a command. A
+              command of either of the last two data blocks k must be taken once with symbol 8(k+2)+7 in a training
+              block and move the plant's phase or gain from block k+3, and at least one such command must occur
 looptrain     a raw level that asks for a gain step in every block and a clip burst in training: no command in
               training, then exactly 7 steps up to the clamp in data mode. A second burst of 10 samples at the clamp
               must step the gain down once, and the single step back up must come from the first block after the hold,
