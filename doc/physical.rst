@@ -1036,15 +1036,15 @@ since its run say so in the result.
      - pass
    * - cec_fb_slicer
      - ``cec_fb_phase``
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - not run
+     - 6b3bcf0
+     - unit flop (0.36, 0.74 ns)
+     - 27,194
+     - 0.36, 37%
+     - 1.623
+     - 0.161
+     - 0.354
+     - 665
+     - pass
    * - cec_fb_slicer
      - ``cec_fb_capture``
      - 6b3bcf0
