@@ -1449,9 +1449,11 @@ reference flop and has a hold time of -0.020 ns. The clock reaches every flop
 between 0.226 ns and 0.311 ns at the fast corner, so no capture register is
 clocked much later than the reference. The one cell on an input path, before
 the input buffer of ``z_values[53]``, is not needed either, since that path
-keeps 0.229 ns without it. The 507 input-port chains of the earlier,
-unfinished run came from minimum input delays counted from the ideal clock
-edge rather than from the clock at the unit's own flops.
+keeps 0.229 ns without it.
+
+``cec_fb_phase``, the other submodule of the feedback unit, passes at 37%
+utilization with 1.623 ns of setup slack, and hold repair adds 665 delay cells,
+2.4% of its cells.
 
 Monitors and control's register access
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
