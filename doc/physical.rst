@@ -666,9 +666,9 @@ it has the period less one input budget.
 Admission module
 ~~~~~~~~~~~~~~~~
 
-``cec_ctrl_admit`` holds nearly all of control's logic and is laid out at 24
-ports (``PNR_DEFINES="CEC_NUM_PORTS=24"``), because synthesized flat, as
-layout takes it, it comes to 109,041 cells at 48 ports:
+``cec_ctrl_admit`` holds nearly all of control's logic and is laid out as its
+six blocks, because synthesized flat, as layout takes it, it comes to 109,041
+cells at 48 ports:
 
 ========================= ======== ======== =================== =========
 ``PNR_DEFINES``           Cells    Buffers  Cells rebuffered    Entries
@@ -694,17 +694,10 @@ and after rebuffering both runs have 3.902 ns of slack, so the extra buffers cos
 nothing in layout. The stock flow has no switch for ABC's wire loads, so we
 keep it and read the rebuffered count.
 
-The module has no parameters, and its size follows ``CEC_NUM_PORTS`` of
-``cec_defs.vh``, which ``PNR_DEFINES`` sets. At 24 ports it keeps every kind
-of path of the full size. The port index stays 6 bits wide, every entry still
-has its overlap comparators and tree leaves, each register stage of the trees
-still holds two compare levels, and the active configuration of 48 x 229 bits
-still takes eight 256 x 32 macros. What shrinks is the depth. The trees have
-one register stage fewer (three in place of four), the per-port selects and
-the period read of the entries are one multiplexer level shallower, and the
-candidate's region registers drive 48 comparators in place of 96. The
-full-size trees are covered by the two runs of ``cec_ctrl_tree`` at ``COUNT
-96``, whose leaves are input ports.
+The six blocks (evaluation, load, tables, ports, entries and the active
+configuration copies) each come to under 30,000 cells at 48 ports, so each is
+laid out at the engine's size. The two trees between them are laid out on
+their own at ``COUNT 96``.
 
 Layout
 ------
@@ -847,9 +840,8 @@ cec_coef_store         1800 x 2860  140          16      the 16 banks send two 1
 cec_afe_if             2600 x 960   100          6       its logic took most of a 410 um middle
 cec_hist_store         2600 x 960   100          6       its logic filled 74% of a 450 um middle
 cec_loops              1900 x 960   100          6
-cec_mon_state          1900 x 960   100          6       as the loops unit, not laid out yet
-cec_ctrl_admit_active  1600 x 1140  100          8       four macros a stack, 239 cells of logic,
-                                                         not laid out yet
+cec_mon_state          1900 x 960   100          6       as the loops unit
+cec_ctrl_admit_active  1600 x 1140  100          8       four macros a stack, 239 cells of logic
 cec_ctrl_apb           1760 x 1100  100          7       four and three macros a stack
 ====================== ============ ============ ======= =========================================
 
@@ -1237,8 +1229,11 @@ The parameters of each run are those of the command table above. The
 sources of every passing run are those of the current RTL except where the
 result says otherwise, and ``cec_ff_sum`` differs from them only in
 formatting. Several passing runs have less fast-corner hold slack than the
-0.2 ns that hold repair aims at, which is positive and passes. No passing run
-has been repeated under the unit latency constraint. The fast-corner setup
+0.2 ns that hold repair aims at, which is positive and passes. The runs under
+the ideal edge and fixed 0.5 ns constraints are of modules whose RTL the
+release left as it was, and they were not repeated. Their run folders are not
+kept with the release's runs, so ``make pnr-check`` over the release's runs
+does not read them, and they report no delay cells. The fast-corner setup
 slack, which ``make pnr-check`` also prints, never came near zero.
 
 Coefficient store
