@@ -12,6 +12,8 @@ prep -top cec_out_mon
 [collect *]
 group *
 
-[strategy sat]
-use sat
-depth 5
+# eqy's sat strategy is not used, because its base case asks for gate flops
+# that are both x and defined, finds no trace and so passes any fault
+[strategy pdr]
+use sby
+engine abc pdr
