@@ -15,6 +15,8 @@ prep -top cec_afe_if
 memory_map
 opt_clean
 
-[strategy sat]
-use sat
-depth 5
+# eqy's sat strategy is not used, because its base case asks for gate flops
+# that are both x and defined, finds no trace and so passes any fault
+[strategy pdr]
+use sby
+engine abc pdr
