@@ -385,7 +385,7 @@ formal:
 # The gate is the row's mutated file, written fresh from the table. Each proof
 # is its own target, so make -j runs them side by side. eqy is kept off the job
 # server of make -j for the same reason as sby in scripts/formal.sh.
-EQY_TIMEOUT ?= 1200
+EQY_TIMEOUT ?= 2400
 EQY_JOBS ?= $(JOBS)
 EQUIV_ROWS := $(sort $(basename $(notdir $(wildcard dv/formal/M*.eqy))))
 

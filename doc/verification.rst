@@ -1218,33 +1218,40 @@ A surviving row that cannot change behavior is proved equivalent with eqy.
 row's fault as gate, with the RAM wrappers as black boxes, and ``make equiv``
 writes the gate file from the table and runs every proof. Rows with a proof
 are not simulated by ``make mutants``, which reports them as equivalent. A
-proof that does not finish within ``EQY_TIMEOUT`` (1200 s) fails. Each proof
+proof that does not finish within ``EQY_TIMEOUT`` (2400 s) fails. Each proof
 is also its own target (``make equiv-M01``), which prints its time.
 
 ===== ============== =========================================================
 Row   Top            How it is proved
 ===== ============== =========================================================
-M07   cec_out_mon    one partition, SAT k-induction (k up to 5)
-M17   cec_hist_store one partition, SAT k-induction (k up to 5)
+M07   cec_out_mon    one partition, abc pdr (unbounded)
+M17   cec_hist_store one partition, abc pdr (unbounded)
 M47   cec_mon_square one partition, abc pdr (unbounded)
-M01   cec_afe_if     memories mapped to flops, one partition per output, SAT
-                     k-induction (k up to 5)
+M01   cec_afe_if     memories mapped to flops, one partition per output, abc
+                     pdr (unbounded)
 M05   cec_sched_port in the scheduler's context, abc pdr (unbounded)
 M55   cec_row_seq    behind the engine's reset, abc pdr (unbounded)
 M60   cec_adapt_grad one partition per bit, abc pdr (unbounded)
 ===== ============== =========================================================
 
-abc pdr proves M47 in 2 s against 60 s of CPU for SAT induction (``make
-equiv-M47``), and a gate with the cross product shifted one place too little
-fails it. On M01, M07 and M17 pdr took 7 to 15 times as long as SAT
-induction, so they keep it.
+Every row is proved with abc pdr through sby, because eqy's sat strategy
+cannot fail on a partition that holds flops. That strategy runs ``sat
+-tempinduct`` with ``-set-init-undef``, which starts every flop at x, and with
+``-set-def-formal``, which requires the gate's flops to start defined. The base
+case therefore has no trace, and only the induction step is checked. As
+deliberate test bugs, a copy of ``cec_afe_if`` whose ``bb_rd_en_reg`` resets to
+one and a copy of ``cec_hist_store`` whose receive span reads one word off both
+passed the sat strategy and both fail with pdr, as does a copy of
+``cec_out_mon`` whose ``rd_ptr_reg`` resets to one. With pdr, M01 took 473 s,
+M07 275 s and M17 633 s of wall time at two jobs on a loaded machine (``make
+equiv-M01`` and so on), and M47 takes 2 s (``make equiv-M47``), where a gate
+with the cross product shifted one place too little fails it.
 
 M01 widens the zero padding of the block-buffer read address, and the sum is
 truncated back to the same address. Its proof maps the interface's per-port
 arrays to flops and leaves eqy to split the design by output, because one
-partition of the whole unit had not finished after ten minutes. It takes about
-three minutes. As a check of the setup, a copy that adds one to the same
-address fails the proof.
+partition of the whole unit had not finished after ten minutes. It has 1,494
+partitions.
 
 M05 sets the due flag of the empty second queue entry after a pop. At the
 port's own outputs that is visible, because ``head_due`` can differ while the
