@@ -1094,15 +1094,15 @@ since its run say so in the result.
      - pass
    * - cec_adapt
      - ``cec_adapt_source``
-     - 96583dc
-     - fixed 0.5 ns
-     - 21,989
-     - 0.37, 52%
-     - 0.109
-     - -0.063
-     - 0.318
-     -
-     - miss (hold)
+     - 6b3bcf0
+     - unit flop (0.33, 0.70 ns)
+     - 21,420
+     - 0.36, 51%
+     - 0.039
+     - 0.180
+     - 0.369
+     - 1,512
+     - pass
    * - cec_mon
      - ``cec_mon_phase``
      - 6b3bcf0
@@ -1482,13 +1482,12 @@ the active configuration macros without a register, and before layout it has
 Adaptation source module
 ^^^^^^^^^^^^^^^^^^^^^^^^
 
-``cec_adapt_source`` met setup by 0.109 ns but missed hold at the fast corner
-by 0.063 ns on the output ``old_words[7]``. The output is driven straight from
-a flop of the word pipeline through the flow's output buffer, and the unit's
-own clock tree reaches that flop 0.35 ns after the source, earlier than the
-fixed 0.5 ns latency that the constraint gave the receiving unit. The unit
-latency constraint takes the receiving unit's clock from the unit's own
-flops. Hold repair left this path alone, and we have not found why.
+``cec_adapt_source`` passes at 51% utilization with 0.039 ns of setup slack at
+the slow corner and 0.180 ns and 0.369 ns of hold slack, and hold repair adds
+1,512 delay cells, 7.1% of its cells. The output ``old_words``, driven straight
+from a flop of the word pipeline through the output buffer, now meets hold,
+because its minimum output delay counts from the clock at the unit's own
+flops. Setup has little room, and we have not traced its worst path.
 
 Loops unit
 ^^^^^^^^^^
