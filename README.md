@@ -137,7 +137,7 @@ clock at one of the unit's own flops, and the earlier ones from the ideal clock 
 | cec_ff_array | `cec_ff_sum`, `cec_ff_lane_group` (echo, equalizer) | before bbc9baf, da54bdd, 2b013ef | 4,936 to 23,904 | from cell area, 34 to 43% | 1.005 | 0.191 / 0.468 | | pass |
 | cec_fb_state | whole, 10 macros | 1b8faf9 | 8,317 | 1,760 x 1,340, 48% | 0.713 | 0.221 / 0.377 | | pass |
 | cec_fb_slicer | `cec_fb_phase`, `cec_fb_capture` | 6b3bcf0 | 10,817 to 27,194 | from cell area, 37 to 52% | 1.623 | 0.161 / 0.354 | 665 and 1,317 | pass |
-| cec_adapt | `cec_adapt_lane`, `cec_adapt_exit`, `cec_adapt_grad` (narrow, wide), `cec_adapt_source` | 2b013ef, 96583dc, 6b3bcf0 | 2,806 to 21,420 | from cell area, 40 to 59% | 0.039 | 0.051 / 0.318 | 1,512 (source) | pass |
+| cec_adapt | `cec_adapt_lane`, `cec_adapt_exit`, `cec_adapt_grad` (narrow, wide), `cec_adapt_source` | 2b013ef, 96583dc, 6b3bcf0 | 2,806 to 21,420 | from cell area, 40 to 59% | 0.039 | 0.051 / 0.369 | 1,512 (source) | pass |
 | cec_loops | whole, 6 macros | b34399f | 25,364 | 1,900 x 960, 59% | 1.581 | 0.175 / 0.283 | 2,453 | pass |
 | cec_out_mon | whole | da54bdd | 21,429 | from cell area, 45% | 1.504 | 0.197 / 0.474 | | pass |
 | cec_mon | `cec_mon_phase` | 6b3bcf0 | 28,117 | from cell area, 39% | 0.431 | 0.143 / 0.341 | 544 | pass; `cec_mon_state` has no run |
