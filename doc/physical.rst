@@ -1465,19 +1465,24 @@ admission module's run these were not on the worst paths.
 Admission module
 ^^^^^^^^^^^^^^^^
 
-``cec_ctrl_admit`` is now six blocks around its two trees, each of them well
-under 40,000 cells at 48 ports (``cec_ctrl_admit_entries`` 18,162 cells,
-``cec_ctrl_admit_tables`` 11,303, ``cec_ctrl_admit_load`` 3,558,
-``cec_ctrl_admit_ports`` 3,124, ``cec_ctrl_admit_eval`` 2,135 and
-``cec_ctrl_admit_active`` 239 with the eight active configuration macros, in
-``make synth``), so each can be laid out at the engine's size. None of them
-has been laid out yet. The module's only layout, at 24 ports before the split,
-missed setup at the slow corner by 0.068 ns on the input ``port_active`` into
-the release pick, through nine hold delay cells that the 0.5 ns hold margin of
-the macro units had put on a net shared by a short and a long path. That
-margin is gone (see Constraints). ``cfg_rd_port`` drives the address pins of
-the active configuration macros without a register, and before layout it has
--1.24 ns of hold slack, which layout must repair.
+``cec_ctrl_admit`` is laid out as its six blocks at 48 ports, each on the
+release RTL. The entries, tables, load and evaluation blocks pass with at least
+1.517 ns of setup slack and add 56 to 1,455 delay cells, at most 5.3% of
+their cells.
+
+``cec_ctrl_admit_active`` passes on its 1,600 x 1,140 um die, but hold repair
+adds 840 delay cells, 20% of its 4,209 cells, because its own logic is small.
+We counted them on the final netlist by the start of each delay chain. 507 sit
+between the input ports and the macros' write and read pins (443 on
+``cand_reg``, the rest on ``new_entry``, ``slot_len``, ``rows``,
+``cfg_rd_port``, ``cfg_rd_gen`` and ``finish_config``). Those ports drive the
+macro pins without a register, so the macros' hold of up to 0.98 ns at the slow
+corner, with the repair margin of the macro clock pins, is met by the delay
+cells alone, and before layout these paths had -1.24 ns of hold slack. The other
+333 sit between ``cfg_rd_reg`` and the output ``cfg_rd_data``, where, as in
+the feedback capture banks, a register output reaches the port less than the
+0.2 ns margin after the reference clock. We did not time the layout with the
+cells cut out, so how many of the 333 are needed is not known.
 
 Adaptation source module
 ^^^^^^^^^^^^^^^^^^^^^^^^
