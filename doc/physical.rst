@@ -1115,17 +1115,6 @@ since its run say so in the result.
      - 544
      - pass
    * - cec_ctrl
-     - ``cec_ctrl_admit``, 24 ports, 8 macros
-     - 96583dc
-     - fixed 0.5 ns
-     - 49,347
-     - 1.56, 60%
-     - -0.068
-     - 0.093
-     - 0.549
-     - 9,240
-     - miss (setup)
-   * - cec_ctrl
      - ``cec_ctrl_apb``, 7 macros
      -
      -
@@ -1224,6 +1213,17 @@ since its run say so in the result.
      - 0.443
      - 840
      - pass, delay cells 20% of the cells (see Admission module)
+   * - cec_ctrl
+     - ``cec_ctrl_admit_ports``, 48 ports
+     - 6b3bcf0
+     - unit flop (0.21, 0.46 ns)
+     - 4,174
+     - 0.062, 51%
+     - 2.497
+     - 0.192
+     - 0.340
+     - 328
+     - pass
 
 The parameters of each run are those of the command table above. The
 sources of every passing run are those of the current RTL except where the
@@ -1466,9 +1466,9 @@ Admission module
 ^^^^^^^^^^^^^^^^
 
 ``cec_ctrl_admit`` is laid out as its six blocks at 48 ports, each on the
-release RTL. The entries, tables, load and evaluation blocks pass with at least
-1.517 ns of setup slack and add 56 to 1,455 delay cells, at most 5.3% of
-their cells.
+release RTL. The entries, tables, load, ports and evaluation blocks pass with
+at least 1.517 ns of setup slack and add 56 to 1,455 delay cells, at most 8.5%
+of their cells.
 
 ``cec_ctrl_admit_active`` passes on its 1,600 x 1,140 um die, but hold repair
 adds 840 delay cells, 20% of its 4,209 cells, because its own logic is small.
