@@ -1115,16 +1115,16 @@ since its run say so in the result.
      - 544
      - pass
    * - cec_ctrl
-     - ``cec_ctrl_apb``, 7 macros
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - not run
+     - ``cec_ctrl_apb``, 7 macros, die 1,760 x 1,100 um
+     - 6b3bcf0
+     - unit flop (0.39, 0.80 ns)
+     - 10,182
+     - 0.81, 45%
+     - -0.162
+     - 0.183
+     - 0.442
+     - 437
+     - miss (setup, see Monitors and control's register access)
    * - cec_ctrl
      - ``cec_ctrl_tree``, length
      - 2b013ef
@@ -1453,14 +1453,26 @@ utilization with 1.623 ns of setup slack, and hold repair adds 665 delay cells,
 Monitors and control's register access
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-The monitors' own logic is now the module ``cec_mon_state`` (1,619 cells and the six state RAM macros in ``make synth``), which holds the state RAM, its valid bits, the slot contexts that read it, the select of the block-end write and the status reads, so it is laid out like any other submodule, on a die of 1,900 x 960 um. It has not been laid out yet. ``cec_mon_phase`` (29,759 cells) has no finished layout. Its one run stopped
-in synthesis, which alone takes under three minutes with the layout settings,
-and the cause was not found. ``cec_ctrl_apb``
-(5,627 cells, 7 macros) has not been run. Its inputs ``s_apb_paddr`` and
-``shadow_rd_port`` drive the address pins of the shadow configuration macros
-without a register, as ``cfg_rd_port`` and ``cfg_rd_gen`` of
-``cec_ctrl_admit`` drive those of the active configuration macros. In the
-admission module's run these were not on the worst paths.
+``cec_mon_phase`` passes at 39% utilization with 0.431 ns of setup slack, and
+hold repair adds 544 delay cells, 1.9% of its cells. The monitors' own logic is
+the module ``cec_mon_state`` (1,619 cells and the six state RAM macros in
+``make synth``), which holds the state RAM, its valid bits, the slot contexts
+that read it, the select of the block-end write and the status reads, and it is
+laid out on a die of 1,900 x 960 um.
+
+``cec_ctrl_apb`` misses setup at the slow corner by 0.162 ns on its die of
+1,760 x 1,100 um, after 126 minutes, most of them in detailed routing, which
+took many passes to clear its last violations. The worst path runs from the
+input ``s_apb_paddr[9]``, at its maximum input delay of 0.3 of the period,
+through the address decode to ``shadow_write`` and on to the enable pin
+``A_MEN`` of a shadow configuration macro. That net carries a hold delay cell
+(0.64 ns at the slow corner), because the input drives the macro pin without a
+register and the macro needs its hold, and then a size-1 buffer driving
+0.16 pF (0.86 ns) to the far macro column. ``s_apb_paddr`` and
+``shadow_rd_port`` drive the macros' address and enable pins without a
+register in the same way. Registering the shadow RAM's write request, at the
+cost of a cycle of APB write latency, would take both the hold cell and the
+input delay off that path. This is the module's first layout.
 
 Admission module
 ^^^^^^^^^^^^^^^^
