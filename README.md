@@ -126,6 +126,10 @@ up to 40,000 cells and otherwise as the submodules it instantiates. A row gives 
 the unit's runs, and the physical design document gives every run, its constraint and the cause of each
 miss (Physical design, Layout results). Runs from commit a7bb1f9 on count the port delays from the
 clock at one of the unit's own flops, and the earlier ones from the ideal clock edge or a fixed 0.5 ns.
+Those earlier runs are of modules that the release left unchanged and were not repeated. `make pnr-check`
+over the release's runs (commits a7bb1f9 to 6b3bcf0) passes 15 and fails `cec_ctrl_apb`, and flags the
+coefficient store, the feedback capture banks and the admission block of active copies for hold delay
+cells over a tenth of their cells, whose cause the physical design document gives.
 
 | Unit | Laid out | Commit | Cells | Die (µm), util. | Setup slow (ns) | Hold fast / slow (ns) | Hold delay cells | Result |
 |---|---|---|---|---|---|---|---|---|
@@ -164,7 +168,7 @@ Known failures, each listed with the same line in `dv/known_failures.txt`:
 
 Misses and limits:
 
-* Not every unit has a passing layout on the current RTL: `cec_ctrl_apb`, the six blocks of `cec_ctrl_admit`, `cec_fb_phase`, `cec_fb_capture`, `cec_mon_phase` and `cec_mon_state` have no run, and `cec_adapt_source` misses fast-corner hold by 0.063 ns under the fixed 0.5 ns port constraint (Layout above, Physical design, Layout results).
+* `cec_ctrl_apb` misses setup at the slow corner by 0.162 ns in its first layout, on the path from `s_apb_paddr` to a shadow macro's enable, which carries a hold delay cell because the input drives the macro without a register (Physical design, Layout results).
 * No KLayout DRC or LVS and no IR-drop analysis were run, and the gate-level runs have no cell delays (Physical design, Known limits).
 * The whole engine's netlist does not build in Verilator within 12 GB, so the smoke test runs one unit's netlist at a time (Physical design, Gate-level simulation).
 * The feedback phase's stages carry 27 or 28 logic cells, above the house limit of about 25, because their 30-bit sums map to carry chains (Physical design, Timing fixes).
