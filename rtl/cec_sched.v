@@ -157,8 +157,29 @@ module cec_sched (
   wire [     NPORTS-1:0] head_gen;
   wire [     NPORTS-1:0] head_clip;
   wire [NPORTS*TS_W-1:0] head_deadline;
-  wire [ `CEC_BUF_W-1:0] head_buf        [0:NPORTS-1];
+  wire [ `CEC_BUF_W-1:0] head_buf           [0:NPORTS-1];
   wire [     NPORTS-1:0] pop;
+
+  // Deadline cap
+  // A block still waiting when the next block of its port becomes ready is
+  // dropped at the latest a quarter of the new block period later. After a
+  // rate increase the block after that would otherwise become ready, and then
+  // refill the old block's buffer, while the old block still waits. The head
+  // is compared as it was in the event cycle, where its lead over the block's
+  // timestamp is taken, so only one subtraction follows the period read. The
+  // cap is not applied when the port popped in the event cycle.
+  reg  [       TS_W-1:0] rdy1_head_lead_reg;
+  reg                    rdy1_popped_reg;
+
+  always @(posedge clk) begin
+    rdy1_head_lead_reg <= head_deadline[rdy_port*TS_W+:TS_W] - (now_reg - RDY_LAT);
+    rdy1_popped_reg    <= pop[rdy_port];
+  end
+
+  wire [TS_W-1:0] cap_offset = {3'b000, per_rd_data[`CEC_PERIOD_W-1:3]};
+  wire [TS_W-1:0] rdy1_cap = rdy1_base_reg + cap_offset;
+  wire [TS_W-1:0] cap_lead = rdy1_head_lead_reg - cap_offset;
+  wire rdy1_cap_hit = !rdy1_popped_reg && !cap_lead[TS_W-1] && (cap_lead != {TS_W{1'b0}});
 
   genvar p;
   generate
@@ -172,6 +193,8 @@ module cec_sched (
           .push_buf     (rdy1_buf_reg),
           .push_gen     (rdy1_gen_reg),
           .push_clip    (rdy1_clip_reg),
+          .push_cap     (rdy1_cap),
+          .push_cap_hit (rdy1_cap_hit),
           .pop          (pop[p]),
           .discard      (stop_valid && (stop_port == p)),
           .done         (fbs_done_valid && (fbs_done_port == p)),

@@ -10,6 +10,8 @@ module cec_sched_port (
     input  wire [`CEC_BUF_W-1:0] push_buf,
     input  wire                  push_gen,
     input  wire                  push_clip,
+    input  wire [ `CEC_TS_W-1:0] push_cap,
+    input  wire                  push_cap_hit,
     input  wire                  pop,
     input  wire                  discard,
     input  wire                  done,
@@ -42,7 +44,12 @@ module cec_sched_port (
 
   // Queue
   // A new entry is at least half a block period from its deadline, so it
-  // starts with its due flag clear.
+  // starts with its due flag clear. A second entry may pull the first one's
+  // deadline in to its cap, at least a quarter block period ahead, so the
+  // first entry's due flag needs no update for it. A third block never becomes
+  // ready while the first still waits, so a push always finds room.
+  wire [ENTRY_W-1:0] capped_entry0 = {push_cap, entry0_reg[ENTRY_W-`CEC_TS_W-1:0]};
+
   always @(posedge clk) begin
     if (rst || discard) begin
       count_reg <= 2'd0;
@@ -53,17 +60,13 @@ module cec_sched_port (
         push, pop
       })
         2'b10: begin
-          // A push into a full queue is lost, and the checker flags it.
           if (count_reg == 2'd0) begin
             due0_reg  <= 1'b0;
             count_reg <= 2'd1;
-          end else if (count_reg == 2'd1) begin
+          end else begin
             due0_reg  <= due0_now;
             due1_reg  <= 1'b0;
             count_reg <= 2'd2;
-          end else begin
-            due0_reg <= due0_now;
-            due1_reg <= due1_now;
           end
         end
         2'b01: begin
@@ -72,12 +75,7 @@ module cec_sched_port (
           count_reg <= count_reg - 2'd1;
         end
         2'b11: begin
-          if (count_reg == 2'd1) begin
-            due0_reg <= 1'b0;
-          end else begin
-            due0_reg <= due1_now;
-            due1_reg <= 1'b0;
-          end
+          due0_reg <= 1'b0;
         end
         default: begin
           due0_reg <= due0_now;
@@ -94,20 +92,18 @@ module cec_sched_port (
       2'b10: begin
         if (count_reg == 2'd0) begin
           entry0_reg <= push_entry;
-        end else if (count_reg == 2'd1) begin
+        end else begin
           entry1_reg <= push_entry;
+          if (push_cap_hit) begin
+            entry0_reg <= capped_entry0;
+          end
         end
       end
       2'b01: begin
         entry0_reg <= entry1_reg;
       end
       2'b11: begin
-        if (count_reg == 2'd1) begin
-          entry0_reg <= push_entry;
-        end else begin
-          entry0_reg <= entry1_reg;
-          entry1_reg <= push_entry;
-        end
+        entry0_reg <= push_entry;
       end
       default: begin
       end

@@ -146,9 +146,16 @@ module cec_sched_chk #(
           count = count - 1;
         end
         if (formal_push[p] && count < 3) begin
+          automatic longint base = formal_cycle - 1 - FORMAL_RDY_LAT;
+          automatic longint cap = base + per_rd_data[`CEC_PERIOD_W-1:3];
           formal_buf[p][count]      <= formal_rdy1_buf;
           formal_gen[p][count]      <= formal_rdy1_gen;
-          formal_deadline[p][count] <= formal_cycle - 1 - FORMAL_RDY_LAT + per_rd_data[`CEC_PERIOD_W-1:1];
+          formal_deadline[p][count] <= base + per_rd_data[`CEC_PERIOD_W-1:1];
+          // A waiting block is dropped at the latest a quarter of its
+          // successor's block period after the successor becomes ready
+          if (count == 1 && !formal_issue[p] && cap < formal_deadline[p][0]) begin
+            formal_deadline[p][0] <= cap;
+          end
           count = count + 1;
         end
         if (stop_valid && stop_port == p) count = 0;
