@@ -178,9 +178,10 @@ min(final, start + gear), where gear is the port's gear offset. The offset is
 zero at enable and grows by one after every ``interval`` blocks of the port,
 dropped blocks included, up to 31. The port counts blocks since the last step
 and steps when that count reaches the interval of the block just issued, so a
-commit that shortens the interval steps at the next block. An interval of zero
-holds the offset and the count. A configuration change keeps both, and only an
-enable resets them.
+commit that shortens the interval steps at the next block. The block that
+brings the count to the interval still uses the old offset, and the next block
+uses the new one. An interval of zero holds the offset and the count. A
+configuration change keeps both, and only an enable resets them.
 
 Why 60 dB is reachable
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -747,7 +748,8 @@ Loop arithmetic
 The loops use the soft value soft(s) (Q7.8) and the slicer decision q(s) of
 each symbol as they appear on the output beats, and q is the slicer output in
 both modes. ``rnd`` and ``sat`` are those of Arithmetic, P is the PAM code of
-the block's configuration, and every sum is exact. For block k of a port:
+the block's configuration, and every sum is exact. The saturation of I and A
+sets no flag. For block k of a port:
 
 .. code-block:: text
 

@@ -52,6 +52,13 @@ follow ``s_apb_psel``, ``s_apb_penable`` or ``s_apb_paddr`` within a cycle, and
 ``m_axis_tvalid`` and the beat never follow ``m_axis_tready``, so an integrator
 can register or retime either bus without a loop through the engine.
 
+The timing of every port but ``clk`` is counted from the clock as it arrives at
+the engine's flops. An input must be valid at most 30% of the clock period
+(3.125 ns) after the clock and must hold its value until 0.1 ns after it. An
+output leaves 30% of the period to the receiver's logic before the next clock
+and holds its value for 0.1 ns after the clock. Every unit of the engine is
+laid out to these budgets (Physical design, Constraints).
+
 Reset
 -----
 
@@ -74,10 +81,12 @@ TDM bus
 The bus carries one slot per cycle. Slot i belongs to port i, and a frame is 48
 cycles. ``s_tdm_frame`` marks slot 0. The engine counts slots from the marker
 and wraps after slot 47 by itself, and a marker in any other slot restarts the
-count at 0. When ``s_tdm_strobe`` is high in slot i, the cycle carries the next
-receive sample and transmit level of port i. Strobes of a port that is off or
-stopping are ignored. Since the shortest symbol period is 64 cycles, a port has
-at most one symbol per frame.
+count at 0. A reset restarts the count with the first cycle after reset as slot
+0, so the AFE marks slot 0 after every reset before a port is enabled. When
+``s_tdm_strobe`` is high in slot i, the cycle carries the next receive sample
+and transmit level of port i. Strobes of a port that is off or stopping are
+ignored. Since the shortest symbol period is 64 cycles, a port has at most one
+symbol per frame.
 
 The transmit level is the symbol that the port's own transmitter sends, an odd
 integer within +-(M-1) for PAM-M (-3 to 3 for PAM-4, -31 to 31 for PAM-32), or
@@ -172,9 +181,11 @@ cycle of the access phase. Reads of the shadow registers take two wait states,
 because the shadow RAM's output is registered before it is used. A read of a
 served status word waits for the unit that serves it, which takes two to six
 wait states (see Status block). A pool-window access holds ``s_apb_pready`` low
-until its bank is free. Under full load that takes at most 512 cycles plus one
-forced gap and one slot of 86 cycles, so at most 600 cycles, plus the 384-cycle
-clear right after reset. ``s_apb_pslverr`` is raised, with ``s_apb_pready``, for:
+until its bank is free. With its bank idle, a pool access ends five cycles
+after its first access cycle. Under full load the wait for the bank takes at
+most 512 cycles plus one forced gap and one slot of 86 cycles, so at most 600
+cycles, plus the 384-cycle clear right after reset. ``s_apb_pslverr`` is
+raised, with ``s_apb_pready``, for:
 
 * an address that maps to no register, including the per-port and status
   blocks of ports above 47,
@@ -237,8 +248,9 @@ Flag      Set when
 ========= =====================================================================
 OVERRUN   a block of the port is dropped at its deadline
 SAT       a value of a processed block saturates (any of those flagged in
-          TUSER bit 5, a coefficient or leakage update, the gain
-          compensation of a receive sample, or the AGC's clamp of g)
+          TUSER bit 5, a coefficient or leakage update, or the AGC's clamp
+          of g), or the gain compensation of a receive sample clamps, also
+          in a dropped block
 CLIP      a block clips (a full-scale receive sample in it or in one of the six
           blocks before it), processed or dropped
 FAREND    an echo-training block is marked far-end
@@ -433,7 +445,7 @@ Registers
 ---------
 
 All registers are 32 bits at word-aligned byte addresses. Bits not listed read
-as zero.
+as zero and are ignored on writes.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -460,8 +472,9 @@ Offset  Name             Type Fields                                        Rese
 0x040   PERF_CYCLES      RO   cycles since reset or the last PERF_CLEAR     0, counting
 0x044   PERF_BUSY        RO   cycles occupied by slots and history-only     0
                               jobs
-0x048   PERF_LANES       RO   productive lane-cycles (one per lane per      0
-                              cycle that multiplies a tap)
+0x048   PERF_LANES       RO   productive lane-cycles, one per lane per      0
+                              cycle that multiplies an echo or equalizer
+                              tap, 8 (Nec + Nff) per slot
 0x04C   PERF_CLEAR       WO   any write clears the three counters           reads 0
 ======= ================ ==== ============================================= ===========
 
@@ -473,9 +486,10 @@ no effect.
 
 The performance counters are zero in the first cycle after a reset edge and in
 the cycle after the first access cycle of a PERF_CLEAR write. PERF_CYCLES then
-grows by one every cycle, and a read returns the count of its own first access
-cycle. A read of PERF_CYCLES that is set up in the first cycle after reset has
-its first access cycle in the second and returns 1. The counters wrap at 2^32.
+grows by one every cycle. A read of any of the three counters returns the value
+that it holds in the read's first access cycle. A read of PERF_CYCLES that is
+set up in the first cycle after reset has its first access cycle in the second
+and returns 1. The counters wrap at 2^32.
 
 Per-port registers
 ~~~~~~~~~~~~~~~~~~
@@ -749,7 +763,9 @@ the reason:
 
 A commit of mode off skips every check but CLEARING and BUSY, and BUSY then
 applies only to a stopping port, so a port can always be switched off. It also
-cancels a pending change.
+cancels a pending change. A stopping port keeps the larger charge and both
+regions of a change it cancelled until STOPPING clears. A commit of mode off to
+a port that is off is accepted and changes nothing.
 
 The load of one configuration is u = ceil(L x 2^17 / PERIOD) in units of
 2^-16, which is L / (8T) rounded up. Utilization U is the sum of the charged
@@ -843,4 +859,7 @@ state write of a block with a      came in the cycle after the read's first acce
 command                            cycle or earlier
 Shadow write and commit of the     the commit sees the write, because the COMMIT
 same port back to back             access follows the write's last cycle
+Shadow write to a port during the  the commit takes the shadow registers as they
+evaluation of its commit           were at its COMMIT write, and the write counts
+                                   for the next commit
 ================================== ================================================

@@ -68,7 +68,9 @@ masking of the hardware gives. A new configuration of a running port keeps the
 history, block count and gear offset, and its first block applies no gradient.
 A dropped block enters the history, stores zero decisions and errors with the
 dropped mark, counts for the block number and the gear offset, sets the overrun
-flag and leaves the pool alone.
+flag and leaves the pool alone. The gear offset steps as the datapath
+specification gives it (Arithmetic), so the block that brings the count of
+blocks since the last step to the interval still uses the old offset.
 
 The CLIP hold is kept as a count of blocks still to be held. A block with a
 clipped sample of its own sets it to six, and any other block is clipped while
@@ -85,10 +87,6 @@ The model also fixes a few points that the specification leaves open:
   saturation bit.
 * A dropped block that is clipped, by its own samples or by the hold, carries
   CLIP in its marks beside the dropped mark.
-* The gear offset is kept as a count of blocks since the last step, and it steps
-  when the count reaches the interval. A new configuration with a shorter
-  interval therefore steps at the next block boundary if the count already
-  exceeds it. An interval of zero holds the offset where it is.
 
 Timing and gain loops
 ~~~~~~~~~~~~~~~~~~~~~
