@@ -218,6 +218,14 @@ the period read port of control (``per_rd_port``, ``per_rd_gen``,
 ``per_rd_data`` the next cycle) and sets the deadline to
 now - AFE_RDY_LAT + PERIOD / 2, which is the interface's deadline.
 
+When it queues the new block, the scheduler also caps the deadline of a block
+that the port's queue held in the event cycle and did not pop then. That
+block's deadline becomes now - AFE_RDY_LAT + PERIOD / 8, with the new block's
+PERIOD, when this is earlier, as the interface document gives it (Overruns).
+The cap lies more than 120 cycles ahead when it is written, so the entry's due
+flag needs no update. Each port's queue has two entries, and with the cap a
+third block never becomes ready while the first still waits.
+
 The block then takes a fixed path to the earliest slot that can carry it:
 
 =================== ======== ==================================================
@@ -969,14 +977,18 @@ k+2, and the AFE applies it from the first symbol of block k+3. The command
 lines are registered, so the request must reach the interface at least two
 cycles before the port's TDM slot that carries symbol 8(k+2)+7.
 
-Block k is issued before its deadline, one block period after it is ready.
-Symbols arrive only in the port's own TDM slot, so the slot of symbol
-8(k+2)+7 comes no earlier than one block period minus 47 cycles after that
-deadline. At the shortest block period of 512 cycles the request therefore has
-more than 460 cycles after the deadline, which covers the longest slot (86
-cycles), the feedback unit and the update stages several times over. The AFE
-interface checker asserts that every request of a running port arrives before
-its target block ends and is then driven with that block's last symbol.
+Block k is issued before its deadline, at most one block period after it is
+ready. Symbols arrive only in the port's own TDM slot, so at an unchanged
+PERIOD the slot of symbol 8(k+2)+7 comes no earlier than one block period minus
+47 cycles after that deadline. At the shortest block period of 512 cycles the
+request therefore has more than 460 cycles after the deadline, which covers the
+longest slot (86 cycles), the feedback unit and the update stages several times
+over. After a rate increase, block k issues before block k+1 is ready or before
+its deadline capped a quarter of the new block period later (Ready events and
+stops). The slot of symbol 8(k+2)+7 then still comes at least three eighths of
+the new block period minus 47 cycles, more than 330 cycles, after the issue.
+The AFE interface checker asserts that every request of a running port arrives
+before its target block ends and is then driven with that block's last symbol.
 
 A loop step therefore shows in block k+3 at the earliest. The loop state has
 already counted it at the end of block k, so n in the loop state runs up to two

@@ -179,7 +179,8 @@ from its output.
        dropping a block when the next is ready dropped it before its deadline.
      - medium
      - A block is dropped only at its own deadline, and the next block waits
-       behind it in the three-block buffer.
+       behind it. The next block brings that deadline forward only after a
+       rate increase (Interface, Overruns), never at an unchanged PERIOD.
      - ``make unit-sched`` (ready events only in each port's TDM slot of
        48-cycle frames; drops checked against the deadline)
    * - R-6

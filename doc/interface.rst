@@ -106,8 +106,9 @@ for the values above, and the testbench drives no others.
    m_cmd_valid  c0   c1   c2        c47  c0   c1     (commands in the port's own slot)
 
 Symbols of a port are numbered from 0 at enable, and block k holds symbols 8k to
-8k+7. A block is ready in the cycle its eighth symbol arrives, and its deadline
-is the ready cycle plus PERIOD / 2 cycles (eight symbol periods, rounded down).
+8k+7. A block is ready in the cycle its eighth symbol arrives, and it must be
+issued before its deadline, eight symbol periods later unless a rate increase
+brings it forward (see Overruns).
 A block clips when any of its samples is 32767 or -32768 on the bus, or when
 the gain compensation below clamps any of its samples. A block also counts as
 clipped when one of the port's six blocks before it clipped that way, because
@@ -819,8 +820,26 @@ OVERRUNS, sets the port's OVERRUN flag, and produces no output. The block's
 symbols still enter the port's history through a history-only job, and the
 block's stored decisions and errors are zero. The port's next slot therefore
 applies no gradient, and its feedback filter sees zero decisions for the
-dropped block. A block whose successor becomes ready before its deadline keeps
-waiting, because the block buffer holds three blocks per port.
+dropped block.
+
+Let S be the ready cycle of a block, the cycle of the strobe of its eighth
+symbol, and PERIOD the one under which the block was assembled. The block's
+deadline is S + PERIOD / 2 (eight symbol periods, rounded down). When the
+port's next block becomes ready while the block still waits, the deadline
+becomes the earlier of its own and S' + PERIOD' / 8 (rounded down), where S'
+and PERIOD' are those of the next block. That is a quarter of the new block
+period after the next block is ready, so the deadline moves only when PERIOD is
+more than about 1.25 times PERIOD'. It takes a commit that raises the rate
+while the block waits, which in practice needs a stalled sink or a loaded
+engine. A port therefore never has more than two ready blocks, and none of its
+three block buffers is written again while the block in it waits.
+
+For example, port 31 runs at PERIOD 10,713 with the sink stalled and is changed
+to PERIOD 1500 while block 13, its last block under the old PERIOD, waits.
+Block 13's deadline lies 5,356 cycles after its ready cycle, and blocks 14 to 18
+become ready in that time. Block 14 moves the deadline to 187 cycles after its
+own ready cycle. Blocks 13 to 18 are each dropped at their deadlines and counted
+(six drops), and block 19 and the blocks after it carry their own numbers.
 
 Requests that meet
 ------------------
