@@ -219,7 +219,8 @@ $(addsuffix -full,$(BRINGUP_FULL)): %-full: tb-build
 	@mkdir -p $(COV_DIR)
 	$(BUILD)/top/cec_tb +test=$* +full $(TB_SEED) $(COV_FILE)
 
-# The full-length bring-up at seeds 1 to 4, two seeds at a time, one log per seed in $(BUILD)/seeds
+# The full-length bring-up at seeds 1 to 4, two seeds at a time, one log per seed in $(BUILD)/seeds. Each
+# seed's failed checks, result and simulator errors are repeated with the seed, for the known-failures list.
 BRINGUP_SEEDS ?= 1 2 3 4
 BRINGUP_SEED_JOBS ?= 2
 
@@ -228,8 +229,10 @@ bringup-seeds: tb-build
 	@$(MAKE) --no-print-directory -j $(BRINGUP_SEED_JOBS) $(addprefix bringup-seed-,$(BRINGUP_SEEDS)); \
 	status=0; \
 	for seed in $(BRINGUP_SEEDS); do \
-	  line=$$(grep -h -e "^PASS" -e "^FAIL" $(BUILD)/seeds/bringup-full-seed$$seed.log | tail -n 1); \
-	  echo "bringup-seeds: seed $$seed: $${line:-no result, see $(BUILD)/seeds/bringup-full-seed$$seed.log}"; \
+	  log=$(BUILD)/seeds/bringup-full-seed$$seed.log; \
+	  grep -h -E '^\[[0-9]+\] ERROR |^(PASS|FAIL) |%(Error|Fatal)' $$log | sed "s/^/bringup-seeds: seed $$seed: /"; \
+	  line=$$(grep -h -e "^PASS" -e "^FAIL" $$log | tail -n 1); \
+	  [ -n "$$line" ] || echo "bringup-seeds: seed $$seed: no result, see $$log"; \
 	  case "$$line" in PASS*) ;; *) status=1 ;; esac; \
 	done; \
 	exit $$status

@@ -983,10 +983,9 @@ reference load and freeze) start ahead of the others, so that no worker is
 left alone with a long test at the end. The run prints one line per build and
 per test with its wall-clock and CPU time, then a summary, and it exits
 non-zero if any test fails. A test whose build fails, that crashes or that
-runs past 30 minutes counts as failed. A test listed in
-``dv/known_failures.txt`` (make target and reason, the same line as in the
-README's known issues) still runs, and its failure is reported without
-failing the run.
+runs past 30 minutes counts as failed. A test that fails only on the checks
+listed for it in ``dv/known_failures.txt`` is reported as a known failure and
+does not fail the run (Known failures).
 
 The testbench C++ is compiled through ccache (``build/ccache``), so the
 Verilator runtime and the C models are compiled once for all builds. The
@@ -994,6 +993,57 @@ scheduler testbench is built with its loops rolled (``--unroll-count 4``),
 because Verilator inlines its cycle task at each of a dozen calls. Its
 coverage build then takes 111 s of CPU in place of 377 s and its run 54 s in
 place of 44 s, with the same output and coverage data.
+
+Known failures
+~~~~~~~~~~~~~~
+
+A test that fails stays in the suite and is listed in ``dv/known_failures.txt``
+with the checks that it is allowed to fail. Its reason is the line of the
+README's known issues. An entry is a line with the make target, a colon and the
+reason, followed by one indented line for each check that may fail, for
+example::
+
+   echo-256: the 256-tap case decay80 at PAM-16 ends 1.05 dB from ...
+     decay80 256 PAM-16: -1.05 dB from the double model, against 1 dB
+
+A check line matches a failed check's message as a whole, and may use the
+wildcards ``*``, ``?`` and ``[...]``. We give the exact message wherever the
+run is fixed by its seed, so that a change in the figure fails the run and the
+line is updated on purpose. A run of a listed target counts as a known failure
+only when all of these hold:
+
+* the run ended on its own report, with make's status 1, so a crash, a
+  time-out, the watchdog, an assertion or any other simulator error fails it
+* every failed check was printed and matches a line of the entry
+* every line of the entry matched a failed check
+
+Any other run of a listed target fails, and so does a pass, because its entry is
+then stale. A list that cannot be parsed stops ``make test`` before any test
+runs. ``scripts/known_failures.py judge TARGET LOG STATUS`` gives the verdict
+from a run's output and exit status. ``make test`` calls it for every test, and
+a target outside ``make test`` is judged the same way from its saved output::
+
+   make loop-window > window.log 2>&1; scripts/known_failures.py judge loop-window window.log $?
+
+The failed checks are read from these lines of the output:
+
+==================================== ==================================================== ===============================================
+Targets                              Failed check                                         End of the run
+==================================== ==================================================== ===============================================
+``top-*``, ``syn-top-*``,            ``[cycle] ERROR group: message``, matched without    ``FAIL test seed N: E of C checks failed`` with
+``*-full``, ``echo-rtl``             the cycle                                            E ERROR lines (the testbench prints 40 at most)
+``echo``, ``echo-default``,          ``FAIL path Nec PAM-n: message``, one per missed     the count of passed and failed cases, every
+``echo-256``                         check of a failed case                               failed case with a check line
+``bringup-seeds``                    the seed's ERROR lines, as ``seed N: group:          each seed's own report
+                                     message``
+``loop-run``, ``loop-window``        each failed case with its reason, such as            ``loop_run.sh LIST: N cases failed:`` and N
+                                     ``phase left the plant's range``                     cases
+==================================== ==================================================== ===============================================
+
+The entries of ``top-loopagc`` and ``echo-256`` were judged against runs of
+those targets. The entries of the targets outside ``make test`` were written
+from their tests' messages and the figures of their known issues and have not
+been judged against a run.
 
 Continuous integration
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1722,7 +1772,7 @@ merges the files with ``verilator_coverage --write`` into
 ``build/cov/merged.dat``, reads the merged file and prints the lines and
 branches of every RTL module and the count of every cover point. It fails when:
 
-* a test of the run has no result, or failed without being a known failure
+* a test of the run has no result, or failed other than as a known failure
 * a test that passed wrote no data, or data older than the run
 * a line of a data file cannot be parsed
 * a module has less than 90% of its lines or less than 90% of its branches
@@ -1730,8 +1780,9 @@ branches of every RTL module and the count of every cover point. It fails when:
 * an exclusion matches no coverage point
 * a cover point was never hit
 
-A known failure that reached its end checks and stopped on ``$fatal`` has
-written no data, and the report names it as left out.
+The data of a known failure is merged like that of a pass, because the run
+failed on its listed checks alone. A top-level test that fails stops on
+``$fatal`` and writes no data, so the report names it as left out.
 
 Verilator puts a line point (page ``v_line``) on every block of procedural
 statements, with the source lines that the block spans, and a branch point

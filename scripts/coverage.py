@@ -10,7 +10,6 @@ import sys
 TARGET = 90.0
 LOGS = "build/logs"
 DATA = "build/cov"
-KNOWN = "dv/known_failures.txt"
 EXCLUSIONS = "dv/coverage/exclusions.txt"
 RTL = "rtl"
 
@@ -18,16 +17,6 @@ RTL = "rtl"
 NO_DATA = re.compile(r"^(model-test|echo-.*|unit-afe_if)$")
 
 RECORD = re.compile(r"^C '(.*)' (\d+)$")
-
-
-def first_words(path):
-    names = set()
-    if os.path.exists(path):
-        with open(path) as handle:
-            for line in handle:
-                if line.strip() and not line.startswith("#"):
-                    names.add(line.split()[0])
-    return names
 
 
 def collect(errors, notes):
@@ -38,7 +27,6 @@ def collect(errors, notes):
         return []
     with open(listing) as handle:
         tests = [line.split()[0] for line in handle if line.strip()]
-    known = first_words(KNOWN)
     files = []
     for test in tests:
         result = os.path.join(LOGS, f"{test}.result")
@@ -48,17 +36,18 @@ def collect(errors, notes):
                 fields = handle.read().split()
             status = fields[0] if fields else "empty"
         data = os.path.join(DATA, f"{test}.dat")
-        if NO_DATA.match(test) and (status == "pass" or (status == "fail" and test in known)):
+        if NO_DATA.match(test) and status in ("pass", "known"):
+            continue
+        # A known failure ended normally on its listed checks alone
+        if status == "known":
+            if os.path.exists(data) and os.path.getmtime(data) >= os.path.getmtime(listing):
+                files.append(data)
+                notes.append(f"{test}: known failure, its data is merged")
+            else:
+                notes.append(f"{test}: known failure, wrote no coverage data, left out")
             continue
         if status != "pass":
-            if status == "fail" and test in known:
-                if os.path.exists(data):
-                    files.append(data)
-                    notes.append(f"{test}: known failure, its data is merged")
-                else:
-                    notes.append(f"{test}: known failure, wrote no coverage data, left out")
-            else:
-                errors.append(f"{test}: result {status}")
+            errors.append(f"{test}: result {status}")
             continue
         if not os.path.exists(data):
             errors.append(f"{test}: passed but wrote no coverage data {data}")

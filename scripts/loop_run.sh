@@ -6,31 +6,47 @@ list=$2
 cases=dv/tests/cases/loop_run_$list.txt
 failed=()
 
-# loop_run exits nonzero when the phase leaves the plant's range, so its status, not grep's, decides the case.
+# A failed case is listed with its reason, which the known-failures list matches. loop_run exits 1 when the phase
+# leaves the plant's range and 2 on a bad case.
+reason_of() {
+  case $1 in
+    1) echo "phase left the plant's range" ;;
+    *) echo "exit status $1" ;;
+  esac
+}
+
 one() {
-  local loop=$1
+  local loop=$1 status
   shift
   echo "== $loop $*"
-  "$run" "dv/tests/cases/loop_$loop.txt" "$@" | grep -v '^  ' || failed+=("$loop $*")
+  "$run" "dv/tests/cases/loop_$loop.txt" "$@" | grep -v '^  '
+  status=("${PIPESTATUS[@]}")
+  if [ "${status[0]}" != 0 ]; then
+    failed+=("$loop $*: $(reason_of "${status[0]}")")
+  elif [ "${status[1]}" != 0 ]; then
+    failed+=("$loop $*: no output")
+  fi
 }
 
 # A window-0 run may leave the range, which is what the window is there to stop, so these cases check the status
 # of each run itself.
 window_case() {
-  local loop=$1 expect_refusal=$2 out rc=0 ok=1
+  local loop=$1 expect_refusal=$2 out rc=0 reason=""
   shift 2
   echo "== $loop $*"
   out=$("$run" "dv/tests/cases/loop_$loop.txt" "$@") || rc=$?
-  printf '%s\n' "$out" | grep -E '^(data|step) +LOCK|^step of|^final' || ok=0
-  if [ "$rc" != 0 ]; then
+  printf '%s\n' "$out" | grep -E '^(data|step) +LOCK|^step of|^final' || reason="no figures in the output"
+  if [ "$rc" = 1 ]; then
     echo "phase left the plant's range"
-    case " $* " in *" --window=0 "*) ;; *) ok=0 ;; esac
+    case " $* " in *" --window=0 "*) ;; *) reason+="${reason:+, }phase left the plant's range" ;; esac
+  elif [ "$rc" != 0 ]; then
+    reason+="${reason:+, }$(reason_of "$rc")"
   fi
   if [ "$expect_refusal" = 1 ] && ! printf '%s\n' "$out" | grep -Eq '^step +LOCK: [1-9]'; then
     echo "no refusal counted after the step"
-    ok=0
+    reason+="${reason:+, }no refusal counted after the step"
   fi
-  [ "$ok" = 1 ] || failed+=("$loop $*")
+  [ -z "$reason" ] || failed+=("$loop $*: $reason")
 }
 
 # Without the CLIP hold a burst can drive the phase out of the range (design review L-33). These runs show that
@@ -42,8 +58,10 @@ unheld() {
   "$run" "dv/tests/cases/loop_$loop.txt" "$@" | grep -v '^  '
   status=("${PIPESTATUS[@]}")
   [ "${status[0]}" = 1 ] && echo "phase left the plant's range"
-  if [ "${status[0]}" -gt 1 ] || [ "${status[1]}" != 0 ]; then
-    failed+=("$loop $*")
+  if [ "${status[0]}" -gt 1 ]; then
+    failed+=("$loop $*: $(reason_of "${status[0]}")")
+  elif [ "${status[1]}" != 0 ]; then
+    failed+=("$loop $*: no output")
   fi
 }
 
@@ -64,7 +82,7 @@ window_pair() {
     refused=$(printf '%s\n' "$out" | sed -n 's/^step \+LOCK: \([0-9]*\) .*/\1/p')
     if [ -z "$phase" ] || [ -z "$mse" ] || { [ "$window" = 5 ] && [ -z "$refused" ]; }; then
       echo "no step figures in the output"
-      failed+=("$loop $* --window=$window")
+      failed+=("$loop $* --window=$window: no step figures in the output")
       continue
     fi
     [ "$rc" != 0 ] && echo "phase left the plant's range"
@@ -72,7 +90,7 @@ window_pair() {
     echo "figures met (phase, MSE): ${back[$window]}${refused:+, $refused refused after the step}"
   done
   if { [ "${back[0]:0:1}" = 1 ] && [ "${back[5]:0:1}" != 1 ]; } || { [ "${back[0]:1:1}" = 1 ] && [ "${back[5]:1:1}" != 1 ]; }; then
-    failed+=("$loop $* --window=5")
+    failed+=("$loop $* --window=5: misses a figure that the case without a window meets")
   fi
 }
 
@@ -84,19 +102,19 @@ level_step() {
   local loop=$1 out steps clipped
   shift
   echo "== $loop $*"
-  out=$("$run" "dv/tests/cases/loop_$loop.txt" "$@") || { failed+=("$loop $*"); return; }
+  out=$("$run" "dv/tests/cases/loop_$loop.txt" "$@") || { failed+=("$loop $*: $(reason_of $?)"); return; }
   printf '%s\n' "$out" | grep -E '^level|^step +(blocks +0 |largest receive)|^final'
   steps=$(printf '%s\n' "$out" | sed -n 's/^level .* blocks, \([0-9]*\) gain steps down.*/\1/p')
   clipped=$(printf '%s\n' "$out" | sed -n 's/^step \+blocks \+0 to .* \([0-9]*\) clipped blocks$/\1/p')
   if [ -z "$steps" ] || [ -z "$clipped" ]; then
     echo "no level or step figures in the output"
-    failed+=("$loop $*")
+    failed+=("$loop $*: no level or step figures in the output")
   elif [[ " $* " != *" --level-far-end-off "* ]] && [ "$clipped" != 0 ]; then
     echo "blocks clipped after the rise with both ends on in the level step"
-    failed+=("$loop $*")
+    failed+=("$loop $*: blocks clipped after the rise with both ends on in the level step")
   elif [[ " $* " == *" --level-far-end-off "* ]] && [ "$loop" = g04_short ] && [ "$steps" != 0 ]; then
     echo "gain steps in the level step with the far end silent"
-    failed+=("$loop $*")
+    failed+=("$loop $*: gain steps in the level step with the far end silent")
   fi
 }
 

@@ -3,17 +3,22 @@
 #
 # Each entry is a make target whose build is the target NAME-build (all
 # top-level tests share tb-build). A test whose build fails is not run and
-# counts as failed. A test listed in dv/known_failures.txt still runs and is
-# reported, but its failure does not fail the suite. Every simulation writes its
-# coverage data to build/cov, which make coverage reads with the results.
+# counts as failed. A test in dv/known_failures.txt that fails on its listed
+# checks alone is a known failure and does not fail the suite. Every simulation
+# writes its coverage data to build/cov, which make coverage reads with the results.
 set -u
 cd "$(dirname "$0")/.."
 logs=build/logs
-known=dv/known_failures.txt
 workers=${TEST_WORKERS:-$(nproc)}
 test_timeout=1800
 mkdir -p "$logs" build/cov
 rm -f "$logs"/*.result "$logs"/*.result.part "$logs"/*.cpu "$logs"/tests.txt build/cov/*.dat
+
+# A list that cannot be read would excuse nothing or anything, so it stops the run
+if ! scripts/known_failures.py check; then
+  echo "run_tests.sh: dv/known_failures.txt cannot be read"
+  exit 1
+fi
 
 # Test lists
 tests=()
@@ -74,16 +79,17 @@ build_one() {
   mv "$logs/$1.result.part" "$logs/$1.result"
 }
 
+# The verdict is pass, known (failed on its listed checks alone) or fail, with a note
 test_one() {
-  local start code note result
+  local start code verdict
   start=$(date +%s)
   { time timeout "$test_timeout" make --no-print-directory "$1" >"$logs/$1.log" 2>&1; } 2>"$logs/$1.cpu"
   code=$?
-  note=""
-  [ "$code" -eq 124 ] && note="timed out after ${test_timeout}s"
-  result=pass
-  [ "$code" -eq 0 ] || result=fail
-  echo "$result $(($(date +%s) - start)) $note" >"$logs/$1.result"
+  verdict=$(scripts/known_failures.py judge "$1" "$logs/$1.log" "$code") || true
+  [ "$code" -eq 124 ] && verdict="fail timed out after ${test_timeout}s"
+  case "$verdict" in pass | known | "fail "*) ;; *) verdict="fail no verdict" ;; esac
+  echo "${verdict%% *} $(($(date +%s) - start)) $(echo "$verdict" | cut -s -d' ' -f2-)" >"$logs/$1.result.part"
+  mv "$logs/$1.result.part" "$logs/$1.result"
 }
 
 # One pool for builds and tests, each build placed just before its first test.
@@ -160,8 +166,8 @@ for t in "${tests[@]}"; do
   if [ "$status" = pass ]; then
     result=pass
     passed=$((passed + 1))
-  elif [ -f "$known" ] && grep -q "^$t " "$known"; then
-    result="known failure ($(grep "^$t " "$known" | cut -d' ' -f2-))"
+  elif [ "$status" = known ]; then
+    result="known failure"
     known_failed=$((known_failed + 1))
   else
     result="FAIL${note:+ ($note)}"

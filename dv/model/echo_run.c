@@ -353,6 +353,14 @@ int main(int argc, char **argv) {
     printf("%-8s %4d PAM-%-2d %5.2f %10.2f %10.2f %7.2f %s%s\n", cases[i].path,
            cases[i].nec != 0 ? cases[i].nec : d.nec, 4 << cases[i].pam_code, cases[i].peak,
            r.fixed_db, r.double_db, diff, pass ? "pass" : "FAIL", r.flags & CEC_MODEL_FLAG_SAT ? " (saturated)" : "");
+
+    /* One line per missed check, so that a known miss can be told from any other */
+    if (!(r.fixed_db >= TARGET_DB))
+      printf("FAIL %s %d PAM-%d: echo reduction %.2f dB, against %.0f dB\n", cases[i].path,
+             cases[i].nec != 0 ? cases[i].nec : d.nec, 4 << cases[i].pam_code, r.fixed_db, TARGET_DB);
+    if (!(fabs(diff) <= MATCH_DB))
+      printf("FAIL %s %d PAM-%d: %.2f dB from the double model, against %.0f dB\n", cases[i].path,
+             cases[i].nec != 0 ? cases[i].nec : d.nec, 4 << cases[i].pam_code, diff, MATCH_DB);
     if (trace) {
       printf("    fixed ");
       for (j = 0; j < RUN_SYMBOLS / 10000; j++) printf(" %6.1f", r.fixed_trace[j]);

@@ -155,7 +155,7 @@ design.
 
 ## Known issues
 
-Known failures, each listed with the same line in `dv/known_failures.txt`:
+Known failures, each listed in `dv/known_failures.txt` with the same reason and the checks that it may fail (Verification, Known failures):
 
 * `make top-loopagc`: the port whose AFE steps up five times ends 1.28 dB above its residual echo before the steps, against 1 dB, at about 0.25 LSB², where the measure moves by about 1 dB between windows (Verification, Measured figures).
 * `make echo-256`: the 256-tap case decay80 at PAM-16 ends 1.05 dB from the double-precision model, against 1 dB, from the 20-bit echo multiplicand and updates that round to zero (Models, Echo training run).
@@ -189,6 +189,7 @@ Misses and limits:
 * The level step makes no gain command on the 300 m loop while the far end is silent. RX_LEVEL shows the receive level for software to check first, but no run has measured which RX_LEVEL values tell a silent far end from a sending one on the test loops (design review L-30 and Interface, Status block).
 * The bring-up needs p(0), the far-end power and the steady data-mode MSE of each port, which no register gives, so the line card's software must supply them per loop class and PAM order; the testbench takes them from its plant model (Interface, Bring-up).
 * The bring-up's 32-block time-out of the RX_LEVEL.VALID wait and values of `s_tdm_tx` outside the allowed set are not exercised by any test, and in the full-length runs step 1 can end up to two block periods short of its 8,192-block minimum counted from the document's origin (Interface, Bring-up).
+* The known-failures entries of the targets outside `make test` were written from their tests' messages and have not been judged against a run (Verification, Known failures).
 * `make loop-run` fails a case only when the phase leaves the plant's range or a window case misses its own figure, so the MSE and recovery figures of its other lists are printed, not checked (design review, introduction).
 * Hold repair pads every path to the flow's 0.2 ns margin above the 0.1 ns port budget: none of the 1,317 delay cells of `cec_fb_capture` and about 595 of the 1,347 of `cec_coef_store` are needed at sign-off (Physical design, Layout results).
 * A review left four minor points of the RTL: a second 32-bit carry chain in stage 4 of the timing loop's command share, about 219 flops of the feedback state unit loading under `fbw_valid`, no width check on the products of `cec_ff_lane_group`, and two copies of the adaptation sideband constants.
