@@ -985,7 +985,7 @@ request therefore has more than 460 cycles after the deadline, which covers the
 longest slot (86 cycles), the feedback unit and the update stages several times
 over. After a rate increase, block k issues before block k+1 is ready or before
 its deadline capped a quarter of the new block period later (Ready events and
-stops). The slot of symbol 8(k+2)+7 then still comes at least three eighths of
+stops). The slot of symbol 8(k+2)+7 then still comes at least three quarters of
 the new block period minus 47 cycles, more than 330 cycles, after the issue.
 The AFE interface checker asserts that every request of a running port arrives
 before its target block ends and is then driven with that block's last symbol.

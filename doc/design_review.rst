@@ -13,7 +13,9 @@ level step and of a clipping burst gave L-33. The search for the cause of the
 residual-echo miss of the full-length bring-up gave L-34. The move of the
 scheduler's block counters into a table and the feedback-state read requested
 a cycle ahead were reviewed against the RTL in the same way, which gave A-1
-and A-2, where no fault was found. Each row gives the failing case, its
+and A-2, where no fault was found. The deadline cap of a waiting block after a
+rate increase (Interface, Overruns) was reviewed against the documents and the
+RTL, which gave C-1 to C-7. Each row gives the failing case, its
 severity, the fix now in the design or the reason for none, and the test or
 run that covers it. A fix marked open is named but not yet made.
 
@@ -829,3 +831,135 @@ from its output.
        and ``read_only_after_slot`` of the feedback-state checker in the
        top-level tests. The feedback formal task requests the read only for an
        issued slot, so it does not reach the refused pick.
+   * - C-1
+     - Port 47 at PERIOD 48000 has block k waiting when block k+1, under
+       PERIOD 1024, becomes ready, so block k is capped to cycle D, 128 cycles
+       after that strobe. Port 46 holds a block with deadline D and L = 86,
+       wins the tie and starts its slot at D - 2. A forced gap takes the
+       boundary at the end of that slot, the pick that the gap leaves stale is
+       skipped, and ports 0 to 45 each have a history-only job due first.
+       Port 47's history-only job is decided, and reads its block buffer, at
+       D + 179 (D + 180 when D is odd).
+     - none
+     - No change. Block k+2 becomes ready no earlier than three quarters of
+       the new block period less 47 cycles after D, 337 cycles at PERIOD 1024,
+       and its successor's first symbol, which refills block k's buffer, a
+       frame later. So a third ready block or a refilled buffer cannot occur.
+       No slot can start after D - 2, because every pick that sees the cap
+       takes a port whose deadline is D or earlier. The port's previous block
+       shares block k's PERIOD, so it was issued or dropped within about 230
+       cycles of block k's ready cycle and its cool-down ends at least 200
+       cycles before D. Even a whole cool-down of about 150 cycles added to the
+       180 stays below 337.
+     - Worked cycle by cycle in this review and run in a scheduler-only
+       simulation that is not part of the project, which gave the cycles
+       above. No project test runs this case at 48 ports. ``make formal``
+       (``cec_sched_queue``) bounds every drop at 24 cycles after its deadline
+       at two ports with fixed periods only.
+   * - C-2
+     - Port 31 is changed from PERIOD 10,713 to PERIOD 1500 with the sink
+       stalled, as in Interface, Overruns. A mode-off commit stops the port in
+       the cycle of block 14's ready event, in the next cycle, where the cap
+       is written, or in the cycle after. Block 13 is issued or dropped in the
+       event cycle or in the next one. A second commit to the port is written
+       while block 13 waits.
+     - none
+     - No change. A stop in the event cycle or the next cancels the push and
+       with it the cap, and every stop discards the waiting blocks without a
+       count. A pop in the event cycle turns the cap off, and a pop in the
+       next cycle puts block 14 at the head with its own deadline. The cap
+       changes only the head's deadline, so the block buffer read of a
+       history-only job, a cycle before its decision, still reads block 13.
+       The second commit is BUSY, because the change stays pending until block
+       14 is issued or dropped, which is after block 13.
+     - Stops and pops in these cycles ran in the scheduler-only simulation of
+       C-1. ``make unit-sched`` and the scheduler checker cover stops and
+       push-and-pop cycles at fixed periods, where the cap never moves a
+       deadline. ``make top-rateup`` runs the change with the sink stalled.
+   * - C-3
+     - Port 31 at PERIOD 48000 has block k ready at cycle 60,000, so its
+       deadline 84,000 wraps to 18,464 in the 16-bit timestamp, and block k+1
+       under PERIOD 1024 is ready at 60,600.
+     - none
+     - No change. The waiting block's lead over the new block's ready cycle is
+       taken modulo 2^16 and stays below 2^15 (at most about 24,000), and the
+       cap offset is at most 6,000, so the sign test is exact. Block k is
+       capped to 60,728 and dropped at that deadline, as without the wrap.
+     - The scheduler-only simulation of C-1. No project test crosses the wrap
+       with a cap.
+   * - C-4
+     - Ports 0 to 10 run at PERIOD 4096 and ports 11 and 12 at PERIOD 48000,
+       all with L = 86, and the sink takes every beat. Ports 11 and 12 are
+       committed to PERIOD 1024 with the same lengths while their block k is
+       being assembled. Both commits are accepted, with U = 52,288 and
+       U + blocking + reserve = 65,088. All 13 blocks become ready in their
+       own TDM slots at cycles 1968 to 1980, and the earliest-deadline order
+       runs ports 0 to 10 first, because the slow blocks' deadlines lie 24,000
+       cycles out. Block k+1 of ports 11 and 12 becomes ready 528 cycles
+       later, at 2507 and 2508, and caps block k to 2635 and 2636. Port 6's
+       slot, picked before the caps, runs from 2498, port 11 follows at 2586
+       after a forced gap, and port 12's block k misses its cap and is dropped
+       at 2672 as an overrun.
+     - medium
+     - Open. Admission charges the smaller PERIOD while a change is pending,
+       but the scheduler gives a block under the old PERIOD its distant
+       deadline until the cap, so one long slot and one other capped block can
+       fill the quarter block period that the cap leaves. Either the deadline
+       of a block that becomes ready while a change is pending follows the
+       charged PERIOD, which leaves the cap only for a block that was ready
+       before the commit, or Interface, Overruns and Commit and admission
+       state that a block waiting at a rate increase can be dropped under
+       load.
+     - None yet. The scheduler-only simulation of C-1 shows the drop. The case
+       belongs in ``make unit-sched`` with the admission arithmetic above.
+   * - C-5
+     - As in Interface, Overruns, port 31 is changed from PERIOD 10,713 to
+       PERIOD 1500 with the sink stalled, but the commit is accepted after the
+       first symbol of block 14, which the AFE already sends at the new rate.
+       Block 14 keeps PERIOD 10,713 and caps block 13 only to 1,339 cycles
+       after block 14's ready cycle. Block 15 becomes ready 720 cycles after
+       block 14 while both still wait, and its push overwrites block 14's
+       queue entry. Block 13 is dropped about 90 cycles after block 16's
+       first symbol has been written to its buffer, block 14 is neither
+       issued nor counted, and block 15 goes out as block 14. At the load of
+       C-4, with the sink taking every beat and block k+1 ready 480 cycles
+       after block k, the same offset loses block k+1 of port 12.
+     - medium
+     - Open. The rule that a port never has more than two ready blocks holds
+       only while every block's symbols arrive at the PERIOD under which it is
+       assembled, and the interface document does not say so. It should
+       require software to have a rate change accepted before the first
+       symbol that the AFE sends at the new rate, as the testbench does when
+       it commits right after a block's first strobe. Otherwise the scheduler
+       must drop and count the oldest block when a third becomes ready, with a
+       buffer that is not refilled while that block waits.
+     - None yet. The scheduler-only simulation of C-1 shows the lost entry,
+       and the scheduler checker stops a run at the third ready block.
+       ``make top-rateup`` changes the plant's rate with the first block under
+       the new configuration and does not reach the case.
+   * - C-6
+     - The datapath document gave the command margin after a rate increase as
+       three eighths of the new block period less 47 cycles, which is 145
+       cycles at PERIOD 1024, and then as more than 330 cycles.
+     - low
+     - Fixed. The margin is three quarters of the new block period less 47
+       cycles (3 PERIOD / 8 - 47 with the new PERIOD), 337 cycles at PERIOD
+       1024.
+     - Reading. The AFE interface checker asserts the command deadline in
+       every top-level test, ``make top-rateup`` among them.
+   * - C-7
+     - The cap adds two paths at 96 MHz. The period read data
+       (``per_rd_data``), an input that arrives 30% of the period late, pass a
+       16-bit subtraction, a zero test and an AND, and then select the
+       deadline of entry 0 in all 48 ports (768 flip-flops). The event's port
+       (``rdy_port``), also an input, selects one of 48 head deadlines for a
+       16-bit subtraction into ``rdy1_head_lead_reg``.
+     - none
+     - No change, by reading. The first path is the scheduler's previous worst
+       path (``per_rd_data`` into a queue entry, 1.121 ns of setup slack at the
+       slow corner, Physical design) with about three gate levels more. If it
+       fails, the zero test can go, because the cap applies exactly when the
+       lead is positive and exceeds the offset, which is one magnitude
+       compare.
+     - ``make pnr UNIT=cec_sched`` at the commit of the cap, which the
+       scheduler's figures in Physical design predate.
