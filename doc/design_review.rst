@@ -901,15 +901,13 @@ from its output.
        after a forced gap, and port 12's block k misses its cap and is dropped
        at 2672 as an overrun.
      - medium
-     - Open. Admission charges the smaller PERIOD while a change is pending,
-       but the scheduler gives a block under the old PERIOD its distant
-       deadline until the cap, so one long slot and one other capped block can
-       fill the quarter block period that the cap leaves. Either the deadline
-       of a block that becomes ready while a change is pending follows the
-       charged PERIOD, which leaves the cap only for a block that was ready
-       before the commit, or Interface, Overruns and Commit and admission
-       state that a block waiting at a rate increase can be dropped under
-       load.
+     - Open in the RTL, stated in Interface, Overruns. Admission charges the
+       smaller PERIOD while a change is pending, but the scheduler gives a
+       block under the old PERIOD its distant deadline until the cap, so one
+       long slot and one other capped block can fill the quarter block period
+       that the cap leaves. The drop is counted. A deadline that follows the
+       charged PERIOD from the block's ready event would need the pending
+       PERIOD from control at that event and is not built.
      - None yet. The scheduler-only simulation of C-1 shows the drop. The case
        belongs in ``make unit-sched`` with the admission arithmetic above.
    * - C-5
@@ -925,14 +923,12 @@ from its output.
        C-4, with the sink taking every beat and block k+1 ready 480 cycles
        after block k, the same offset loses block k+1 of port 12.
      - medium
-     - Open. The rule that a port never has more than two ready blocks holds
-       only while every block's symbols arrive at the PERIOD under which it is
-       assembled, and the interface document does not say so. It should
-       require software to have a rate change accepted before the first
-       symbol that the AFE sends at the new rate, as the testbench does when
-       it commits right after a block's first strobe. Otherwise the scheduler
-       must drop and count the oldest block when a third becomes ready, with a
-       buffer that is not refilled while that block waits.
+     - Stated in Interface, Overruns. The rule that a port never has more
+       than two ready blocks holds only while every block's symbols arrive no
+       faster than the PERIOD under which it is assembled, so software commits
+       a rate increase before the AFE sends at the new rate and a decrease
+       after the AFE has slowed down. The engine does not detect a port whose
+       symbols come faster.
      - None yet. The scheduler-only simulation of C-1 shows the lost entry,
        and the scheduler checker stops a run at the third ready block.
        ``make top-rateup`` changes the plant's rate with the first block under

@@ -832,7 +832,16 @@ period after the next block is ready, so the deadline moves only when PERIOD is
 more than about 1.25 times PERIOD'. It takes a commit that raises the rate
 while the block waits, which in practice needs a stalled sink or a loaded
 engine. A port therefore never has more than two ready blocks, and none of its
-three block buffers is written again while the block in it waits.
+three block buffers is written again while the block in it waits, as long as
+every block's symbols arrive no faster than the PERIOD under which it is
+assembled. Software commits a rate increase before the AFE sends at the new
+rate, and a rate decrease after the AFE has slowed down. When a port's symbols
+come faster than its PERIOD, a block can be lost without a count.
+
+Admission charges a pending change at the smaller PERIOD, but a block that
+waits when the change is committed keeps its own deadline until the cap. Near
+the admission limit a capped block can therefore still miss its deadline and be
+dropped while the sink takes every beat (design review C-4).
 
 For example, port 31 runs at PERIOD 10,713 with the sink stalled and is changed
 to PERIOD 1500 while block 13, its last block under the old PERIOD, waits.
