@@ -193,6 +193,19 @@ top-%: tb-build
 	@mkdir -p $(COV_DIR)
 	$(BUILD)/top/cec_tb +test=$* $(TB_SEED) $(COV_FILE)
 
+# powerup at several power-up states, one run per seed, with the runs' coverage data merged
+POWERUP_SEEDS ?= 1 2 3 4 5 6
+
+top-powerup: tb-build
+	@mkdir -p $(COV_DIR)
+	@status=0; \
+	for seed in $(POWERUP_SEEDS); do \
+	  $(BUILD)/top/cec_tb +test=powerup +seed=$$seed +verilator+rand+reset+2 +verilator+seed+$$seed \
+	    +verilator+coverage+file+$(COV_DIR)/$@-seed$$seed.dat || status=1; \
+	done; \
+	verilator_coverage -write $(COV_DIR)/$@.dat $(POWERUP_SEEDS:%=$(COV_DIR)/$@-seed%.dat) || status=1; \
+	exit $$status
+
 # The same testbench on the synthesis RAM wrappers. PLUSARGS=+ram_collisions has
 # the two-port macro models print every read that meets a write.
 PLUSARGS ?=

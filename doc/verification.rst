@@ -48,6 +48,15 @@ seed alone. RAMs and registers start from random contents
 (``+verilator+rand+reset+2`` with ``+verilator+seed+N``), and assertions are
 on.
 
+The top holds reset for ten clock edges before a test starts, and for exactly
+one edge in powerup. The bound checkers are on from the first cycle after the
+reset edge. A property that looks at an earlier cycle (``$past``, ``$rose``,
+``$fell`` or a pipeline of the checker's own) checks only cycles whose history
+lies after the edge, because a register cleared by the reset would otherwise
+seem to change on its own. The row flags of the coefficient store come through
+three metadata registers that are not reset, so the array checker takes them
+from the fourth cycle after the edge.
+
 Plant
 ~~~~~
 
@@ -214,7 +223,8 @@ and of sweep (random rounds after the corner rounds and cycles of every round,
 1 and 100,000), ``+symbols=N`` of echo (10,000), ``+clip_lead=N`` and
 ``+clip_tail=N`` of clipdata (data-mode blocks before and after the burst, 512
 and 256), and ``+equalizer_blocks=N`` and ``+train_blocks=N`` of the bring-up
-tests (the minimum lengths of steps 1 and 2).
+tests (the minimum lengths of steps 1 and 2). ``make top-powerup`` runs
+powerup once at each seed of ``POWERUP_SEEDS`` (1 to 6) and ignores ``SEED``.
 
 The table runs from plain traffic and load through configuration changes,
 overload and reset, the monitors, the loops and the status words to the
@@ -323,6 +333,14 @@ resetregs     every global register and the shadow words, flags and counters of 
               per-port words and port 37's per-port and status blocks must give the reset value, PSLVERR and wait
               states of the interface document, which the test holds, with irq, TVALID and ``m_cmd_valid`` low and
               PERF_CYCLES counting from the reset. Port 37 is then enabled again and its blocks checked
+powerup       a reset of exactly one rising edge from the random power-up state of each seed. An ID read set up in
+              the first cycle after the edge, then STATUS, LOAD, COMMIT_STATUS, IRQ_STATUS and port 0's PORT_STATUS
+              and OVERRUNS must give their reset values and wait states with irq, TVALID and ``m_cmd_valid`` low.
+              After READY port 0 runs 16 blocks at PERIOD 1024, checked with the pool against the model
+lastport      port 47 alone, run with LOCK WINDOW 3 around CENTER -2, stopped, then the engine reset. With the engine
+              idle the scheduler reads the active configuration of port 47's generation 1, which the first enable
+              after the reset writes. Port 47 is enabled in echo training with LOCK zero and changed to data mode
+              after 24 blocks, and 48 blocks and the pool are checked against the model
 clip          2 ports in echo training with the equalizer frozen and a burst of 12 full-scale samples on port 1, which
               clips 2 blocks and holds 6 more. Port 1 is paused after the third held block: PORT_STATUS.CLIP set on
               that port only, IRQ_STATUS.CLIP, ``irq`` and IRQ_PORTS_LO, with the flags and status words compared with
@@ -954,7 +972,8 @@ test`` for CI time. Of these, bringup, loopstep, clipdata, sweep, echo,
 loopload, looplock, odd, slowfast, loopcool, lockwin, irq, farend, loopphase,
 loopmode, looptrain, clip, evalcommit, gear, gainclamp and loopclamp passed
 on this build once at seed 1, all but bringup on the RTL before the fix below.
-The tests enablebusy, afestate, rxlevel and resetregs have not been run on it,
+The tests enablebusy, afestate, rxlevel, resetregs, powerup and lastport have
+not been run on it,
 and loopagc is a known failure on the behavioral wrappers.
 
 That fix came from these runs. A status read over APB could reach the state

@@ -38,6 +38,14 @@ module cec_adapt_chk (
   endclocking
   default disable iff (rst);
 
+  // Cycles since reset, so that no property looks back across it
+  logic [1:0] since_reset;
+
+  always_ff @(posedge clk) begin
+    if (rst) since_reset <= 2'd0;
+    else if (since_reset != 2'd3) since_reset <= since_reset + 2'd1;
+  end
+
   // Freeze bits of each phase's slot
   wire normal_slot = slot_valid && !slot_desc[`CEC_DESC_HIST_ONLY];
   logic [`CEC_FREEZE_W-1:0] freeze_q[2];
@@ -115,17 +123,17 @@ module cec_adapt_chk (
 
   // Per-word copies of the accumulate select
   first_word_copies :
-  assert property (first_word == {WORDS{$past(first_last_stage)}});
+  assert property (since_reset != 2'd0 |-> first_word == {WORDS{$past(first_last_stage)}});
 
   // Inputs: feedback state two cycles after a normal slot, legal word kinds
   fbs_after_slot :
-  assert property ($past(
+  assert property (since_reset >= 2'd2 && $past(
       normal_slot, 2
   ) |-> fbs_valid && fbs_phase == $past(
       slot_desc[`CEC_DESC_PHASE], 2
   ));
   fbs_only_after_slot :
-  assert property (fbs_valid |-> $past(normal_slot, 2));
+  assert property (fbs_valid |-> since_reset >= 2'd2 && $past(normal_slot, 2));
   row_kinds_in_place :
   assert property (row_valid |-> kind_misplaced == '0);
 

@@ -113,6 +113,7 @@ module cec_afe_if_chk (
       end
       stat_asked <= 1'b0;
       stat_due   <= 1'b0;
+      for (stage = 1; stage <= LAT; stage = stage + 1) run_at_strobe[stage] <= {`CEC_NUM_PORTS{1'b0}};
       for (port = 0; port < `CEC_NUM_PORTS; port = port + 1) begin
         taken[port]         <= 4'd0;
         block[port]         <= 4'd0;
@@ -275,9 +276,9 @@ module cec_afe_if_chk (
   // The read is made a cycle after its request, at port x 3 + buffer, and no
   // word is read in the cycle it is written, which the macro answers with X
   a_bb_read :
-  assert property (@(posedge clk) disable iff (rst) ram_rd_en == $past(bb_rd_en));
+  assert property (@(posedge clk) disable iff (rst || after_reset) ram_rd_en == $past(bb_rd_en));
   a_bb_read_addr :
-  assert property (@(posedge clk) disable iff (rst) ram_rd_en |-> ram_rd_addr == $past(
+  assert property (@(posedge clk) disable iff (rst || after_reset) ram_rd_en |-> ram_rd_addr == $past(
       bb_rd_port
   ) * `CEC_BUF_BLOCKS + $past(
       bb_rd_buf

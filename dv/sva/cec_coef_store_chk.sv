@@ -232,7 +232,8 @@ module cec_coef_store_chk (
   else $error("pool request served twice or without a request");
 
   a_pool_registered :
-  assert property (@(posedge clk) disable iff (rst) (bank_pool != '0) |-> $past(pool_req_valid))
+  assert property (@(posedge clk) disable iff (rst)
+      (bank_pool != '0) |-> since_reset_reg != 0 && $past(pool_req_valid))
   else $error("pool request served in its arrival cycle");
 
   a_pool_bank :
@@ -261,9 +262,10 @@ module cec_coef_store_chk (
                       (bank_read | bank_write | bank_pool) == '0)
   else $error("engine or pool access served before the clear finished");
 
-  // Gap request
+  // Gap request, which a reset clears
   a_gap_wait :
-  assert property (@(posedge clk) disable iff (rst) $rose(gap_req) |-> pool_wait_reg >= GAP_TIMEOUT)
+  assert property (@(posedge clk) disable iff (rst)
+      gap_req && (since_reset_reg == 0 || !$past(gap_req)) |-> pool_wait_reg >= GAP_TIMEOUT)
   else $error("gap requested after %0d cycles of waiting", pool_wait_reg);
 
   a_gap_level :

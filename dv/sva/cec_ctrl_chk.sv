@@ -51,6 +51,10 @@ module cec_ctrl_chk #(
     input wire [                      `CEC_CFG_W-1:0] cfg_rd_data
 );
 
+  // The cycle after a reset, in which no property looks back
+  logic rst_reg;
+  always @(posedge clk) rst_reg <= rst;
+
   // Properties of the formal proof, run in simulation. Regions are recomputed here
   // from the tap lengths and base of every accepted configuration.
   logic [2*PORTS-1:0][BASE_W-1:0] f_unit;
@@ -158,7 +162,7 @@ module cec_ctrl_chk #(
   ap_commit_latency :
   assert property (@(posedge clk) disable iff (rst) commit_age < `CEC_COMMIT_LAT_MAX - 1);
   ap_commit_result :
-  assert property (@(posedge clk) disable iff (rst) $fell(
+  assert property (@(posedge clk) disable iff (rst) !rst_reg && $fell(
       evaluating
   ) |-> ((status_result == `CEC_COMMIT_ACCEPT) || (status_result == `CEC_COMMIT_REFUSE)));
 
@@ -287,14 +291,12 @@ module cec_ctrl_chk #(
   logic [`CEC_FLAG_W-1:0] flag_or_reg;
   logic [PORTS-1:0] flag_ports_reg;
   logic [`CEC_FLAG_W-1:0] flags_here_reg;
-  logic rst_reg;
   logic [`CEC_APB_DATA_W-1:0] irq_status_want;
 
   always @(posedge clk) begin
     flag_or_reg    <= flag_or;
     flag_ports_reg <= flag_ports;
     flags_here_reg <= port_flags[apb_port*`CEC_FLAG_W+:`CEC_FLAG_W];
-    rst_reg        <= rst;
   end
 
   always_comb begin
@@ -310,7 +312,7 @@ module cec_ctrl_chk #(
 
   ap_irq_status_flags :
   assert property (@(posedge clk) disable iff (rst)
-      apb_read_done && s_apb_paddr == `CEC_REG_IRQ_STATUS |-> s_apb_prdata == irq_status_want)
+      !rst_reg && apb_read_done && s_apb_paddr == `CEC_REG_IRQ_STATUS |-> s_apb_prdata == irq_status_want)
   else $error("IRQ_STATUS %02x, the port flags give %02x", s_apb_prdata, irq_status_want);
 
   ap_irq_enable_read :
@@ -321,12 +323,13 @@ module cec_ctrl_chk #(
 
   ap_irq_ports_lo :
   assert property (@(posedge clk) disable iff (rst)
-      apb_read_done && s_apb_paddr == `CEC_REG_IRQ_PORTS_LO |-> s_apb_prdata == flag_ports_reg[31:0])
+      !rst_reg && apb_read_done && s_apb_paddr == `CEC_REG_IRQ_PORTS_LO |->
+      s_apb_prdata == flag_ports_reg[31:0])
   else $error("IRQ_PORTS_LO differs from the enabled port flags");
 
   ap_irq_ports_hi :
   assert property (@(posedge clk) disable iff (rst)
-      apb_read_done && s_apb_paddr == `CEC_REG_IRQ_PORTS_HI |->
+      !rst_reg && apb_read_done && s_apb_paddr == `CEC_REG_IRQ_PORTS_HI |->
       s_apb_prdata == `CEC_APB_DATA_W'(flag_ports_reg[PORTS-1:32]))
   else $error("IRQ_PORTS_HI differs from the enabled port flags");
 
@@ -337,7 +340,7 @@ module cec_ctrl_chk #(
 
   ap_port_status_flags :
   assert property (@(posedge clk) disable iff (rst)
-      apb_read_done && apb_status_reg && apb_port < PORTS |->
+      !rst_reg && apb_read_done && apb_status_reg && apb_port < PORTS |->
       s_apb_prdata[`CEC_FLAG_W-1:0] == flags_here_reg && s_apb_prdata[7:`CEC_FLAG_W] == '0)
   else $error("PORT_STATUS flags of port %0d differ from the unit's flags", apb_port);
 
@@ -351,10 +354,13 @@ module cec_ctrl_chk #(
   logic [LOCK_W-1:0] lock_mask;
   logic [LOCK_W-1:0] cand_lock;
   logic [LOCK_W-1:0] cfg_lock;
+  logic [`CEC_PORT_W:0] cfg_entry;
   logic [`CEC_PORT_W:0] cfg_entry_d1;
   logic [`CEC_PORT_W:0] cfg_entry_d2;
-  logic cfg_written_d1;
-  logic cfg_written_d2;
+  logic [LOCK_W-1:0] cfg_want_d1;
+  logic [LOCK_W-1:0] cfg_want_d2;
+  logic cfg_known_d1;
+  logic cfg_known_d2;
 
   always_comb begin
     lock_mask = '0;
@@ -368,12 +374,18 @@ module cec_ctrl_chk #(
     cfg_lock[`CEC_LOCKREG_CENTER] = cfg_rd_data[`CEC_CFG_CENTER];
   end
 
+  // The active copy answers two cycles after the address with the word the
+  // entry held when the read was issued. The expected word is therefore taken
+  // from the copy here in the cycle of the read, before a write of that cycle
+  // lands.
+  assign cfg_entry = {cfg_rd_port, cfg_rd_gen};
+
   always @(posedge clk) begin
     if (rst) begin
       for (int p = 0; p < PORTS; p++) lock_written[p] <= '0;
-      active_known   <= '0;
-      cfg_written_d1 <= 1'b0;
-      cfg_written_d2 <= 1'b0;
+      active_known <= '0;
+      cfg_known_d1 <= 1'b0;
+      cfg_known_d2 <= 1'b0;
     end else begin
       if (apb_write_done && apb_lock_reg && apb_port < PORTS) begin
         lock_written[apb_port] <= s_apb_pwdata & lock_mask;
@@ -382,11 +394,13 @@ module cec_ctrl_chk #(
         lock_active[new_entry]  <= lock_snap;
         active_known[new_entry] <= 1'b1;
       end
-      cfg_written_d1 <= finish_config && (new_entry == {cfg_rd_port, cfg_rd_gen});
-      cfg_written_d2 <= cfg_written_d1;
+      cfg_known_d1 <= cfg_entry < 2 * PORTS && active_known[cfg_entry];
+      cfg_known_d2 <= cfg_known_d1;
     end
     if (shadow_rd_en) lock_snap <= lock_written[commit_port];
-    cfg_entry_d1 <= {cfg_rd_port, cfg_rd_gen};
+    cfg_want_d1  <= lock_active[cfg_entry];
+    cfg_want_d2  <= cfg_want_d1;
+    cfg_entry_d1 <= cfg_entry;
     cfg_entry_d2 <= cfg_entry_d1;
   end
 
@@ -403,17 +417,11 @@ module cec_ctrl_chk #(
   else
     $error("commit of port %0d carries LOCK %08x, written %08x", eval_port, cand_lock, lock_snap);
 
-  // A read of the entry written in the same cycle returns the old word
   ap_lock_active :
-  assert property (@(posedge clk) disable iff (rst)
-      !rst_reg && active_known[cfg_entry_d2] && !cfg_written_d2 |->
-      cfg_lock == lock_active[cfg_entry_d2])
+  assert property (@(posedge clk) disable iff (rst) cfg_known_d2 |-> cfg_lock == cfg_want_d2)
   else
     $error(
-        "active entry %0d carries LOCK %08x, committed %08x",
-        cfg_entry_d2,
-        cfg_lock,
-        lock_active[cfg_entry_d2]
+        "active entry %0d carries LOCK %08x, committed %08x", cfg_entry_d2, cfg_lock, cfg_want_d2
     );
 
   // Cover points of the test plan

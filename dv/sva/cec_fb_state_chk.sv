@@ -24,6 +24,14 @@ module cec_fb_state_chk (
   endclocking
   default disable iff (rst);
 
+  // Cycles since reset, so that no property looks back across it
+  logic [1:0] since_reset;
+
+  always_ff @(posedge clk) begin
+    if (rst) since_reset <= 2'd0;
+    else if (since_reset != 2'd3) since_reset <= since_reset + 2'd1;
+  end
+
   // The holding register has one entry, so a new job must never find it full
   // while a block exit still holds the write port.
   job_hold_no_overflow :
@@ -42,7 +50,7 @@ module cec_fb_state_chk (
       slot_desc[`CEC_DESC_PHASE], 2
   ));
   read_only_after_slot :
-  assert property (fbs_valid |-> $past(slot_valid && !hist_only, 2));
+  assert property (fbs_valid |-> since_reset >= 2'd2 && $past(slot_valid && !hist_only, 2));
 
   // Writes
   block_group_in_range :
@@ -52,7 +60,7 @@ module cec_fb_state_chk (
   done_follows_write :
   assert property (write_enable |=> fbs_done_valid);
   done_only_after_write :
-  assert property (fbs_done_valid |-> $past(write_enable));
+  assert property (fbs_done_valid |-> since_reset != 2'd0 && $past(write_enable));
 
 endmodule
 

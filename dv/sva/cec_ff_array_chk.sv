@@ -26,16 +26,27 @@ module cec_ff_array_chk (
 );
 
   localparam Z_LATENCY = 7;
+  localparam META_STAGES = 3;
 
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (rst);
 
-  // Row bus framing
+  // Cycles since reset, so that no property looks back across it
+  int unsigned since_reset;
+
+  always_ff @(posedge clk) begin
+    if (rst) since_reset <= 0;
+    else if (since_reset < Z_LATENCY) since_reset <= since_reset + 1;
+  end
+
+  // Row bus framing. The row flags come through the coefficient store's
+  // metadata registers, which are not reset, so they are checked once those
+  // three stages hold rows from after the reset.
   row_first_needs_valid :
-  assert property (row_first |-> row_valid);
+  assert property (since_reset >= META_STAGES && row_first |-> row_valid);
   row_last_needs_valid :
-  assert property (row_last |-> row_valid);
+  assert property (since_reset >= META_STAGES && row_last |-> row_valid);
 
   // Fixed latency from the last row to the bundle
   z_follows_last_row :
@@ -43,7 +54,7 @@ module cec_ff_array_chk (
       row_phase, Z_LATENCY
   ));
   z_only_after_last_row :
-  assert property (z_valid |-> $past(row_valid && row_last, Z_LATENCY));
+  assert property (z_valid |-> since_reset >= Z_LATENCY && $past(row_valid && row_last, Z_LATENCY));
 
   // Lane count
   lane_count_idle_zero :
@@ -67,7 +78,7 @@ module cec_ff_array_chk (
   z_take_copies :
   assert property (z_take == {GROUPS{final_valid}});
   sum_first_copies :
-  assert property (valid_pipe[3] |-> acc_first == {GROUPS{$past(first_sum)}});
+  assert property (valid_pipe[3] |-> since_reset != 0 && acc_first == {GROUPS{$past(first_sum)}});
 
 endmodule
 

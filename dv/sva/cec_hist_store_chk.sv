@@ -135,11 +135,11 @@ module cec_hist_store_chk (
   assert property (@(posedge clk) disable iff (rst) bb_rd_en == (slot_rd_valid || job_rd_valid));
   a_bb_fields :
   assert property (@(posedge clk) disable iff (rst)
-      slot_start |-> $past(bb_rd_en) && !$past(job_rd_valid)
+      slot_start |-> warm != 2'd0 && $past(bb_rd_en) && !$past(job_rd_valid)
       && $past(bb_rd_port) == slot_desc[`CEC_DESC_PORT]
       && $past(bb_rd_buf) == slot_desc[`CEC_DESC_BUF]);
   a_bb_job_read :
-  assert property (@(posedge clk) disable iff (rst) job_start |-> $past(job_rd_valid, 2)
+  assert property (@(posedge clk) disable iff (rst) job_start |-> warm >= 2'd2 && $past(job_rd_valid, 2)
       && slot_desc[`CEC_DESC_PORT] == $past(bb_rd_port, 2)
       && slot_desc[`CEC_DESC_BUF] == $past(bb_rd_buf, 2));
   a_bb_job_only :
@@ -150,7 +150,8 @@ module cec_hist_store_chk (
   // The slot's own block is taken from the buffer output two cycles after
   // the request, so that output must hold between reads
   a_bb_hold :
-  assert property (@(posedge clk) disable iff (rst) !$past(bb_rd_en, 2) |-> $stable(bb_rd_data));
+  assert property (@(posedge clk) disable iff (rst)
+      warm >= 2'd2 && !$past(bb_rd_en, 2) |-> $stable(bb_rd_data));
 
   // Windows follow their row by exactly ROW_LAT cycles
   a_win_aligned :

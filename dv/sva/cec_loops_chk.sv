@@ -94,6 +94,15 @@ module cec_loops_chk (
 
   localparam DEPTH = 4;
   localparam NPORTS = `CEC_NUM_PORTS;
+  localparam STAT_BACK = 4;
+
+  // Cycles since reset, so that no property looks back across it
+  int unsigned since_reset;
+
+  always_ff @(posedge clk) begin
+    if (rst) since_reset <= 0;
+    else if (since_reset < STAT_BACK) since_reset <= since_reset + 1;
+  end
 
   wire [`CEC_PORT_W-1:0] beat_port = b1_data[22+:`CEC_PORT_W];
   wire [3:0] beat_seq = b1_data[29+:4];
@@ -200,13 +209,14 @@ module cec_loops_chk (
   // The scheduler requests every normal slot's state read in the cycle
   // before the slot, for the same port, and never in two cycles running
   a_slot_requested :
-  assert property (@(posedge clk) disable iff (rst) slot_read |-> $past(
+  assert property (@(posedge clk) disable iff (rst) slot_read |-> since_reset != 0 && $past(
       slot_rd_valid
   ) && $past(
       slot_rd_port
   ) == slot_port);
   a_request_spacing :
-  assert property (@(posedge clk) disable iff (rst) slot_rd_valid |-> !$past(slot_rd_valid));
+  assert property (@(posedge clk) disable iff (rst)
+      slot_rd_valid && since_reset != 0 |-> !$past(slot_rd_valid));
 
   // Status answers are pulses three cycles after the request, or four when
   // the request meets a slot request, with zero data otherwise. Only the
@@ -234,11 +244,11 @@ module cec_loops_chk (
   assert property (@(posedge clk) disable iff (rst)
       stat_rd_valid && loop_word && slot_rd_valid |-> ##4 stat_rd_ack);
   a_stat_bound :
-  assert property (@(posedge clk) disable iff (rst) stat_rd_ack |-> $past(
+  assert property (@(posedge clk) disable iff (rst) stat_rd_ack |-> (since_reset >= 3 && $past(
       stat_rd_valid, 3
-  ) || $past(
+  )) || (since_reset >= STAT_BACK && $past(
       stat_rd_valid, 4
-  ));
+  )));
 
   // Receive level of each port as last written, and the level that its block
   // in flight must write: the block's raw peak added to the running group of
@@ -556,6 +566,14 @@ module cec_loops_link_chk (
 
   localparam int POST_LAT = `CEC_POST_LAT;
 
+  // Cycles since reset, so that no property looks back across it
+  int unsigned since_reset;
+
+  always_ff @(posedge clk) begin
+    if (rst) since_reset <= 0;
+    else if (since_reset < POST_LAT) since_reset <= since_reset + 1;
+  end
+
   // The gain reaches the feedback unit with the state word
   a_gain_with_fbs :
   assert property (@(posedge clk) disable iff (rst) loop_gain_valid == fbs_valid);
@@ -565,7 +583,7 @@ module cec_loops_link_chk (
 
   // Cool-down ends a fixed time after every feedback-state write
   a_post_delay :
-  assert property (@(posedge clk) disable iff (rst) post_done_valid |-> $past(
+  assert property (@(posedge clk) disable iff (rst) post_done_valid |-> since_reset >= POST_LAT && $past(
       fbs_done_valid, POST_LAT
   ) && post_done_port == $past(
       fbs_done_port, POST_LAT

@@ -32,6 +32,14 @@ module cec_mon_chk (
   localparam int WR_LAT = `CEC_MON_WR_LAT;
   localparam int STAT_LAT = 3;
 
+  // Cycles since reset, so that no property looks back across it
+  int unsigned since_reset;
+
+  always_ff @(posedge clk) begin
+    if (rst) since_reset <= 0;
+    else if (since_reset < WR_LAT) since_reset <= since_reset + 1;
+  end
+
   // A status read behind the scheduler's request is answered a cycle later,
   // and control waits no longer than CEC_STAT_ANSWER_MAX
   initial begin
@@ -74,7 +82,7 @@ module cec_mon_chk (
   // The scheduler requests every slot's state read in the cycle before it,
   // never in two cycles running, and the RAM reads the slot's port at issue
   a_slot_requested :
-  assert property (@(posedge clk) disable iff (rst) slot_read |-> $past(
+  assert property (@(posedge clk) disable iff (rst) slot_read |-> since_reset != 0 && $past(
       slot_rd_valid
   ) && $past(
       slot_rd_port
@@ -82,7 +90,8 @@ module cec_mon_chk (
   else $error("slot of port %0d without a state read request", slot_port);
 
   a_request_spacing :
-  assert property (@(posedge clk) disable iff (rst) slot_rd_valid |-> !$past(slot_rd_valid))
+  assert property (@(posedge clk) disable iff (rst)
+      slot_rd_valid && since_reset != 0 |-> !$past(slot_rd_valid))
   else $error("state read requests in two cycles running");
 
   a_slot_ram_read :
@@ -108,7 +117,8 @@ module cec_mon_chk (
   else $error("far-end mark not exactly CEC_FE_LAT after z_valid");
 
   a_fe_source :
-  assert property (@(posedge clk) disable iff (rst) fe_valid |-> $past(z_valid, FE_LAT))
+  assert property (@(posedge clk) disable iff (rst)
+      fe_valid |-> since_reset >= FE_LAT && $past(z_valid, FE_LAT))
   else $error("far-end mark without a z bundle");
 
   // Block-end write latency and exit matching
@@ -120,7 +130,8 @@ module cec_mon_chk (
   else $error("block-end write not exactly CEC_MON_WR_LAT after the block exit");
 
   a_wr_source :
-  assert property (@(posedge clk) disable iff (rst) wr_valid |-> $past(fbw_valid, WR_LAT))
+  assert property (@(posedge clk) disable iff (rst)
+      wr_valid |-> since_reset >= WR_LAT && $past(fbw_valid, WR_LAT))
   else $error("block-end write without a block exit");
 
   a_exit_one_phase :
@@ -147,11 +158,11 @@ module cec_mon_chk (
   else $error("status read behind a state read request not answered after four cycles");
 
   a_stat_ack_source :
-  assert property (@(posedge clk) disable iff (rst) stat_rd_ack |-> ($past(
+  assert property (@(posedge clk) disable iff (rst) stat_rd_ack |-> (since_reset >= STAT_LAT && $past(
       stat_request, STAT_LAT
   ) && !$past(
       slot_rd_valid, STAT_LAT
-  )) || ($past(
+  )) || (since_reset >= STAT_LAT + 1 && $past(
       stat_request, STAT_LAT + 1
   ) && $past(
       slot_rd_valid, STAT_LAT + 1

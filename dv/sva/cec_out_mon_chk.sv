@@ -41,6 +41,10 @@ module cec_out_mon_chk (
   logic f_track_live;
   logic [`CEC_BEAT_W-1:0] f_track_beat;
 
+  // The cycle after a reset, in which no property looks back
+  logic rst_before;
+  always_ff @(posedge clk) rst_before <= rst;
+
   wire f_pop = m_axis_tvalid && m_axis_tready;
   wire [`CEC_BEAT_W-1:0] f_out_beat = {
     m_axis_tuser, m_axis_tlast, m_axis_tdest, m_axis_tdata[F_SOFT_DEC_W-1:0]
@@ -165,11 +169,12 @@ module cec_out_mon_chk (
   else $error("reservations exceed the FIFO");
 
   a_take_ok :
-  assert property (@(posedge clk) disable iff (rst) credit_take |-> $past(credit_ok))
+  assert property (@(posedge clk) disable iff (rst) credit_take |-> !rst_before && $past(credit_ok))
   else $error("credit taken while credit_ok was low");
 
   // Monitor flags: set by their event even against a clear, cleared only by
-  // a write of one
+  // a write of one. A reset clears them too, so no fall is checked in the
+  // cycle after it.
   a_farend_set :
   assert property (@(posedge clk) disable iff (rst) farend_valid |=> port_flags[$past(
       farend_port
@@ -183,7 +188,7 @@ module cec_out_mon_chk (
   else $error("convergence did not set CONV");
 
   a_conv_clear :
-  assert property (@(posedge clk) disable iff (rst) $fell(
+  assert property (@(posedge clk) disable iff (rst) !rst_before && $fell(
       port_flags[0*`CEC_FLAG_W+`CEC_FLAG_CONV]
   ) |-> $past(
       flag_clr_valid && flag_clr_port == 0 && flag_clr_mask[`CEC_FLAG_CONV]
@@ -191,7 +196,7 @@ module cec_out_mon_chk (
   else $error("CONV of port 0 fell without a clear");
 
   a_farend_clear :
-  assert property (@(posedge clk) disable iff (rst) $fell(
+  assert property (@(posedge clk) disable iff (rst) !rst_before && $fell(
       port_flags[0*`CEC_FLAG_W+`CEC_FLAG_FAREND]
   ) |-> $past(
       flag_clr_valid && flag_clr_port == 0 && flag_clr_mask[`CEC_FLAG_FAREND]
@@ -216,11 +221,7 @@ module cec_out_mon_chk (
   )*`CEC_FLAG_W+`CEC_FLAG_SAT])
   else $error("AGC clamp did not set SAT");
 
-  // Every port's LOCK against the events of the cycle before. A reset clears
-  // the flags, so the cycle after it is not checked.
-  logic rst_before;
-  always_ff @(posedge clk) rst_before <= rst;
-
+  // Every port's LOCK against the events of the cycle before
   for (genvar p = 0; p < `CEC_NUM_PORTS; p++) begin : g_lock
     wire  lock_flag = port_flags[p*`CEC_FLAG_W+`CEC_FLAG_LOCK];
     logic lock_before;

@@ -193,6 +193,14 @@ module cec_sched_chk #(
   assign desc_buf  = slot_desc[`CEC_DESC_BUF];
   assign desc_len  = slot_desc[`CEC_CFG_LEN];
 
+  // Cycles since reset, so that no property looks back across it
+  logic [1:0] since_reset;
+
+  always_ff @(posedge clk) begin
+    if (rst) since_reset <= 2'd0;
+    else if (since_reset != 2'd3) since_reset <= since_reset + 2'd1;
+  end
+
   // Cycle parity from reset
   logic parity_reg;
 
@@ -371,7 +379,7 @@ module cec_sched_chk #(
   else $error("credit_take without a normal slot");
 
   a_credit_ok :
-  assert property (@(posedge clk) disable iff (rst) credit_take |-> $past(credit_ok))
+  assert property (@(posedge clk) disable iff (rst) credit_take |-> since_reset != 2'd0 && $past(credit_ok))
   else $error("slot issued without credit");
 
   // Never issued while cooling down
@@ -384,7 +392,7 @@ module cec_sched_chk #(
   // never two cycles apart.
   a_counter_write :
   assert property (@(posedge clk) disable iff (rst)
-      slot_valid && $past(slot_valid, 2) |-> desc_port != $past(desc_port, 2))
+      since_reset >= 2'd2 && slot_valid && $past(slot_valid, 2) |-> desc_port != $past(desc_port, 2))
   else $error("port %0d issued again before its counters were written", desc_port);
 
   a_done_cooling :
@@ -414,7 +422,7 @@ module cec_sched_chk #(
   else $error("two gaps within %0d cycles", GAP_TIMEOUT);
 
   a_gap_req :
-  assert property (@(posedge clk) disable iff (rst) gap_ack |-> $past(gap_req))
+  assert property (@(posedge clk) disable iff (rst) gap_ack |-> since_reset != 2'd0 && $past(gap_req))
   else $error("gap without a request");
 
   a_gap_free :
@@ -427,13 +435,15 @@ module cec_sched_chk #(
   // before, for the descriptor's port and buffer
   a_slot_read_ahead :
   assert property (@(posedge clk) disable iff (rst)
-      slot_valid && !desc_hist |-> $past(slot_rd_valid) && $past(slot_rd_port) == desc_port &&
+      slot_valid && !desc_hist |-> since_reset != 2'd0 && $past(slot_rd_valid) &&
+      $past(slot_rd_port) == desc_port &&
       $past(slot_rd_buf) == desc_buf)
   else $error("slot without a state read request");
 
   a_job_read_ahead :
   assert property (@(posedge clk) disable iff (rst)
-      slot_valid && desc_hist |-> $past(job_rd_valid, 2) && $past(job_rd_port, 2) == desc_port &&
+      slot_valid && desc_hist |-> since_reset >= 2'd2 && $past(job_rd_valid, 2) &&
+      $past(job_rd_port, 2) == desc_port &&
       $past(job_rd_buf, 2) == desc_buf)
   else $error("history-only job without a block buffer read request");
 

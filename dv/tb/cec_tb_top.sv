@@ -116,7 +116,9 @@ module cec_tb_top;
     env.test_name = test_name;
     $display("test %s seed %0d", test_name, seed);
     env.sb_reset();
-    repeat (10) @(posedge clk);
+
+    // powerup takes its reset from the random power-up state in exactly one edge
+    repeat (test_name == "powerup" ? 1 : 10) @(posedge clk);
     bus.rst <= 1'b0;
     env.run_test(test_name);
     env.report();

@@ -944,6 +944,81 @@ class cec_tb_tests extends cec_tb_env;
     check(sb_total_blocks > 8, "progress", $sformatf("%0d blocks after reset", sb_total_blocks));
   endtask
 
+  // powerup: the top takes a reset of exactly one rising edge from the random power-up state for this test.
+  // An ID read is set up in the first cycle after the edge, the clear must run, and a port enabled after
+  // READY must match the model.
+  task test_powerup();
+    cec_cfg_t cfg;
+    watchdog_limit = 100_000;
+
+    // Registers from the first cycle after the edge
+    reset_read("ID", REG_ID, ID_VALUE);
+    reset_read("STATUS", REG_STATUS, 32'h0);
+    reset_read("LOAD", REG_LOAD, 32'h0);
+    reset_read("COMMIT_STATUS", REG_COMMIT_STATUS, 32'h0);
+    reset_read("IRQ_STATUS", REG_IRQ_STATUS, 32'h0);
+    reset_read("PORT_STATUS", port_reg(0, PREG_STATUS), 32'h0);
+    reset_read("OVERRUNS", port_reg(0, PREG_OVERRUNS), 32'h0);
+
+    // The engine runs after the clear
+    wait_ready();
+    cfg = reference_cfg(0);
+    cfg.period = 1024;
+    start_port(0, cfg);
+    while (blocks_of(0) < 16 && vif.cycle < 60_000) run_cycles(500);
+    finish_traffic();
+    check(sb_blocks[0] >= 16, "progress", $sformatf("port 0 delivered %0d blocks", sb_blocks[0]));
+    check(sb_drops[0] == 0, "overruns", $sformatf("port 0 dropped %0d blocks", sb_drops[0]));
+  endtask
+
+  // lastport: the first enable of port 47 after a reset, with the engine otherwise idle, in echo training and
+  // then changed to data mode, its beats and the pool checked against the model. We run the port once before
+  // the reset with another LOCK. Reset leaves generation 1 at the head of its block queue, so the idle
+  // scheduler keeps reading the generation 1 copy of the active configuration, the copy that the enable
+  // writes.
+  localparam int LAST_PORT = NUM_PORTS - 1;
+
+  task test_lastport();
+    cec_cfg_t cfg;
+    int reason;
+    watchdog_limit = 200_000;
+    wait_ready();
+    sink_ready_percent = 90;
+
+    // Run before the reset
+    cfg = reference_cfg(LAST_PORT);
+    cfg.period = 1024;
+    cfg.lock = lock_word(3, -2);
+    start_port(LAST_PORT, cfg);
+    while (blocks_of(LAST_PORT) < 4 && vif.cycle < 20_000) run_cycles(200);
+    disable_port(LAST_PORT);
+    settle(LAST_PORT);
+    run_cycles(2000);
+    check(blocks_of(LAST_PORT) >= 4, "progress", $sformatf(
+          "port %0d delivered %0d blocks before the reset", LAST_PORT, blocks_of(LAST_PORT)));
+    apply_reset();
+    wait_ready();
+
+    // First enable after the reset, LOCK at its reset value
+    cfg.mode = 1;
+    cfg.lock = 0;
+    start_port(LAST_PORT, cfg, 1);
+    while (blocks_of(LAST_PORT) < 24 && vif.cycle < 80_000) run_cycles(500);
+
+    // Data mode from a block boundary
+    cfg.mode = 2;
+    commit(LAST_PORT, cfg, reason);
+    check(reason == REASON_NONE, "commit", $sformatf(
+          "data mode of port %0d refused with reason %0d", LAST_PORT, reason));
+    settle(LAST_PORT);
+    while (blocks_of(LAST_PORT) < 48 && vif.cycle < 140_000) run_cycles(500);
+    finish_traffic();
+    check(sb_blocks[LAST_PORT] >= 48, "progress", $sformatf(
+          "port %0d delivered %0d blocks", LAST_PORT, sb_blocks[LAST_PORT]));
+    check(sb_drops[LAST_PORT] == 0, "overruns", $sformatf(
+          "port %0d dropped %0d blocks", LAST_PORT, sb_drops[LAST_PORT]));
+  endtask
+
   // disable: mode off mid-block, a quick re-enable and another port's overlapping commit (DR-7)
   task test_disable();
     cec_cfg_t cfg;
@@ -1598,6 +1673,8 @@ class cec_tb_tests extends cec_tb_env;
       "odd": test_odd();
       "reset": test_reset();
       "resetregs": test_resetregs();
+      "powerup": test_powerup();
+      "lastport": test_lastport();
       "disable": test_disable();
       "retap": test_retap();
       "clip": test_clip();
