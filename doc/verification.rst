@@ -314,6 +314,15 @@ backpressure  16 reference ports and a sink stall of 3072 cycles. Overruns must 
               IRQ_STATUS and IRQ_PORTS_LO, and some port must issue a block right after its own history-only job. In
               the 30,000 cycles after the stall every port must stay bit-exact, drop no further block and deliver at
               least 30,000 / (PERIOD / 2) - 1 blocks (design review DR-2)
+rateup        port 31 in data mode at PERIOD 10,713 with (16, 8, 0), and port 9 in echo training at PERIOD 6144 with
+              (48, 16, 4), PAM-8 and decimation code 0. The sink stalls until the output FIFO is full, and each port
+              then commits a PERIOD of 1500 or 1024, all else unchanged, between the ready event of a block that waits
+              and the next symbol. At least three blocks under the new PERIOD must become ready before that block's
+              own deadline, and the block must be dropped. OVERRUNS is read after the next block has brought that
+              deadline forward and before the block's own, and it must count exactly the drops whose deadline by
+              Interface, "Overruns", has passed. Every block whose deadline falls in the stall must be dropped, and
+              the sink resumes 4,000 cycles after the later commit. The 32 blocks of each port ready after that must
+              be delivered and bit-exact, and OVERRUNS and the OVERRUN flag must match the blocks missing from TUSER
 reset         reset in mid-traffic with an APB access held open: outputs low during reset, an ID read set up in the
               first cycle after reset completes after one wait state, STATUS.READY low, a commit refused as CLEARING,
               a pool read done no earlier than 384 cycles after reset and reading zero, then 4 new ports bit-exact

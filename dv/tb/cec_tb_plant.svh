@@ -217,8 +217,16 @@ class cec_tb_plant;
     running[port] = 0;
   endfunction
 
-  // The new period applies from symbol at_symbol on
+  // The new period applies from symbol at_symbol on. A change from the next symbol, made between two
+  // symbols, takes effect at once, one new period after the due time of the last symbol sent.
   function void port_period(int port, int period_value, int at_symbol);
+    if (at_symbol == sent[port]) begin
+      base16[port] = due16(port) - longint'(period[port]) + longint'(period_value);
+      base_sym[port] = sent[port];
+      period[port] = period_value;
+      period_at[port] = -1;
+      return;
+    end
     period_next[port] = period_value;
     period_at[port]   = at_symbol;
   endfunction

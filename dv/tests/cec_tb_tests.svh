@@ -421,6 +421,217 @@ class cec_tb_tests extends cec_tb_env;
              sb_total_drops - drops_before, slots_after_hist);
   endtask
 
+  // rateup: a commit that makes a port more than twice as fast while its last slow block waits behind a
+  // stalled sink, so that blocks under the new PERIOD become ready before the slow block's own deadline
+  typedef struct {
+    int port;
+    cec_cfg_t slow;
+    cec_cfg_t fast;
+    bit committed;
+    int waiting;
+    longint waiting_ready;
+    longint commit_write;
+    longint commit_done;
+    bit counted;
+    longint count_cycle;
+    int count_read;
+  } rateup_case_t;
+
+  bit rateup_watch[NUM_PORTS];
+  bit rateup_dropped[NUM_PORTS][int];
+
+  function int blocks_ready(int port);
+    return (plant.sent[port] - sb_epoch_start(port)) / 8;
+  endfunction
+
+  function longint ready_of(int port, int block);
+    return block_ready_cycle(port, sb_epoch_start(port), block);
+  endfunction
+
+  // Deadline of a waiting block by Interface, Overruns: half its own block period after it is ready, or a
+  // quarter of the next block's period after that one is ready, whichever is earlier
+  function longint rateup_deadline(rateup_case_t item, int block);
+    longint ready;
+    longint next_ready;
+    longint deadline;
+    int period;
+    int next_period;
+    period = (block <= item.waiting) ? item.slow.period : item.fast.period;
+    next_period = (block < item.waiting) ? item.slow.period : item.fast.period;
+    ready = ready_of(item.port, block);
+    next_ready = ready_of(item.port, block + 1);
+    deadline = ready + period / 2;
+    if (next_ready < deadline && next_ready + next_period / 8 < deadline)
+      deadline = next_ready + next_period / 8;
+    return deadline;
+  endfunction
+
+  function bit rateup_drop_of(int port, int block);
+    return rateup_dropped[port].exists(block) && rateup_dropped[port][block];
+  endfunction
+
+  task test_rateup();
+    localparam int CASES = 2;
+    localparam int RESUME_DELAY = 4000;
+    localparam int FAST_BLOCKS = 32;
+    localparam int COUNT_MARGIN = 100;
+    rateup_case_t item[CASES];
+    int reason;
+    int fill;
+    int ready_at_stall;
+    int ready_now;
+    int first_after[CASES];
+    longint resume;
+    longint limit;
+    bit [31:0] word;
+    watchdog_limit = 250_000;
+    wait_ready();
+    sink_ready_percent = 90;
+
+    // Port 31 in data mode, port 9 in echo training with other lengths, PAM order and decimation
+    item[0].port = 31;
+    item[0].slow = make_cfg(10713, 16, 8, 0, 0, 2, 2, 1, 0);
+    item[0].fast = item[0].slow;
+    item[0].fast.period = 1500;
+    item[1].port = 9;
+    item[1].slow = make_cfg(6144, 48, 16, 4, 64, 1, 1, 0, 0);
+    random_steps(item[1].slow);
+    item[1].fast = item[1].slow;
+    item[1].fast.period = 1024;
+    foreach (item[i]) begin
+      item[i].committed = 0;
+      item[i].counted = 0;
+      rateup_watch[item[i].port] = 1;
+      start_port(item[i].port, item[i].slow, i + 1, 4.0);
+    end
+    settle_all();
+    while ((blocks_of(item[0].port) < 1 || blocks_of(item[1].port) < 1) && vif.cycle < 40_000)
+      run_cycles(100);
+    check(blocks_of(item[0].port) >= 1 && blocks_of(item[1].port) >= 1, "progress",
+          "a port delivered no block before the stall");
+
+    // The stall fills the output FIFO, after which every block waits for its deadline. The shadow words
+    // of the faster configuration are written now, so that each commit is only the COMMIT write.
+    sink_stall = 1;
+    ready_at_stall = 0;
+    foreach (item[i]) ready_at_stall += blocks_ready(item[i].port);
+    fill = `CEC_OUT_FIFO_DEPTH / 8 + 2;
+    foreach (item[i]) write_shadow(item[i].port, item[i].fast);
+
+    // Once the FIFO is full, commit between a block's ready event and the next symbol, then read
+    // OVERRUNS between the capped and the uncapped deadline of the waiting block
+    limit = vif.cycle + 60_000;
+    while (!(item[0].counted && item[1].counted) && vif.cycle < limit) begin
+      @(posedge vif.clk);
+      ready_now = 0;
+      foreach (item[i]) ready_now += blocks_ready(item[i].port);
+      foreach (item[i]) begin
+        int port;
+        int newest;
+        port = item[i].port;
+        newest = blocks_ready(port) - 1;
+        if (!item[i].committed && ready_now - ready_at_stall >= fill &&
+            vif.cycle - ready_of(port, newest) >= 64 &&
+            vif.cycle - ready_of(port, newest) < item[i].slow.period / 16 - 150) begin
+          item[i].waiting = newest;
+          item[i].waiting_ready = ready_of(port, newest);
+          commit(port, item[i].fast, reason, REASON_NONE, 0, 1);
+          check(reason == REASON_NONE, "commit", $sformatf("port %0d refused with %0d", port, reason));
+          item[i].commit_write = commit_write_cycle;
+          item[i].commit_done = commit_done_cycle;
+          item[i].committed = 1;
+          check(plant.sent[port] == sb_epoch_start(port) + 8 * (newest + 1), "stimulus", $sformatf(
+                "port %0d sent a symbol of block %0d before its commit ended", port, newest + 1));
+        end else if (item[i].committed && !item[i].counted && blocks_ready(port) > item[i].waiting + 1 &&
+                     vif.cycle >= ready_of(port, item[i].waiting + 1) + item[i].fast.period / 8 + 150) begin
+          apb_read(port_reg(port, PREG_OVERRUNS), word);
+          item[i].count_cycle = apb_done_cycle;
+          item[i].count_read = int'(word[15:0]);
+          item[i].counted = 1;
+        end
+      end
+    end
+    check(item[0].counted && item[1].counted, "stimulus", "the commits and OVERRUNS reads did not happen");
+
+    // The sink takes beats again a few thousand cycles after the later commit
+    resume = item[0].commit_done > item[1].commit_done ? item[0].commit_done : item[1].commit_done;
+    while (vif.cycle < resume + RESUME_DELAY) @(posedge vif.clk);
+    sink_stall = 0;
+    resume = vif.cycle;
+    foreach (item[i]) first_after[i] = blocks_ready(item[i].port);
+    foreach (item[i]) settle(item[i].port);
+    limit = vif.cycle + 60_000;
+    while ((sb_next[item[0].port] < first_after[0] + FAST_BLOCKS ||
+            sb_next[item[1].port] < first_after[1] + FAST_BLOCKS) && vif.cycle < limit)
+      run_cycles(500);
+    finish_traffic();
+
+    foreach (item[i]) begin
+      int port;
+      int early;
+      int expected;
+      int stalled_drops;
+      int delivered;
+      longint uncapped;
+      port = item[i].port;
+      uncapped = item[i].waiting_ready + item[i].slow.period / 2;
+
+      // The case itself, from the strobes the AFE sent and the blocks missing from TUSER
+      check(item[i].waiting_ready < item[i].commit_write &&
+            item[i].commit_done < rateup_deadline(item[i], item[i].waiting), "stimulus", $sformatf(
+            "port %0d: commit at %0d..%0d not inside the wait of block %0d (ready %0d)", port,
+            item[i].commit_write, item[i].commit_done, item[i].waiting, item[i].waiting_ready));
+      check(rateup_drop_of(port, item[i].waiting), "stimulus", $sformatf(
+            "port %0d block %0d was not dropped, so it did not wait behind the stall", port, item[i].waiting));
+      early = 0;
+      while (ready_of(port, item[i].waiting + 1 + early) < uncapped) early++;
+      check(early >= 3, "stimulus", $sformatf(
+            "port %0d: %0d blocks under PERIOD %0d ready before block %0d's uncapped deadline", port, early,
+            item[i].fast.period, item[i].waiting));
+
+      // OVERRUNS during the stall counts exactly the drops whose deadline had passed
+      expected = 0;
+      for (int b = 0; b < sb_next[port]; b++) begin
+        longint deadline;
+        if (!rateup_drop_of(port, b)) continue;
+        deadline = rateup_deadline(item[i], b);
+        check(deadline < item[i].count_cycle - COUNT_MARGIN || deadline > item[i].count_cycle + COUNT_MARGIN,
+              "stimulus", $sformatf("port %0d: OVERRUNS read at %0d too close to block %0d's deadline %0d",
+              port, item[i].count_cycle, b, deadline));
+        if (deadline < item[i].count_cycle) expected++;
+      end
+      check(item[i].count_read == expected, "overruns", $sformatf(
+            "port %0d: OVERRUNS %0d at cycle %0d, deadlines passed by then %0d", port, item[i].count_read,
+            item[i].count_cycle, expected));
+
+      // Every block whose deadline came during the stall is dropped, every block ready after it delivered
+      stalled_drops = 0;
+      delivered = 0;
+      for (int b = item[i].waiting; b < sb_next[port]; b++) begin
+        if (rateup_deadline(item[i], b) < resume - COUNT_MARGIN) begin
+          check(rateup_drop_of(port, b), "overruns", $sformatf(
+                "port %0d block %0d had its deadline in the stall and was delivered", port, b));
+          stalled_drops++;
+        end
+        if (ready_of(port, b) >= resume) begin
+          check(!rateup_drop_of(port, b), "overruns", $sformatf(
+                "port %0d block %0d ready after the stall was dropped", port, b));
+          if (!rateup_drop_of(port, b)) delivered++;
+        end
+      end
+      check(delivered >= FAST_BLOCKS, "progress", $sformatf(
+            "port %0d delivered %0d blocks under PERIOD %0d after the stall", port, delivered,
+            item[i].fast.period));
+      apb_read(port_reg(port, PREG_STATUS), word);
+      check(word[0], "overruns", $sformatf("port %0d OVERRUN flag clear after %0d drops", port, sb_drops[port]));
+      $display(
+          "rateup: port %0d block %0d ready %0d, commit %0d to %0d, deadline %0d capped to %0d, %0d blocks of PERIOD %0d ready before it, %0d drops in the stall, %0d in all, %0d blocks delivered after it",
+          port, item[i].waiting, item[i].waiting_ready, item[i].commit_write, item[i].commit_done, uncapped,
+          rateup_deadline(item[i], item[i].waiting), early, item[i].fast.period, stalled_drops, sb_drops[port],
+          delivered);
+    end
+  endtask
+
   // commit: every refusal reason with the design review's cases
   task expect_commit(input int port, input cec_cfg_t cfg, input int want);
     int reason;
@@ -1189,6 +1400,7 @@ class cec_tb_tests extends cec_tb_env;
     if (echo_on[port] && !dropped) echo_measure(port, block);
     if (port == gear_port) gear_follow(port, block);
     if (bring_measure[port]) bring_block(port, block, dropped);
+    if (rateup_watch[port]) rateup_dropped[port][block] = dropped;
   endfunction
 
   // echo: echo training from zero echo taps on the plant's loops
@@ -1594,6 +1806,7 @@ class cec_tb_tests extends cec_tb_env;
       "random": test_random();
       "refload": test_refload();
       "backpressure": test_backpressure();
+      "rateup": test_rateup();
       "commit": test_commit();
       "odd": test_odd();
       "reset": test_reset();
