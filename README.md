@@ -163,7 +163,6 @@ Known failures, each listed in `dv/known_failures.txt` with the same reason and 
 * `make top-bringupgain` (outside `make test`): PAM-16 on the 1,200 m loop through a receive path 10 dB quiet ends echo training at its time-out with 61.08 dB over APB against 63 dB, near the rounding of the receive samples (Datapath, Range of g).
 * `make bringup-seeds`: at seed 4 the PAM-16 port of the 1,200 m loop reads its residual echo 39.52 dB below the echo after two phase commands, against 40 dB (design review L-34); seeds 1 to 3 pass with the bring-up's AGC step rule (Datapath, Data-mode figures).
 * `make loopstep-full`: after the far-end level steps of 3 dB the MSE ends 1.51 dB above (rise, 300 m) and 1.28 dB below (drop, 1,200 m) its level before, against 1 dB, because the AGC's update does not scale with g, so its loop gain and the wander of g grow with the far-end amplitude (Datapath, MSE after a far-end level step).
-* `make loop-window`: the 6 km loop at PAM-4 without feedback taps runs to the end of the phase range after a step of four late at seeds 4 to 6 of 6, at a second zero of its detector; at seed 1 it comes back, so `make loop-run` passes (Datapath, Data-mode figures).
 * `make loop-run LOOP_LIST=snr`: 16 cases at an SNR of 25 or 30 dB run to the end of the phase range, because 73% to 96% of their decisions are wrong (Datapath, PAM orders by loop and SNR).
 
 Misses and limits:
@@ -184,6 +183,7 @@ Misses and limits:
 * In data mode each phase command moves the echo path, and the residual echo falls to 33.3 to 41.2 dB below the echo over the lowest 768 blocks, against 40 dB (design review L-34 and Datapath, Residual echo after phase commands).
 * The data-mode figures cover PAM-4 on all five test loops and PAM-16 on the 300 m and 1,200 m loops only, because elsewhere the double model makes decision errors (design review L-19 and Datapath, Data-mode figures).
 * On the 3.5 km and 6 km loops a drop of 3 dB met the 1,536-block MSE figure in 10 of 24 runs, on the 2 km loop it misses at seed 1 with 0 and 16 feedback taps, and a phase step of four late on the 6 km loop failed to return in 3 of 6 seeds (design review L-24 and Datapath, Data-mode figures).
+* Without a phase window, the 6 km loop at PAM-4 without feedback taps runs to the end of the phase range after a step of four late at seeds 4 to 6 of 6, at a second zero of its detector. `make loop-window` reports these runs and passes, because the same runs with a window of 3 hold (Models, Phase window run).
 * At the acquisition settings of `make top-loopphase` the hysteresis lets the phase wander past one step within 1,024 blocks, although the test's 256 blocks pass (design review L-21).
 * A restart in data mode on old coefficients after the AFE's gain or phase has moved is not measured; AFE_STATE shows the AFE's own gain position and pending commands, and the interface has such a port trained again (design review L-6 and Interface, Status block).
 * The level step makes no gain command on the 300 m loop while the far end is silent. RX_LEVEL shows the receive level for software to check first, but no run has measured which RX_LEVEL values tell a silent far end from a sending one on the test loops (design review L-30 and Interface, Status block).
