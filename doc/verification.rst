@@ -844,12 +844,29 @@ FILL, SEQ, MOD3, GEAR_OFS and CFG_FIRST of the blocks that follow (design
 review A-1). The stop is aimed from the scheduler's ``slot_rd_valid`` output,
 and a case fails unless every stop follows an issued slot.
 
-A directed case for M04 of the mutant table gives a port at PERIOD 2056 its
-next block about 20 cycles before the waiting block's deadline, and holds the
-credit low until a cycle swept around that push, so on some trials the
-waiting block issues in the cycle the next one is pushed. The case fails
-unless this happens at least once, and with M04 applied it fails on the block
-order (checked with the testbench cut down to this case).
+A directed case gives a port at PERIOD 2056 its next block about 20 cycles
+before the waiting block's deadline, and holds the credit low until a cycle
+swept around that push, so on some trials the waiting block issues in the
+cycle the next one is pushed. The case fails unless this happens at least
+once.
+
+The testbench's model gives every block the deadline of the Interface
+document (Overruns): its strobe plus PERIOD / 2, with the PERIOD of the
+block's own configuration word. When the port's next block becomes ready and
+the waiting block is not issued in that cycle, the model moves the waiting
+block's deadline to the next block's strobe plus PERIOD / 8 of the next
+block, if that is earlier. The pick is checked against each deadline as it was
+in the cycle the pick sampled it, and a ready event that finds two blocks of
+its port waiting fails the run. The rate-increase case repeats the Interface
+document's example. Port 31 runs at PERIOD 10,713 and takes PERIOD 1500 from
+block 14 (its second configuration word), with the credit held low from block
+13 on and raised 30 cycles after block 18's deadline. The model caps block
+13's deadline 187 cycles after block 14's strobe, about 3,800 cycles before
+its own, and the block must be dropped within a few cycles of the capped
+deadline. The case fails unless blocks 13 to 18 are dropped in order, every
+later block is issued, and exactly one deadline was capped. With the cap
+taken out of a copy of the scheduler, the testbench cut down to this case
+failed on block 13 left waiting past its capped deadline.
 
 Monitor unit testbench
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1031,7 +1048,9 @@ The two listed survivors of that run were M63 and M64, which are now listed as
 rows that do not build (Rows and results). The longest single jobs of the
 third step were the scheduler's queue proof (261 s), the equivalence proof of
 M60 (310 s) and the proofs of the scheduler's earliest deadline and the
-bounded feedback unit (135 s each).
+bounded feedback unit (135 s each). The queue proof has since grown to 88
+cycles with a free period per block and takes about four times the CPU of
+its former depth (Formal proofs, Results), and CI was not timed again.
 
 Mutants
 -------
@@ -1087,7 +1106,7 @@ rows and its clean builds from 137 s to 21 s of wall time, with the same
 result on every row, while the split made the builds of the top-level and the
 five unit testbenches 95 s of CPU longer (327 s against 232 s).
 
-Three mutants are caught by checks aimed at them. M41 clears the pool-access
+Two mutants are caught by checks aimed at them. M41 clears the pool-access
 wait counter to all ones instead of zero, so a waiting access starts from the
 wrapped value and its gap request rises in the 513th cycle of the wait instead
 of the 512th. The coefficient store testbench tracks the bank of each access
@@ -1095,8 +1114,7 @@ against its own row reads and write-backs, and when the bank was busy in every
 cycle from the arrival on it requires the request to rise exactly 512 cycles
 after the arrival. ``python3 scripts/mutants.py run --only M41`` reported the
 row killed by unit-coef_store, which failed at the first access that waited
-under full load. M04 has a directed case in the scheduler testbench (Scheduler
-at the admission limit).
+under full load.
 
 M15 runs the block-buffer mask loop one lane too far, so the ninth lane drives
 the mask bits of the raw-peak field beside their real driver. Verilator keeps
@@ -1108,9 +1126,9 @@ which fails on the X in the peak field.
 Rows and results
 ~~~~~~~~~~~~~~~~
 
-The table holds 65 rows. The lines of fourteen are gone (M02, M03, M08, M10
+The table holds 66 rows. The lines of fifteen are gone (M02 to M04, M08, M10
 to M14, M27, M30, M32, M36, M43 and M49) and M28, M63 and M64 do not build, so
-48 rows count, 25 of them in control logic.
+48 rows count, 24 of them in control logic.
 
 A row whose line is gone counts as having left the table, although it stays
 in the file so that its number is never given to another row. ``relocate``
@@ -1118,7 +1136,7 @@ prints it as "line gone" and leaves its file and line as they were, and
 ``make mutants`` reports it as "line gone" without applying, building or
 running it. It is neither a kill nor a survivor and does not fail the run,
 and ``draw --add`` leaves it out when it balances the two classes. Every one
-of the fourteen lines was removed by a change of the RTL, and none of the old
+of the fifteen lines was removed by a change of the RTL, and none of the old
 texts occurs in any file of ``rtl/``, so there was nothing to re-point when
 the admission logic moved into the submodules of ``cec_ctrl_admit``:
 
@@ -1135,6 +1153,9 @@ M43                                    the loops' default state word dropped, be
 M11                                    the scheduler's pick tree given empty nodes for the small
                                        sizes of the formal proofs, and its proof file removed
 M49                                    the monitors' pending-exit flag moved into their checker
+M04                                    the scheduler's push and pop on a queue holding two
+                                       blocks removed, because the deadline cap leaves no third
+                                       block to push
 ====================================== ==========================================================
 
 M52 to M65 were drawn with ``draw --add 14`` in place of the fourteen gone
@@ -1154,6 +1175,9 @@ killed by their test                          39
 proved equivalent                             7
 waived (M42, M54)                             2
 ============================================= ====
+
+These are the counts from before the deadline cap, with M04 taken out and
+M66, killed in its own run, added.
 
 The new rows and the relocated ones were run with ``python3 scripts/mutants.py
 run --only ... --workers 2``:
@@ -1209,6 +1233,20 @@ a load of about 11), 25 s for M54, which is waived and so still run, 6 s for
 ``make equiv-M55`` and 498 s for ``make equiv-M60``. The mutants start only
 once the proofs have passed, so M60's 429 s of wall time on two jobs also
 lengthens that step.
+
+M66 was drawn with ``draw --add 1`` in place of M04 and committed before it
+was run. With M04 gone the counted rows stood at 24 control and 23 data, so
+the draw gave a data row. M31, M56, M57 and M58 moved with the deadline cap
+and were relocated. M05's old text now occurs three times in
+``cec_sched_port.v``, and the push branch and the pop branch, on which the row
+was drawn, lie equally far from its recorded line. ``relocate`` takes the
+lower of the two, the push branch, so M05's line was set to the pop branch
+(74) by hand. ``python3 scripts/mutants.py run --only M31,M56,M57,M58,M66
+--workers 1`` reported all five killed, the four scheduler rows by unit-sched
+and M66 by top-random, in 925 s after a baseline of 754 s. ``make equiv-M05``
+proved M05 equivalent again in 5 s, with the port's two cap inputs added to
+``dv/formal/cec_sched_port_ctx.v``, and the faulty copy of the M05 setup below
+still fails it.
 
 Equivalence proofs
 ~~~~~~~~~~~~~~~~~~
@@ -1354,7 +1392,7 @@ at 48 ports with this padding and the one without it.
 Task                Units                 Ports Port index Timestamp Block    Slot     Depth
                                                                      period   length
 =================== ===================== ===== ========== ========= ======== ======== =====
-``cec_sched_queue`` ``cec_sched``         2     1 bit      6 bits    24 to 32 8 to 10  72
+``cec_sched_queue`` ``cec_sched``         2     1 bit      7 bits    32 to 64 8 to 10  88
 ``cec_sched_edf``   ``cec_sched``         4     2 bits     6 bits    24 to 32 8 to 10  40
 ``cec_fb_bounded``  ``cec_fb_slicer``,    4     6 bits     not used  not used 8 to 16  80
                     ``cec_fb_state``,
@@ -1365,13 +1403,27 @@ The queue and feedback tasks run on abc bmc3 and the earliest-deadline task on
 smtbmc with bitwuzla, all from reset. The block period is PERIOD / 2 cycles. At
 full size it is 512 cycles or more against a cool-down of at most about L + 50
 cycles, and the scheduler proofs keep that order by scaling the cool-down with
-the block period (see the assumptions below).
+the block period (see the assumptions below). In the queue task every block
+takes its own period from the range, as if the port's PERIOD changed at every
+block boundary, while the earliest-deadline task keeps one period per port.
+
+The queue task's range is set by the deadline cap. At 32 cycles the cap lies 8
+cycles after the new block's strobe, the earliest cap that the port's due flag
+still sees, because the capped entry is first compared with now + 2 two cycles
+after the ready event. At full size the cap lies at least 128 cycles ahead. At
+64 cycles the strobes of two more blocks of the shortest period, each up to
+the port count early, come before a long block's own deadline, so without the
+cap the third block finds the queue full (see the copies under Results). The
+timestamps have 7 bits, so every difference between a deadline and the
+present cycle lies within half their range.
 
 The depths are chosen as follows. In the queue task the first block of a port
-is ready by cycle 3, its deadline is at most cycle 31, and it must be gone by
-cycle 55. The port's next block is ready from cycle 25, so 72 cycles cover a
-block from ready to drop, a queue of two blocks and the second block's
-deadline. In the earliest-deadline task all four ports can be running and
+can be ready at cycle 1, its own deadline is at most cycle 61, and it must be
+gone by cycle 85. The port's next block is ready from cycle 31, which caps the
+first block's deadline at cycle 35 or later, and a third block is ready from
+cycle 61. So 88 cycles cover a long block capped by a short one and dropped,
+the third block's push while the second still waits, and every first block
+from ready to drop. In the earliest-deadline task all four ports can be running and
 ready by cycle 6, and 40 cycles cover the first three slot decisions among
 them, including ties. In the feedback task a slot of L = 16 issued at cycle 2
 has its z bundle at cycle 27, its block exit near cycle 55 and the end of its
@@ -1385,9 +1437,13 @@ Scheduler
 
 The harness keeps its own queue of every accepted ready block per port, with
 its buffer index, generation and deadline (the ready cycle minus AFE_RDY_LAT
-plus the block period), and its own cool-down per port from the issue until
+plus the block's period), and its own cool-down per port from the issue until
 ``fbs_done_valid`` names the port. A ready event is accepted when the port
-runs and no stop names it in the event's cycle or the next one.
+runs and no stop names it in the event's cycle or the next one. When a block
+is pushed while one block of its port waits, and that block is not issued in
+the push cycle, the harness moves the waiting block's deadline to the new
+block's ready cycle minus AFE_RDY_LAT plus a quarter of its period, if that
+is earlier (Interface, Overruns).
 
 ==================================================== ===============================
 Property                                             Formal form
@@ -1426,12 +1482,15 @@ The harness assumes what the neighbouring units guarantee:
   running port, and runs a port again no sooner than STOP_SETTLE cycles after
   its stop and only while ``port_active`` of the port is low.
 * The AFE interface raises ready events only for running ports, with buffer
-  indices 0, 1, 2 in turn from 0 after an enable, at least the block period
-  less the port count apart (the TDM jitter of a frame with one slot per
-  port). Generation and clip bits are free.
-* Control answers the period read with a PERIOD that is fixed per port for the
-  run, and the configuration read with any word whose slot length is even and
-  within the range of the table.
+  indices 0, 1, 2 in turn from 0 after an enable. A block's event comes at
+  least its own block period, less the port count (the TDM jitter of a frame
+  with one slot per port), after the port's previous event. Generation and
+  clip bits are free.
+* Control answers the period read with the block's PERIOD, which in the queue
+  task is free for every block within the range of the table and in the
+  earliest-deadline task fixed per port for the run. It answers the
+  configuration read with any word whose slot length is even and within the
+  range of the table.
 * ``fbs_done_valid`` names only a port in cool-down, once per issue, no later
   than 12 cycles after a normal slot and 8 cycles after a history-only job.
   At full size these are about L + 50 and 17 cycles, and the small bounds keep
@@ -1480,21 +1539,29 @@ checker.
 Results
 ~~~~~~~
 
-The times below are those of ``make formal`` with two workers
-(``FORMAL_WORKERS=2``) on an otherwise idle machine.
+The feedback task's time is that of ``make formal`` with two workers
+(``FORMAL_WORKERS=2``) on an otherwise idle machine. The two scheduler tasks
+were run after the deadline cap, each as ``make formal`` runs it (``sby -f``
+under ``timeout``), two at a time under ``nice -n 19`` on an eight-core
+machine that a layout run kept loaded. Before the cap, with fixed periods at
+6-bit timestamps and a depth of 72, the queue task took 97 s of CPU on the
+idle machine.
 
 =================== ======== =============== ========= ========== ==========
 Task                Depth    Engine          Result    Wall time  CPU time
 =================== ======== =============== ========= ========== ==========
-``cec_sched_queue`` 72       abc bmc3        PASS      98 s       97 s
-``cec_sched_edf``   40       smtbmc bitwuzla PASS      42 s       43 s
+``cec_sched_queue`` 88       abc bmc3        PASS      379 s      372 s
+``cec_sched_edf``   40       smtbmc bitwuzla PASS      97 s       97 s
 ``cec_fb_bounded``  80       abc bmc3        PASS      67 s       66 s
 =================== ======== =============== ========= ========== ==========
 
-Each task runs on the fastest engine we found. On abc bmc3 against bitwuzla
-the earliest-deadline task took 320 s of CPU against 47 s, and the queue and
+Each task runs on the fastest engine we found, compared before the queue
+task's periods were freed. On abc bmc3 against bitwuzla the
+earliest-deadline task took 320 s of CPU against 47 s, and the queue and
 feedback tasks 93 s and 64 s against 104 s and 138 s. The yices, boolector
-and btormc engines were slower on all three.
+and btormc engines were slower on all three. The queue task with periods of
+32 to 72 cycles and 8-bit timestamps also passed at a depth of 90, in 618 s
+of CPU.
 
 Copies with a deliberate test bug or a probe show that the proofs can fail and
 that they reach the cases they are about:
@@ -1503,13 +1570,20 @@ that they reach the cases they are about:
   deadline win and one where a tie goes to the higher port, fail the
   earliest-deadline property at step 12 on both engines
 * a copy of the scheduler harness that also asserts that no block is dropped
-  while a second block of its port waits fails at cycle 28 of the queue task,
-  so drops and full queues lie within its depth
+  while a second block of its port waits fails at step 36 of the queue task
+  in 7 s, where a block due at cycle 31 is dropped at cycle 34 after its
+  successor was pushed, so drops and full queues lie within its depth
+* a copy of the scheduler without the cap (``rdy1_cap_hit`` tied low), with
+  the harness's cap taken out too, fails the queue's room property at step 64
+  in 45 s. Port 0's blocks have periods of 56, 32 and 32 cycles and are ready
+  at cycles 1, 31 and 61. The first is due at cycle 53 but waits behind a slot
+  of port 1, and the third is pushed at cycle 62 while the first two wait.
 * a copy of the feedback harness that frees a port at ``fbs_done_valid``
   instead of ``post_done_valid`` fails the loops queue property at cycle 59
 
-The mirrors in the bound checkers held in ``make unit-sched`` and in the
-top-level tests smoke, refload, odd, backpressure and reset.
+The mirrors in the bound checkers held after the cap in ``make unit-sched``
+and the top-level tests smoke, backpressure and random (the last as the clean
+run of a mutant baseline), and before the cap also in refload, odd and reset.
 
 Limits
 ~~~~~~
@@ -1521,6 +1595,21 @@ other port's history-only job ahead of a drop. At 4 ports the third stage of
 the pick tree compares one real winner with two empty nodes, so its compare of
 real deadlines is covered only by the simulation mirror. The feedback proof
 fixes the z latency at its maximum.
+
+The queue task's periods span a ratio of two, so a cap lies at most 16 cycles
+after the strobe that sets it, and the port's next strobe is always later.
+At full size the ratio reaches 47, and two rate changes on consecutive blocks
+would fill the queue in spite of the cap. With PERIOD 48000, then 8000 from
+block k+1 and 1024 from block k+2, block k's deadline is capped 1,000 cycles
+after block k+1's strobe, but the eight symbols of block k+2 take only 512
+cycles, so block k+2 can be ready before that cap.
+Control excludes this case, because it refuses a change as BUSY while the
+port's last change is pending, and that change stays pending until block k+1,
+which waits behind block k, is issued or dropped (Interface, Commit and
+admission). The harness does not model that rule and cannot reach the case at
+its size, so this part of the two-block bound rests on control's rule and not
+on the proof. The scheduler testbench, cut down to its rate-increase case and
+changed to make these two changes, fails on the third ready block.
 
 Coefficient store, admission and output
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1756,13 +1845,14 @@ Module         Line   Reason
 ============== ====== =================================================================
 cec_ctrl_tree  23, 30 the constant function ``node_depth``, which runs only at
                       elaboration
-cec_sched_port 60, 75 a push into a queue that holds two blocks. The third block of a
-               97,    port becomes ready about one block period after the first
-               105    block's deadline, so the first has been issued or dropped by then
 ============== ====== =================================================================
 
-The four exclusions of ``cec_sched_port`` rest on this reasoning and not on a
-proof.
+The scheduler's port queue has no exclusions. It no longer has branches for a
+push into a queue that holds two blocks, because the deadline cap keeps a third
+block from becoming ready while two wait (Formal proofs, Scheduler and
+Limits). The
+branch in which a push caps the waiting block's deadline is covered by the
+rate-increase case of the scheduler testbench.
 
 Cover points
 ~~~~~~~~~~~~
@@ -1893,6 +1983,14 @@ cec_sched_edf     32/32   100.0% 6/6      100.0%
 cec_sched_port    28/28   100.0% 4/4      100.0%
 cec_top           none           none
 ================= ======= ====== ======== ======
+
+The rows of ``cec_sched`` and ``cec_sched_port`` predate the deadline cap, and
+in that run four branches of the port queue were excluded. ``make test`` has
+not been run since the cap. On the data of ``make unit-sched`` alone,
+``scripts/coverage.py`` finds all 25 lines and 10 branches of
+``cec_sched_port`` covered with no exclusion, the cap's branch by the
+rate-increase case. It finds 43 of the 48 lines of ``cec_sched``, because the
+unit testbench drops no block in some groups of the history-only pick.
 
 Instrumentation cost
 ~~~~~~~~~~~~~~~~~~~~

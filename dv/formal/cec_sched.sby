@@ -1,11 +1,11 @@
-# Scheduler at 2 and 4 ports with narrow port numbers and 6-bit timestamps
+# Scheduler at 2 and 4 ports with narrow port numbers and 7- and 6-bit timestamps
 [tasks]
 queue
 edf
 
 [options]
 queue: mode bmc
-queue: depth 72
+queue: depth 88
 edf: mode bmc
 edf: depth 40
 
@@ -14,7 +14,7 @@ queue: abc bmc3
 edf: smtbmc bitwuzla
 
 [script]
-queue: read_slang -DCEC_NUM_PORTS=2 -DCEC_PORT_W=1 -DCEC_TS_W=6 -DCEC_FORMAL_QUEUE -I rtl rtl/cec_ram_2p.v rtl/cec_sched_port.v rtl/cec_sched_edf.v rtl/cec_sched.v cec_sched_formal.sv --top cec_sched_formal
+queue: read_slang -DCEC_NUM_PORTS=2 -DCEC_PORT_W=1 -DCEC_TS_W=7 -DCEC_FORMAL_QUEUE -I rtl rtl/cec_ram_2p.v rtl/cec_sched_port.v rtl/cec_sched_edf.v rtl/cec_sched.v cec_sched_formal.sv --top cec_sched_formal
 edf: read_slang -DCEC_NUM_PORTS=4 -DCEC_PORT_W=2 -DCEC_TS_W=6 -DCEC_FORMAL_EDF -I rtl rtl/cec_ram_2p.v rtl/cec_sched_port.v rtl/cec_sched_edf.v rtl/cec_sched.v cec_sched_formal.sv --top cec_sched_formal
 prep -top cec_sched_formal
 flatten

@@ -15,7 +15,8 @@ module cec_sched_formal (
     input logic [   `CEC_PORT_W-1:0] fbs_done_port,
     input logic                      credit_ok,
     input logic                      gap_req,
-    input logic [`CEC_NUM_PORTS-1:0][6:0] block_period_in
+    input logic [`CEC_NUM_PORTS-1:0][6:0] block_period_in,
+    input logic [                 6:0] rdy_block_period
 );
 
   localparam int NPORTS = `CEC_NUM_PORTS;
@@ -27,9 +28,19 @@ module cec_sched_formal (
   localparam int PICK_LEAD = `CEC_PICK_LEAD;
 
   // Block period in cycles (PERIOD / 2), slot length and cool-down at the
-  // small size
+  // small size. The queue task lets the period change at every block. Its
+  // shortest period puts the deadline cap 8 cycles after the strobe, the
+  // earliest that the port's due flag still sees, and its longest is twice
+  // that, so two short blocks can become ready before a long one's deadline.
+`ifdef CEC_FORMAL_EDF
+  localparam bit PERIOD_FIXED = 1'b1;
   localparam int BLOCK_MIN = 24;
   localparam int BLOCK_MAX = 32;
+`else
+  localparam bit PERIOD_FIXED = 1'b0;
+  localparam int BLOCK_MIN = 32;
+  localparam int BLOCK_MAX = 64;
+`endif
   localparam int LEN_MIN = `CEC_SLOT_LEN_MIN;
   localparam int LEN_MAX = 10;
   localparam int DONE_MAX = 12;
@@ -48,7 +59,7 @@ module cec_sched_formal (
     started <= !rst;
   end
 
-  // Per-port block period, fixed for the run
+  // Per-port block period of the earliest-deadline task, fixed for the run
   logic [NPORTS-1:0][AGE_W-1:0] block_period;
 
   always @(posedge clk) if (rst) block_period <= block_period_in;
@@ -78,18 +89,22 @@ module cec_sched_formal (
     end
   end
 
-  // Ready events: block buffers in turn, at least a block period apart
+  // Ready events: block buffers in turn, each block's event at least its own
+  // block period after the port's last one. The period read answers with the
+  // period of the block, which may differ from the last block's.
   logic [NPORTS-1:0][`CEC_BUF_W-1:0] next_buf;
   logic [NPORTS-1:0][AGE_W-1:0] since_ready;
   logic [`CEC_BUF_W-1:0] rdy_buf;
   logic [PORT_W-1:0] rdy1_port;
+  logic [AGE_W-1:0] rdy1_period;
   logic [`CEC_PERIOD_W-1:0] per_rd_data;
 
   assign rdy_buf = next_buf[rdy_port];
-  assign per_rd_data = {{(`CEC_PERIOD_W - AGE_W - 1) {1'b0}}, block_period[rdy1_port], 1'b0};
+  assign per_rd_data = {{(`CEC_PERIOD_W - AGE_W - 1) {1'b0}}, rdy1_period, 1'b0};
 
   always @(posedge clk) begin
-    rdy1_port <= rdy_port;
+    rdy1_port   <= rdy_port;
+    rdy1_period <= rdy_block_period;
     for (int p = 0; p < NPORTS; p++) begin
       if (rst || (stop_valid && stop_port == p)) begin
         next_buf[p]    <= '0;
@@ -169,7 +184,10 @@ module cec_sched_formal (
     time_left = deadline - stamp;
   endfunction
 
-  // Reference queues: every accepted ready block with its deadline
+  // Reference queues: every accepted ready block with its deadline. A block
+  // still waiting when the next one is pushed, and not issued in that cycle,
+  // takes the earlier of its deadline and the cap, a quarter of the new block
+  // period after the new block's strobe.
   logic [NPORTS-1:0][2:0][`CEC_BUF_W-1:0] ref_buf;
   logic [NPORTS-1:0][2:0]                 ref_gen;
   logic [NPORTS-1:0][2:0][      TS_W-1:0] ref_deadline;
@@ -213,9 +231,15 @@ module cec_sched_formal (
         count = count - 1'b1;
       end
       if (push[p] && count != 2'd3) begin
+        automatic logic [TS_W-1:0] base = stamp - 1'b1 - RDY_LAT;
+        automatic logic [TS_W-1:0] cap = base + (rdy1_period >> 2);
+        automatic logic [TS_W-1:0] cap_lead = cap - ref_deadline[p][0];
         ref_buf[p][count] <= rdy1_buf;
         ref_gen[p][count] <= rdy1_gen;
-        ref_deadline[p][count] <= stamp - 1'b1 - RDY_LAT + block_period[p];
+        ref_deadline[p][count] <= base + rdy1_period;
+        if (count == 2'd1 && !issue_here[p] && cap_lead[TS_W-1]) begin
+          ref_deadline[p][0] <= cap;
+        end
         count = count + 1'b1;
       end
       if (rst || discard[p]) begin
@@ -283,7 +307,9 @@ module cec_sched_formal (
     for (int p = 0; p < NPORTS; p++) begin
       assume (block_period[p] >= BLOCK_MIN && block_period[p] <= BLOCK_MAX);
     end
-    assume (!rdy_valid || (run_reg[rdy_port] && since_ready[rdy_port] + READY_JITTER >= block_period[rdy_port]));
+    assume (rdy_block_period >= BLOCK_MIN && rdy_block_period <= BLOCK_MAX);
+    assume (!PERIOD_FIXED || rdy_block_period == block_period[rdy_port]);
+    assume (!rdy_valid || (run_reg[rdy_port] && since_ready[rdy_port] + READY_JITTER >= rdy_block_period));
     assume (cfg_len >= LEN_MIN && cfg_len <= LEN_MAX && !cfg_len[0]);
     assume (!fbs_done_valid || ref_cool[fbs_done_port]);
     for (int p = 0; p < NPORTS; p++) begin

@@ -173,6 +173,8 @@ module cec_sched_tb;
     bit     clip;
     longint ready;
     longint deadline;
+    longint first_deadline;
+    longint capped_from;
   } block_t;
 
   block_t                   waiting            [NP]      [$];
@@ -181,6 +183,11 @@ module cec_sched_tb;
   int                       slot_len           [NP]      [2];
   int                       gear_interval      [NP];
   int                       gen_run            [NP];
+  int                       change_block       [NP];
+  int                       change_period      [NP];
+  bit                       cap_pending        [NP];
+  int                       cap_head           [NP];
+  longint                   cap_deadline       [NP];
   logic   [ `CEC_CFG_W-1:0] cfg_word           [NP]      [2];
   longint                   next_symbol16      [NP];
   int                       symbols            [NP];
@@ -243,6 +250,7 @@ module cec_sched_tb;
   longint                   trace_from;
   longint                   trace_to;
   longint                   push_pop_one;
+  longint                   stat_capped;
 
   task automatic fail(input string message);
     errors++;
@@ -281,6 +289,7 @@ module cec_sched_tb;
   endfunction
 
   function automatic bit block_gen(input int p, input int number);
+    if (change_block[p] >= 0) return number >= change_block[p];
     if (gen_run[p] == 0) return 1'b0;
     return ((number / gen_run[p]) % 2) == 1;
   endfunction
@@ -292,6 +301,16 @@ module cec_sched_tb;
     return (offset > 31) ? 31 : offset;
   endfunction
 
+  // PERIOD of a block, from the configuration word of its generation
+  function automatic int block_period(input int p, input bit gen);
+    return int'(cfg_word[p][gen][`CEC_CFG_PERIOD]);
+  endfunction
+
+  // Deadline of a block as the pick saw it in a given cycle
+  function automatic longint deadline_seen(input block_t b, input longint at);
+    return (at >= b.capped_from) ? b.deadline : b.first_deadline;
+  endfunction
+
   // Port setup
   task automatic clear_ports();
     for (int p = 0; p < NP; p++) begin
@@ -301,6 +320,9 @@ module cec_sched_tb;
       slot_len[p][1] = 14;
       gear_interval[p] = 0;
       gen_run[p] = 0;
+      change_block[p] = -1;
+      change_period[p] = 0;
+      cap_pending[p] = 1'b0;
       waiting[p].delete();
       symbols[p] = 0;
       blocks[p] = 0;
@@ -313,10 +335,11 @@ module cec_sched_tb;
   task automatic make_cfg(input int p);
     for (int g = 0; g < 2; g++) begin
       logic [`CEC_CFG_W-1:0] word;
+      int per = (g == 1 && change_block[p] >= 0) ? change_period[p] : period[p];
       for (int b = 0; b < `CEC_CFG_W; b += 32) begin
         word[b+:32] = $urandom;
       end
-      word[`CEC_CFG_PERIOD] = period[p][15:0];
+      word[`CEC_CFG_PERIOD] = per[15:0];
       word[`CEC_CFG_GEAR] = gear_interval[p][15:0];
       word[`CEC_CFG_LEN] = slot_len[p][g][6:0];
       cfg_word[p][g] = word;
@@ -440,8 +463,11 @@ module cec_sched_tb;
         b.gen = block_gen(slot, blocks[slot]);
         b.clip = ($urandom_range(99) < clip_percent);
         b.ready = cycle + RDY_LAT;
-        b.deadline = cycle + (period[slot] >> 1);
+        b.deadline = cycle + (block_period(slot, b.gen) >> 1);
+        b.first_deadline = b.deadline;
+        b.capped_from = 0;
         blocks[slot]++;
+        if (blocks[slot] == change_block[slot]) period[slot] = change_period[slot];
         ready_at[cycle+RDY_LAT] = slot;
         ready_block[cycle+RDY_LAT] = b;
       end
@@ -523,7 +549,29 @@ module cec_sched_tb;
     end
 
     // Model updates from this cycle's inputs
+    // A block still waiting a cycle after its port's next ready event, so not
+    // popped in the event cycle, takes the capped deadline when it is earlier.
+    // The pick sees the new deadline from the cycle after.
+    for (int p = 0; p < NP; p++) begin
+      if (cap_pending[p]) begin
+        if (waiting[p].size() != 0 && waiting[p][0].number == cap_head[p] &&
+            cap_deadline[p] < waiting[p][0].deadline) begin
+          waiting[p][0].deadline = cap_deadline[p];
+          waiting[p][0].capped_from = cycle + 1;
+          stat_capped++;
+        end
+        cap_pending[p] = 1'b0;
+      end
+    end
     if (do_rdy && port_run[rdy_p] && !(stop_valid && stop_request == rdy_p)) begin
+      if (waiting[rdy_p].size() >= 2) begin
+        fail($sformatf("third ready block of port %0d while two wait", rdy_p));
+      end
+      if (waiting[rdy_p].size() == 1) begin
+        cap_pending[rdy_p] = 1'b1;
+        cap_head[rdy_p] = waiting[rdy_p][0].number;
+        cap_deadline[rdy_p] = blk.ready - RDY_LAT + (block_period(rdy_p, blk.gen) >> 3);
+      end
       waiting[rdy_p].push_back(blk);
       stat_ready++;
       if (in_credit_window(blk.ready, blk.deadline)) must_drop++;
@@ -536,6 +584,7 @@ module cec_sched_tb;
     if (stop_valid) begin
       stat_discarded += waiting[stop_request].size();
       waiting[stop_request].delete();
+      cap_pending[stop_request] = 1'b0;
       last_stop = cycle;
       stop_request = -1;
     end
@@ -743,25 +792,28 @@ module cec_sched_tb;
   task automatic check_pick(input int p, input block_t head);
     longint sample = cycle - PICK_LEAD;
     longint hist_sample = sample + 2;
+    longint head_deadline = deadline_seen(head, sample);
     for (int q = 0; q < NP; q++) begin
       block_t other;
+      longint other_deadline;
       if (q == p || waiting[q].size() == 0 || cool[q]) continue;
       other = waiting[q][0];
+      other_deadline = deadline_seen(other, sample);
       if (other.ready <= hist_sample - 2 && free_since[q] <= hist_sample &&
-          other.deadline <= hist_sample + 1) begin
+          deadline_seen(other, hist_sample) <= hist_sample + 1) begin
         fail($sformatf("normal slot of port %0d while port %0d waits to be dropped", p, q));
       end
-      if (other.ready <= sample - 2 && free_since[q] <= sample && other.deadline >= sample + 2 &&
-          (other.deadline < head.deadline || (other.deadline == head.deadline && q < p))) begin
+      if (other.ready <= sample - 2 && free_since[q] <= sample && other_deadline >= sample + 2 &&
+          (other_deadline < head_deadline || (other_deadline == head_deadline && q < p))) begin
         fail($sformatf(
              "port %0d (deadline %0d) picked over port %0d (deadline %0d)",
              p,
-             head.deadline,
+             head_deadline,
              q,
-             other.deadline
+             other_deadline
              ));
       end
-      if (other.ready <= sample - 2 && free_since[q] <= sample && other.deadline == head.deadline) begin
+      if (other.ready <= sample - 2 && free_since[q] <= sample && other_deadline == head_deadline) begin
         stat_ties++;
       end
     end
@@ -849,6 +901,7 @@ module cec_sched_tb;
     issued_after_stall = 0;
     min_slack = 1 << 30;
     push_pop_one = 0;
+    stat_capped = 0;
     clear_ports();
     reset_dut();
   endtask
@@ -864,8 +917,8 @@ module cec_sched_tb;
            ));
     end
     if (stat_beats != 8 * stat_issued) fail("beats written do not match the slots");
-    $display("     %0d ready, %0d issued, %0d dropped, %0d discarded, %0d gaps, min slack %0d",
-             stat_ready, stat_issued, stat_dropped, stat_discarded, stat_gaps, min_slack);
+    $display("     %0d ready, %0d issued, %0d dropped, %0d discarded, %0d gaps, %0d capped, min slack %0d",
+             stat_ready, stat_issued, stat_dropped, stat_discarded, stat_gaps, stat_capped, min_slack);
     if (errors == 0 && extra_ok) begin
       tests_passed++;
       $display("PASS %s", name);
@@ -1265,6 +1318,61 @@ module cec_sched_tb;
     end_test("push and pop on a one-block queue", push_pop_one > 0);
   endtask
 
+  // Rate increase while the last slow block waits
+  // Port 31 runs at PERIOD 10,713 and takes PERIOD 1500 from block 14, with
+  // the credit held low from block 13 on. Block 14 caps block 13's deadline
+  // at 187 cycles after its own strobe, so block 13 is dropped there and not
+  // 5,356 cycles after its own strobe, and blocks 14 to 18 drop at their
+  // deadlines. The credit comes back after block 18's deadline, and from
+  // block 19 on every block is issued.
+  task automatic test_rate_increase();
+    localparam int PORT = 31;
+    int     dropped  [$];
+    int     issued   [$];
+    longint release_at = -1;
+    bit     order_ok = 1'b1;
+
+    begin_test("rate increase while a block waits");
+    change_block[PORT]  = 14;
+    change_period[PORT] = 1500;
+    set_port(PORT, 10713, 14, 14, 0, 0, 16 * 31);
+    set_port(5, 1536, 14, 14, 0, 0, 16 * 5);
+    allow_miss = 1'b1;
+    enable_all();
+    while (blocks[PORT] < 13) step();
+    run(300);
+    credit_mode = 1'b0;
+
+    while (release_at < 0 || cycle < release_at) begin
+      step();
+      foreach (waiting[PORT][i]) begin
+        if (waiting[PORT][i].number == 18) release_at = waiting[PORT][i].deadline + 30;
+      end
+      if (slot_valid && slot_desc[`CEC_DESC_PORT] == PORT) begin
+        if (slot_desc[`CEC_DESC_HIST_ONLY]) dropped.push_back(int'(slot_desc[`CEC_DESC_SEQ]));
+        else issued.push_back(int'(slot_desc[`CEC_DESC_SEQ]));
+      end
+    end
+    credit_mode = 1'b1;
+    repeat (6000) begin
+      step();
+      if (slot_valid && slot_desc[`CEC_DESC_PORT] == PORT) begin
+        if (slot_desc[`CEC_DESC_HIST_ONLY]) dropped.push_back(int'(slot_desc[`CEC_DESC_SEQ]));
+        else issued.push_back(int'(slot_desc[`CEC_DESC_SEQ]));
+      end
+    end
+    drain();
+
+    // SEQ counts block numbers modulo 16
+    if (dropped.size() != 6 || issued.size() < 7) order_ok = 1'b0;
+    foreach (dropped[i]) if (dropped[i] != (13 + i) % 16) order_ok = 1'b0;
+    foreach (issued[i]) if (issued[i] != (19 + i) % 16) order_ok = 1'b0;
+    $display("     port %0d from the stall on: dropped SEQ %p, then %0d blocks issued", PORT, dropped,
+             issued.size());
+    if (!order_ok) fail("port 31 must drop blocks 13 to 18 and issue every other block");
+    end_test("rate increase while a block waits", stat_capped == 1);
+  endtask
+
   // Reference load with credits from the output unit and a slow sink
   task automatic test_reference_sink();
     begin_test("reference load through the output unit");
@@ -1336,6 +1444,7 @@ module cec_sched_tb;
     test_overrun();
     test_stop();
     test_push_pop_one();
+    test_rate_increase();
     test_reference_sink();
     test_sink_stall();
     test_random_sets(16, 150000);
