@@ -1114,6 +1114,17 @@ since its run say so in the result.
      - 0.341
      - 544
      - pass
+   * - cec_mon
+     - ``cec_mon_state``, 6 macros, die 1,900 x 960 um
+     - 3d6f3c2
+     - unit flop (0.33, 0.65 ns)
+     - 5,393
+     - 0.64, 38%
+     - 0.042
+     - 0.194
+     - 0.273
+     - 617
+     - pass
    * - cec_ctrl
      - ``cec_ctrl_apb``, 7 macros, die 1,760 x 1,100 um
      - 6b3bcf0
@@ -1458,7 +1469,11 @@ hold repair adds 544 delay cells, 1.9% of its cells. The monitors' own logic is
 the module ``cec_mon_state`` (1,619 cells and the six state RAM macros in
 ``make synth``), which holds the state RAM, its valid bits, the slot contexts
 that read it, the select of the block-end write and the status reads, and it is
-laid out on a die of 1,900 x 960 um.
+laid out on a die of 1,900 x 960 um. It passes at 38% utilization with 0.042 ns
+of setup slack at the slow corner, on RTL that its own run and the release's
+RTL share (3d6f3c2). Hold repair adds 617 delay cells, 11.4% of its 5,393
+cells, so ``make pnr-check`` flags it for review; the cause of those cells was
+not traced.
 
 ``cec_ctrl_apb`` misses setup at the slow corner by 0.162 ns on its die of
 1,760 x 1,100 um, after 126 minutes, most of them in detailed routing, which

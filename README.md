@@ -127,9 +127,10 @@ the unit's runs, and the physical design document gives every run, its constrain
 miss (Physical design, Layout results). Runs from commit a7bb1f9 on count the port delays from the
 clock at one of the unit's own flops, and the earlier ones from the ideal clock edge or a fixed 0.5 ns.
 Those earlier runs are of modules that the release left unchanged and were not repeated. `make pnr-check`
-over the release's runs (commits a7bb1f9 to 6b3bcf0) passes 15 and fails `cec_ctrl_apb`, and flags the
-coefficient store, the feedback capture banks and the admission block of active copies for hold delay
-cells over a tenth of their cells, whose cause the physical design document gives.
+over the release's runs (commits a7bb1f9 to 3d6f3c2) passes 16 and fails `cec_ctrl_apb`, and flags the
+coefficient store, the feedback capture banks, the admission block of active copies and `cec_mon_state`
+for hold delay cells over a tenth of their cells. The physical design document gives the cause for the
+first three; that of `cec_mon_state` (617 delay cells, 11.4%) was not traced.
 
 | Unit | Laid out | Commit | Cells | Die (µm), util. | Setup slow (ns) | Hold fast / slow (ns) | Hold delay cells | Result |
 |---|---|---|---|---|---|---|---|---|
@@ -144,7 +145,7 @@ cells over a tenth of their cells, whose cause the physical design document give
 | cec_adapt | `cec_adapt_lane`, `cec_adapt_exit`, `cec_adapt_grad` (narrow, wide), `cec_adapt_source` | 2b013ef, 96583dc, 6b3bcf0 | 2,806 to 21,420 | from cell area, 40 to 59% | 0.039 | 0.051 / 0.369 | 1,512 (source) | pass |
 | cec_loops | whole, 6 macros | b34399f | 25,364 | 1,900 x 960, 59% | 1.581 | 0.175 / 0.283 | 2,453 | pass |
 | cec_out_mon | whole | da54bdd | 21,429 | from cell area, 45% | 1.504 | 0.197 / 0.474 | | pass |
-| cec_mon | `cec_mon_phase` | 6b3bcf0 | 28,117 | from cell area, 39% | 0.431 | 0.143 / 0.341 | 544 | pass; `cec_mon_state` has no run |
+| cec_mon | `cec_mon_phase`; `cec_mon_state` with 6 macros | 6b3bcf0; 3d6f3c2 | 28,117; 5,393 | from cell area, 39%; 1,900 x 960, 38% | 0.431; 0.042 | 0.143 / 0.341; 0.194 / 0.273 | 544; 617 | pass |
 | cec_row_seq | whole | 4fa843a | 970 | from cell area, 50% | 0.716 | 0.194 / 0.390 | | pass |
 
 ## Documents
