@@ -1124,7 +1124,7 @@ since its run say so in the result.
      - 0.194
      - 0.273
      - 617
-     - pass
+     - pass, delay cells 11.4% of the cells (see Monitors' state block)
    * - cec_ctrl
      - ``cec_ctrl_apb``, 7 macros, die 1,760 x 1,100 um
      - 6b3bcf0
@@ -1466,14 +1466,7 @@ Monitors and control's register access
 
 ``cec_mon_phase`` passes at 39% utilization with 0.431 ns of setup slack, and
 hold repair adds 544 delay cells, 1.9% of its cells. The monitors' own logic is
-the module ``cec_mon_state`` (1,619 cells and the six state RAM macros in
-``make synth``), which holds the state RAM, its valid bits, the slot contexts
-that read it, the select of the block-end write and the status reads, and it is
-laid out on a die of 1,900 x 960 um. It passes at 38% utilization with 0.042 ns
-of setup slack at the slow corner, on RTL that its own run and the release's
-RTL share (3d6f3c2). Hold repair adds 617 delay cells, 11.4% of its 5,393
-cells, so ``make pnr-check`` flags it for review; the cause of those cells was
-not traced.
+the module ``cec_mon_state``, laid out on its own (see Monitors' state block).
 
 ``cec_ctrl_apb`` misses setup at the slow corner by 0.162 ns on its die of
 1,760 x 1,100 um, after 126 minutes, most of them in detailed routing, which
@@ -1488,6 +1481,122 @@ register and the macro needs its hold, and then a size-1 buffer driving
 register in the same way. Registering the shadow RAM's write request, at the
 cost of a cycle of APB write latency, would take both the hold cell and the
 input delay off that path. This is the module's first layout.
+
+Monitors' state block
+^^^^^^^^^^^^^^^^^^^^^
+
+``cec_mon_state`` (1,619 cells and the six state RAM macros in ``make synth``)
+holds the monitors' state RAM, its valid bits, the slot contexts that read it,
+the select of the block-end write and the status reads. It passes on a die of
+1,900 x 960 um at 38% utilization, with 0.042 ns of setup slack at the slow
+corner and 0.194 ns and 0.273 ns of hold slack at the fast and slow corners
+(``make pnr UNIT=cec_mon_state``, commit 3d6f3c2, whose RTL the release
+shares). Hold repair adds 617 delay cells (all ``sg13g2_dlygate4sd3_1``, 595
+after clock tree synthesis and 22 after global routing), 11.4% of its 5,393
+cells, so ``make pnr-check`` flags it and we traced them as in the feedback
+capture banks. The final layout was loaded in OpenROAD with ``load_design`` on
+``6_final.odb`` and ``6_final.sdc`` and ``read_spef`` on ``6_final.spef``, and
+the hold uncertainty of the macro clock pins was set to zero, which gives the
+sign-off slacks again. ``find_timing_paths -path_delay min``, once with
+``-scenes fast`` and once with ``-scenes slow``, then gave the worst hold path
+through every delay cell and to every endpoint. The endpoints were timed again
+after every delay cell had been cut out in the database, with its loads moved
+to its input net and the cell deleted. A cell is counted in the row of the
+pins that it reaches in the netlist, where a macro pin comes before an output
+and an output before a register. The macros' write port has 205 timed pins (163 data bits, and 6
+address bits and the enable of each macro), because the upper 29 data bits of
+the last macro, the bit mask and the upper two address bits are tied off.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 24 9 13 17 17
+
+   * - Endpoint
+     - Start
+     - Delay cells
+     - Failing without delay cells
+     - Worst slack without delay cells, fast / slow (ns)
+     - Worst slack of the padded endpoints at sign-off, fast / slow (ns)
+   * - write data (``A_DIN``)
+     - ``phase_wr_state`` through the phase multiplexer
+     - 497
+     - 60 of 163
+     - -0.141 / -0.589
+     - 0.415 / 0.738
+   * - write address and enable (``A_ADDR``, ``A_MEN``)
+     - ``phase_wr_port``, ``phase_wr_valid``
+     - 12
+     - 0 of 42
+     - 0.087 / 0.070
+     - 0.521 / 1.114
+   * - read address and enable (``B_ADDR``, ``B_MEN``)
+     - ``read_port_reg``, ``read_en_reg``
+     - 13
+     - 6 of 42
+     - -0.049 / -0.134
+     - 0.455 / 1.077
+   * - output ports
+     - ``stat_rd_data`` (32 cells), ``issue_mon_reg`` (30), the other slot
+       context registers and ``stat_rd_ack``
+     - 74
+     - 0 of 289
+     - 0.041 / 0.219
+     - 0.291 / 0.800
+   * - registers
+     - ``stat_bypass_value_reg`` (14 cells), ``slot_desc`` (5),
+       ``stat_read_reg``, ``stat_answer_reg``
+     - 21
+     - 0 of 176
+     - 0.182 / 0.328
+     - 0.444 / 0.977
+
+The write data pins need the cells, and the cause is in the RTL. The block-end
+write reaches the state RAM from the input ports without a register:
+``phase_wr_state`` passes an input buffer and the phase multiplexer
+(``wr_state``) and goes straight to ``A_DIN``, and ``phase_wr_port`` and
+``phase_wr_valid`` drive the write address and enable in the same way. This is
+the case of the admission block of active copies. Take ``A_DIN[15]`` of the
+first macro at the slow corner, on the layout without delay cells. The data
+from ``phase_wr_state[15]`` reaches the pin 0.32 ns after the clock at the
+reference flop (0.1 ns of minimum input delay, 0.07 ns in the input buffer and
+0.15 ns in the multiplexer). The macro is clocked 0.115 ns before that flop and
+needs the data held for 1.02 ns, so the pin misses hold by 0.58 ns. It would
+pass only with a minimum input delay of about 0.7 ns, far more than a
+neighbouring flop gives, so the port budget is not the cause. Nor is the macro
+clock. It reaches the macros 0.24 to 0.28 ns after the edge at the fast corner
+and 0.47 to 0.54 ns after it at the slow corner, 0.05 to 0.18 ns before the
+reference flop (0.331 and 0.648 ns), which helps these paths. Registering the
+block-end write would take the input ports off the macro pins and leave the
+macros' hold to a register's clock-to-output and wiring, as in the coefficient
+store, at the cost of a cycle of write latency that the check of a read meeting
+the write and the status bypass would have to follow.
+
+About 60 of the cells are needed at the write data. On each failing data pin,
+the one cell that repair put after the multiplexer (about 0.6 ns at the slow
+corner) would alone bring the pin to zero or above at both corners. Repair put
+497 on the write data, two to five on the way to each of 152 pins, for two
+reasons. Each input port starts its own hold path, so both inputs of the phase
+multiplexer were padded. Of the 497 cells, 206 sit between a port and its input
+buffer and 121 between the buffer and the multiplexer, and only 170 after the
+multiplexer. Repair also aims 0.5 ns above the hold time at a macro pin (the
+flow's margin and the 0.3 ns hold uncertainty of the macro clock pins), so 91
+padded pins would pass without any cell, and at sign-off every padded pin keeps
+at least 0.415 ns at the fast corner.
+
+The cut gives the former loads of a cell no wire, so it errs on the low side
+for hold. A second estimate, the sign-off slack of each pin less the delay of
+the cells on its path, keeps those wires. It finds 70 data pins failing, 59 of
+them among the 60 above, by up to 0.494 ns at the slow corner. It leaves the
+read address pins 0.029 ns and 0.061 ns at the fast and slow corners, because
+there the cell drove the wire from ``read_port_reg`` into the buffer tree to
+all six macros, so the 13 cells at the read port may be needed in part. The
+cells at the write address and enable, the outputs and the registers are margin
+only. The outputs leave the slot context and status registers, and the minimum
+output delay of -0.1 ns leaves them 0.04 to 0.2 ns of hold, as in the feedback
+capture banks. The worst hold path at sign-off at the fast corner (0.194 ns)
+runs from ``slot_desc[169]`` into ``issue_mon_reg``, and at the slow corner
+(0.273 ns) from ``phase_wr_state[227]`` to a data pin of the third macro, both
+without a delay cell.
 
 Admission module
 ^^^^^^^^^^^^^^^^

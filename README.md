@@ -129,8 +129,11 @@ clock at one of the unit's own flops, and the earlier ones from the ideal clock 
 Those earlier runs are of modules that the release left unchanged and were not repeated. `make pnr-check`
 over the release's runs (commits a7bb1f9 to 3d6f3c2) passes 16 and fails `cec_ctrl_apb`, and flags the
 coefficient store, the feedback capture banks, the admission block of active copies and `cec_mon_state`
-for hold delay cells over a tenth of their cells. The physical design document gives the cause for the
-first three; that of `cec_mon_state` (617 delay cells, 11.4%) was not traced.
+for hold delay cells over a tenth of their cells. The physical design document gives the cause for all
+four. In `cec_mon_state` (617 delay cells, 11.4%) the block-end write reaches the state RAM macros from
+the input ports without a register, so about 60 write data pins miss the macros' hold of about 1 ns at the
+slow corner without a delay cell. Repair's 0.5 ns target at macro pins and the padding of both inputs of
+the phase multiplexer make up most of the rest.
 
 | Unit | Laid out | Commit | Cells | Die (µm), util. | Setup slow (ns) | Hold fast / slow (ns) | Hold delay cells | Result |
 |---|---|---|---|---|---|---|---|---|
