@@ -195,7 +195,7 @@ Misses and limits:
 * The bring-up's 32-block time-out of the RX_LEVEL.VALID wait and values of `s_tdm_tx` outside the allowed set are not exercised by any test, and in the full-length runs step 1 can end up to two block periods short of its 8,192-block minimum counted from the document's origin (Interface, Bring-up).
 * The known-failures entries of the targets outside `make test` were written from their tests' messages and have not been judged against a run (Verification, Known failures).
 * `make loop-run` fails a case only when the phase leaves the plant's range or a window case misses its own figure, so the MSE and recovery figures of its other lists are printed, not checked (design review, introduction).
-* Hold repair pads every path to the flow's 0.2 ns margin above the 0.1 ns port budget: none of the 1,317 delay cells of `cec_fb_capture` and about 595 of the 1,347 of `cec_coef_store` are needed at sign-off (Physical design, Layout results).
+* Hold repair pads every path to the flow's 0.2 ns margin above the 0.1 ns port budget: none of the 1,317 delay cells of `cec_fb_capture` and about 595 of the 1,347 of `cec_coef_store` are needed at sign-off (Physical design, Layout results). In `cec_mon_state` the block-end write drives the state RAM's write pins from the unit's inputs without a register, so repair adds 617 delay cells, of which about 60 are needed (Physical design, Monitors' state block).
 * A block that waits at a rate increase can miss its capped deadline and be dropped with the sink taking every beat, when the caps of two ports fall together behind a long slot, although admission accepted both commits (design review C-4).
 * A port holds at most two ready blocks only while every block's symbols arrive no faster than the PERIOD under which it is assembled. When the AFE raises a port's rate before the commit is accepted, a block is lost without a count and later block numbers shift. The engine does not detect it, and the interface document gives software the order of commit and rate change (Interface, Overruns, and design review C-5).
 * A review left four minor points of the RTL: a second 32-bit carry chain in stage 4 of the timing loop's command share, about 219 flops of the feedback state unit loading under `fbw_valid`, no width check on the products of `cec_ff_lane_group`, and two copies of the adaptation sideband constants.
