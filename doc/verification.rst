@@ -618,11 +618,11 @@ the test's own, taken from the datapath document's figures where it has one.
      - ``make bringup-full``, ``make longrun-full``, ``make loopstep-full``
    * - Bring-up with the cursor 2^23 - 1, PAM-16 on the 1,200 m loop with 16 feedback taps through a receive path 10 dB quiet (estimate 76,754)
      - no decision error from data-mode block 256, every beat bit-exact, g off its clamp
-     - misses: the equalizer learned after 8,082 blocks and g stayed at 32,471 to 43,305 (15.64 dB under the clamp), but echo training ended at its time-out of 15,000 blocks with 61.08 dB over APB against the 63 dB of step 2, so the port never reached data mode
+     - misses: the equalizer learned after 8,081 blocks and g stayed at 32,471 to 43,305 (15.64 dB under the clamp), but echo training ended at its time-out of 15,000 blocks with 61.26 dB over APB against the 63 dB of step 2, so the port never reached data mode
      - ``make top-bringupgain``
    * - Bring-up of PAM-8 and PAM-32 on the 300 m loop with 16 feedback taps among 46 reference ports
      - no decision error from data-mode block 256, every beat bit-exact
-     - PAM-8 none in 38,640 symbols, PAM-32 136 errors in 6,144 symbols (misses). Measured with the 64-block level step on the RTL before this release's loop, store and CLIP changes
+     - PAM-8 none in 36,152 symbols, PAM-32 92 errors in 6,152 symbols (misses)
      - ``make top-bringuppam``
    * - Bring-up at full length (steps 1 and 2 at least 8,192 and 7,500 blocks and then until their conditions), the same ports with PAM-16 on the 1,200 m loop in place of the PAM-4 300 m port, seeds 1 to 4
      - echo training at least 60 dB, no decision error, MSE within 2 dB of the formula (the test allows 3 dB), residual echo in data mode 40 to 50 dB below the echo
@@ -1085,10 +1085,11 @@ Targets                              Failed check                               
                                      ``phase left the plant's range``                     cases
 ==================================== ==================================================== ===============================================
 
-The entries of ``top-loopagc`` and ``echo-256`` were judged against runs of
-those targets. The entries of the targets outside ``make test`` were written
-from their tests' messages and the figures of their known issues and have not
-been judged against a run.
+The entries of ``top-loopagc``, ``echo-256``, ``top-bringuppam``,
+``top-bringupgain`` and ``loop-run LOOP_LIST=snr`` were judged against runs of
+those targets at seed 1. The entries of ``bringup-seeds`` and
+``loopstep-full`` were written from their tests' messages and the figures of
+their known issues and have not been judged against a run.
 
 Continuous integration
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -163,8 +163,8 @@ Known failures, each listed in `dv/known_failures.txt` with the same reason and 
 
 * `make top-loopagc`: the port whose AFE steps up five times ends 1.28 dB above its residual echo before the steps, against 1 dB, at about 0.25 LSB², where the measure moves by about 1 dB between windows (Verification, Measured figures).
 * `make echo-256`: the 256-tap case decay80 at PAM-16 ends 1.05 dB from the double-precision model, against 1 dB, from the 20-bit echo multiplicand and updates that round to zero (Models, Echo training run).
-* `make top-bringuppam` (outside `make test`): PAM-32 on the 300 m loop makes 136 decision errors in 6,144 data-mode symbols, and the double model makes 1.4% to 1.6% there at any feedback length but 1.1% at AGC_STEP 7 and 0.2% at AGC_STEP 8, so a slower AGC lowers that floor; the cause is not separated further (Datapath, PAM orders by loop and SNR).
-* `make top-bringupgain` (outside `make test`): PAM-16 on the 1,200 m loop through a receive path 10 dB quiet ends echo training at its time-out with 61.08 dB over APB against 63 dB, near the rounding of the receive samples (Datapath, Range of g).
+* `make top-bringuppam` (outside `make test`): PAM-32 on the 300 m loop makes 92 decision errors in 6,152 data-mode symbols, and the double model makes 1.4% to 1.6% there at any feedback length but 1.1% at AGC_STEP 7 and 0.2% at AGC_STEP 8, so a slower AGC lowers that floor; the cause is not separated further (Datapath, PAM orders by loop and SNR).
+* `make top-bringupgain` (outside `make test`): PAM-16 on the 1,200 m loop through a receive path 10 dB quiet ends echo training at its time-out with 61.26 dB over APB against 63 dB, near the rounding of the receive samples (Datapath, Range of g).
 * `make bringup-seeds`: at seed 4 the PAM-16 port of the 1,200 m loop reads its residual echo 39.52 dB below the echo after two phase commands, against 40 dB (design review L-34); seeds 1 to 3 pass with the bring-up's AGC step rule (Datapath, Data-mode figures).
 * `make loopstep-full`: after the far-end level steps of 3 dB the MSE ends 1.51 dB above (rise, 300 m) and 1.28 dB below (drop, 1,200 m) its level before, against 1 dB, because the AGC's update does not scale with g, so its loop gain and the wander of g grow with the far-end amplitude (Datapath, MSE after a far-end level step).
 * `make loop-run LOOP_LIST=snr`: 16 cases at an SNR of 25 or 30 dB run to the end of the phase range, because 73% to 96% of their decisions are wrong (Datapath, PAM orders by loop and SNR).
@@ -193,7 +193,7 @@ Misses and limits:
 * The level step makes no gain command on the 300 m loop while the far end is silent. RX_LEVEL shows the receive level for software to check first, but no run has measured which RX_LEVEL values tell a silent far end from a sending one on the test loops (design review L-30 and Interface, Status block).
 * The bring-up needs p(0), the far-end power and the steady data-mode MSE of each port, which no register gives, so the line card's software must supply them per loop class and PAM order; the testbench takes them from its plant model (Interface, Bring-up).
 * The bring-up's 32-block time-out of the RX_LEVEL.VALID wait and values of `s_tdm_tx` outside the allowed set are not exercised by any test, and in the full-length runs step 1 can end up to two block periods short of its 8,192-block minimum counted from the document's origin (Interface, Bring-up).
-* The known-failures entries of the targets outside `make test` were written from their tests' messages and have not been judged against a run (Verification, Known failures).
+* The known-failures entries of `make bringup-seeds` and `make loopstep-full` were written from their tests' messages and have not been judged against a run (Verification, Known failures).
 * `make loop-run` fails a case only when the phase leaves the plant's range or a window case misses its own figure, so the MSE and recovery figures of its other lists are printed, not checked (design review, introduction).
 * Hold repair pads every path to the flow's 0.2 ns margin above the 0.1 ns port budget: none of the 1,317 delay cells of `cec_fb_capture` and about 595 of the 1,347 of `cec_coef_store` are needed at sign-off (Physical design, Layout results). In `cec_mon_state` the block-end write drives the state RAM's write pins from the unit's inputs without a register, so repair adds 617 delay cells, of which about 60 are needed (Physical design, Monitors' state block).
 * A block that waits at a rate increase can miss its capped deadline and be dropped with the sink taking every beat, when the caps of two ports fall together behind a long slot, although admission accepted both commits (design review C-4).
