@@ -951,11 +951,8 @@ from its output.
        (``rdy_port``), also an input, selects one of 48 head deadlines for a
        16-bit subtraction into ``rdy1_head_lead_reg``.
      - none
-     - No change, by reading. The first path is the scheduler's previous worst
-       path (``per_rd_data`` into a queue entry, 1.121 ns of setup slack at the
-       slow corner, Physical design) with about three gate levels more. If it
-       fails, the zero test can go, because the cap applies exactly when the
-       lead is positive and exceeds the offset, which is one magnitude
-       compare.
-     - ``make pnr UNIT=cec_sched`` at the commit of the cap, which the
-       scheduler's figures in Physical design predate.
+     - No change. The layout at the commit of the cap passes at both
+       corners. Its worst setup path is the second one, from ``rdy_port`` into
+       ``rdy1_head_lead_reg``, with 0.604 ns of slack at the slow corner
+       (Physical design, Scheduler).
+     - ``make pnr UNIT=cec_sched`` at b208d29 and ``make pnr-check``.

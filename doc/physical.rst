@@ -973,14 +973,14 @@ since its run say so in the result.
      - pass
    * - cec_sched
      - whole
-     - b634ff8
-     - unit flop (0.38, 0.82 ns)
-     - 35,785
-     - 0.56, 43%
-     - 1.121
-     - 0.099
-     - 0.315
-     - 1,893
+     - b208d29
+     - unit flop (0.41, 0.87 ns)
+     - 38,587
+     - 0.59, 42%
+     - 0.604
+     - 0.065
+     - 0.282
+     - 2,169
      - pass
    * - cec_out_mon
      - whole
@@ -1369,10 +1369,14 @@ Timing fixes), but ``bb_rd_data`` still leaves straight from the macro.
 Scheduler
 ^^^^^^^^^
 
-The scheduler passes whole, at 43% utilization. Hold repair adds 1,893 delay
-cells, 5.3% of its cells. The worst setup path runs from the input
-``per_rd_data`` into a queue entry, and the worst hold path at the fast corner
-(0.099 ns) lies below the flow's 0.2 ns margin.
+The scheduler passes whole, at 42% utilization on a die of 1,218 x 1,218 um,
+in 145 minutes of the flow. Hold repair adds 2,169 delay cells, 5.6% of its
+cells. The worst setup path (0.604 ns at the slow corner) runs from the input
+``rdy_port`` through the 48-way select of the head deadlines and the
+subtraction of the deadline cap into ``rdy1_head_lead_reg``, and the worst
+hold path at the fast corner (0.065 ns) lies below the flow's 0.2 ns margin.
+The run before the deadline cap (b634ff8, 35,785 cells) had 1.121 ns of setup
+slack, on the path from ``per_rd_data`` into a queue entry.
 
 Feedback capture banks
 ^^^^^^^^^^^^^^^^^^^^^^

@@ -127,7 +127,8 @@ the unit's runs, and the physical design document gives every run, its constrain
 miss (Physical design, Layout results). Runs from commit a7bb1f9 on count the port delays from the
 clock at one of the unit's own flops, and the earlier ones from the ideal clock edge or a fixed 0.5 ns.
 Those earlier runs are of modules that the release left unchanged and were not repeated. `make pnr-check`
-over the release's runs (commits a7bb1f9 to 3d6f3c2) passes 16 and fails `cec_ctrl_apb`, and flags the
+over the release's runs (commits a7bb1f9 to 3d6f3c2, and b208d29 for the scheduler, whose run replaces
+that of b634ff8 after the scheduler's deadline cap) passes 16 and fails `cec_ctrl_apb`, and flags the
 coefficient store, the feedback capture banks, the admission block of active copies and `cec_mon_state`
 for hold delay cells over a tenth of their cells. The physical design document gives the cause for all
 four. In `cec_mon_state` (617 delay cells, 11.4%) the block-end write reaches the state RAM macros from
@@ -139,7 +140,7 @@ the phase multiplexer make up most of the rest.
 |---|---|---|---|---|---|---|---|---|
 | cec_afe_if | whole, 6 macros | 254f7b9 | 20,673 | 2,600 x 960, 39% | 1.142 | 0.159 / 0.222 | 381 | pass |
 | cec_ctrl | `cec_ctrl_admit` as its six blocks at 48 ports (entries, tables, load, ports, evaluation, active copies with 8 macros), `cec_ctrl_tree` (length, period), `cec_ctrl_div` | 6b3bcf0, 2b013ef, 96583dc | 951 to 27,221 | from cell area, 40 to 55%; active copies 1,600 x 1,140, 48% | 1.517 | 0.081 / 0.340 | 56 to 1,455 | pass; `cec_ctrl_apb` (6b3bcf0, 10,182 cells, 1,760 x 1,100, 45%) misses setup by 0.162 ns |
-| cec_sched | whole | b634ff8 | 35,785 | 1,187 x 1,187, 43% | 1.121 | 0.099 / 0.315 | 1,893 | pass |
+| cec_sched | whole | b208d29 | 38,587 | 1,218 x 1,218, 42% | 0.604 | 0.065 / 0.282 | 2,169 | pass |
 | cec_coef_store | whole, 16 macros | a7bb1f9 | 10,809 | 1,800 x 2,860, 29% | 1.035 | 0.061 / 0.233 | 1,347 | pass |
 | cec_hist_store | whole, 6 macros | a7bb1f9 | 25,717 | 2,600 x 960, 56% | 0.299 | 0.138 / 0.308 | 1,243 | pass |
 | cec_ff_array | `cec_ff_sum`, `cec_ff_lane_group` (echo, equalizer) | before bbc9baf, da54bdd, 2b013ef | 4,936 to 23,904 | from cell area, 34 to 43% | 1.005 | 0.191 / 0.468 | | pass |
