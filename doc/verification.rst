@@ -1129,7 +1129,17 @@ third step were the scheduler's queue proof (261 s), the equivalence proof of
 M60 (310 s) and the proofs of the scheduler's earliest deadline and the
 bounded feedback unit (135 s each). The queue proof has since grown to 88
 cycles with a free period per block and takes about four times the CPU of
-its former depth (Formal proofs, Results), and CI was not timed again.
+its former depth (Formal proofs, Results).
+
+At commit 1c69f1a ``.ci/run`` was run twice on two cores of the same machine.
+Pinned to two cores under ``nice`` while a scheduler layout used six cores and
+other simulations ran, it passed in 112.3 minutes (``make test`` 60.1 minutes
+with 59.5 minutes of CPU, so about one core), which says nothing about the
+limit. Pinned to two otherwise idle cores (``taskset -c 0,1``), its first two
+steps took 0.2 minutes and 26.2 minutes (``make test``, 70 passed, 2 known
+failures, 50.4 minutes of CPU). Its third step had not finished when this was
+written, with M01's equivalence proof alone at 16.6 minutes, so the two-core
+time of the whole run at this commit is not known.
 
 Mutants
 -------
