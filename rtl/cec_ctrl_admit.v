@@ -27,6 +27,9 @@ module cec_ctrl_admit (
     input  wire [                     `CEC_PORT_W-1:0] per_rd_port,
     input  wire                                        per_rd_gen,
     output wire [                   `CEC_PERIOD_W-1:0] per_rd_data,
+    output wire                                        chg_valid,
+    output wire [                     `CEC_PORT_W-1:0] chg_port,
+    output wire [                   `CEC_PERIOD_W-1:0] chg_period,
     output wire                                        evaluating,
     output wire                                        commit_done,
     output wire [                     `CEC_PORT_W-1:0] status_port,
@@ -291,6 +294,11 @@ module cec_ctrl_admit (
       .cfg_rd_gen   (cfg_rd_gen),
       .cfg_rd_data  (cfg_rd_data)
   );
+
+  // Accepted configurations, for the scheduler's pull of waiting blocks
+  assign chg_valid = finish_config;
+  assign chg_port = eval_port;
+  assign chg_period = candidate[`CEC_CFG_PERIOD];
 
   assign port_run = run;
   assign port_gen = gen;

@@ -4,7 +4,8 @@
 // port's configuration, so the old one stays reserved while a change is
 // pending. A commit checks its region against every live entry of the other
 // ports at once, and the slot lengths and periods leave as vectors for the
-// trees and for the scheduler's period read.
+// trees and for the scheduler's period read, which returns the smaller PERIOD
+// of a port's two entries while both are live.
 `include "cec_defs.vh"
 
 module cec_ctrl_admit_entries #(
@@ -106,20 +107,30 @@ module cec_ctrl_admit_entries #(
   assign overlap_any = |overlap_hit;
 
   // Period read for the scheduler's ready events, from the entries' own copy
-  reg [PERIOD_W-1:0] period_pick;
+  // The read returns the PERIOD that admission charges the port: that of the
+  // block's generation, or the other generation's when that entry is live (a
+  // change is pending) and its PERIOD is smaller.
+  reg [PERIOD_W-1:0] period_own;
+  reg [PERIOD_W-1:0] period_other;
+  reg other_live;
   reg [PERIOD_W-1:0] per_rd_reg;
   integer k;
 
   always @(*) begin
-    period_pick = {PERIOD_W{1'b0}};
+    period_own   = {PERIOD_W{1'b0}};
+    period_other = {PERIOD_W{1'b0}};
+    other_live   = 1'b0;
     for (k = 0; k < ENTRIES; k = k + 1) begin
-      period_pick = period_pick |
+      period_own = period_own |
           ({PERIOD_W{{per_rd_port, per_rd_gen} == k[ENTRY_W-1:0]}} & period_flat[k*PERIOD_W+:PERIOD_W]);
+      period_other = period_other |
+          ({PERIOD_W{{per_rd_port, ~per_rd_gen} == k[ENTRY_W-1:0]}} & period_flat[k*PERIOD_W+:PERIOD_W]);
+      other_live = other_live | (({per_rd_port, ~per_rd_gen} == k[ENTRY_W-1:0]) && live[k]);
     end
   end
 
   always @(posedge clk) begin
-    per_rd_reg <= period_pick;
+    per_rd_reg <= (other_live && (period_other < period_own)) ? period_other : period_own;
   end
 
   assign per_rd_data = per_rd_reg;
