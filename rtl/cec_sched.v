@@ -21,6 +21,9 @@ module cec_sched (
     input  wire [   `CEC_PORT_W-1:0] stop_port,
     input  wire [    `CEC_CFG_W-1:0] cfg_rd_data,
     input  wire [ `CEC_PERIOD_W-1:0] per_rd_data,
+    input  wire                      chg_valid,
+    input  wire [   `CEC_PORT_W-1:0] chg_port,
+    input  wire [ `CEC_PERIOD_W-1:0] chg_period,
     input  wire                      fbs_done_valid,
     input  wire [   `CEC_PORT_W-1:0] fbs_done_port,
     input  wire                      credit_ok,
@@ -115,9 +118,9 @@ module cec_sched (
     rdy1_base_reg <= now_reg - RDY_LAT;
   end
 
-  // PERIOD / 2 cycles per block, so the period's lowest bit is not used.
+  // PERIOD / 2 cycles per block, so the periods' lowest bits are not used.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire period_lsb_unused = per_rd_data[0];
+  wire period_lsb_unused = per_rd_data[0] | chg_period[0];
   /* verilator lint_on UNUSEDSIGNAL */
 
   wire rdy1_stopped = stop_valid && (stop_port == rdy1_port_reg);
@@ -157,6 +160,7 @@ module cec_sched (
   wire [     NPORTS-1:0] head_gen;
   wire [     NPORTS-1:0] head_clip;
   wire [NPORTS*TS_W-1:0] head_deadline;
+  wire [NPORTS*TS_W-1:0] tail_deadline;
   wire [ `CEC_BUF_W-1:0] head_buf           [0:NPORTS-1];
   wire [     NPORTS-1:0] pop;
 
@@ -181,6 +185,41 @@ module cec_sched (
   wire [TS_W-1:0] cap_lead = rdy1_head_lead_reg - cap_offset;
   wire rdy1_cap_hit = !rdy1_popped_reg && !cap_lead[TS_W-1] && (cap_lead != {TS_W{1'b0}});
 
+  // Change pull
+  // When control accepts a change of a port, every block that the port's
+  // queue holds gets the deadline of the acceptance cycle plus half the new
+  // PERIOD where that is earlier, as if the engine saw it then under the new
+  // configuration. A block whose period read came before the acceptance is
+  // still on its way to the queue for two cycles, so the pull waits for a
+  // cycle in which the port has no ready event in either stage; it then takes
+  // the port's queue as it stands, with a pop of the same cycle. Control
+  // accepts at most one commit in four cycles, so one pull waits at a time.
+  reg pull_armed_reg;
+  reg [`CEC_PORT_W-1:0] pull_port_reg;
+  reg [TS_W-1:0] pull_deadline_reg;
+
+  wire pull_blocked = (rdy_valid && (rdy_port == pull_port_reg)) ||
+      (rdy1_valid_reg && (rdy1_port_reg == pull_port_reg));
+  wire pull_fire = pull_armed_reg && !pull_blocked;
+  wire [TS_W-1:0] pull_lead0 = head_deadline[pull_port_reg*TS_W+:TS_W] - pull_deadline_reg;
+  wire [TS_W-1:0] pull_lead1 = tail_deadline[pull_port_reg*TS_W+:TS_W] - pull_deadline_reg;
+  wire pull_hit0 = !pull_lead0[TS_W-1] && (pull_lead0 != {TS_W{1'b0}});
+  wire pull_hit1 = !pull_lead1[TS_W-1] && (pull_lead1 != {TS_W{1'b0}});
+
+  always @(posedge clk) begin
+    if (rst) begin
+      pull_armed_reg <= 1'b0;
+    end else if (chg_valid) begin
+      pull_armed_reg <= 1'b1;
+    end else if (pull_fire) begin
+      pull_armed_reg <= 1'b0;
+    end
+    if (chg_valid) begin
+      pull_port_reg     <= chg_port;
+      pull_deadline_reg <= now_reg + {1'b0, chg_period[`CEC_PERIOD_W-1:1]};
+    end
+  end
+
   genvar p;
   generate
     for (p = 0; p < NPORTS; p = p + 1) begin : g_port
@@ -195,12 +234,17 @@ module cec_sched (
           .push_clip    (rdy1_clip_reg),
           .push_cap     (rdy1_cap),
           .push_cap_hit (rdy1_cap_hit),
+          .pull         (pull_fire && (pull_port_reg == p)),
+          .pull_deadline(pull_deadline_reg),
+          .pull_hit0    (pull_hit0),
+          .pull_hit1    (pull_hit1),
           .pop          (pop[p]),
           .discard      (stop_valid && (stop_port == p)),
           .done         (fbs_done_valid && (fbs_done_port == p)),
           .has_block    (has_block[p]),
           .cooling      (cooling[p]),
           .head_deadline(head_deadline[p*TS_W+:TS_W]),
+          .tail_deadline(tail_deadline[p*TS_W+:TS_W]),
           .head_due     (head_due[p]),
           .head_buf     (head_buf[p]),
           .head_gen     (head_gen[p]),

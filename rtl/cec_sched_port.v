@@ -12,12 +12,17 @@ module cec_sched_port (
     input  wire                  push_clip,
     input  wire [ `CEC_TS_W-1:0] push_cap,
     input  wire                  push_cap_hit,
+    input  wire                  pull,
+    input  wire [ `CEC_TS_W-1:0] pull_deadline,
+    input  wire                  pull_hit0,
+    input  wire                  pull_hit1,
     input  wire                  pop,
     input  wire                  discard,
     input  wire                  done,
     output wire                  has_block,
     output wire                  cooling,
     output wire [ `CEC_TS_W-1:0] head_deadline,
+    output wire [ `CEC_TS_W-1:0] tail_deadline,
     output wire                  head_due,
     output wire [`CEC_BUF_W-1:0] head_buf,
     output wire                  head_gen,
@@ -49,6 +54,15 @@ module cec_sched_port (
   // first entry's due flag needs no update for it. A third block never becomes
   // ready while the first still waits, so a push always finds room.
   wire [ENTRY_W-1:0] capped_entry0 = {push_cap, entry0_reg[ENTRY_W-`CEC_TS_W-1:0]};
+
+  // Pull
+  // An accepted change of the port moves each waiting entry's deadline in to
+  // pull_deadline where that is earlier; the parent compares. A pull never
+  // meets a push, and with a pop the second entry moves up with its pull. The
+  // pulled deadline lies at least a quarter block period ahead, so no due flag
+  // changes.
+  wire [ENTRY_W-1:0] pulled_entry0 = {pull_deadline, entry0_reg[ENTRY_W-`CEC_TS_W-1:0]};
+  wire [ENTRY_W-1:0] pulled_entry1 = {pull_deadline, entry1_reg[ENTRY_W-`CEC_TS_W-1:0]};
 
   always @(posedge clk) begin
     if (rst || discard) begin
@@ -100,12 +114,18 @@ module cec_sched_port (
         end
       end
       2'b01: begin
-        entry0_reg <= entry1_reg;
+        entry0_reg <= (pull && pull_hit1) ? pulled_entry1 : entry1_reg;
       end
       2'b11: begin
         entry0_reg <= push_entry;
       end
       default: begin
+        if (pull && pull_hit0) begin
+          entry0_reg <= pulled_entry0;
+        end
+        if (pull && pull_hit1) begin
+          entry1_reg <= pulled_entry1;
+        end
       end
     endcase
   end
@@ -124,6 +144,7 @@ module cec_sched_port (
   assign has_block     = (count_reg != 2'd0);
   assign cooling       = cooling_reg;
   assign head_deadline = entry0_reg[ENTRY_W-1-:`CEC_TS_W];
+  assign tail_deadline = entry1_reg[ENTRY_W-1-:`CEC_TS_W];
   assign head_due      = due0_reg;
   assign head_buf      = entry0_reg[3:2];
   assign head_gen      = entry0_reg[1];

@@ -75,6 +75,9 @@ module cec_top (
   wire [PORT_W-1:0] per_rd_port;
   wire per_rd_gen;
   wire [`CEC_PERIOD_W-1:0] per_rd_data;
+  wire chg_valid;
+  wire [PORT_W-1:0] chg_port;
+  wire [`CEC_PERIOD_W-1:0] chg_period;
   wire slot_valid;
   wire [`CEC_DESC_W-1:0] slot_desc;
   wire slot_busy;
@@ -239,6 +242,9 @@ module cec_top (
       .per_rd_port    (per_rd_port),
       .per_rd_gen     (per_rd_gen),
       .per_rd_data    (per_rd_data),
+      .chg_valid      (chg_valid),
+      .chg_port       (chg_port),
+      .chg_period     (chg_period),
       .issue_valid    (issue_valid),
       .issue_port     (issue_port),
       .issue_gen      (issue_gen),
@@ -325,6 +331,9 @@ module cec_top (
       .per_rd_port   (per_rd_port),
       .per_rd_gen    (per_rd_gen),
       .per_rd_data   (per_rd_data),
+      .chg_valid     (chg_valid),
+      .chg_port      (chg_port),
+      .chg_period    (chg_period),
       .fbs_done_valid(post_done_valid),
       .fbs_done_port (post_done_port),
       .credit_ok     (credit_ok),

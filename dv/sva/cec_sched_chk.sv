@@ -31,6 +31,9 @@ module cec_sched_chk #(
     input logic                      gap_ack,
     input logic [`CEC_NUM_PORTS-1:0] has_block,
     input logic [ `CEC_PERIOD_W-1:0] per_rd_data,
+    input logic                      chg_valid,
+    input logic [   `CEC_PORT_W-1:0] chg_port,
+    input logic [ `CEC_PERIOD_W-1:0] chg_period,
     input logic                      slot_rd_valid,
     input logic [   `CEC_PORT_W-1:0] slot_rd_port,
     input logic [    `CEC_BUF_W-1:0] slot_rd_buf,
@@ -70,6 +73,17 @@ module cec_sched_chk #(
   logic                                 formal_deadline_ok;
   logic                                 formal_cool_ok;
   logic                                 formal_edf_ok;
+  logic                                 formal_pull_armed;
+  int                                   formal_pull_port;
+  longint                               formal_pull_deadline;
+  logic                                 formal_pull_fire;
+
+  // An accepted change pulls the port's waiting blocks in to the acceptance
+  // cycle plus half the new PERIOD, in the first cycle in which no ready event
+  // of the port is in either scheduler stage (Datapath, Ready events and stops)
+  assign formal_pull_fire = formal_pull_armed &&
+      !(rdy_valid && int'(rdy_port) == formal_pull_port) &&
+      !(formal_rdy1_valid && int'(formal_rdy1_port) == formal_pull_port);
 
   always_comb begin
     for (int p = 0; p < FORMAL_PORTS; p++) begin
@@ -130,6 +144,17 @@ module cec_sched_chk #(
       formal_earliest_pipe[i] <= formal_earliest_pipe[i-1];
     end
     if (rst) begin
+      formal_pull_armed <= 1'b0;
+    end else if (chg_valid) begin
+      formal_pull_armed <= 1'b1;
+    end else if (formal_pull_fire) begin
+      formal_pull_armed <= 1'b0;
+    end
+    if (chg_valid) begin
+      formal_pull_port     <= int'(chg_port);
+      formal_pull_deadline <= formal_cycle + chg_period[`CEC_PERIOD_W-1:1];
+    end
+    if (rst) begin
       formal_cycle <= 0;
       formal_cool  <= '0;
       for (int p = 0; p < FORMAL_PORTS; p++) formal_count[p] <= 0;
@@ -144,6 +169,13 @@ module cec_sched_chk #(
             formal_deadline[p][e] <= formal_deadline[p][e+1];
           end
           count = count - 1;
+        end
+        if (formal_pull_fire && formal_pull_port == p) begin
+          for (int e = 0; e < 2; e++) begin
+            automatic longint d = (formal_issue[p] && formal_count[p] != 0) ?
+                formal_deadline[p][e+1] : formal_deadline[p][e];
+            if (formal_pull_deadline < d) formal_deadline[p][e] <= formal_pull_deadline;
+          end
         end
         if (formal_push[p] && count < 3) begin
           automatic longint base = formal_cycle - 1 - FORMAL_RDY_LAT;
@@ -181,6 +213,9 @@ module cec_sched_chk #(
   a_formal_cool :
   assert property (@(posedge clk) disable iff (rst) formal_cool_ok)
   else $error("port %0d issued while cooling down", issue_port);
+  a_formal_pull_apart :
+  assert property (@(posedge clk) disable iff (rst) chg_valid |-> !formal_pull_armed)
+  else $error("a change was accepted while the pull of the one before still waited");
   a_formal_edf :
   assert property (@(posedge clk) disable iff (rst) formal_edf_ok)
   else $error("port %0d issued without the earliest deadline at its pick", issue_port);
@@ -498,6 +533,9 @@ bind cec_sched cec_sched_chk u_chk (
     .gap_ack       (gap_ack),
     .has_block     (has_block),
     .per_rd_data   (per_rd_data),
+    .chg_valid     (chg_valid),
+    .chg_port      (chg_port),
+    .chg_period    (chg_period),
     .slot_rd_valid (slot_rd_valid),
     .slot_rd_port  (slot_rd_port),
     .slot_rd_buf   (slot_rd_buf),
