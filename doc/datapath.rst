@@ -213,12 +213,26 @@ The AFE interface raises ``rdy_valid`` exactly AFE_RDY_LAT = 4 cycles after the
 strobe of a block's eighth symbol, in the cycle in which that symbol is written
 to the block buffer, so a read requested with the event or later returns the
 whole block. Two of the four cycles are the gain compensation multiply. The
-scheduler timestamps the event with ``now``, reads the block's PERIOD through
-the period read port of control (``per_rd_port``, ``per_rd_gen``,
+scheduler timestamps the event with ``now``, reads the port's charged PERIOD
+through the period read port of control (``per_rd_port``, ``per_rd_gen``,
 ``per_rd_data`` the next cycle) and sets the deadline to
-now - AFE_RDY_LAT + PERIOD / 2, which is the interface's deadline.
+now - AFE_RDY_LAT + PERIOD / 2, which is the interface's deadline. Control
+answers from its reserved entries with the PERIOD of the block's generation, or
+with the other generation's where that entry is live (a change is pending) and
+its PERIOD is smaller.
 
-When it queues the new block, the scheduler also caps the deadline of a block
+When control accepts a configuration, it pulses ``chg_valid`` with the port and
+the new PERIOD in the accept cycle. The scheduler takes A + PERIOD / 2 from its
+``now`` in that cycle and moves in every entry of the port's queue whose
+deadline is later. A block whose period read came before the acceptance is on
+its way to the queue for up to two cycles, so the pull waits for the first cycle
+in which the port has no ready event in the scheduler's two stages, and then
+takes the queue as it stands, together with a pop of that cycle. The pulled
+deadline lies almost half a block period ahead, so no due flag changes.
+Control takes at least four cycles to evaluate a commit, so one pull waits at a
+time.
+
+When it queues a new block, the scheduler also caps the deadline of a block
 that the port's queue held in the event cycle and did not pop then. That
 block's deadline becomes now - AFE_RDY_LAT + PERIOD / 8, with the new block's
 PERIOD, when this is earlier, as the interface document gives it (Overruns).
@@ -1300,6 +1314,7 @@ port stop                 ctrl         afe_if,     stop_valid, stop_port
 configuration read        sched        ctrl        cfg_rd_port, cfg_rd_gen; cfg_rd_data two cycles
                                                    later, from a register
 period read               sched        ctrl        per_rd_port, per_rd_gen; per_rd_data next cycle
+accepted change           ctrl         sched       chg_valid, chg_port, chg_period (new PERIOD)
 pool access               ctrl         coef_store  pool_req_valid, pool_req_write, pool_req_addr,
                                                    pool_req_wdata; pool_resp_valid, pool_resp_rdata
                                                    from a register, two cycles after the bank access

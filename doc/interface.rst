@@ -823,32 +823,34 @@ applies no gradient, and its feedback filter sees zero decisions for the
 dropped block.
 
 Let S be the ready cycle of a block, the cycle of the strobe of its eighth
-symbol, and PERIOD the one under which the block was assembled. The block's
-deadline is S + PERIOD / 2 (eight symbol periods, rounded down). When the
-port's next block becomes ready while the block still waits, the deadline
-becomes the earlier of its own and S' + PERIOD' / 8 (rounded down), where S'
-and PERIOD' are those of the next block. That is a quarter of the new block
-period after the next block is ready, so the deadline moves only when PERIOD is
-more than about 1.25 times PERIOD'. It takes a commit that raises the rate
-while the block waits, which in practice needs a stalled sink or a loaded
-engine. A port therefore never has more than two ready blocks, and none of its
-three block buffers is written again while the block in it waits, as long as
-every block's symbols arrive no faster than the PERIOD under which it is
-assembled. Software commits a rate increase before the AFE sends at the new
-rate, and a rate decrease after the AFE has slowed down. When a port's symbols
-come faster than its PERIOD, a block can be lost without a count.
+symbol. The block's deadline is S + PERIOD / 2 (eight symbol periods, rounded
+down), where PERIOD is the one that admission charges the port when the block
+becomes ready. That is the PERIOD under which the block was assembled, or the
+smaller of the old and new PERIODs while a change of the port is pending. When a
+commit to a running port is accepted in cycle A, every block that the port holds
+then gets the deadline A + PERIOD / 2 with the new PERIOD, where that is
+earlier. Each block therefore has at most one charged block period from the
+moment the engine sees it under the charged configuration, which is what
+admission's blocking term assumes (Commit and admission).
 
-Admission charges a pending change at the smaller PERIOD, but a block that
-waits when the change is committed keeps its own deadline until the cap. Near
-the admission limit a capped block can therefore still miss its deadline and be
-dropped while the sink takes every beat (design review C-4).
+These deadlines hold as long as every block's symbols arrive no faster than the
+PERIOD under which it is assembled, so software commits a rate increase before
+the AFE sends at the new rate, and a rate decrease after the AFE has slowed
+down. When a port's symbols come faster than its PERIOD, a block can be lost
+without a count. To keep the queue bounded even then, a block that still waits
+when the port's next block becomes ready gets the earlier of its own deadline
+and S' + PERIOD' / 8 (rounded down), where S' and PERIOD' are those of the next
+block. Under the rule above this cap never moves a deadline. A port never has
+more than two ready blocks, and none of its three block buffers is written
+again while the block in it waits.
 
-For example, port 31 runs at PERIOD 10,713 with the sink stalled and is changed
-to PERIOD 1500 while block 13, its last block under the old PERIOD, waits.
-Block 13's deadline lies 5,356 cycles after its ready cycle, and blocks 14 to 18
-become ready in that time. Block 14 moves the deadline to 187 cycles after its
-own ready cycle. Blocks 13 to 18 are each dropped at their deadlines and counted
-(six drops), and block 19 and the blocks after it carry their own numbers.
+For example, ports 11 and 12 run at PERIOD 48,000 beside eleven ports at
+PERIOD 4096, and both are committed to PERIOD 1024 while their block 1 is
+assembled. Block 1 becomes ready while the change is pending, so its deadline
+lies 512 cycles after its ready cycle instead of 24,000, and the
+earliest-deadline order takes it ahead of the other ports' blocks of the same
+frame. With the sink stalled every block is still dropped at its deadline and
+counted.
 
 Requests that meet
 ------------------
