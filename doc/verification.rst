@@ -333,6 +333,21 @@ rateup        port 31 in data mode at PERIOD 10,713 with (16, 8, 0), and port 9 
               Interface, "Overruns", has passed. Every block whose deadline falls in the stall must be dropped, and
               the sink resumes 4,000 cycles after the later commit. The 32 blocks of each port ready after that must
               be delivered and bit-exact, and OVERRUNS and the OVERRUN flag must match the blocks missing from TUSER
+rateadmit     the case of design review C-4 with the sink always ready. Ports 0 to 10 run at PERIOD 4096 and ports 11
+              and 12 at PERIOD 48000, all in data mode with (256, 48, 16) and decimation code 0 (L = 86), each in its
+              own region. Ports 11 and 12 are committed to PERIOD 1024 while their block 1 is assembled, and LOAD must
+              read 52,288 and BLOCKING 12,544 (a sum of 65,088). Block 20 of ports 0 to 10 and block 1 of ports 11 and
+              12 are ready in one frame, at F + port, and the AFE sends ports 11 and 12 at the new rate from F + 64,
+              so block 2 is ready at F + 539 and F + 540. Block 1 of ports 11 and 12 must be issued within 512 cycles
+              of its ready cycle and block 20 of the others within 2,048. No block of any port may be dropped,
+              OVERRUNS must read 0 and OVERRUN be clear on every port, and every block must be processed and bit-exact
+ratewait      ports 0 to 12 at PERIOD 8192 and ports 13 to 15 at PERIOD 24000, all with L = 86 and the sink always
+              ready, with a block of every port ready in one frame at F + port. Ports 13 to 15 commit PERIOD 1024
+              right after their block 1 is ready, while it waits behind the slots at PERIOD 8192, and the AFE sends
+              them at the new rate from 64 cycles after the last acceptance. LOAD must read 50,912 and BLOCKING 12,544
+              (a sum of 63,712). Block 1 must be issued within 512 cycles of its port's acceptance, with the other
+              checks of rateadmit. The numbers are chosen so that block 1 of port 15 would miss its deadline if only
+              the cap moved it
 reset         reset in mid-traffic with an APB access held open: outputs low during reset, an ID read set up in the
               first cycle after reset completes after one wait state, STATUS.READY low, a commit refused as CLEARING,
               a pool read done no earlier than 384 cycles after reset and reading zero, then 4 new ports bit-exact
@@ -998,6 +1013,7 @@ test`` for CI time. Of these, bringup, loopstep, clipdata, sweep, echo,
 loopload, looplock, odd, slowfast, loopcool, lockwin, irq, farend, loopphase,
 loopmode, looptrain, clip, evalcommit, gear, gainclamp and loopclamp passed
 on this build once at seed 1, all but bringup on the RTL before the fix below.
+The tests rateadmit and ratewait passed on it once at seed 1.
 The tests enablebusy, afestate, rxlevel, resetregs, powerup and lastport have
 not been run on it,
 and loopagc is a known failure on the behavioral wrappers.

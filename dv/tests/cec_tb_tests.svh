@@ -20,6 +20,7 @@ class cec_tb_tests extends cec_tb_env;
     loop_slot(desc);
     overrun_slot(desc);
     decim_slot(desc);
+    rate_slot(desc);
     if (!desc[`CEC_DESC_HIST_ONLY]) begin
       int len;
       len = int'(desc[`CEC_CFG_LEN]);
@@ -1874,6 +1875,7 @@ class cec_tb_tests extends cec_tb_env;
   `include "cec_tb_tests_cov.svh"
   `include "cec_tb_tests_review.svh"
   `include "cec_tb_tests_status.svh"
+  `include "cec_tb_tests_rate.svh"
 
   task run_test(input string name);
     case (name)
@@ -1882,6 +1884,8 @@ class cec_tb_tests extends cec_tb_env;
       "refload": test_refload();
       "backpressure": test_backpressure();
       "rateup": test_rateup();
+      "rateadmit": test_rateadmit();
+      "ratewait": test_ratewait();
       "commit": test_commit();
       "odd": test_odd();
       "reset": test_reset();
