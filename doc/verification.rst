@@ -328,11 +328,12 @@ rateup        port 31 in data mode at PERIOD 10,713 with (16, 8, 0), and port 9 
               (48, 16, 4), PAM-8 and decimation code 0. The sink stalls until the output FIFO is full, and each port
               then commits a PERIOD of 1500 or 1024, all else unchanged, between the ready event of a block that waits
               and the next symbol. At least three blocks under the new PERIOD must become ready before that block's
-              own deadline, and the block must be dropped. OVERRUNS is read after the next block has brought that
-              deadline forward and before the block's own, and it must count exactly the drops whose deadline by
-              Interface, "Overruns", has passed. Every block whose deadline falls in the stall must be dropped, and
-              the sink resumes 4,000 cycles after the later commit. The 32 blocks of each port ready after that must
-              be delivered and bit-exact, and OVERRUNS and the OVERRUN flag must match the blocks missing from TUSER
+              own deadline, and the block must be dropped. OVERRUNS is read after the commit and the next block
+              have brought that deadline forward and before the block's own, and it must count exactly the drops
+              whose deadline by Interface, "Overruns", has passed. Every block whose deadline falls in the stall
+              must be dropped, and the sink resumes 4,000 cycles after the later commit. The 32 blocks of each port
+              ready after that must be delivered and bit-exact, and OVERRUNS and the OVERRUN flag must match the
+              blocks missing from TUSER
 rateadmit     the case of design review C-4 with the sink always ready. Ports 0 to 10 run at PERIOD 4096 and ports 11
               and 12 at PERIOD 48000, all in data mode with (256, 48, 16) and decimation code 0 (L = 86), each in its
               own region. Ports 11 and 12 are committed to PERIOD 1024 while their block 1 is assembled, and LOAD must

@@ -449,8 +449,10 @@ class cec_tb_tests extends cec_tb_env;
     return block_ready_cycle(port, sb_epoch_start(port), block);
   endfunction
 
-  // Deadline of a waiting block by Interface, Overruns: half its own block period after it is ready, or a
-  // quarter of the next block's period after that one is ready, whichever is earlier
+  // Deadline of a block by Interface, Overruns: half its block period after it is ready, for the waiting
+  // block no later than half the new block period after the commit is accepted (taken at the end of the
+  // commit, the latest cycle it can be), and no later than a quarter of the next block's period after that
+  // one is ready
   function longint rateup_deadline(rateup_case_t item, int block);
     longint ready;
     longint next_ready;
@@ -462,6 +464,8 @@ class cec_tb_tests extends cec_tb_env;
     ready = ready_of(item.port, block);
     next_ready = ready_of(item.port, block + 1);
     deadline = ready + period / 2;
+    if (block == item.waiting && item.commit_done + item.fast.period / 2 < deadline)
+      deadline = item.commit_done + item.fast.period / 2;
     if (next_ready < deadline && next_ready + next_period / 8 < deadline)
       deadline = next_ready + next_period / 8;
     return deadline;

@@ -92,6 +92,7 @@ submodules, each at the size it has in the engine (Physical design, Layout).
 | Reference load, overruns and late blocks over 2 ms | none | none in 12,001 blocks, every slot 14 cycles | `make top-refload` |
 | Reference load, busy fraction | 87.5% | 87.50% (168,007 of 192,003 cycles) | `make top-refload` |
 | Reference load, productive lane-cycles | at least 78% | 81.25% | `make top-refload` |
+| Rate increases that admission accepts near its limit, sink always ready | no overrun | none, with the blocking sum at 65,088 and 63,712 of 65,536, every beat bit-exact | `make top-rateadmit`, `make top-ratewait` |
 | Echo reduction by 60,000 symbols, 80 taps, bit-exact C model | at least 60 dB | 68.89 to 69.68 dB over 14 cases | `make echo-default` |
 | Gap to the double-precision model, 80 taps | within 1 dB | 0.13 to 0.46 dB | `make echo-default` |
 | Echo reduction and gap, 256 taps on paths up to 80 symbols | 60 dB, 1 dB | 68.39 to 69.22 dB, gap 0.46 to 1.05 dB (one case misses) | `make echo-256` |
@@ -197,6 +198,5 @@ Misses and limits:
 * The known-failures entries of `make bringup-seeds` and `make loopstep-full` were written from their tests' messages and have not been judged against a run (Verification, Known failures).
 * `make loop-run` fails a case only when the phase leaves the plant's range or a window case misses its own figure, so the MSE and recovery figures of its other lists are printed, not checked (design review, introduction).
 * Hold repair pads every path to the flow's 0.2 ns margin above the 0.1 ns port budget: none of the 1,317 delay cells of `cec_fb_capture` and about 595 of the 1,347 of `cec_coef_store` are needed at sign-off (Physical design, Layout results). In `cec_mon_state` the block-end write drives the state RAM's write pins from the unit's inputs without a register, so repair adds 617 delay cells, of which about 60 are needed (Physical design, Monitors' state block).
-* A block that waits at a rate increase can miss its capped deadline and be dropped with the sink taking every beat, when the caps of two ports fall together behind a long slot, although admission accepted both commits (design review C-4).
 * A port holds at most two ready blocks only while every block's symbols arrive no faster than the PERIOD under which it is assembled. When the AFE raises a port's rate before the commit is accepted, a block is lost without a count and later block numbers shift. The engine does not detect it, and the interface document gives software the order of commit and rate change (Interface, Overruns, and design review C-5).
 * A review left four minor points of the RTL: a second 32-bit carry chain in stage 4 of the timing loop's command share, about 219 flops of the feedback state unit loading under `fbw_valid`, no width check on the products of `cec_ff_lane_group`, and two copies of the adaptation sideband constants.
