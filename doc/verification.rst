@@ -878,14 +878,16 @@ cycle the next one is pushed. The case fails unless this happens at least
 once.
 
 The testbench's model gives every block the deadline of the Interface
-document (Overruns): its strobe plus PERIOD / 2, with the PERIOD of the
-block's own configuration word. When the port's next block becomes ready and
+document (Overruns): its strobe plus PERIOD / 2, with the PERIOD that the
+testbench answers to the block's period read. That is the PERIOD of the
+block's own configuration word, or the smaller charged PERIOD of a change
+accepted for the port. When the port's next block becomes ready and
 the waiting block is not issued in that cycle, the model moves the waiting
 block's deadline to the next block's strobe plus PERIOD / 8 of the next
 block, if that is earlier. The pick is checked against each deadline as it was
 in the cycle the pick sampled it, and a ready event that finds two blocks of
-its port waiting fails the run. The rate-increase case repeats the Interface
-document's example. Port 31 runs at PERIOD 10,713 and takes PERIOD 1500 from
+its port waiting fails the run. The rate-increase case tests the cap on its
+own, with no change signalled to the scheduler. Port 31 runs at PERIOD 10,713 and takes PERIOD 1500 from
 block 14 (its second configuration word), with the credit held low from block
 13 on and raised 30 cycles after block 18's deadline. The model caps block
 13's deadline 187 cycles after block 14's strobe, about 3,800 cycles before
@@ -894,6 +896,67 @@ deadline. The case fails unless blocks 13 to 18 are dropped in order, every
 later block is issued, and exactly one deadline was capped. With the cap
 taken out of a copy of the scheduler, the testbench cut down to this case
 failed on block 13 left waiting past its capped deadline.
+
+The testbench also signals accepted changes as control does (``chg_valid``,
+``chg_port``, ``chg_period``), and its model pulls the port's waiting blocks
+by the rule of the Datapath document (Ready events and stops). The pull fires
+in the first cycle with no ready event of the port in either scheduler stage,
+leaves out a block popped in that cycle, and moves every other block of the
+port to the acceptance cycle plus half the new PERIOD where that is earlier.
+The model keeps the last two moves of each deadline, because a cap and a pull
+can come within one pick lead. The testbench answers period reads with the
+charged PERIOD from zero to two cycles after the acceptance, so the pull must
+also catch a block read just before it.
+
+Eleven directed cases place the ready events themselves and hold the credit
+low, as a stalled sink does, unless the case raises it. Each case checks the
+cycle of every issue and drop against its own plan:
+
+================================ =================================================
+Case                             Checked
+================================ =================================================
+empty queue                      the next block drops at its charged deadline
+one block, moved or kept         the drop at the pulled deadline, or at its own
+two blocks, second moved         the first block drops at its own deadline, the
+                                 second at the pulled one
+two blocks, both kept            both drop at their own deadlines
+two blocks, both moved           both drop from the pulled deadline on
+ready event of the port in the   the pull fires two cycles after the event and
+first or second stage            takes the block, and the pick of the next cycle
+                                 issues it ahead of a port with a later deadline
+ready events of other ports      the pull fires in the cycle after the acceptance
+pop in the pull's cycle          the second block moves up with the pulled deadline
+issue with credit                the pulled block goes ahead of twelve 86-cycle
+                                 slots and starts before its new deadline
+================================ =================================================
+
+A pull cannot move the first of two waiting blocks alone, because the cap
+keeps the first block's deadline earlier than the second's, so that case runs
+with one block.
+
+In the random sets a change comes every 300 to 6,000 cycles, or 4 to 12
+cycles after the last one in a burst, and half the changes go to a port with
+a waiting block. A change is a rate increase where admission still holds and
+keeps the PERIOD otherwise, and the AFE takes the new rate at the port's next
+block boundary. Half of the sets are filled to 3,000 below the admission sum,
+so that increases fit, and every set ends at the limit. No block may be
+dropped. At seed 1 the sets made 142 rate increases, and 39 deadlines were
+pulled.
+
+Three deliberate test bugs, each applied to a copy of the scheduler, failed
+``make unit-sched``:
+
+============================================ ====================================================
+Deliberate test bug                          First failures
+============================================ ====================================================
+pull hit compare reversed                    random set 0 (port 16 picked over port 3 with the
+                                             earlier deadline), then all directed cases but the
+                                             empty queue
+pull not held by a ready event of the port   both ready-event cases (port 40 picked over port 9
+                                             at cycle 310); the random sets passed
+pull left out of a pop's cycle               the pop case (block of port 16 not dropped at its
+                                             pulled deadline 2224)
+============================================ ====================================================
 
 Monitor unit testbench
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1942,7 +2005,8 @@ push into a queue that holds two blocks, because the deadline cap keeps a third
 block from becoming ready while two wait (Formal proofs, Scheduler and
 Limits). The
 branch in which a push caps the waiting block's deadline is covered by the
-rate-increase case of the scheduler testbench.
+rate-increase case of the scheduler testbench, and the pull's branches by its
+directed pull cases.
 
 Cover points
 ~~~~~~~~~~~~
@@ -2025,6 +2089,7 @@ cec_sched_chk      c_overrun_hist_job    overrun issued as a history-only job   
                    c_forced_gap          forced pool gap                                        unit-sched
                    c_credit_wait         ready block held back by the output credits            backpressure, freeze, irq and 3 more
                    c_stop_in_flight      mode off while a slot of the port is in flight         commit, disable
+                   c_pull_moves_deadline a change's pull moves a waiting block's deadline       unit-sched, in its own run (Results)
 ================== ===================== ====================================================== =========================================
 
 Results
@@ -2074,13 +2139,16 @@ cec_sched_port    28/28   100.0% 4/4      100.0%
 cec_top           none           none
 ================= ======= ====== ======== ======
 
-The rows of ``cec_sched`` and ``cec_sched_port`` predate the deadline cap, and
-in that run four branches of the port queue were excluded. ``make test`` has
-not been run since the cap. On the data of ``make unit-sched`` alone,
-``scripts/coverage.py`` finds all 25 lines and 10 branches of
-``cec_sched_port`` covered with no exclusion, the cap's branch by the
-rate-increase case. It finds 43 of the 48 lines of ``cec_sched``, because the
-unit testbench drops no block in some groups of the history-only pick.
+The rows of ``cec_sched`` and ``cec_sched_port`` predate the deadline cap and
+the change pull, and in that run four branches of the port queue were
+excluded. ``make test`` has not been run since the pull. On the data of
+``make unit-sched`` alone (seed 1), ``scripts/coverage.py`` finds every line
+and branch of the scheduler covered with no exclusion: 53 lines and 52
+branches of ``cec_sched``, 25 lines and 16 branches of ``cec_sched_port`` and
+32 lines and 6 branches of ``cec_sched_edf``. The directed pull cases drop
+blocks on ports 16, 20 and 35, which covers the groups of the history-only
+pick that the other cases miss. In the same data ``c_pull_moves_deadline`` was
+hit 47 times.
 
 Instrumentation cost
 ~~~~~~~~~~~~~~~~~~~~

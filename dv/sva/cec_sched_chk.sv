@@ -502,6 +502,12 @@ module cec_sched_chk #(
   cover property (@(posedge clk) disable iff (rst) !credit_ok && |has_block && !slot_busy);
   c_stop_in_flight :
   cover property (@(posedge clk) disable iff (rst) stop_valid && cool_reg[stop_port]);
+  c_pull_moves_deadline :
+  cover property (@(posedge clk) disable iff (rst)
+      formal_pull_fire && ((formal_count[formal_pull_port] > int'(formal_issue[formal_pull_port]) &&
+      formal_pull_deadline < formal_deadline[formal_pull_port][int'(formal_issue[formal_pull_port])]) ||
+      (formal_count[formal_pull_port] > int'(formal_issue[formal_pull_port]) + 1 &&
+      formal_pull_deadline < formal_deadline[formal_pull_port][int'(formal_issue[formal_pull_port]) + 1])));
 
 endmodule
 

@@ -39,6 +39,9 @@ module cec_sched_tb;
   logic [     `CEC_PORT_W-1:0] fbs_done_port;
   logic                        credit_ok;
   logic                        gap_req;
+  logic                        chg_valid;
+  logic [     `CEC_PORT_W-1:0] chg_port;
+  logic [   `CEC_PERIOD_W-1:0] chg_period;
   logic [     `CEC_PORT_W-1:0] cfg_rd_port;
   logic                        cfg_rd_gen;
   logic [     `CEC_PORT_W-1:0] per_rd_port;
@@ -141,9 +144,9 @@ module cec_sched_tb;
       .stop_port     (stop_port),
       .cfg_rd_data   (cfg_rd_data),
       .per_rd_data   (per_rd_data),
-      .chg_valid     (1'b0),
-      .chg_port      ('0),
-      .chg_period    ('0),
+      .chg_valid     (chg_valid),
+      .chg_port      (chg_port),
+      .chg_period    (chg_period),
       .fbs_done_valid(fbs_done_valid),
       .fbs_done_port (fbs_done_port),
       .credit_ok     (credit_ok),
@@ -176,8 +179,10 @@ module cec_sched_tb;
     bit     clip;
     longint ready;
     longint deadline;
-    longint first_deadline;
-    longint capped_from;
+    longint moved_at;
+    longint prior_deadline;
+    longint prior_moved_at;
+    longint oldest_deadline;
   } block_t;
 
   block_t                   waiting            [NP]      [$];
@@ -212,6 +217,35 @@ module cec_sched_tb;
   longint                   stat_beats;
   int                       ready_at           [longint];
   block_t                   ready_block        [longint];
+
+  // Accepted changes as control signals them, and the pulls they start
+  int                       charge_old         [NP];
+  int                       charge_new         [NP];
+  longint                   charge_from        [NP];
+  int                       charge_lag;
+  int                       rate_next          [NP];
+  int                       chg_request_port;
+  int                       chg_request_period;
+  bit                       pull_armed;
+  int                       pull_port;
+  longint                   pull_deadline;
+  bit                       pull_fired;
+  int                       pull_fired_port;
+  longint                   pull_fired_deadline;
+  longint                   pull_fired_at;
+  bit                       rdy_last_taken;
+  int                       rdy_last_port;
+  logic   [`CEC_PERIOD_W-1:0] per_answer;
+
+  // Slots of a directed case, for its own expectations
+  typedef struct {
+    int     port;
+    int     number;
+    bit     hist;
+    longint at;
+  } slot_t;
+
+  slot_t                    slot_log           [ $];
 
   longint                   cycle;
   longint                   job_until;
@@ -254,6 +288,10 @@ module cec_sched_tb;
   longint                   trace_to;
   longint                   push_pop_one;
   longint                   stat_capped;
+  longint                   stat_pulls;
+  longint                   stat_pulled;
+  longint                   random_pulled;
+  longint                   random_increases;
 
   task automatic fail(input string message);
     errors++;
@@ -274,9 +312,10 @@ module cec_sched_tb;
     for (int p = 0; p < NP; p++) begin
       if (enabled[p]) begin
         int len = (slot_len[p][0] > slot_len[p][1]) ? slot_len[p][0] : slot_len[p][1];
-        load += port_load(len, period[p]);
+        int per = (charge_new[p] != 0 && charge_new[p] < period[p]) ? charge_new[p] : period[p];
+        load += port_load(len, per);
         if (len > len_max) len_max = len;
-        if (period[p] < per_min) per_min = period[p];
+        if (per < per_min) per_min = per;
       end
     end
     blocking = (len_max == 0) ? 0 : port_load(len_max + BLOCK_LEAD, per_min);
@@ -309,9 +348,30 @@ module cec_sched_tb;
     return int'(cfg_word[p][gen][`CEC_CFG_PERIOD]);
   endfunction
 
-  // Deadline of a block as the pick saw it in a given cycle
+  // PERIOD that control answers to a period read in a given cycle: that of the
+  // block's generation, or the charged one of a pending change when smaller
+  function automatic int read_period(input int p, input bit gen, input longint at);
+    int own = block_period(p, gen);
+    int charged = (at >= charge_from[p]) ? charge_new[p] : charge_old[p];
+    return (charged != 0 && charged < own) ? charged : own;
+  endfunction
+
+  // Deadline of a block as the pick saw it in a given cycle. The last two
+  // moves are kept, because a cap and a pull can come within a pick lead.
   function automatic longint deadline_seen(input block_t b, input longint at);
-    return (at >= b.capped_from) ? b.deadline : b.first_deadline;
+    if (at >= b.moved_at) return b.deadline;
+    if (at >= b.prior_moved_at) return b.prior_deadline;
+    return b.oldest_deadline;
+  endfunction
+
+  function automatic block_t moved(input block_t b, input longint deadline, input longint at);
+    block_t m = b;
+    m.oldest_deadline = b.prior_deadline;
+    m.prior_deadline = b.deadline;
+    m.prior_moved_at = b.moved_at;
+    m.deadline = deadline;
+    m.moved_at = at;
+    return m;
   endfunction
 
   // Port setup
@@ -326,6 +386,10 @@ module cec_sched_tb;
       change_block[p] = -1;
       change_period[p] = 0;
       cap_pending[p] = 1'b0;
+      charge_old[p] = 0;
+      charge_new[p] = 0;
+      charge_from[p] = 0;
+      rate_next[p] = 0;
       waiting[p].delete();
       symbols[p] = 0;
       blocks[p] = 0;
@@ -379,6 +443,9 @@ module cec_sched_tb;
     fbs_done_port = '0;
     credit_ok = 1'b1;
     gap_req = 1'b0;
+    chg_valid = 1'b0;
+    chg_port = '0;
+    chg_period = '0;
     beat_valid = 1'b0;
     beat_data = '0;
     m_axis_tready = 1'b0;
@@ -411,6 +478,14 @@ module cec_sched_tb;
     done_at.delete();
     ready_at.delete();
     ready_block.delete();
+    slot_log.delete();
+    pull_armed = 1'b0;
+    pull_fired = 1'b0;
+    pull_fired_at = -1;
+    rdy_last_taken = 1'b0;
+    per_answer = '0;
+    charge_lag = 0;
+    chg_request_port = -1;
     repeat (3) @(negedge clk);
     rst = 1'b0;
     // The next step() runs one cycle after the release
@@ -452,7 +527,7 @@ module cec_sched_tb;
 
     // The period read answers one cycle later, the configuration read two cycles later
     cfg_rd_data = (cfg_port_older < NP) ? cfg_word[cfg_port_older][cfg_gen_older] : '0;
-    per_rd_data = (per_port_last < NP) ? cfg_word[per_port_last][per_gen_last][`CEC_CFG_PERIOD] : '0;
+    per_rd_data = per_answer;
 
     // TDM symbols of the slot's own port
     slot = int'(cycle % FRAME);
@@ -466,11 +541,13 @@ module cec_sched_tb;
         b.gen = block_gen(slot, blocks[slot]);
         b.clip = ($urandom_range(99) < clip_percent);
         b.ready = cycle + RDY_LAT;
-        b.deadline = cycle + (block_period(slot, b.gen) >> 1);
-        b.first_deadline = b.deadline;
-        b.capped_from = 0;
         blocks[slot]++;
         if (blocks[slot] == change_block[slot]) period[slot] = change_period[slot];
+        // The AFE takes an accepted rate at the next block boundary
+        if (rate_next[slot] != 0) begin
+          period[slot] = rate_next[slot];
+          rate_next[slot] = 0;
+        end
         ready_at[cycle+RDY_LAT] = slot;
         ready_block[cycle+RDY_LAT] = b;
       end
@@ -539,6 +616,18 @@ module cec_sched_tb;
       port_run[stop_request] = 1'b0;
     end
 
+    // Accepted change, with changing port and PERIOD while idle
+    chg_valid = (chg_request_port >= 0);
+    chg_port = chg_valid ? chg_request_port[`CEC_PORT_W-1:0] : `CEC_PORT_W'(cycle * 7);
+    chg_period = chg_valid ? chg_request_period[`CEC_PERIOD_W-1:0] : `CEC_PERIOD_W'(cycle * 40503);
+    if (chg_valid) begin
+      int p = chg_request_port;
+      int charged = (cycle >= charge_from[p]) ? charge_new[p] : charge_old[p];
+      charge_old[p] = charged;
+      charge_new[p] = (charged != 0 && charged < chg_request_period) ? charged : chg_request_period;
+      charge_from[p] = cycle + charge_lag;
+    end
+
     #1;
     check_outputs();
     cfg_port_older = cfg_port_last;
@@ -547,8 +636,22 @@ module cec_sched_tb;
     cfg_gen_last   = cfg_rd_gen;
     per_port_last = per_rd_port;
     per_gen_last  = per_rd_gen;
+    per_answer = (per_rd_port < NP) ? `CEC_PERIOD_W'(read_period(per_rd_port, per_rd_gen, cycle)) : '0;
     if (do_rdy && (per_rd_port != rdy_port || per_rd_gen != rdy_gen)) begin
       fail("period read does not follow the ready event");
+    end
+
+    // Pull fired last cycle
+    // It takes the port's queue as it stood then, after a pop of that cycle,
+    // which check_slot has just taken off. The pick sees it from this cycle.
+    if (pull_fired) begin
+      foreach (waiting[pull_fired_port][i]) begin
+        if (pull_fired_deadline < waiting[pull_fired_port][i].deadline) begin
+          waiting[pull_fired_port][i] = moved(waiting[pull_fired_port][i], pull_fired_deadline, cycle);
+          stat_pulled++;
+        end
+      end
+      pull_fired = 1'b0;
     end
 
     // Model updates from this cycle's inputs
@@ -559,13 +662,43 @@ module cec_sched_tb;
       if (cap_pending[p]) begin
         if (waiting[p].size() != 0 && waiting[p][0].number == cap_head[p] &&
             cap_deadline[p] < waiting[p][0].deadline) begin
-          waiting[p][0].deadline = cap_deadline[p];
-          waiting[p][0].capped_from = cycle + 1;
+          waiting[p][0] = moved(waiting[p][0], cap_deadline[p], cycle + 1);
           stat_capped++;
         end
         cap_pending[p] = 1'b0;
       end
     end
+
+    // A waiting pull fires in the first cycle without a ready event of its
+    // port in either scheduler stage: the event of this cycle, or the event
+    // taken last cycle
+    if (pull_armed && !(do_rdy && rdy_p == pull_port) &&
+        !(rdy_last_taken && rdy_last_port == pull_port)) begin
+      pull_armed = 1'b0;
+      pull_fired = 1'b1;
+      pull_fired_port = pull_port;
+      pull_fired_deadline = pull_deadline;
+      pull_fired_at = cycle;
+      stat_pulls++;
+    end
+    if (chg_valid) begin
+      if (pull_armed) fail("change accepted while the last pull still waits");
+      pull_armed = 1'b1;
+      pull_port = chg_request_port;
+      pull_deadline = cycle + (chg_request_period >> 1);
+      chg_request_port = -1;
+    end
+
+    // Ready event, with the deadline of the PERIOD that the read returns
+    if (do_rdy) begin
+      blk.deadline = blk.ready - RDY_LAT + (read_period(rdy_p, blk.gen, cycle) >> 1);
+      blk.moved_at = 0;
+      blk.prior_deadline = blk.deadline;
+      blk.prior_moved_at = 0;
+      blk.oldest_deadline = blk.deadline;
+    end
+    rdy_last_taken = do_rdy && port_run[rdy_p] && !(stop_valid && stop_request == rdy_p);
+    rdy_last_port = rdy_p;
     if (do_rdy && port_run[rdy_p] && !(stop_valid && stop_request == rdy_p)) begin
       if (waiting[rdy_p].size() >= 2) begin
         fail($sformatf("third ready block of port %0d while two wait", rdy_p));
@@ -573,7 +706,7 @@ module cec_sched_tb;
       if (waiting[rdy_p].size() == 1) begin
         cap_pending[rdy_p] = 1'b1;
         cap_head[rdy_p] = waiting[rdy_p][0].number;
-        cap_deadline[rdy_p] = blk.ready - RDY_LAT + (block_period(rdy_p, blk.gen) >> 3);
+        cap_deadline[rdy_p] = blk.ready - RDY_LAT + (read_period(rdy_p, blk.gen, cycle) >> 3);
       end
       waiting[rdy_p].push_back(blk);
       stat_ready++;
@@ -693,6 +826,7 @@ module cec_sched_tb;
       return;
     end
     head = waiting[p].pop_front();
+    slot_log.push_back('{p, head.number, hist, cycle});
 
     if (issue_port != p || issue_gen != head.gen || !issue_valid) fail("issue outputs");
     if (slot_desc[`CEC_DESC_BUF] != head.buffer[1:0]) begin
@@ -905,6 +1039,8 @@ module cec_sched_tb;
     min_slack = 1 << 30;
     push_pop_one = 0;
     stat_capped = 0;
+    stat_pulls = 0;
+    stat_pulled = 0;
     clear_ports();
     reset_dut();
   endtask
@@ -920,8 +1056,9 @@ module cec_sched_tb;
            ));
     end
     if (stat_beats != 8 * stat_issued) fail("beats written do not match the slots");
-    $display("     %0d ready, %0d issued, %0d dropped, %0d discarded, %0d gaps, %0d capped, min slack %0d",
-             stat_ready, stat_issued, stat_dropped, stat_discarded, stat_gaps, stat_capped, min_slack);
+    $display("     %0d ready, %0d issued, %0d dropped, %0d discarded, %0d gaps, %0d capped, %0d pulls moved %0d, min slack %0d",
+             stat_ready, stat_issued, stat_dropped, stat_discarded, stat_gaps, stat_capped, stat_pulls,
+             stat_pulled, min_slack);
     if (errors == 0 && extra_ok) begin
       tests_passed++;
       $display("PASS %s", name);
@@ -1151,7 +1288,46 @@ module cec_sched_tb;
     else len = 2 * $urandom_range(11, 43);
   endtask
 
+  // Accepted change at a random time: a rate increase where admission still
+  // holds, or else one that keeps the PERIOD. The AFE takes the new rate at the
+  // next block boundary. Half the changes go to a port with a waiting block,
+  // which is rarely hit by chance.
+  task automatic random_change();
+    int     p = $urandom_range(0, NP - 1);
+    int     busy[$];
+    int     charged;
+    int     per;
+    longint load;
+    longint blocking;
+
+    for (int q = 0; q < NP; q++) if (enabled[q] && waiting[q].size() != 0) busy.push_back(q);
+    if (busy.size() != 0 && $urandom_range(0, 1) == 0) p = busy[$urandom_range(0, busy.size() - 1)];
+    charge_lag = $urandom_range(0, 2);
+    chg_request_port = p;
+    if (!enabled[p]) begin
+      chg_request_period = $urandom_range(1024, 48000);
+      return;
+    end
+    charged = (charge_new[p] != 0 && charge_new[p] < period[p]) ? charge_new[p] : period[p];
+    per = charged * $urandom_range(30, 95) / 100;
+    if (per >= 1024) begin
+      int saved = period[p];
+      period[p] = per;
+      if (!admitted(load, blocking)) per = charged;
+      period[p] = saved;
+    end else begin
+      per = charged;
+    end
+    chg_request_period = per;
+    if (per < charged) begin
+      rate_next[p] = per;
+      random_increases++;
+    end
+  endtask
+
   task automatic test_random_sets(input int sets, input longint cycles);
+    random_pulled = 0;
+    random_increases = 0;
     for (int s = 0; s < sets; s++) begin
       string  name;
       int     order                                             [$];
@@ -1160,8 +1336,11 @@ module cec_sched_tb;
       longint blocking;
       bit     aligned = (s % 2 == 1);
       longint common16 = 16 * longint'($urandom_range(0, 1000));
+      // Half the sets leave room that rate increases fill later
+      longint headroom = (s % 4 >= 2) ? 3000 : 0;
       name = $sformatf("random admitted set %0d", s);
       if (aligned) name = {name, ", aligned starts"};
+      if (headroom != 0) name = {name, ", room for increases"};
       begin_test(name);
       for (int p = 0; p < NP; p++) order.push_back(p);
       order.shuffle();
@@ -1174,7 +1353,7 @@ module cec_sched_tb;
           random_port(per, len);
           set_port(p, per, len, len, 0, 0, aligned ? common16 : 16 * longint'($urandom_range(
                    0, per / 16)) + $urandom_range(0, 15));
-          if (admitted(load, blocking)) begin
+          if (admitted(load, blocking) && load + blocking + GAP_RESERVE + headroom <= LOAD_ONE) begin
             placed = 1'b1;
             count++;
           end else begin
@@ -1187,9 +1366,31 @@ module cec_sched_tb;
                load + blocking + GAP_RESERVE, LOAD_ONE);
       gap_mode = 1'b1;
       enable_all();
-      run(cycles);
+
+      // Changes at least four cycles apart, some in bursts
+      begin
+        longint next_change = cycle + $urandom_range(50, 3000);
+        repeat (cycles) begin
+          if (cycle >= next_change) begin
+            random_change();
+            next_change = cycle + (($urandom_range(0, 3) == 0) ? $urandom_range(4, 12) :
+                $urandom_range(300, 6000));
+          end
+          step();
+        end
+      end
       drain();
-      end_test(name, stat_issued > 0);
+      void'(admitted(load, blocking));
+      $display("     after the changes U %0d, blocking %0d, sum %0d of %0d", load, blocking,
+               load + blocking + GAP_RESERVE, LOAD_ONE);
+      random_pulled += stat_pulled;
+      end_test(name, stat_issued > 0 && stat_pulls > 0);
+    end
+    $display("---- random changes: %0d rate increases, %0d deadlines pulled", random_increases,
+             random_pulled);
+    if (random_increases == 0 || random_pulled == 0) begin
+      tests_failed++;
+      $display("FAIL random changes: no rate increase or no pulled deadline");
     end
   endtask
 
@@ -1412,6 +1613,266 @@ module cec_sched_tb;
     end_test("sink stall through the output unit", stat_dropped > 40 && issued_after_stall > 20);
   endtask
 
+  // Pulls of waiting blocks on an accepted change
+  // Ready events are placed directly, without TDM symbols, and the credit is
+  // held low unless a case raises it, as with a stalled sink. A block is
+  // ready RDY_LAT cycles after its strobe, so a block placed at 100 with
+  // PERIOD 16384 has the deadline 96 + 8192 = 8288. The ports are chosen so
+  // that drops come from several history-only groups.
+  task automatic place_block(input int p, input longint at);
+    block_t b;
+    b.number = blocks[p];
+    b.buffer = blocks[p] % 3;
+    b.gen = block_gen(p, blocks[p]);
+    b.clip = 1'b0;
+    b.ready = at;
+    blocks[p]++;
+    if (ready_at.exists(at)) fail($sformatf("two ready events placed at %0d", at));
+    ready_at[at] = p;
+    ready_block[at] = b;
+  endtask
+
+  task automatic run_until(input longint at);
+    while (cycle < at) step();
+  endtask
+
+  task automatic change_at(input int p, input int per, input longint at);
+    run_until(at);
+    chg_request_port = p;
+    chg_request_period = per;
+  endtask
+
+  task automatic begin_pull_test(input string name);
+    begin_test(name);
+    symbols_on  = 1'b0;
+    credit_mode = 1'b0;
+    allow_miss  = 1'b1;
+  endtask
+
+  // A block's slot, normal or history-only, within [from, to]
+  task automatic expect_slot(input int p, input int number, input bit hist, input longint from,
+                             input longint to);
+    bit found = 1'b0;
+    foreach (slot_log[i]) begin
+      if (slot_log[i].port == p && slot_log[i].number == number) begin
+        found = 1'b1;
+        if (slot_log[i].hist != hist || slot_log[i].at < from || slot_log[i].at > to) begin
+          fail($sformatf(
+               "port %0d block %0d %s at %0d, expected %s from %0d to %0d",
+               p,
+               number,
+               slot_log[i].hist ? "dropped" : "issued",
+               slot_log[i].at,
+               hist ? "dropped" : "issued",
+               from,
+               to
+               ));
+        end
+      end
+    end
+    if (!found) fail($sformatf("port %0d block %0d never left its queue", p, number));
+  endtask
+
+  task automatic expect_pull(input longint fired_at, input int pulled);
+    if (pull_fired_at != fired_at || stat_pulled != pulled) begin
+      fail($sformatf("model pull fired at %0d and moved %0d blocks, planned %0d and %0d",
+                     pull_fired_at, stat_pulled, fired_at, pulled));
+    end
+  endtask
+
+  // Empty queue: port 35's block 0 is issued and leaves stale entries, the
+  // change at 400 finds nothing, and block 1 reads the charged PERIOD 2048
+  task automatic test_pull_empty();
+    string name = "pull of an empty queue";
+    begin_pull_test(name);
+    set_port(35, 16384, 14, 14, 0, 0, 0);
+    enable_all();
+    credit_mode = 1'b1;
+    place_block(35, 100);
+    place_block(35, 600);
+    run_until(300);
+    credit_mode = 1'b0;
+    change_at(35, 2048, 400);
+    drain();
+    expect_pull(401, 0);
+    expect_slot(35, 0, 1'b0, 100, 120);
+    expect_slot(35, 1, 1'b1, 1620, 1624);
+    end_test(name, 1'b1);
+  endtask
+
+  // One waiting block: PERIOD 2048 at 300 moves it from 8288 to 1324, and
+  // PERIOD 16384 (8492) leaves it
+  task automatic test_pull_one(input bit moves);
+    string name = moves ? "pull of one block, moved" : "pull of one block, kept";
+    begin_pull_test(name);
+    set_port(16, 16384, 14, 14, 0, 0, 0);
+    enable_all();
+    place_block(16, 100);
+    change_at(16, moves ? 2048 : 16384, 300);
+    drain();
+    expect_pull(301, moves ? 1 : 0);
+    if (moves) expect_slot(16, 0, 1'b1, 1324, 1328);
+    else expect_slot(16, 0, 1'b1, 8288, 8292);
+    end_test(name, 1'b1);
+  endtask
+
+  // Two waiting blocks at PERIOD 2048, deadlines 1120 and 2120, no cap. At
+  // 1104 PERIOD 1024 moves the second one to 1616, and PERIOD 4096 (3152)
+  // moves neither.
+  task automatic test_pull_two(input bit moves);
+    string name = moves ? "pull of two blocks, second moved" : "pull of two blocks, both kept";
+    begin_pull_test(name);
+    set_port(20, 2048, 14, 14, 0, 0, 0);
+    enable_all();
+    place_block(20, 100);
+    place_block(20, 1100);
+    change_at(20, moves ? 1024 : 4096, 1104);
+    drain();
+    expect_pull(1105, moves ? 1 : 0);
+    expect_slot(20, 0, 1'b1, 1120, 1124);
+    if (moves) expect_slot(20, 1, 1'b1, 1616, 1620);
+    else expect_slot(20, 1, 1'b1, 2120, 2124);
+    end_test(name, stat_capped == 0);
+  endtask
+
+  // Two waiting blocks at PERIOD 16384. Block 1 caps block 0 at
+  // 1096 + 2048 = 3144 and has its own deadline 9288. At 1200 PERIOD 2048
+  // moves both to 2224. Block 1 is dropped once the port is free again.
+  task automatic test_pull_both();
+    string name = "pull of two blocks, both moved";
+    begin_pull_test(name);
+    set_port(16, 16384, 14, 14, 0, 0, 0);
+    enable_all();
+    place_block(16, 100);
+    place_block(16, 1100);
+    change_at(16, 2048, 1200);
+    drain();
+    expect_pull(1201, 2);
+    expect_slot(16, 0, 1'b1, 2224, 2228);
+    expect_slot(16, 1, 1'b1, 2224, 2260);
+    end_test(name, stat_capped == 1);
+  endtask
+
+  // A ready event of port 9 in the pull's way
+  // Port 40 waits with deadline 2144. Port 9's block is read at PERIOD 16384
+  // (deadline 8489 or 8490) because control charges the new PERIOD only from
+  // two cycles after the acceptance. The pull must wait for that block to
+  // reach the queue and fire at 303, so the pick at 304 sees port 9 at 1324
+  // or 1325 and the slot at 310 is port 9's. Firing earlier misses the block
+  // and firing later leaves the pick to port 40. In the first case the event
+  // comes in the cycle after the acceptance, in the second in the same cycle.
+  task automatic test_pull_blocked(input bit second_stage);
+    string  name = second_stage ? "pull behind a ready event in the second stage" :
+        "pull behind a ready event in the first stage";
+    longint accept = second_stage ? 301 : 300;
+    begin_pull_test(name);
+    set_port(9, 16384, 14, 14, 0, 0, 0);
+    set_port(40, 4096, 14, 14, 0, 0, 0);
+    enable_all();
+    allow_miss = 1'b0;
+    place_block(40, 100);
+    place_block(9, 301);
+    charge_lag = 2;
+    change_at(9, 2048, accept);
+    run_until(309);
+    credit_mode = 1'b1;
+    drain();
+    expect_pull(303, 1);
+    expect_slot(9, 0, 1'b0, 310, 310);
+    expect_slot(40, 0, 1'b0, 311, 400);
+    end_test(name, 1'b1);
+  endtask
+
+  // Ready events of other ports do not hold the pull
+  // Port 9 waits with deadline 8288 and port 40 with 2192. Ports 41 and 42
+  // have ready events at 300 and 301, around the acceptance at 300. The pull
+  // fires at 301, the pick at 302 sees port 9 at 1324, and the slot at 308
+  // is port 9's.
+  task automatic test_pull_other_port();
+    string name = "pull beside ready events of other ports";
+    begin_pull_test(name);
+    set_port(9, 16384, 14, 14, 0, 0, 0);
+    set_port(40, 4096, 14, 14, 0, 0, 0);
+    set_port(41, 16384, 14, 14, 0, 0, 0);
+    set_port(42, 16384, 14, 14, 0, 0, 0);
+    enable_all();
+    allow_miss = 1'b0;
+    place_block(9, 100);
+    place_block(40, 148);
+    place_block(41, 300);
+    place_block(42, 301);
+    change_at(9, 2048, 300);
+    run_until(307);
+    credit_mode = 1'b1;
+    drain();
+    expect_pull(301, 1);
+    expect_slot(9, 0, 1'b0, 308, 308);
+    expect_slot(40, 0, 1'b0, 309, 400);
+    end_test(name, 1'b1);
+  endtask
+
+  // Pull in the cycle of a pop
+  // Port 16 holds blocks 0 (capped to 3144) and 1 (9288). The change at 1200
+  // fires its pull at 1201, which is also the issue decision of block 0,
+  // because the credit rises in that cycle. Block 1 must move up with
+  // the pulled deadline 2224 and be dropped there.
+  task automatic test_pull_pop();
+    string name = "pull in the cycle of a pop";
+    begin_pull_test(name);
+    set_port(16, 16384, 14, 14, 0, 0, 0);
+    enable_all();
+    place_block(16, 100);
+    place_block(16, 1100);
+    change_at(16, 2048, 1200);
+    step();
+    credit_mode = 1'b1;
+    repeat (2) step();
+    credit_mode = 1'b0;
+    drain();
+    expect_pull(1201, 1);
+    expect_slot(16, 0, 1'b0, 1202, 1202);
+    expect_slot(16, 1, 1'b1, 2224, 2228);
+    end_test(name, stat_capped == 1);
+  endtask
+
+  // Pulled block issued ahead of others
+  // Port 9 waits with deadline 8288 and twelve ports with slots of 86 cycles
+  // wait with deadlines near 4292. The change at 300 pulls port 9 to 1324,
+  // and when the credit returns at 400 port 9 must go first. Behind the
+  // twelve long slots it would start past 1324.
+  task automatic test_pull_issue();
+    string name = "pulled block issued before its new deadline";
+    begin_pull_test(name);
+    set_port(9, 16384, 14, 14, 0, 0, 0);
+    for (int q = 24; q < 36; q++) set_port(q, 8192, 86, 86, 0, 0, 0);
+    enable_all();
+    allow_miss = 1'b0;
+    place_block(9, 100);
+    for (int q = 24; q < 36; q++) place_block(q, 200 + 2 * (q - 24));
+    change_at(9, 2048, 300);
+    run_until(400);
+    credit_mode = 1'b1;
+    drain();
+    expect_pull(301, 1);
+    expect_slot(9, 0, 1'b0, 400, 420);
+    for (int q = 24; q < 36; q++) expect_slot(q, 0, 1'b0, 400, 4292);
+    end_test(name, 1'b1);
+  endtask
+
+  task automatic test_pulls();
+    test_pull_empty();
+    test_pull_one(1'b1);
+    test_pull_one(1'b0);
+    test_pull_two(1'b1);
+    test_pull_two(1'b0);
+    test_pull_both();
+    test_pull_blocked(1'b0);
+    test_pull_blocked(1'b1);
+    test_pull_other_port();
+    test_pull_pop();
+    test_pull_issue();
+  endtask
+
   // Queue case of the push and pop test, seen inside the port
   always @(posedge clk) begin
     if (!rst && u_dut.g_port[PUSH_POP_PORT].u_port.push && u_dut.g_port[PUSH_POP_PORT].u_port.pop &&
@@ -1452,6 +1913,7 @@ module cec_sched_tb;
     test_sink_stall();
     test_random_sets(16, 150000);
     for (int offset = 1; offset <= 4; offset++) test_stop_on_counter_write(offset);
+    test_pulls();
 
     $display("%0d passed, %0d failed", tests_passed, tests_failed);
     if (tests_failed != 0) $fatal(1, "scheduler unit test failed");
