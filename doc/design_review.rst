@@ -15,7 +15,10 @@ scheduler's block counters into a table and the feedback-state read requested
 a cycle ahead were reviewed against the RTL in the same way, which gave A-1
 and A-2, where no fault was found. The deadline cap of a waiting block after a
 rate increase (Interface, Overruns) was reviewed against the documents and the
-RTL, which gave C-1 to C-7. Each row gives the failing case, its
+RTL, which gave C-1 to C-7. The deadline rule under a pending change, that is
+the charged PERIOD of the period read and the pull of waiting blocks when a
+change is accepted, was reviewed in the same way, which gave C-8 to C-13 and
+brought C-1 to C-5 and C-7 up to date. Each row gives the failing case, its
 severity, the fix now in the design or the reason for none, and the test or
 run that covers it. A fix marked open is named but not yet made.
 
@@ -850,12 +853,17 @@ from its output.
        shares block k's PERIOD, so it was issued or dropped within about 230
        cycles of block k's ready cycle and its cool-down ends at least 200
        cycles before D. Even a whole cool-down of about 150 cycles added to the
-       180 stays below 337.
+       180 stays below 337. Under the deadline rule of C-4 the acceptance of
+       the change in cycle A has already pulled block k in to A + 512, and
+       block k+1, whose first symbol follows A, is ready no earlier than
+       A + 401, so D lies at least 17 cycles after block k's deadline and the
+       cap leaves it. The case now needs an AFE that sends faster than the
+       PERIOD (C-5), and the bound above still holds for it.
      - Worked cycle by cycle in this review and run in a scheduler-only
        simulation that is not part of the project, which gave the cycles
        above. No project test runs this case at 48 ports. ``make formal``
        (``cec_sched_queue``) bounds every drop at 24 cycles after its deadline
-       at two ports with fixed periods only.
+       at two ports, with a period that may change at every block.
    * - C-2
      - Port 31 is changed from PERIOD 10,713 to PERIOD 1500 with the sink
        stalled, as in Interface, Overruns. A mode-off commit stops the port in
@@ -871,11 +879,15 @@ from its output.
        changes only the head's deadline, so the block buffer read of a
        history-only job, a cycle before its decision, still reads block 13.
        The second commit is BUSY, because the change stays pending until block
-       14 is issued or dropped, which is after block 13.
+       14 is issued or dropped, which is after block 13. Under the rule of C-4
+       an acceptance while block 13 waits pulls it in first, and a stop
+       discards a pulled block like any other (C-10).
      - Stops and pops in these cycles ran in the scheduler-only simulation of
        C-1. ``make unit-sched`` and the scheduler checker cover stops and
-       push-and-pop cycles at fixed periods, where the cap never moves a
-       deadline. ``make top-rateup`` runs the change with the sink stalled.
+       push-and-pop cycles, and the unit test "rate increase while a block
+       waits" runs this change with the credit held low, with the period read
+       answered by its testbench. ``make top-rateup`` runs the change with the
+       sink stalled.
    * - C-3
      - Port 31 at PERIOD 48000 has block k ready at cycle 60,000, so its
        deadline 84,000 wraps to 18,464 in the 16-bit timestamp, and block k+1
@@ -883,8 +895,12 @@ from its output.
      - none
      - No change. The waiting block's lead over the new block's ready cycle is
        taken modulo 2^16 and stays below 2^15 (at most about 24,000), and the
-       cap offset is at most 6,000, so the sign test is exact. Block k is
-       capped to 60,728 and dropped at that deadline, as without the wrap.
+       cap offset is at most 6,000, so the sign test is exact. Under the rule
+       of C-4, block k has a deadline of at most 60,711 before block k+1 is
+       ready, either 512 cycles after its own ready cycle (a change accepted
+       before it) or A + 512 with A at most 60,199 (a change accepted while it
+       waits), so the cap leaves it. The pull's compare across the wrap is
+       C-12.
      - The scheduler-only simulation of C-1. No project test crosses the wrap
        with a cap.
    * - C-4
@@ -901,15 +917,17 @@ from its output.
        after a forced gap, and port 12's block k misses its cap and is dropped
        at 2672 as an overrun.
      - medium
-     - Open in the RTL, stated in Interface, Overruns. Admission charges the
-       smaller PERIOD while a change is pending, but the scheduler gives a
-       block under the old PERIOD its distant deadline until the cap, so one
-       long slot and one other capped block can fill the quarter block period
-       that the cap leaves. The drop is counted. A deadline that follows the
-       charged PERIOD from the block's ready event would need the pending
-       PERIOD from control at that event and is not built.
-     - None yet. The scheduler-only simulation of C-1 shows the drop. The case
-       belongs in ``make unit-sched`` with the admission arithmetic above.
+     - Fixed. While a change is pending, control's period read answers with
+       the smaller PERIOD of the port's two reserved entries, and the
+       acceptance of a change in cycle A pulls every block that the port's
+       queue holds in to A + PERIOD / 2 with the new PERIOD where that is
+       earlier (Interface, Overruns). Block k of ports 11 and 12 then becomes
+       ready with a deadline 512 cycles out and is issued right after the
+       slot already picked, and no block is dropped (C-8). C-9 and C-11 give
+       the limits of the rule.
+     - ``make top-rateadmit`` (this case, every beat against the model and no
+       overrun); ``make top-ratewait``; ``make unit-sched``; the scheduler's
+       tasks of ``make formal``
    * - C-5
      - As in Interface, Overruns, port 31 is changed from PERIOD 10,713 to
        PERIOD 1500 with the sink stalled, but the commit is accepted after the
@@ -928,9 +946,18 @@ from its output.
        faster than the PERIOD under which it is assembled, so software commits
        a rate increase before the AFE sends at the new rate and a decrease
        after the AFE has slowed down. The engine does not detect a port whose
-       symbols come faster.
+       symbols come faster. Under the rule of C-4 the case above loses no
+       block, because block 14 becomes ready while the change is pending and
+       takes PERIOD 1500, block 13 is capped at block 14's ready event, and
+       every block is dropped at its deadline and counted. At the load of C-4
+       the same offset drops nothing either. A block is still lost when the
+       commit is accepted after block 14 is ready, with the AFE already at the
+       new rate. Accepted 28 cycles after block 14's ready cycle, the change
+       pulls blocks 13 and 14 both in to A + 750, block 15 becomes ready 10
+       cycles before that, and its push overwrites block 14's entry.
      - None yet. The scheduler-only simulation of C-1 shows the lost entry,
-       and the scheduler checker stops a run at the third ready block.
+       that of C-8 the lost entry under the rule of C-4, and the scheduler
+       checker stops a run at the third ready block.
        ``make top-rateup`` changes the plant's rate with the first block under
        the new configuration and does not reach the case.
    * - C-6
@@ -954,5 +981,173 @@ from its output.
      - No change. The layout at the commit of the cap passes at both
        corners. Its worst setup path is the second one, from ``rdy_port`` into
        ``rdy1_head_lead_reg``, with 0.604 ns of slack at the slow corner
-       (Physical design, Scheduler).
+       (Physical design, Scheduler). That layout is of the RTL before the rule
+       of C-4, whose pull adds paths to the scheduler and to control's period
+       read (C-13).
      - ``make pnr UNIT=cec_sched`` at b208d29 and ``make pnr-check``.
+   * - C-8
+     - The case of C-4 under its rule, with F = 78,624 and the changes of
+       ports 11 and 12 accepted at 60,740 and 60,782. Block 20 of ports 0 to
+       10 and block 1 of ports 11 and 12 raise their ready events at F + 4 to
+       F + 16. The period read answers 4096 for ports 0 to 10, and 1024 for
+       ports 11 and 12, whose own entry holds 48,000 and whose other entry,
+       live since the acceptance, holds 1024. From F + 6 + p the queues hold
+       the deadlines F + 2048 + p and, for ports 11 and 12, F + 523 and
+       F + 524. The decision at F + 11 takes port 0, the only block queued
+       when its pick was sampled, for the slot from F + 12. The decisions at
+       F + 97 and F + 183 take ports 11 and 12, and ports 1 to 4 follow from
+       F + 270. Block 2 of ports 11 and 12 is ready at F + 539 and F + 540
+       with the deadlines F + 1051 and F + 1052 and is issued at F + 614 and
+       F + 700, which ends each change. Port 10's block 20 is issued last, at
+       F + 1388. At each acceptance the pull found an empty queue and
+       rewrote its stale entries, which the next push replaces.
+     - low
+     - No change in the RTL. No cap moves a deadline and no block is dropped.
+       The example of Interface, Overruns has block 1 go ahead of the other
+       ports' blocks of its frame, but port 0's block of that frame goes
+       first, because it was picked before block 1 reached the queues. Open:
+       the example names port 0.
+     - ``make top-rateadmit``. The cycles above come from a scheduler-only
+       simulation with control's reserved entries and port state, which is
+       not part of the project. With the RTL before the rule it gives the
+       drop of C-4, port 11 issued at F + 614 and port 12 dropped at F + 700.
+   * - C-9
+     - Port 11 of C-4 with its change accepted in cycle A after block 1's
+       ready event, at F + 16 while block 1 waits behind port 0's slot and at
+       later offsets up to F + 416, port 12 likewise 40 cycles later, and the
+       AFE at PERIOD 1024 from the cycle after each acceptance. Block 2 is then ready as early as 7 PERIOD / 16 after the
+       acceptance, less the TDM rounding (A + 475 in the port's slot when
+       A = F + 16).
+     - low
+     - No change in the RTL. The pull gives block 1 the deadline A + 512.
+       Block 2 is ready no earlier than A + 448 - 47, so its cap, S' + 128,
+       lies at least 17 cycles after A + 512, and at every PERIOD from 1024 up
+       9 PERIOD / 16 - 47 exceeds PERIOD / 2, so the cap never moves a
+       deadline. The deadlines of blocks 1 and 2 lie only 7 PERIOD / 16 apart,
+       less the TDM rounding, where admission's argument assumes a whole block
+       period. Over the window from A to block 2's deadline the port needs 2L
+       where its charge covers 15L / 8, a shortfall of L / 8 (11 cycles at
+       L = 86) per changed port. That window is at least 15 PERIOD / 16 - 47
+       cycles long, and admission leaves at least 0.78 (Lmax + 12) of it
+       spare, which covers one change. Commits are evaluated one at a time, in
+       more than 30 cycles each, and 400 random sets at the admission limit,
+       each with one to ten such changes of unchanged slot length accepted at
+       least 37 cycles apart, the sink taking every beat and forced gaps in
+       half of them, dropped no block. The sentence of Interface,
+       Overruns that each block has at most one charged block period from the
+       moment the engine sees it, as the blocking term assumes, leaves this
+       spacing out. Open: state the shortfall and the spare that covers it.
+     - Reading. The sweep of A and the random sets ran in the scheduler-only
+       simulation of C-8.
+   * - C-10
+     - A change accepted in cycle A against a ready event of the same port in
+       cycle A + d, for d from -6 to 6, with the sink stalled and the PERIOD
+       going from 48000 to 1024. A pull held back by a ready event, a pull in
+       the cycle of a pop, of a stop and of another port's push, a second
+       acceptance while a pull waits, a pull on an empty queue (an enable, or
+       a change with no block waiting), and a mode-off commit that cancels a
+       pending change followed by a re-enable.
+     - low
+     - No change in the RTL. An event in cycle A or before reads the old
+       entry only, reaches the queue by A + 1 and is pulled, at A + 2 when it
+       is in the scheduler's second stage in A + 1. An event in A + 1 or
+       later reads both entries. A port has at most one event in a frame, so
+       a pull waits at most two cycles and fires by A + 3. A stop of the same
+       port comes from a mode-off commit, whose evaluation puts
+       ``stop_valid`` at A + 6 at the earliest, and the next accepted
+       configuration comes more than 30 cycles after A, as
+       ``a_formal_pull_apart`` of the scheduler checker asserts. In the cycle
+       of a pop the pulled second entry moves to the head. At PERIOD 10,760
+       with the sink stalled, block 1 was dropped in the pull cycle and block
+       2 was pulled in to A + 512 and dropped there. Another port's push or
+       stop touches only its own queue. A pull on an empty queue rewrites
+       stale entries, which a push replaces as ``has_block`` rises. Mode off
+       sends no ``chg_valid``, the stop discards the queue, and ready events
+       of a port that is off are refused, so the two live entries of a
+       cancelled change are never read. A re-enable at PERIOD 2048 after the
+       release reads 2048. One difference from the documents remains. The
+       period read goes out with ``rdy_valid``, 4 cycles after the strobe, so
+       a block whose strobe comes 1 to 3 cycles before A takes
+       S + PERIOD / 2 with the new PERIOD, 1 to 3 cycles earlier than the
+       A + PERIOD / 2 of Interface, Overruns. The ports cannot show it,
+       because a drop is issued at least 3 cycles after the scheduler's
+       deadline and the interleave of ports is free. Open: state it in
+       Interface, Overruns.
+     - Reading. The sweep of d, the pull with a pop and with another port's
+       push, the pulls on empty queues and the cancel and re-enable ran in the
+       scheduler-only simulation of C-8 with the scheduler checker bound, and
+       no assertion failed.
+   * - C-11
+     - Ports 1 to 6 run at PERIOD 1024 with L = 80, 80, 80, 80, 74 and 8, port
+       40 at PERIOD 48000 with L = 86, and port 0 at PERIOD 1024 with L = 8,
+       whose AFE already sends at PERIOD 48000. Port 0 is committed to PERIOD
+       48000 with L = 86, a rate decrease with longer filters, and the change
+       is accepted at 49,500, between blocks 1 and 2. With the larger u and L
+       and the smaller PERIOD charged, U = 52,715 and U + blocking +
+       reserve = 65,515, so every commit is accepted. Block 2, the first under
+       the new configuration, is ready at F0 = 72,000 while the change is
+       pending, so the period read answers 1024 and its deadline is F0 + 512.
+       The blocks of ports 1 to 6 are ready at F0 + 1 to F0 + 6, and port 40's
+       block, ready at F0 - 8, runs from F0 + 4. Port 0's 86-cycle slot goes
+       first at F0 + 90, ports 1 to 5 follow, and port 6's block is dropped at
+       F0 + 570 while the sink takes every beat. The mirror case, port 0 going
+       from PERIOD 48000 with L = 86 to PERIOD 1024 with L = 8, accepted at
+       62,000 while its block 2 is assembled, drops the same block, because
+       block 2 keeps L = 86 and takes the deadline F0 + 512.
+     - high
+     - Open. The pending charge covers a block of either configuration's slot
+       length only at that configuration's own PERIOD, while the rule gives
+       every block of the port the smaller PERIOD. A block of the longer slot
+       that is due within the shorter block period is then charged no more
+       than the larger u, here 1024 (8 cycles in 512) for an 86-cycle slot.
+       Admission would instead charge a pending port
+       ceil(Lmax x 2^17 / Pmin) over its two configurations, which refuses
+       both commits above as LOAD (U = 62,699) and leaves the charge of C-4,
+       whose lengths are equal, as it is. A period read that gave the smaller
+       PERIOD only to blocks of the old generation would mend the rate
+       decrease but not the mirror case. The RTL before the rule (de555ce)
+       drops no block under the same stimulus.
+     - None yet. The scheduler-only simulation of C-8 shows both drops, and
+       with the RTL before the rule it runs both without a drop.
+   * - C-12
+     - The pull's compare across the 16-bit wrap, with deadlines up to 24,000
+       cycles ahead. A port at PERIOD 48000 whose waiting block has the
+       deadline 84,000 (18,464 in the timestamp) is changed to PERIOD 1024 at
+       A = 60,100, and a port at PERIOD 1024 whose overdue block waits for its
+       history-only job is changed to PERIOD 48000.
+     - none
+     - No change. A waiting block's deadline lies at most 24,000 cycles
+       ahead, and while it waits to be dropped at most 256 cycles behind (the
+       drop slack of the scheduler checker). The pulled deadline lies 512 to
+       24,000 cycles after A and is at most 3 cycles old when it is compared.
+       Their difference stays between -24,259 and 23,488, inside 2^15 either
+       way, so the sign and zero tests of ``pull_lead0`` and ``pull_lead1``
+       are exact. The first block is pulled in to 60,612, the second is left
+       alone. Entries of an empty queue may compare either way, without effect
+       (C-10).
+     - Reading.
+   * - C-13
+     - Control's period read now passes the 96-way select twice, for the
+       block's own entry and the other one, then a 16-bit compare and a
+       2-to-1 multiplexer into ``per_rd_reg``, starting from ``per_rd_port``,
+       an input of ``cec_ctrl_admit_entries`` that arrives 30% of the period
+       late. The scheduler's pull selects one of 48 head and one of 48 tail
+       deadlines by ``pull_port_reg``, subtracts ``pull_deadline_reg`` from
+       each and drives the entry selects of all 48 ports, which ``rdy_valid``
+       and ``rdy_port``, both inputs, also reach through ``pull_blocked``.
+     - none
+     - None expected, to be confirmed by layout. Yosys with ABC's two-input
+       gates puts the period read at 27 levels, now the longest path of the
+       block, against 14 for its longest path before. Mapped to library cells
+       we expect 15 to 18 cells, roughly 4 ns at the slow corner, so the path
+       ends near 7 ns of the 10.417 ns period. In the scheduler the pull's
+       select and subtraction match the cap's worst path (C-7) but start from
+       a register, 3.1 ns earlier, and the zero test, the AND and the fanout
+       to about 1,500 deadline bits cost about 1.5 to 2 ns, so we expect about
+       2 ns of slack. The path from ``rdy_port`` through the 6-bit compare of
+       ``pull_blocked`` to the same selects is shorter. The pull adds an input
+       to the multiplexer in front of each queue entry, about one cell on the
+       path from ``per_rd_data`` into the entries, which had 1.121 ns of slack
+       before the cap.
+     - Reading. The layouts of ``cec_sched`` and ``cec_ctrl_admit_entries``
+       at the RTL of the pull, with ``make pnr-check``, decide it.
