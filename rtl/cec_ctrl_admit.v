@@ -98,6 +98,8 @@ module cec_ctrl_admit (
   wire u_done;
   wire block_done;
   wire [LOAD_W-1:0] u_new;
+  wire [`CEC_LEN_W-1:0] old_len;
+  wire [PERIOD_W-1:0] old_period;
   wire [LOAD_W-1:0] surplus;
   wire load_bad;
   wire block_bad;
@@ -170,6 +172,8 @@ module cec_ctrl_admit (
       .tree_period   (tree_period),
       .snap_run      (snap_run),
       .snap_u        (snap_u),
+      .old_len       (old_len),
+      .old_period    (old_period),
       .finish_config (finish_config),
       .pend_apply    (pend_apply),
       .pend_delta    (pend_delta),
@@ -234,28 +238,30 @@ module cec_ctrl_admit (
   );
 
   cec_ctrl_admit_entries u_entries (
-      .clk          (clk),
-      .rst          (rst),
-      .finish_config(finish_config),
-      .new_entry    (new_entry),
-      .eval_port    (eval_port),
-      .eval_place   (eval_place),
-      .new_base_reg (new_base),
-      .new_end_reg  (new_end),
-      .slot_len     (slot_len[`CEC_LEN_W-1:0]),
-      .cand_period  (candidate[`CEC_CFG_PERIOD]),
-      .gen          (gen),
-      .pend_apply   (pend_apply),
-      .pend_port_reg(pend_port),
-      .release_apply(release_apply),
-      .release_port (release_port),
-      .per_rd_port  (per_rd_port),
-      .per_rd_gen   (per_rd_gen),
-      .live         (live),
-      .len_flat     (len_flat),
-      .period_flat  (period_flat),
-      .overlap_any  (overlap_any),
-      .per_rd_data  (per_rd_data)
+      .clk            (clk),
+      .rst            (rst),
+      .finish_config  (finish_config),
+      .new_entry      (new_entry),
+      .eval_port      (eval_port),
+      .eval_place     (eval_place),
+      .new_base_reg   (new_base),
+      .new_end_reg    (new_end),
+      .slot_len       (slot_len[`CEC_LEN_W-1:0]),
+      .cand_period    (candidate[`CEC_CFG_PERIOD]),
+      .gen            (gen),
+      .pend_apply     (pend_apply),
+      .pend_port_reg  (pend_port),
+      .release_apply  (release_apply),
+      .release_port   (release_port),
+      .per_rd_port    (per_rd_port),
+      .per_rd_gen     (per_rd_gen),
+      .live           (live),
+      .len_flat       (len_flat),
+      .period_flat    (period_flat),
+      .overlap_any    (overlap_any),
+      .eval_old_len   (old_len),
+      .eval_old_period(old_period),
+      .per_rd_data    (per_rd_data)
   );
 
   // Longest slot and shortest period over the reserved entries

@@ -33,6 +33,8 @@ module cec_ctrl_admit_entries #(
     output wire [   2*`CEC_NUM_PORTS*`CEC_LEN_W-1:0] len_flat,
     output wire [2*`CEC_NUM_PORTS*`CEC_PERIOD_W-1:0] period_flat,
     output wire                                      overlap_any,
+    output reg  [                    `CEC_LEN_W-1:0] eval_old_len,
+    output reg  [                 `CEC_PERIOD_W-1:0] eval_old_period,
     output wire [                 `CEC_PERIOD_W-1:0] per_rd_data
 );
 
@@ -105,6 +107,27 @@ module cec_ctrl_admit_entries #(
   endgenerate
 
   assign overlap_any = |overlap_hit;
+
+  // Current entry of the port under evaluation, for the charge of a change
+  reg [`CEC_LEN_W-1:0] old_len_pick;
+  reg [PERIOD_W-1:0] old_period_pick;
+  integer m;
+
+  always @(*) begin
+    old_len_pick    = {`CEC_LEN_W{1'b0}};
+    old_period_pick = {PERIOD_W{1'b0}};
+    for (m = 0; m < ENTRIES; m = m + 1) begin
+      if ({eval_port, gen[eval_port]} == m[ENTRY_W-1:0]) begin
+        old_len_pick    = len_flat[m*`CEC_LEN_W+:`CEC_LEN_W];
+        old_period_pick = period_flat[m*PERIOD_W+:PERIOD_W];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    eval_old_len    <= old_len_pick;
+    eval_old_period <= old_period_pick;
+  end
 
   // Period read for the scheduler's ready events, from the entries' own copy
   // The read returns the PERIOD that admission charges the port: that of the

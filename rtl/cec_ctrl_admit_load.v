@@ -1,8 +1,10 @@
 // Load and blocking terms of a commit, and the running utilization sum
 //
-// Two bit-serial dividers give the candidate's load and the blocking term from
-// its slot length, its period and the results of the slot and period trees.
-// The load is charged as an excess over the port's current term, and U is kept
+// Three bit-serial dividers give the candidate's load, its load while the change
+// is pending and the blocking term. A pending change is charged the longer slot
+// at the shorter period of its two configurations, because the scheduler gives
+// every block of the port the deadline of the shorter period until the change
+// lands. The load is charged as an excess over the port's current term, and U is kept
 // as three running sums of charges, pending ends and releases, so that every
 // update needs one adder. BLOCKING keeps the term of the last evaluation that
 // passed the layout checks.
@@ -24,6 +26,8 @@ module cec_ctrl_admit_load #(
     input  wire [`CEC_PERIOD_W-1:0] tree_period,
     input  wire                     snap_run,
     input  wire [  `CEC_LOAD_W-1:0] snap_u,
+    input  wire [   `CEC_LEN_W-1:0] old_len,
+    input  wire [`CEC_PERIOD_W-1:0] old_period,
     input  wire                     finish_config,
     input  wire                     pend_apply,
     input  wire [  `CEC_LOAD_W-1:0] pend_delta,
@@ -56,11 +60,18 @@ module cec_ctrl_admit_load #(
   wire [SLOT_W-1:0] slot_lead = slot_max + `CEC_BLOCK_LEAD;
   wire [PERIOD_W-1:0] period_min = (tree_period < cand_period) ? tree_period : cand_period;
 
+  // Slot and period charged while the change is pending
+  wire [SLOT_W-1:0] pend_len = (snap_run && ({1'b0, old_len} > slot_len_reg)) ? {1'b0, old_len} : slot_len_reg;
+  wire [PERIOD_W-1:0] pend_period = (snap_run && (old_period < cand_period)) ? old_period : cand_period;
+
   // Load and blocking dividers
   // The trees trail the entries by four cycles, and PLACE comes at least seven
   // cycles after the previous accept, so their results are settled at the start.
   wire [LOAD_W-1:0] u_quotient;
+  wire [LOAD_W-1:0] pend_quotient;
   wire [LOAD_W-1:0] block_quotient;
+  wire u_div_done;
+  wire pend_done;
 
   cec_ctrl_div #(
       .NUM_W(NUM_W),
@@ -72,9 +83,25 @@ module cec_ctrl_admit_load #(
       .start      (eval_place),
       .numerator  ({slot_len_reg, {LOAD_SHIFT{1'b0}}}),
       .denominator(cand_period),
-      .done       (u_done),
+      .done       (u_div_done),
       .quotient   (u_quotient)
   );
+
+  cec_ctrl_div #(
+      .NUM_W(NUM_W),
+      .DEN_W(PERIOD_W),
+      .QUO_W(LOAD_W)
+  ) u_pend_div (
+      .clk        (clk),
+      .rst        (rst),
+      .start      (eval_place),
+      .numerator  ({pend_len, {LOAD_SHIFT{1'b0}}}),
+      .denominator(pend_period),
+      .done       (pend_done),
+      .quotient   (pend_quotient)
+  );
+
+  assign u_done = u_div_done && pend_done;
 
   cec_ctrl_div #(
       .NUM_W(NUM_W),
@@ -91,14 +118,17 @@ module cec_ctrl_admit_load #(
   );
 
   // Terms of the candidate
+  reg [LOAD_W-1:0] u_pend_reg;
+
   always @(posedge clk) begin
     if (eval_divide && u_done && block_done) begin
       u_new_reg      <= u_quotient;
+      u_pend_reg     <= pend_quotient;
       block_term_reg <= block_quotient;
       if (!snap_run) begin
-        excess_reg <= u_quotient;
-      end else if (u_quotient > snap_u) begin
-        excess_reg <= u_quotient - snap_u;
+        excess_reg <= pend_quotient;
+      end else if (pend_quotient > snap_u) begin
+        excess_reg <= pend_quotient - snap_u;
       end else begin
         excess_reg <= {LOAD_W{1'b0}};
       end
@@ -106,7 +136,7 @@ module cec_ctrl_admit_load #(
 
     if (eval_load) begin
       load_new_reg <= {1'b0, load_reg} + {1'b0, excess_reg};
-      surplus_reg  <= (snap_run && (snap_u > u_new_reg)) ? snap_u - u_new_reg : {LOAD_W{1'b0}};
+      surplus_reg  <= (u_pend_reg > u_new_reg) ? u_pend_reg - u_new_reg : {LOAD_W{1'b0}};
     end
   end
 
