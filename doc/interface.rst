@@ -764,8 +764,8 @@ the reason:
 
 A commit of mode off skips every check but CLEARING and BUSY, and BUSY then
 applies only to a stopping port, so a port can always be switched off. It also
-cancels a pending change. A stopping port keeps the larger charge and both
-regions of a change it cancelled until STOPPING clears. A commit of mode off to
+cancels a pending change. A stopping port keeps the charge and both regions of
+a change it cancelled until STOPPING clears. A commit of mode off to
 a port that is off is accepted and changes nothing.
 
 The load of one configuration is u = ceil(L x 2^17 / PERIOD) in units of
@@ -773,9 +773,12 @@ The load of one configuration is u = ceil(L x 2^17 / PERIOD) in units of
 loads of all ports that are not off. The blocking term is
 ceil((Lmax + 12) x 2^17 / Pmin), where Lmax is the longest charged slot and Pmin
 the shortest charged PERIOD. The gap reserve is 256 (2 cycles in 512). A port
-is charged its configuration's u, L and PERIOD, and while a change is pending it
-is charged the larger u and L and the smaller PERIOD of its old and new
-configurations. At the reference load (48 ports, PERIOD 1536, L = 14) each port
+is charged its configuration's u, L and PERIOD. While a change is pending it is
+charged the longer L and the shorter PERIOD of its old and new configurations,
+and the u of that pair, because every block of the port then has the deadline
+of the shorter PERIOD (Overruns). For example, a change from L = 86 at PERIOD
+48000 to L = 8 at PERIOD 1024 is charged u = ceil(86 x 2^17 / 1024) = 11,008
+while it is pending, and 1024 once it has landed. At the reference load (48 ports, PERIOD 1536, L = 14) each port
 is charged 1195, U = 57360, the blocking term is 2219 and the sum is 59835.
 
 The blocking term covers a long slot that starts just before a burst of blocks

@@ -60,9 +60,12 @@ module cec_ctrl_chk #(
   logic [2*PORTS-1:0][BASE_W-1:0] f_unit;
   logic [2*PORTS-1:0][END_W-1:0] f_end;
   logic [`CEC_LOAD_W-1:0] f_term_new[PORTS];
-  logic [`CEC_LOAD_W-1:0] f_term_old[PORTS];
+  logic [`CEC_LOAD_W-1:0] f_term_pend[PORTS];
+  int f_len[PORTS];
+  int f_period[PORTS];
   logic [BASE_W-1:0] f_cand_unit;
   logic [END_W-1:0] f_cand_end;
+  int f_cand_len;
   logic [31:0] f_charge_sum;
 
   always_comb begin
@@ -78,14 +81,26 @@ module cec_ctrl_chk #(
     if ((nec + nff + nfb + 7) / 8 > rows) rows = (nec + nff + nfb + 7) / 8;
     f_cand_unit = candidate[`CEC_CFG_BASE] >> 4;
     f_cand_end  = END_W'(f_cand_unit) + END_W'((rows + 1) / 2);
+    f_cand_len  = (candidate[`CEC_CFG_DECIM] == 0) ? 2 * rows : rows + rows % 2;
+    if (f_cand_len < `CEC_SLOT_LEN_MIN) f_cand_len = `CEC_SLOT_LEN_MIN;
   end
+
+  // A pending change is charged its longer slot at its shorter period
+  function automatic logic [`CEC_LOAD_W-1:0] f_load(int len, int period);
+    return `CEC_LOAD_W'((longint'(len) * 131072 + longint'(period) - 1) / longint'(period));
+  endfunction
 
   always_ff @(posedge clk) begin
     if (finish_config) begin
-      f_unit[new_entry]     <= f_cand_unit;
-      f_end[new_entry]      <= f_cand_end;
-      f_term_new[eval_port] <= u_new;
-      f_term_old[eval_port] <= snap_run ? f_term_new[eval_port] : '0;
+      automatic int period = int'(candidate[`CEC_CFG_PERIOD]);
+      f_unit[new_entry]      <= f_cand_unit;
+      f_end[new_entry]       <= f_cand_end;
+      f_term_new[eval_port]  <= u_new;
+      f_term_pend[eval_port] <= snap_run ? f_load(
+          (f_cand_len > f_len[eval_port]) ? f_cand_len : f_len[eval_port],
+          (period < f_period[eval_port]) ? period : f_period[eval_port]) : u_new;
+      f_len[eval_port]       <= f_cand_len;
+      f_period[eval_port]    <= period;
     end
   end
 
@@ -93,7 +108,7 @@ module cec_ctrl_chk #(
     f_charge_sum = '0;
     for (int p = 0; p < PORTS; p++) begin
       if (run[p] || stopping[p]) begin
-        if (excess_live[p] && f_term_old[p] > f_term_new[p]) f_charge_sum += 32'(f_term_old[p]);
+        if (excess_live[p]) f_charge_sum += 32'(f_term_pend[p]);
         else f_charge_sum += 32'(f_term_new[p]);
       end
     end

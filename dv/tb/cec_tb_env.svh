@@ -136,9 +136,9 @@ class cec_tb_env;
     len = cfg_len(tb_active[port]);
     period = tb_active[port].period;
     if (tb_pending[port] && tb_state[port] == 1) begin
-      load = max2(load, cfg_load(tb_next[port]));
       len = max2(len, cfg_len(tb_next[port]));
       period = min2(period, tb_next[port].period);
+      load = ceil_div64(longint'(len) * 131072, longint'(period));
     end
   endfunction
 
@@ -231,9 +231,9 @@ class cec_tb_env;
     len = cfg_len(cfg);
     period = cfg.period;
     if (tb_state[port] == 1) begin
-      load = max2(load, cfg_load(tb_active[port]));
       len = max2(len, cfg_len(tb_active[port]));
       period = min2(period, tb_active[port].period);
+      load = ceil_div64(longint'(len) * 131072, longint'(period));
     end
     total += load;
     len_max = max2(len_max, len);
