@@ -192,8 +192,9 @@ from its output.
      - A change from L = 86 to L = 44 freed the old slot length for admission
        while old blocks still had to run.
      - high
-     - While a change is pending the port is charged the larger load and slot
-       length and the smaller period of its two configurations.
+     - While a change is pending the port is charged the longer slot length
+       and the shorter period of its two configurations, and the load of that
+       pair (C-11).
      - ``make top-review``
    * - L-1
      - The loops set CEC_POST_LAT = 12, but the monitors' block-end write lands
@@ -1035,8 +1036,8 @@ from its output.
        least 37 cycles apart, the sink taking every beat and forced gaps in
        half of them, dropped no block. The sentence of Interface,
        Overruns that each block has at most one charged block period from the
-       moment the engine sees it, as the blocking term assumes, leaves this
-       spacing out. Open: state the shortfall and the spare that covers it.
+       moment the engine sees it, as the blocking term assumes, left this
+       spacing out. It now states the shortfall and the spare that covers it.
      - Reading. The sweep of A and the random sets ran in the scheduler-only
        simulation of C-8.
    * - C-10
@@ -1071,8 +1072,8 @@ from its output.
        S + PERIOD / 2 with the new PERIOD, 1 to 3 cycles earlier than the
        A + PERIOD / 2 of Interface, Overruns. The ports cannot show it,
        because a drop is issued at least 3 cycles after the scheduler's
-       deadline and the interleave of ports is free. Open: state it in
-       Interface, Overruns.
+       deadline and the interleave of ports is free. Interface, Overruns,
+       now states it.
      - Reading. The sweep of d, the pull with a pop and with another port's
        push, the pulls on empty queues and the cancel and re-enable ran in the
        scheduler-only simulation of C-8 with the scheduler checker bound, and
@@ -1095,20 +1096,17 @@ from its output.
        62,000 while its block 2 is assembled, drops the same block, because
        block 2 keeps L = 86 and takes the deadline F0 + 512.
      - high
-     - Open. The pending charge covers a block of either configuration's slot
-       length only at that configuration's own PERIOD, while the rule gives
-       every block of the port the smaller PERIOD. A block of the longer slot
-       that is due within the shorter block period is then charged no more
-       than the larger u, here 1024 (8 cycles in 512) for an 86-cycle slot.
-       Admission would instead charge a pending port
-       ceil(Lmax x 2^17 / Pmin) over its two configurations, which refuses
-       both commits above as LOAD (U = 62,699) and leaves the charge of C-4,
-       whose lengths are equal, as it is. A period read that gave the smaller
-       PERIOD only to blocks of the old generation would mend the rate
-       decrease but not the mirror case. The RTL before the rule (de555ce)
-       drops no block under the same stimulus.
-     - None yet. The scheduler-only simulation of C-8 shows both drops, and
-       with the RTL before the rule it runs both without a drop.
+     - Fixed. A pending change is now charged u = ceil(Lmax x 2^17 / Pmin)
+       over its two configurations, the load of the longer slot at the
+       shorter PERIOD, which is what the rule gives its blocks, and the rest
+       is released when the change lands. Both commits above are refused as
+       LOAD (U = 62,699). The charge of C-4, whose lengths are equal, is
+       unchanged. A period read that gave the smaller PERIOD only to blocks
+       of the old generation would have mended the rate decrease but not the
+       mirror case.
+     - ``make top-ratelen`` (both cases refused at this load, and accepted
+       one port lighter with no overrun); the load sum of the control
+       checker in every top-level test.
    * - C-12
      - The pull's compare across the 16-bit wrap, with deadlines up to 24,000
        cycles ahead. A port at PERIOD 48000 whose waiting block has the

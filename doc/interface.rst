@@ -832,28 +832,37 @@ becomes ready. That is the PERIOD under which the block was assembled, or the
 smaller of the old and new PERIODs while a change of the port is pending. When a
 commit to a running port is accepted in cycle A, every block that the port holds
 then gets the deadline A + PERIOD / 2 with the new PERIOD, where that is
-earlier. Each block therefore has at most one charged block period from the
-moment the engine sees it under the charged configuration, which is what
-admission's blocking term assumes (Commit and admission).
+earlier. The engine reads the charged PERIOD 4 cycles after the strobe, so a
+block whose strobe comes 1 to 3 cycles before A already takes the new PERIOD,
+and its deadline lies up to 3 cycles before A + PERIOD / 2.
+
+Each block thus has one charged block period from the moment the engine sees it
+under the charged configuration, as admission's blocking term assumes (Commit
+and admission), with one exception. After a rate increase the block that waited
+at the acceptance and the port's next block can be due as little as 7/16 of
+the new block period apart, when the AFE sends the next block's first symbol
+right after A. The port then needs L / 8 more than its charge in that window
+(11 cycles at L = 86), and admission leaves at least 0.78 (Lmax + 12) spare
+there, which covers one such change at a time (design review C-9).
 
 These deadlines hold as long as every block's symbols arrive no faster than the
 PERIOD under which it is assembled, so software commits a rate increase before
 the AFE sends at the new rate, and a rate decrease after the AFE has slowed
-down. When a port's symbols come faster than its PERIOD, a block can be lost
-without a count. To keep the queue bounded even then, a block that still waits
-when the port's next block becomes ready gets the earlier of its own deadline
-and S' + PERIOD' / 8 (rounded down), where S' and PERIOD' are those of the next
-block. Under the rule above this cap never moves a deadline. A port never has
-more than two ready blocks, and none of its three block buffers is written
-again while the block in it waits.
+down. A port then never has more than two ready blocks, and none of its three
+block buffers is written again while the block in it waits. As a second guard,
+a block that still waits when the port's next block becomes ready gets the
+earlier of its own deadline and S' + PERIOD' / 8 (rounded down), where S' and
+PERIOD' are those of the next block. Under the rule above this cap never moves a
+deadline. When a port's symbols come faster than its PERIOD, a block can still
+be lost without a count (design review C-5).
 
-For example, ports 11 and 12 run at PERIOD 48,000 beside eleven ports at
+For example, ports 11 and 12 run at PERIOD 48,000 beside ports 0 to 10 at
 PERIOD 4096, and both are committed to PERIOD 1024 while their block 1 is
 assembled. Block 1 becomes ready while the change is pending, so its deadline
-lies 512 cycles after its ready cycle instead of 24,000, and the
-earliest-deadline order takes it ahead of the other ports' blocks of the same
-frame. With the sink stalled every block is still dropped at its deadline and
-counted.
+lies 512 cycles after its ready cycle instead of 24,000. The earliest-deadline
+order issues it right after port 0's block of the same frame, the only one
+queued when that slot was picked, and ahead of ports 1 to 10. With the sink
+stalled every block is still dropped at its deadline and counted.
 
 Requests that meet
 ------------------

@@ -198,5 +198,6 @@ Misses and limits:
 * The known-failures entries of `make bringup-seeds` and `make loopstep-full` were written from their tests' messages and have not been judged against a run (Verification, Known failures).
 * `make loop-run` fails a case only when the phase leaves the plant's range or a window case misses its own figure, so the MSE and recovery figures of its other lists are printed, not checked (design review, introduction).
 * Hold repair pads every path to the flow's 0.2 ns margin above the 0.1 ns port budget: none of the 1,317 delay cells of `cec_fb_capture` and about 595 of the 1,347 of `cec_coef_store` are needed at sign-off (Physical design, Layout results). In `cec_mon_state` the block-end write drives the state RAM's write pins from the unit's inputs without a register, so repair adds 617 delay cells, of which about 60 are needed (Physical design, Monitors' state block).
+* After a rate increase, the block that waits at the acceptance and the port's next block can be due as little as 7/16 of the new block period apart, L / 8 beyond the port's charge. Admission's spare covers one such change at a time, and several at once were checked only in a scheduler-only simulation outside the project (design review C-9 and Interface, Overruns).
 * A port holds at most two ready blocks only while every block's symbols arrive no faster than the PERIOD under which it is assembled. When the AFE raises a port's rate before the commit is accepted, a block is lost without a count and later block numbers shift. The engine does not detect it, and the interface document gives software the order of commit and rate change (Interface, Overruns, and design review C-5).
 * A review left four minor points of the RTL: a second 32-bit carry chain in stage 4 of the timing loop's command share, about 219 flops of the feedback state unit loading under `fbw_valid`, no width check on the products of `cec_ff_lane_group`, and two copies of the adaptation sideband constants.
