@@ -16,7 +16,10 @@ module cec_sched_formal (
     input logic                      credit_ok,
     input logic                      gap_req,
     input logic [`CEC_NUM_PORTS-1:0][6:0] block_period_in,
-    input logic [                 6:0] rdy_block_period
+    input logic [                 6:0] rdy_block_period,
+    input logic                      chg_valid,
+    input logic [   `CEC_PORT_W-1:0] chg_port,
+    input logic [ `CEC_PERIOD_W-1:0] chg_period
 );
 
   localparam int NPORTS = `CEC_NUM_PORTS;
@@ -148,9 +151,9 @@ module cec_sched_formal (
       .stop_port     (stop_port),
       .cfg_rd_data   (cfg_rd_data),
       .per_rd_data   (per_rd_data),
-      .chg_valid     (1'b0),
-      .chg_port      ('0),
-      .chg_period    ('0),
+      .chg_valid     (chg_valid),
+      .chg_port      (chg_port),
+      .chg_period    (chg_period),
       .fbs_done_valid(fbs_done_valid),
       .fbs_done_port (fbs_done_port),
       .credit_ok     (credit_ok),
@@ -207,6 +210,31 @@ module cec_sched_formal (
     rdy1_gen   <= rdy_gen;
   end
 
+  // Reference pull
+  // An accepted change gives every block of its port the deadline of the
+  // acceptance cycle plus half the new PERIOD, where that is earlier. It waits
+  // for the first cycle in which neither scheduler stage holds a ready event
+  // of the port, and then takes the queue as it stands after that cycle's pop.
+  logic              pull_wait;
+  logic [PORT_W-1:0] pull_port;
+  logic [  TS_W-1:0] pull_deadline;
+  logic              pull_now;
+
+  assign pull_now = pull_wait && !(rdy_valid && rdy_port == pull_port) &&
+      !(rdy1_valid && rdy1_port == pull_port);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      pull_wait <= 1'b0;
+    end else if (chg_valid) begin
+      pull_wait     <= 1'b1;
+      pull_port     <= chg_port;
+      pull_deadline <= stamp + chg_period[`CEC_PERIOD_W-1:1];
+    end else if (pull_now) begin
+      pull_wait <= 1'b0;
+    end
+  end
+
   logic [NPORTS-1:0] push;
   logic [NPORTS-1:0] issue_here;
   logic [NPORTS-1:0] discard;
@@ -223,31 +251,48 @@ module cec_sched_formal (
 
   always @(posedge clk) begin
     for (int p = 0; p < NPORTS; p++) begin
+      automatic logic [2:0][`CEC_BUF_W-1:0] bufs = ref_buf[p];
+      automatic logic [2:0] gens = ref_gen[p];
+      automatic logic [2:0][TS_W-1:0] deadlines = ref_deadline[p];
       automatic logic [1:0] count = ref_count[p];
+
+      // Issue
       if (issue_here[p] && count != 0) begin
-        ref_buf[p][0] <= ref_buf[p][1];
-        ref_gen[p][0] <= ref_gen[p][1];
-        ref_deadline[p][0] <= ref_deadline[p][1];
-        ref_buf[p][1] <= ref_buf[p][2];
-        ref_gen[p][1] <= ref_gen[p][2];
-        ref_deadline[p][1] <= ref_deadline[p][2];
+        bufs = {bufs[2], bufs[2:1]};
+        gens = {gens[2], gens[2:1]};
+        deadlines = {deadlines[2], deadlines[2:1]};
         count = count - 1'b1;
       end
+
+      // Pull
+      if (pull_now && pull_port == p) begin
+        for (int e = 0; e < 2; e++) begin
+          if (e < count && $signed(time_left(pull_deadline)) < $signed(time_left(deadlines[e]))) begin
+            deadlines[e] = pull_deadline;
+          end
+        end
+      end
+
+      // Push and cap
       if (push[p] && count != 2'd3) begin
         automatic logic [TS_W-1:0] base = stamp - 1'b1 - RDY_LAT;
         automatic logic [TS_W-1:0] cap = base + (rdy1_period >> 2);
-        automatic logic [TS_W-1:0] cap_lead = cap - ref_deadline[p][0];
-        ref_buf[p][count] <= rdy1_buf;
-        ref_gen[p][count] <= rdy1_gen;
-        ref_deadline[p][count] <= base + rdy1_period;
+        automatic logic [TS_W-1:0] cap_lead = cap - deadlines[0];
+        bufs[count] = rdy1_buf;
+        gens[count] = rdy1_gen;
+        deadlines[count] = base + rdy1_period;
         if (count == 2'd1 && !issue_here[p] && cap_lead[TS_W-1]) begin
-          ref_deadline[p][0] <= cap;
+          deadlines[0] = cap;
         end
         count = count + 1'b1;
       end
+
       if (rst || discard[p]) begin
         count = 2'd0;
       end
+      ref_buf[p] <= bufs;
+      ref_gen[p] <= gens;
+      ref_deadline[p] <= deadlines;
       ref_count[p] <= count;
     end
   end
@@ -305,6 +350,16 @@ module cec_sched_formal (
     for (int i = 1; i < PICK_LEAD; i++) earliest_pipe[i] <= earliest_pipe[i-1];
   end
 
+  // Accepted changes at least four cycles apart, as control's evaluation
+  // spaces them
+  logic [1:0] chg_quiet;
+
+  always @(posedge clk) begin
+    if (rst) chg_quiet <= '0;
+    else if (chg_valid) chg_quiet <= 2'd3;
+    else if (chg_quiet != 0) chg_quiet <= chg_quiet - 1'b1;
+  end
+
   // Environment
   always_comb begin
     for (int p = 0; p < NPORTS; p++) begin
@@ -315,6 +370,8 @@ module cec_sched_formal (
     assume (!rdy_valid || (run_reg[rdy_port] && since_ready[rdy_port] + READY_JITTER >= rdy_block_period));
     assume (cfg_len >= LEN_MIN && cfg_len <= LEN_MAX && !cfg_len[0]);
     assume (!fbs_done_valid || ref_cool[fbs_done_port]);
+    assume (!chg_valid || (!rst && chg_quiet == 0));
+    assume (chg_period[`CEC_PERIOD_W-1:1] >= BLOCK_MIN && chg_period[`CEC_PERIOD_W-1:1] <= BLOCK_MAX);
     for (int p = 0; p < NPORTS; p++) begin
       assume (!ref_cool[p] || cool_age[p] < (cool_hist[p] ? HIST_DONE_MAX : DONE_MAX) ||
           done_here[p]);
