@@ -26,6 +26,7 @@ module cec_ctrl_admit_formal (
   localparam int END_W = BASE_W + 1;
   localparam int POOL_UNITS = `CEC_POOL_WORDS / `CEC_REGION_ALIGN;
   localparam int TAPS_W = `CEC_NEC_W + `CEC_NFF_W + `CEC_NFB_W;
+  localparam int PERIOD_W = `CEC_PERIOD_W;
 
   // Start and reset
   logic started = 1'b0;
@@ -82,6 +83,9 @@ module cec_ctrl_admit_formal (
   logic [`CEC_PORT_W-1:0] stop_port;
   logic [`CEC_CFG_W-1:0] cfg_rd_data;
   logic [`CEC_PERIOD_W-1:0] per_rd_data;
+  logic chg_valid;
+  logic [`CEC_PORT_W-1:0] chg_port;
+  logic [`CEC_PERIOD_W-1:0] chg_period;
 
   assign commit_start = commit_try;
 
@@ -104,6 +108,9 @@ module cec_ctrl_admit_formal (
       .per_rd_port   (per_rd_port),
       .per_rd_gen    (per_rd_gen),
       .per_rd_data   (per_rd_data),
+      .chg_valid     (chg_valid),
+      .chg_port      (chg_port),
+      .chg_period    (chg_period),
       .evaluating    (evaluating),
       .commit_done   (commit_done),
       .status_port   (status_port),
@@ -177,20 +184,42 @@ module cec_ctrl_admit_formal (
   wire [ENTRIES-1:0] live = u_admit.live;
   wire [ENTRIES*BASE_W-1:0] base_flat = u_admit.u_entries.base_flat;
   wire [ENTRIES*END_W-1:0] end_flat = u_admit.u_entries.end_flat;
+  wire [ENTRIES*PERIOD_W-1:0] period_flat = u_admit.u_entries.period_flat;
   wire finish_config = u_admit.finish_config;
   wire [`CEC_PORT_W:0] new_entry = u_admit.new_entry;
 
-  // Regions recorded at every accepted configuration
+  // Regions and periods recorded at every accepted configuration
   logic [BASE_W-1:0] entry_unit[ENTRIES];
   logic [END_W-1:0] entry_end[ENTRIES];
+  logic [PERIOD_W-1:0] entry_period[ENTRIES];
+  logic [ENTRIES-1:0] entry_filled;
 
   always_ff @(posedge clk) begin
     for (int e = 0; e < ENTRIES; e++) begin
       if (finish_config && int'(new_entry) == e) begin
-        entry_unit[e] <= cand_unit;
-        entry_end[e]  <= cand_end;
+        entry_unit[e]   <= cand_unit;
+        entry_end[e]    <= cand_end;
+        entry_period[e] <= shadow_word[`CEC_CFG_PERIOD];
       end
+      if (rst) entry_filled[e] <= 1'b0;
+      else if (finish_config && int'(new_entry) == e) entry_filled[e] <= 1'b1;
     end
+  end
+
+  // Period read: the PERIOD of the read entry, or that of the port's other
+  // entry where it is live and smaller, one cycle after the read. Entries
+  // never filled since reset hold no known PERIOD and are left out.
+  wire [`CEC_PORT_W:0] read_entry = {per_rd_port, per_rd_gen};
+  wire [`CEC_PORT_W:0] read_other = {per_rd_port, !per_rd_gen};
+  wire other_smaller = live[read_other] && entry_period[read_other] < entry_period[read_entry];
+  logic per_rd_known;
+  logic per_rd_other;
+  logic [PERIOD_W-1:0] per_rd_expect;
+
+  always_ff @(posedge clk) begin
+    per_rd_known  <= !rst && per_rd_port < PORTS && entry_filled[read_entry];
+    per_rd_other  <= other_smaller;
+    per_rd_expect <= other_smaller ? entry_period[read_other] : entry_period[read_entry];
   end
 
   // Whether the evaluation has passed its region and overlap stages. An evaluation
@@ -240,6 +269,39 @@ module cec_ctrl_admit_formal (
                 meet(entry_unit[i], entry_end[i], entry_unit[j], entry_end[j])));
           end
         end
+      end
+    end
+  end
+
+  // Accepted changes: the committed port and PERIOD, at most one in any four
+  // cycles as the scheduler expects
+  logic [`CEC_PORT_W-1:0] shadow_port_reg;
+  logic [1:0] chg_quiet;
+
+  always_ff @(posedge clk) begin
+    if (shadow_rd_en) shadow_port_reg <= shadow_rd_port;
+    if (rst) chg_quiet <= '0;
+    else if (chg_valid) chg_quiet <= 2'd3;
+    else if (chg_quiet != 0) chg_quiet <= chg_quiet - 1'b1;
+  end
+
+  always @(posedge clk) begin
+    if (check) begin
+      if (per_rd_known) a_period_read : assert (per_rd_data == per_rd_expect);
+      if (chg_valid) begin
+        a_chg_word : assert (chg_port == shadow_port_reg && chg_period == shadow_word[`CEC_CFG_PERIOD]);
+        a_chg_apart : assert (chg_quiet == 0);
+      end
+      a_eval_port_held : assert (!evaluating || u_admit.eval_port == shadow_port_reg);
+    end
+  end
+
+  for (genvar i = 0; i < ENTRIES; i++) begin : g_period
+    always @(posedge clk) begin
+      if (check) begin
+        a_period_kept : assert (!entry_filled[i] ||
+            period_flat[i*PERIOD_W+:PERIOD_W] == entry_period[i]);
+        a_live_filled : assert (!live[i] || entry_filled[i]);
       end
     end
   end
@@ -432,6 +494,7 @@ module cec_ctrl_admit_formal (
     if (check) begin
       c_two_live : cover (port_run[0] && port_run[1] && port_pending[0]);
       c_release : cover (u_admit.release_apply && load_value != 0);
+      c_period_other : cover (per_rd_known && per_rd_other && per_rd_data == per_rd_expect);
     end
   end
 `endif

@@ -48,7 +48,12 @@ module cec_ctrl_chk #(
     input wire                                        snap_run,
     input wire [                     `CEC_PORT_W-1:0] cfg_rd_port,
     input wire                                        cfg_rd_gen,
-    input wire [                      `CEC_CFG_W-1:0] cfg_rd_data
+    input wire [                      `CEC_CFG_W-1:0] cfg_rd_data,
+    input wire [                     `CEC_PORT_W-1:0] per_rd_port,
+    input wire                                        per_rd_gen,
+    input wire [                   `CEC_PERIOD_W-1:0] per_rd_data,
+    input wire                                        chg_valid,
+    input wire [                     `CEC_PORT_W-1:0] chg_port
 );
 
   // The cycle after a reset, in which no property looks back
@@ -137,6 +142,42 @@ module cec_ctrl_chk #(
   f_load_reg :
   assert property (@(posedge clk) disable iff (rst) ##2 32'(load_value) == $past(f_charge_sum, 2))
   else $error("LOAD differs from the charged terms");
+
+  // Period read: the read entry's PERIOD, or the port's other entry's where that
+  // entry is live and its PERIOD smaller
+  logic [2*PORTS-1:0][`CEC_PERIOD_W-1:0] f_period;
+  logic [2*PORTS-1:0] f_filled;
+  logic f_per_known;
+  logic [`CEC_PERIOD_W-1:0] f_per_expect;
+  wire [`CEC_PORT_W:0] f_read_entry = {per_rd_port, per_rd_gen};
+  wire [`CEC_PORT_W:0] f_read_other = {per_rd_port, !per_rd_gen};
+  wire f_other_smaller = live[f_read_other] && f_period[f_read_other] < f_period[f_read_entry];
+
+  always_ff @(posedge clk) begin
+    if (finish_config) f_period[new_entry] <= candidate[`CEC_CFG_PERIOD];
+    if (rst) f_filled <= '0;
+    else if (finish_config) f_filled[new_entry] <= 1'b1;
+    f_per_known  <= !rst && int'(per_rd_port) < PORTS && f_filled[f_read_entry];
+    f_per_expect <= f_other_smaller ? f_period[f_read_other] : f_period[f_read_entry];
+  end
+
+  f_period_read :
+  assert property (@(posedge clk) disable iff (rst) f_per_known |-> per_rd_data == f_per_expect)
+  else $error("period read of port %0d gave %0d, expected %0d", $past(per_rd_port), per_rd_data,
+              f_per_expect);
+
+  // Accepted changes name the committed port, at most one in four cycles
+  logic [`CEC_PORT_W-1:0] f_shadow_port;
+  always_ff @(posedge clk) if (shadow_rd_en) f_shadow_port <= commit_port;
+
+  f_chg_port :
+  assert property (@(posedge clk) disable iff (rst) chg_valid |-> chg_port == f_shadow_port)
+  else $error("accepted change names port %0d, committed port %0d", chg_port, f_shadow_port);
+
+  f_chg_apart :
+  assert property (@(posedge clk) disable iff (rst)
+      chg_valid |-> !$past(chg_valid, 1) && !$past(chg_valid, 2) && !$past(chg_valid, 3))
+  else $error("two accepted changes within four cycles");
 
   // APB slave side
   ap_ready_in_access :
@@ -495,5 +536,10 @@ bind cec_ctrl cec_ctrl_chk u_ctrl_chk (
     .snap_run     (u_admit.snap_run),
     .cfg_rd_port  (cfg_rd_port),
     .cfg_rd_gen   (cfg_rd_gen),
-    .cfg_rd_data  (cfg_rd_data)
+    .cfg_rd_data  (cfg_rd_data),
+    .per_rd_port  (per_rd_port),
+    .per_rd_gen   (per_rd_gen),
+    .per_rd_data  (per_rd_data),
+    .chg_valid    (chg_valid),
+    .chg_port     (chg_port)
 );
