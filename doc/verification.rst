@@ -1129,7 +1129,9 @@ third step were the scheduler's queue proof (261 s), the equivalence proof of
 M60 (310 s) and the proofs of the scheduler's earliest deadline and the
 bounded feedback unit (135 s each). The queue proof has since grown to 88
 cycles with a free period per block and takes about four times the CPU of
-its former depth (Formal proofs, Results).
+its former depth, and the free changes of control have made it and the
+earliest-deadline proof about five and eight times slower again (Formal
+proofs, Results).
 
 At commit 1c69f1a ``.ci/run`` was run twice on two cores of the same machine.
 Pinned to two cores under ``nice`` while a scheduler layout used six cores and
@@ -1532,7 +1534,13 @@ runs and no stop names it in the event's cycle or the next one. When a block
 is pushed while one block of its port waits, and that block is not issued in
 the push cycle, the harness moves the waiting block's deadline to the new
 block's ready cycle minus AFE_RDY_LAT plus a quarter of its period, if that
-is earlier (Interface, Overruns).
+is earlier (Interface, Overruns). When control accepts a configuration in
+cycle A, the harness gives every block of that port's queue the deadline A
+plus half the new PERIOD, where that is earlier. It does so in the first cycle
+from A + 1 on in which neither scheduler stage holds a ready event of the port,
+after the port's issue of that cycle (Datapath, Ready events and stops). The
+pull therefore reaches a block that was on its way to the queue at A, and the
+existing properties check the pulled deadlines.
 
 ==================================================== ===============================
 Property                                             Formal form
@@ -1580,6 +1588,11 @@ The harness assumes what the neighbouring units guarantee:
   earliest-deadline task fixed per port for the run. It answers the
   configuration read with any word whose slot length is even and within the
   range of the table.
+* Control accepts a configuration (``chg_valid``) at most once in any four
+  cycles, for any port, and never in reset. Half of ``chg_period`` lies in the
+  block-period range of the table, and its lowest bit is free. The period read
+  does not follow an accepted change, which leaves the harness more behaviors
+  than control has. The admission proof shows the four-cycle spacing.
 * ``fbs_done_valid`` names only a port in cool-down, once per issue, no later
   than 12 cycles after a normal slot and 8 cycles after a history-only job.
   At full size these are about L + 50 and 17 cycles, and the small bounds keep
@@ -1630,19 +1643,25 @@ Results
 
 The feedback task's time is that of ``make formal`` with two workers
 (``FORMAL_WORKERS=2``) on an otherwise idle machine. The two scheduler tasks
-were run after the deadline cap, each as ``make formal`` runs it (``sby -f``
-under ``timeout``), two at a time under ``nice -n 19`` on an eight-core
-machine that a layout run kept loaded. Before the cap, with fixed periods at
-6-bit timestamps and a depth of 72, the queue task took 97 s of CPU on the
-idle machine.
+were run with the change pull in the harness, each as ``make formal`` runs it
+(``sby -f`` under ``timeout``), two at a time under ``nice -n 19`` on an
+eight-core machine that other simulations and syntheses kept at a load of 10
+to 18. Before the cap, with fixed periods at 6-bit timestamps and a depth of
+72, the queue task took 97 s of CPU on the idle machine.
 
 =================== ======== =============== ========= ========== ==========
 Task                Depth    Engine          Result    Wall time  CPU time
 =================== ======== =============== ========= ========== ==========
-``cec_sched_queue`` 88       abc bmc3        PASS      379 s      372 s
-``cec_sched_edf``   40       smtbmc bitwuzla PASS      97 s       97 s
+``cec_sched_queue`` 88       abc bmc3        PASS      2,045 s    1,750 s
+``cec_sched_edf``   40       smtbmc bitwuzla PASS      1,212 s    924 s
 ``cec_fb_bounded``  80       abc bmc3        PASS      67 s       66 s
 =================== ======== =============== ========= ========== ==========
+
+The free changes make both scheduler tasks much slower. Run on the same
+machine just before, with ``chg_valid`` tied low, the queue task took 386 s
+(361 s of CPU) and the earliest-deadline task 127 s (113 s of CPU), so the
+pull costs about five and eight times the CPU. The queue task now takes more
+than half of ``FORMAL_TIMEOUT`` on a loaded machine.
 
 Each task runs on the fastest engine we found, compared before the queue
 task's periods were freed. On abc bmc3 against bitwuzla the
@@ -1664,15 +1683,35 @@ that they reach the cases they are about:
   successor was pushed, so drops and full queues lie within its depth
 * a copy of the scheduler without the cap (``rdy1_cap_hit`` tied low), with
   the harness's cap taken out too, fails the queue's room property at step 64
-  in 45 s. Port 0's blocks have periods of 56, 32 and 32 cycles and are ready
-  at cycles 1, 31 and 61. The first is due at cycle 53 but waits behind a slot
-  of port 1, and the third is pushed at cycle 62 while the first two wait.
+  in 247 s (45 s before the pull). Port 0's blocks have periods of 64, 32 and
+  32 cycles and are ready at cycles 1, 31 and 61. The first is due at cycle
+  60, and the third is pushed at cycle 62 while the first two wait. The trace
+  also accepts two changes of port 0, whose pulls move no deadline.
+* a copy of the scheduler whose pull ignores ready events (``pull_fire``
+  without ``pull_blocked``) fails the property that a normal slot starts
+  before its deadline at step 34 of the queue task in 7 s. A change of port 0
+  with PERIOD 64 is accepted at cycle 0, so the blocks of port 0 are due by
+  cycle 32. The copy pulls at cycle 1, when the queue is still empty, and the
+  block that became ready at cycle 1 (due at cycle 36) keeps its own deadline
+  and is issued at cycle 32.
+* a copy whose pull takes the later deadline (both compares reversed) fails
+  the same property at step 32 in 6 s. Port 0's block, due at cycle 29, is
+  moved to the pulled deadline 40 and issued at cycle 30.
+* a copy whose pull in the cycle of a pop leaves the second entry's deadline
+  as it was fails the same property at step 68 in 404 s. A change of port 0
+  with PERIOD 64 is accepted at cycle 34, while port 0's next block is ready
+  at cycle 35, so the pull waits until cycle 37, when the first block is
+  issued. The second block, due at cycle 67 and pulled to 66, keeps 67 in the
+  copy and is issued at cycle 66.
 * a copy of the feedback harness that frees a port at ``fbs_done_valid``
   instead of ``post_done_valid`` fails the loops queue property at cycle 59
 
 The mirrors in the bound checkers held after the cap in ``make unit-sched``
 and the top-level tests smoke, backpressure and random (the last as the clean
 run of a mutant baseline), and before the cap also in refload, odd and reset.
+With the pull and the new period read they held in the top-level tests commit
+and rateup (seed 1). Both tests accept changes, but they were not checked for
+a pull that moves a deadline.
 
 Limits
 ~~~~~~
@@ -1750,6 +1789,18 @@ The properties are these:
 * Regions apart. Reserved regions of different ports never overlap, each lies
   in the pool, and each equals the region computed in the harness from the
   accepted tap lengths and base.
+* Period read. One cycle after a read, ``per_rd_data`` equals the PERIOD of
+  the read entry, or that of the port's other entry where that entry is live
+  and its PERIOD is smaller. The harness records the PERIOD of the shadow word
+  at every accepted configuration and takes liveness from the unit, as the
+  region properties do, and it skips entries not written since reset.
+  Every accepted configuration raises ``chg_valid`` with the committed port
+  and PERIOD, at most once in any four cycles, which the scheduler proof
+  assumes. The mirrors are ``f_period_read``, ``f_chg_port`` and
+  ``f_chg_apart``. The checker does not see the shadow word, so the PERIOD of
+  a change is compared with it only in the proof. On a copy of the RTL whose
+  period read always gives the read entry's PERIOD (a deliberate test bug),
+  ``f_period_read`` fails in the top-level test commit.
 * Load sum. The running sum, and LOAD two cycles later, equal the sum over
   running and stopping ports of their term, or of the larger of the old and
   new terms while a change is charged twice, after any sequence of commits,
@@ -1768,8 +1819,8 @@ Property                    File               Engine      Depth             Tim
 Bank steering               coef_store_meet    abc pdr     unbounded         44 s
 Pool bound                  coef_store_pool    k-induction unbounded, k = 24 3 s
 Frozen and padding words    coef_store_keep    k-induction unbounded, k = 16 7 s
-Regions apart               admit_region       k-induction unbounded, k = 16 84 s
-Load sum                    admit_load         BMC         30 cycles         270 s
+Regions apart, period read  admit_region       k-induction unbounded, k = 16 59 s
+Load sum                    admit_load         BMC         30 cycles         105 s
 Beat order and credits      out_mon            k-induction unbounded, k = 12 5 s
 =========================== ================== =========== ================= ========
 
@@ -1779,17 +1830,20 @@ of the store, the evaluation and release stages of admission). They are
 proved along with the properties. The pool bound runs on bitwuzla, which took
 5 s of CPU against 77 s on yices. The other k-induction proofs run on yices,
 which was faster on the regions (29 s against 34 s). The cover runs
-(``coef_store_cover``, ``admit_cover``, ``out_mon_cover``) took 25 s, 22 s and
+(``coef_store_cover``, ``admit_cover``, ``out_mon_cover``) took 25 s, 25 s and
 3 s. They show that the harnesses are not vacuous, because they reach a
 forced gap with a pool request waiting, a pool access answered after the gap
 timeout, a write-back of the tracked word, two running ports with a pending
-change, a release with a load left, a full FIFO and a tracked beat leaving a
-full FIFO.
+change, a release with a load left, a period read answered with the other
+entry's smaller PERIOD (at cycle 26), a full FIFO and a tracked beat leaving a
+full FIFO. The three admission tasks were last run with the period read and
+the change output added, on the loaded machine of the scheduler results.
 
 The load sum is proved only to a depth of 30 cycles from reset, which is a
 bounded proof and not enough for the property as stated. It runs on
-bitwuzla, which reached the depth in 270 s and passed in the last two-core CI
-run (Continuous integration). In an earlier two-core CI run and in one run
+bitwuzla, which reached the depth in 105 s in the run of the table (270 s in
+an earlier run) and passed in the last two-core CI run (Continuous
+integration). In an earlier two-core CI run and in one run
 alone on a loaded machine it reached only step 27 within the 1,200 s limit of
 its file, so the task can fail on a loaded machine. With the dividers free an
 evaluation takes about 11 cycles, so 30 cycles hold two commits with every
@@ -1819,6 +1873,12 @@ cec_coef_store         arrival cycle of a pool request not counted    coef_store
 cec_out_mon            credit_ok with room for seven beats            out_mon         induction step fails
 cec_out_mon            output stage refilled from the RAM on a pop    out_mon         induction step fails
 cec_ctrl_admit_entries overlap test misses a one-unit overlap         admit_region    induction step fails
+cec_ctrl_admit_entries period read always gives the read entry's      admit_region    induction step fails,
+                       PERIOD                                                         bounded run to 30
+                                                                                      cycles fails at step
+                                                                                      26
+cec_ctrl_admit_entries period read takes the other entry's PERIOD     admit_region    base case fails
+                       also when that entry is not live                               (step 14)
 ====================== ============================================== =============== ===================
 
 Where the induction step fails, the base case held to the proof's depth,
