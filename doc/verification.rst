@@ -349,6 +349,19 @@ ratewait      ports 0 to 12 at PERIOD 8192 and ports 13 to 15 at PERIOD 24000, a
               (a sum of 63,712). Block 1 must be issued within 512 cycles of its port's acceptance, with the other
               checks of rateadmit. The numbers are chosen so that block 1 of port 15 would miss its deadline if only
               the cap moved it
+ratelen       the two cases of design review C-11 with the sink always ready. Ports 1 to 6 run at PERIOD 1024 and
+              port 40 at PERIOD 48000 with L = 86, and the AFE sends port 0 at PERIOD 48000. In the rate decrease
+              port 0 runs at PERIOD 1024 with L = 8 and commits PERIOD 48000 with L = 86 between blocks 1 and 2. In
+              the mirror it runs at PERIOD 48000 with L = 86 and commits PERIOD 1024 with L = 8 while its block 2 is
+              assembled, and the AFE sends block 3 at the new rate. Block 2 of port 0 and block 48 of ports 1 to 6
+              are ready in one frame at F + port, 8 cycles after block 2 of port 40. Each case runs first at the
+              review's load (L = 80, 80, 80, 80, 74 and 8 on ports 1 to 6), where the commit must be refused as LOAD
+              with LOAD at 52,715 or 51,926, BLOCKING at 12,544 and PENDING clear. It runs again with ports 4 and 5 at
+              L = 42 and 34, the highest load that admits the commit, which must then be accepted with LOAD at 52,715
+              (a blocking sum of 65,515). PENDING must be set when block 2 is ready, and LOAD must fall to 41,942 or
+              42,731 once the change has landed. Every block of the frame must be issued by its deadline of
+              Interface, "Overruns", no block may be dropped, OVERRUNS must read 0 and OVERRUN be clear on every
+              port, and every block must be processed and bit-exact. The engine is reset between the four runs
 reset         reset in mid-traffic with an APB access held open: outputs low during reset, an ID read set up in the
               first cycle after reset completes after one wait state, STATUS.READY low, a commit refused as CLEARING,
               a pool read done no earlier than 384 cycles after reset and reading zero, then 4 new ports bit-exact

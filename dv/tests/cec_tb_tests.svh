@@ -1890,6 +1890,7 @@ class cec_tb_tests extends cec_tb_env;
       "rateup": test_rateup();
       "rateadmit": test_rateadmit();
       "ratewait": test_ratewait();
+      "ratelen": test_ratelen();
       "commit": test_commit();
       "odd": test_odd();
       "reset": test_reset();

@@ -31,13 +31,17 @@
     return (issue < 0) ? "never" : $sformatf("at F + %0d", issue - frame);
   endfunction
 
+  function string frame_text(longint at, longint frame);
+    return (at < frame) ? $sformatf("F - %0d", frame - at) : $sformatf("F + %0d", at - frame);
+  endfunction
+
   function cec_cfg_t long_slot_cfg(int port, int period, int pam);
     return make_cfg(period, 256, 48, 16, port * 352, 2, pam, 0, 0);
   endfunction
 
-  // Enables without symbols
-  task enable_silent(input int ports, input cec_cfg_t cfg[]);
-    for (int p = 0; p < ports; p++) begin
+  // Enables without symbols, of ports first_port to ports - 1
+  task enable_silent(input int ports, input cec_cfg_t cfg[], input int first_port = 0);
+    for (int p = first_port; p < ports; p++) begin
       load_coefficients(cfg[p], 1 << 17, 1 << 16);
       plant.port_setup(p, p % plant.loop_count, 0, 4.0, 1.0);
       enable_port(p, cfg[p], 0);
@@ -46,8 +50,9 @@
 
   // Starts the AFE so that block ready_block of each port is ready at frame + port, the port's own slot of
   // one frame
-  task start_aligned(input int ports, input cec_cfg_t cfg[], input int ready_block[], input longint frame);
-    for (int p = 0; p < ports; p++) begin
+  task start_aligned(input int ports, input cec_cfg_t cfg[], input int ready_block[], input longint frame,
+                     input int first_port = 0);
+    for (int p = first_port; p < ports; p++) begin
       longint first;
       first = frame + p - longint'(8 * ready_block[p] + 7) * longint'(cfg[p].period / 16);
       check(first > vif.cycle + 100, "stimulus", $sformatf(
@@ -75,9 +80,9 @@
   endtask
 
   // Every block of every port processed and compared, none dropped, OVERRUNS and OVERRUN clear over APB
-  task rate_end_check(input int ports);
+  task rate_end_check(input int ports, input int first_port = 0);
     bit [31:0] word;
-    for (int p = 0; p < ports; p++) begin
+    for (int p = first_port; p < ports; p++) begin
       int total;
       total = (plant.sent[p] - sb_start[p]) / 8;
       check(sb_drops[p] == 0, "overruns", $sformatf("port %0d dropped %0d blocks", p, sb_drops[p]));
@@ -276,5 +281,184 @@
           "ratewait: port %0d block 1 ready F + %0d, commit F + %0d..%0d, issued %s behind %0d blocks, block 2 ready F + %0d, cap F + %0d",
           p, ready_of(p, 1) - frame, commit_write[p] - frame, commit_done[p] - frame, issue_text(issue, frame),
           ahead, ready_of(p, 2) - frame, ready_of(p, 2) + 128 - frame);
+    end
+  endtask
+
+  // ratelen: the two cases of design review C-11, where a change lengthens the slot and lowers the rate or
+  // the reverse. Ports 1 to 6 run at PERIOD 1024 and port 40 at PERIOD 48000 with L = 86. Port 0's block 2 is
+  // ready at F, in one frame with block 48 of ports 1 to 6 at F + port, and 8 cycles after block 2 of port 40,
+  // whose slot then runs from F + 4. The AFE sends port 0 at PERIOD 48000 through block 2, and an accepted
+  // mirror change at PERIOD 1024 from block 3. Each case runs twice, at the review's load, where the commit must
+  // be refused as LOAD, and at a lower one that admits it.
+  localparam int RATELEN_PORTS = 7;
+  localparam int RATELEN_SLOW = 40;
+  localparam int RATELEN_BLOCKS = 16;
+
+  // Taps of a slot of len cycles at decimation code 0
+  function cec_cfg_t len_cfg(int period, int len, int base, int pam);
+    if (len == 86) return make_cfg(period, 256, 48, 16, base, 2, pam, 0, 0);
+    if (len == 8) return make_cfg(period, 24, 8, 0, base, 2, pam, 0, 0);
+    return make_cfg(period, 3 * len, 24, 8, base, 2, pam, 0, 0);
+  endfunction
+
+  // The loads below are those of Commit and admission. Ports 1 to 6 are charged 128 L each, port 40 235, and
+  // port 0 1024 at L = 8 and PERIOD 1024 or 235 at L = 86 and PERIOD 48000. While port 0's change is pending it
+  // is charged ceil(86 x 2^17 / 1024) = 11008 in both directions. At the review's load (L = 80, 80, 80, 80, 74
+  // and 8, a sum of 402) U would be 51456 + 235 + 11008 = 62699, above 58982, so the commit is refused as LOAD
+  // and LOAD keeps 52715 (rate decrease) or 51926 (mirror). The lower load shortens ports 4 and 5 to L = 42
+  // and 34, a sum of 324, the largest that admits the commit: U = 41472 + 235 + 11008 = 52715 and with the
+  // blocking term of 12544 and the reserve of 256 the sum is 65515. A sum of 326 would give 65771 and be
+  // refused as BLOCKING.
+  task ratelen_case(input bit mirror, input bit lower);
+    cec_cfg_t cfg[] = new[RATELEN_SLOW + 1];
+    cec_cfg_t afe[] = new[RATELEN_SLOW + 1];
+    int ready_block[] = new[RATELEN_SLOW + 1];
+    int len[RATELEN_PORTS];
+    cec_cfg_t next;
+    string name;
+    longint frame;
+    longint commit_at;
+    longint commit_write;
+    longint commit_done;
+    int symbol;
+    int want_reason;
+    int want_load;
+    int landed_load;
+    int reason;
+    int period;
+    int start;
+    bit accepted;
+    bit [31:0] word;
+
+    name = $sformatf("ratelen %s, %s load", string'(mirror ? "mirror" : "decrease"),
+                     string'(lower ? "lower" : "review"));
+    len = '{8, 80, 80, 80, 80, 74, 8};
+    if (lower) begin
+      len[4] = 42;
+      len[5] = 34;
+    end
+    for (int p = 1; p < RATELEN_PORTS; p++) begin
+      cfg[p] = len_cfg(1024, len[p], p * 352, p % 4);
+      ready_block[p] = 48;
+    end
+    cfg[RATELEN_SLOW] = len_cfg(48000, 86, 7 * 352, 3);
+    ready_block[RATELEN_SLOW] = 2;
+    ready_block[0] = 2;
+    if (mirror) begin
+      cfg[0] = len_cfg(48000, 86, 0, 0);
+      next = len_cfg(1024, 8, 8 * 352, 0);
+      want_load = lower ? 52715 : 51926;
+      landed_load = lower ? 42731 : 51926;
+    end else begin
+      cfg[0] = len_cfg(1024, 8, 0, 0);
+      next = len_cfg(48000, 86, 8 * 352, 0);
+      want_load = 52715;
+      landed_load = lower ? 41942 : 52715;
+    end
+    want_reason = lower ? REASON_NONE : REASON_LOAD;
+    for (int p = 0; p <= RATELEN_SLOW; p++) afe[p] = cfg[p];
+    afe[0].period = 48000;
+    check(cfg_len(cfg[0]) == (mirror ? 86 : 8) && cfg_len(next) == (mirror ? 8 : 86) &&
+          cfg_len(cfg[RATELEN_SLOW]) == 86, "stimulus", "slot lengths of ports 0 and 40");
+    for (int p = 1; p < RATELEN_PORTS; p++)
+    check(cfg_len(cfg[p]) == len[p], "stimulus", $sformatf(
+          "port %0d: slot of %0d cycles, the case has %0d", p, cfg_len(cfg[p]), len[p]));
+
+    enable_silent(RATELEN_PORTS, cfg);
+    enable_silent(RATELEN_SLOW + 1, cfg, RATELEN_SLOW);
+
+    // Block 2 of port 0 is ready 23 symbols of 3000 cycles after its first
+    frame = 48 * ((vif.cycle + 300 + 23 * 3000) / 48 + 1);
+    $display("%s: enables done at %0d, F = %0d", name, vif.cycle, frame);
+    start_aligned(RATELEN_PORTS, afe, ready_block, frame);
+    start_aligned(RATELEN_SLOW + 1, afe, ready_block, frame - 48, RATELEN_SLOW);
+
+    // New region and shadow words ahead. The rate decrease commits between blocks 1 and 2, the mirror between
+    // symbols 3 and 4 of block 2.
+    load_coefficients(next, 1 << 17, 1 << 16);
+    write_shadow(0, next);
+    commit_at = mirror ? frame - 10_000 : frame - 22_500;
+    symbol = mirror ? 20 : 16;
+    while (vif.cycle < commit_at - 300) run_cycles(100);
+    while (vif.cycle < commit_at) @(posedge vif.clk);
+    commit(0, next, reason, want_reason, 0, 1);
+    commit_write = commit_write_cycle;
+    commit_done = commit_done_cycle;
+    accepted = (reason == REASON_NONE);
+    check(reason == want_reason, "commit", $sformatf(
+          "%s: port 0 %s: reason %0d, the rules give %0d", name, cfg_text(next), reason, want_reason));
+
+    // Result, interrupt and port status as read back after the commit
+    apb_read(REG_COMMIT_STATUS, word);
+    check(int'(word[5:0]) == 0 && int'(word[9:8]) == (lower ? RESULT_ACCEPT : RESULT_REFUSE) &&
+          int'(word[15:12]) == want_reason, "commit", $sformatf(
+          "%s: COMMIT_STATUS port %0d result %0d reason %0d", name, word[5:0], word[9:8], word[15:12]));
+    apb_read(REG_IRQ_STATUS, word);
+    check(word[`CEC_IRQ_COMMIT], "commit", $sformatf("%s: IRQ_STATUS.COMMIT not set", name));
+    apb_write(REG_IRQ_STATUS, 32'h10);
+    apb_read(port_reg(0, PREG_STATUS), word);
+    check(word[8] == lower && !word[9] && word[11:10] == 2'd2, "status", $sformatf(
+          "%s: PORT_STATUS %03x after the commit, PENDING should be %0d", name, word[11:0], lower));
+    rate_load_check(name, want_load, 12544);
+
+    // Block 2 of port 0 becomes ready with the change pending, or with no change
+    while (vif.cycle < frame - 400) run_cycles(100);
+    while (vif.cycle < frame - 100) @(posedge vif.clk);
+    apb_read(port_reg(0, PREG_STATUS), word);
+    check(word[8] == lower, "status", $sformatf(
+          "%s: PENDING %0d at F - 100, should be %0d", name, word[8], lower));
+
+    while (vif.cycle < frame + 512 * (RATELEN_BLOCKS + 2)) run_cycles(500);
+    if (tb_pending[0]) settle(0);
+    rate_load_check({name, " at the end"}, landed_load, 12544);
+    finish_traffic();
+    rate_end_check(RATELEN_PORTS);
+    rate_end_check(RATELEN_SLOW + 1, RATELEN_SLOW);
+
+    // The case itself, from the strobes the AFE sent
+    start = sb_epoch_start(0);
+    for (int p = 0; p < RATELEN_PORTS; p++)
+    check(ready_of(p, ready_block[p]) == frame + p, "stimulus", $sformatf(
+          "%s: port %0d block %0d ready at %0d, not at F + %0d", name, p, ready_block[p],
+          ready_of(p, ready_block[p]), p));
+    check(ready_of(RATELEN_SLOW, 2) == frame - 8, "stimulus", $sformatf(
+          "%s: port 40 block 2 ready at %0d, not at F - 8", name, ready_of(RATELEN_SLOW, 2)));
+    check(commit_write > plant.cycle_log[0][start+symbol-1] && commit_done < plant.cycle_log[0][start+symbol],
+          "stimulus", $sformatf("%s: commit at F - %0d..%0d not between symbols %0d and %0d", name,
+          frame - commit_write, frame - commit_done, symbol - 1, symbol));
+    if (mirror && accepted) begin
+      check(plant.cycle_log[0][start+24] >= frame + 64 && ready_of(0, 3) < frame + 600, "stimulus", $sformatf(
+            "%s: block 3 from %0d to %0d, not at the new rate from F + 64", name, plant.cycle_log[0][start+24],
+            ready_of(0, 3)));
+      check(blocks_ready(0) >= 3 + RATELEN_BLOCKS, "stimulus", $sformatf(
+            "%s: %0d blocks under PERIOD 1024", name, blocks_ready(0) - 3));
+    end
+
+    // Deadlines of Overruns: port 0's block takes the shorter PERIOD while the change is pending
+    period = accepted ? min2(cfg[0].period, next.period) : cfg[0].period;
+    for (int p = 0; p <= RATELEN_SLOW; p++) begin
+      longint ready;
+      longint deadline;
+      longint issue;
+      if (p >= RATELEN_PORTS && p != RATELEN_SLOW) continue;
+      ready = ready_of(p, ready_block[p]);
+      deadline = ready + ((p == 0) ? period : cfg[p].period) / 2;
+      issue = issue_of(p, ready_block[p]);
+      check(issue >= 0 && issue < deadline, "deadline", $sformatf(
+            "%s: port %0d block %0d ready at %s with its deadline at %s issued %s", name, p, ready_block[p],
+            frame_text(ready, frame), frame_text(deadline, frame), issue_text(issue, frame)));
+      $display("%s: port %0d block %0d ready %s, deadline %s, issued %s", name, p, ready_block[p],
+               frame_text(ready, frame), frame_text(deadline, frame), issue_text(issue, frame));
+    end
+  endtask
+
+  task test_ratelen();
+    watchdog_limit = 800_000;
+    rate_watch = 1;
+    for (int index = 0; index < 4; index++) begin
+      if (index > 0) apply_reset();
+      wait_ready();
+      sink_ready_percent = 100;
+      ratelen_case(index >= 2, index % 2);
     end
   endtask
