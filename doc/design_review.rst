@@ -1104,9 +1104,10 @@ from its output.
        unchanged. A period read that gave the smaller PERIOD only to blocks
        of the old generation would have mended the rate decrease but not the
        mirror case.
-     - ``make top-ratelen`` (both cases refused at this load, and accepted
-       one port lighter with no overrun); the load sum of the control
-       checker in every top-level test.
+     - ``make top-ratelen`` (both cases refused as LOAD at this load, and
+       accepted with ports 4 and 5 lighter, at the highest load the charge
+       admits, with no overrun); the load sum of the control checker in
+       every top-level test.
    * - C-12
      - The pull's compare across the 16-bit wrap, with deadlines up to 24,000
        cycles ahead. A port at PERIOD 48000 whose waiting block has the

@@ -92,7 +92,7 @@ submodules, each at the size it has in the engine (Physical design, Layout).
 | Reference load, overruns and late blocks over 2 ms | none | none in 12,001 blocks, every slot 14 cycles | `make top-refload` |
 | Reference load, busy fraction | 87.5% | 87.50% (168,007 of 192,003 cycles) | `make top-refload` |
 | Reference load, productive lane-cycles | at least 78% | 81.25% | `make top-refload` |
-| Rate increases that admission accepts near its limit, sink always ready | no overrun | none, with the blocking sum at 65,088 and 63,712 of 65,536, every beat bit-exact | `make top-rateadmit`, `make top-ratewait` |
+| Rate changes that admission accepts near its limit, sink always ready | no overrun | none, with the blocking sum at 65,088, 63,712 and 65,515 of 65,536, every beat bit-exact | `make top-rateadmit`, `make top-ratewait`, `make top-ratelen` |
 | Echo reduction by 60,000 symbols, 80 taps, bit-exact C model | at least 60 dB | 68.89 to 69.68 dB over 14 cases | `make echo-default` |
 | Gap to the double-precision model, 80 taps | within 1 dB | 0.13 to 0.46 dB | `make echo-default` |
 | Echo reduction and gap, 256 taps on paths up to 80 symbols | 60 dB, 1 dB | 68.39 to 69.22 dB, gap 0.46 to 1.05 dB (one case misses) | `make echo-256` |
