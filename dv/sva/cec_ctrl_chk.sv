@@ -66,8 +66,8 @@ module cec_ctrl_chk #(
   logic [2*PORTS-1:0][END_W-1:0] f_end;
   logic [`CEC_LOAD_W-1:0] f_term_new[PORTS];
   logic [`CEC_LOAD_W-1:0] f_term_pend[PORTS];
-  int f_len[PORTS];
-  int f_period[PORTS];
+  int f_port_len[PORTS];
+  int f_port_period[PORTS];
   logic [BASE_W-1:0] f_cand_unit;
   logic [END_W-1:0] f_cand_end;
   int f_cand_len;
@@ -102,10 +102,10 @@ module cec_ctrl_chk #(
       f_end[new_entry]       <= f_cand_end;
       f_term_new[eval_port]  <= u_new;
       f_term_pend[eval_port] <= snap_run ? f_load(
-          (f_cand_len > f_len[eval_port]) ? f_cand_len : f_len[eval_port],
-          (period < f_period[eval_port]) ? period : f_period[eval_port]) : u_new;
-      f_len[eval_port]       <= f_cand_len;
-      f_period[eval_port]    <= period;
+          (f_cand_len > f_port_len[eval_port]) ? f_cand_len : f_port_len[eval_port],
+          (period < f_port_period[eval_port]) ? period : f_port_period[eval_port]) : u_new;
+      f_port_len[eval_port]       <= f_cand_len;
+      f_port_period[eval_port]    <= period;
     end
   end
 
