@@ -128,6 +128,16 @@ module cec_ctrl_admit_formal (
   );
 
 `ifdef CHECK_LOAD
+  // The dividers are free here. The pending term divides the longer slot by the
+  // shorter period of the two configurations, so it is at least the new term and
+  // the port's current one.
+  always_comb begin
+    if (u_admit.u_eval.eval_state == 4'd7) begin
+      assume (u_admit.u_load.pend_quotient >= u_admit.u_load.u_quotient);
+      assume (!u_admit.snap_run || u_admit.u_load.pend_quotient >= u_admit.snap_u);
+    end
+  end
+
   // For the load sum the scheduler also keeps to its generations: it issues a port
   // only while it runs (or in the cycle after a stop, which its issue stage cannot
   // yet see), and a block of the previous generation only while a change of the
@@ -337,28 +347,29 @@ module cec_ctrl_admit_formal (
   end
 `endif
 
-  // Load terms recorded at every accepted configuration, old and new
+  // Load terms recorded at every accepted configuration, after the change lands
+  // and while it is pending
   logic [LOAD_W-1:0] term_new[PORTS];
-  logic [LOAD_W-1:0] term_old[PORTS];
+  logic [LOAD_W-1:0] term_pend[PORTS];
   logic [PORTS-1:0] term_had;
 
   always_ff @(posedge clk) begin
     for (int p = 0; p < PORTS; p++) begin
       if (finish_config && int'(u_admit.eval_port) == p) begin
-        term_new[p] <= u_admit.u_new;
-        term_old[p] <= u_admit.snap_run ? term_new[p] : '0;
+        term_new[p]  <= u_admit.u_new;
+        term_pend[p] <= u_admit.u_load.u_pend_reg;
       end
     end
   end
 
-  // Charge of each port: its term, or the larger of both terms while a change is
-  // charged twice, and nothing once it is off
+  // Charge of each port: its term, or the pending term while a change is charged
+  // twice, and nothing once it is off
   logic [31:0] charge_sum;
   always_comb begin
     charge_sum = '0;
     for (int p = 0; p < PORTS; p++) begin
       if (port_run[p] || port_stopping[p]) begin
-        if (u_admit.u_ports.excess_live[p] && term_old[p] > term_new[p]) charge_sum += 32'(term_old[p]);
+        if (u_admit.u_ports.excess_live[p]) charge_sum += 32'(term_pend[p]);
         else charge_sum += 32'(term_new[p]);
       end
     end
@@ -398,7 +409,7 @@ module cec_ctrl_admit_formal (
           a_table_u : assert (table_u == term_new[p]);
           if (u_admit.u_ports.excess_live[p]) begin
             a_table_surplus :
-            assert (table_surplus == ((term_old[p] > term_new[p]) ? term_old[p] - term_new[p] : '0));
+            assert (table_surplus == surplus(p));
           end
         end
       end
@@ -409,7 +420,7 @@ module cec_ctrl_admit_formal (
 `ifdef CHECK_LOAD
   // Pending and release stages, which make the sum inductive
   function automatic logic [LOAD_W-1:0] surplus(input int p);
-    surplus = (term_old[p] > term_new[p]) ? term_old[p] - term_new[p] : '0;
+    surplus = (term_pend[p] > term_new[p]) ? term_pend[p] - term_new[p] : '0;
   endfunction
 
   wire [`CEC_PORT_W-1:0] pend_port = u_admit.pend_port;
@@ -443,12 +454,12 @@ module cec_ctrl_admit_formal (
             u_admit.candidate[`CEC_CFG_MODE] != `CEC_MODE_OFF);
       end
       if (u_admit.u_eval.eval_state >= 4'd8 && u_admit.u_eval.eval_state <= 4'd10 && placed_reg) begin
-        a_excess : assert (u_admit.u_load.excess_reg == (!u_admit.snap_run ? u_admit.u_new :
-            (u_admit.u_new > u_admit.snap_u) ? u_admit.u_new - u_admit.snap_u : '0));
+        a_excess : assert (u_admit.u_load.excess_reg == (!u_admit.snap_run ? u_admit.u_load.u_pend_reg :
+            (u_admit.u_load.u_pend_reg > u_admit.snap_u) ? u_admit.u_load.u_pend_reg - u_admit.snap_u : '0));
       end
       if (u_admit.u_eval.eval_state >= 4'd9 && u_admit.u_eval.eval_state <= 4'd10 && placed_reg) begin
-        a_surplus : assert (u_admit.surplus == ((u_admit.snap_run && u_admit.snap_u > u_admit.u_new) ?
-            u_admit.snap_u - u_admit.u_new : '0));
+        a_surplus : assert (u_admit.surplus == ((u_admit.u_load.u_pend_reg > u_admit.u_new) ?
+            u_admit.u_load.u_pend_reg - u_admit.u_new : '0));
       end
       if (u_admit.u_eval.eval_state == 4'd9 || (u_admit.u_eval.eval_state == 4'd10 && placed_reg)) begin
         a_load_new : assert (32'(u_admit.u_load.load_new_reg) >= charge_sum + 32'(u_admit.u_load.excess_reg));
