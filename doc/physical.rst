@@ -973,14 +973,14 @@ since its run say so in the result.
      - pass
    * - cec_sched
      - whole
-     - b208d29
-     - unit flop (0.41, 0.87 ns)
-     - 38,587
-     - 0.59, 42%
-     - 0.604
-     - 0.065
-     - 0.282
-     - 2,169
+     - edba2bc
+     - unit flop (0.45, 0.91 ns)
+     - 43,177
+     - 0.64, 41%
+     - 0.074
+     - 0.127
+     - 0.334
+     - 1,829
      - pass
    * - cec_out_mon
      - whole
@@ -1193,14 +1193,14 @@ since its run say so in the result.
      - pass
    * - cec_ctrl
      - ``cec_ctrl_admit_load``, 48 ports
-     - 6b3bcf0
-     - unit flop (0.19, 0.42 ns)
-     - 4,003
-     - 0.054, 44%
-     - 3.233
+     - 84c6ee5
+     - unit flop (0.20, 0.45 ns)
+     - 4,838
+     - 0.066, 44%
+     - 3.114
      - 0.178
-     - 0.422
-     - 79
+     - 0.438
+     - 83
      - pass
    * - cec_ctrl
      - ``cec_ctrl_admit_eval``, 48 ports
@@ -1369,14 +1369,20 @@ Timing fixes), but ``bb_rd_data`` still leaves straight from the macro.
 Scheduler
 ^^^^^^^^^
 
-The scheduler passes whole, at 42% utilization on a die of 1,218 x 1,218 um,
-in 145 minutes of the flow. Hold repair adds 2,169 delay cells, 5.6% of its
-cells. The worst setup path (0.604 ns at the slow corner) runs from the input
-``rdy_port`` through the 48-way select of the head deadlines and the
-subtraction of the deadline cap into ``rdy1_head_lead_reg``, and the worst
-hold path at the fast corner (0.065 ns) lies below the flow's 0.2 ns margin.
-The run before the deadline cap (b634ff8, 35,785 cells) had 1.121 ns of setup
-slack, on the path from ``per_rd_data`` into a queue entry.
+The scheduler passes whole with the pull of waiting blocks (edba2bc), at 41%
+utilization on a die of 1,287 x 1,287 um, in 208 minutes of the flow while a
+second layout shared the machine. At 43,177 cells it is above the 40,000 at
+which we otherwise lay out submodules, but the whole run finished. Hold repair
+adds 1,829 delay cells, 4.2% of its cells. The worst setup path (0.074 ns at
+the slow corner) is still the deadline cap's, from the input ``rdy_port``
+through the 48-way select of the head deadlines and the subtraction into
+``rdy1_head_lead_reg``. Its slack fell from 0.604 ns because the die grew by
+70 um a side and the port's fanout reaches further. The next paths end in the
+queue entries at 0.41 ns. The worst hold path at the fast corner (0.127 ns)
+runs from ``desc_cfg_reg`` to the output ``slot_desc``, below the flow's
+0.2 ns margin. The run of the cap alone (b208d29, 38,587 cells) had 0.604 ns
+of setup slack, and the run before the cap (b634ff8, 35,785 cells) 1.121 ns,
+on the path from ``per_rd_data`` into a queue entry.
 
 Feedback capture banks
 ^^^^^^^^^^^^^^^^^^^^^^

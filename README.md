@@ -141,7 +141,7 @@ the phase multiplexer make up most of the rest.
 |---|---|---|---|---|---|---|---|---|
 | cec_afe_if | whole, 6 macros | 254f7b9 | 20,673 | 2,600 x 960, 39% | 1.142 | 0.159 / 0.222 | 381 | pass |
 | cec_ctrl | `cec_ctrl_admit` as its six blocks at 48 ports (entries, tables, load, ports, evaluation, active copies with 8 macros), `cec_ctrl_tree` (length, period), `cec_ctrl_div` | 6b3bcf0, 2b013ef, 96583dc | 951 to 27,221 | from cell area, 40 to 55%; active copies 1,600 x 1,140, 48% | 1.517 | 0.081 / 0.340 | 56 to 1,455 | pass; `cec_ctrl_apb` (6b3bcf0, 10,182 cells, 1,760 x 1,100, 45%) misses setup by 0.162 ns |
-| cec_sched | whole | b208d29 | 38,587 | 1,218 x 1,218, 42% | 0.604 | 0.065 / 0.282 | 2,169 | pass |
+| cec_sched | whole | edba2bc | 43,177 | 1,287 x 1,287, 41% | 0.074 | 0.127 / 0.334 | 1,829 | pass |
 | cec_coef_store | whole, 16 macros | a7bb1f9 | 10,809 | 1,800 x 2,860, 29% | 1.035 | 0.061 / 0.233 | 1,347 | pass |
 | cec_hist_store | whole, 6 macros | a7bb1f9 | 25,717 | 2,600 x 960, 56% | 0.299 | 0.138 / 0.308 | 1,243 | pass |
 | cec_ff_array | `cec_ff_sum`, `cec_ff_lane_group` (echo, equalizer) | before bbc9baf, da54bdd, 2b013ef | 4,936 to 23,904 | from cell area, 34 to 43% | 1.005 | 0.191 / 0.468 | | pass |
