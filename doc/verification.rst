@@ -1857,11 +1857,12 @@ wrappers are replaced by models with the same one-cycle read latency
 (``dv/formal/cec_ram_1p_free.v`` returns free read data,
 ``cec_ram_2p_keep.v`` keeps one word at a freely chosen address and
 ``cec_ram_2p_regs.v`` holds every word in a named register). The admission
-harness also replaces the two load dividers with ``cec_ctrl_div_free.v``,
-whose done is free and whose quotient is any value below 256, so its
-properties hold for any evaluation length and for loads up to 255 per port.
-The loads are kept that small because the bounded run of the load sum gets
-ten cycles deeper with them, and the regions do not depend on them.
+harness also replaces the three dividers of the load, the pending load and
+the blocking term with ``cec_ctrl_div_free.v``, whose done is free and whose
+quotient is any value below 256, so its properties hold for any evaluation
+length and for loads up to 255 per port. The loads are kept that small
+because the bounded run of the load sum gets ten cycles deeper with them, and
+the regions do not depend on them.
 
 The properties are these:
 
@@ -1895,9 +1896,13 @@ The properties are these:
   period read always gives the read entry's PERIOD (a deliberate test bug),
   ``f_period_read`` fails in the top-level test commit.
 * Load sum. The running sum, and LOAD two cycles later, equal the sum over
-  running and stopping ports of their term, or of the larger of the old and
-  new terms while a change is charged twice, after any sequence of commits,
-  refusals, stops, issues and releases.
+  running and stopping ports of their term, or of their pending term (the
+  longer slot at the shorter period of both configurations) while a change is
+  charged twice, after any sequence of commits, refusals, stops, issues and
+  releases. The harness assumes what the real dividers give. The pending term
+  is at least the new term and the port's current one, and it equals the new
+  term when both dividers take the same operands, which holds for every enable
+  and for every change to a slot no shorter at a period no longer.
 * Beat order and credits. A tracked beat leaves exactly once, at its place in
   the write order and unchanged. No beat meets a full FIFO, and the credit
   count equals the held plus reserved beats and never exceeds the FIFO.
@@ -1913,7 +1918,7 @@ Bank steering               coef_store_meet    abc pdr     unbounded         44 
 Pool bound                  coef_store_pool    k-induction unbounded, k = 24 3 s
 Frozen and padding words    coef_store_keep    k-induction unbounded, k = 16 7 s
 Regions apart, period read  admit_region       k-induction unbounded, k = 16 59 s
-Load sum                    admit_load         BMC         30 cycles         105 s
+Load sum                    admit_load         BMC         30 cycles         195 s
 Beat order and credits      out_mon            k-induction unbounded, k = 12 5 s
 =========================== ================== =========== ================= ========
 
@@ -1934,14 +1939,17 @@ the change output added, on the loaded machine of the scheduler results.
 
 The load sum is proved only to a depth of 30 cycles from reset, which is a
 bounded proof and not enough for the property as stated. It runs on
-bitwuzla, which reached the depth in 105 s in the run of the table (270 s in
-an earlier run) and passed in the last two-core CI run (Continuous
-integration). In an earlier two-core CI run and in one run
-alone on a loaded machine it reached only step 27 within the 1,200 s limit of
-its file, so the task can fail on a loaded machine. With the dividers free an
-evaluation takes about 11 cycles, so 30 cycles hold two commits with every
-outcome and the issues, pending ends and stops that fit between them, and the
-cover run reaches two running ports with a pending change at cycle 24 and a
+bitwuzla. The time of the table was measured with the pending charge, next to
+the proof as it stood before that charge, which took 140 s, both under
+``nice -n 19`` on the eight-core machine at a load of about 3. With the
+pending term free where both dividers take the same operands, the proof took
+756 s next to 113 s for the earlier one at a load of about 5. Before the
+pending charge it passed in the last two-core CI run (Continuous
+integration). In an earlier two-core CI run and in one run alone on a loaded
+machine it reached only step 27 within the 1,200 s limit of its file, so the
+task can fail on a loaded machine. With the dividers free an evaluation
+takes about 11 cycles, so 30 cycles hold two commits with every outcome and
+the issues, pending ends and stops that fit between them, and the cover run reaches two running ports with a pending change at cycle 24 and a
 release at cycle 26. Longer sequences, a release after a change and loads
 near the admission limit are not covered. k-induction runs of the same
 harness with k from 5 to 16, on two and on three ports, with yices and
@@ -1972,6 +1980,14 @@ cec_ctrl_admit_entries period read always gives the read entry's      admit_regi
                                                                                       26
 cec_ctrl_admit_entries period read takes the other entry's PERIOD     admit_region    base case fails
                        also when that entry is not live                               (step 14)
+cec_ctrl_admit_load    pending term taken from the load divider       admit_load      ``a_excess`` fails
+                                                                                      (step 23), and
+                                                                                      ``a_sum_now`` at
+                                                                                      step 26 without it
+cec_ctrl_admit_load    excess charged from the new term in place of   admit_load      the same
+                       the pending one
+cec_ctrl_admit_load    both of the above, the charge before the       admit_load      ``a_sum_now`` fails
+                       pending charge                                                 (step 26)
 ====================== ============================================== =============== ===================
 
 Where the induction step fails, the base case held to the proof's depth,

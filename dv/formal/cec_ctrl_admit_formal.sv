@@ -130,11 +130,25 @@ module cec_ctrl_admit_formal (
 `ifdef CHECK_LOAD
   // The dividers are free here. The pending term divides the longer slot by the
   // shorter period of the two configurations, so it is at least the new term and
-  // the port's current one.
+  // the port's current one. The pending and load dividers start together, and
+  // where they take the same operands (every enable, and every change to a slot
+  // no shorter at a period no longer) the pending term equals the new one. We
+  // tie that case down because the free pending term made the proof about six
+  // times slower.
+  logic pend_same_reg;
+
+  always_ff @(posedge clk) begin
+    if (u_admit.eval_place) begin
+      pend_same_reg <= u_admit.u_load.pend_len == u_admit.u_load.slot_len_reg &&
+          u_admit.u_load.pend_period == u_admit.u_load.cand_period;
+    end
+  end
+
   always_comb begin
     if (u_admit.u_eval.eval_state == 4'd7) begin
       assume (u_admit.u_load.pend_quotient >= u_admit.u_load.u_quotient);
       assume (!u_admit.snap_run || u_admit.u_load.pend_quotient >= u_admit.snap_u);
+      assume (!pend_same_reg || u_admit.u_load.pend_quotient == u_admit.u_load.u_quotient);
     end
   end
 
