@@ -982,10 +982,11 @@ from its output.
      - No change. The layout at the commit of the cap passes at both
        corners. Its worst setup path is the second one, from ``rdy_port`` into
        ``rdy1_head_lead_reg``, with 0.604 ns of slack at the slow corner
-       (Physical design, Scheduler). That layout is of the RTL before the rule
-       of C-4, whose pull adds paths to the scheduler and to control's period
-       read (C-13).
-     - ``make pnr UNIT=cec_sched`` at b208d29 and ``make pnr-check``.
+       (Physical design, Scheduler). The layout with the pull of C-4
+       (edba2bc) also passes, with the same worst path at 0.074 ns, and
+       control's period read is C-13.
+     - ``make pnr UNIT=cec_sched`` at b208d29 and at edba2bc, and ``make
+       pnr-check``.
    * - C-8
      - The case of C-4 under its rule, with F = 78,624 and the changes of
        ports 11 and 12 accepted at 60,740 and 60,782. Block 20 of ports 0 to
@@ -1134,8 +1135,14 @@ from its output.
        deadlines by ``pull_port_reg``, subtracts ``pull_deadline_reg`` from
        each and drives the entry selects of all 48 ports, which ``rdy_valid``
        and ``rdy_port``, both inputs, also reach through ``pull_blocked``.
-     - none
-     - None expected, to be confirmed by layout. Yosys with ABC's two-input
+     - medium
+     - The layout found a miss. ``cec_ctrl_admit_entries`` at 84c6ee5 misses
+       setup at the slow corner by 0.398 ns on the period read from
+       ``per_rd_port`` into ``per_rd_reg``, and the scheduler at edba2bc
+       passes with its worst path still the cap's (0.074 ns). Open: keep each
+       port's charged PERIOD in a register, which leaves one 48-way select on
+       the path (Physical design, Admission module). Before the layouts we
+       estimated as follows. Yosys with ABC's two-input
        gates puts the period read at 27 levels, now the longest path of the
        block, against 14 for its longest path before. Mapped to library cells
        we expect 15 to 18 cells, roughly 4 ns at the slow corner, so the path
@@ -1148,5 +1155,5 @@ from its output.
        to the multiplexer in front of each queue entry, about one cell on the
        path from ``per_rd_data`` into the entries, which had 1.121 ns of slack
        before the cap.
-     - Reading. The layouts of ``cec_sched`` and ``cec_ctrl_admit_entries``
-       at the RTL of the pull, with ``make pnr-check``, decide it.
+     - ``make pnr UNIT=cec_sched`` at edba2bc and ``make pnr
+       UNIT=cec_ctrl_admit_entries`` at 84c6ee5, with ``make pnr-check``.

@@ -1171,15 +1171,15 @@ since its run say so in the result.
      - pass
    * - cec_ctrl
      - ``cec_ctrl_admit_entries``, 48 ports
-     - 6b3bcf0
-     - unit flop (0.40, 0.84 ns)
-     - 27,221
-     - 0.46, 49%
-     - 1.517
-     - 0.116
-     - 0.345
-     - 1,455
-     - pass
+     - 84c6ee5
+     - unit flop (0.46, 0.91 ns)
+     - 33,915
+     - 0.52, 48%
+     - -0.398
+     - 0.167
+     - 0.468
+     - 1,426
+     - misses setup (see Admission module)
    * - cec_ctrl
      - ``cec_ctrl_admit_tables``, 48 ports
      - 6b3bcf0
@@ -1612,9 +1612,23 @@ Admission module
 ^^^^^^^^^^^^^^^^
 
 ``cec_ctrl_admit`` is laid out as its six blocks at 48 ports, each on the
-release RTL. The entries, tables, load, ports and evaluation blocks pass with
-at least 1.517 ns of setup slack and add 56 to 1,455 delay cells, at most 8.5%
-of their cells.
+release RTL. The tables, load, ports and evaluation blocks pass with at least
+1.746 ns of setup slack and add 56 to 1,455 delay cells, at most 8.5% of their
+cells.
+
+``cec_ctrl_admit_entries`` misses setup at the slow corner by 0.398 ns
+(commit 84c6ee5, 33,915 cells, 300 minutes of the flow, most of them in
+detailed routing, which took 18 passes to clear the congestion of its selects).
+The worst paths run from the input ``per_rd_port``, at its maximum input delay
+of 0.3 of the period, through the two 96-way selects of the period read (the
+block's own entry and the other one), the 16-bit compare and the multiplexer
+into ``per_rd_reg``. Its first layout, with one select and no compare
+(6b3bcf0, 27,221 cells), had 1.517 ns. The charged PERIOD of a port is the
+smaller PERIOD of its live entries and does not depend on the generation that
+is read, so keeping it per port in a register, updated when an entry is filled
+or retired, would leave one 48-way select between ``per_rd_port`` and
+``per_rd_reg``, shorter than that of the first layout. This is the block's
+first layout at this RTL.
 
 ``cec_ctrl_admit_active`` passes on its 1,600 x 1,140 um die, but hold repair
 adds 840 delay cells, 20% of its 4,209 cells, because its own logic is small.
