@@ -1201,30 +1201,31 @@ Continuous integration
 
 Each step prints its wall-clock and CPU time. CI aims at 30 minutes and must
 stay within 60 minutes on two cores. The last measurement ran ``.ci/run`` on a
-clean clone of commit 759c591, with an empty HOME, pinned to two cores of an
-eight-core machine (``taskset -c 6,7``) whose other six cores ran two layout
-runs and a synthesis. It passed in 39.8 minutes, which misses the aim.
+clean clone of commit 1d68cff, with an empty HOME, pinned to two cores of an
+eight-core machine (``taskset -c 6,7``) under ``nice -n 19``, while a layout
+run took four of the other cores for its first 80 minutes. It passed in 120.3
+minutes, which misses the limit. The run at 759c591, with two layout runs and
+a synthesis on the other six cores, took 39.8 minutes.
 
 =========================================== ============================= ============================================
-Step                                        Two cores, commit 759c591     Result
+Step                                        Two cores, commit 1d68cff     Result
 =========================================== ============================= ============================================
-``make lint``, ``make elab``                0.1 min                       pass
-``make test``                               18.7 min (36.4 min of CPU)    64 passed, 0 failed, 2 known failures
-``make coverage``, ``make formal``,         21.0 min (40.8 min of CPU)    coverage passed, 12 of 12 SymbiYosys tasks,
+``make lint``, ``make elab``                0.4 min                       pass
+``make test``                               35.4 min (70.0 min of CPU)    73 passed, 0 failed, 2 known failures
+``make coverage``, ``make formal``,         84.3 min (166.8 min of CPU)   coverage passed, 12 of 12 SymbiYosys tasks,
 ``make mutants`` (with ``make equiv``)                                    7 equivalence proofs, 39 mutants killed,
-                                                                          2 waived, 2 listed survivors not run
-whole run                                   39.8 min                      pass
+                                                                          2 waived, 3 listed rows not run
+whole run                                   120.3 min                     pass
 =========================================== ============================= ============================================
 
-The two listed survivors of that run were M63 and M64, which are now listed as
-rows that do not build (Rows and results). The longest single jobs of the
-third step were the scheduler's queue proof (261 s), the equivalence proof of
-M60 (310 s) and the proofs of the scheduler's earliest deadline and the
-bounded feedback unit (135 s each). The queue proof has since grown to 88
-cycles with a free period per block and takes about four times the CPU of
-its former depth, and the free changes of control have made it and the
-earliest-deadline proof about five and eight times slower again (Formal
-proofs, Results).
+The longest jobs of the third step were the scheduler's queue proof (3,356 s,
+2,206 s of CPU, against its 3,600 s limit), its earliest-deadline proof (2,173
+s), the equivalence proofs of M17, M01 and M07 (1,386 s, 1,098 s and 823 s)
+and the mutant runs (1,375 s). The free accepted changes of control made the
+two scheduler proofs about five and eight times slower (Formal proofs,
+Results).
+
+M63 and M64 are listed as rows that do not build (Rows and results).
 
 At commit 1c69f1a ``.ci/run`` was run twice on two cores of the same machine.
 Pinned to two cores under ``nice`` while a scheduler layout used six cores and

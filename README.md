@@ -179,7 +179,7 @@ Misses and limits:
 * No KLayout DRC or LVS and no IR-drop analysis were run, and the gate-level runs have no cell delays (Physical design, Known limits).
 * The whole engine's netlist does not build in Verilator within 12 GB, so the smoke test runs one unit's netlist at a time (Physical design, Gate-level simulation).
 * The feedback phase's stages carry 27 or 28 logic cells, above the house limit of about 25, because their 30-bit sums map to carry chains (Physical design, Timing fixes).
-* CI took 39.8 minutes on two cores at commit 759c591. At 1c69f1a, on two idle cores, `make test` alone took 26.2 minutes, and the whole run was not timed to its end, so whether CI still fits its 60-minute limit on two cores is not shown; it is over the 30 minutes it aims at (Verification, Continuous integration).
+* CI does not fit its 60-minute limit on two cores by the last measurement: `.ci/run` on a clean clone of 1d68cff with an empty HOME, pinned to two cores under `nice -n 19` while a layout ran on the machine for its first 80 minutes, passed in 120.3 minutes (`make test` 35.4 minutes, coverage, proofs and mutants 84.3 minutes). The scheduler's two proofs with free accepted changes took 3,356 s and 2,173 s of it, the queue proof close to its 3,600 s limit. A two-core run on an idle machine was not made (Verification, Continuous integration).
 * Four proofs are bounded (the scheduler at 88 and 40 cycles, the feedback unit at 80, the load sum at 30), and the load sum can miss its 1,200 s limit on a loaded machine (Verification, Formal proofs).
 * The scheduler's queue proof lets the block period change at every block within a ratio of two, so it cannot reach two rate changes on consecutive blocks, which at full size would fill a port's queue in spite of the deadline cap; control's BUSY rule for a pending change excludes that case, and this rests on reasoning, not on a proof (Verification, Formal proofs).
 * The proved pool-access bound of 602 cycles is not shown to be reached, so it neither confirms nor refutes the interface's 600 cycles (Verification, Coefficient store, admission and output).
