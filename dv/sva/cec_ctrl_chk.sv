@@ -104,8 +104,8 @@ module cec_ctrl_chk #(
       f_term_pend[eval_port] <= snap_run ? f_load(
           (f_cand_len > f_port_len[eval_port]) ? f_cand_len : f_port_len[eval_port],
           (period < f_port_period[eval_port]) ? period : f_port_period[eval_port]) : u_new;
-      f_port_len[eval_port]       <= f_cand_len;
-      f_port_period[eval_port]    <= period;
+      f_port_len[eval_port]    <= f_cand_len;
+      f_port_period[eval_port] <= period;
     end
   end
 

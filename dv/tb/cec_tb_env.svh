@@ -138,7 +138,7 @@ class cec_tb_env;
     if (tb_pending[port] && tb_state[port] == 1) begin
       len = max2(len, cfg_len(tb_next[port]));
       period = min2(period, tb_next[port].period);
-      load = ceil_div64(longint'(len) * 131072, longint'(period));
+      load = slot_load(len, period);
     end
   endfunction
 
@@ -233,7 +233,7 @@ class cec_tb_env;
     if (tb_state[port] == 1) begin
       len = max2(len, cfg_len(tb_active[port]));
       period = min2(period, tb_active[port].period);
-      load = ceil_div64(longint'(len) * 131072, longint'(period));
+      load = slot_load(len, period);
     end
     total += load;
     len_max = max2(len_max, len);

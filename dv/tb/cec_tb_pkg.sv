@@ -139,8 +139,12 @@ package cec_tb_pkg;
     return 16 * ceil_div(cfg_rows(cfg), 2);
   endfunction
 
+  function automatic int slot_load(int len, int period);
+    return ceil_div64(longint'(len) * 131072, longint'(period));
+  endfunction
+
   function automatic int cfg_load(cec_cfg_t cfg);
-    return ceil_div64(longint'(cfg_len(cfg)) * 131072, longint'(cfg.period));
+    return slot_load(cfg_len(cfg), cfg.period);
   endfunction
 
   function automatic int blocking_term(int len_max, int period_min);
