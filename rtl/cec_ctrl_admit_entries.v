@@ -132,28 +132,35 @@ module cec_ctrl_admit_entries #(
   // Period read for the scheduler's ready events, from the entries' own copy
   // The read returns the PERIOD that admission charges the port: that of the
   // block's generation, or the other generation's when that entry is live (a
-  // change is pending) and its PERIOD is smaller.
-  reg [PERIOD_W-1:0] period_own;
-  reg [PERIOD_W-1:0] period_other;
-  reg other_live;
+  // change is pending) and its PERIOD is smaller. Each entry's answer is formed
+  // beside it from the port's two entries, so the read address passes through
+  // one select only.
+  wire [ENTRIES*PERIOD_W-1:0] charged_flat;
+  genvar c;
+  generate
+    for (c = 0; c < `CEC_NUM_PORTS; c = c + 1) begin : g_charged
+      wire [PERIOD_W-1:0] period0 = period_flat[(2*c)*PERIOD_W+:PERIOD_W];
+      wire [PERIOD_W-1:0] period1 = period_flat[(2*c+1)*PERIOD_W+:PERIOD_W];
+      wire one_smaller = period1 < period0;
+      assign charged_flat[(2*c)*PERIOD_W+:PERIOD_W]   = (live[2*c+1] && one_smaller) ? period1 : period0;
+      assign charged_flat[(2*c+1)*PERIOD_W+:PERIOD_W] = (live[2*c] && !one_smaller) ? period0 : period1;
+    end
+  endgenerate
+
+  reg [PERIOD_W-1:0] charged_pick;
   reg [PERIOD_W-1:0] per_rd_reg;
   integer k;
 
   always @(*) begin
-    period_own   = {PERIOD_W{1'b0}};
-    period_other = {PERIOD_W{1'b0}};
-    other_live   = 1'b0;
+    charged_pick = {PERIOD_W{1'b0}};
     for (k = 0; k < ENTRIES; k = k + 1) begin
-      period_own = period_own |
-          ({PERIOD_W{{per_rd_port, per_rd_gen} == k[ENTRY_W-1:0]}} & period_flat[k*PERIOD_W+:PERIOD_W]);
-      period_other = period_other |
-          ({PERIOD_W{{per_rd_port, ~per_rd_gen} == k[ENTRY_W-1:0]}} & period_flat[k*PERIOD_W+:PERIOD_W]);
-      other_live = other_live | (({per_rd_port, ~per_rd_gen} == k[ENTRY_W-1:0]) && live[k]);
+      charged_pick = charged_pick |
+          ({PERIOD_W{{per_rd_port, per_rd_gen} == k[ENTRY_W-1:0]}} & charged_flat[k*PERIOD_W+:PERIOD_W]);
     end
   end
 
   always @(posedge clk) begin
-    per_rd_reg <= (other_live && (period_other < period_own)) ? period_other : period_own;
+    per_rd_reg <= charged_pick;
   end
 
   assign per_rd_data = per_rd_reg;
