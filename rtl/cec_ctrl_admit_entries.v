@@ -109,6 +109,20 @@ module cec_ctrl_admit_entries #(
   assign overlap_any = |overlap_hit;
 
   // Current entry of the port under evaluation, for the charge of a change
+  // Each port picks its current entry by its own generation bit beside the
+  // entries, so eval_port, a late input, only drives the port select.
+  wire [`CEC_NUM_PORTS*`CEC_LEN_W-1:0] current_len_flat;
+  wire [  `CEC_NUM_PORTS*PERIOD_W-1:0] current_period_flat;
+  genvar q;
+  generate
+    for (q = 0; q < `CEC_NUM_PORTS; q = q + 1) begin : g_current
+      assign current_len_flat[q*`CEC_LEN_W+:`CEC_LEN_W] = gen[q] ?
+          len_flat[(2*q+1)*`CEC_LEN_W+:`CEC_LEN_W] : len_flat[(2*q)*`CEC_LEN_W+:`CEC_LEN_W];
+      assign current_period_flat[q*PERIOD_W+:PERIOD_W] = gen[q] ?
+          period_flat[(2*q+1)*PERIOD_W+:PERIOD_W] : period_flat[(2*q)*PERIOD_W+:PERIOD_W];
+    end
+  endgenerate
+
   reg [`CEC_LEN_W-1:0] old_len_pick;
   reg [PERIOD_W-1:0] old_period_pick;
   integer m;
@@ -116,11 +130,11 @@ module cec_ctrl_admit_entries #(
   always @(*) begin
     old_len_pick    = {`CEC_LEN_W{1'b0}};
     old_period_pick = {PERIOD_W{1'b0}};
-    for (m = 0; m < ENTRIES; m = m + 1) begin
-      if ({eval_port, gen[eval_port]} == m[ENTRY_W-1:0]) begin
-        old_len_pick    = len_flat[m*`CEC_LEN_W+:`CEC_LEN_W];
-        old_period_pick = period_flat[m*PERIOD_W+:PERIOD_W];
-      end
+    for (m = 0; m < `CEC_NUM_PORTS; m = m + 1) begin
+      old_len_pick = old_len_pick |
+          ({`CEC_LEN_W{eval_port == m[`CEC_PORT_W-1:0]}} & current_len_flat[m*`CEC_LEN_W+:`CEC_LEN_W]);
+      old_period_pick = old_period_pick |
+          ({PERIOD_W{eval_port == m[`CEC_PORT_W-1:0]}} & current_period_flat[m*PERIOD_W+:PERIOD_W]);
     end
   end
 
