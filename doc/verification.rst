@@ -1074,8 +1074,10 @@ syn-top-NAME`` runs one test on it. Where the behavioral two-port wrapper
 returns the old word for a read of the word being written in that cycle, the
 macro model returns X. Verilator has no X, so that word becomes one random
 value for the whole run, chosen by the seed, and a test fails only if the
-engine uses the word and the value changes what the test checks. A word that
-was never written starts random in both builds. With
+engine uses the word and the value changes what the test checks. The bound
+checkers make no claim on the word of such a read, and those of the AFE
+interface, the loops and the monitors assert that their units never make one.
+A word that was never written starts random in both builds. With
 ``PLUSARGS=+ram_collisions`` the two-port models print every read that meets
 a write, with its cycle and macro. The models have no access or setup times.
 

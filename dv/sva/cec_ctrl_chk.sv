@@ -430,11 +430,12 @@ module cec_ctrl_chk #(
     cfg_lock[`CEC_LOCKREG_CENTER] = cfg_rd_data[`CEC_CFG_CENTER];
   end
 
-  // The active copy answers two cycles after the address with the word the
-  // entry held when the read was issued. The expected word is therefore taken
-  // from the copy here in the cycle of the read, before a write of that cycle
-  // lands.
+  // The active copy answers two cycles after the address, so the expected word
+  // is taken from the copy here in the cycle of the read. A read of the entry
+  // that finish_config writes in the same cycle is left unchecked, because the
+  // two-port macro leaves that word undefined.
   assign cfg_entry = {cfg_rd_port, cfg_rd_gen};
+  wire cfg_meets_write = finish_config && cfg_entry == new_entry;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -450,7 +451,7 @@ module cec_ctrl_chk #(
         lock_active[new_entry]  <= lock_snap;
         active_known[new_entry] <= 1'b1;
       end
-      cfg_known_d1 <= cfg_entry < 2 * PORTS && active_known[cfg_entry];
+      cfg_known_d1 <= cfg_entry < 2 * PORTS && active_known[cfg_entry] && !cfg_meets_write;
       cfg_known_d2 <= cfg_known_d1;
     end
     if (shadow_rd_en) lock_snap <= lock_written[commit_port];

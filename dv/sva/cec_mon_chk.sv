@@ -50,7 +50,7 @@ module cec_mon_chk (
 
   // The end of cool-down must come after the block-end write, which is made
   // WR_LAT - 1 cycles after fbs_done_valid, because a slot read in the same
-  // cycle as the write returns the old word.
+  // cycle as the write does not get the written word.
 `ifdef CEC_POST_LAT
   initial begin
     if (`CEC_POST_LAT < WR_LAT) begin
