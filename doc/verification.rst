@@ -18,7 +18,8 @@ Testbench
 File                              Contents
 ================================= =================================================================
 dv/tb/cec_tb_top.sv               clock, engine, AFE and sink, scoreboard feed, cycle watchdog
-dv/tb/cec_tb_if.sv                engine pins and the slot nets used for measurements
+dv/tb/cec_tb_if.sv                engine pins, the slot nets used for measurements, the accepted change and
+                                  the configuration read
 dv/tb/cec_tb_afe.sv               drives the TDM bus from the plant, one slot per cycle
 dv/tb/cec_tb_plant.svh            per-port plant: symbol timing, PAM levels, echo, far end, noise
 dv/tb/cec_tb_axis_sink.sv         ``m_axis_tready`` with a seeded ready percentage and stalls
@@ -379,6 +380,17 @@ lastport      port 47 alone, run with LOCK WINDOW 3 around CENTER -2, stopped, t
               idle the scheduler reads the active configuration of port 47's generation 1, which the first enable
               after the reset writes. Port 47 is enabled in echo training with LOCK zero and changed to data mode
               after 24 blocks, and 48 blocks and the pool are checked against the model
+commitread    port 47 alone in data mode at PERIOD 1024 with the sink always ready, enabled and then changed twelve
+              times at block starts, each time with another GAIN and LOCK. With the engine otherwise idle the
+              scheduler's configuration read rests on an entry of port 47, so every second change is accepted in a
+              cycle in which ``cfg_rd_port`` and ``cfg_rd_gen`` name the port and its new generation. The testbench
+              watches ``chg_valid``, ``chg_port`` and the read address in the engine, takes the new generation from
+              its own count of accepted commits (one flip per commit), and prints how many changes met the read, of
+              which there must be at least one. Every accepted commit must raise ``chg_valid`` once with its port,
+              the first slot after each change must carry the new generation, no block may be dropped, and every
+              beat and the pool must match the model. On the synthesis RAM wrappers the macro leaves the word of
+              that read undefined, so the bound checkers must make no claim on it. It runs with ``make
+              top-commitread`` and ``make syn-top-commitread``
 clip          2 ports in echo training with the equalizer frozen and a burst of 12 full-scale samples on port 1, which
               clips 2 blocks and holds 6 more. Port 1 is paused after the third held block: PORT_STATUS.CLIP set on
               that port only, IRQ_STATUS.CLIP, ``irq`` and IRQ_PORTS_LO, with the flags and status words compared with
@@ -1079,13 +1091,14 @@ was never written starts random in both builds. With
 ``PLUSARGS=+ram_collisions`` the two-port models print every read that meets
 a write, with its cycle and macro. The models have no access or setup times.
 
-``make test`` runs sixteen tests on this build, those that drive the RAMs
+``make test`` runs seventeen tests on this build, those that drive the RAMs
 hardest for their CPU time: smoke, random, refload, freeze, retap, relock,
 levelgap, backpressure, reset, review, freezeall, disable, loopdrop, commit,
-loopstat and longrun. They fill and rewrite the pool over APB under traffic,
-stop and restart ports and their loops, reset the engine in mid-traffic, run
-the reference load and random configurations, and read the loop status words,
-in about 300 s of CPU together. The other top-level tests stay out of ``make
+commitread, loopstat and longrun. They fill and rewrite the pool over APB
+under traffic, stop and restart ports and their loops, reset the engine in
+mid-traffic, run the reference load and random configurations, read the loop
+status words and write active configuration entries while the scheduler reads
+them, in about 300 s of CPU together. The other top-level tests stay out of ``make
 test`` for CI time. Of these, bringup, loopstep, clipdata, sweep, echo,
 loopload, looplock, odd, slowfast, loopcool, lockwin, irq, farend, loopphase,
 loopmode, looptrain, clip, evalcommit, gear, gainclamp and loopclamp passed

@@ -35,5 +35,9 @@ interface cec_tb_if (
 
   logic slot_valid;
   logic [`CEC_DESC_W-1:0] slot_desc;
+  logic chg_valid;
+  logic [`CEC_PORT_W-1:0] chg_port;
+  logic [`CEC_PORT_W-1:0] cfg_rd_port;
+  logic cfg_rd_gen;
 
 endinterface

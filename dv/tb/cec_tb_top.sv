@@ -64,6 +64,12 @@ module cec_tb_top;
   assign bus.slot_valid = dut.slot_valid;
   assign bus.slot_desc  = dut.slot_desc;
 
+  // Accepted changes and the configuration read, for the test that makes the two meet
+  assign bus.chg_valid   = dut.chg_valid;
+  assign bus.chg_port    = dut.chg_port;
+  assign bus.cfg_rd_port = dut.cfg_rd_port;
+  assign bus.cfg_rd_gen  = dut.cfg_rd_gen;
+
   cec_tb_tests env;
   string test_name;
   int unsigned seed;

@@ -1235,6 +1235,88 @@ class cec_tb_tests extends cec_tb_env;
           "port %0d dropped %0d blocks", LAST_PORT, sb_drops[LAST_PORT]));
   endtask
 
+  // commitread: port 47 alone, changed at twelve block starts. The idle scheduler reads one of port 47's
+  // active entries, so every second change is accepted while its new entry is the configuration read.
+  localparam int READ_CHANGES = 12;
+  bit change_gen[NUM_PORTS];
+  int change_seen[NUM_PORTS];
+  int change_meets = 0;
+
+  task watch_changes();
+    forever begin
+      @(posedge vif.clk);
+      if (!vif.rst && vif.chg_valid) begin
+        int port;
+        bit new_gen;
+        port = int'(vif.chg_port);
+        new_gen = !change_gen[port];
+        change_seen[port]++;
+        if (tb_state[port] == 1 && int'(vif.cfg_rd_port) == port && vif.cfg_rd_gen == new_gen) begin
+          change_meets++;
+          $display("[%0d] change of port %0d accepted while the scheduler reads its entry of generation %0d",
+                   vif.cycle, port, new_gen);
+        end
+      end
+    end
+  endtask
+
+  task landed_generation(input int port);
+    settle(port);
+    wait_slot(port);
+    check(vif.slot_desc[`CEC_DESC_GEN] == change_gen[port], "generation", $sformatf(
+          "port %0d slot of generation %0d after the change, %0d accepted commits give %0d", port,
+          vif.slot_desc[`CEC_DESC_GEN], change_seen[port], change_gen[port]));
+  endtask
+
+  task test_commitread();
+    cec_cfg_t cfg;
+    int reason;
+    int accepted;
+    int others;
+    watchdog_limit = 200_000;
+    wait_ready();
+    sink_ready_percent = 100;
+    fork
+      watch_changes();
+    join_none
+
+    cfg = reference_cfg(LAST_PORT);
+    cfg.period = 1024;
+    start_port(LAST_PORT, cfg);
+    accepted = 0;
+    if (tb_state[LAST_PORT] == 1) begin
+      change_gen[LAST_PORT] = !change_gen[LAST_PORT];
+      accepted++;
+    end
+    landed_generation(LAST_PORT);
+
+    for (int change = 1; change <= READ_CHANGES; change++) begin
+      cfg.gain = 256 + 16 * change;
+      cfg.lock = lock_word(1 + change % 6, 3 - change);
+      commit(LAST_PORT, cfg, reason);
+      check(reason == REASON_NONE, "commit", $sformatf(
+            "change %0d of port %0d refused with reason %0d", change, LAST_PORT, reason));
+      if (reason != REASON_NONE) continue;
+      change_gen[LAST_PORT] = !change_gen[LAST_PORT];
+      accepted++;
+      landed_generation(LAST_PORT);
+    end
+    finish_traffic();
+
+    others = 0;
+    for (int p = 0; p < NUM_PORTS; p++) if (p != LAST_PORT) others += change_seen[p];
+    check(change_seen[LAST_PORT] == accepted && others == 0, "change", $sformatf(
+          "%0d accepted commits of port %0d, chg_valid %0d times for it and %0d for other ports", accepted,
+          LAST_PORT, change_seen[LAST_PORT], others));
+    $display("commitread: %0d of %0d changes accepted while the scheduler read their new entry", change_meets,
+             READ_CHANGES);
+    check(change_meets > 0, "meet", "no change was accepted while the scheduler read its new entry");
+    check(sb_blocks[LAST_PORT] >= 2 * READ_CHANGES, "progress", $sformatf(
+          "port %0d delivered %0d blocks", LAST_PORT, sb_blocks[LAST_PORT]));
+    check(sb_drops[LAST_PORT] == 0, "overruns", $sformatf(
+          "port %0d dropped %0d blocks", LAST_PORT, sb_drops[LAST_PORT]));
+  endtask
+
   // disable: mode off mid-block, a quick re-enable and another port's overlapping commit (DR-7)
   task test_disable();
     cec_cfg_t cfg;
@@ -1897,6 +1979,7 @@ class cec_tb_tests extends cec_tb_env;
       "resetregs": test_resetregs();
       "powerup": test_powerup();
       "lastport": test_lastport();
+      "commitread": test_commitread();
       "disable": test_disable();
       "retap": test_retap();
       "clip": test_clip();

@@ -66,7 +66,7 @@ make lint elab test coverage formal mutants
 |---|---|
 | `make lint` | Verible format check, then Verilator `-Wall` and slang on `rtl/cec.f` and on the build with the synthesis RAM wrappers |
 | `make elab` | Yosys elaboration of `cec_top`, failing on a latch, combinational loop, undriven or multiply driven net |
-| `make test` | model self-test, echo runs, register header check, unit testbenches and the top-level tests of `dv/tests/top_tests.txt`, sixteen of them also on the synthesis RAM wrappers, with coverage |
+| `make test` | model self-test, echo runs, register header check, unit testbenches and the top-level tests of `dv/tests/top_tests.txt`, seventeen of them also on the synthesis RAM wrappers, with coverage |
 | `make coverage` | merges the coverage of the last `make test`, failing under 90% of a module's lines or branches or on a cover point never hit |
 | `make formal` | the SymbiYosys proofs of `dv/formal/*.sby` |
 | `make mutants` | the eqy proofs of the equivalent mutants (`make equiv`), then the mutant rows against their tests |
@@ -186,7 +186,7 @@ Misses and limits:
 * The admission limit rests on a simulation of the worst phasing we know, not on a proof, and leaves out the 14 cycles that the loops and monitors add to cool-down (Verification, Scheduler at the admission limit).
 * The unit testbenches of the loops and the monitors check against references written by the designers of those units, and the top-level tests are the independent check (Verification, Unit and model tests).
 * The testbench cannot see when block 0 of an enable is issued, so an enable that ends up to 64 cycles late after a dropped block 0 passes `make top-enablebusy` (Verification, Commits).
-* Only sixteen top-level tests run on the synthesis RAM wrappers in `make test`, and the macro models have no access or setup times (Verification, Tests on the synthesis RAM wrappers).
+* Only seventeen top-level tests run on the synthesis RAM wrappers in `make test`, and the macro models have no access or setup times (Verification, Tests on the synthesis RAM wrappers).
 * `make top-loopstep` checks the held CLIP mark, but none of its blocks clips at seed 1, and it prints the residual echo after its level steps without checking it (Verification, Hold length probes).
 * In data mode each phase command moves the echo path, and the residual echo falls to 33.3 to 41.2 dB below the echo over the lowest 768 blocks, against 40 dB (design review L-34 and Datapath, Residual echo after phase commands).
 * The data-mode figures cover PAM-4 on all five test loops and PAM-16 on the 300 m and 1,200 m loops only, because elsewhere the double model makes decision errors (design review L-19 and Datapath, Data-mode figures).
