@@ -43,6 +43,8 @@ module cec_ctrl_admit_entries #(
   localparam PERIOD_W = `CEC_PERIOD_W;
 
   wire [ENTRIES-1:0] overlap_hit;
+  wire [ENTRIES-1:0] live_next_flat;
+  wire [ENTRIES*PERIOD_W-1:0] period_next_flat;
 
   // Regions as vectors, seen only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -69,22 +71,31 @@ module cec_ctrl_admit_entries #(
       reg [`CEC_LEN_W-1:0] len_reg;
       reg [PERIOD_W-1:0] period_reg;
 
-      always @(posedge clk) begin
+      reg live_next;
+      wire [PERIOD_W-1:0] period_next = fill ? cand_period : period_reg;
+
+      always @(*) begin
         if (rst) begin
-          live_reg <= 1'b0;
+          live_next = 1'b0;
         end else if (fill) begin
-          live_reg <= 1'b1;
+          live_next = 1'b1;
         end else if (retire_old || retire_all) begin
-          live_reg <= 1'b0;
+          live_next = 1'b0;
+        end else begin
+          live_next = live_reg;
         end
       end
 
       always @(posedge clk) begin
+        live_reg   <= live_next;
+        period_reg <= period_next;
+      end
+
+      always @(posedge clk) begin
         if (fill) begin
-          base_reg   <= new_base_reg;
-          end_reg    <= new_end_reg;
-          len_reg    <= slot_len;
-          period_reg <= cand_period;
+          base_reg <= new_base_reg;
+          end_reg  <= new_end_reg;
+          len_reg  <= slot_len;
         end
       end
 
@@ -103,6 +114,8 @@ module cec_ctrl_admit_entries #(
       assign end_flat[e*END_W+:END_W] = end_reg;
       assign len_flat[e*`CEC_LEN_W+:`CEC_LEN_W] = len_reg;
       assign period_flat[e*PERIOD_W+:PERIOD_W] = period_reg;
+      assign live_next_flat[e] = live_next;
+      assign period_next_flat[e*PERIOD_W+:PERIOD_W] = period_next;
     end
   endgenerate
 
@@ -143,21 +156,27 @@ module cec_ctrl_admit_entries #(
     eval_old_period <= old_period_pick;
   end
 
-  // Period read for the scheduler's ready events, from the entries' own copy
+  // Period read for the scheduler's ready events
   // The read returns the PERIOD that admission charges the port: that of the
   // block's generation, or the other generation's when that entry is live (a
-  // change is pending) and its PERIOD is smaller. Each entry's answer is formed
-  // beside it from the port's two entries, so the read address passes through
-  // one select only.
-  wire [ENTRIES*PERIOD_W-1:0] charged_flat;
+  // change is pending) and its PERIOD is smaller. Each entry's answer is kept
+  // in a register of its own, formed from the entries' next state so that it
+  // never lags them. The registers feed only the read's select, which lets
+  // placement gather them near it, away from the trees' outputs.
+  reg [ENTRIES*PERIOD_W-1:0] charged_reg;
   genvar c;
   generate
     for (c = 0; c < `CEC_NUM_PORTS; c = c + 1) begin : g_charged
-      wire [PERIOD_W-1:0] period0 = period_flat[(2*c)*PERIOD_W+:PERIOD_W];
-      wire [PERIOD_W-1:0] period1 = period_flat[(2*c+1)*PERIOD_W+:PERIOD_W];
+      wire [PERIOD_W-1:0] period0 = period_next_flat[(2*c)*PERIOD_W+:PERIOD_W];
+      wire [PERIOD_W-1:0] period1 = period_next_flat[(2*c+1)*PERIOD_W+:PERIOD_W];
       wire one_smaller = period1 < period0;
-      assign charged_flat[(2*c)*PERIOD_W+:PERIOD_W]   = (live[2*c+1] && one_smaller) ? period1 : period0;
-      assign charged_flat[(2*c+1)*PERIOD_W+:PERIOD_W] = (live[2*c] && !one_smaller) ? period0 : period1;
+
+      always @(posedge clk) begin
+        charged_reg[(2*c)*PERIOD_W+:PERIOD_W] <=
+            (live_next_flat[2*c+1] && one_smaller) ? period1 : period0;
+        charged_reg[(2*c+1)*PERIOD_W+:PERIOD_W] <=
+            (live_next_flat[2*c] && !one_smaller) ? period0 : period1;
+      end
     end
   endgenerate
 
@@ -169,7 +188,7 @@ module cec_ctrl_admit_entries #(
     charged_pick = {PERIOD_W{1'b0}};
     for (k = 0; k < ENTRIES; k = k + 1) begin
       charged_pick = charged_pick |
-          ({PERIOD_W{{per_rd_port, per_rd_gen} == k[ENTRY_W-1:0]}} & charged_flat[k*PERIOD_W+:PERIOD_W]);
+          ({PERIOD_W{{per_rd_port, per_rd_gen} == k[ENTRY_W-1:0]}} & charged_reg[k*PERIOD_W+:PERIOD_W]);
     end
   end
 
