@@ -43,6 +43,7 @@ module cec_ctrl_admit_entries #(
   localparam PERIOD_W = `CEC_PERIOD_W;
 
   wire [ENTRIES-1:0] overlap_hit;
+  wire [ENTRIES-1:0] fill_flat;
   wire [ENTRIES-1:0] live_next_flat;
   wire [ENTRIES*PERIOD_W-1:0] period_next_flat;
 
@@ -114,6 +115,7 @@ module cec_ctrl_admit_entries #(
       assign end_flat[e*END_W+:END_W] = end_reg;
       assign len_flat[e*`CEC_LEN_W+:`CEC_LEN_W] = len_reg;
       assign period_flat[e*PERIOD_W+:PERIOD_W] = period_reg;
+      assign fill_flat[e] = fill;
       assign live_next_flat[e] = live_next;
       assign period_next_flat[e*PERIOD_W+:PERIOD_W] = period_next;
     end
@@ -169,7 +171,16 @@ module cec_ctrl_admit_entries #(
     for (c = 0; c < `CEC_NUM_PORTS; c = c + 1) begin : g_charged
       wire [PERIOD_W-1:0] period0 = period_next_flat[(2*c)*PERIOD_W+:PERIOD_W];
       wire [PERIOD_W-1:0] period1 = period_next_flat[(2*c+1)*PERIOD_W+:PERIOD_W];
-      wire one_smaller = period1 < period0;
+      wire [PERIOD_W-1:0] held0 = period_flat[(2*c)*PERIOD_W+:PERIOD_W];
+      wire [PERIOD_W-1:0] held1 = period_flat[(2*c+1)*PERIOD_W+:PERIOD_W];
+
+      // The compare is made for each possible fill beside the decode of
+      // new_entry, a late input, which then only picks one of the three.
+      wire held_smaller = held1 < held0;
+      wire cand_above_one = held1 < cand_period;
+      wire cand_below_zero = cand_period < held0;
+      wire one_smaller = fill_flat[2*c] ? cand_above_one :
+                         fill_flat[2*c+1] ? cand_below_zero : held_smaller;
 
       always @(posedge clk) begin
         charged_reg[(2*c)*PERIOD_W+:PERIOD_W] <=
