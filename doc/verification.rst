@@ -1532,7 +1532,7 @@ Formal proofs
 -------------
 
 ``make formal`` runs every SymbiYosys file in ``dv/formal`` (``*.sby``), as
-many tasks at once as there are cores and the scheduler, feedback and load
+many tasks at once as there are cores and the scheduler, load and feedback
 proofs first, each in its own folder under ``build/formal``. Every task runs
 under a wall-clock limit of ``FORMAL_TIMEOUT`` seconds (3600 by default), and
 the files of the coefficient store, admission and output proofs set 1,200 s
@@ -1584,8 +1584,16 @@ Task                Units                 Ports Port index Timestamp Block    Sl
                     ``cec_loops``
 =================== ===================== ===== ========== ========= ======== ======== =====
 
-The queue and feedback tasks run on abc bmc3 and the earliest-deadline task on
-smtbmc with bitwuzla, all from reset. The block period is PERIOD / 2 cycles. At
+All three tasks run from reset on abc bmc3 with the CaDiCaL solver (``-c``),
+after ``scorr`` and two ``dc2`` passes on the AIG. scorr merges only signals
+that it proves equal in every reachable state, and dc2 rewrites the logic
+without changing its function, so BMC answers the same question at the same
+depth on a smaller AIG (322 latches and 3,767 AND gates in place of 338 and
+5,968 in the queue task, 415 and 5,483 in place of 430 and 8,694 in the
+earliest-deadline task). The scheduler file also turns the x bits that
+techmap leaves in mux arms that no index reaches into free values
+(``setundef -anyseq``), because the AIGER writer refuses them. That can only
+add behaviours. The block period is PERIOD / 2 cycles. At
 full size it is 512 cycles or more against a cool-down of at most about L + 50
 cycles, and the scheduler proofs keep that order by scaling the cool-down with
 the block period (see the assumptions below). In the queue task every block
@@ -1735,70 +1743,102 @@ checker.
 Results
 ~~~~~~~
 
-The feedback task's time is that of ``make formal`` with two workers
-(``FORMAL_WORKERS=2``) on an otherwise idle machine. The two scheduler tasks
-were run with the change pull in the harness, each as ``make formal`` runs it
-(``sby -f`` under ``timeout``), two at a time under ``nice -n 19`` on an
-eight-core machine that other simulations and syntheses kept at a load of 10
-to 18. Before the cap, with fixed periods at 6-bit timestamps and a depth of
-72, the queue task took 97 s of CPU on the idle machine.
+The times are those of ``make formal FORMAL_WORKERS=1`` under ``nice -n 19``
+on the eight-core machine, with a load of about 8 from other jobs when it
+started. The same target ran beside it on the tree before the change of
+engines. The earliest-deadline task took 490 s of CPU in a second run of its
+own. CPU time is the user and system time of ``sby -f`` and its solvers as
+``make formal`` prints it.
 
-=================== ======== =============== ========= ========== ==========
-Task                Depth    Engine          Result    Wall time  CPU time
-=================== ======== =============== ========= ========== ==========
-``cec_sched_queue`` 88       abc bmc3        PASS      2,045 s    1,750 s
-``cec_sched_edf``   40       smtbmc bitwuzla PASS      1,212 s    924 s
-``cec_fb_bounded``  80       abc bmc3        PASS      67 s       66 s
-=================== ======== =============== ========= ========== ==========
+=================== ===== ============================= ====== ========== ==========
+Task                Depth Engine                        Result CPU before CPU after
+=================== ===== ============================= ====== ========== ==========
+``cec_sched_queue`` 88    abc bmc3 -c, after scorr, dc2 PASS   1,238 s    388 s
+``cec_sched_edf``   40    abc bmc3 -c, after scorr, dc2 PASS   546 s      504 s
+``cec_fb_bounded``  80    abc bmc3 -c, after scorr, dc2 PASS   84 s       45 s
+``admit_load``      30    smtbmc bitwuzla (unchanged)   PASS   115 s      107 s
+all 12 tasks                                                   2,071 s    1,128 s
+=================== ===== ============================= ====== ========== ==========
 
-The free changes make both scheduler tasks much slower. Run on the same
-machine just before, with ``chg_valid`` tied low, the queue task took 386 s
-(361 s of CPU) and the earliest-deadline task 127 s (113 s of CPU), so the
-pull costs about five and eight times the CPU. The queue task now takes more
-than half of ``FORMAL_TIMEOUT`` on a loaded machine.
+Before the change the queue and feedback tasks ran on abc bmc3 with ABC's
+default solver and the earliest-deadline task on smtbmc with bitwuzla. The
+free changes made both scheduler tasks much slower. With ``chg_valid`` tied
+low, and on the earlier engines, the queue task took 361 s of CPU and the
+earliest-deadline task 113 s, about a fifth and an eighth of their time with
+the pull.
 
-Each task runs on the fastest engine we found, compared before the queue
-task's periods were freed. On abc bmc3 against bitwuzla the
-earliest-deadline task took 320 s of CPU against 47 s, and the queue and
-feedback tasks 93 s and 64 s against 104 s and 138 s. The yices, boolector
-and btormc engines were slower on all three. The queue task with periods of
-32 to 72 cycles and 8-bit timestamps also passed at a depth of 90, in 618 s
-of CPU.
+We compared the engines on the present harness, two runs at a time under
+``nice -n 19``:
+
+* Queue task at depth 88: 1,167 s of CPU with the default solver, 534 s with
+  CaDiCaL, and 384 s with CaDiCaL after scorr and dc2 (491 s for CaDiCaL alone
+  in the same pair). At depth 60 the default solver took 131 s, Glucose 117 s
+  and CaDiCaL 73 s.
+* Earliest-deadline task at depth 40: 526 s on bitwuzla against 426 s on abc
+  bmc3 with CaDiCaL. Here scorr and dc2 gained nothing at depth 40 (446 s
+  against 444 s) and 10% at depth 30. At depth 30 ABC's default solver had
+  not passed step 24 after 1,130 s, yices reached only step 18 in 900 s and
+  boolector did not finish in 900 s. The ``--syn`` and ``--stbv`` options of
+  smtbmc made bitwuzla slower at depth 30 (181 s and 199 s, run as a pair,
+  against 176 s for plain bitwuzla in an earlier pair).
+* Feedback task: 73 s with the default solver, 43 s with CaDiCaL and 38 s
+  after scorr and dc2.
+* Load sum: abc bmc3 with CaDiCaL took 157 s against 87 s on bitwuzla, so it
+  stays on bitwuzla.
+
+Splitting a task by property costs more CPU than it saves, so every task keeps
+all its properties. At depth 60 the queue task's groups took 12 s (order), 9 s
+(room), 24 s (drop bound), 60 s (slot against deadline) and 1 s (cool-down),
+106 s in all against 73 s for the whole task. The earliest-deadline property
+of one port took about 70 s at depth 30, against 141 s for all four ports, so
+a split by port would double the CPU on two cores. Narrowing the harness's
+counters that feed only assumptions (``since_ready`` saturating at BLOCK_MAX
+less the port count, above which its assumption holds for every period, and
+``cool_age`` at DONE_MAX) removed 8 latches and no time (57 s against 53 s
+for the deadline group at depth 60), so the harness is unchanged. scorr finds
+no more merges with deeper induction (``scorr -F 4``, ``&scorr``).
+
+The queue task with periods of 32 to 72 cycles and 8-bit timestamps also
+passed at a depth of 90, in 618 s of CPU on the earlier engine.
 
 Copies with a deliberate test bug or a probe show that the proofs can fail and
-that they reach the cases they are about:
+that they reach the cases they are about. Each copy was run again on the
+present engines and fails at the same step as before. The times are CPU
+seconds on the present engines, with those of the earlier engines in
+parentheses, and the traces are described as read from the earlier runs.
 
-* two copies of ``cec_sched_edf``, one where a compare lets the later
-  deadline win and one where a tie goes to the higher port, fail the
-  earliest-deadline property at step 12 on both engines
+* two copies of ``cec_sched_edf``, one where a compare lets the later deadline
+  win and one where a tie goes to the higher port, fail the earliest-deadline
+  property at step 12 (4 s) on abc bmc3 and on bitwuzla
 * a copy of the scheduler harness that also asserts that no block is dropped
-  while a second block of its port waits fails at step 36 of the queue task
-  in 7 s, where a block due at cycle 31 is dropped at cycle 34 after its
+  while a second block of its port waits fails at step 36 of the queue task in
+  10 s (7 s), where a block due at cycle 31 is dropped at cycle 34 after its
   successor was pushed, so drops and full queues lie within its depth
 * a copy of the scheduler without the cap (``rdy1_cap_hit`` tied low), with
   the harness's cap taken out too, fails the queue's room property at step 64
-  in 247 s (45 s before the pull). Port 0's blocks have periods of 64, 32 and
-  32 cycles and are ready at cycles 1, 31 and 61. The first is due at cycle
-  60, and the third is pushed at cycle 62 while the first two wait. The trace
-  also accepts two changes of port 0, whose pulls move no deadline.
+  in 71 s (247 s, and 45 s before the pull). Port 0's blocks have periods of
+  64, 32 and 32 cycles and are ready at cycles 1, 31 and 61. The first is due
+  at cycle 60, and the third is pushed at cycle 62 while the first two wait.
+  The trace also accepts two changes of port 0, whose pulls move no deadline.
 * a copy of the scheduler whose pull ignores ready events (``pull_fire``
   without ``pull_blocked``) fails the property that a normal slot starts
-  before its deadline at step 34 of the queue task in 7 s. A change of port 0
-  with PERIOD 64 is accepted at cycle 0, so the blocks of port 0 are due by
-  cycle 32. The copy pulls at cycle 1, when the queue is still empty, and the
-  block that became ready at cycle 1 (due at cycle 36) keeps its own deadline
-  and is issued at cycle 32.
+  before its deadline at step 34 of the queue task in 7 s (7 s). A change of
+  port 0 with PERIOD 64 is accepted at cycle 0, so the blocks of port 0 are
+  due by cycle 32. The copy pulls at cycle 1, when the queue is still empty,
+  and the block that became ready at cycle 1 (due at cycle 36) keeps its own
+  deadline and is issued at cycle 32.
 * a copy whose pull takes the later deadline (both compares reversed) fails
-  the same property at step 32 in 6 s. Port 0's block, due at cycle 29, is
-  moved to the pulled deadline 40 and issued at cycle 30.
+  the same property at step 32 in 6 s (6 s). Port 0's block, due at cycle 29,
+  is moved to the pulled deadline 40 and issued at cycle 30.
 * a copy whose pull in the cycle of a pop leaves the second entry's deadline
-  as it was fails the same property at step 68 in 404 s. A change of port 0
-  with PERIOD 64 is accepted at cycle 34, while port 0's next block is ready
-  at cycle 35, so the pull waits until cycle 37, when the first block is
+  as it was fails the same property at step 68 in 113 s (404 s). A change of
+  port 0 with PERIOD 64 is accepted at cycle 34, while port 0's next block is
+  ready at cycle 35, so the pull waits until cycle 37, when the first block is
   issued. The second block, due at cycle 67 and pulled to 66, keeps 67 in the
   copy and is issued at cycle 66.
 * a copy of the feedback harness that frees a port at ``fbs_done_valid``
   instead of ``post_done_valid`` fails the loops queue property at cycle 59
+  (15 s)
 
 The mirrors in the bound checkers held after the cap in ``make unit-sched``
 and the top-level tests smoke, backpressure and random (the last as the clean

@@ -22,7 +22,7 @@ fi
 
 # The longest proofs start first
 configs=()
-for name in cec_sched cec_fb admit_load; do
+for name in cec_sched admit_load cec_fb; do
   [ -f "dv/formal/$name.sby" ] && configs+=("dv/formal/$name.sby")
 done
 for config in "${found[@]}"; do

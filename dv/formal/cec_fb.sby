@@ -7,7 +7,7 @@ bounded: mode bmc
 bounded: depth 80
 
 [engines]
-bounded: abc bmc3
+bounded: abc scorr; dc2; dc2; bmc3 -c
 
 [script]
 read_slang -DCEC_NUM_PORTS=4 -I rtl rtl/cec_ram_2p.v rtl/cec_fb_state.v rtl/cec_fb_capture.v rtl/cec_fb_phase.v rtl/cec_fb_slicer.v rtl/cec_loops_update.v rtl/cec_loops.v cec_fb_formal.sv --top cec_fb_formal

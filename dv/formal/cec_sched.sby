@@ -10,8 +10,10 @@ edf: mode bmc
 edf: depth 40
 
 [engines]
-queue: abc bmc3
-edf: smtbmc bitwuzla
+# Signal correspondence and two rewrites shrink the AIG before BMC, and
+# CaDiCaL solves the frames faster than ABC's default solver
+queue: abc scorr; dc2; dc2; bmc3 -c
+edf: abc scorr; dc2; dc2; bmc3 -c
 
 [script]
 queue: read_slang -DCEC_NUM_PORTS=2 -DCEC_PORT_W=1 -DCEC_TS_W=7 -DCEC_FORMAL_QUEUE -I rtl rtl/cec_ram_2p.v rtl/cec_sched_port.v rtl/cec_sched_edf.v rtl/cec_sched.v cec_sched_formal.sv --top cec_sched_formal
@@ -20,6 +22,12 @@ prep -top cec_sched_formal
 flatten
 memory_map
 opt -fast
+
+# The AIGER writer rejects the x bits that techmap leaves in mux arms no index
+# reaches, so they become free values, which can only add behaviours
+techmap
+opt -fast
+setundef -anyseq
 
 [files]
 rtl/cec_defs.vh rtl/cec_defs.vh
