@@ -1558,8 +1558,10 @@ coverage data.
 Four proofs are bounded: the scheduler's queue and earliest-deadline tasks,
 the feedback task and the load sum of admission. The scheduler did not close
 unbounded with abc pdr at 4 ports and 7- or 8-bit timestamps within ten to
-fifteen minutes, and k-induction would need invariants that tie the harness's
-queues to the RTL's, which we have not written. The feedback proof has not
+fifteen minutes. With the change pull, and after scorr and dc2, abc pdr had
+decided neither scheduler task after 880 s (frame 42 of the queue task and
+frame 16 of the earliest-deadline task). k-induction would need invariants
+that tie the harness's queues to the RTL's, which we have not written. The feedback proof has not
 been run unbounded with its final harness.
 
 Sizes
