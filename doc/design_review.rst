@@ -1136,12 +1136,15 @@ from its output.
        each and drives the entry selects of all 48 ports, which ``rdy_valid``
        and ``rdy_port``, both inputs, also reach through ``pull_blocked``.
      - medium
-     - The layout found a miss. ``cec_ctrl_admit_entries`` at 84c6ee5 misses
-       setup at the slow corner by 0.398 ns on the period read from
-       ``per_rd_port`` into ``per_rd_reg``, and the scheduler at edba2bc
-       passes with its worst path still the cap's (0.074 ns). Open: keep each
-       port's charged PERIOD in a register, which leaves one 48-way select on
-       the path (Physical design, Admission module). Before the layouts we
+     - The layout found a miss, which three layouts did not close.
+       ``cec_ctrl_admit_entries`` misses setup at the slow corner on the period
+       read from ``per_rd_port`` into ``per_rd_reg`` by 0.398 ns at 84c6ee5,
+       by 0.214 ns at a609289, where each entry's charged PERIOD is formed
+       beside it and the read passes one 96-way select, and by 0.026 ns at
+       1b1bb5e, where that value sits in a register of each entry formed from
+       the entries' next state. The scheduler at edba2bc passes with its worst
+       path still the cap's (0.074 ns). The miss is listed (Physical design,
+       Admission module). Before the layouts we
        estimated as follows. Yosys with ABC's two-input
        gates puts the period read at 27 levels, now the longest path of the
        block, against 14 for its longest path before. Mapped to library cells
@@ -1156,4 +1159,5 @@ from its output.
        path from ``per_rd_data`` into the entries, which had 1.121 ns of slack
        before the cap.
      - ``make pnr UNIT=cec_sched`` at edba2bc and ``make pnr
-       UNIT=cec_ctrl_admit_entries`` at 84c6ee5, with ``make pnr-check``.
+       UNIT=cec_ctrl_admit_entries`` at 84c6ee5, a609289 and 1b1bb5e, with
+       ``make pnr-check``.

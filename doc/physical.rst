@@ -220,10 +220,11 @@ same cycle stays in registers.
      - commit, release and issue, one port, in the RAM wrapper, which keeps
        these 3,504 bits in flip-flops
    * - cec_ctrl
-     - reserved entries (base, end, slot length, period), two a port
-     - 2 x 42
-     - the overlap comparators and the two trees, all entries at once, in
-       registers (4,032 bits)
+     - reserved entries (base, end, slot length, period, charged PERIOD), two a
+       port
+     - 2 x 58
+     - the overlap comparators, the two trees and the period read, all entries
+       at once, in registers (5,568 bits)
    * - cec_ctrl
      - run state (run, stopping, pending, generation, data mode, excess, settle
        count)
@@ -695,9 +696,10 @@ nothing in layout. The stock flow has no switch for ABC's wire loads, so we
 keep it and read the rebuffered count.
 
 The six blocks (evaluation, load, tables, ports, entries and the active
-configuration copies) each come to under 30,000 cells at 48 ports, so each is
-laid out at the engine's size. The two trees between them are laid out on
-their own at ``COUNT 96``.
+configuration copies) are each laid out at the engine's size. Five come to
+under 30,000 cells at 48 ports, and the entries block to 41,171, which has no
+submodule and was laid out whole (Admission module). The two trees between
+them are laid out on their own at ``COUNT 96``.
 
 Layout
 ------
@@ -1171,14 +1173,14 @@ since its run say so in the result.
      - pass
    * - cec_ctrl
      - ``cec_ctrl_admit_entries``, 48 ports
-     - 84c6ee5
-     - unit flop (0.46, 0.91 ns)
-     - 33,915
-     - 0.52, 48%
-     - -0.398
-     - 0.167
-     - 0.468
-     - 1,426
+     - 1b1bb5e
+     - unit flop (0.48, 0.97 ns)
+     - 45,376
+     - 0.69, 43%
+     - -0.026
+     - 0.150
+     - 0.467
+     - 2,332
      - misses setup (see Admission module)
    * - cec_ctrl
      - ``cec_ctrl_admit_tables``, 48 ports
@@ -1616,19 +1618,53 @@ release RTL. The tables, load, ports and evaluation blocks pass with at least
 1.746 ns of setup slack and add 56 to 1,455 delay cells, at most 8.5% of their
 cells.
 
-``cec_ctrl_admit_entries`` misses setup at the slow corner by 0.398 ns
-(commit 84c6ee5, 33,915 cells, 300 minutes of the flow, most of them in
-detailed routing, which took 18 passes to clear the congestion of its selects).
-The worst paths run from the input ``per_rd_port``, at its maximum input delay
-of 0.3 of the period, through the two 96-way selects of the period read (the
-block's own entry and the other one), the 16-bit compare and the multiplexer
-into ``per_rd_reg``. Its first layout, with one select and no compare
-(6b3bcf0, 27,221 cells), had 1.517 ns. The charged PERIOD of a port is the
-smaller PERIOD of its live entries and does not depend on the generation that
-is read, so keeping it per port in a register, updated when an entry is filled
-or retired, would leave one 48-way select between ``per_rd_port`` and
-``per_rd_reg``, shorter than that of the first layout. This is the block's
-first layout at this RTL.
+``cec_ctrl_admit_entries`` misses setup at the slow corner by 0.026 ns in its
+third layout at the period read (commit 1b1bb5e, 45,376 cells, 43% on a die of
+1,312 x 1,312 um, 116 minutes of the flow). At 41,171 cells as synthesized it
+is above the 40,000 at which we otherwise lay out submodules, but the whole run
+finished, and the block has no submodule. The worst path runs from the input
+``per_rd_port``, at its maximum input delay of 0.3 of the period, through the
+decode of the port and generation and the 96-way select of the charged PERIODs
+into ``per_rd_reg``. Its one-hot selects drive long wires from single-strength
+cells (0.13 to 0.16 pF, slews up to 1.6 ns), which the repair after global
+routing did not see. The next endpoints are the charged registers themselves,
+at 0.04 ns, on the compare of ``cand_period`` with the port's other entry.
+
+The three layouts at the period read were these. Each holds the same function,
+proved equal to the first by a Yosys equivalence check of the module.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Commit
+     - Period read
+     - Cells
+     - Setup slow (ns)
+     - Worst path
+   * - 84c6ee5
+     - two 96-way selects (own and other entry), a 16-bit compare and a
+       multiplexer after ``per_rd_port``
+     - 33,915
+     - -0.398
+     - ``per_rd_port`` into ``per_rd_reg``
+   * - a609289
+     - each entry's charged PERIOD formed beside it, one 96-way select
+     - 35,324
+     - -0.214
+     - ``per_rd_port`` into ``per_rd_reg``, on weak cells driving long wires
+   * - 1b1bb5e
+     - each entry's charged PERIOD in a register of its own, formed from the
+       entries' next state, with the compares made for every possible fill
+     - 45,376
+     - -0.026
+     - ``per_rd_port`` into ``per_rd_reg``
+
+The first layout of the block, with one select and no compare (6b3bcf0, 27,221
+cells), had 1.517 ns. Between the second and third layouts the pick of the
+evaluated port's current entry also moved off ``eval_port``, which had come
+within 0.01 ns at clock-tree synthesis. A period read that passes would need the
+select split over two cycles, which changes the read's latency and the
+scheduler with it.
 
 ``cec_ctrl_admit_active`` passes on its 1,600 x 1,140 um die, but hold repair
 adds 840 delay cells, 20% of its 4,209 cells, because its own logic is small.

@@ -128,8 +128,8 @@ the unit's runs, and the physical design document gives every run, its constrain
 miss (Physical design, Layout results). Runs from commit a7bb1f9 on count the port delays from the
 clock at one of the unit's own flops, and the earlier ones from the ideal clock edge or a fixed 0.5 ns.
 Those earlier runs are of modules that the release left unchanged and were not repeated. `make pnr-check`
-over the release's runs (commits a7bb1f9 to 3d6f3c2, edba2bc for the scheduler and 84c6ee5 for the admission
-entries and load blocks, whose runs replace the earlier ones of those modules) passes 15 and fails
+over the release's runs (commits a7bb1f9 to 3d6f3c2, edba2bc for the scheduler, 1b1bb5e for the admission
+entries block and 84c6ee5 for the load block, whose runs replace the earlier ones of those modules) passes 15 and fails
 `cec_ctrl_apb` and `cec_ctrl_admit_entries`, and flags the
 coefficient store, the feedback capture banks, the admission block of active copies and `cec_mon_state`
 for hold delay cells over a tenth of their cells. The physical design document gives the cause for all
@@ -141,7 +141,7 @@ the phase multiplexer make up most of the rest.
 | Unit | Laid out | Commit | Cells | Die (µm), util. | Setup slow (ns) | Hold fast / slow (ns) | Hold delay cells | Result |
 |---|---|---|---|---|---|---|---|---|
 | cec_afe_if | whole, 6 macros | 254f7b9 | 20,673 | 2,600 x 960, 39% | 1.142 | 0.159 / 0.222 | 381 | pass |
-| cec_ctrl | `cec_ctrl_admit` as its six blocks at 48 ports (entries, tables, load, ports, evaluation, active copies with 8 macros), `cec_ctrl_tree` (length, period), `cec_ctrl_div` | 6b3bcf0, 2b013ef, 96583dc; entries and load 84c6ee5 | 951 to 33,915 | from cell area, 40 to 55%; active copies 1,600 x 1,140, 48% | 1.746 (entries -0.398) | 0.081 / 0.340 | 56 to 1,455 | pass but for `cec_ctrl_admit_entries` (84c6ee5, 33,915 cells, 48%), which misses setup by 0.398 ns, and `cec_ctrl_apb` (6b3bcf0, 10,182 cells, 1,760 x 1,100, 45%), which misses by 0.162 ns |
+| cec_ctrl | `cec_ctrl_admit` as its six blocks at 48 ports (entries, tables, load, ports, evaluation, active copies with 8 macros), `cec_ctrl_tree` (length, period), `cec_ctrl_div` | 6b3bcf0, 2b013ef, 96583dc; entries 1b1bb5e, load 84c6ee5 | 951 to 45,376 | from cell area, 40 to 55%; active copies 1,600 x 1,140, 48% | 1.746 (entries -0.026) | 0.081 / 0.340 | 56 to 2,332 | pass but for `cec_ctrl_admit_entries` (1b1bb5e, 45,376 cells, 43%, whole although above 40,000 cells), which misses setup by 0.026 ns, and `cec_ctrl_apb` (6b3bcf0, 10,182 cells, 1,760 x 1,100, 45%), which misses by 0.162 ns |
 | cec_sched | whole | edba2bc | 43,177 | 1,287 x 1,287, 41% | 0.074 | 0.127 / 0.334 | 1,829 | pass |
 | cec_coef_store | whole, 16 macros | a7bb1f9 | 10,809 | 1,800 x 2,860, 29% | 1.035 | 0.061 / 0.233 | 1,347 | pass |
 | cec_hist_store | whole, 6 macros | a7bb1f9 | 25,717 | 2,600 x 960, 56% | 0.299 | 0.138 / 0.308 | 1,243 | pass |
@@ -175,7 +175,7 @@ Known failures, each listed in `dv/known_failures.txt` with the same reason and 
 Misses and limits:
 
 * `cec_ctrl_apb` misses setup at the slow corner by 0.162 ns in its first layout, on the path from `s_apb_paddr` to a shadow macro's enable, which carries a hold delay cell because the input drives the macro without a register (Physical design, Layout results).
-* `cec_ctrl_admit_entries` misses setup at the slow corner by 0.398 ns in its first layout at this RTL, on the period read from `per_rd_port` through two 96-way selects and a compare into `per_rd_reg`. Keeping each port's charged PERIOD in a register would leave one 48-way select on that path; it is not built (Physical design, Admission module).
+* `cec_ctrl_admit_entries` misses setup at the slow corner by 0.026 ns in its best of three layouts at the period read (1b1bb5e, 45,376 cells), on the path from `per_rd_port` through the 96-way select of the charged PERIODs into `per_rd_reg`, where single-strength cells drive the select's long wires. The other two gave -0.398 and -0.214 ns. A passing read would take a second cycle, which changes its latency and the scheduler (Physical design, Admission module).
 * No KLayout DRC or LVS and no IR-drop analysis were run, and the gate-level runs have no cell delays (Physical design, Known limits).
 * The whole engine's netlist does not build in Verilator within 12 GB, so the smoke test runs one unit's netlist at a time (Physical design, Gate-level simulation).
 * The feedback phase's stages carry 27 or 28 logic cells, above the house limit of about 25, because their 30-bit sums map to carry chains (Physical design, Timing fixes).
