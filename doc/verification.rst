@@ -1216,29 +1216,28 @@ Continuous integration
 
 Each step prints its wall-clock and CPU time. CI aims at 30 minutes and must
 stay within 60 minutes on two cores. The last measurement ran ``.ci/run`` on a
-clean clone of commit 1d68cff, with an empty HOME, pinned to two cores of an
+clean clone of commit e157a69, with an empty HOME, pinned to two cores of an
 eight-core machine (``taskset -c 6,7``) under ``nice -n 19``, while a layout
-run took four of the other cores for its first 80 minutes. It passed in 120.3
-minutes, which misses the limit. The run at 759c591, with two layout runs and
-a synthesis on the other six cores, took 39.8 minutes.
+run took all eight cores for its first 30 minutes. It passed in 86.2 minutes,
+which misses the limit.
 
 =========================================== ============================= ============================================
-Step                                        Two cores, commit 1d68cff     Result
+Step                                        Two cores, commit e157a69     Result
 =========================================== ============================= ============================================
-``make lint``, ``make elab``                0.4 min                       pass
-``make test``                               35.4 min (70.0 min of CPU)    73 passed, 0 failed, 2 known failures
-``make coverage``, ``make formal``,         84.3 min (166.8 min of CPU)   coverage passed, 12 of 12 SymbiYosys tasks,
+``make lint``, ``make elab``                0.2 min                       pass
+``make test``                               42.0 min (64.1 min of CPU)    75 passed, 0 failed, 2 known failures
+``make coverage``, ``make formal``,         43.9 min (82.1 min of CPU)    coverage passed, 12 of 12 SymbiYosys tasks,
 ``make mutants`` (with ``make equiv``)                                    7 equivalence proofs, 39 mutants killed,
                                                                           2 waived, 3 listed rows not run
-whole run                                   120.3 min                     pass
+whole run                                   86.2 min                      pass
 =========================================== ============================= ============================================
 
-The longest jobs of the third step were the scheduler's queue proof (3,356 s,
-2,206 s of CPU, against its 3,600 s limit), its earliest-deadline proof (2,173
-s), the equivalence proofs of M17, M01 and M07 (1,386 s, 1,098 s and 823 s)
-and the mutant runs (1,375 s). The free accepted changes of control made the
-two scheduler proofs about five and eight times slower (Formal proofs,
-Results).
+The longest jobs of the third step were the scheduler's queue and
+earliest-deadline proofs (1,013 s and 995 s, 493 s and 555 s of CPU), the
+equivalence proofs of M17, M01 and M07 (844 s, 792 s and 557 s) and the mutant
+runs (611 s). At commit 1d68cff, on the earlier proof engines and with a layout
+on four other cores for 80 minutes, the same run took 120.3 minutes, of which
+the queue proof took 3,356 s.
 
 M63 and M64 are listed as rows that do not build (Rows and results).
 
@@ -2260,59 +2259,61 @@ Results
 ~~~~~~~
 
 ``make coverage`` after ``make test`` (seed 1), in the run of ``.ci/run``
-described under Continuous integration, gave these figures with the
-exclusions above, and every cover point of the table above was hit. The data
+described under Continuous integration (commit e157a69), gave these figures
+with the exclusions above, and all 69 cover points of the table above were
+hit. The data
 of ``top-loopagc`` is missing, because that known failure ends on ``$fatal``.
 
-================= ======= ====== ======== ======
-Module            Lines   %      Branches %
-================= ======= ====== ======== ======
-cec_adapt         none           none
-cec_adapt_exit    18/18   100.0% 10/10    100.0%
-cec_adapt_grad    11/11   100.0% 2/2      100.0%
-cec_adapt_lane    11/11   100.0% 10/10    100.0%
-cec_adapt_source  80/80   100.0% 64/64    100.0%
-cec_afe_if        94/99   94.9%  47/48    97.9%
-cec_coef_store    38/38   100.0% 40/40    100.0%
-cec_ctrl          none           none
-cec_ctrl_admit    95/97   97.9%  97/98    99.0%
-cec_ctrl_apb      181/181 100.0% 45/46    97.8%
-cec_ctrl_div      7/7     100.0% 11/12    91.7%
-cec_ctrl_tree     1/1     100.0% 8/8      100.0%
-cec_fb_capture    46/46   100.0% 36/36    100.0%
-cec_fb_phase      163/169 96.4%  64/64    100.0%
-cec_fb_slicer     1/1     100.0% 2/2      100.0%
-cec_fb_state      43/43   100.0% 18/18    100.0%
-cec_ff_array      20/20   100.0% 16/16    100.0%
-cec_ff_lane_group 3/3     100.0% 6/6      100.0%
-cec_ff_sum        51/51   100.0% 10/10    100.0%
-cec_hist_store    37/37   100.0% 96/96    100.0%
-cec_loops         112/112 100.0% 84/84    100.0%
-cec_loops_update  133/133 100.0% 34/34    100.0%
-cec_mon           22/22   100.0% 24/24    100.0%
-cec_mon_phase     20/20   100.0% 43/44    97.7%
-cec_mon_power     16/16   100.0% 20/20    100.0%
-cec_mon_square    6/6     100.0% 0/0      100.0%
-cec_out_mon       26/26   100.0% 20/20    100.0%
-cec_ram_1p        1/1     100.0% 4/4      100.0%
-cec_ram_2p        2/2     100.0% 4/4      100.0%
-cec_row_seq       18/18   100.0% 38/38    100.0%
-cec_sched         44/45   97.8%  48/48    100.0%
-cec_sched_edf     32/32   100.0% 6/6      100.0%
-cec_sched_port    28/28   100.0% 4/4      100.0%
-cec_top           none           none
-================= ======= ====== ======== ======
+====================== ======= ====== ======== ======
+Module                 Lines   %      Branches %
+====================== ======= ====== ======== ======
+cec_adapt              none           none
+cec_adapt_exit         18/18   100.0% 10/10    100.0%
+cec_adapt_grad         11/11   100.0% 2/2      100.0%
+cec_adapt_lane         11/11   100.0% 10/10    100.0%
+cec_adapt_source       80/80   100.0% 64/64    100.0%
+cec_afe_if             123/126 97.6%  69/70    98.6%
+cec_coef_store         38/38   100.0% 40/40    100.0%
+cec_ctrl               none           none
+cec_ctrl_admit         none           none
+cec_ctrl_admit_active  2/2     100.0% 0/0      100.0%
+cec_ctrl_admit_entries 34/34   100.0% 18/18    100.0%
+cec_ctrl_admit_eval    47/49   95.9%  38/38    100.0%
+cec_ctrl_admit_load    11/11   100.0% 24/24    100.0%
+cec_ctrl_admit_ports   21/21   100.0% 29/30    96.7%
+cec_ctrl_admit_tables  0/0     100.0% 4/4      100.0%
+cec_ctrl_apb           181/181 100.0% 45/46    97.8%
+cec_ctrl_div           7/7     100.0% 11/12    91.7%
+cec_ctrl_tree          1/1     100.0% 8/8      100.0%
+cec_fb_capture         46/46   100.0% 36/36    100.0%
+cec_fb_phase           167/169 98.8%  64/64    100.0%
+cec_fb_slicer          1/1     100.0% 2/2      100.0%
+cec_fb_state           43/43   100.0% 18/18    100.0%
+cec_ff_array           20/20   100.0% 16/16    100.0%
+cec_ff_lane_group      3/3     100.0% 6/6      100.0%
+cec_ff_sum             51/51   100.0% 10/10    100.0%
+cec_hist_store         40/40   100.0% 96/96    100.0%
+cec_loops              132/132 100.0% 96/96    100.0%
+cec_loops_update       133/133 100.0% 34/34    100.0%
+cec_mon                none           none
+cec_mon_phase          20/20   100.0% 43/44    97.7%
+cec_mon_power          16/16   100.0% 20/20    100.0%
+cec_mon_square         6/6     100.0% 0/0      100.0%
+cec_mon_state          26/26   100.0% 38/38    100.0%
+cec_out_mon            26/26   100.0% 20/20    100.0%
+cec_ram_1p             1/1     100.0% 4/4      100.0%
+cec_ram_2p             2/2     100.0% 4/4      100.0%
+cec_row_seq            18/18   100.0% 38/38    100.0%
+cec_sched              53/53   100.0% 52/52    100.0%
+cec_sched_edf          32/32   100.0% 6/6      100.0%
+cec_sched_port         25/25   100.0% 16/16    100.0%
+cec_top                none           none
+====================== ======= ====== ======== ======
 
-The rows of ``cec_sched`` and ``cec_sched_port`` predate the deadline cap and
-the change pull, and in that run four branches of the port queue were
-excluded. ``make test`` has not been run since the pull. On the data of
-``make unit-sched`` alone (seed 1), ``scripts/coverage.py`` finds every line
-and branch of the scheduler covered with no exclusion: 53 lines and 52
-branches of ``cec_sched``, 25 lines and 16 branches of ``cec_sched_port`` and
-32 lines and 6 branches of ``cec_sched_edf``. The directed pull cases drop
-blocks on ports 16, 20 and 35, which covers the groups of the history-only
-pick that the other cases miss. In the same data ``c_pull_moves_deadline`` was
-hit 47 times.
+Every line and branch of the scheduler is covered with no exclusion, and
+``c_pull_moves_deadline`` was hit 52 times. The directed pull cases of ``make
+unit-sched`` drop blocks on ports 16, 20 and 35, which covers the groups of the
+history-only pick that the other tests miss.
 
 Instrumentation cost
 ~~~~~~~~~~~~~~~~~~~~

@@ -102,7 +102,7 @@ submodules, each at the size it has in the engine (Physical design, Layout).
 | Layout at 96 MHz, routed, no DRC violation, no negative slack at both corners | every unit | not every unit passes (Layout below) | `make pnr`, `make pnr-check` |
 | Whole engine synthesized and timed | timed at 96 MHz | 561,191 cells, 14.51 mm², +2.316 ns of setup slack before layout (commit 361ef20) | `SYNTH_HIERARCHICAL=1 make synth UNIT=cec_top` |
 | Netlist runs a top-level test and leaves reset known from X | pass | every control output known, and the smoke test passed by all 13 units' netlists (361ef20) | `make netlist-smoke`, `make netlist-xcheck` |
-| Line and branch coverage, cover points | 90%, every point | at least 94.9% and 91.7% per module, 68 of 68 | `make coverage` |
+| Line and branch coverage, cover points | 90%, every point | at least 95.9% and 91.7% per module, 69 of 69 | `make coverage` |
 | Formal proofs | every task passes | 12 of 12 tasks (nine proofs, four of them bounded, and three cover tasks) | `make formal` |
 | Mutants | each killed, equivalent or waived (two at most) | of 48 counted rows, 39 killed, 7 equivalent, 2 waived | `make mutants` |
 
@@ -179,7 +179,7 @@ Misses and limits:
 * No KLayout DRC or LVS and no IR-drop analysis were run, and the gate-level runs have no cell delays (Physical design, Known limits).
 * The whole engine's netlist does not build in Verilator within 12 GB, so the smoke test runs one unit's netlist at a time (Physical design, Gate-level simulation).
 * The feedback phase's stages carry 27 or 28 logic cells, above the house limit of about 25, because their 30-bit sums map to carry chains (Physical design, Timing fixes).
-* CI does not fit its 60-minute limit on two cores by the last measurement: `.ci/run` on a clean clone of 1d68cff with an empty HOME, pinned to two cores under `nice -n 19` while a layout ran on the machine for its first 80 minutes, passed in 120.3 minutes (`make test` 35.4 minutes, coverage, proofs and mutants 84.3 minutes). The scheduler's two proofs with free accepted changes took 3,356 s and 2,173 s of it, the queue proof close to its 3,600 s limit. A two-core run on an idle machine was not made (Verification, Continuous integration).
+* CI does not fit its 60-minute limit on two cores by the last measurement: `.ci/run` on a clean clone of e157a69 with an empty HOME, pinned to two cores under `nice -n 19` while a layout used the machine for its first 30 minutes, passed in 86.2 minutes (`make test` 42.0 minutes, coverage, proofs and mutants 43.9 minutes). A two-core run on an idle machine was not made (Verification, Continuous integration).
 * Four proofs are bounded (the scheduler at 88 and 40 cycles, the feedback unit at 80, the load sum at 30), and the load sum can miss its 1,200 s limit on a loaded machine (Verification, Formal proofs).
 * The scheduler's queue proof lets the block period change at every block within a ratio of two, so it cannot reach two rate changes on consecutive blocks, which at full size would fill a port's queue in spite of the deadline cap; control's BUSY rule for a pending change excludes that case, and this rests on reasoning, not on a proof (Verification, Formal proofs).
 * The proved pool-access bound of 602 cycles is not shown to be reached, so it neither confirms nor refutes the interface's 600 cycles (Verification, Coefficient store, admission and output).
