@@ -1216,28 +1216,29 @@ Continuous integration
 
 Each step prints its wall-clock and CPU time. CI aims at 30 minutes and must
 stay within 60 minutes on two cores. The last measurement ran ``.ci/run`` on a
-clean clone of commit e157a69, with an empty HOME, pinned to two cores of an
-eight-core machine (``taskset -c 6,7``) under ``nice -n 19``, while a layout
-run took all eight cores for its first 30 minutes. It passed in 86.2 minutes,
-which misses the limit.
+clean clone of commit f08eb25, with an empty HOME, pinned to two otherwise idle
+cores of an eight-core machine (``taskset -c 0,1``). It passed in 68.1
+minutes, which misses the limit. A run just before on e157a69, whose RTL and
+checks are the same, pinned to two cores under ``nice -n 19`` while a layout
+used all eight cores for its first 30 minutes, passed in 86.2 minutes.
 
 =========================================== ============================= ============================================
-Step                                        Two cores, commit e157a69     Result
+Step                                        Two idle cores, f08eb25       Result
 =========================================== ============================= ============================================
 ``make lint``, ``make elab``                0.2 min                       pass
-``make test``                               42.0 min (64.1 min of CPU)    75 passed, 0 failed, 2 known failures
-``make coverage``, ``make formal``,         43.9 min (82.1 min of CPU)    coverage passed, 12 of 12 SymbiYosys tasks,
+``make test``                               30.1 min (59.4 min of CPU)    75 passed, 0 failed, 2 known failures
+``make coverage``, ``make formal``,         37.9 min (70.1 min of CPU)    coverage passed, 12 of 12 SymbiYosys tasks,
 ``make mutants`` (with ``make equiv``)                                    7 equivalence proofs, 39 mutants killed,
                                                                           2 waived, 3 listed rows not run
-whole run                                   86.2 min                      pass
+whole run                                   68.1 min                      pass
 =========================================== ============================= ============================================
 
-The longest jobs of the third step were the scheduler's queue and
-earliest-deadline proofs (1,013 s and 995 s, 493 s and 555 s of CPU), the
-equivalence proofs of M17, M01 and M07 (844 s, 792 s and 557 s) and the mutant
-runs (611 s). At commit 1d68cff, on the earlier proof engines and with a layout
-on four other cores for 80 minutes, the same run took 120.3 minutes, of which
-the queue proof took 3,356 s.
+The longest jobs of the third step were the scheduler's earliest-deadline and
+queue proofs (834 s and 751 s, 440 s and 377 s of CPU), the equivalence proofs
+of M01, M17 and M07 (676 s, 661 s and 359 s) and the mutant runs (635 s). At
+commit 1d68cff, on the earlier proof engines and with a layout on four other
+cores for 80 minutes, the same run took 120.3 minutes, of which the queue
+proof took 3,356 s.
 
 M63 and M64 are listed as rows that do not build (Rows and results).
 
@@ -2259,7 +2260,7 @@ Results
 ~~~~~~~
 
 ``make coverage`` after ``make test`` (seed 1), in the run of ``.ci/run``
-described under Continuous integration (commit e157a69), gave these figures
+described under Continuous integration (commit e157a69, the loaded run), gave these figures
 with the exclusions above, and all 69 cover points of the table above were
 hit. The data
 of ``top-loopagc`` is missing, because that known failure ends on ``$fatal``.

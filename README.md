@@ -179,7 +179,7 @@ Misses and limits:
 * No KLayout DRC or LVS and no IR-drop analysis were run, and the gate-level runs have no cell delays (Physical design, Known limits).
 * The whole engine's netlist does not build in Verilator within 12 GB, so the smoke test runs one unit's netlist at a time (Physical design, Gate-level simulation).
 * The feedback phase's stages carry 27 or 28 logic cells, above the house limit of about 25, because their 30-bit sums map to carry chains (Physical design, Timing fixes).
-* CI does not fit its 60-minute limit on two cores by the last measurement: `.ci/run` on a clean clone of e157a69 with an empty HOME, pinned to two cores under `nice -n 19` while a layout used the machine for its first 30 minutes, passed in 86.2 minutes (`make test` 42.0 minutes, coverage, proofs and mutants 43.9 minutes). A two-core run on an idle machine was not made (Verification, Continuous integration).
+* CI does not fit its 60-minute limit on two cores: `.ci/run` on a clean clone of f08eb25 with an empty HOME, pinned to two otherwise idle cores, passed in 68.1 minutes (`make test` 30.1 minutes, coverage, proofs and mutants 37.9 minutes) (Verification, Continuous integration).
 * Four proofs are bounded (the scheduler at 88 and 40 cycles, the feedback unit at 80, the load sum at 30), and the load sum can miss its 1,200 s limit on a loaded machine (Verification, Formal proofs).
 * The scheduler's queue proof lets the block period change at every block within a ratio of two, so it cannot reach two rate changes on consecutive blocks, which at full size would fill a port's queue in spite of the deadline cap; control's BUSY rule for a pending change excludes that case, and this rests on reasoning, not on a proof (Verification, Formal proofs).
 * The proved pool-access bound of 602 cycles is not shown to be reached, so it neither confirms nor refutes the interface's 600 cycles (Verification, Coefficient store, admission and output).
