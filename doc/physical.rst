@@ -1628,7 +1628,9 @@ decode of the port and generation and the 96-way select of the charged PERIODs
 into ``per_rd_reg``. Its one-hot selects drive long wires from single-strength
 cells (0.13 to 0.16 pF, slews up to 1.6 ns), which the repair after global
 routing did not see. The next endpoints are the charged registers themselves,
-at 0.04 ns, on the compare of ``cand_period`` with the port's other entry.
+at 0.04 ns. Their worst path at clock-tree synthesis ran from ``cand_period``
+through the compare with the port's other entry, and the paths behind the
+signed-off endpoints were not listed.
 
 The three layouts at the period read were these. Each holds the same function,
 proved equal to the first by a Yosys equivalence check of the module.
